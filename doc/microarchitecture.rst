@@ -1,0 +1,153 @@
+Microarchitecture
+=================
+
+Olinda-MIMO runs on one clock. The subcarrier path (ingress, detection, output FIFO) has a fixed
+pipeline and never stalls. Weights are computed per 4-PRB group by the weight pipeline (Gram,
+inversion, weight formation) under the control of the job sequencer, and handed to the subcarrier
+path through a versioned weight store.
+
+.. code-block:: text
+
+   s_ul_ant ──┐                                            ┌─ olm_ulapply ─ FIFO ─ m_ul_layer
+   s_ce ──────┼─ olm_ingress ─ olm_hbuf ─ olm_gram ─ olm_inv ─ olm_wform ─ olm_wstore ┤
+   s_dl_layer ┘        │             \_____________ olm_seq ______________/            └─ (downlink)
+   APB ─ olm_regs ─ olm_alloc
+
+Shared types, widths and the configuration struct are in ``olm_pkg``. Every unit takes
+``parameter olm_pkg::cfg_t CFG = olm_pkg::CFG_DEFAULT`` and its request and response structs as
+type parameters whose defaults are the package types named below.
+
+Conventions
+-----------
+
+Complex values are packed with the real part in the lower half. In a vector of 16-bit complex
+samples, element ``e`` has I in bits ``[32e+15:32e]`` and Q in bits ``[32e+31:32e+16]``. In a
+vector of 24-bit complex mantissas, element ``e`` has I in ``[48e+23:48e]`` and Q in
+``[48e+47:48e+24]``.
+
+Every handshake is valid/ready with AXI4-Stream rules: valid and data are held until ready.
+Ports marked "no ready" accept every beat.
+
+``rst_n`` of a unit is active low and asynchronous. The top derives two resets from its own
+``rst_n`` through ``olm_rst_sync``: the system reset (``olm_regs`` and ``olm_alloc``, the output
+register of each output stream) and the datapath reset, which is also asserted while the soft
+reset of the control register is active.
+
+Unit boundaries
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - signals
+     - rule
+   * - olm_ingress
+     - olm_ulapply, olm_wstore (uplink)
+     - ``ul_valid``, ``ul_beat`` (``ul_beat_t``), no ready
+     - one entry per accepted ``s_ul_ant`` beat, tagged and annotated with the group's layer count
+       and required weight version
+   * - olm_ingress
+     - olm_alloc
+     - ``ul_slot_valid``, ``ul_slot``
+     - slot of every accepted ``s_ul_ant`` beat, drives the table swap
+   * - olm_ingress
+     - olm_alloc
+     - ``ce_alloc_req_valid``, ``ce_alloc_req``, ``ce_alloc_rsp``;
+       ``ul_alloc_req_valid``, ``ul_alloc_req``, ``ul_alloc_rsp``
+     - lookup by (slot, group), response exactly two cycles after the request, no ready
+   * - olm_ingress
+     - olm_hbuf
+     - ``hbuf_wr_valid``, ``hbuf_wr_addr``, ``hbuf_wr_data``
+     - always accepted, wins the port
+   * - olm_gram, olm_wform
+     - olm_hbuf
+     - ``hb_req_valid``, ``hb_req_ready``, ``hb_req_addr``, ``hb_rsp_valid``, ``hb_rsp_data``
+     - read data exactly ``HBUF_RD_LAT`` (2) cycles after the request handshake
+   * - olm_ingress
+     - olm_seq
+     - ``job_valid``, ``job_ready``, ``job`` (``job_t``)
+     - posted at the group's last CE beat
+   * - olm_seq
+     - olm_ingress
+     - ``free_valid``, ``free_hslot``
+     - H slot released when its job retires
+   * - olm_seq
+     - olm_gram, olm_inv, olm_wform
+     - ``cmd_valid``, ``cmd_ready``, ``cmd``; ``rsp_valid``, ``rsp_ready``, ``rsp``
+     - commands in issue order, one response per command, held until accepted
+   * - olm_gram
+     - olm_inv
+     - ``a_valid``, ``a_ready``, ``a`` (``arow_t``)
+     - 16 rows per job in row order, jobs in issue order
+   * - olm_inv
+     - olm_wform
+     - ``ainv_valid``, ``ainv_ready``, ``ainv`` (``ainv_row_t``)
+     - 16 rows per job in row order, jobs in issue order
+   * - olm_wform
+     - olm_wstore
+     - ``cm_hdr_valid``, ``cm_hdr_ready``, ``cm_hdr`` (``commit_hdr_t``); ``cm_row_valid``,
+       ``cm_row_ready``, ``cm_row`` (``commit_row_t``); ``cm_done_valid``, ``cm_done_status``
+     - one header, then 17 rows (row 16 is the sideband row), then one done pulse from the store
+       when the group is published or its hold has timed out
+   * - olm_ulapply
+     - olm_wstore
+     - ``pf_req_valid``, ``pf_req_ready``, ``pf_req``; ``pf_row_valid``, ``pf_row``
+     - prefetch of one group, the store latches pointer and version at the request handshake and
+       returns 17 consecutive rows (``pf_row_t``) with no gaps
+   * - olm_wstore
+     - olm_ulapply
+     - ``pub_valid``, ``pub``
+     - one pulse per publication with the group and its new version
+   * - olm_ulapply
+     - top output
+     - ``m_ul_layer_*``
+     - through the 512-entry elastic FIFO
+   * - olm_regs
+     - every unit
+     - ``ctrl`` (``ctrl_t``)
+     - static while traffic runs, except ``enable``
+   * - every unit
+     - olm_regs
+     - ``evt`` (one struct per unit, see ``olm_pkg``)
+     - single-cycle pulses with their parameters
+
+Number formats at the unit boundaries
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+   * - antenna samples, channel estimates, downlink layers, stored weights
+     - 16-bit signed I and Q
+   * - noise variance and regularization (``ufloat16_t``)
+     - integer value ``mant * 2^exp`` in units of the H LSB squared, 5-bit exponent, 11-bit
+       mantissa
+   * - A from olm_gram (``arow_t``)
+     - 24-bit signed I and Q mantissas; ``A = mant * 2^bexp`` in H LSB squared, ``bexp`` in the
+       Gram response
+   * - A^-1 from olm_inv (``ainv_row_t``)
+     - with ``Ã = mant_A * 2^-23``, row k of ``Ã^-1`` is ``mant * 2^(rexp_k - 23)``
+   * - gain and noise variance in the sideband (``pfloat16_t``)
+     - ``(1 + frac/1024) * 2^(exp - 32)``, zero when ``exp`` is 0
+   * - uplink output
+     - 16-bit signed I and Q, a unit-power symbol is ``2^13``
+
+Weight rows
+-----------
+
+A group's weights occupy 17 rows of 2,048 bits. Row ``k`` (0 to 15) holds ``W[k][a]`` for the 64
+antennas ``a`` as 16-bit complex values. Row 16 is the sideband row (``ul_side_row_t``): per layer
+a scale, a shift, the gain and the noise variance, and per group the layer count, group number
+and pivot flags. The detected layer is
+
+.. code-block:: text
+
+   acc_k = sum over a of W[k][a] * y[a]            (complex product, no conjugate)
+   x_k   = sat16((acc_k * scale_k + 2^(shift_k - 1)) >> shift_k)   (I and Q alike)
+
+where ``>>`` is an arithmetic shift, the rounding term is 0 when ``shift_k`` is 0, and ``sat16``
+saturates to [-32768, 32767]. Rows of layers at or above the group's layer count are zero.

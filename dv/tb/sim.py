@@ -1,0 +1,56 @@
+"""Build and run one cocotb testbench on Verilator."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+
+
+def read_filelist(path):
+    path = Path(path)
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-F") or line.startswith("-f"):
+            files += read_filelist(path.parent / line[2:].strip())
+        else:
+            files.append(path.parent / line)
+    return files
+
+
+def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), parameters=None,
+        seed=None, testcase=None, extra_env=None, build_args=()):
+    sources = []
+    for f in filelists:
+        sources += read_filelist(RTL / f)
+    sources += [Path(s).resolve() for s in extra_sources]
+    build_dir = ROOT / "build" / name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        parameters=parameters or {},
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", str(os.cpu_count() or 2),
+                    *build_args],
+        timescale=("1ns", "1ps"),
+        waves=False,
+    )
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])}
+    env.update(extra_env or {})
+    runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        build_dir=build_dir,
+        test_dir=test_dir,
+        seed=seed if seed is not None else 1,
+        testcase=testcase,
+        extra_env=env,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed if seed is not None else 1}"],
+    )

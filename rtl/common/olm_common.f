@@ -1,0 +1,7 @@
+olm_pkg.sv
+olm_ram_sp.sv
+olm_ram_1r1w.sv
+olm_rst_sync.sv
+olm_fifo.sv
+olm_skid.sv
+olm_cmul3.sv

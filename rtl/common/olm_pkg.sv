@@ -1,0 +1,413 @@
+package olm_pkg;
+
+  // configuration
+  typedef struct packed {
+    int unsigned num_ant;
+    int unsigned ant_per_beat;
+    int unsigned num_layer;
+    int unsigned sample_w;
+    int unsigned max_prb;
+    int unsigned prb_per_group;
+    int unsigned sc_per_prb;
+    int unsigned max_group;
+    int unsigned num_job;
+    int unsigned gram_acc_w;
+    int unsigned mant_w;
+    int unsigned ws_slots;
+    int unsigned ws_rows_per_slot;
+    int unsigned out_fifo_depth;
+    int unsigned dl_inflight_default;
+  } cfg_t;
+
+  localparam cfg_t CFG_DEFAULT = '{
+    num_ant:             64,
+    ant_per_beat:        32,
+    num_layer:           16,
+    sample_w:            16,
+    max_prb:             273,
+    prb_per_group:       4,
+    sc_per_prb:          12,
+    max_group:           69,
+    num_job:             16,
+    gram_acc_w:          48,
+    mant_w:              24,
+    ws_slots:            75,
+    ws_rows_per_slot:    17,
+    out_fifo_depth:      512,
+    dl_inflight_default: 8
+  };
+
+  // named widths, all derived from the default configuration
+  localparam int unsigned NUM_ANT      = CFG_DEFAULT.num_ant;
+  localparam int unsigned ANT_PER_BEAT = CFG_DEFAULT.ant_per_beat;
+  localparam int unsigned NUM_LAYER    = CFG_DEFAULT.num_layer;
+  localparam int unsigned SAMPLE_W     = CFG_DEFAULT.sample_w;
+  localparam int unsigned CPLX_W       = 2 * SAMPLE_W;
+  localparam int unsigned ANT_BEAT_W   = ANT_PER_BEAT * CPLX_W;
+  localparam int unsigned LAYER_BEAT_W = NUM_LAYER * CPLX_W;
+  localparam int unsigned BEATS_PER_SC = NUM_ANT / ANT_PER_BEAT;
+
+  localparam int unsigned SLOT_W   = 16;
+  localparam int unsigned SYM_W    = 4;
+  localparam int unsigned SC_W     = 12;
+  localparam int unsigned PRB_W    = 9;
+  localparam int unsigned GROUP_W  = 7;
+  localparam int unsigned LAYERS_W = 5;
+  localparam int unsigned LAYER_W  = 4;
+  localparam int unsigned SYM_PER_SLOT = 14;
+  localparam int unsigned SC_PER_GROUP = CFG_DEFAULT.prb_per_group * CFG_DEFAULT.sc_per_prb;
+  localparam int unsigned MAX_GROUP    = CFG_DEFAULT.max_group;
+
+  localparam int unsigned NUM_JOB = CFG_DEFAULT.num_job;
+  localparam int unsigned JOB_W   = $clog2(NUM_JOB);
+
+  localparam int unsigned H_ROWS_PER_JOB = NUM_LAYER * BEATS_PER_SC;
+  localparam int unsigned HBUF_DEPTH     = NUM_JOB * H_ROWS_PER_JOB;
+  localparam int unsigned HBUF_AW        = $clog2(HBUF_DEPTH);
+  localparam int unsigned HBUF_RD_LAT    = 2;
+
+  localparam int unsigned ACC_W     = CFG_DEFAULT.gram_acc_w;
+  localparam int unsigned MANT_W    = CFG_DEFAULT.mant_w;
+  localparam int unsigned MCPLX_W   = 2 * MANT_W;
+  localparam int unsigned MROW_W    = NUM_LAYER * MCPLX_W;
+  localparam int unsigned EXP_W     = 8;
+
+  localparam int unsigned WS_SLOTS         = CFG_DEFAULT.ws_slots;
+  localparam int unsigned WS_ROWS_PER_SLOT = CFG_DEFAULT.ws_rows_per_slot;
+  localparam int unsigned WS_DEPTH         = WS_SLOTS * WS_ROWS_PER_SLOT;
+  localparam int unsigned WS_AW            = $clog2(WS_DEPTH);
+  localparam int unsigned WS_SLOT_W        = $clog2(WS_SLOTS);
+  localparam int unsigned WS_ROW_IDX_W     = $clog2(WS_ROWS_PER_SLOT);
+  localparam int unsigned WS_ROW_W         = NUM_ANT * CPLX_W;
+  localparam int unsigned WS_SIDE_ROW      = NUM_LAYER;
+
+  localparam int unsigned OUT_FIFO_DEPTH = CFG_DEFAULT.out_fifo_depth;
+  localparam int unsigned OUT_FRAC_W     = 13;
+
+  localparam int unsigned UL_FLAGS_W = 8;
+  localparam int unsigned FLAG_MISSING = 0;
+  localparam int unsigned FLAG_PIVOT   = 1;
+  localparam int unsigned FLAG_SAT     = 2;
+
+  // number formats
+  // ufloat16: integer value mant * 2^exp, used for noise variance and regularization
+  typedef struct packed {
+    logic [4:0]  exp;
+    logic [10:0] mant;
+  } ufloat16_t;
+
+  // pfloat16: value (1 + frac/1024) * 2^(exp - 32), zero when exp is 0
+  typedef struct packed {
+    logic [5:0] exp;
+    logic [9:0] frac;
+  } pfloat16_t;
+
+  typedef enum logic {
+    DIR_UL = 1'b0,
+    DIR_DL = 1'b1
+  } dir_e;
+
+  // weight version: uplink (slot, DMRS index), downlink commit count in slot
+  typedef struct packed {
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    logic              idx;
+  } ver_t;
+
+  // top-level stream user fields
+  typedef struct packed {
+    logic              half;
+    logic [SC_W-1:0]   subc;
+    logic [SYM_W-1:0]  symbol;
+    logic [SLOT_W-1:0] slot;
+  } ul_ant_user_t;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [SYM_W-1:0]   symbol;
+    logic [SLOT_W-1:0]  slot;
+    logic               dir;
+  } ce_user_t;
+
+  typedef struct packed {
+    logic [SC_W-1:0]   subc;
+    logic [SYM_W-1:0]  symbol;
+    logic [SLOT_W-1:0] slot;
+  } dl_layer_user_t;
+
+  typedef struct packed {
+    pfloat16_t gain;
+    pfloat16_t nvar;
+  } layer_side_t;
+
+  typedef struct packed {
+    layer_side_t [NUM_LAYER-1:0] side;
+    ver_t                        ver;
+    logic [UL_FLAGS_W-1:0]       flags;
+    logic [SC_W-1:0]             subc;
+    logic [SYM_W-1:0]            symbol;
+    logic [SLOT_W-1:0]           slot;
+  } ul_layer_user_t;
+
+  typedef struct packed {
+    logic [15:0]           ver;
+    logic [UL_FLAGS_W-1:0] flags;
+    logic                  half;
+    logic [SC_W-1:0]       subc;
+    logic [SYM_W-1:0]      symbol;
+    logic [SLOT_W-1:0]     slot;
+  } dl_ant_user_t;
+
+  // allocation
+  typedef struct packed {
+    logic [SYM_PER_SLOT-1:0] srs_mask;
+    logic [SYM_PER_SLOT-1:0] dmrs_mask;
+    ufloat16_t               dl_reg;
+    ufloat16_t               ul_nvar;
+    logic [LAYERS_W-1:0]     dl_layers;
+    logic [LAYERS_W-1:0]     ul_layers;
+  } alloc_entry_t;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [1:0]         word;
+    logic [31:0]        data;
+  } alloc_wr_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [GROUP_W-1:0] group;
+  } alloc_req_t;
+
+  // cur: table of the requested slot; prev: table of the slot before it
+  typedef struct packed {
+    logic         cur_hit;
+    alloc_entry_t cur;
+    logic         prev_hit;
+    alloc_entry_t prev;
+  } alloc_rsp_t;
+
+  // uplink beat from ingress to the detection path
+  typedef struct packed {
+    ver_t                req_ver;
+    logic [LAYERS_W-1:0] layers;
+    logic                pair_ok;
+    logic                sym_last;
+    logic                grp_first;
+    logic [GROUP_W-1:0]  group;
+    logic                half;
+    logic [SC_W-1:0]     subc;
+    logic [SYM_W-1:0]    symbol;
+    logic [SLOT_W-1:0]   slot;
+  } ul_tag_t;
+
+  typedef struct packed {
+    ul_tag_t                tag;
+    logic [ANT_BEAT_W-1:0]  data;
+  } ul_beat_t;
+
+  // weight job posted by ingress
+  typedef struct packed {
+    logic [JOB_W-1:0]    hslot;
+    logic                dir;
+    logic [GROUP_W-1:0]  group;
+    logic [SLOT_W-1:0]   slot;
+    logic [SYM_W-1:0]    symbol;
+    ver_t                ver;
+    ver_t                prev_ver;
+    logic [LAYERS_W-1:0] layers;
+    ufloat16_t           reg_val;
+  } job_t;
+
+  // unit commands and responses
+  typedef struct packed {
+    logic [JOB_W-1:0]    rob;
+    logic [JOB_W-1:0]    hslot;
+    logic                dir;
+    logic [LAYERS_W-1:0] layers;
+    ufloat16_t           reg_val;
+  } gram_cmd_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]        rob;
+    logic signed [EXP_W-1:0] bexp;
+  } gram_rsp_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]    rob;
+    logic [LAYERS_W-1:0] layers;
+  } inv_cmd_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]     rob;
+    logic                 pivot_flag;
+    logic [NUM_LAYER-1:0] pivot_mask;
+  } inv_rsp_t;
+
+  typedef enum logic [1:0] {
+    WF_FORM    = 2'd0,
+    WF_COMMIT  = 2'd1,
+    WF_DISCARD = 2'd2
+  } wf_op_e;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]        rob;
+    wf_op_e                  op;
+    logic [JOB_W-1:0]        hslot;
+    logic                    dir;
+    logic [GROUP_W-1:0]      group;
+    logic [LAYERS_W-1:0]     layers;
+    ufloat16_t               reg_val;
+    logic signed [EXP_W-1:0] bexp;
+    logic [SLOT_W-1:0]       slot;
+    logic [SYM_W-1:0]        symbol;
+    ver_t                    ver;
+    ver_t                    prev_ver;
+    logic                    pivot_flag;
+  } wform_cmd_t;
+
+  typedef enum logic [1:0] {
+    WF_OK        = 2'd0,
+    WF_PUBLISHED = 2'd1,
+    WF_TIMEOUT   = 2'd2,
+    WF_DROPPED   = 2'd3
+  } wf_status_e;
+
+  typedef struct packed {
+    logic [JOB_W-1:0] rob;
+    wf_op_e           op;
+    wf_status_e       status;
+  } wform_rsp_t;
+
+  // A from gram to inv, one full row per beat, Hermitian
+  typedef struct packed {
+    logic [JOB_W-1:0]   rob;
+    logic [LAYER_W-1:0] row;
+    logic               last;
+    logic [MROW_W-1:0]  data;
+  } arow_t;
+
+  // A^-1 from inv to wform, one row per beat with its own exponent
+  typedef struct packed {
+    logic [JOB_W-1:0]        rob;
+    logic [LAYER_W-1:0]      row;
+    logic                    last;
+    logic signed [EXP_W-1:0] rexp;
+    logic [MROW_W-1:0]       data;
+  } ainv_row_t;
+
+  // weight store
+  typedef struct packed {
+    logic               dir;
+    logic [GROUP_W-1:0] group;
+    ver_t               ver;
+    ver_t               prev_ver;
+    logic [SLOT_W-1:0]  slot;
+    logic [SYM_W-1:0]   symbol;
+  } commit_hdr_t;
+
+  typedef struct packed {
+    logic [WS_ROW_IDX_W-1:0] row;
+    logic                    last;
+    logic [WS_ROW_W-1:0]     data;
+  } commit_row_t;
+
+  typedef enum logic [1:0] {
+    CM_PUBLISHED = 2'd0,
+    CM_TIMEOUT   = 2'd1
+  } commit_status_e;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+  } pf_req_t;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0]      group;
+    ver_t                    ver;
+    logic [WS_ROW_IDX_W-1:0] row;
+    logic                    last;
+    logic [WS_ROW_W-1:0]     data;
+  } pf_row_t;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    ver_t               ver;
+  } pub_t;
+
+  // uplink sideband row, one 64-bit entry per layer and one group word
+  typedef struct packed {
+    logic [9:0]  rsvd;
+    logic [5:0]  shift;
+    logic [15:0] scale;
+    pfloat16_t   gain;
+    pfloat16_t   nvar;
+  } ul_side_layer_t;
+
+  typedef struct packed {
+    logic [34:0]          rsvd;
+    logic                 pivot_flag;
+    logic [LAYERS_W-1:0]  layers;
+    logic [GROUP_W-1:0]   group;
+    logic [NUM_LAYER-1:0] pivot_mask;
+  } ul_side_group_t;
+
+  localparam int unsigned UL_SIDE_USED_W = NUM_LAYER * $bits(ul_side_layer_t) + $bits(ul_side_group_t);
+
+  typedef struct packed {
+    logic [WS_ROW_W-UL_SIDE_USED_W-1:0] rsvd;
+    ul_side_group_t                     grp;
+    ul_side_layer_t [NUM_LAYER-1:0]     layer;
+  } ul_side_row_t;
+
+  // run-time control from the register block
+  typedef struct packed {
+    logic              enable;
+    logic [PRB_W-1:0]  n_prb;
+    logic [23:0]       pivot_thr;
+    logic              pivot_skip;
+    logic [23:0]       hold_timeout;
+    logic [4:0]        dl_inflight;
+    ufloat16_t         dl_power;
+  } ctrl_t;
+
+  // events towards the register block, one cycle each
+  typedef struct packed {
+    logic               ul_drop;
+    logic               ul_framing;
+    logic               ul_length;
+    logic               ul_lone;
+    logic               ce_drop;
+    logic [2:0]         ce_cause;
+    logic [GROUP_W-1:0] ce_group;
+    logic               dl_drop;
+    logic               slot_swap;
+  } ing_evt_t;
+
+  typedef enum logic [2:0] {
+    CE_NO_SLOT  = 3'd0,
+    CE_LENGTH   = 3'd1,
+    CE_SYMBOL   = 3'd2,
+    CE_LATE     = 3'd3,
+    CE_DISABLED = 3'd4,
+    CE_GROUP    = 3'd5
+  } ce_cause_e;
+
+  typedef struct packed {
+    logic                  retire;
+    logic                  dir;
+    logic [GROUP_W-1:0]    group;
+    logic [15:0]           latency;
+    logic                  pivot;
+    logic                  timeout;
+  } seq_evt_t;
+
+  typedef struct packed {
+    logic                  missing;
+    logic [4:0]            sat_count;
+    logic                  fifo_drop;
+    logic [SLOT_W-1:0]     drop_slot;
+    logic [SYM_W-1:0]      drop_symbol;
+    logic [SC_W-1:0]       drop_subc;
+  } ulap_evt_t;
+
+endpackage
