@@ -424,6 +424,7 @@ module olm_top
     .clk                (clk),
     .rst_n              (dp_rst_n),
     .out_rst_n          (sys_rst_n),
+    .ctrl               (ctrl),
     .ul_valid           (ul_valid),
     .ul_beat            (ul_beat),
     .pf_req_valid       (pf_req_valid),

@@ -1,0 +1,316 @@
+Uplink detection (olm_ulapply)
+==============================
+
+olm_ulapply multiplies every uplink antenna beat by the weights of its group and writes one
+detected layer beat per subcarrier to ``m_ul_layer``. It contains two weight buffers in flops, the
+prefetch control that fills them from the uplink weight store, an array of 512 complex multipliers
+(16 layers by 32 antennas) with one pipelined adder tree per layer, the scale, rounding and
+saturation stage, and a 512-entry elastic output FIFO in SRAM.
+
+.. code-block:: text
+
+   ul_beat ─ input ─ 512 x olm_cmul3 ─ adder trees ─ two-beat sum ─ scale ─ FIFO ─ m_ul_layer
+               │          │                                          │
+   pf_row ─ weight buffers (current, next) ─────── sideband ─────────┘
+   pub ──── prefetch control ─ pf_req
+
+The pipeline up to the FIFO write has a fixed length and never stalls. Its timing depends neither
+on the data, nor on the layer count, the weight state or the FIFO fill.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - description
+   * - ``clk``
+     - in
+     - logic
+     - the single clock
+   * - ``rst_n``
+     - in
+     - logic
+     - datapath reset, asynchronous, active low, also asserted by the soft reset
+   * - ``out_rst_n``
+     - in
+     - logic
+     - system reset of the ``m_ul_layer`` output register, asynchronous, active low
+   * - ``ctrl``
+     - in
+     - ``ctrl_t``
+     - run-time control, only ``n_prb`` is used and it must not change while traffic runs
+   * - ``ul_valid``, ``ul_beat``
+     - in
+     - ``ul_beat_t``
+     - tagged uplink beats from olm_ingress, no ready, at most one per cycle
+   * - ``pf_req_valid``, ``pf_req_ready``, ``pf_req``
+     - out, in, out
+     - ``pf_req_t``
+     - prefetch request to the uplink weight store
+   * - ``pf_row_valid``, ``pf_row``
+     - in
+     - ``pf_row_t``
+     - 17 rows per accepted request, no ready
+   * - ``pub_valid``, ``pub``
+     - in
+     - ``pub_t``
+     - publication of a new version of a group
+   * - ``m_ul_layer_tvalid``, ``m_ul_layer_tready``, ``m_ul_layer_tdata``, ``m_ul_layer_tuser``,
+       ``m_ul_layer_tlast``
+     - out, in, out, out, out
+     - ``ul_layer_user_t`` in ``tuser``
+     - detected layers, AXI4-Stream
+   * - ``evt``
+     - out
+     - ``ulap_evt_t``
+     - single-cycle events for the register block
+
+Pipeline and latency
+--------------------
+
+Every input beat enters the pipeline in the cycle after it is presented on ``ul_beat``. Cycle 0
+below is the cycle in which the second beat of a subcarrier (half 1) is presented.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 0
+     - group occurrence check, weight buffer selection
+   * - 1
+     - input register, weights read from the selected buffer
+   * - 2 to 5
+     - 512 three-multiplier complex products (operand register, two multiplier stages, output
+       adders)
+   * - 6 to 8
+     - adder tree over 32 antennas, two levels per stage
+   * - 9
+     - sum of the two beats of the subcarrier
+   * - 10 to 12
+     - scale multiply, rounding term, shift and saturation
+   * - 13
+     - output beat and sideband assembled, written to the FIFO
+   * - 14 to 16
+     - FIFO read, read register, output register
+   * - 17
+     - ``m_ul_layer_tvalid`` is high with the beat
+
+The latency from the half-1 beat on ``ul_beat`` to its beat on ``m_ul_layer`` is exactly 17 cycles
+when ``m_ul_layer_tready`` is high. With ``tready`` high the FIFO is drained faster than it is
+filled (at most one output beat every two cycles), so every output beat finds the FIFO empty.
+After a stall the held beats leave at one per cycle, and a beat written behind them waits for
+them.
+
+Detection arithmetic
+--------------------
+
+The detected value of layer ``k`` follows the formula of the weight rows in the microarchitecture
+document:
+
+.. code-block:: text
+
+   acc_k = sum over a = 0..63 of W[k][a] * y[a]
+   x_k   = sat16((acc_k * scale_k + 2^(shift_k - 1)) >> shift_k)
+
+The product is an exact complex product without conjugate, so ``Re = Wr yr - Wi yi`` and
+``Im = Wr yi + Wi yr``. The half-0 beat (antennas 0 to 31) and the half-1 beat (antennas 32 to 63)
+are reduced separately by the adder tree, and the two sums are added to form ``acc_k``. All of
+this is exact integer arithmetic: a product needs 33 bits, the tree sum of one beat 38 bits and
+``acc_k`` 39 bits, so nothing is rounded or wrapped before the scale stage.
+
+``scale_k`` (16 bits, unsigned) and ``shift_k`` (6 bits, 0 to 63) come from the sideband row of
+the weights. ``acc_k * scale_k`` is formed exactly, the rounding term is added (0 when ``shift_k``
+is 0), and the sum is shifted right arithmetically. Rounding happens once, here. ``sat16`` clamps
+the result to [-32768, 32767]. I and Q are treated alike and independently. A layer is saturated
+when its I or Q value, or both, was clamped.
+
+Weight buffers and prefetch
+---------------------------
+
+The unit keeps two buffers of 17 rows. One is current and is used by the beats of the running
+group occurrence. The other is the next buffer, which the prefetch fills. Rows 0 to 15 hold the
+weights of the 16 layers and row 16 the sideband (``ul_side_row_t``), of which only the scale,
+shift, gain and noise variance of each layer and the layer count and pivot flag of the group word
+are kept. Each buffer also holds the group number and version of the rows that were loaded into
+it. The next buffer is complete when
+all 17 rows of one response have been written.
+
+The prefetch reads one group from the weight store. A request is offered on ``pf_req`` with the
+group and is held until ``pf_req_ready``. For every accepted request the store returns rows 0 to 16
+on consecutive cycles, starting at least one cycle after the handshake, each with the group,
+version, row number and ``last`` on row 16. A new request can be offered as soon as the previous
+one is accepted, and the store holds ``pf_req_ready`` low until it can take it.
+
+Rows are written into the next buffer only when their group is the awaited group (below) and they
+continue a run that began with row 0. Rows of another group, left over from a request made
+before the awaited group changed, are ignored. Row 0 of a run clears the complete state of the
+next buffer, and row 16 sets it and records the group and version of the run.
+
+The group to prefetch (the awaited group) is set as follows:
+
+* After either reset the awaited group is group 0, and its request is offered in the second cycle
+  after the reset ends.
+* At the first beat of a group occurrence of group ``g`` (see below) the awaited group becomes
+  the group after ``g`` and a request for it is made. The group after ``g`` is ``g + 1`` when
+  ``g`` is below the last group and group 0 otherwise. The last group is
+  ``(ctrl.n_prb - 1) / 4`` rounded down, which covers the partial last group when ``n_prb`` is not
+  a multiple of 4. An ``n_prb`` of 0 counts as 1.
+* A ``pub_valid`` pulse for the awaited group makes a new request for it, except when a request
+  for that group is offered and not yet accepted, because the store reads the version at the
+  handshake. A pulse in the cycle of a first beat is ignored, because that beat makes a request
+  anyway.
+
+For a group to be used, row 16 of its prefetch must have arrived at least one cycle before the
+group's first beat is presented. A row that arrives in the same cycle as the first beat also
+prevents the switch, because it is still written into the next buffer. The request is offered in
+the cycle after the previous group's first beat, so a group of 24 back-to-back beats leaves the
+store 22 cycles for the handshake and 17 rows.
+
+Group occurrences
+-----------------
+
+A beat starts a new group occurrence when it has ``grp_first`` set, when its slot, symbol or group
+differs from that of the running occurrence, or when it is the first beat after a reset. The
+check is made once, at that beat, and holds for every beat of the occurrence:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition at the first beat
+     - occurrence
+     - output beats
+   * - ``tag.layers`` is 0
+     - zero layers
+     - zeros, no flag, no event
+   * - the next buffer is complete, its group is ``tag.group``, its version equals
+       ``tag.req_ver`` and ``tag.req_ver.valid`` is set
+     - weights used, the next buffer becomes current
+     - detected layers
+   * - any other case
+     - missing weights
+     - zeros with ``FLAG_MISSING``, one ``evt.missing`` pulse
+
+The group number is compared because after a short symbol or a jump the next buffer can hold
+another group whose version matches. A missing or zero-layer occurrence leaves the current buffer
+unchanged. The prefetch of the group after ``g`` is made in every case.
+
+Layers at or above the layer count of the weights (``layers`` of the sideband group word) are
+output as zero and carry zero gain and noise variance.
+
+Output beats
+------------
+
+Exactly one output beat is produced for every half-1 beat with ``pair_ok`` set. Half-0 beats and
+half-1 beats without ``pair_ok`` produce none. A half-0 beat that is not followed by its half 1 is
+discarded. Beats leave in input order.
+
+``m_ul_layer_tdata`` holds 16 layers of 16-bit I and Q, layer ``k`` with I in bits
+``[32k+15:32k]`` and Q in ``[32k+31:32k+16]``. ``m_ul_layer_tlast`` is the ``sym_last`` tag of the
+half-1 beat. ``m_ul_layer_tuser`` is ``ul_layer_user_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - weights used
+     - missing weights
+     - zero layers
+   * - ``slot``, ``symbol``, ``subc``
+     - from the tag of the half-1 beat
+     - same
+     - same
+   * - ``flags[FLAG_MISSING]``
+     - 0
+     - 1
+     - 0
+   * - ``flags[FLAG_PIVOT]``
+     - ``pivot_flag`` of the sideband group word
+     - 0
+     - 0
+   * - ``flags[FLAG_SAT]``
+     - 1 when a layer below the layer count saturated
+     - 0
+     - 0
+   * - other flag bits
+     - 0
+     - 0
+     - 0
+   * - ``ver``
+     - version of the loaded weights
+     - 0
+     - 0
+   * - ``side[k].gain``, ``side[k].nvar``
+     - from the sideband for ``k`` below the layer count, else 0
+     - 0
+     - 0
+
+Output FIFO
+-----------
+
+The FIFO holds 512 beats. It is built from two one-port RAMs of 256 entries (``olm_ram_sp``),
+written alternately, because a one-port RAM cannot be written and read in the same cycle. A write
+has priority, and a read of the other bank goes ahead in the same cycle. Read data pass through a
+three-entry register stage to the output register, so the FIFO can be drained at one beat per
+cycle.
+
+A beat is written when fewer than 512 beats are held, counting every beat between the FIFO write
+and the output handshake, including the beat offered on ``m_ul_layer``. Otherwise the beat is
+dropped and ``evt.fifo_drop`` pulses with its slot, symbol and subcarrier. With ``tready`` held
+low, the first 512 beats are therefore kept and the rest are dropped.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``missing``
+     - one pulse at the first beat of a missing-weights occurrence, in cycle 1 of that beat
+   * - ``sat_count``
+     - number of saturated layers (I or Q, below the layer count) of an output beat, in cycle 14
+       of its half-1 beat, also when the beat is dropped, and 0 in every other cycle
+   * - ``fifo_drop``, ``drop_slot``, ``drop_symbol``, ``drop_subc``
+     - one pulse per dropped beat with its position, in cycle 14 of its half-1 beat
+
+Cycle numbers are those of the pipeline table.
+
+Resets
+------
+
+``rst_n`` clears the pipeline, the weight buffer state, the prefetch control and the FIFO. The
+output register of ``m_ul_layer`` (``tvalid`` and its payload) is reset by ``out_rst_n`` only. A
+beat that is offered on ``m_ul_layer`` when ``rst_n`` is asserted alone is held until it is
+accepted, because AXI4-Stream forbids withdrawing ``tvalid``. No other beat is offered until the
+datapath reset ends. Beats in the pipeline or the FIFO are lost without an event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - stream in the first cycle after the reset ends
+   * - ``out_rst_n`` and ``rst_n`` (system reset)
+     - ``tvalid``, ``tdata``, ``tuser`` and ``tlast`` are 0
+   * - ``rst_n`` alone (soft reset)
+     - ``tvalid`` is 0, or the beat that was offered when the reset began is still offered if it
+       has not been accepted
+   * - either
+     - a beat presented on ``ul_beat`` in this cycle is accepted and starts a group occurrence,
+       which is missing unless its layer count is 0, because no weights are loaded yet
+
+Assertions
+----------
+
+The RTL checks in simulation that ``m_ul_layer`` and ``pf_req`` hold valid and payload until
+ready, that the FIFO neither overflows nor underflows, that every half-1 beat with ``pair_ok``
+and no other beat reaches the FIFO write exactly 13 cycles after it was presented (a delay line
+of input markers, independent of the pipeline's own), that prefetch rows arrive contiguously from
+row 0 to row 16 with ``last`` on row 16 only, that the switch to the next buffer happens only when
+it is complete, and that no row is written into a buffer while a beat in the pipeline still has
+to read it.

@@ -1,0 +1,543 @@
+"""olm_ulapply smoke test. Expected layers come from a direct evaluation of the detection formula
+here, not from the reference model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
+
+NUM_ANT = 64
+ANT_PER_BEAT = 32
+NUM_LAYER = 16
+SC_PER_GROUP = 48
+ROWS = 17
+OUT_LATENCY = 17
+FIFO_DEPTH = 512
+PERIOD_NS = 10
+
+FLAG_MISSING = 1 << 0
+FLAG_PIVOT = 1 << 1
+FLAG_SAT = 1 << 2
+
+
+def pack(fields, values):
+    """Pack (name, width) fields, the first one most significant."""
+    word = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), (name, value)
+        word = (word << width) | value
+    return word
+
+
+def unpack(fields, word):
+    out = {}
+    for name, width in reversed(fields):
+        out[name] = word & ((1 << width) - 1)
+        word >>= width
+    return out
+
+
+VER = [("valid", 1), ("slot", 16), ("idx", 1)]
+TAG = [("req_ver", 18), ("layers", 5), ("pair_ok", 1), ("sym_last", 1), ("grp_first", 1),
+       ("group", 7), ("half", 1), ("subc", 12), ("symbol", 4), ("slot", 16)]
+CTRL = [("enable", 1), ("n_prb", 9), ("pivot_thr", 24), ("pivot_skip", 1), ("hold_timeout", 24),
+        ("dl_inflight", 5), ("dl_power", 16)]
+PF_ROW = [("group", 7), ("ver", 18), ("row", 5), ("last", 1), ("data", 2048)]
+PUB = [("group", 7), ("ver", 18)]
+USER = [("side", 512), ("ver", 18), ("flags", 8), ("subc", 12), ("symbol", 4), ("slot", 16)]
+EVT = [("missing", 1), ("sat_count", 5), ("fifo_drop", 1), ("drop_slot", 16), ("drop_symbol", 4),
+       ("drop_subc", 12)]
+
+
+def ver_word(slot, idx):
+    return pack(VER, {"valid": 1, "slot": slot, "idx": idx})
+
+
+def to_u16(v):
+    return v & 0xFFFF
+
+
+def to_s16(v):
+    return v - 0x10000 if v & 0x8000 else v
+
+
+def pack_cplx(values):
+    word = 0
+    for e, (re, im) in enumerate(values):
+        word |= (to_u16(re) | (to_u16(im) << 16)) << (32 * e)
+    return word
+
+
+def unpack_cplx(word, count):
+    return [(to_s16((word >> (32 * e)) & 0xFFFF), to_s16((word >> (32 * e + 16)) & 0xFFFF))
+            for e in range(count)]
+
+
+class Weights:
+    """One group's weights: W[k][a], per-layer scale, shift, gain, noise, layer count, pivot."""
+
+    def __init__(self, rng, group, layers, pivot=0, big=False):
+        self.group = group
+        self.layers = layers
+        self.pivot = pivot
+        self.w = [[(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) if k < layers
+                   else (0, 0) for _ in range(NUM_ANT)] for k in range(NUM_LAYER)]
+        # a few layers are scaled so that they saturate, one has no shift
+        self.scale = [rng.randint(0, 65535) for _ in range(NUM_LAYER)]
+        self.shift = [rng.randint(40, 46) if not big else rng.randint(30, 36)
+                      for _ in range(NUM_LAYER)]
+        self.shift[1] = 0
+        self.scale[1] = rng.randint(0, 3)
+        self.shift[2] = 63
+        self.gain = [rng.randint(1, 65535) for _ in range(NUM_LAYER)]
+        self.nvar = [rng.randint(1, 65535) for _ in range(NUM_LAYER)]
+
+    def rows(self):
+        rows = [pack_cplx(self.w[k]) for k in range(NUM_LAYER)]
+        side = 0
+        for k in range(NUM_LAYER):
+            entry = (self.nvar[k] | (self.gain[k] << 16) | (self.scale[k] << 32)
+                     | (self.shift[k] << 48) | (0x3FF << 54))
+            side |= entry << (64 * k)
+        grp = (0xABCD | (self.group << 16) | (self.layers << 23) | (self.pivot << 28)
+               | (((1 << 35) - 1) << 29))
+        side |= grp << (64 * NUM_LAYER)
+        side |= ((1 << (2048 - 1088)) - 1) << 1088
+        rows.append(side)
+        return rows
+
+    def detect(self, y):
+        """Direct evaluation of x_k = sat16((acc_k * scale_k + 2^(shift_k-1)) >> shift_k)."""
+        out = []
+        sat = []
+        for k in range(NUM_LAYER):
+            acc_re = sum(self.w[k][a][0] * y[a][0] - self.w[k][a][1] * y[a][1]
+                         for a in range(NUM_ANT))
+            acc_im = sum(self.w[k][a][0] * y[a][1] + self.w[k][a][1] * y[a][0]
+                         for a in range(NUM_ANT))
+            vals = []
+            for acc in (acc_re, acc_im):
+                v = acc * self.scale[k]
+                if self.shift[k]:
+                    v = (v + (1 << (self.shift[k] - 1))) >> self.shift[k]
+                vals.append(v)
+            s = any(v > 32767 or v < -32768 for v in vals)
+            if k >= self.layers:
+                out.append((0, 0))
+                sat.append(False)
+            else:
+                out.append(tuple(max(-32768, min(32767, v)) for v in vals))
+                sat.append(s)
+        return out, sat
+
+
+class Store:
+    """Weight store model: a request is accepted when idle, rows follow after a short delay."""
+
+    def __init__(self, dut, delay=(2, 2), stall=0.0, seed=0):
+        self.dut = dut
+        self.delay = delay
+        self.stall = stall
+        self.rng = random.Random(seed)
+        self.published = {}
+        self.requests = []
+        self.pub_queue = []
+
+    def publish(self, group, ver, weights):
+        self.pub_queue.append((group, ver, weights))
+
+    async def run(self):
+        dut = self.dut
+        dut.pf_req_ready.value = 1
+        dut.pf_row_valid.value = 0
+        dut.pub_valid.value = 0
+        pending = []
+        req = None
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                # the store shares the datapath reset
+                pending = []
+                req = None
+            if req is not None:
+                ver, weights = self.published.get(req, (0, None))
+                rows = weights.rows() if weights else [0] * ROWS
+                self.requests.append(req)
+                delay = self.rng.randint(*self.delay)
+                pending = [None] * delay + [(req, ver, r, rows[r]) for r in range(ROWS)]
+            dut.pub_valid.value = 0
+            if self.pub_queue:
+                group, ver, weights = self.pub_queue.pop(0)
+                self.published[group] = (ver, weights)
+                dut.pub_valid.value = 1
+                dut.pub.value = pack(PUB, {"group": group, "ver": ver})
+            dut.pf_row_valid.value = 0
+            if pending:
+                item = pending.pop(0)
+                if item is not None:
+                    group, ver, row, data = item
+                    dut.pf_row_valid.value = 1
+                    dut.pf_row.value = pack(PF_ROW, {"group": group, "ver": ver, "row": row,
+                                                     "last": int(row == ROWS - 1), "data": data})
+            ready = int(not pending and self.rng.random() >= self.stall)
+            dut.pf_req_ready.value = ready
+            await ReadOnly()
+            req = None
+            if ready and int(dut.pf_req_valid.value):
+                req = int(dut.pf_req.value)
+
+
+class Bench:
+    def __init__(self, dut, n_prb, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.n_prb = n_prb
+        self.groups = (n_prb + 3) // 4
+        self.store = Store(dut)
+        self.expected = []
+        self.received = []
+        self.ready_prob = 1.0
+        self.missing_events = 0
+        self.drop_events = []
+        self.sat_total = 0
+        self.sent_at = {}
+        self.latencies = []
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
+        dut.ul_valid.value = 0
+        dut.ul_beat.value = 0
+        dut.ctrl.value = pack(CTRL, {"enable": 1, "n_prb": self.n_prb})
+        dut.rst_n.value = 0
+        dut.out_rst_n.value = 0
+        cocotb.start_soon(self.store.run())
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        dut.out_rst_n.value = 1
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            ready = int(self.rng.random() < self.ready_prob)
+            dut.m_ul_layer_tready.value = ready
+            await ReadOnly()
+            now = get_sim_time(unit="ns")
+            if int(dut.m_ul_layer_tvalid.value) and ready:
+                user = unpack(USER, int(dut.m_ul_layer_tuser.value))
+                key = (user["slot"], user["symbol"], user["subc"])
+                if key in self.sent_at:
+                    self.latencies.append(round((now - self.sent_at.pop(key)) / PERIOD_NS))
+                self.received.append((int(dut.m_ul_layer_tdata.value), user,
+                                      int(dut.m_ul_layer_tlast.value)))
+            evt = unpack(EVT, int(dut.evt.value))
+            self.missing_events += evt["missing"]
+            self.sat_total += evt["sat_count"]
+            if evt["fifo_drop"]:
+                self.drop_events.append((evt["drop_slot"], evt["drop_symbol"], evt["drop_subc"]))
+
+    def expect(self, slot, symbol, subc, last, mode, weights=None, ver=0, y=None):
+        if mode == "use":
+            values, sat = weights.detect(y)
+            side = 0
+            for k in range(min(weights.layers, NUM_LAYER)):
+                side |= (weights.nvar[k] | (weights.gain[k] << 16)) << (32 * k)
+            flags = (FLAG_PIVOT if weights.pivot else 0) | (FLAG_SAT if any(sat) else 0)
+            data = pack_cplx(values)
+            exp_ver = ver
+        else:
+            data, side, exp_ver = 0, 0, 0
+            flags = FLAG_MISSING if mode == "missing" else 0
+        user = {"side": side, "ver": exp_ver, "flags": flags, "subc": subc, "symbol": symbol,
+                "slot": slot}
+        self.expected.append((data, user, int(last)))
+
+    async def symbol(self, slot, symbol, req_ver, layers, modes, weights, gaps=0, length=None):
+        """Stream one symbol; modes[g] is the expected occurrence of group g."""
+        dut = self.dut
+        n_sc = 12 * self.n_prb
+        for sc in range(n_sc if length is None else length):
+            group = sc // SC_PER_GROUP
+            y = [(self.rng.randint(-32768, 32767), self.rng.randint(-32768, 32767))
+                 for _ in range(NUM_ANT)]
+            for half in (0, 1):
+                tag = {"req_ver": req_ver, "layers": layers[group], "pair_ok": half,
+                       "sym_last": int(sc == n_sc - 1), "grp_first": int(sc % SC_PER_GROUP == 0
+                                                                         and half == 0),
+                       "group": group, "half": half, "subc": sc, "symbol": symbol, "slot": slot}
+                data = pack_cplx(y[half * ANT_PER_BEAT:(half + 1) * ANT_PER_BEAT])
+                dut.ul_valid.value = 1
+                dut.ul_beat.value = (pack(TAG, tag) << 1024) | data
+                if half:
+                    self.sent_at[(slot, symbol, sc)] = get_sim_time(unit="ns")
+                await RisingEdge(dut.clk)
+                dut.ul_valid.value = 0
+                for _ in range(gaps):
+                    await RisingEdge(dut.clk)
+            self.expect(slot, symbol, sc, sc == n_sc - 1, modes[group], weights.get(group),
+                        req_ver, y)
+
+    async def drain(self, cycles=60):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+
+    def check(self, count=None):
+        assert len(self.received) == len(self.expected), \
+            f"{len(self.received)} beats received, {len(self.expected)} expected"
+        for i, (got, exp) in enumerate(zip(self.received, self.expected)):
+            g_data, g_user, g_last = got
+            e_data, e_user, e_last = exp
+            assert g_user == e_user, f"beat {i}: tuser {g_user} expected {e_user}"
+            assert g_last == e_last, f"beat {i}: tlast {g_last} expected {e_last}"
+            if g_data != e_data:
+                got_v = unpack_cplx(g_data, NUM_LAYER)
+                exp_v = unpack_cplx(e_data, NUM_LAYER)
+                raise AssertionError(f"beat {i} ({e_user['subc']}): layers {got_v} "
+                                     f"expected {exp_v}")
+
+
+@cocotb.test()
+async def detection_and_prefetch(dut):
+    """Weights used, missing, zero layers, layer mask, redo on publication, fixed latency."""
+    tb = Bench(dut, n_prb=6, seed=11)
+    v1 = ver_word(3, 0)
+    v2 = ver_word(3, 1)
+    w1 = {0: Weights(tb.rng, 0, 16, pivot=1), 1: Weights(tb.rng, 1, 5)}
+    w2 = {0: Weights(tb.rng, 0, 3), 1: Weights(tb.rng, 1, 16, big=True)}
+    for g, w in w1.items():
+        tb.store.publish(g, v1, w)
+    await tb.start()
+    await tb.drain(30)
+
+    # every group used, with the fixed latency
+    await tb.symbol(3, 0, v1, [16, 5], ["use", "use"], w1)
+    await tb.drain(40)
+    assert tb.latencies and all(t == OUT_LATENCY for t in tb.latencies), \
+        f"latencies {sorted(set(tb.latencies))}"
+
+    # a version nobody published: every group missing, one event each
+    await tb.symbol(3, 1, v2, [16, 5], ["missing", "missing"], {})
+    await tb.drain(40)
+    assert tb.missing_events == 2, f"{tb.missing_events} missing events"
+
+    # group 1 of version 2 is published now; group 0 while it is awaited, which redoes its
+    # prefetch
+    tb.store.publish(1, v2, w2[1])
+    await tb.drain(40)
+    await tb.symbol(3, 2, v1, [16, 0], ["use", "zero"], {0: w1[0]})
+    await tb.drain(10)
+    tb.store.publish(0, v2, w2[0])
+    await tb.drain(40)
+    await tb.symbol(3, 3, v2, [3, 16], ["use", "use"], w2, gaps=1)
+    await tb.drain(60)
+
+    # a short symbol leaves group 1 of the same version in the next buffer, so group 0 of the
+    # following symbol must not use it
+    await tb.symbol(3, 4, v2, [3, 16], ["use", "use"], w2, length=SC_PER_GROUP)
+    await tb.symbol(3, 5, v2, [3, 16], ["missing", "use"], w2)
+    await tb.drain(60)
+    tb.check()
+    assert tb.missing_events == 3
+    assert all(t == OUT_LATENCY for t in tb.latencies), f"latencies {sorted(set(tb.latencies))}"
+    assert tb.sat_total > 0, "no saturation was exercised"
+    assert not tb.drop_events
+
+
+@cocotb.test()
+async def backpressure_and_drop(dut):
+    """Random tready keeps order, a held tready fills the FIFO to 512 and drops the rest."""
+    tb = Bench(dut, n_prb=4, seed=5)
+    v1 = ver_word(9, 0)
+    w1 = {0: Weights(tb.rng, 0, 16)}
+    tb.store.publish(0, v1, w1[0])
+    await tb.start()
+    await tb.drain(30)
+    tb.ready_prob = 0.4
+    for symbol in range(3):
+        await tb.symbol(9, symbol, v1, [16], ["use"], w1)
+    tb.ready_prob = 1.0
+    await tb.drain(200)
+    tb.check()
+
+    # hold tready low across 11 symbols of 48 subcarriers
+    tb.ready_prob = 0.0
+    await tb.drain(2)
+    first = len(tb.expected)
+    for symbol in range(11):
+        await tb.symbol(9, symbol + 3, v1, [16], ["use"], w1)
+    await tb.drain(40)
+    total = len(tb.expected) - first
+    kept = tb.expected[:first + FIFO_DEPTH]
+    dropped = tb.expected[first + FIFO_DEPTH:]
+    assert len(tb.drop_events) == total - FIFO_DEPTH, \
+        f"{len(tb.drop_events)} drops for {total} beats"
+    assert tb.drop_events == [(u["slot"], u["symbol"], u["subc"]) for _, u, _ in dropped]
+    tb.expected = kept
+    tb.ready_prob = 1.0
+    await tb.drain(FIFO_DEPTH + 100)
+    tb.check()
+
+
+@cocotb.test()
+async def soft_reset_holds_offered_beat(dut):
+    """A datapath reset keeps the offered beat until it is accepted, then the stream is idle."""
+    tb = Bench(dut, n_prb=1, seed=7)
+    v1 = ver_word(1, 0)
+    w1 = {0: Weights(tb.rng, 0, 16)}
+    tb.store.publish(0, v1, w1[0])
+    await tb.start()
+    await tb.drain(30)
+    tb.ready_prob = 0.0
+    await tb.symbol(1, 0, v1, [16], ["use"], w1)
+    await tb.drain(30)
+    assert int(dut.m_ul_layer_tvalid.value) == 1
+    held = (int(dut.m_ul_layer_tdata.value), int(dut.m_ul_layer_tuser.value))
+
+    dut.rst_n.value = 0
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+        assert int(dut.m_ul_layer_tvalid.value) == 1
+        assert (int(dut.m_ul_layer_tdata.value), int(dut.m_ul_layer_tuser.value)) == held
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.m_ul_layer_tvalid.value) == 1
+    tb.ready_prob = 1.0
+    await tb.drain(5)
+    assert len(tb.received) == 1
+    assert tb.received[0][:2] == (held[0], unpack(USER, held[1]))
+    assert tb.received[0] == tb.expected[0]
+    assert int(dut.m_ul_layer_tvalid.value) == 0
+
+    # after the reset, the first occurrence has no weights yet unless they are loaded in time
+    tb.expected = tb.expected[:1]
+    await tb.drain(30)
+    await tb.symbol(1, 1, v1, [16], ["use"], w1)
+    await tb.drain(40)
+    tb.check()
+
+
+@cocotb.test()
+async def random_prefetch_timing(dut):
+    """Random store delays, stalls, publications, gaps and tready: every beat is either detected
+    with the weights of the version it asks for, or flagged missing and zero."""
+    tb = Bench(dut, n_prb=5, seed=23)
+    tb.store.delay = (1, 6)
+    tb.store.stall = 0.2
+    groups = tb.groups
+    weights = {}
+    version = 1
+    for g in range(groups):
+        weights[(g, version)] = Weights(tb.rng, g, tb.rng.randint(1, 16), pivot=g % 2)
+        tb.store.publish(g, ver_word(version, 0), weights[(g, version)])
+    await tb.start()
+    await tb.drain(30)
+    tb.ready_prob = 0.7
+
+    sent = []
+    for symbol in range(10):
+        if symbol % 3 == 2:
+            version += 1
+            # the new version reaches the store in a random order during the previous symbol
+            for g in tb.rng.sample(range(groups), groups):
+                weights[(g, version)] = Weights(tb.rng, g, tb.rng.randint(1, 16), pivot=g % 2)
+                tb.store.publish(g, ver_word(version, 0), weights[(g, version)])
+        req_ver = ver_word(version, 0)
+        layers = [tb.rng.choice([0, 16, 4]) if symbol == 5 else 16 for _ in range(groups)]
+        start = len(tb.expected)
+        await tb.symbol(2, symbol, req_ver, layers, ["use"] * groups,
+                        {g: weights[(g, version)] for g in range(groups)},
+                        gaps=tb.rng.choice([0, 0, 1, 3]))
+        for i in range(start, len(tb.expected)):
+            sent.append((symbol, layers, version, tb.expected[i]))
+    tb.ready_prob = 1.0
+    await tb.drain(200)
+
+    assert len(tb.received) == len(sent), f"{len(tb.received)} beats for {len(sent)} pairs"
+    used = missing = zero = 0
+    missing_occurrences = set()
+    for (symbol, layers, version, expected), got in zip(sent, tb.received):
+        e_data, e_user, e_last = expected
+        g_data, g_user, g_last = got
+        group = e_user["subc"] // SC_PER_GROUP
+        assert (g_user["slot"], g_user["symbol"], g_user["subc"], g_last) == \
+            (e_user["slot"], e_user["symbol"], e_user["subc"], e_last)
+        if layers[group] == 0:
+            zero += 1
+            assert (g_data, g_user["flags"], g_user["ver"], g_user["side"]) == (0, 0, 0, 0)
+        elif g_user["flags"] & FLAG_MISSING:
+            missing += 1
+            missing_occurrences.add((symbol, group))
+            assert (g_data, g_user["flags"], g_user["ver"], g_user["side"]) == \
+                (0, FLAG_MISSING, 0, 0)
+        else:
+            used += 1
+            assert (g_data, g_user, g_last) == expected, \
+                f"symbol {symbol} subcarrier {e_user['subc']} differs from version {version}"
+    assert tb.missing_events == len(missing_occurrences)
+    assert used and missing, f"{used} used, {missing} missing, {zero} zero beats"
+    dut._log.info("%d used, %d missing, %d zero-layer beats", used, missing, zero)
+
+
+@cocotb.test()
+async def resets_in_traffic(dut):
+    """System and datapath resets in mid-symbol, and a beat in the first cycle after each."""
+    tb = Bench(dut, n_prb=1, seed=3)
+    v1 = ver_word(4, 1)
+    w1 = {0: Weights(tb.rng, 0, 16)}
+    tb.store.publish(0, v1, w1[0])
+    await tb.start()
+    await tb.drain(30)
+
+    async def first_cycle(valid, held=None):
+        await ReadOnly()
+        assert int(dut.m_ul_layer_tvalid.value) == valid
+        if held is None:
+            assert int(dut.m_ul_layer_tdata.value) == 0
+            assert int(dut.m_ul_layer_tuser.value) == 0
+            assert int(dut.m_ul_layer_tlast.value) == 0
+        else:
+            assert (int(dut.m_ul_layer_tdata.value), int(dut.m_ul_layer_tuser.value)) == held
+
+    # system reset while beats are in the pipeline and the FIFO
+    tb.ready_prob = 0.5
+    await tb.symbol(4, 0, v1, [16], ["use"], w1, length=8)
+    dut.rst_n.value = 0
+    dut.out_rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    kept = len(tb.received)
+    assert tb.received == tb.expected[:kept]
+    tb.expected = tb.expected[:kept]
+    dut.rst_n.value = 1
+    dut.out_rst_n.value = 1
+    cocotb.start_soon(first_cycle(0))
+    await tb.symbol(4, 1, v1, [16], ["missing"], w1)
+    await tb.symbol(4, 2, v1, [16], ["use"], w1)
+    await tb.drain(60)
+    tb.check()
+    assert tb.missing_events == 1
+
+    # datapath reset with a beat offered and more in the FIFO
+    tb.ready_prob = 0.0
+    await tb.drain(2)
+    await tb.symbol(4, 3, v1, [16], ["use"], w1)
+    await tb.drain(30)
+    held = (int(dut.m_ul_layer_tdata.value), int(dut.m_ul_layer_tuser.value))
+    tb.expected = tb.expected[:len(tb.received) + 1]
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    cocotb.start_soon(first_cycle(1, held))
+    await tb.symbol(4, 4, v1, [16], ["missing"], w1)
+    tb.ready_prob = 1.0
+    await tb.drain(60)
+    tb.check()
+    assert tb.missing_events == 2
