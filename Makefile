@@ -19,7 +19,7 @@ lint:
 	slang -q -F rtl/olm_top.f --top olm_top
 
 test: venv
-	$(PY) -m pytest -n $(JOBS) --dist loadfile dv/tests
+	$(PY) -m pytest -n $(JOBS) --dist loadfile $(PYTEST_ARGS) dv/tests
 
 elab:
 	yosys -q -s syn/elab.ys
@@ -28,7 +28,7 @@ mutants: venv
 	$(PY) scripts/mutants.py run
 
 formal:
-	$(MAKE) -C formal
+	set -e; for f in formal/*/*.sby; do sby -f $$f; done
 
 clean:
 	rm -rf build

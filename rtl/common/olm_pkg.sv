@@ -264,6 +264,7 @@ package olm_pkg;
     ver_t                    ver;
     ver_t                    prev_ver;
     logic                    pivot_flag;
+    logic [NUM_LAYER-1:0]    pivot_mask;
   } wform_cmd_t;
 
   typedef enum logic [1:0] {
@@ -389,7 +390,8 @@ package olm_pkg;
     CE_SYMBOL   = 3'd2,
     CE_LATE     = 3'd3,
     CE_DISABLED = 3'd4,
-    CE_GROUP    = 3'd5
+    CE_GROUP    = 3'd5,
+    CE_DIR      = 3'd6
   } ce_cause_e;
 
   typedef struct packed {

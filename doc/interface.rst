@@ -1,0 +1,989 @@
+Interface specification
+=======================
+
+Olinda-MIMO is one synchronous block on ``clk`` (368.64 MHz). Antenna data, channel estimates
+and downlink layers enter on three AXI4-Stream inputs that have no ``tready``, detected uplink
+layers and precoded downlink antennas leave on two AXI4-Stream outputs with ``tready``, and
+software controls the block through an APB4 slave. This document specifies what is seen at those
+ports and registers. The numerics of the Gram matrix, the inversion, the weight formation and the
+detection are specified in doc/gram.rst, doc/inv.rst, doc/wform.rst and doc/ulapply.rst, and the
+rules of the weight store in doc/wstore.rst.
+
+The downlink path is not built in this release. Its ports exist with their final widths,
+``m_dl_ant_tvalid`` is never asserted, every ``s_dl_layer`` beat is discarded and counted, and
+every downlink channel-estimate group is dropped with cause ``DIR`` after its checks.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 12 58
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock, every port is sampled on its rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - system reset, active low, asserted asynchronously, released through a two-stage
+       synchronizer
+   * - ``s_ul_ant_tvalid``
+     - in
+     - 1
+     - uplink antenna beat valid
+   * - ``s_ul_ant_tdata``
+     - in
+     - 1,024
+     - 32 antennas of 16-bit I and Q
+   * - ``s_ul_ant_tuser``
+     - in
+     - 33
+     - ``ul_ant_user_t``
+   * - ``s_ul_ant_tlast``
+     - in
+     - 1
+     - last beat of the symbol
+   * - ``s_ce_tvalid``
+     - in
+     - 1
+     - channel-estimate beat valid
+   * - ``s_ce_tdata``
+     - in
+     - 1,024
+     - 32 antennas of one layer, 16-bit I and Q
+   * - ``s_ce_tuser``
+     - in
+     - 28
+     - ``ce_user_t``
+   * - ``s_ce_tlast``
+     - in
+     - 1
+     - last beat of the group
+   * - ``s_dl_layer_tvalid``
+     - in
+     - 1
+     - downlink layer beat valid
+   * - ``s_dl_layer_tdata``
+     - in
+     - 512
+     - 16 layers of 16-bit I and Q
+   * - ``s_dl_layer_tuser``
+     - in
+     - 32
+     - ``dl_layer_user_t``
+   * - ``s_dl_layer_tlast``
+     - in
+     - 1
+     - last beat of the symbol
+   * - ``m_ul_layer_tvalid``
+     - out
+     - 1
+     - detected subcarrier valid
+   * - ``m_ul_layer_tready``
+     - in
+     - 1
+     - detected subcarrier accepted
+   * - ``m_ul_layer_tdata``
+     - out
+     - 512
+     - 16 layers of 16-bit I and Q
+   * - ``m_ul_layer_tuser``
+     - out
+     - 570
+     - ``ul_layer_user_t``
+   * - ``m_ul_layer_tlast``
+     - out
+     - 1
+     - last subcarrier of the symbol
+   * - ``m_dl_ant_tvalid``
+     - out
+     - 1
+     - precoded antenna beat valid, always low in this release
+   * - ``m_dl_ant_tready``
+     - in
+     - 1
+     - precoded antenna beat accepted, ignored in this release
+   * - ``m_dl_ant_tdata``
+     - out
+     - 1,024
+     - 32 antennas of 16-bit I and Q, zero in this release
+   * - ``m_dl_ant_tuser``
+     - out
+     - 57
+     - ``dl_ant_user_t``, zero in this release
+   * - ``m_dl_ant_tlast``
+     - out
+     - 1
+     - last beat of the symbol, low in this release
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - byte address, bits [1:0] are ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - byte strobes of a write
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data, valid while ``s_apb_pready`` is high
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - transfer complete
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - unmapped address, valid while ``s_apb_pready`` is high
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, active high, level
+
+Streams
+-------
+
+Sample layout
+~~~~~~~~~~~~~
+
+A complex sample is 32 bits with I in the lower 16 bits and Q in the upper 16 bits, both two's
+complement. An antenna beat of 1,024 bits holds 32 antennas, antenna ``a`` of the beat in bits
+``[32a+31:32a]``. The first beat of a subcarrier (half 0) holds antennas 0 to 31 and the second
+(half 1) holds antennas 32 to 63. A layer beat of 512 bits holds 16 layers, layer ``k`` in bits
+``[32k+31:32k]``.
+
+User fields
+~~~~~~~~~~~
+
+Each ``tuser`` is a packed struct of ``olm_pkg`` whose first field is the most significant.
+
+.. list-table:: ``s_ul_ant_tuser`` (``ul_ant_user_t``)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [32]
+     - ``half``
+     - 0 for antennas 0 to 31, 1 for antennas 32 to 63
+   * - [31:20]
+     - ``subc``
+     - subcarrier, 0 to 12 N_PRB - 1
+   * - [19:16]
+     - ``symbol``
+     - symbol in the slot, 0 to 13
+   * - [15:0]
+     - ``slot``
+     - slot number, any value, wraps at 65,536
+
+.. list-table:: ``s_ce_tuser`` (``ce_user_t``)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [27:21]
+     - ``group``
+     - group number, 0 to ceil(N_PRB/4) - 1
+   * - [20:17]
+     - ``symbol``
+     - symbol of the DMRS (uplink) or SRS (downlink) the estimate comes from
+   * - [16:1]
+     - ``slot``
+     - slot of that symbol
+   * - [0]
+     - ``dir``
+     - 0 uplink, 1 downlink
+
+.. list-table:: ``s_dl_layer_tuser`` (``dl_layer_user_t``)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [31:20]
+     - ``subc``
+     - subcarrier
+   * - [19:16]
+     - ``symbol``
+     - symbol in the slot
+   * - [15:0]
+     - ``slot``
+     - slot number
+
+.. list-table:: ``m_ul_layer_tuser`` (``ul_layer_user_t``)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [58+32k+31:58+32k+16]
+     - ``side[k].gain``
+     - unbiasing gain of layer ``k`` (``pfloat16_t``), k = 0 to 15
+   * - [58+32k+15:58+32k]
+     - ``side[k].nvar``
+     - post-detection noise variance of layer ``k`` (``pfloat16_t``)
+   * - [57]
+     - ``ver.valid``
+     - set when weights were used
+   * - [56:41]
+     - ``ver.slot``
+     - slot of the version of the weights used
+   * - [40]
+     - ``ver.idx``
+     - DMRS index of the version of the weights used
+   * - [39:32]
+     - ``flags``
+     - bit 0 missing weights, bit 1 pivot, bit 2 saturation, bits 7 to 3 zero
+   * - [31:20]
+     - ``subc``
+     - subcarrier, copied from the input
+   * - [19:16]
+     - ``symbol``
+     - symbol, copied from the input
+   * - [15:0]
+     - ``slot``
+     - slot, copied from the input
+
+.. list-table:: ``m_dl_ant_tuser`` (``dl_ant_user_t``), reserved for the downlink
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [56:41]
+     - ``ver``
+     - downlink weight version (commit count of the group)
+   * - [40:33]
+     - ``flags``
+     - bit 0 missing weights, bit 1 pivot, bit 2 saturation
+   * - [32]
+     - ``half``
+     - 0 for antennas 0 to 31, 1 for antennas 32 to 63
+   * - [31:20]
+     - ``subc``
+     - subcarrier
+   * - [19:16]
+     - ``symbol``
+     - symbol
+   * - [15:0]
+     - ``slot``
+     - slot
+
+A ``pfloat16_t`` value is ``(1 + frac/1024) * 2^(exp - 32)`` with ``exp`` in bits [15:10] and
+``frac`` in bits [9:0], and it is zero when ``exp`` is 0.
+
+Symbols, subcarriers and groups
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+N_PRB is the value of ``CTRL.N_PRB`` (1 to 273). A symbol has 12 N_PRB subcarriers, sent as
+24 N_PRB beats on ``s_ul_ant`` in the order subcarrier 0 half 0, subcarrier 0 half 1,
+subcarrier 1 half 0, and so on, with ``tlast`` on the last beat. Subcarrier ``c`` belongs to group
+``floor(c/48)``. There are ceil(N_PRB/4) groups, and the last one holds 12, 24 or 36 subcarriers
+when N_PRB is not a multiple of 4 (at 273 PRBs, 69 groups and 12 subcarriers in group 68).
+
+Input rates
+~~~~~~~~~~~
+
+None of the inputs can be stopped. A source must keep to these rates, and a source that breaks
+them loses data as described under Errors and events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - beats
+     - rate
+   * - ``s_ul_ant``
+     - two per subcarrier, 24 N_PRB per symbol
+     - up to one beat per cycle
+   * - ``s_ce``
+     - 2L per group (L is the group's layer count), layer-major, beat ``b`` is layer
+       ``floor(b/2)``, half ``b mod 2``
+     - up to one beat per cycle, one group per 190 cycles sustained
+   * - ``s_dl_layer``
+     - one per subcarrier
+     - at most one beat every two cycles
+
+The ``tuser`` of a channel-estimate group is taken from its first beat. The first beat of a group
+is the first beat after a beat with ``tlast``, or the first beat after either reset.
+
+Uplink output
+~~~~~~~~~~~~~
+
+Every subcarrier whose two beats arrive as a pair (half 0, then half 1 of the same slot, symbol
+and subcarrier in the next accepted beat) gives exactly one ``m_ul_layer`` beat, in input order.
+``m_ul_layer_tlast`` is set on the output of a subcarrier whose half-1 beat carried
+``s_ul_ant_tlast``. With ``m_ul_layer_tready`` held high, the output follows the half-1 beat by
+exactly 22 cycles, whatever the layer count, load or weight state. Outputs go through a
+512-entry FIFO, so ``tready`` may be low for a while without loss. When 512 beats are held, each
+further beat is dropped and reported.
+
+The weights of a group are checked once per group occurrence (one group in one symbol), at its
+first beat, and the result holds for every subcarrier of the occurrence:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition at the first beat
+     - output
+   * - uplink layer count of the group in the beat's slot is 0
+     - zeros, no flag, ``ver`` 0
+   * - weights of the required version (next section) are loaded
+     - detected layers
+   * - otherwise (missing weights)
+     - zeros, flag bit 0, ``ver`` 0, zero gains and noise variances
+
+With weights in use, ``ver`` is their version, flag bit 1 (pivot) is set when they were formed
+with a pivot below ``PIVOT.THR``, and flag bit 2 (saturation) is set when any layer below the
+layer count saturated. Layers at or above the layer count with which the weights were formed are
+output as zero with zero gain and noise variance. On missing-weights and zero-layer beats, flag
+bits 1 and 2 are 0.
+
+Weight versions
+~~~~~~~~~~~~~~~
+
+An uplink weight version is a pair (slot, index): the slot of a DMRS symbol and the index of that
+symbol among the group's DMRS symbols in that slot's allocation (0 for the first set bit of the
+DMRS mask, 1 for the second). A channel-estimate group of slot ``n``, DMRS symbol ``d``, produces
+version (n, index of d).
+
+The data of slot ``n``, symbol ``s``, group ``g`` require the version from the latest DMRS symbol
+of ``g`` before ``s``:
+
+1. If slot ``n``'s allocation has a DMRS symbol of ``g`` strictly before ``s``, the version is
+   (n, i), where ``i`` is the index of the latest such symbol.
+2. Otherwise, if the previous allocation table is that of slot ``n - 1`` (modulo 65,536) and it
+   has a DMRS symbol of ``g``, the version is (n - 1, i) for the last DMRS symbol of ``g`` in it.
+3. Otherwise there is no valid version. The group is output as missing, unless its uplink layer
+   count is 0.
+
+The data of a DMRS symbol therefore use the version from before it, and the next symbol switches.
+Weights older than the previous slot are never used. Only the two lowest set bits of a DMRS mask
+count, and higher set bits are ignored everywhere.
+
+Downlink output
+~~~~~~~~~~~~~~~
+
+The downlink precoder is not built. ``m_dl_ant_tvalid`` stays low and the other ``m_dl_ant``
+outputs are zero.
+
+Allocation
+----------
+
+The allocation holds, for each of the 69 groups, the entry below. Three tables exist: the shadow,
+which software writes through the allocation window, the active table, and the previous table.
+The active and previous tables each carry a slot number and a valid bit.
+
+.. list-table:: allocation entry
+   :header-rows: 1
+
+   * - field
+     - range
+     - meaning
+   * - ``ul_layers``
+     - 0 to 16
+     - uplink layer count L of the group, also the CE group length 2L
+   * - ``dl_layers``
+     - 0 to 16
+     - downlink layer count of the group
+   * - ``ul_nvar``
+     - ``ufloat16_t``
+     - uplink noise variance added to the Gram diagonal
+   * - ``dl_reg``
+     - ``ufloat16_t``
+     - downlink regularization
+   * - ``dmrs_mask``
+     - 14 bits
+     - bit ``s`` set when symbol ``s`` carries uplink DMRS for the group, at most two bits count
+   * - ``srs_mask``
+     - 14 bits
+     - bit ``s`` set when symbol ``s`` carries SRS for the group
+
+A ``ufloat16_t`` value is ``mant * 2^exp`` in units of the channel-estimate LSB squared, with
+``exp`` in bits [15:11] and ``mant`` in bits [10:0].
+
+Slot boundary
+~~~~~~~~~~~~~
+
+A slot boundary occurs at an accepted ``s_ul_ant`` beat whose ``slot`` differs from the active
+table's slot number, and at any accepted beat while the active table is not valid. At the boundary the active
+table, with its slot number, becomes the previous table. If the shadow is armed, its contents
+become the active table and the shadow is disarmed (a swap, counted in ``SWAP_CNT``). Otherwise
+the active contents stay and are carried over to the new slot (a carry, counted in
+``CARRY_CNT`` and reported in ``STATUS.CARRY``). In both cases the active table takes the beat's
+slot number and becomes valid, and ``STATUS.SLOT`` is set. The shadow keeps its contents.
+
+Accepted means received while the datapath is out of reset and ``CTRL.ENABLE`` is 1, with a
+subcarrier below 12 N_PRB. The slot number and valid bit of both tables are kept through the soft
+reset, so a stream resumed in the same slot after a soft reset causes no boundary. After
+``rst_n`` every table is zero and both valid bits are clear.
+
+A beat of slot ``n`` is processed with the tables as they are after any boundary that the beat
+itself causes. The table of a slot is the active or the previous table whose valid bit is set and
+whose slot number equals it.
+
+Channel-estimate groups
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel-estimate group of slot ``m`` uses the table of slot ``m``, whether it is active or
+previous. The CE of a DMRS or SRS in the last symbols of a slot, which arrives after the next
+slot has started, therefore still finds its allocation. A group that passes every check becomes a
+weight job, whose weights are published in the weight store within 2,000 cycles of the group's
+last beat (doc/wstore.rst).
+
+A group is dropped, its beats discarded, when one of these causes applies. Only the first cause
+that applies in the order of the table is reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - cause
+     - condition
+   * - 4
+     - ``DISABLED``
+     - a beat of the group arrived while ``CTRL.ENABLE`` was 0
+   * - 0
+     - ``NO_SLOT``
+     - no free H slot at the first beat (see below)
+   * - 5
+     - ``GROUP``
+     - ``group`` at or above ceil(N_PRB/4)
+   * - 3
+     - ``LATE``
+     - no table for the group's slot (older than the previous table, or newer than the active one)
+   * - 2
+     - ``SYMBOL``
+     - ``symbol`` is not one of the group's DMRS symbols (uplink) or SRS symbols (downlink) in that
+       table
+   * - 1
+     - ``LENGTH``
+     - the group's beat count is not 2L, with L the uplink (or downlink) layer count in that
+       table, and L = 0 always counts as wrong
+   * - 6
+     - ``DIR``
+     - a downlink group, which this release does not process
+
+The block holds 16 H slots. A group takes one at its first beat and frees it when its job retires
+or when it is dropped. Eight slots are kept for uplink groups, so a downlink group can take a slot
+only while fewer than eight downlink groups hold one. At one group per 190 cycles about eight
+uplink jobs are in flight, so a burst of more than about eight groups faster than that rate can
+exhaust the slots.
+
+Required-version lookups of ``s_ul_ant`` beats use the table of the beat's own slot and the table
+before it, as described under Weight versions.
+
+Registers
+---------
+
+APB transfers
+~~~~~~~~~~~~~
+
+Every transfer has exactly one wait state. ``s_apb_pready`` is low in the first cycle of the
+access phase and high in the second, so a transfer takes three cycles (setup, wait, completion).
+Read data are sampled in the wait cycle, so a read returns the register contents of that cycle
+and an event in that same cycle is not in the value read, but is not lost. A write takes effect at
+the clock edge that ends the completion cycle. Bytes whose ``s_apb_pstrb`` bit is 0 are not
+written. ``s_apb_pslverr`` is set for an address that no register decodes, and such a read returns
+0 and such a write does nothing. A write to a read-only register is ignored without error.
+``s_apb_pprot`` is ignored.
+
+Access types:
+
+* RO: read only.
+* RW: read and write.
+* W1C: read, and writing 1 to a bit clears it.
+* W1S: writing 1 starts an action, the read value shows its state.
+* WC: read, and a write with any strobe set clears the whole register.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 14 48
+
+   * - offset
+     - name
+     - access
+     - reset
+     - description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4F4C4D49
+     - block identifier ("OLMI")
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00000100
+     - release: [23:16] major, [15:8] minor, [7:0] patch (0.1.0)
+   * - 0x008
+     - ``HWCFG``
+     - RO
+     - 0x10451040
+     - [7:0] antennas (64), [15:8] layers (16), [23:16] groups (69), [31:24] H slots (16)
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0x01110000
+     - control, see below
+   * - 0x014
+     - ``PIVOT``
+     - RW
+     - 0x00000000
+     - [23:0] ``THR`` pivot threshold, [31] ``SKIP`` pivot policy
+   * - 0x018
+     - ``HOLD_TIMEOUT``
+     - RW
+     - 0x00008000
+     - [23:0] publication hold timeout in cycles
+   * - 0x01C
+     - ``DL_INFLIGHT``
+     - RW
+     - 0x00000008
+     - [4:0] downlink jobs in flight at most
+   * - 0x020
+     - ``DL_POWER``
+     - RW
+     - 0x00008400
+     - [15:0] per-antenna power limit (``ufloat16_t``)
+   * - 0x030
+     - ``STATUS``
+     - W1C
+     - 0x00000000
+     - event status, see below
+   * - 0x034
+     - ``IRQ_EN``
+     - RW
+     - 0x00000000
+     - interrupt enable, one bit per ``STATUS`` bit
+   * - 0x038
+     - ``IRQ_PENDING``
+     - RO
+     - 0x00000000
+     - ``STATUS & IRQ_EN``
+   * - 0x040
+     - ``ALLOC_CTRL``
+     - W1S
+     - 0x00000000
+     - [0] ``ARM``, writing 1 arms the shadow, reads 1 while armed
+   * - 0x050
+     - ``CE_DROP_INFO``
+     - RO
+     - 0x00000000
+     - last dropped CE group: [2:0] cause code, [14:8] group
+   * - 0x054
+     - ``PIVOT_INFO``
+     - RO
+     - 0x00000000
+     - last retired job with a pivot below threshold: [6:0] group, [15] direction
+   * - 0x058
+     - ``TIMEOUT_INFO``
+     - RO
+     - 0x00000000
+     - last discarded uplink publication: [6:0] group
+   * - 0x060
+     - ``FIFO_FIRST``
+     - RO
+     - 0x00000000
+     - first dropped output: [15:0] slot, [19:16] symbol, [31:20] subcarrier
+   * - 0x064
+     - ``FIFO_LAST``
+     - RO
+     - 0x00000000
+     - last dropped output, same layout
+   * - 0x068
+     - ``WLAT_MAX``
+     - WC
+     - 0x00000000
+     - [15:0] largest uplink weight latency in cycles
+   * - 0x100 to 0x134
+     - event counters
+     - WC
+     - 0x00000000
+     - see below
+   * - 0x140 to 0x158
+     - ``CE_DROP_CNT[c]``
+     - WC
+     - 0x00000000
+     - dropped CE groups of cause code ``c`` at 0x140 + 4c
+   * - 0x400 to 0x84F
+     - allocation window
+     - RW
+     - 0x00000000
+     - shadow entry of group ``g``, word ``w`` at 0x400 + 16g + 4w
+
+Unlisted offsets, including 0x850 and above, are unmapped. Fields not listed read 0 and ignore
+writes.
+
+.. list-table:: ``CTRL``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - access
+     - reset
+     - description
+   * - [0]
+     - ``ENABLE``
+     - RW
+     - 0
+     - inputs are processed while 1 and dropped while 0
+   * - [1]
+     - ``SOFT_RST``
+     - W1S
+     - 0
+     - writing 1 resets the datapath, reads 1 until the datapath has left reset
+   * - [24:16]
+     - ``N_PRB``
+     - RW
+     - 273
+     - PRBs per symbol, a write of 0 or of more than 273 leaves the field unchanged
+
+``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT`` and ``DL_POWER`` must not change while
+traffic runs. ``ENABLE`` may change at any time and applies to every beat from the cycle after
+the write. The threshold format of ``PIVOT.THR`` is given in doc/inv.rst. With ``PIVOT.SKIP`` at 0
+a pivot below the threshold is clamped, the weights are published and the group's outputs carry
+the pivot flag. With ``PIVOT.SKIP`` at 1 the job's weights are discarded and the group keeps its
+published version. A write of more than 16 to ``DL_INFLIGHT`` stores 16, and a full-rate SRS symbol
+needs at least 7.
+
+An uplink publication that the weight store holds for more than ``HOLD_TIMEOUT`` cycles is
+discarded (doc/wstore.rst).
+
+Status and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``STATUS``, ``IRQ_EN`` and ``IRQ_PENDING`` bits
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - ``UL_DROP``
+     - an ``s_ul_ant`` beat is dropped because ``CTRL.ENABLE`` is 0
+   * - 1
+     - ``UL_FRAMING``
+     - an ``s_ul_ant`` beat breaks the subcarrier sequence or has a subcarrier out of range
+   * - 2
+     - ``UL_LENGTH``
+     - an uplink symbol ends with ``tlast`` after other than 24 N_PRB beats
+   * - 3
+     - ``UL_LONE``
+     - an ``s_ul_ant`` beat is left without the other half of its subcarrier
+   * - 4
+     - ``CE_DROP``
+     - a channel-estimate group is dropped
+   * - 5
+     - ``DL_DROP``
+     - an ``s_dl_layer`` beat is discarded
+   * - 6
+     - ``MISSING``
+     - an uplink group starts without its required weights
+   * - 7
+     - ``PIVOT``
+     - a job retires with a pivot below threshold
+   * - 8
+     - ``TIMEOUT``
+     - an uplink publication is discarded after the hold timeout
+   * - 9
+     - ``FIFO_DROP``
+     - an output beat is dropped because the uplink output FIFO is full
+   * - 10
+     - ``UL_SAT``
+     - an uplink output value saturates
+   * - 11
+     - ``CARRY``
+     - a slot boundary finds no armed shadow
+   * - 12
+     - ``SLOT``
+     - a slot boundary occurs
+
+``irq`` is high while ``IRQ_PENDING`` is not zero, one cycle after the ``STATUS`` or ``IRQ_EN``
+change that causes it.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Counters are 32 bits wide and stop at 0xFFFFFFFF.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - counts
+   * - 0x100
+     - ``UL_DROP_CNT``
+     - ``s_ul_ant`` beats dropped while ``CTRL.ENABLE`` is 0
+   * - 0x104
+     - ``UL_FRAMING_CNT``
+     - uplink framing errors
+   * - 0x108
+     - ``UL_LENGTH_CNT``
+     - uplink symbols of wrong length
+   * - 0x10C
+     - ``UL_LONE_CNT``
+     - cycles in which a lone uplink beat is found
+   * - 0x110
+     - ``DL_DROP_CNT``
+     - ``s_dl_layer`` beats discarded
+   * - 0x114
+     - ``MISSING_CNT``
+     - uplink group occurrences (one group in one symbol) output as missing
+   * - 0x118
+     - ``UL_SAT_CNT``
+     - saturated uplink output layers, summed over beats
+   * - 0x11C
+     - ``FIFO_DROP_CNT``
+     - uplink output beats dropped at a full FIFO
+   * - 0x120
+     - ``PIVOT_CNT``
+     - retired jobs with a pivot below threshold
+   * - 0x124
+     - ``TIMEOUT_CNT``
+     - discarded uplink publications
+   * - 0x128
+     - ``SWAP_CNT``
+     - slot boundaries with an armed shadow
+   * - 0x12C
+     - ``CARRY_CNT``
+     - slot boundaries without an armed shadow
+   * - 0x130
+     - ``RETIRE_UL_CNT``
+     - retired uplink jobs
+   * - 0x134
+     - ``RETIRE_DL_CNT``
+     - retired downlink jobs
+
+``WLAT_MAX`` holds the largest latency of a retired uplink job since it was last cleared. The
+latency is counted by the sequencer in cycles, from the cycle in which it takes the job from
+ingress to the cycle in which the job retires, both included. Ingress offers a job 4 cycles after
+the group's last beat.
+
+Output overflow capture
+~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``STATUS.FIFO_DROP`` is 0, the next dropped output beat loads both ``FIFO_FIRST`` and
+``FIFO_LAST``. While it is 1, each further drop loads ``FIFO_LAST`` only. Clearing the bit
+therefore starts a new range. Both registers keep their values after the bit is cleared.
+
+Allocation window
+~~~~~~~~~~~~~~~~~
+
+The window reads and writes the shadow table. Word ``w`` of group ``g`` (0 to 68) is at
+0x400 + 16g + 4w.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [4:0]
+     - ``ul_layers``, a write above 16 stores 16
+   * - 0
+     - [12:8]
+     - ``dl_layers``, a write above 16 stores 16
+   * - 1
+     - [15:0]
+     - ``ul_nvar``
+   * - 1
+     - [31:16]
+     - ``dl_reg``
+   * - 2
+     - [13:0]
+     - ``dmrs_mask``
+   * - 2
+     - [29:16]
+     - ``srs_mask``
+   * - 3
+     - none
+     - reads 0, writes ignored
+
+Software writes the entries of the next slot into the shadow and then writes 1 to
+``ALLOC_CTRL.ARM``. The next slot boundary makes them active. Writing 0 to ``ARM`` does nothing,
+and an armed shadow cannot be disarmed except by ``rst_n``.
+
+Start-up
+~~~~~~~~
+
+After ``rst_n``, software sets ``CTRL.N_PRB``, writes the shadow entries of the first slot, arms
+the shadow and sets ``CTRL.ENABLE``. The first accepted ``s_ul_ant`` beat then makes the shadow
+active. The channel estimates of a slot must follow the first antenna beat of that slot, because
+a group whose slot has no table yet is dropped as ``LATE``.
+
+Errors and events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - condition
+     - action
+     - report
+   * - ``s_ul_ant`` beat while ``ENABLE`` is 0
+     - dropped, and the next beat after enabling is treated as after a reset
+     - ``UL_DROP``, ``UL_DROP_CNT``
+   * - any input beat while the datapath is in reset
+     - ignored
+     - none
+   * - ``s_ul_ant`` beat out of sequence
+     - processed with the tags of its own ``tuser``
+     - ``UL_FRAMING``, ``UL_FRAMING_CNT``
+   * - ``s_ul_ant`` beat with subcarrier at or above 12 N_PRB
+     - dropped
+     - ``UL_FRAMING``, ``UL_FRAMING_CNT``
+   * - uplink symbol of other than 24 N_PRB beats
+     - one output per complete subcarrier
+     - ``UL_LENGTH``, ``UL_LENGTH_CNT``
+   * - half-1 beat without its half 0, or half-0 beat without its half 1
+     - no output for that subcarrier
+     - ``UL_LONE``, ``UL_LONE_CNT``
+   * - CE group dropped
+     - beats discarded, H slot freed
+     - ``CE_DROP``, ``CE_DROP_INFO``, ``CE_DROP_CNT[c]``
+   * - ``s_dl_layer`` beat
+     - discarded (downlink not built)
+     - ``DL_DROP``, ``DL_DROP_CNT``
+   * - weights missing at a group's first beat
+     - zeros with the missing flag on every subcarrier of the group in that symbol
+     - ``MISSING``, ``MISSING_CNT``
+   * - pivot below threshold
+     - clamp and flag, or discard with ``PIVOT.SKIP``
+     - ``PIVOT``, ``PIVOT_INFO``, ``PIVOT_CNT``
+   * - uplink publication held past ``HOLD_TIMEOUT``
+     - rows discarded, version unchanged
+     - ``TIMEOUT``, ``TIMEOUT_INFO``, ``TIMEOUT_CNT``
+   * - uplink output FIFO full
+     - beat dropped
+     - ``FIFO_DROP``, ``FIFO_FIRST``, ``FIFO_LAST``, ``FIFO_DROP_CNT``
+   * - uplink output saturation
+     - saturated to [-32768, 32767]
+     - ``UL_SAT``, ``UL_SAT_CNT``, flag bit 2
+   * - slot boundary without an armed shadow
+     - active contents carried over
+     - ``CARRY``, ``CARRY_CNT``
+
+Uplink framing
+~~~~~~~~~~~~~~
+
+Ingress tags every beat from its own ``tuser`` and checks it against the beat before it. After a
+beat with ``tlast`` the next beat is expected at subcarrier 0, half 0, in any slot and symbol.
+Otherwise it is expected in the same slot and symbol, at the same subcarrier with half 1 after a
+half-0 beat, and at the next subcarrier with half 0 after a half-1 beat. A beat that differs is a
+framing error, and tagging continues from its ``tuser``.
+
+After either reset, after a beat dropped while ``ENABLE`` is 0, and after a lone half-1 beat,
+ingress waits for a half-0 beat. The first beat in that state is not checked, and half-1 beats are
+dropped as lone until a half-0 beat arrives, so the halves of two subcarriers are never paired. A
+half-0 beat that is not followed by its own half 1 is reported as lone when the next beat arrives.
+Two lone beats found at one beat count once.
+
+The length of a symbol is counted from a beat at subcarrier 0, half 0, to the next beat with
+``tlast``. Lone beats and beats out of range count. A symbol whose start was not seen (after a
+reset or a disabled period in mid-symbol, for example) is not checked.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests in one cycle
+     - outcome
+   * - slot boundary and a write to the allocation window
+     - the boundary copies the shadow as it was before the write, the write lands in the shadow
+       only
+   * - slot boundary and a write of 1 to ``ALLOC_CTRL.ARM``
+     - the arm applies to this boundary, which swaps and leaves the shadow disarmed
+   * - a ``STATUS`` bit set by an event and cleared by a write
+     - the bit stays set, and for ``FIFO_DROP`` the drop loads both ``FIFO_FIRST`` and
+       ``FIFO_LAST``
+   * - a counter incremented and cleared by a write
+     - the counter holds the increment of that cycle
+   * - a counter incremented in the wait cycle of a read
+     - the read returns the value before the increment
+   * - ``WLAT_MAX`` updated and cleared by a write
+     - ``WLAT_MAX`` holds the new latency
+   * - a commit and a prefetch of one group in the weight store
+     - as in doc/wstore.rst
+   * - a freed H slot and a new CE group
+     - the freed slot can be taken in the next cycle, not in the same one
+   * - the first beat of a CE group at ``s_ce`` and an ``s_ul_ant`` beat that causes a slot
+       boundary
+     - the CE group uses the tables before the boundary. A CE group whose first beat comes one
+       cycle or more after that ``s_ul_ant`` beat uses the tables after it.
+
+Resets
+------
+
+``rst_n`` resets the whole block. The reset is released at the second rising edge of ``clk``
+after ``rst_n`` rises. Until then no input beat is accepted, ``m_ul_layer_tvalid``, ``irq`` and
+``s_apb_pready`` are low, and ``m_ul_layer_tdata``, ``tuser`` and ``tlast`` are 0. Afterwards every
+register holds its reset value, the allocation tables are zero and not valid, and the shadow is
+not armed.
+
+The soft reset, started by writing 1 to ``CTRL.SOFT_RST``, resets the datapath alone: ingress,
+the H buffer control, the sequencer, the weight units, the weight store's pointer and version
+tables, the detection unit and its output FIFO. The registers, counters, status, allocation tables
+(with their slot numbers) and the armed state are kept. The datapath reset is asserted at the edge
+that ends the write and released 18 cycles later (a 16-cycle pulse, then the two-stage
+synchronizer), and ``CTRL.SOFT_RST`` reads 1 for those 18 cycles. Input beats presented in the completion cycle of the write or in the 18 cycles after it
+are ignored and not counted, and no event is reported from the datapath. Beats from the 19th
+cycle on are accepted. After the soft reset every group is missing until new weights are
+published. Writing 1 to ``CTRL.SOFT_RST`` while it reads 1 starts the 18 cycles again. APB
+transfers complete normally during the soft reset, and the allocation window stays writable.
+
+Each output stream ends in an output register that only ``rst_n`` resets. A beat that it offers
+when the soft reset starts stays offered, unchanged, until ``tready`` accepts it, and no further
+beat follows until new input has passed through the datapath. Beats inside the datapath or the
+output FIFO, CE groups being received and jobs in flight are lost without an event.
+
+The first cycle after a reset is the cycle that starts at the releasing edge (for the soft reset,
+the 19th cycle after the completion cycle of the write). An input beat in that cycle is accepted
+and processed as the first beat after a reset. An APB transfer whose access phase starts there
+completes normally after its wait state and returns the reset values, or the kept values after
+the soft reset.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - cycles
+   * - half-1 beat at ``s_ul_ant`` to its output at ``m_ul_layer`` (``tready`` high)
+     - 22
+   * - last beat of a CE group at ``s_ce`` to its job posting at the sequencer, when the
+       sequencer takes it at once
+     - 4
+   * - last beat of an uplink CE group to its weights' publication
+     - at most 2,000 at one group per 190 cycles
+   * - write to ``CTRL.ENABLE`` to the first beat it applies to
+     - 1 (the cycle after the completion cycle)

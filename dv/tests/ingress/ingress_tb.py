@@ -1,0 +1,752 @@
+"""olm_ingress, olm_alloc and olm_hbuf together: tags, versions, framing, CE jobs and drops.
+
+Expected values come from a Python rendering of doc/interface.rst in this file.
+"""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from olm_model.structs import (Struct, alloc_entry_t, ce_user_t, ctrl_t, job_t, ul_ant_user_t,
+                               ul_beat_t)
+
+alloc_wr_t = Struct("alloc_wr_t", [("group", 7), ("word", 2), ("data", 32)])
+ing_evt_t = Struct("ing_evt_t", [
+    ("ul_drop", 1), ("ul_framing", 1), ("ul_length", 1), ("ul_lone", 1), ("ce_drop", 1),
+    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1), ("slot_swap", 1)])
+
+CE_NO_SLOT, CE_LENGTH, CE_SYMBOL, CE_LATE, CE_DISABLED, CE_GROUP, CE_DIR = range(7)
+UL_LATENCY = 5
+JOB_LATENCY = 4
+NUM_GROUPS_MAX = 69
+
+
+def usable(mask):
+    bits = [s for s in range(14) if mask >> s & 1]
+    return bits[:2]
+
+
+class AllocModel:
+    """Shadow, active and previous tables as the specification states them."""
+
+    def __init__(self):
+        self.shadow = {}
+        self.armed = False
+        self.active = None
+        self.prev = None
+        self.swaps = 0
+        self.carries = 0
+
+    def boundary(self, slot):
+        if self.active is not None and self.active[0] == slot:
+            return
+        self.prev = self.active
+        if self.armed:
+            entries = dict(self.shadow)
+            self.armed = False
+            self.swaps += 1
+        else:
+            entries = dict(self.active[1]) if self.active else {}
+            self.carries += 1
+        self.active = (slot, entries)
+
+    def table(self, slot):
+        for t in (self.active, self.prev):
+            if t is not None and t[0] == slot:
+                return t[1]
+        return None
+
+    def entry(self, slot, group):
+        t = self.table(slot)
+        if t is None:
+            return None
+        return t.get(group, dict(ul_layers=0, dl_layers=0, ul_nvar=0, dl_reg=0, dmrs_mask=0,
+                                 srs_mask=0))
+
+    def req_ver(self, slot, symbol, group):
+        cur = self.entry(slot, group)
+        if cur is not None:
+            before = [s for s in usable(cur["dmrs_mask"]) if s < symbol]
+            if before:
+                return dict(valid=1, slot=slot, idx=usable(cur["dmrs_mask"]).index(before[-1]))
+        prev_slot = (slot - 1) & 0xFFFF
+        prev = self.entry(prev_slot, group)
+        if prev is not None and usable(prev["dmrs_mask"]):
+            return dict(valid=1, slot=prev_slot, idx=len(usable(prev["dmrs_mask"])) - 1)
+        return dict(valid=0, slot=0, idx=0)
+
+
+class Framing:
+    """Uplink sequence rules of the specification, one call per beat received while enabled."""
+
+    def __init__(self, n_prb):
+        self.n_prb = n_prb
+        self.reset()
+
+    def reset(self):
+        self.waiting = True
+        self.prev = None
+        self.prev_last = False
+        self.open = False
+        self.len_count = None
+        self.last_sent = None
+
+    def disabled(self):
+        self.waiting = True
+        self.open = False
+        self.len_count = None
+        self.last_sent = None
+
+    def beat(self, slot, symbol, subc, half, last):
+        in_range = subc < 12 * self.n_prb
+        if self.prev is None:
+            expect_ok = False
+        elif self.prev_last:
+            expect_ok = subc == 0 and half == 0
+        else:
+            pslot, psym, psubc, phalf = self.prev
+            same = (slot, symbol) == (pslot, psym)
+            if phalf:
+                expect_ok = same and subc == psubc + 1 and half == 0
+            else:
+                expect_ok = same and subc == psubc and half == 1
+        framing = (not in_range) or (not self.waiting and not expect_ok)
+        pair = bool(half and self.open and self.prev[:3] == (slot, symbol, subc))
+        lone = (self.open and not pair) or (in_range and half and not pair)
+        start = subc == 0 and half == 0
+        length = False
+        if start:
+            count = 1
+        elif self.len_count is not None:
+            count = self.len_count + 1
+        else:
+            count = None
+        if last and count is not None:
+            length = count != 24 * self.n_prb
+        self.len_count = None if last else count
+        self.prev = (slot, symbol, subc, half)
+        self.prev_last = last
+        self.open = in_range and half == 0
+        if in_range and half == 0:
+            self.waiting = False
+        elif in_range and half and not pair:
+            self.waiting = True
+        tag = None
+        if in_range:
+            group = subc // 48
+            key = (slot, symbol, group)
+            tag = dict(slot=slot, symbol=symbol, subc=subc, half=half, group=group,
+                       sym_last=int(last), pair_ok=int(pair),
+                       grp_first=int(self.last_sent != key))
+            self.last_sent = key
+        return dict(framing=framing, lone=lone, length=length, tag=tag)
+
+
+def data_word(rng):
+    return rng.getrandbits(1024)
+
+
+class Tb:
+    def __init__(self, dut, seed=1, n_prb=5):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.n_prb = n_prb
+        self.enable = 1
+        self.cycle = 0
+        self.ul_in = []
+        self.ce_in = []
+        self.dl_in = []
+        self.ul_out = []
+        self.jobs = []
+        self.events = []
+        self.swap_cycles = []
+        self.carry_cycles = []
+        self.job_ready_p = 1.0
+        self.free_queue = []
+        self.rd_queue = []
+        self.rd_data = []
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2.71, "ns").start())
+        d = self.dut
+        for name in ["s_ul_ant_tvalid", "s_ce_tvalid", "s_dl_layer_tvalid", "alloc_wr_valid",
+                     "alloc_arm", "job_ready", "free_valid", "rd_req_valid"]:
+            getattr(d, name).value = 0
+        for name in ["s_ul_ant_tdata", "s_ul_ant_tuser", "s_ul_ant_tlast", "s_ce_tdata",
+                     "s_ce_tuser", "s_ce_tlast", "s_dl_layer_tdata", "s_dl_layer_tuser",
+                     "s_dl_layer_tlast", "alloc_wr", "free_hslot", "rd_req_addr"]:
+            getattr(d, name).value = 0
+        self.set_ctrl()
+        d.dp_rst_n.value = 1
+        d.rst_n.value = 0
+        for _ in range(4):
+            await FallingEdge(d.clk)
+        d.rst_n.value = 1
+        # the unit sees the reset release at once, no synchronizer here
+        await FallingEdge(d.clk)
+
+    def set_ctrl(self):
+        self.dut.ctrl.value = ctrl_t.pack(enable=self.enable, n_prb=self.n_prb, pivot_thr=0,
+                                          pivot_skip=0, hold_timeout=0x8000, dl_inflight=8,
+                                          dl_power=0x8400)
+
+    async def write_entry(self, group, entry):
+        d = self.dut
+        words = [entry["ul_layers"] | entry["dl_layers"] << 8,
+                 entry["ul_nvar"] | entry["dl_reg"] << 16,
+                 entry["dmrs_mask"] | entry["srs_mask"] << 16]
+        for word, value in enumerate(words):
+            d.alloc_wr_valid.value = 1
+            d.alloc_wr.value = alloc_wr_t.pack(group=group, word=word, data=value)
+            await FallingEdge(d.clk)
+            self.cycle += 1
+        d.alloc_wr_valid.value = 0
+
+    async def arm(self):
+        self.dut.alloc_arm.value = 1
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        self.dut.alloc_arm.value = 0
+
+    async def run(self, cycles):
+        """Drive the queued inputs one per cycle and record the outputs of the same cycle."""
+        d = self.dut
+        for _ in range(cycles):
+            self.drive_stream(self.ul_in, "s_ul_ant", ul_ant_user_t)
+            self.drive_stream(self.ce_in, "s_ce", ce_user_t)
+            d.s_dl_layer_tvalid.value = self.dl_in.pop(0) if self.dl_in else 0
+            d.job_ready.value = int(self.rng.random() < self.job_ready_p)
+            if self.free_queue and self.free_queue[0][0] <= self.cycle:
+                d.free_valid.value = 1
+                d.free_hslot.value = self.free_queue.pop(0)[1]
+            else:
+                d.free_valid.value = 0
+            d.rd_req_valid.value = int(bool(self.rd_queue))
+            d.rd_req_addr.value = self.rd_queue[0] if self.rd_queue else 0
+
+            await ReadOnly()
+            if int(d.ul_valid.value):
+                self.ul_out.append((self.cycle, ul_beat_t.unpack(int(d.ul_beat.value))))
+            evt = ing_evt_t.unpack(int(d.evt.value))
+            if any(evt[k] for k in ["ul_drop", "ul_framing", "ul_length", "ul_lone", "ce_drop",
+                                     "dl_drop"]):
+                self.events.append((self.cycle, evt))
+            if int(d.alloc_swap.value):
+                self.swap_cycles.append(self.cycle)
+            if int(d.alloc_carry.value):
+                self.carry_cycles.append(self.cycle)
+            if int(d.rd_rsp_valid.value):
+                self.rd_data.append(int(d.rd_rsp_data.value))
+            if int(d.job_ready.value) and int(d.job_valid.value):
+                self.jobs.append((self.cycle, job_t.unpack(int(d.job.value))))
+            if self.rd_queue and int(d.rd_req_ready.value):
+                self.rd_queue.pop(0)
+            await FallingEdge(d.clk)
+            self.cycle += 1
+
+    def drive_stream(self, queue, prefix, user_t):
+        d = self.dut
+        valid = getattr(d, prefix + "_tvalid")
+        item = queue.pop(0) if queue else None
+        if item is None:
+            valid.value = 0
+            return
+        user, data, last = item
+        valid.value = 1
+        getattr(d, prefix + "_tdata").value = data
+        getattr(d, prefix + "_tuser").value = user_t.pack(user)
+        getattr(d, prefix + "_tlast").value = int(last)
+        item_cycle = self.cycle
+        if prefix == "s_ul_ant":
+            self.ul_sent.append((item_cycle, user, data, last))
+        else:
+            self.ce_sent.append((item_cycle, user, data, last))
+
+    def ul_symbol(self, slot, symbol, n_sc=None, start=0):
+        n_sc = 12 * self.n_prb if n_sc is None else n_sc
+        beats = []
+        for subc in range(start, n_sc):
+            for half in range(2):
+                last = subc == 12 * self.n_prb - 1 and half == 1
+                beats.append((dict(slot=slot, symbol=symbol, subc=subc, half=half),
+                              data_word(self.rng), last))
+        return beats
+
+
+def entry(ul_layers=2, dl_layers=1, ul_nvar=0x1234, dl_reg=0x4321, dmrs_mask=0, srs_mask=0):
+    return dict(ul_layers=ul_layers, dl_layers=dl_layers, ul_nvar=ul_nvar, dl_reg=dl_reg,
+                dmrs_mask=dmrs_mask, srs_mask=srs_mask)
+
+
+async def setup(dut, **kwargs):
+    tb = Tb(dut, **kwargs)
+    tb.ul_sent = []
+    tb.ce_sent = []
+    tb.ul_checked = 0
+    tb.out_checked = 0
+    tb.exp_events = {"ul_framing": 0, "ul_lone": 0, "ul_length": 0}
+    await tb.start()
+    return tb
+
+
+def check_ul(tb, model, framing):
+    """Replay the beats sent since the last check through the models and compare."""
+    expected = []
+    for cycle, user, data, last in tb.ul_sent[tb.ul_checked:]:
+        result = framing.beat(user["slot"], user["symbol"], user["subc"], user["half"], last)
+        for k in ["framing", "lone", "length"]:
+            tb.exp_events["ul_" + k] += int(result[k])
+        if result["tag"] is None:
+            continue
+        model.boundary(user["slot"])
+        tag = dict(result["tag"])
+        ent = model.entry(tag["slot"], tag["group"])
+        tag["layers"] = ent["ul_layers"] if ent else 0
+        tag["req_ver"] = model.req_ver(tag["slot"], tag["symbol"], tag["group"])
+        expected.append((cycle + UL_LATENCY, tag, data))
+    tb.ul_checked = len(tb.ul_sent)
+    outputs = tb.ul_out[tb.out_checked:]
+    tb.out_checked = len(tb.ul_out)
+    assert len(outputs) == len(expected), (len(outputs), len(expected))
+    for (cycle, beat), (exp_cycle, tag, data) in zip(outputs, expected):
+        assert cycle == exp_cycle, (cycle, exp_cycle, tag)
+        assert beat["data"] == data
+        for key, value in tag.items():
+            assert beat["tag"][key] == value, (key, beat["tag"][key], value, tag)
+    seen = {k: sum(e[k] for _, e in tb.events) for k in tb.exp_events}
+    assert seen == tb.exp_events, (seen, tb.exp_events)
+
+
+@cocotb.test()
+async def ul_versions_across_slots(dut):
+    """Tags, layer counts and required versions over three slots, with swaps and a carry."""
+    tb = await setup(dut, n_prb=5)
+    model = AllocModel()
+
+    # slot 10: group 0 DMRS in 2 and 11, group 1 DMRS in 3
+    for g, e in [(0, entry(ul_layers=3, dmrs_mask=(1 << 2) | (1 << 11))),
+                 (1, entry(ul_layers=16, dmrs_mask=1 << 3))]:
+        await tb.write_entry(g, e)
+        model.shadow[g] = e
+    await tb.arm()
+    model.armed = True
+
+    framing = Framing(tb.n_prb)
+    for symbol in [0, 2, 3, 4, 12]:
+        tb.ul_in += tb.ul_symbol(10, symbol)
+    await tb.run(len(tb.ul_in) + 20)
+    check_ul(tb, model, framing)
+
+    # slot 11 carries slot 10's table, then slot 12 takes a new shadow with DMRS in 0
+    tb.ul_in += tb.ul_symbol(11, 0) + tb.ul_symbol(11, 5)
+    await tb.run(len(tb.ul_in) + 20)
+    check_ul(tb, model, framing)
+    for g, e in [(0, entry(ul_layers=1, dmrs_mask=1)), (1, entry(ul_layers=0, dmrs_mask=0))]:
+        await tb.write_entry(g, e)
+        model.shadow[g] = e
+    await tb.arm()
+    model.armed = True
+    tb.ul_in += tb.ul_symbol(12, 0) + tb.ul_symbol(12, 1)
+    # a jump of two slots: nothing from the previous slot applies
+    tb.ul_in += tb.ul_symbol(14, 0)
+    await tb.run(len(tb.ul_in) + 20)
+    check_ul(tb, model, framing)
+    assert len(tb.swap_cycles) == model.swaps == 2, tb.swap_cycles
+    assert len(tb.carry_cycles) == model.carries == 2, tb.carry_cycles
+
+
+@cocotb.test()
+async def ul_framing_errors(dut):
+    """Jumps, lone halves, wrong lengths, out-of-range subcarriers and disabled beats."""
+    tb = await setup(dut, n_prb=2, seed=3)
+    model = AllocModel()
+    framing = Framing(tb.n_prb)
+    rng = random.Random(7)
+
+    # start in mid-symbol with a second half, as after a reset
+    beats = tb.ul_symbol(1, 0)[5:]
+    beats += tb.ul_symbol(1, 1)
+    # a lone first half, a lone second half, a jump and an out-of-range subcarrier
+    sym = tb.ul_symbol(1, 2)
+    del sym[9]
+    del sym[14]
+    sym.insert(20, (dict(slot=1, symbol=2, subc=30, half=0), data_word(rng), False))
+    beats += sym
+    beats += tb.ul_symbol(1, 3)[:30]
+    beats += tb.ul_symbol(1, 4)
+    # a symbol longer than 24 N_PRB beats
+    beats += tb.ul_symbol(1, 5)[:-1] + [(dict(slot=1, symbol=5, subc=23, half=1),
+                                         data_word(rng), False),
+                                        (dict(slot=1, symbol=5, subc=0, half=0),
+                                         data_word(rng), True)]
+    tb.ul_in += beats
+    await tb.run(len(tb.ul_in) + 20)
+    check_ul(tb, model, framing)
+
+    # beats while disabled are dropped and counted
+    tb.enable = 0
+    tb.set_ctrl()
+    sent_before = len(tb.ul_sent)
+    tb.ul_in += tb.ul_symbol(1, 6)[:10]
+    await tb.run(30)
+    drops = sum(e["ul_drop"] for _, e in tb.events)
+    assert drops == 10, drops
+    disabled_beats = tb.ul_sent[sent_before:]
+    del tb.ul_sent[sent_before:]
+    assert len(disabled_beats) == 10
+    framing.disabled()
+    tb.enable = 1
+    tb.set_ctrl()
+    tb.ul_in += tb.ul_symbol(1, 6)[10:] + tb.ul_symbol(1, 7)
+    await tb.run(len(tb.ul_in) + 20)
+    check_ul(tb, model, framing)
+    for kind in ["ul_framing", "ul_lone", "ul_length"]:
+        assert sum(e[kind] for _, e in tb.events) > 0, kind
+
+
+def ce_group(tb, slot, symbol, group, beats, direction=0):
+    rows = []
+    for b in range(beats):
+        rows.append((dict(group=group, symbol=symbol, slot=slot, dir=direction),
+                     data_word(tb.rng), b == beats - 1))
+    return rows
+
+
+@cocotb.test()
+async def ce_jobs_and_drops(dut):
+    """Valid groups become jobs with their H rows, every drop cause is reported."""
+    tb = await setup(dut, n_prb=9, seed=5)
+    model = AllocModel()
+    table = {0: entry(ul_layers=2, dl_layers=3, dmrs_mask=(1 << 2) | (1 << 9),
+                      srs_mask=1 << 13),
+             1: entry(ul_layers=1, dmrs_mask=1 << 2, ul_nvar=0x0777),
+             2: entry(ul_layers=0, dmrs_mask=1 << 2)}
+    for g, e in table.items():
+        await tb.write_entry(g, e)
+        model.shadow[g] = e
+    await tb.arm()
+    model.armed = True
+
+    # slot 20 starts on the antenna stream
+    tb.ul_in += tb.ul_symbol(20, 0, n_sc=2)
+    await tb.run(10)
+    model.boundary(20)
+
+    cases = [
+        (ce_group(tb, 20, 2, 0, 4), None),
+        (ce_group(tb, 20, 9, 0, 4), None),
+        (ce_group(tb, 20, 2, 1, 2), None),
+        (ce_group(tb, 20, 3, 0, 4), CE_SYMBOL),
+        (ce_group(tb, 20, 2, 0, 3), CE_LENGTH),
+        (ce_group(tb, 20, 2, 2, 2), CE_LENGTH),
+        (ce_group(tb, 20, 2, 3, 2), CE_GROUP),
+        (ce_group(tb, 19, 2, 0, 4), CE_LATE),
+        (ce_group(tb, 21, 2, 0, 4), CE_LATE),
+        (ce_group(tb, 20, 13, 0, 6, direction=1), CE_DIR),
+        (ce_group(tb, 20, 12, 0, 6, direction=1), CE_SYMBOL),
+    ]
+    for beats, _ in cases:
+        tb.ce_in += beats
+        tb.ce_in += [None] * tb.rng.randrange(0, 3)
+    await tb.run(len(tb.ce_in) + 20)
+
+    # the antenna stream moves to slot 21: slot 20's CE still finds its table (R2)
+    tb.ul_in += tb.ul_symbol(21, 0, n_sc=2)
+    await tb.run(10)
+    model.boundary(21)
+    late_ok = ce_group(tb, 20, 9, 0, 4)
+    tb.ce_in += late_ok
+    await tb.run(20)
+    cases.append((late_ok, None))
+
+    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
+    exp_drops = [(cause, beats[0][0]["group"]) for beats, cause in cases if cause is not None]
+    assert drops == exp_drops, "\n".join(map(str, [drops, exp_drops]))
+
+    good = [beats for beats, cause in cases if cause is None]
+    assert len(tb.jobs) == len(good), tb.jobs
+    for (cycle, job), beats in zip(tb.jobs, good):
+        user = beats[0][0]
+        slot, symbol, group = user["slot"], user["symbol"], user["group"]
+        ent = model.entry(slot, group)
+        dmrs = usable(ent["dmrs_mask"])
+        assert job["dir"] == 0
+        assert (job["group"], job["slot"], job["symbol"]) == (group, slot, symbol)
+        assert job["layers"] == ent["ul_layers"]
+        assert job["reg_val"] == ent["ul_nvar"]
+        assert job["ver"] == dict(valid=1, slot=slot, idx=dmrs.index(symbol))
+        assert job["prev_ver"] == model.req_ver(slot, symbol, group), job
+        last_cycle = [c for c, u, d, l in tb.ce_sent if d == beats[-1][1]][0]
+        assert cycle == last_cycle + JOB_LATENCY, (cycle, last_cycle)
+
+    # H rows of every posted job
+    for (cycle, job), beats in zip(tb.jobs, good):
+        tb.rd_queue = [job["hslot"] * 32 + b for b in range(len(beats))]
+        tb.rd_data = []
+        await tb.run(len(beats) + 6)
+        assert tb.rd_data == [d for _, d, _ in beats], job["hslot"]
+
+
+@cocotb.test()
+async def ce_slot_exhaustion(dut):
+    """With no job taken and no slot freed, the 17th group finds no slot, a free recovers."""
+    tb = await setup(dut, n_prb=273, seed=9)
+    model = AllocModel()
+    for g in range(NUM_GROUPS_MAX):
+        e = entry(ul_layers=1, dmrs_mask=1 << 4)
+        await tb.write_entry(g, e)
+        model.shadow[g] = e
+    await tb.arm()
+    tb.ul_in += tb.ul_symbol(3, 0, n_sc=1)
+    await tb.run(10)
+
+    tb.job_ready_p = 0.0
+    for g in range(18):
+        tb.ce_in += ce_group(tb, 3, 4, g, 2)
+    await tb.run(60)
+    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
+    assert drops == [(CE_NO_SLOT, 16), (CE_NO_SLOT, 17)], drops
+
+    tb.job_ready_p = 1.0
+    await tb.run(40)
+    assert [j["group"] for _, j in tb.jobs] == list(range(16))
+    assert sorted(j["hslot"] for _, j in tb.jobs) == list(range(16))
+
+    # freeing slot 5 lets exactly one more group in
+    tb.free_queue.append((tb.cycle, 5))
+    await tb.run(3)
+    tb.ce_in += ce_group(tb, 3, 4, 40, 2) + ce_group(tb, 3, 4, 41, 2)
+    await tb.run(30)
+    assert tb.jobs[-1][1]["group"] == 40 and tb.jobs[-1][1]["hslot"] == 5
+    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
+    assert drops[-1] == (CE_NO_SLOT, 41), drops
+
+
+@cocotb.test()
+async def dl_layers_discarded(dut):
+    """Every downlink layer beat is discarded and reported once."""
+    tb = await setup(dut, n_prb=4)
+    pattern = [1, 0, 1, 1, 0, 0, 1]
+    tb.dl_in += pattern
+    await tb.run(20)
+    assert sum(e["dl_drop"] for _, e in tb.events) == sum(pattern)
+    assert not tb.ul_out and not tb.jobs
+
+
+@cocotb.test()
+async def reset_in_mid_symbol(dut):
+    """A reset in mid-symbol: the beat in the first cycle after it is taken, halves never mix."""
+    tb = await setup(dut, n_prb=3, seed=13)
+    model = AllocModel()
+    framing = Framing(tb.n_prb)
+    await tb.write_entry(0, entry(ul_layers=4, dmrs_mask=1 << 1))
+    model.shadow[0] = entry(ul_layers=4, dmrs_mask=1 << 1)
+    await tb.arm()
+    model.armed = True
+    tb.ul_in += tb.ul_symbol(5, 0)[:41]
+    await tb.run(60)
+    check_ul(tb, model, framing)
+
+    # reset with traffic running, released at a falling edge, so the beat driven in the next
+    # cycle is sampled at the first rising edge out of reset
+    tb.ul_in += tb.ul_symbol(5, 1)
+    await tb.run(12)
+    dut.rst_n.value = 0
+    await tb.run(3)
+    dut.rst_n.value = 1
+    release = tb.cycle
+    resume = len(tb.ul_sent)
+    await tb.run(len(tb.ul_in) + 20)
+
+    resumed = tb.ul_sent[resume:]
+    assert resumed[0][0] == release and resumed[0][1]["half"] == 1
+    # the allocation was reset as well: a carry of zeros, no valid version
+    model = AllocModel()
+    framing = Framing(tb.n_prb)
+    expected = []
+    for cycle, user, data, last in resumed:
+        result = framing.beat(user["slot"], user["symbol"], user["subc"], user["half"], last)
+        if result["tag"] is None:
+            continue
+        model.boundary(user["slot"])
+        tag = dict(result["tag"], layers=0, req_ver=dict(valid=0, slot=0, idx=0))
+        expected.append((cycle + UL_LATENCY, tag, data))
+    outputs = [o for o in tb.ul_out if o[0] >= release]
+    assert len(outputs) == len(expected), (len(outputs), len(expected))
+    for (cycle, beat), (exp_cycle, tag, data) in zip(outputs, expected):
+        assert cycle == exp_cycle and beat["data"] == data
+        for key, value in tag.items():
+            assert beat["tag"][key] == value, (key, tag)
+    # the first beat is a lone second half, the next subcarrier pairs normally
+    assert [o[1]["tag"]["pair_ok"] for o in outputs[:3]] == [0, 0, 1]
+    assert [o[1]["tag"]["half"] for o in outputs[:3]] == [1, 0, 1]
+
+
+@cocotb.test()
+async def ce_disabled_group(dut):
+    """A group with a beat received while disabled is dropped as such, the next one is not."""
+    tb = await setup(dut, n_prb=4, seed=17)
+    await tb.write_entry(0, entry(ul_layers=2, dmrs_mask=1 << 3))
+    await tb.arm()
+    tb.ul_in += tb.ul_symbol(2, 0, n_sc=1)
+    await tb.run(8)
+    tb.ce_in += ce_group(tb, 2, 3, 0, 4)[:2]
+    await tb.run(2)
+    tb.enable = 0
+    tb.set_ctrl()
+    tb.ce_in += ce_group(tb, 2, 3, 0, 4)[2:]
+    await tb.run(4)
+    tb.enable = 1
+    tb.set_ctrl()
+    tb.ce_in += ce_group(tb, 2, 3, 0, 4)
+    await tb.run(20)
+    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
+    assert drops == [(CE_DISABLED, 0)], drops
+    assert len(tb.jobs) == 1 and tb.jobs[0][1]["hslot"] == 0
+
+
+@cocotb.test()
+async def ce_lookup_at_boundary(dut):
+    """A CE group that starts with a slot boundary sees the tables before it, one cycle later after."""
+    tb = await setup(dut, n_prb=4, seed=19)
+    for slot, mask in [(29, 1 << 5), (30, 1 << 2), (31, (1 << 2) | (1 << 9))]:
+        await tb.write_entry(0, entry(ul_layers=2, dmrs_mask=mask))
+        await tb.arm()
+        if slot < 31:
+            tb.ul_in += tb.ul_symbol(slot, 0, n_sc=1)
+            await tb.run(12)
+
+    # same cycle: the CE of slot 30 still has slot 29 as the table before its own
+    tb.ul_in += tb.ul_symbol(31, 0, n_sc=1)
+    tb.ce_in += ce_group(tb, 30, 2, 0, 4)
+    await tb.run(16)
+    # one cycle later: the CE of slot 31 no longer finds slot 30's table
+    tb.ul_in += tb.ul_symbol(32, 0, n_sc=1)
+    tb.ce_in += [None] + ce_group(tb, 31, 2, 0, 4)
+    await tb.run(16)
+
+    assert not [e for _, e in tb.events if e["ce_drop"]]
+    assert len(tb.jobs) == 2
+    first, second = tb.jobs[0][1], tb.jobs[1][1]
+    assert first["ver"] == dict(valid=1, slot=30, idx=0)
+    assert first["prev_ver"] == dict(valid=1, slot=29, idx=0), first
+    assert second["ver"] == dict(valid=1, slot=31, idx=0)
+    assert second["prev_ver"] == dict(valid=0, slot=0, idx=0), second
+
+
+@cocotb.test()
+async def ul_random_stream(dut):
+    """Random symbols with random faults, idle gaps and tables, against the models."""
+    tb = await setup(dut, n_prb=3, seed=23)
+    model = AllocModel()
+    framing = Framing(tb.n_prb)
+    rng = random.Random(29)
+    slot = 100
+    for _ in range(12):
+        if rng.random() < 0.6:
+            for g in range(1):
+                bits = rng.sample(range(14), rng.choice([0, 1, 2, 3]))
+                e = entry(ul_layers=rng.randrange(17), dmrs_mask=sum(1 << b for b in bits))
+                await tb.write_entry(g, e)
+                model.shadow[g] = e
+            await tb.arm()
+            model.armed = True
+        slot = (slot + rng.choice([0, 1, 1, 1, 2])) & 0xFFFF
+        for symbol in sorted(rng.sample(range(14), 3)):
+            beats = tb.ul_symbol(slot, symbol)
+            for _ in range(rng.randrange(3)):
+                kind = rng.choice(["drop", "dup", "jump", "range"])
+                k = rng.randrange(len(beats))
+                if kind == "drop":
+                    del beats[k]
+                elif kind == "dup":
+                    beats.insert(k, beats[k])
+                elif kind == "jump":
+                    user = dict(beats[k][0], subc=rng.randrange(12 * tb.n_prb))
+                    beats[k] = (user, beats[k][1], beats[k][2])
+                else:
+                    user = dict(beats[k][0], subc=12 * tb.n_prb + rng.randrange(8))
+                    beats[k] = (user, beats[k][1], beats[k][2])
+            stream = []
+            for b in beats:
+                stream.append(b)
+                if rng.random() < 0.2:
+                    stream.append(None)
+            tb.ul_in += stream
+        await tb.run(len(tb.ul_in) + 20)
+        check_ul(tb, model, framing)
+    assert len(tb.ul_out) > 1000
+
+
+@cocotb.test()
+async def datapath_reset_in_mid_slot(dut):
+    """A datapath reset alone keeps the tables and their slot: no early swap, versions intact."""
+    tb = await setup(dut, n_prb=2, seed=31)
+    model = AllocModel()
+    framing = Framing(tb.n_prb)
+    for slot, mask in [(40, 1 << 3), (41, (1 << 1) | (1 << 6))]:
+        e = entry(ul_layers=5, dmrs_mask=mask)
+        await tb.write_entry(0, e)
+        model.shadow[0] = e
+        await tb.arm()
+        model.armed = True
+        tb.ul_in += tb.ul_symbol(slot, 0)
+        await tb.run(len(tb.ul_in) + 10)
+        check_ul(tb, model, framing)
+    # a new shadow is armed but must wait for slot 42
+    e = entry(ul_layers=9, dmrs_mask=1 << 2)
+    await tb.write_entry(0, e)
+    model.shadow[0] = e
+    await tb.arm()
+    model.armed = True
+    swaps, carries = len(tb.swap_cycles), len(tb.carry_cycles)
+
+    tb.ul_in += tb.ul_symbol(41, 4)
+    await tb.run(20)
+    dut.dp_rst_n.value = 0
+    await tb.run(4)
+    dut.dp_rst_n.value = 1
+    resume = len(tb.ul_sent)
+    await tb.run(len(tb.ul_in) + 10)
+    tb.ul_in += tb.ul_symbol(41, 7)
+    await tb.run(len(tb.ul_in) + 10)
+    assert (len(tb.swap_cycles), len(tb.carry_cycles)) == (swaps, carries), "no boundary"
+
+    # the beats after the reset are tagged from slot 41's table and slot 40's before it
+    tb.ul_checked = resume
+    tb.out_checked = len([o for o in tb.ul_out if o[0] < tb.ul_sent[resume][0]])
+    framing.reset()
+    tb.exp_events = {k: sum(e[k] for c, e in tb.events if c < tb.ul_sent[resume][0])
+                     for k in tb.exp_events}
+    check_ul(tb, model, framing)
+    tags = [b["tag"] for _, b in tb.ul_out[-24:]]
+    assert all(t["layers"] == 5 and t["req_ver"] == dict(valid=1, slot=41, idx=1) for t in tags)
+
+    tb.ul_in += tb.ul_symbol(42, 0)
+    await tb.run(len(tb.ul_in) + 10)
+    check_ul(tb, model, framing)
+    assert len(tb.swap_cycles) == swaps + 1
+    assert tb.ul_out[-1][1]["tag"]["layers"] == 9
+
+
+@cocotb.test()
+async def ul_full_carrier_groups(dut):
+    """One symbol at 273 PRBs: 69 groups, the last one of 12 subcarriers, no framing event."""
+    tb = await setup(dut, n_prb=273, seed=37)
+    model = AllocModel()
+    framing = Framing(tb.n_prb)
+    tb.ul_in += tb.ul_symbol(7, 3)
+    await tb.run(len(tb.ul_in) + 10)
+    check_ul(tb, model, framing)
+    tags = [b["tag"] for _, b in tb.ul_out]
+    firsts = [t["group"] for t in tags if t["grp_first"]]
+    assert firsts == list(range(69))
+    assert sum(1 for t in tags if t["group"] == 68) == 24
+    assert tags[-1]["sym_last"] == 1 and tags[-1]["subc"] == 3275
+    assert not tb.events

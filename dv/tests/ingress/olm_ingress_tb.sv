@@ -1,0 +1,138 @@
+module olm_ingress_tb
+  import olm_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              dp_rst_n,
+    input  logic [         $bits(ctrl_t)-1:0] ctrl,
+    input  logic                              alloc_wr_valid,
+    input  logic [     $bits(alloc_wr_t)-1:0] alloc_wr,
+    input  logic                              alloc_arm,
+    output logic                              alloc_armed,
+    output logic                              alloc_swap,
+    output logic                              alloc_carry,
+    input  logic                              s_ul_ant_tvalid,
+    input  logic [            ANT_BEAT_W-1:0] s_ul_ant_tdata,
+    input  logic [  $bits(ul_ant_user_t)-1:0] s_ul_ant_tuser,
+    input  logic                              s_ul_ant_tlast,
+    input  logic                              s_ce_tvalid,
+    input  logic [            ANT_BEAT_W-1:0] s_ce_tdata,
+    input  logic [      $bits(ce_user_t)-1:0] s_ce_tuser,
+    input  logic                              s_ce_tlast,
+    input  logic                              s_dl_layer_tvalid,
+    input  logic [          LAYER_BEAT_W-1:0] s_dl_layer_tdata,
+    input  logic [$bits(dl_layer_user_t)-1:0] s_dl_layer_tuser,
+    input  logic                              s_dl_layer_tlast,
+    output logic                              ul_valid,
+    output logic [      $bits(ul_beat_t)-1:0] ul_beat,
+    output logic                              job_valid,
+    input  logic                              job_ready,
+    output logic [          $bits(job_t)-1:0] job,
+    input  logic                              free_valid,
+    input  logic [                 JOB_W-1:0] free_hslot,
+    output logic [      $bits(ing_evt_t)-1:0] evt,
+    input  logic                              rd_req_valid,
+    output logic                              rd_req_ready,
+    input  logic [               HBUF_AW-1:0] rd_req_addr,
+    output logic                              rd_rsp_valid,
+    output logic [            ANT_BEAT_W-1:0] rd_rsp_data
+);
+
+  logic                        ul_slot_valid;
+  logic       [    SLOT_W-1:0] ul_slot;
+  logic                        ce_req_valid;
+  alloc_req_t                  ce_req;
+  alloc_rsp_t                  ce_rsp;
+  logic                        ul_req_valid;
+  alloc_req_t                  ul_req;
+  alloc_rsp_t                  ul_rsp;
+  logic                        hbuf_wr_valid;
+  logic       [   HBUF_AW-1:0] hbuf_wr_addr;
+  logic       [ANT_BEAT_W-1:0] hbuf_wr_data;
+  logic       [          31:0] rd_data_unused;
+  ul_beat_t                    beat;
+  job_t                        job_out;
+  ing_evt_t                    evt_out;
+
+  olm_alloc u_alloc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid     (alloc_wr_valid),
+      .wr           (alloc_wr_t'(alloc_wr)),
+      .arm          (alloc_arm),
+      .armed        (alloc_armed),
+      .rd_valid     (1'b0),
+      .rd           ('0),
+      .rd_data      (rd_data_unused),
+      .ul_slot_valid(ul_slot_valid),
+      .ul_slot      (ul_slot),
+      .swap         (alloc_swap),
+      .carry        (alloc_carry),
+      .ce_req_valid (ce_req_valid),
+      .ce_req       (ce_req),
+      .ce_rsp       (ce_rsp),
+      .ul_req_valid (ul_req_valid),
+      .ul_req       (ul_req),
+      .ul_rsp       (ul_rsp)
+  );
+
+  olm_ingress u_ingress (
+      .clk               (clk),
+      .rst_n             (rst_n && dp_rst_n),
+      .ctrl              (ctrl_t'(ctrl)),
+      .s_ul_ant_tvalid   (s_ul_ant_tvalid),
+      .s_ul_ant_tdata    (s_ul_ant_tdata),
+      .s_ul_ant_tuser    (s_ul_ant_tuser),
+      .s_ul_ant_tlast    (s_ul_ant_tlast),
+      .s_ce_tvalid       (s_ce_tvalid),
+      .s_ce_tdata        (s_ce_tdata),
+      .s_ce_tuser        (s_ce_tuser),
+      .s_ce_tlast        (s_ce_tlast),
+      .s_dl_layer_tvalid (s_dl_layer_tvalid),
+      .s_dl_layer_tdata  (s_dl_layer_tdata),
+      .s_dl_layer_tuser  (s_dl_layer_tuser),
+      .s_dl_layer_tlast  (s_dl_layer_tlast),
+      .ul_valid          (ul_valid),
+      .ul_beat           (beat),
+      .ul_slot_valid     (ul_slot_valid),
+      .ul_slot           (ul_slot),
+      .ce_alloc_req_valid(ce_req_valid),
+      .ce_alloc_req      (ce_req),
+      .ce_alloc_rsp      (ce_rsp),
+      .ul_alloc_req_valid(ul_req_valid),
+      .ul_alloc_req      (ul_req),
+      .ul_alloc_rsp      (ul_rsp),
+      .hbuf_wr_valid     (hbuf_wr_valid),
+      .hbuf_wr_addr      (hbuf_wr_addr),
+      .hbuf_wr_data      (hbuf_wr_data),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job               (job_out),
+      .free_valid        (free_valid),
+      .free_hslot        (free_hslot),
+      .evt               (evt_out)
+  );
+
+  olm_hbuf u_hbuf (
+      .clk          (clk),
+      .rst_n        (rst_n && dp_rst_n),
+      .wr_valid     (hbuf_wr_valid),
+      .wr_addr      (hbuf_wr_addr),
+      .wr_data      (hbuf_wr_data),
+      .rd0_req_valid(rd_req_valid),
+      .rd0_req_ready(rd_req_ready),
+      .rd0_req_addr (rd_req_addr),
+      .rd0_rsp_valid(rd_rsp_valid),
+      .rd0_rsp_data (rd_rsp_data),
+      .rd1_req_valid(1'b0),
+      .rd1_req_ready(),
+      .rd1_req_addr ('0),
+      .rd1_rsp_valid(),
+      .rd1_rsp_data ()
+  );
+
+  assign ul_beat = beat;
+  assign job     = job_out;
+  assign evt     = evt_out;
+
+endmodule

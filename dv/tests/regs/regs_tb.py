@@ -1,0 +1,537 @@
+"""olm_regs with olm_alloc: the register map, strobes, status, counters, window and soft reset.
+
+Expected values are those of the register tables in doc/interface.rst, typed in here.
+"""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from olm_model.structs import Struct, alloc_entry_t, ctrl_t  # noqa: E402
+
+ing_evt_t = Struct("ing_evt_t", [
+    ("ul_drop", 1), ("ul_framing", 1), ("ul_length", 1), ("ul_lone", 1), ("ce_drop", 1),
+    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1), ("slot_swap", 1)])
+seq_evt_t = Struct("seq_evt_t", [
+    ("retire", 1), ("dir", 1), ("group", 7), ("latency", 16), ("pivot", 1), ("timeout", 1)])
+ulap_evt_t = Struct("ulap_evt_t", [
+    ("missing", 1), ("sat_count", 5), ("fifo_drop", 1), ("drop_slot", 16), ("drop_symbol", 4),
+    ("drop_subc", 12)])
+alloc_req_t = Struct("alloc_req_t", [("slot", 16), ("group", 7)])
+alloc_rsp_t = Struct("alloc_rsp_t", [
+    ("cur_hit", 1), ("cur", alloc_entry_t), ("prev_hit", 1), ("prev", alloc_entry_t)])
+
+RESET = {
+    0x000: 0x4F4C4D49, 0x004: 0x00000100, 0x008: 0x10451040, 0x010: 0x01110000,
+    0x014: 0, 0x018: 0x00008000, 0x01C: 8, 0x020: 0x00008400, 0x030: 0, 0x034: 0, 0x038: 0,
+    0x040: 0, 0x050: 0, 0x054: 0, 0x058: 0, 0x060: 0, 0x064: 0, 0x068: 0,
+}
+COUNTERS = {
+    "UL_DROP": 0x100, "UL_FRAMING": 0x104, "UL_LENGTH": 0x108, "UL_LONE": 0x10C,
+    "DL_DROP": 0x110, "MISSING": 0x114, "UL_SAT": 0x118, "FIFO_DROP": 0x11C, "PIVOT": 0x120,
+    "TIMEOUT": 0x124, "SWAP": 0x128, "CARRY": 0x12C, "RETIRE_UL": 0x130, "RETIRE_DL": 0x134,
+}
+COUNTERS_INDEX = {name: i for i, name in enumerate(COUNTERS)}
+CE_COUNT = 0x140
+STATUS_BITS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "CE_DROP", "DL_DROP", "MISSING",
+               "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT"]
+ST = {name: 1 << i for i, name in enumerate(STATUS_BITS)}
+WINDOW = 0x400
+RW_MASKS = {0x010: 0x01FF0001, 0x014: 0x80FFFFFF, 0x018: 0x00FFFFFF, 0x01C: 0x1F,
+            0x020: 0xFFFF, 0x034: 0x1FFF}
+UNMAPPED = [0x00C, 0x024, 0x02C, 0x03C, 0x044, 0x04C, 0x05C, 0x06C, 0x0FC, 0x138, 0x13C,
+            0x15C, 0x3FC, 0x850, 0x854, 0xA00, 0xFFC]
+SOFT_RST_CYCLES = 16
+SOFT_RST_READ = 18
+
+
+class Tb:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.swaps = []
+        self.carries = []
+        self.irq = []
+        self.soft = []
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2.71, "ns").start())
+        self.dut.rst_n.value = 0
+        await self.step()
+        await self.step()
+        self.dut.rst_n.value = 1
+
+    async def step(self, psel=0, penable=0, pwrite=0, paddr=0, pwdata=0, pstrb=0, ing=None,
+                   seq=None, ulap=None, timeout=None, slot=None, ce_req=None):
+        """One cycle: drive the inputs, then sample the outputs of that cycle."""
+        d = self.dut
+        d.psel.value = psel
+        d.penable.value = penable
+        d.pwrite.value = pwrite
+        d.paddr.value = paddr
+        d.pwdata.value = pwdata
+        d.pstrb.value = pstrb
+        d.ing_evt.value = ing_evt_t.pack(ing or {})
+        d.seq_evt.value = seq_evt_t.pack(seq or {})
+        d.ulap_evt.value = ulap_evt_t.pack(ulap or {})
+        d.ws_ul_timeout.value = int(timeout is not None)
+        d.ws_ul_timeout_group.value = timeout or 0
+        d.ul_slot_valid.value = int(slot is not None)
+        d.ul_slot.value = slot or 0
+        d.ce_req_valid.value = int(ce_req is not None)
+        d.ce_req.value = alloc_req_t.pack(ce_req or {})
+        await ReadOnly()
+        out = dict(pready=int(d.pready.value), prdata=int(d.prdata.value),
+                   pslverr=int(d.pslverr.value), irq=int(d.irq.value),
+                   soft_rst=int(d.soft_rst.value), ctrl=ctrl_t.unpack(int(d.ctrl.value)),
+                   ce_rsp=int(d.ce_rsp.value))
+        if int(d.alloc_swap.value):
+            self.swaps.append(self.cycle)
+        if int(d.alloc_carry.value):
+            self.carries.append(self.cycle)
+        self.irq.append(out["irq"])
+        self.soft.append(out["soft_rst"])
+        await FallingEdge(d.clk)
+        self.cycle += 1
+        return out
+
+    async def xfer(self, addr, write=0, data=0, strb=0xF, during=None):
+        """One APB transfer; during maps phase 0 (setup), 1 (wait), 2 (completion) to inputs."""
+        during = during or {}
+        bus = dict(psel=1, pwrite=write, paddr=addr, pwdata=data, pstrb=strb if write else 0)
+        out = await self.step(penable=0, **bus, **during.get(0, {}))
+        assert out["pready"] == 0
+        out = await self.step(penable=1, **bus, **during.get(1, {}))
+        assert out["pready"] == 0, "one wait state"
+        out = await self.step(penable=1, **bus, **during.get(2, {}))
+        assert out["pready"] == 1
+        self.completion_cycle = self.cycle - 1
+        return out["prdata"], out["pslverr"]
+
+    async def read(self, addr, during=None):
+        data, err = await self.xfer(addr, during=during)
+        assert err == 0, hex(addr)
+        return data
+
+    async def write(self, addr, data, strb=0xF, during=None):
+        _, err = await self.xfer(addr, 1, data, strb, during=during)
+        assert err == 0, hex(addr)
+
+    async def idle(self, cycles=1, **inputs):
+        for _ in range(cycles):
+            await self.step(**inputs)
+
+
+async def setup(dut):
+    tb = Tb(dut)
+    await tb.start()
+    return tb
+
+
+def strobe_mask(strb):
+    return sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
+
+
+@cocotb.test()
+async def reset_values_and_first_access(dut):
+    """Every register reads its reset value, the first access right after reset included."""
+    tb = Tb(dut)
+    cocotb.start_soon(Clock(dut.clk, 2.71, "ns").start())
+    dut.rst_n.value = 0
+    # a transfer started during reset waits, and completes after it with reset values
+    out = await tb.step(psel=1, penable=0, paddr=0x000)
+    for _ in range(3):
+        out = await tb.step(psel=1, penable=1, paddr=0x000)
+        assert out["pready"] == 0 and out["irq"] == 0 and out["soft_rst"] == 0
+    dut.rst_n.value = 1
+    out = await tb.step(psel=1, penable=1, paddr=0x000)
+    assert out["pready"] == 0
+    out = await tb.step(psel=1, penable=1, paddr=0x000)
+    assert out["pready"] == 1 and out["prdata"] == RESET[0x000] and out["pslverr"] == 0
+    await tb.idle()
+
+    for addr, value in RESET.items():
+        assert await tb.read(addr) == value, hex(addr)
+    for addr in list(COUNTERS.values()) + [CE_COUNT + 4 * c for c in range(7)]:
+        assert await tb.read(addr) == 0, hex(addr)
+    for g in [0, 37, 68]:
+        for w in range(4):
+            assert await tb.read(WINDOW + 16 * g + 4 * w) == 0
+    ctrl = (await tb.step())["ctrl"]
+    assert ctrl == dict(enable=0, n_prb=273, pivot_thr=0, pivot_skip=0, hold_timeout=0x8000,
+                        dl_inflight=8, dl_power=0x8400)
+
+    # reset in mid-operation clears what was written
+    await tb.write(0x010, 0x00050001)
+    await tb.write(0x034, 0x1FFF)
+    await tb.idle(2, ing=dict(ul_drop=1))
+    dut.rst_n.value = 0
+    await tb.idle(2)
+    dut.rst_n.value = 1
+    for addr in [0x010, 0x030, 0x034, 0x100]:
+        assert await tb.read(addr) == RESET.get(addr, 0), hex(addr)
+
+
+@cocotb.test()
+async def unmapped_and_read_only(dut):
+    """Unmapped addresses raise PSLVERR and change nothing, read-only writes are ignored."""
+    tb = await setup(dut)
+    for addr in UNMAPPED:
+        data, err = await tb.xfer(addr)
+        assert err == 1 and data == 0, hex(addr)
+        _, err = await tb.xfer(addr, 1, 0xFFFFFFFF)
+        assert err == 1, hex(addr)
+    for addr in [0x000, 0x004, 0x008, 0x038, 0x050, 0x054, 0x058, 0x060, 0x064]:
+        await tb.write(addr, 0xFFFFFFFF)
+    for addr, value in RESET.items():
+        assert await tb.read(addr) == value, hex(addr)
+    # the lowest two address bits are ignored
+    assert await tb.read(0x003) == RESET[0x000]
+
+
+@cocotb.test()
+async def read_write_and_strobes(dut):
+    """Read-write fields with random strobes, N_PRB range and the in-flight clamp."""
+    tb = await setup(dut)
+    rng = random.Random(11)
+    shadow = {a: RESET[a] for a in RW_MASKS}
+    for _ in range(60):
+        addr = rng.choice(list(RW_MASKS))
+        data = rng.getrandbits(32)
+        strb = rng.randrange(16)
+        if addr == 0x010:
+            data &= ~0x2
+        await tb.write(addr, data, strb)
+        new = (data & strobe_mask(strb)) | (shadow[addr] & ~strobe_mask(strb))
+        new &= RW_MASKS[addr]
+        if addr == 0x010:
+            n_prb = new >> 16 & 0x1FF
+            if n_prb == 0 or n_prb > 273:
+                new = (new & ~0x01FF0000) | (shadow[addr] & 0x01FF0000)
+        if addr == 0x01C and new > 16:
+            new = 16
+        shadow[addr] = new
+        for check in RW_MASKS:
+            assert await tb.read(check) == shadow[check], (hex(check), hex(shadow[check]))
+    ctrl = (await tb.step())["ctrl"]
+    assert ctrl["enable"] == shadow[0x010] & 1
+    assert ctrl["n_prb"] == shadow[0x010] >> 16 & 0x1FF
+    assert ctrl["pivot_thr"] == shadow[0x014] & 0xFFFFFF
+    assert ctrl["pivot_skip"] == shadow[0x014] >> 31
+    assert ctrl["hold_timeout"] == shadow[0x018]
+    assert ctrl["dl_inflight"] == shadow[0x01C]
+    assert ctrl["dl_power"] == shadow[0x020]
+
+    # N_PRB edge values
+    for value, expect in [(1, 1), (273, 273), (0, 273), (274, 273), (511, 273), (100, 100)]:
+        await tb.write(0x010, value << 16)
+        assert await tb.read(0x010) >> 16 == expect, value
+        if expect == value:
+            last = value
+    assert (await tb.step())["ctrl"]["n_prb"] == last
+
+
+@cocotb.test()
+async def status_and_interrupt(dut):
+    """Write-one-to-clear, set over clear in one cycle, enables, pending and irq timing."""
+    tb = await setup(dut)
+    sources = [
+        ("UL_DROP", dict(ing=dict(ul_drop=1))), ("UL_FRAMING", dict(ing=dict(ul_framing=1))),
+        ("UL_LENGTH", dict(ing=dict(ul_length=1))), ("UL_LONE", dict(ing=dict(ul_lone=1))),
+        ("CE_DROP", dict(ing=dict(ce_drop=1, ce_cause=3, ce_group=9))),
+        ("DL_DROP", dict(ing=dict(dl_drop=1))), ("MISSING", dict(ulap=dict(missing=1))),
+        ("PIVOT", dict(seq=dict(retire=1, pivot=1, group=5))), ("TIMEOUT", dict(timeout=7)),
+        ("FIFO_DROP", dict(ulap=dict(fifo_drop=1))), ("UL_SAT", dict(ulap=dict(sat_count=3))),
+        ("CARRY", dict(slot=4)),
+    ]
+    for name, inputs in sources:
+        await tb.idle(1, **inputs)
+        await tb.idle(2)
+        expect = ST[name] | (ST["SLOT"] if name == "CARRY" else 0)
+        assert await tb.read(0x030) == expect, name
+        await tb.write(0x030, 0x1FFF)
+        assert await tb.read(0x030) == 0, name
+    # events that are not status sources: a retire without pivot, the ingress slot pulse
+    await tb.idle(1, seq=dict(retire=1, latency=5), ing=dict(slot_swap=1))
+    await tb.idle(2)
+    assert await tb.read(0x030) == 0
+
+    # partial clear, byte strobes
+    await tb.idle(1, ing=dict(ul_drop=1, ce_drop=1), ulap=dict(sat_count=1))
+    await tb.write(0x030, 0xFFFF, strb=0x1)
+    assert await tb.read(0x030) == ST["UL_SAT"]
+    await tb.write(0x030, ST["UL_SAT"], strb=0x2)
+    assert await tb.read(0x030) == 0
+
+    # set and clear in the same cycle: the bit stays set
+    await tb.idle(1, ing=dict(ul_lone=1))
+    await tb.write(0x030, ST["UL_LONE"], during={2: dict(ing=dict(ul_lone=1))})
+    assert await tb.read(0x030) == ST["UL_LONE"]
+    await tb.write(0x030, ST["UL_LONE"])
+
+    # irq follows STATUS & IRQ_EN one cycle later
+    await tb.write(0x034, ST["MISSING"] | ST["TIMEOUT"])
+    start = tb.cycle
+    await tb.idle(1, ulap=dict(missing=1))
+    await tb.idle(3)
+    # the event is in cycle start, STATUS is set from start + 1, irq from start + 2
+    assert tb.irq[start:start + 4] == [0, 0, 1, 1], tb.irq[start:start + 4]
+    assert await tb.read(0x038) == ST["MISSING"]
+    await tb.idle(1, ing=dict(ul_drop=1))
+    assert await tb.read(0x038) == ST["MISSING"]
+    assert await tb.read(0x030) == ST["MISSING"] | ST["UL_DROP"]
+    await tb.write(0x034, 0)
+    await tb.idle(2)
+    assert tb.irq[-1] == 0
+    await tb.write(0x034, ST["UL_DROP"])
+    await tb.idle(2)
+    assert tb.irq[-1] == 1
+    await tb.write(0x030, ST["UL_DROP"])
+    await tb.idle(2)
+    assert tb.irq[-1] == 0
+
+
+@cocotb.test()
+async def counters(dut):
+    """Each event counts once in its own counter, clears keep a same-cycle event."""
+    tb = await setup(dut)
+    plan = [
+        ("UL_DROP", dict(ing=dict(ul_drop=1)), 1), ("UL_FRAMING", dict(ing=dict(ul_framing=1)), 1),
+        ("UL_LENGTH", dict(ing=dict(ul_length=1)), 1), ("UL_LONE", dict(ing=dict(ul_lone=1)), 1),
+        ("DL_DROP", dict(ing=dict(dl_drop=1)), 1), ("MISSING", dict(ulap=dict(missing=1)), 1),
+        ("UL_SAT", dict(ulap=dict(sat_count=17)), 17),
+        ("FIFO_DROP", dict(ulap=dict(fifo_drop=1)), 1),
+        ("PIVOT", dict(seq=dict(retire=1, pivot=1)), 1), ("TIMEOUT", dict(timeout=3), 1),
+        ("RETIRE_UL", dict(seq=dict(retire=1, dir=0)), 1),
+        ("RETIRE_DL", dict(seq=dict(retire=1, dir=1)), 1),
+    ]
+    expect = {name: 0 for name in COUNTERS}
+    ce_expect = [0] * 7
+    rng = random.Random(5)
+    for _ in range(40):
+        name, inputs, amount = rng.choice(plan)
+        await tb.idle(1, **inputs)
+        expect[name] += amount
+        if name == "PIVOT":
+            expect["RETIRE_UL"] += 1
+        cause = rng.randrange(7)
+        await tb.idle(1, ing=dict(ce_drop=1, ce_cause=cause))
+        ce_expect[cause] += 1
+    # slot boundaries: the first has no armed shadow
+    await tb.idle(1, slot=1)
+    expect["CARRY"] += 1
+    await tb.write(0x040, 1)
+    await tb.idle(1, slot=2)
+    expect["SWAP"] += 1
+    await tb.idle(2)
+    for name, addr in COUNTERS.items():
+        assert await tb.read(addr) == expect[name], name
+    for c in range(7):
+        assert await tb.read(CE_COUNT + 4 * c) == ce_expect[c], c
+
+    # an event in the wait cycle of a read is not in the value read, but is counted
+    value = await tb.read(COUNTERS["UL_DROP"], during={1: dict(ing=dict(ul_drop=1))})
+    assert value == expect["UL_DROP"]
+    assert await tb.read(COUNTERS["UL_DROP"]) == expect["UL_DROP"] + 1
+
+    # a write clears, an event in its completion cycle survives the clear
+    await tb.write(COUNTERS["UL_DROP"], 0x1234)
+    assert await tb.read(COUNTERS["UL_DROP"]) == 0
+    await tb.write(COUNTERS["UL_SAT"], 0, during={2: dict(ulap=dict(sat_count=4))})
+    assert await tb.read(COUNTERS["UL_SAT"]) == 4
+    await tb.write(CE_COUNT + 8, 0)
+    assert await tb.read(CE_COUNT + 8) == 0
+    assert await tb.read(CE_COUNT + 4) == ce_expect[1]
+    # a write with no strobe leaves the counter
+    await tb.write(COUNTERS["MISSING"], 0, strb=0)
+    assert await tb.read(COUNTERS["MISSING"]) == expect["MISSING"]
+
+
+@cocotb.test()
+async def capture_registers(dut):
+    """CE drop, pivot and timeout details, the FIFO drop range and the latency maximum."""
+    tb = await setup(dut)
+    await tb.idle(1, ing=dict(ce_drop=1, ce_cause=5, ce_group=44))
+    await tb.idle(1, ing=dict(ce_drop=1, ce_cause=2, ce_group=61))
+    await tb.idle(1, seq=dict(retire=1, pivot=1, dir=1, group=12))
+    await tb.idle(1, timeout=33)
+    await tb.idle(2)
+    assert await tb.read(0x050) == 2 | 61 << 8
+    assert await tb.read(0x054) == 12 | 1 << 15
+    assert await tb.read(0x058) == 33
+
+    def pos(slot, symbol, subc):
+        return slot | symbol << 16 | subc << 20
+
+    def drop(slot, symbol, subc):
+        return dict(ulap=dict(fifo_drop=1, drop_slot=slot, drop_symbol=symbol, drop_subc=subc))
+
+    await tb.idle(1, **drop(7, 3, 100))
+    await tb.idle(1, **drop(7, 3, 101))
+    await tb.idle(1, **drop(8, 0, 5))
+    await tb.idle(2)
+    assert await tb.read(0x060) == pos(7, 3, 100)
+    assert await tb.read(0x064) == pos(8, 0, 5)
+    await tb.write(0x030, ST["FIFO_DROP"])
+    assert await tb.read(0x060) == pos(7, 3, 100)
+    await tb.idle(1, **drop(9, 1, 2))
+    await tb.idle(2)
+    assert await tb.read(0x060) == pos(9, 1, 2)
+    assert await tb.read(0x064) == pos(9, 1, 2)
+    # a drop in the cycle of the clear starts the new range
+    await tb.write(0x030, ST["FIFO_DROP"], during={2: drop(10, 2, 3)})
+    assert await tb.read(0x030) & ST["FIFO_DROP"]
+    assert await tb.read(0x060) == pos(10, 2, 3)
+    assert await tb.read(0x064) == pos(10, 2, 3)
+
+    # latency maximum of uplink retirements only
+    for lat, direction in [(500, 0), (1500, 0), (900, 0), (4000, 1)]:
+        await tb.idle(1, seq=dict(retire=1, dir=direction, latency=lat))
+    await tb.idle(1, seq=dict(retire=0, dir=0, latency=60000))
+    await tb.idle(2)
+    assert await tb.read(0x068) == 1500
+    await tb.write(0x068, 0)
+    assert await tb.read(0x068) == 0
+    await tb.write(0x068, 0, during={2: dict(seq=dict(retire=1, latency=77))})
+    assert await tb.read(0x068) == 77
+
+
+def entry_words(e):
+    return [e["ul_layers"] | e["dl_layers"] << 8, e["ul_nvar"] | e["dl_reg"] << 16,
+            e["dmrs_mask"] | e["srs_mask"] << 16, 0]
+
+
+async def lookup(tb, slot, group):
+    """Active-table contents through the CE lookup port, two cycles later."""
+    await tb.step(ce_req=dict(slot=slot, group=group))
+    await tb.step()
+    out = await tb.step()
+    return alloc_rsp_t.unpack(out["ce_rsp"])
+
+
+@cocotb.test()
+async def allocation_window(dut):
+    """Window writes with strobes, clamping, readback, arming and the boundary collisions."""
+    tb = await setup(dut)
+    rng = random.Random(3)
+    shadow = {}
+    for g in [0, 1, 35, 68]:
+        e = dict(ul_layers=rng.randrange(17), dl_layers=rng.randrange(17),
+                 ul_nvar=rng.getrandbits(16), dl_reg=rng.getrandbits(16),
+                 dmrs_mask=rng.getrandbits(14), srs_mask=rng.getrandbits(14))
+        shadow[g] = e
+        for w, value in enumerate(entry_words(e)):
+            await tb.write(WINDOW + 16 * g + 4 * w, value | (rng.getrandbits(32) & ~value &
+                                                             [0xFFFFE0E0, 0, 0xC000C000, 0][w]))
+    for g, e in shadow.items():
+        for w, value in enumerate(entry_words(e)):
+            assert await tb.read(WINDOW + 16 * g + 4 * w) == value, (g, w)
+    # strobes merge into the stored word
+    await tb.write(WINDOW + 16 * 35 + 4, 0xAAAA5555, strb=0b1001)
+    old = entry_words(shadow[35])[1]
+    new = (0xAAAA5555 & 0xFF0000FF) | (old & 0x00FFFF00)
+    shadow[35]["ul_nvar"] = new & 0xFFFF
+    shadow[35]["dl_reg"] = new >> 16
+    assert await tb.read(WINDOW + 16 * 35 + 4) == new
+    # layer counts above 16 store 16
+    await tb.write(WINDOW + 16 * 1, 31 | 17 << 8)
+    shadow[1]["ul_layers"] = 16
+    shadow[1]["dl_layers"] = 16
+    assert await tb.read(WINDOW + 16 * 1) == 16 | 16 << 8
+
+    # arm, then a boundary makes the shadow active
+    await tb.write(0x040, 1)
+    assert await tb.read(0x040) == 1
+    await tb.write(0x040, 0)
+    assert await tb.read(0x040) == 1
+    await tb.idle(1, slot=100)
+    await tb.idle(1)
+    assert await tb.read(0x040) == 0
+    rsp = await lookup(tb, 100, 35)
+    assert rsp["cur_hit"] == 1 and rsp["cur"] == shadow[35]
+    assert rsp["prev_hit"] == 0
+
+    # a boundary in the completion cycle of a window write copies the shadow before the write
+    await tb.write(0x040, 1)
+    before = dict(shadow[68])
+    await tb.write(WINDOW + 16 * 68, 5, during={2: dict(slot=101)})
+    shadow[68]["ul_layers"] = 5
+    shadow[68]["dl_layers"] = 0
+    rsp = await lookup(tb, 101, 68)
+    assert rsp["cur"] == before
+    assert rsp["prev_hit"] == 1 and rsp["prev"] == before
+    assert await tb.read(WINDOW + 16 * 68) == 5
+
+    # an arm in the cycle of a boundary applies to that boundary
+    swaps = len(tb.swaps)
+    await tb.write(0x040, 1, during={2: dict(slot=102)})
+    await tb.idle(1)
+    assert len(tb.swaps) == swaps + 1
+    assert await tb.read(0x040) == 0
+    rsp = await lookup(tb, 102, 68)
+    assert rsp["cur"] == shadow[68]
+
+    # no armed shadow: the contents carry over, and the previous slot is reachable
+    carries = len(tb.carries)
+    await tb.idle(1, slot=103)
+    await tb.idle(1)
+    assert len(tb.carries) == carries + 1
+    rsp = await lookup(tb, 103, 68)
+    assert rsp["cur"] == shadow[68] and rsp["prev_hit"] == 1
+    rsp = await lookup(tb, 102, 0)
+    assert rsp["cur_hit"] == 1 and rsp["prev_hit"] == 0
+    rsp = await lookup(tb, 101, 0)
+    assert rsp["cur_hit"] == 0
+
+    # the same slot again is no boundary
+    swaps, carries = len(tb.swaps), len(tb.carries)
+    await tb.idle(3, slot=103)
+    assert (len(tb.swaps), len(tb.carries)) == (swaps, carries)
+
+
+@cocotb.test()
+async def soft_reset_pulse(dut):
+    """The soft reset is a 16-cycle pulse, the bit reads 1 for 18 cycles, registers stay."""
+    tb = await setup(dut)
+    await tb.write(0x010, 0x00200001)
+    await tb.write(0x034, 0x0F0F)
+    await tb.write(0x010, 0x00200003)
+    done = tb.completion_cycle
+    reads = []
+    while tb.cycle < done + SOFT_RST_READ + 6:
+        cycle = tb.cycle
+        data, _ = await tb.xfer(0x010)
+        reads.append((cycle + 1, data >> 1 & 1))
+    await tb.idle(4)
+    pulse = [c for c in range(done, tb.cycle) if tb.soft[c]]
+    assert pulse == list(range(done + 1, done + 1 + SOFT_RST_CYCLES)), pulse
+    for wait_cycle, bit in reads:
+        assert bit == int(wait_cycle <= done + SOFT_RST_READ), (wait_cycle, done, bit)
+    assert await tb.read(0x010) == 0x00200001
+    assert await tb.read(0x034) == 0x0F0F
+
+
+@cocotb.test()
+async def counter_saturates(dut):
+    """A counter stops at all ones: it is preloaded near the top through the hierarchy."""
+    tb = await setup(dut)
+    dut.u_regs.count[COUNTERS_INDEX["UL_SAT"]].value = 0xFFFFFFF0
+    await tb.idle(1)
+    assert await tb.read(COUNTERS["UL_SAT"]) == 0xFFFFFFF0
+    await tb.idle(1, ulap=dict(sat_count=15))
+    await tb.idle(1)
+    assert await tb.read(COUNTERS["UL_SAT"]) == 0xFFFFFFFF
+    await tb.idle(1, ulap=dict(sat_count=16))
+    await tb.idle(1, ulap=dict(sat_count=1))
+    assert await tb.read(COUNTERS["UL_SAT"]) == 0xFFFFFFFF
+    dut.u_regs.count[COUNTERS_INDEX["UL_DROP"]].value = 0xFFFFFFFE
+    await tb.idle(3, ing=dict(ul_drop=1))
+    assert await tb.read(COUNTERS["UL_DROP"]) == 0xFFFFFFFF
+    await tb.write(COUNTERS["UL_DROP"], 0)
+    assert await tb.read(COUNTERS["UL_DROP"]) == 0

@@ -1,0 +1,272 @@
+module olm_alloc
+  import olm_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type wr_t = olm_pkg::alloc_wr_t,
+    parameter type req_t = olm_pkg::alloc_req_t,
+    parameter type rsp_t = olm_pkg::alloc_rsp_t,
+    parameter type entry_t = olm_pkg::alloc_entry_t
+) (
+    input  logic              clk,
+    // the assertions sample the asynchronous reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic              rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic              wr_valid,
+    input  wr_t               wr,
+    input  logic              arm,
+    output logic              armed,
+    input  logic              rd_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // a read request carries no data
+    input  wr_t               rd,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [      31:0] rd_data,
+    input  logic              ul_slot_valid,
+    input  logic [SLOT_W-1:0] ul_slot,
+    output logic              swap,
+    output logic              carry,
+    input  logic              ce_req_valid,
+    input  req_t              ce_req,
+    output rsp_t              ce_rsp,
+    input  logic              ul_req_valid,
+    input  req_t              ul_req,
+    output rsp_t              ul_rsp
+);
+
+  // Every table is split into one flop array per field, the largest 69 x 16 bits, so that a
+  // slot boundary can copy a whole table in one cycle.
+  localparam int unsigned NUM_TABLES = 3;
+  localparam logic [1:0] SHADOW = 2'd0;
+  localparam logic [1:0] ACTIVE = 2'd1;
+  localparam logic [1:0] PREVIOUS = 2'd2;
+  localparam int unsigned GROUPS = CFG.max_group;
+
+  typedef logic [SYM_PER_SLOT-1:0] mask_t;
+
+  logic      [LAYERS_W-1:0] ul_layers    [NUM_TABLES][GROUPS];
+  logic      [LAYERS_W-1:0] dl_layers    [NUM_TABLES][GROUPS];
+  ufloat16_t                ul_nvar      [NUM_TABLES][GROUPS];
+  ufloat16_t                dl_reg       [NUM_TABLES][GROUPS];
+  mask_t                    dmrs_mask    [NUM_TABLES][GROUPS];
+  mask_t                    srs_mask     [NUM_TABLES][GROUPS];
+
+  logic                     active_valid;
+  logic      [  SLOT_W-1:0] active_slot;
+  logic                     prev_valid;
+  logic      [  SLOT_W-1:0] prev_slot;
+
+  function automatic logic [LAYERS_W-1:0] clamp_layers(logic [LAYERS_W-1:0] value);
+    return (32'(value) > NUM_LAYER) ? LAYERS_W'(NUM_LAYER) : value;
+  endfunction
+
+  function automatic entry_t read_entry(logic [1:0] table_sel, logic [GROUP_W-1:0] group);
+    entry_t entry;
+    entry = '0;
+    if (32'(group) < GROUPS) begin
+      entry.ul_layers = ul_layers[table_sel][group];
+      entry.dl_layers = dl_layers[table_sel][group];
+      entry.ul_nvar   = ul_nvar[table_sel][group];
+      entry.dl_reg    = dl_reg[table_sel][group];
+      entry.dmrs_mask = dmrs_mask[table_sel][group];
+      entry.srs_mask  = srs_mask[table_sel][group];
+    end
+    return entry;
+  endfunction
+
+  // slot boundary
+  logic boundary;
+  logic use_shadow;
+  logic wr_ok;
+
+  assign boundary   = ul_slot_valid && (!active_valid || (ul_slot != active_slot));
+  assign use_shadow = armed || arm;
+  assign wr_ok      = wr_valid && (32'(wr.group) < GROUPS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed        <= 1'b0;
+      active_valid <= 1'b0;
+      active_slot  <= '0;
+      prev_valid   <= 1'b0;
+      prev_slot    <= '0;
+      swap         <= 1'b0;
+      carry        <= 1'b0;
+    end else begin
+      swap  <= boundary && use_shadow;
+      carry <= boundary && !use_shadow;
+      if (boundary) begin
+        armed        <= 1'b0;
+        active_valid <= 1'b1;
+        active_slot  <= ul_slot;
+        prev_valid   <= active_valid;
+        prev_slot    <= active_slot;
+      end else if (arm) begin
+        armed <= 1'b1;
+      end
+    end
+  end
+
+  // table contents, the boundary copies the shadow as it was before a write in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned t = 0; t < NUM_TABLES; t++) begin
+        for (int unsigned g = 0; g < GROUPS; g++) begin
+          ul_layers[t][g] <= '0;
+          dl_layers[t][g] <= '0;
+          ul_nvar[t][g]   <= '0;
+          dl_reg[t][g]    <= '0;
+          dmrs_mask[t][g] <= '0;
+          srs_mask[t][g]  <= '0;
+        end
+      end
+    end else begin
+      if (boundary) begin
+        for (int unsigned g = 0; g < GROUPS; g++) begin
+          ul_layers[PREVIOUS][g] <= ul_layers[ACTIVE][g];
+          dl_layers[PREVIOUS][g] <= dl_layers[ACTIVE][g];
+          ul_nvar[PREVIOUS][g]   <= ul_nvar[ACTIVE][g];
+          dl_reg[PREVIOUS][g]    <= dl_reg[ACTIVE][g];
+          dmrs_mask[PREVIOUS][g] <= dmrs_mask[ACTIVE][g];
+          srs_mask[PREVIOUS][g]  <= srs_mask[ACTIVE][g];
+          if (use_shadow) begin
+            ul_layers[ACTIVE][g] <= ul_layers[SHADOW][g];
+            dl_layers[ACTIVE][g] <= dl_layers[SHADOW][g];
+            ul_nvar[ACTIVE][g]   <= ul_nvar[SHADOW][g];
+            dl_reg[ACTIVE][g]    <= dl_reg[SHADOW][g];
+            dmrs_mask[ACTIVE][g] <= dmrs_mask[SHADOW][g];
+            srs_mask[ACTIVE][g]  <= srs_mask[SHADOW][g];
+          end
+        end
+      end
+
+      if (wr_ok) begin
+        case (wr.word)
+          2'd0: begin
+            ul_layers[SHADOW][wr.group] <= clamp_layers(wr.data[LAYERS_W-1:0]);
+            dl_layers[SHADOW][wr.group] <= clamp_layers(wr.data[8+:LAYERS_W]);
+          end
+          2'd1: begin
+            ul_nvar[SHADOW][wr.group] <= wr.data[15:0];
+            dl_reg[SHADOW][wr.group]  <= wr.data[31:16];
+          end
+          2'd2: begin
+            dmrs_mask[SHADOW][wr.group] <= wr.data[SYM_PER_SLOT-1:0];
+            srs_mask[SHADOW][wr.group]  <= wr.data[16+:SYM_PER_SLOT];
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // shadow readback, one cycle
+  entry_t rd_entry;
+
+  assign rd_entry = read_entry(SHADOW, rd.group);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_data <= '0;
+    end else if (rd_valid) begin
+      rd_data <= '0;
+      case (rd.word)
+        2'd0: begin
+          rd_data[LAYERS_W-1:0] <= rd_entry.ul_layers;
+          rd_data[8+:LAYERS_W]  <= rd_entry.dl_layers;
+        end
+        2'd1: begin
+          rd_data[15:0]  <= rd_entry.ul_nvar;
+          rd_data[31:16] <= rd_entry.dl_reg;
+        end
+        2'd2: begin
+          rd_data[SYM_PER_SLOT-1:0] <= rd_entry.dmrs_mask;
+          rd_data[16+:SYM_PER_SLOT] <= rd_entry.srs_mask;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // lookups, answered two cycles after the request with the tables after any boundary
+  logic req_valid_q[2];
+  req_t req_q      [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q[0] <= 1'b0;
+      req_valid_q[1] <= 1'b0;
+      req_q[0]       <= '0;
+      req_q[1]       <= '0;
+    end else begin
+      req_valid_q[0] <= ce_req_valid;
+      req_valid_q[1] <= ul_req_valid;
+      if (ce_req_valid) begin
+        req_q[0] <= ce_req;
+      end
+      if (ul_req_valid) begin
+        req_q[1] <= ul_req;
+      end
+    end
+  end
+
+  rsp_t lookup[2];
+
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      logic [SLOT_W-1:0] older_slot;
+      logic active_cur;
+      logic prev_cur;
+      logic active_before;
+      logic prev_before;
+      older_slot         = req_q[p].slot - 1'b1;
+      active_cur         = active_valid && (active_slot == req_q[p].slot);
+      prev_cur           = prev_valid && (prev_slot == req_q[p].slot);
+      active_before      = active_valid && (active_slot == older_slot);
+      prev_before        = prev_valid && (prev_slot == older_slot);
+      lookup[p]          = '0;
+      lookup[p].cur_hit  = active_cur || prev_cur;
+      lookup[p].prev_hit = active_before || prev_before;
+      if (active_cur) begin
+        lookup[p].cur = read_entry(ACTIVE, req_q[p].group);
+      end else if (prev_cur) begin
+        lookup[p].cur = read_entry(PREVIOUS, req_q[p].group);
+      end
+      if (active_before) begin
+        lookup[p].prev = read_entry(ACTIVE, req_q[p].group);
+      end else if (prev_before) begin
+        lookup[p].prev = read_entry(PREVIOUS, req_q[p].group);
+      end
+    end
+  end
+
+  // responses carry qualified data only
+  always_ff @(posedge clk) begin
+    if (req_valid_q[0]) begin
+      ce_rsp <= lookup[0];
+    end
+    if (req_valid_q[1]) begin
+      ul_rsp <= lookup[1];
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_tables_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active_valid && prev_valid |-> (active_slot != prev_slot));
+  a_prev_needs_active :
+  assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> active_valid);
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) !(swap && carry));
+  a_boundary_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    boundary |=> active_valid && (active_slot == $past(
+      ul_slot
+  )) && !armed);
+  a_layers_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ul_layers[ACTIVE][0]) <= NUM_LAYER);
+`endif
+
+endmodule

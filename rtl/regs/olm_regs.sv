@@ -1,0 +1,499 @@
+module olm_regs
+  import olm_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type control_t = olm_pkg::ctrl_t,
+    parameter type wr_t = olm_pkg::alloc_wr_t,
+    parameter type ing_evt_t = olm_pkg::ing_evt_t,
+    parameter type seq_evt_t = olm_pkg::seq_evt_t,
+    parameter type ulap_evt_t = olm_pkg::ulap_evt_t
+) (
+    input  logic                    clk,
+    // the assertions sample the asynchronous reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                    rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    // verilator lint_off UNUSEDSIGNAL
+    // word addressing, and the protection type is not decoded
+    input  logic      [       11:0] paddr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      [       31:0] pwdata,
+    input  logic      [        3:0] pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic      [        2:0] pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      [       31:0] prdata,
+    output logic                    pready,
+    output logic                    pslverr,
+    output control_t                ctrl,
+    output logic                    soft_rst,
+    output logic                    alloc_wr_valid,
+    output wr_t                     alloc_wr,
+    output logic                    alloc_arm,
+    input  logic                    alloc_armed,
+    output logic                    alloc_rd_valid,
+    output wr_t                     alloc_rd,
+    input  logic      [       31:0] alloc_rd_data,
+    input  logic                    alloc_carry,
+    input  logic                    alloc_swap,
+    // verilator lint_off UNUSEDSIGNAL
+    // the slot boundary is taken from olm_alloc and publication timeouts from the store
+    input  ing_evt_t                ing_evt,
+    input  seq_evt_t                seq_evt,
+    // verilator lint_on UNUSEDSIGNAL
+    input  ulap_evt_t               ulap_evt,
+    input  logic                    ws_ul_timeout,
+    input  logic      [GROUP_W-1:0] ws_ul_timeout_group,
+    output logic                    irq
+);
+
+  // register offsets
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_VERSION = 12'h004;
+  localparam logic [11:0] ADDR_HWCFG = 12'h008;
+  localparam logic [11:0] ADDR_CTRL = 12'h010;
+  localparam logic [11:0] ADDR_PIVOT = 12'h014;
+  localparam logic [11:0] ADDR_HOLD_TIMEOUT = 12'h018;
+  localparam logic [11:0] ADDR_DL_INFLIGHT = 12'h01C;
+  localparam logic [11:0] ADDR_DL_POWER = 12'h020;
+  localparam logic [11:0] ADDR_STATUS = 12'h030;
+  localparam logic [11:0] ADDR_IRQ_EN = 12'h034;
+  localparam logic [11:0] ADDR_IRQ_PENDING = 12'h038;
+  localparam logic [11:0] ADDR_ALLOC_CTRL = 12'h040;
+  localparam logic [11:0] ADDR_CE_DROP_INFO = 12'h050;
+  localparam logic [11:0] ADDR_PIVOT_INFO = 12'h054;
+  localparam logic [11:0] ADDR_TIMEOUT_INFO = 12'h058;
+  localparam logic [11:0] ADDR_FIFO_FIRST = 12'h060;
+  localparam logic [11:0] ADDR_FIFO_LAST = 12'h064;
+  localparam logic [11:0] ADDR_WLAT_MAX = 12'h068;
+  localparam logic [11:0] ADDR_COUNT_BASE = 12'h100;
+  localparam logic [11:0] ADDR_CE_COUNT_BASE = 12'h140;
+  localparam logic [11:0] ADDR_WINDOW = 12'h400;
+
+  localparam logic [31:0] ID_VALUE = 32'h4F4C_4D49;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;
+  localparam logic [31:0] HWCFG_VALUE = {
+    8'(CFG.num_job), 8'(CFG.max_group), 8'(CFG.num_layer), 8'(CFG.num_ant)
+  };
+
+  localparam int unsigned WINDOW_BYTES = 16 * CFG.max_group;
+  localparam int unsigned SOFT_RST_CYCLES = 16;
+  localparam int unsigned SYNC_STAGES = 2;
+  localparam int unsigned SOFT_CNT_W = $clog2(SOFT_RST_CYCLES + SYNC_STAGES + 1);
+
+  // status bits
+  typedef enum int unsigned {
+    ST_UL_DROP    = 0,
+    ST_UL_FRAMING = 1,
+    ST_UL_LENGTH  = 2,
+    ST_UL_LONE    = 3,
+    ST_CE_DROP    = 4,
+    ST_DL_DROP    = 5,
+    ST_MISSING    = 6,
+    ST_PIVOT      = 7,
+    ST_TIMEOUT    = 8,
+    ST_FIFO_DROP  = 9,
+    ST_UL_SAT     = 10,
+    ST_CARRY      = 11,
+    ST_SLOT       = 12,
+    NUM_STATUS    = 13
+  } status_bit_e;
+
+  // counters, in address order
+  typedef enum int unsigned {
+    CNT_UL_DROP    = 0,
+    CNT_UL_FRAMING = 1,
+    CNT_UL_LENGTH  = 2,
+    CNT_UL_LONE    = 3,
+    CNT_DL_DROP    = 4,
+    CNT_MISSING    = 5,
+    CNT_UL_SAT     = 6,
+    CNT_FIFO_DROP  = 7,
+    CNT_PIVOT      = 8,
+    CNT_TIMEOUT    = 9,
+    CNT_SWAP       = 10,
+    CNT_CARRY      = 11,
+    CNT_RETIRE_UL  = 12,
+    CNT_RETIRE_DL  = 13,
+    CNT_CE_BASE    = 14,
+    NUM_COUNT      = 21
+  } count_e;
+
+  localparam int unsigned NUM_CE_CAUSE = NUM_COUNT - CNT_CE_BASE;
+  localparam int unsigned INC_W = 5;
+
+  // APB: every transfer has one wait state, read data are sampled in it
+  logic        access;
+  logic        wait_cycle;
+  logic        done;
+  logic        write;
+  logic [31:0] wmask;
+  logic        pready_q;
+  logic        err_q;
+  logic        window_q;
+  logic [31:0] rdata_q;
+
+  assign access     = psel && penable;
+  assign wait_cycle = access && !pready_q;
+  assign done       = access && pready_q;
+  assign write      = done && pwrite && !err_q;
+  assign wmask      = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+
+  // address decode
+  logic [11:0] addr;
+  logic [11:0] window_offset;
+  logic        in_window;
+  logic        in_counters;
+  logic        in_ce_counters;
+  logic [11:0] count_offset;
+  logic [11:0] ce_count_offset;
+  logic [ 4:0] count_index;
+  logic        mapped;
+
+  assign addr = {paddr[11:2], 2'b00};
+  assign window_offset = addr - ADDR_WINDOW;
+  assign in_window = (addr >= ADDR_WINDOW) && (32'(window_offset) < WINDOW_BYTES);
+  assign count_offset = addr - ADDR_COUNT_BASE;
+  assign ce_count_offset = addr - ADDR_CE_COUNT_BASE;
+  assign in_counters = (addr >= ADDR_COUNT_BASE) && (32'(count_offset) < 4 * CNT_CE_BASE);
+  assign in_ce_counters = (addr >= ADDR_CE_COUNT_BASE) && (32'(ce_count_offset) < 4 * NUM_CE_CAUSE);
+  assign count_index     = in_ce_counters ? 5'(CNT_CE_BASE + 32'(ce_count_offset[11:2]))
+                                          : count_offset[6:2];
+
+  always_comb begin
+    case (addr)
+      ADDR_ID, ADDR_VERSION, ADDR_HWCFG, ADDR_CTRL, ADDR_PIVOT, ADDR_HOLD_TIMEOUT,
+      ADDR_DL_INFLIGHT, ADDR_DL_POWER, ADDR_STATUS, ADDR_IRQ_EN, ADDR_IRQ_PENDING,
+      ADDR_ALLOC_CTRL, ADDR_CE_DROP_INFO, ADDR_PIVOT_INFO, ADDR_TIMEOUT_INFO, ADDR_FIFO_FIRST,
+      ADDR_FIFO_LAST, ADDR_WLAT_MAX:
+      mapped = 1'b1;
+      default: mapped = in_window || in_counters || in_ce_counters;
+    endcase
+  end
+
+  // storage
+  logic                  enable;
+  logic [     PRB_W-1:0] n_prb;
+  logic [          23:0] pivot_thr;
+  logic                  pivot_skip;
+  logic [          23:0] hold_timeout;
+  logic [           4:0] dl_inflight;
+  logic [          15:0] dl_power;
+  logic [SOFT_CNT_W-1:0] soft_count;
+  logic [NUM_STATUS-1:0] status;
+  logic [NUM_STATUS-1:0] irq_en;
+  logic [           2:0] ce_info_cause;
+  logic [   GROUP_W-1:0] ce_info_group;
+  logic [   GROUP_W-1:0] pivot_info_group;
+  logic                  pivot_info_dir;
+  logic [   GROUP_W-1:0] timeout_info_group;
+  logic [          31:0] fifo_first;
+  logic [          31:0] fifo_last;
+  logic [          15:0] wlat_max;
+  logic [          31:0] count              [NUM_COUNT];
+
+  // read mux
+  logic [          31:0] rd_value;
+
+  always_comb begin
+    rd_value = '0;
+    case (addr)
+      ADDR_ID:           rd_value = ID_VALUE;
+      ADDR_VERSION:      rd_value = VERSION_VALUE;
+      ADDR_HWCFG:        rd_value = HWCFG_VALUE;
+      ADDR_CTRL: begin
+        rd_value[0]     = enable;
+        rd_value[1]     = soft_count != '0;
+        rd_value[24:16] = n_prb;
+      end
+      ADDR_PIVOT: begin
+        rd_value[23:0] = pivot_thr;
+        rd_value[31]   = pivot_skip;
+      end
+      ADDR_HOLD_TIMEOUT: rd_value[23:0] = hold_timeout;
+      ADDR_DL_INFLIGHT:  rd_value[4:0] = dl_inflight;
+      ADDR_DL_POWER:     rd_value[15:0] = dl_power;
+      ADDR_STATUS:       rd_value[NUM_STATUS-1:0] = status;
+      ADDR_IRQ_EN:       rd_value[NUM_STATUS-1:0] = irq_en;
+      ADDR_IRQ_PENDING:  rd_value[NUM_STATUS-1:0] = status & irq_en;
+      ADDR_ALLOC_CTRL:   rd_value[0] = alloc_armed;
+      ADDR_CE_DROP_INFO: begin
+        rd_value[2:0]  = ce_info_cause;
+        rd_value[14:8] = ce_info_group;
+      end
+      ADDR_PIVOT_INFO: begin
+        rd_value[6:0] = pivot_info_group;
+        rd_value[15]  = pivot_info_dir;
+      end
+      ADDR_TIMEOUT_INFO: rd_value[6:0] = timeout_info_group;
+      ADDR_FIFO_FIRST:   rd_value = fifo_first;
+      ADDR_FIFO_LAST:    rd_value = fifo_last;
+      ADDR_WLAT_MAX:     rd_value[15:0] = wlat_max;
+      default: begin
+        if (in_counters || in_ce_counters) begin
+          rd_value = count[count_index];
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q <= 1'b0;
+      err_q    <= 1'b0;
+      window_q <= 1'b0;
+      rdata_q  <= '0;
+    end else begin
+      pready_q <= wait_cycle;
+      if (wait_cycle) begin
+        err_q    <= !mapped;
+        window_q <= in_window;
+        rdata_q  <= rd_value;
+      end
+    end
+  end
+
+  assign pready         = pready_q;
+  assign pslverr        = pready_q && err_q;
+  assign prdata         = window_q ? alloc_rd_data : rdata_q;
+
+  // allocation window, a write merges its strobes into the word read in the wait cycle
+  assign alloc_rd_valid = wait_cycle && in_window;
+  assign alloc_wr_valid = write && window_q;
+  assign alloc_arm      = write && (addr == ADDR_ALLOC_CTRL) && pstrb[0] && pwdata[0];
+
+  always_comb begin
+    alloc_rd       = '0;
+    alloc_rd.group = window_offset[10:4];
+    alloc_rd.word  = window_offset[3:2];
+    alloc_wr       = alloc_rd;
+    alloc_wr.data  = (pwdata & wmask) | (alloc_rd_data & ~wmask);
+  end
+
+  // control registers, bytes without a strobe keep their value
+  // verilator lint_off UNUSEDSIGNAL
+  // each register takes only its own fields
+  logic [31:0] merged;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [PRB_W-1:0] n_prb_wr;
+
+  assign merged   = (pwdata & wmask) | (rd_value & ~wmask);
+  assign n_prb_wr = merged[16+:PRB_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable       <= 1'b0;
+      n_prb        <= PRB_W'(CFG.max_prb);
+      pivot_thr    <= '0;
+      pivot_skip   <= 1'b0;
+      hold_timeout <= 24'h00_8000;
+      dl_inflight  <= 5'(CFG.dl_inflight_default);
+      dl_power     <= 16'h8400;
+      irq_en       <= '0;
+    end else if (write) begin
+      case (addr)
+        ADDR_CTRL: begin
+          enable <= merged[0];
+          if ((n_prb_wr != '0) && (32'(n_prb_wr) <= CFG.max_prb)) begin
+            n_prb <= n_prb_wr;
+          end
+        end
+        ADDR_PIVOT: begin
+          pivot_thr  <= merged[23:0];
+          pivot_skip <= merged[31];
+        end
+        ADDR_HOLD_TIMEOUT: hold_timeout <= merged[23:0];
+        ADDR_DL_INFLIGHT: begin
+          dl_inflight <= (32'(merged[4:0]) > NUM_JOB) ? 5'(NUM_JOB) : merged[4:0];
+        end
+        ADDR_DL_POWER: dl_power <= merged[15:0];
+        ADDR_IRQ_EN: irq_en <= merged[NUM_STATUS-1:0];
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    ctrl              = '0;
+    ctrl.enable       = enable;
+    ctrl.n_prb        = n_prb;
+    ctrl.pivot_thr    = pivot_thr;
+    ctrl.pivot_skip   = pivot_skip;
+    ctrl.hold_timeout = hold_timeout;
+    ctrl.dl_inflight  = dl_inflight;
+    ctrl.dl_power     = dl_power;
+  end
+
+  // soft reset: a pulse of SOFT_RST_CYCLES, the bit reads 1 until the synchronizer releases
+  logic soft_start;
+
+  assign soft_start = write && (addr == ADDR_CTRL) && pstrb[0] && pwdata[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_count <= '0;
+      soft_rst   <= 1'b0;
+    end else if (soft_start) begin
+      soft_count <= SOFT_CNT_W'(SOFT_RST_CYCLES + SYNC_STAGES);
+      soft_rst   <= 1'b1;
+    end else if (soft_count != '0) begin
+      soft_count <= soft_count - 1'b1;
+      soft_rst   <= 32'(soft_count) > SYNC_STAGES + 1;
+    end
+  end
+
+  // events
+  logic                  retire_ul;
+  logic                  retire_dl;
+  logic                  pivot_evt;
+  logic [NUM_STATUS-1:0] status_set;
+  logic [NUM_STATUS-1:0] status_clear;
+  logic [          31:0] fifo_pos;
+
+  assign retire_ul = seq_evt.retire && (seq_evt.dir == DIR_UL);
+  assign retire_dl = seq_evt.retire && (seq_evt.dir == DIR_DL);
+  assign pivot_evt = seq_evt.retire && seq_evt.pivot;
+  assign fifo_pos  = {ulap_evt.drop_subc, ulap_evt.drop_symbol, ulap_evt.drop_slot};
+
+  always_comb begin
+    status_set                = '0;
+    status_set[ST_UL_DROP]    = ing_evt.ul_drop;
+    status_set[ST_UL_FRAMING] = ing_evt.ul_framing;
+    status_set[ST_UL_LENGTH]  = ing_evt.ul_length;
+    status_set[ST_UL_LONE]    = ing_evt.ul_lone;
+    status_set[ST_CE_DROP]    = ing_evt.ce_drop;
+    status_set[ST_DL_DROP]    = ing_evt.dl_drop;
+    status_set[ST_MISSING]    = ulap_evt.missing;
+    status_set[ST_PIVOT]      = pivot_evt;
+    status_set[ST_TIMEOUT]    = ws_ul_timeout;
+    status_set[ST_FIFO_DROP]  = ulap_evt.fifo_drop;
+    status_set[ST_UL_SAT]     = ulap_evt.sat_count != '0;
+    status_set[ST_CARRY]      = alloc_carry;
+    status_set[ST_SLOT]       = alloc_swap || alloc_carry;
+  end
+
+  assign status_clear = (write && (addr == ADDR_STATUS)) ? (pwdata[NUM_STATUS-1:0] &
+                                                            wmask[NUM_STATUS-1:0]) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status             <= '0;
+      irq                <= 1'b0;
+      ce_info_cause      <= '0;
+      ce_info_group      <= '0;
+      pivot_info_group   <= '0;
+      pivot_info_dir     <= 1'b0;
+      timeout_info_group <= '0;
+      fifo_first         <= '0;
+      fifo_last          <= '0;
+    end else begin
+      status <= (status & ~status_clear) | status_set;
+      irq    <= |(status & irq_en);
+      if (ing_evt.ce_drop) begin
+        ce_info_cause <= ing_evt.ce_cause;
+        ce_info_group <= ing_evt.ce_group;
+      end
+      if (pivot_evt) begin
+        pivot_info_group <= seq_evt.group;
+        pivot_info_dir   <= seq_evt.dir;
+      end
+      if (ws_ul_timeout) begin
+        timeout_info_group <= ws_ul_timeout_group;
+      end
+      if (ulap_evt.fifo_drop) begin
+        if (!status[ST_FIFO_DROP] || status_clear[ST_FIFO_DROP]) begin
+          fifo_first <= fifo_pos;
+        end
+        fifo_last <= fifo_pos;
+      end
+    end
+  end
+
+  // counters stop at all ones, a write clears and keeps the increment of the same cycle
+  logic [    INC_W-1:0] count_inc   [NUM_COUNT];
+  logic [NUM_COUNT-1:0] count_clear;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_COUNT; i++) begin
+      count_inc[i] = '0;
+      count_clear[i] = write && (in_counters || in_ce_counters) && (pstrb != '0) &&
+                       (32'(count_index) == i);
+    end
+    count_inc[CNT_UL_DROP]    = INC_W'(ing_evt.ul_drop);
+    count_inc[CNT_UL_FRAMING] = INC_W'(ing_evt.ul_framing);
+    count_inc[CNT_UL_LENGTH]  = INC_W'(ing_evt.ul_length);
+    count_inc[CNT_UL_LONE]    = INC_W'(ing_evt.ul_lone);
+    count_inc[CNT_DL_DROP]    = INC_W'(ing_evt.dl_drop);
+    count_inc[CNT_MISSING]    = INC_W'(ulap_evt.missing);
+    count_inc[CNT_UL_SAT]     = ulap_evt.sat_count;
+    count_inc[CNT_FIFO_DROP]  = INC_W'(ulap_evt.fifo_drop);
+    count_inc[CNT_PIVOT]      = INC_W'(pivot_evt);
+    count_inc[CNT_TIMEOUT]    = INC_W'(ws_ul_timeout);
+    count_inc[CNT_SWAP]       = INC_W'(alloc_swap);
+    count_inc[CNT_CARRY]      = INC_W'(alloc_carry);
+    count_inc[CNT_RETIRE_UL]  = INC_W'(retire_ul);
+    count_inc[CNT_RETIRE_DL]  = INC_W'(retire_dl);
+    for (int unsigned c = 0; c < NUM_CE_CAUSE; c++) begin
+      count_inc[CNT_CE_BASE+c] = INC_W'(ing_evt.ce_drop && (32'(ing_evt.ce_cause) == c));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < NUM_COUNT; i++) begin
+        count[i] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < NUM_COUNT; i++) begin
+        logic [32:0] sum;
+        sum = 33'(count[i]) + 33'(count_inc[i]);
+        if (count_clear[i]) begin
+          count[i] <= 32'(count_inc[i]);
+        end else begin
+          count[i] <= sum[32] ? '1 : sum[31:0];
+        end
+      end
+    end
+  end
+
+  // largest uplink weight latency
+  logic wlat_clear;
+
+  assign wlat_clear = write && (addr == ADDR_WLAT_MAX) && (pstrb != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wlat_max <= '0;
+    end else if (wlat_clear) begin
+      wlat_max <= retire_ul ? seq_evt.latency : '0;
+    end else if (retire_ul && (seq_evt.latency > wlat_max)) begin
+      wlat_max <= seq_evt.latency;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(wait_cycle));
+  a_access_held :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycle |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ));
+  a_setup_first :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !$past(psel) |-> !penable);
+  a_prb_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (n_prb != '0) && (32'(n_prb) <= CFG.max_prb));
+  a_window_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_rd_valid |-> (32'(alloc_rd.group) < CFG.max_group));
+  a_soft_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_rst |-> (soft_count != '0));
+`endif
+
+endmodule
