@@ -1,0 +1,31 @@
+from pathlib import Path
+
+from tb.sim import run
+
+HERE = Path(__file__).resolve().parent
+FILES = ["common/olm_common.f", "wstore/olm_wstore.f"]
+CHECK = [HERE.parents[2] / "formal" / "wstore" / "olm_wstore_hazard_check.sv",
+         HERE / "olm_wstore_tb.sv"]
+
+
+def build(name, groups, slots, dl, tests):
+    run(name, "olm_wstore_tb", FILES, "wstore_tests", HERE, extra_sources=CHECK,
+        parameters={"NUM_GROUP": groups, "NUM_SLOT": slots, "DL": int(dl)}, testcase=tests,
+        extra_env={"WS_GROUPS": str(groups), "WS_SLOTS": str(slots), "WS_DL": str(int(dl))})
+
+
+def test_wstore_ul():
+    build("wstore_ul", 69, 75, False,
+          ["publish_and_prefetch", "commit_meets_prefetch", "reads_beat_writes", "hold_first_beat",
+           "hold_history", "hold_moved_past", "hold_stale", "hold_timeout", "reset_mid_commit",
+           "random_traffic"])
+
+
+def test_wstore_small():
+    build("wstore_small", 6, 7, False, ["free_list_pressure", "random_traffic"])
+
+
+def test_wstore_dl():
+    build("wstore_dl", 69, 75, True,
+          ["publish_and_prefetch", "commit_meets_prefetch", "dl_versions", "reset_mid_commit",
+           "random_traffic"])
