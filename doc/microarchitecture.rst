@@ -134,7 +134,7 @@ Number formats at the unit boundaries
    * - gain and noise variance in the sideband (``pfloat16_t``)
      - ``(1 + frac/1024) * 2^(exp - 32)``, zero when ``exp`` is 0
    * - uplink output
-     - 16-bit signed I and Q, a unit-power symbol is ``2^13``
+     - 16-bit signed I and Q, a unit-power symbol is ``2^10``
 
 Weight rows
 -----------
@@ -151,3 +151,21 @@ and pivot flags. The detected layer is
 
 where ``>>`` is an arithmetic shift, the rounding term is 0 when ``shift_k`` is 0, and ``sat16``
 saturates to [-32768, 32767]. Rows of layers at or above the group's layer count are zero.
+
+Downlink path
+-------------
+
+The downlink path (olm_dlapply, the downlink programs of olm_gram and olm_wform, and the downlink
+weight bank) is not built in this release. Its ports exist with their final widths,
+``m_dl_ant_tvalid`` is never asserted, and olm_ingress drops downlink CE groups with a reported
+cause. These rules are fixed for it now:
+
+* A downlink group may hold an H slot only while fewer than eight downlink groups hold one, so
+  eight of the 16 slots always remain for uplink groups.
+* olm_dlapply stores the group number with each loaded weight buffer and treats the weights as
+  missing at a group's first beat unless that number matches the beat's group.
+* While olm_dlapply waits for a group's first beat, it prefetches that group again whenever the
+  group is published. After reset the awaited group is group 0, so weights committed before the
+  first downlink symbol, or refreshed during a pause, are used.
+* The downlink in-flight limit defaults to 8. A full-rate SRS symbol (69 groups, one every 190
+  cycles, about 1,100 cycles per job) needs at least 7.

@@ -82,7 +82,7 @@ package olm_pkg;
   localparam int unsigned WS_SIDE_ROW      = NUM_LAYER;
 
   localparam int unsigned OUT_FIFO_DEPTH = CFG_DEFAULT.out_fifo_depth;
-  localparam int unsigned OUT_FRAC_W     = 13;
+  localparam int unsigned OUT_FRAC_W     = 10;
 
   localparam int unsigned UL_FLAGS_W = 8;
   localparam int unsigned FLAG_MISSING = 0;

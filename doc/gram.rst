@@ -1,0 +1,184 @@
+Gram engine
+===========
+
+olm_gram forms the regularized Gram matrix of one group, ``A = H^H H + r I``, normalizes it to
+24-bit mantissas with one block exponent, and passes it to olm_inv as 16 full Hermitian rows. It
+has 64 complex multipliers. Every cycle of the compute phase they form one entry of the upper
+triangle over all 64 antennas, and a pipelined adder tree reduces the 64 products exactly. The 136
+entries of a group therefore take 136 cycles, whatever the data and the layer count.
+
+A group moves through three stages, each of which can hold a different group:
+
+#. Load. The group's 32 H rows are read from olm_hbuf into one half of a double-buffered local
+   copy of H (two 1R1W RAMs of 32 x 1,024 bits, one per antenna half).
+#. Compute. The 16 diagonal entries are formed first, then the off-diagonal entries row by row.
+   The block exponent is chosen as soon as the last diagonal leaves the adder tree, and every
+   entry is normalized as it leaves the tree and written to a result buffer.
+#. Output. Each of the two result buffers holds one group's A with its block exponent. The
+   off-diagonal mantissas are kept in 16 column RAMs of 32 x 48 bits (1R1W), each entry written
+   at its own position and at its conjugate position in the same cycle, and the diagonal in flops.
+   A row is read from all 16 column RAMs at once. The rows are sent to olm_inv in order, and the
+   response goes to olm_seq.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width or type
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``cmd_valid``, ``cmd_ready``, ``cmd``
+     - in, out, in
+     - ``gram_cmd_t``
+     - one command per group, in issue order
+   * - ``rsp_valid``, ``rsp_ready``, ``rsp``
+     - out, in, out
+     - ``gram_rsp_t``
+     - job number and block exponent, one per command, held until accepted
+   * - ``hb_req_valid``, ``hb_req_ready``, ``hb_req_addr``
+     - out, in, out
+     - ``HBUF_AW``
+     - H buffer read request
+   * - ``hb_rsp_valid``, ``hb_rsp_data``
+     - in, in
+     - 1, ``ANT_BEAT_W``
+     - read data, ``HBUF_RD_LAT`` cycles after the request handshake
+   * - ``a_valid``, ``a_ready``, ``a``
+     - out, in, out
+     - ``arow_t``
+     - rows of the normalized A, 16 per group, groups in issue order
+
+The command and response types are the type parameters ``cmd_t`` and ``rsp_t`` (defaults
+``gram_cmd_t`` and ``gram_rsp_t``), and the row type is ``arow_t``.
+
+Normal operation
+----------------
+
+A command is accepted when its group can enter the load stage, that is while one half of the
+local H copy is free and no other group is loading. The load stage requests rows
+``hslot * 32 + 0`` to ``hslot * 32 + 31`` in order. Row ``2j + h`` holds antennas ``32h`` to
+``32h + 31`` of layer ``j``, which for the uplink is column ``j`` of the 64 x L channel. A refused
+request is repeated in the next cycle, so olm_ingress writes can delay the load but never reorder
+it.
+
+The compute stage starts a group when its H is loaded, the previous group has finished its 136
+compute cycles, and a result buffer is free. It then runs for 136 cycles without a stall. The
+output stage offers row 0 of a result buffer once all 136 entries are written, and offers the
+response at the same time. A result buffer is released when its 16 rows and its response have both
+been accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - compute cycles per group
+     - 136
+   * - occupancy (start to start, H loaded in time, both consumers ready)
+     - 136 cycles
+   * - latency, command handshake to response with no refused H request
+     - 184 cycles (load 34, compute and normalization 150)
+
+Arithmetic
+----------
+
+Every rule below fixes output bits. The results do not depend on the schedule, because all sums
+are exact integers.
+
+Let ``L`` be the command's ``layers`` (0 to 16) and ``h_c[a]`` the 16-bit complex sample of layer
+``c`` at antenna ``a`` as read from the H buffer, for ``c < L``. Samples of layers ``c >= L`` are
+stale and are never used.
+
+Gram sums
+   For ``0 <= i <= j < L``, ``S[i][j] = sum over a = 0..63 of conj(h_i[a]) * h_j[a]``, formed
+   exactly. Each component of ``S`` is at most 2^37 in magnitude, and the diagonal is real and
+   non-negative.
+
+Regularization
+   ``r = mant * 2^exp`` from ``reg_val`` (``ufloat16_t``), an integer below 2^42. It is added to
+   each diagonal entry ``S[k][k]`` with ``k < L``. The sums are held in 48-bit signed registers,
+   which never overflow.
+
+Block exponent
+   ``D`` is the largest regularized diagonal entry ``S[k][k] + r`` over ``k < L``, and 0 when ``L``
+   is 0. With ``n`` the bit length of ``D`` (the smallest ``n`` with ``D < 2^n``), the block
+   exponent is ``bexp = max(n, 1) - 23``, which lies in -22 to 20. Because ``A`` is Hermitian and
+   positive semi-definite, no component of any entry exceeds ``D`` in magnitude.
+
+Normalization
+   Each component ``x`` (real and imaginary part) of each entry with ``i <= j < L`` becomes the
+   mantissa ``sat24((x + 2^(bexp-1)) >> bexp)`` when ``bexp > 0`` and ``x * 2^-bexp`` when
+   ``bexp <= 0``. The shift is arithmetic, so the rounding is round half up (ties towards plus
+   infinity). ``sat24`` clamps to the symmetric range -(2^23 - 1) to 2^23 - 1. It can only act on
+   a component that rounds up to 2^23. The largest diagonal mantissa therefore lies in 2^22 to
+   2^23 - 1.
+
+Identity block
+   For ``k >= L`` the diagonal mantissa is 2^22, which is 0.5 in the normalized matrix. Every
+   other entry in a row or column at or above ``L`` is zero. The identity block does not take part
+   in the choice of ``bexp``.
+
+Lower triangle
+   The entry ``(j, i)`` with ``i < j`` is the complex conjugate of the normalized entry ``(i, j)``
+   (real part equal, imaginary part negated). The output is therefore exactly Hermitian, and every
+   diagonal mantissa has a zero imaginary part.
+
+Output format
+   Row ``k`` of ``arow_t`` carries the 16 mantissas of row ``k`` of the normalized matrix, element
+   ``c`` with its real part in ``data[48c+23:48c]`` and its imaginary part in
+   ``data[48c+47:48c+24]``. The true matrix is ``A = mant * 2^bexp`` in units of the H LSB
+   squared, and ``bexp`` is returned in the response.
+
+Outputs
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``rsp.rob``
+     - ``cmd.rob``
+   * - ``rsp.bexp``
+     - block exponent, -22 to 20
+   * - ``a.rob``
+     - ``cmd.rob``
+   * - ``a.row``
+     - 0 to 15 in order
+   * - ``a.last``
+     - 1 on row 15
+   * - ``a.data``
+     - row of normalized mantissas as above
+
+Reset
+-----
+
+``rst_n`` clears every stage, result buffer and queue, and a group in flight is lost. The unit
+accepts no command while ``rst_n`` is asserted or in the first cycle after it is released, and
+``hb_req_valid``, ``rsp_valid`` and ``a_valid`` are low during reset. H read data that arrive after
+a reset for a request made before it are not allowed (olm_hbuf is reset with the unit).
+
+Downlink
+--------
+
+The downlink Gram matrix ``H H^H + alpha I`` is not built in this release. The ``dir`` field of the
+command is carried for it, and an assertion checks that every command is an uplink command. A
+downlink command would be computed as an uplink one.
+
+Assertions
+----------
+
+The module checks that ``cmd``, ``rsp`` and ``a`` are held while valid and not ready, that every
+command is an uplink command, that H read data arrive only for an outstanding request, and that
+the result buffers never overflow.

@@ -1,0 +1,265 @@
+"""olm_gram unit smoke test: an H buffer model with refusals, random consumers, model check."""
+
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from olm_model import formats, gram, structs
+from tb.streams import pack_samples
+
+HBUF_RD_LAT = 2
+ROWS_PER_JOB = 32
+NUM_ANT = 64
+NUM_LAYER = 16
+
+
+def val(signal):
+    return int(signal.value)
+
+
+def random_channel(rng, kind):
+    """64 x 16 integer channel of one of a few corner kinds."""
+    if kind == "full_scale":
+        h_re = rng.choice([-32768, 32767], (NUM_ANT, NUM_LAYER))
+        h_im = rng.choice([-32768, 32767], (NUM_ANT, NUM_LAYER))
+        return h_re, h_im
+    if kind == "zero":
+        return np.zeros((NUM_ANT, NUM_LAYER), np.int64), np.zeros((NUM_ANT, NUM_LAYER), np.int64)
+    power_db = rng.uniform(-20.0, 0.0, NUM_LAYER)
+    amp = 10 ** (rng.uniform(0.0, 4.3)) * 10 ** (power_db / 20)
+    h = (rng.standard_normal((NUM_ANT, NUM_LAYER))
+         + 1j * rng.standard_normal((NUM_ANT, NUM_LAYER))) * amp / np.sqrt(2)
+    if kind == "colocated":
+        h[:, 1] = h[:, 0]
+    h_re = np.clip(np.round(h.real), -32768, 32767).astype(np.int64)
+    h_im = np.clip(np.round(h.imag), -32768, 32767).astype(np.int64)
+    return h_re, h_im
+
+
+class Tb:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = np.random.default_rng(seed)
+        self.prng = random.Random(seed)
+        self.hbuf = {}
+        self.pending = deque()
+        self.cycle = 0
+        self.expected = deque()
+        self.rows = []
+        self.rsp_count = 0
+        self.row_jobs = 0
+        self.refuse = 0.0
+        self.a_ready_p = 1.0
+        self.rsp_ready_p = 1.0
+        self.cmd_times = {}
+        self.rsp_times = []
+        self.rsp_cycles = []
+        self.spacing = 0
+
+    def write_slot(self, hslot, h_re, h_im):
+        for layer in range(NUM_LAYER):
+            for half in range(2):
+                ants = slice(32 * half, 32 * half + 32)
+                self.hbuf[hslot * ROWS_PER_JOB + 2 * layer + half] = pack_samples(
+                    h_re[ants, layer], h_im[ants, layer])
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.cmd_valid.value = 0
+        dut.cmd.value = 0
+        dut.rsp_ready.value = 0
+        dut.hb_req_ready.value = 0
+        dut.hb_rsp_valid.value = 0
+        dut.hb_rsp_data.value = 0
+        dut.a_ready.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def clock_loop(self, commands):
+        dut = self.dut
+        queue = deque(commands)
+        next_cmd = 0
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+
+            # H buffer read port
+            due = self.pending and self.pending[0][0] == self.cycle
+            if due:
+                _, addr = self.pending.popleft()
+                dut.hb_rsp_valid.value = 1
+                dut.hb_rsp_data.value = self.hbuf[addr]
+            else:
+                dut.hb_rsp_valid.value = 0
+            dut.hb_req_ready.value = int(self.prng.random() >= self.refuse)
+
+            # commands
+            if queue and self.cycle >= next_cmd:
+                dut.cmd_valid.value = 1
+                dut.cmd.value = queue[0]["word"]
+            else:
+                dut.cmd_valid.value = 0
+            dut.a_ready.value = int(self.prng.random() < self.a_ready_p)
+            dut.rsp_ready.value = int(self.prng.random() < self.rsp_ready_p)
+
+            await ReadOnly()
+            if val(dut.hb_req_valid) and val(dut.hb_req_ready):
+                self.pending.append((self.cycle + HBUF_RD_LAT, val(dut.hb_req_addr)))
+            if val(dut.cmd_valid) and val(dut.cmd_ready):
+                command = queue.popleft()
+                self.cmd_times[command["rob"]] = self.cycle
+                next_cmd = self.cycle + self.spacing
+                self.expected.append(command)
+            if val(dut.rsp_valid) and val(dut.rsp_ready):
+                self.check_rsp(structs.gram_rsp_t.unpack(val(dut.rsp)))
+            if val(dut.a_valid) and val(dut.a_ready):
+                self.rows.append(val(dut.a))
+                if len(self.rows) == NUM_LAYER:
+                    self.check_rows()
+
+    def check_rsp(self, fields):
+        command = self.expected[self.rsp_count]
+        assert fields["rob"] == command["rob"], f"response rob {fields['rob']}, expected {command}"
+        bexp = formats.to_signed(fields["bexp"], 8)
+        assert bexp == command["bexp"], f"rob {command['rob']}: bexp {bexp}, model {command['bexp']}"
+        self.rsp_times.append(self.cycle - self.cmd_times[command["rob"]])
+        self.rsp_cycles.append(self.cycle)
+        self.rsp_count += 1
+
+    def check_rows(self):
+        command = self.expected[self.row_jobs]
+        for index, word in enumerate(self.rows):
+            fields = structs.arow_t.unpack(word)
+            assert fields["rob"] == command["rob"]
+            assert fields["row"] == index
+            assert fields["last"] == int(index == NUM_LAYER - 1)
+        a_re, a_im = gram.from_arows(self.rows)
+        if not (np.array_equal(a_re, command["a_re"]) and np.array_equal(a_im, command["a_im"])):
+            bad = np.argwhere((a_re != command["a_re"]) | (a_im != command["a_im"]))
+            i, j = bad[0]
+            raise AssertionError(
+                f"rob {command['rob']} layers {command['layers']} kind {command['kind']}: "
+                f"{len(bad)} entries differ, first ({i},{j}) dut {a_re[i, j]}+{a_im[i, j]}j "
+                f"model {command['a_re'][i, j]}+{command['a_im'][i, j]}j")
+        self.rows = []
+        self.row_jobs += 1
+
+    def make_commands(self, count, kinds):
+        commands = []
+        for serial in range(count):
+            hslot = serial % 16
+            kind = kinds[serial % len(kinds)]
+            h_re, h_im = random_channel(self.rng, kind)
+            layers = [0, 1, 16, 7][serial] if serial < 4 else int(self.rng.integers(0, 17))
+            exp = int(self.rng.integers(0, 32)) if serial % 3 == 0 else int(self.rng.integers(0, 24))
+            reg_val = formats.ufloat16_pack(exp, int(self.rng.integers(0, 2048)))
+            # rows at and above the layer count are stale, fill them with noise
+            h_re[:, layers:] = self.rng.integers(-32768, 32768, (NUM_ANT, NUM_LAYER - layers))
+            h_im[:, layers:] = self.rng.integers(-32768, 32768, (NUM_ANT, NUM_LAYER - layers))
+            self.write_slot(hslot, h_re, h_im)
+            a_re, a_im, bexp = gram.gram(h_re, h_im, layers, reg_val)
+            rob = serial % 16
+            word = structs.gram_cmd_t.pack(rob=rob, hslot=hslot, dir=0, layers=layers,
+                                           reg_val=reg_val)
+            commands.append(dict(word=word, rob=rob, layers=layers, kind=kind, a_re=a_re,
+                                 a_im=a_im, bexp=bexp))
+        return commands
+
+
+async def run_phase(tb, count, kinds, timeout):
+    commands = tb.make_commands(count, kinds)
+    tb.expected.clear()
+    tb.rows = []
+    tb.rsp_count = 0
+    tb.row_jobs = 0
+    tb.rsp_times = []
+    tb.rsp_cycles = []
+    tb.pending.clear()
+    task = cocotb.start_soon(tb.clock_loop(commands))
+    start = tb.cycle
+    while tb.row_jobs < count or tb.rsp_count < count:
+        await FallingEdge(tb.dut.clk)
+        assert tb.cycle - start < timeout, (
+            f"timeout: {tb.row_jobs} row sets and {tb.rsp_count} responses of {count}")
+    task.cancel()
+    return tb.cycle - start
+
+
+@cocotb.test()
+async def test_gram_model(dut):
+    """Random and corner channels against the model, with refusals and backpressure."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=11)
+    await tb.reset()
+    tb.refuse = 0.3
+    tb.a_ready_p = 0.6
+    tb.rsp_ready_p = 0.5
+    kinds = ["rayleigh", "full_scale", "rayleigh", "zero", "colocated", "rayleigh"]
+    await run_phase(tb, 12, kinds, timeout=20000)
+
+
+@cocotb.test()
+async def test_gram_rate(dut):
+    """Occupancy with back-to-back groups, and latency of groups spaced 200 cycles apart."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=12)
+    await tb.reset()
+    count = 8
+    await run_phase(tb, count, ["rayleigh"], timeout=4000)
+    intervals = [b - a for a, b in zip(tb.rsp_cycles, tb.rsp_cycles[1:])]
+    dut._log.info("response intervals %s", intervals)
+    assert max(intervals) <= 160, f"occupancy {max(intervals)} cycles"
+
+    tb.spacing = 200
+    await run_phase(tb, 4, ["rayleigh"], timeout=4000)
+    dut._log.info("latency %s", tb.rsp_times)
+    assert max(tb.rsp_times) <= 200, f"latency {max(tb.rsp_times)} cycles"
+
+
+async def reset_in_traffic(tb, cycles):
+    """Runs traffic for a while, then holds rst_n low and checks that no port is active."""
+    commands = tb.make_commands(6, ["rayleigh"])
+    tb.expected.clear()
+    tb.rows = []
+    tb.rsp_count = 0
+    tb.row_jobs = 0
+    task = cocotb.start_soon(tb.clock_loop(commands))
+    for _ in range(cycles):
+        await FallingEdge(tb.dut.clk)
+    task.cancel()
+    dut = tb.dut
+    # the masters are reset too, so nothing is offered until the cycle after release
+    dut.rst_n.value = 0
+    dut.cmd_valid.value = 0
+    dut.hb_rsp_valid.value = 0
+    dut.a_ready.value = 1
+    dut.rsp_ready.value = 1
+    dut.hb_req_ready.value = 1
+    for _ in range(4):
+        await ReadOnly()
+        for name in ("cmd_ready", "rsp_valid", "a_valid", "hb_req_valid"):
+            assert val(getattr(dut, name)) == 0, f"{name} high in reset"
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+@cocotb.test()
+async def test_gram_reset(dut):
+    """Reset in mid-traffic, then a command offered in the first cycle after reset."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=13)
+    await tb.reset()
+    tb.refuse = 0.2
+    for cycles in (60, 250):
+        await reset_in_traffic(tb, cycles)
+        await run_phase(tb, 4, ["rayleigh", "full_scale"], timeout=4000)

@@ -1,0 +1,10 @@
+from pathlib import Path
+
+from tb.sim import run
+
+HERE = Path(__file__).resolve().parent
+
+
+def test_olm_wform():
+    run("wform", "olm_wform", ["common/olm_common.f", "gram/olm_gram.f", "wform/olm_wform.f"],
+        "wform_tb", HERE)

@@ -1,0 +1,355 @@
+"""olm_wform unit smoke test: H buffer, olm_inv and olm_wstore models, a small sequencer."""
+
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from olm_model import chain, channels, formats, inv, structs, wform  # noqa: E402
+from tb.streams import pack_samples  # noqa: E402
+
+HBUF_RD_LAT = 2
+ROWS_PER_JOB = 32
+NUM_ANT = 64
+NUM_LAYER = 16
+WF_FORM, WF_COMMIT, WF_DISCARD = 0, 1, 2
+WF_OK, WF_PUBLISHED, WF_TIMEOUT, WF_DROPPED = 0, 1, 2, 3
+CM_PUBLISHED, CM_TIMEOUT = 0, 1
+FORM_CREDIT = 4
+
+# the package's wform_cmd_t, read field by field so a change of order shows up as a failure
+WFORM_CMD = structs.Struct("wform_cmd_t", [
+    ("rob", structs.JOB_W), ("op", 2), ("hslot", structs.JOB_W), ("dir", 1),
+    ("group", structs.GROUP_W), ("layers", structs.LAYERS_W), ("reg_val", 16),
+    ("bexp", structs.EXP_W), ("slot", structs.SLOT_W), ("symbol", structs.SYM_W),
+    ("ver", structs.ver_t), ("prev_ver", structs.ver_t), ("pivot_flag", 1),
+    ("pivot_mask", NUM_LAYER)])
+
+
+def val(signal):
+    return int(signal.value)
+
+
+class Job:
+    def __init__(self, serial, rng, synthetic=False):
+        self.serial = serial
+        self.rob = serial % 16
+        self.hslot = (serial * 7) % 16
+        kinds = ["rayleigh_spread", "los", "rank_deficient", "colocated", "rayleigh", "los_spread"]
+        self.kind = kinds[serial % len(kinds)]
+        first = [0, 16, 1, 9] if synthetic else [1, 16, 2, 9]
+        self.layers = first[serial] if serial < 4 else int(rng.integers(1, 17))
+        group = channels.make_group(self.kind, max(self.layers, 1), seed=100 + serial)
+        h_re = np.zeros((NUM_ANT, NUM_LAYER), np.int64)
+        h_im = np.zeros((NUM_ANT, NUM_LAYER), np.int64)
+        h_re[:, :self.layers] = group.h_re[:, :self.layers]
+        h_im[:, :self.layers] = group.h_im[:, :self.layers]
+        # stale rows above the layer count
+        h_re[:, self.layers:] = rng.integers(-32768, 32768, (NUM_ANT, NUM_LAYER - self.layers))
+        h_im[:, self.layers:] = rng.integers(-32768, 32768, (NUM_ANT, NUM_LAYER - self.layers))
+        self.h_re, self.h_im = h_re, h_im
+        self.nvar = group.nvar
+        self.group = int(rng.integers(0, 69))
+        if synthetic:
+            result = self.synthetic(rng, h_re, h_im)
+        else:
+            result = chain.weights_for_group(h_re, h_im, self.layers, self.nvar,
+                                             pivot_thr=1 << 10, group=self.group)
+        self.bexp = result["bexp"]
+        self.ainv_rows = inv.ainv_rows(result["b_re"], result["b_im"], result["rexp"],
+                                       rob=self.rob)
+        self.rows = result["rows"]
+        self.fields = dict(
+            rob=self.rob, op=WF_FORM, hslot=self.hslot, dir=0, group=self.group,
+            layers=self.layers, reg_val=self.nvar, bexp=formats.to_unsigned(self.bexp, 8),
+            slot=int(rng.integers(0, 1 << 16)), symbol=int(rng.integers(0, 14)),
+            ver=int(rng.integers(0, 1 << 18)), prev_ver=int(rng.integers(0, 1 << 18)),
+            pivot_flag=result["pivot_flag"], pivot_mask=result["pivot_mask"])
+        self.discard = rng.random() < 0.25
+        self.formed = False
+        self.ended = False
+
+    def synthetic(self, rng, h_re, h_im):
+        """Random A^-1 mantissas and exponents that reach the clamps of the sideband rules."""
+        b_re = rng.integers(-(1 << 23), 1 << 23, (NUM_LAYER, NUM_LAYER))
+        b_im = rng.integers(-(1 << 23), 1 << 23, (NUM_LAYER, NUM_LAYER))
+        for k in range(NUM_LAYER):
+            scale = int(rng.integers(0, 24))
+            b_re[k] >>= scale
+            b_im[k] >>= scale
+            if rng.random() < 0.2:
+                b_re[k, k] = -abs(int(b_re[k, k]))
+        rexp = [int(rng.integers(-60, 60)) for _ in range(NUM_LAYER)]
+        bexp = int(rng.integers(-22, 21))
+        self.nvar = formats.ufloat16_pack(int(rng.integers(0, 32)), int(rng.integers(0, 2048)))
+        pivot_mask = int(rng.integers(0, 1 << 16)) & ((1 << self.layers) - 1)
+        weights = wform.wform(b_re, b_im, rexp, h_re, h_im, self.layers, self.nvar, bexp,
+                              group=self.group, pivot_flag=int(pivot_mask != 0),
+                              pivot_mask=pivot_mask)
+        return dict(bexp=bexp, b_re=b_re, b_im=b_im, rexp=rexp, rows=weights.rows,
+                    pivot_flag=int(pivot_mask != 0), pivot_mask=pivot_mask)
+
+
+class Tb:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = np.random.default_rng(seed)
+        self.prng = random.Random(seed)
+        self.hbuf = {}
+        self.pending = deque()
+        self.cycle = 0
+        self.refuse = 0.2
+        self.ready_p = 0.7
+        self.jobs = []
+        self.cmds = deque()
+        self.ainv = deque()
+        self.form_sent = 0
+        self.formed = 0
+        self.head = 0
+        self.end_sent = False
+        self.commit = None
+        self.done_at = None
+        self.form_cycles = {}
+        self.form_latency = []
+        self.form_done_cycles = []
+        self.ainv_gap = 0
+
+    def write_slot(self, job):
+        for layer in range(NUM_LAYER):
+            for half in range(2):
+                ants = slice(32 * half, 32 * half + 32)
+                self.hbuf[job.hslot * ROWS_PER_JOB + 2 * layer + half] = pack_samples(
+                    job.h_re[ants, layer], job.h_im[ants, layer])
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.ctrl.value = 0
+        for name in ("cmd_valid", "cmd", "rsp_ready", "ainv_valid", "ainv", "hb_req_ready",
+                     "hb_rsp_valid", "hb_rsp_data", "cm_hdr_ready", "cm_row_ready",
+                     "cm_done_valid", "cm_done_status"):
+            getattr(dut, name).value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def next_command(self):
+        # the oldest formed job retires first; FORM commands keep within the credit
+        if self.cmds:
+            return self.cmds[0]
+        if not self.end_sent and self.head < len(self.jobs) and self.jobs[self.head].formed:
+            job = self.jobs[self.head]
+            op = WF_DISCARD if job.discard else WF_COMMIT
+            self.cmds.append((job, dict(job.fields, op=op)))
+            self.end_sent = True
+        elif (self.form_sent < len(self.jobs)
+              and self.form_sent - self.formed < FORM_CREDIT and self.prng.random() < 0.5):
+            job = self.jobs[self.form_sent]
+            self.write_slot(job)
+            self.cmds.append((job, job.fields))
+            self.ainv.extend(job.ainv_rows)
+            self.form_sent += 1
+        return self.cmds[0] if self.cmds else None
+
+    async def clock_loop(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+
+            due = self.pending and self.pending[0][0] == self.cycle
+            if due:
+                _, addr = self.pending.popleft()
+                dut.hb_rsp_valid.value = 1
+                dut.hb_rsp_data.value = self.hbuf[addr]
+            else:
+                dut.hb_rsp_valid.value = 0
+            dut.hb_req_ready.value = int(self.prng.random() >= self.refuse)
+
+            command = self.next_command()
+            dut.cmd_valid.value = int(command is not None)
+            dut.cmd.value = WFORM_CMD.pack(command[1]) if command else 0
+
+            offer_ainv = bool(self.ainv) and self.prng.random() >= self.ainv_gap
+            dut.ainv_valid.value = int(offer_ainv)
+            dut.ainv.value = self.ainv[0] if offer_ainv else 0
+
+            dut.rsp_ready.value = int(self.prng.random() < self.ready_p)
+            dut.cm_hdr_ready.value = int(self.prng.random() < self.ready_p)
+            dut.cm_row_ready.value = int(self.prng.random() < self.ready_p)
+            if self.done_at is not None and self.cycle >= self.done_at:
+                dut.cm_done_valid.value = 1
+                dut.cm_done_status.value = self.commit["status"]
+                self.done_at = None
+                self.commit["done"] = True
+            else:
+                dut.cm_done_valid.value = 0
+
+            await ReadOnly()
+            if val(dut.hb_req_valid) and val(dut.hb_req_ready):
+                self.pending.append((self.cycle + HBUF_RD_LAT, val(dut.hb_req_addr)))
+            if val(dut.cmd_valid):
+                assert val(dut.cmd_ready), f"command refused: {command[1]}"
+                job, fields = self.cmds.popleft()
+                if fields["op"] == WF_FORM:
+                    self.form_cycles[job.rob] = self.cycle
+            if val(dut.ainv_valid) and val(dut.ainv_ready):
+                self.ainv.popleft()
+            if val(dut.cm_hdr_valid) and val(dut.cm_hdr_ready):
+                self.check_header(val(dut.cm_hdr))
+            if val(dut.cm_row_valid) and val(dut.cm_row_ready):
+                self.check_row(structs.commit_row_t.unpack(val(dut.cm_row)))
+            if val(dut.rsp_valid) and val(dut.rsp_ready):
+                self.check_rsp(structs.wform_rsp_t.unpack(val(dut.rsp)))
+
+    def check_header(self, word):
+        job = self.jobs[self.head]
+        assert self.commit is None, "second header before the commit ended"
+        assert not job.discard
+        expected = structs.commit_hdr_t.pack(
+            dir=0, group=job.fields["group"], ver=job.fields["ver"],
+            prev_ver=job.fields["prev_ver"], slot=job.fields["slot"],
+            symbol=job.fields["symbol"])
+        assert word == expected, (f"header {structs.commit_hdr_t.unpack(word)}, expected "
+                                  f"{structs.commit_hdr_t.unpack(expected)}")
+        status = CM_TIMEOUT if self.prng.random() < 0.3 else CM_PUBLISHED
+        self.commit = dict(job=job, row=0, status=status, done=False)
+
+    def check_row(self, fields):
+        assert self.commit is not None, "row without a header"
+        job = self.commit["job"]
+        row = self.commit["row"]
+        assert fields["row"] == row and fields["last"] == int(row == NUM_LAYER)
+        if fields["data"] != job.rows[row]:
+            if row < NUM_LAYER:
+                dut_re, dut_im = formats.unpack_cplx16(fields["data"], NUM_ANT)
+                ref_re, ref_im = formats.unpack_cplx16(job.rows[row], NUM_ANT)
+                raise AssertionError(
+                    f"job {job.serial} ({job.kind}, {job.layers} layers) row {row}: "
+                    f"dut {dut_re[:4]} {dut_im[:4]} model {ref_re[:4]} {ref_im[:4]}")
+            dut_side = structs.ul_side_row_t.unpack(fields["data"])
+            ref_side = structs.ul_side_row_t.unpack(job.rows[row])
+            raise AssertionError(f"job {job.serial} sideband: dut {dut_side} model {ref_side}")
+        self.commit["row"] += 1
+        if row == NUM_LAYER:
+            self.done_at = self.cycle + self.prng.randint(1, 20)
+
+    def check_rsp(self, fields):
+        if fields["op"] == WF_FORM:
+            job = self.jobs[self.formed]
+            assert fields["rob"] == job.rob and fields["status"] == WF_OK, f"FORM response {fields}"
+            job.formed = True
+            self.formed += 1
+            self.form_latency.append(self.cycle - self.form_cycles[job.rob])
+            self.form_done_cycles.append(self.cycle)
+            return
+        job = self.jobs[self.head]
+        assert fields["rob"] == job.rob, f"end response {fields} for job {job.serial}"
+        if job.discard:
+            assert fields["op"] == WF_DISCARD and fields["status"] == WF_DROPPED
+        else:
+            assert fields["op"] == WF_COMMIT and self.commit and self.commit["done"]
+            assert self.commit["row"] == NUM_LAYER + 1
+            expected = WF_PUBLISHED if self.commit["status"] == CM_PUBLISHED else WF_TIMEOUT
+            assert fields["status"] == expected, f"COMMIT status {fields['status']}"
+            self.commit = None
+        job.ended = True
+        self.head += 1
+        self.end_sent = False
+
+
+def clear(tb):
+    tb.pending.clear()
+    tb.cmds.clear()
+    tb.ainv.clear()
+    tb.form_sent = 0
+    tb.formed = 0
+    tb.head = 0
+    tb.end_sent = False
+    tb.commit = None
+    tb.done_at = None
+    tb.form_latency = []
+    tb.form_done_cycles = []
+
+
+async def run_jobs(tb, count, timeout, synthetic=False):
+    clear(tb)
+    tb.jobs = [Job(serial, tb.rng, synthetic) for serial in range(count)]
+    task = cocotb.start_soon(tb.clock_loop())
+    start = tb.cycle
+    while tb.head < count:
+        await FallingEdge(tb.dut.clk)
+        assert tb.cycle - start < timeout, f"timeout, {tb.head} of {count} jobs retired"
+    task.cancel()
+
+
+@cocotb.test()
+async def test_wform_model(dut):
+    """Model chain groups, FORM then COMMIT or DISCARD, with refusals and backpressure."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=21)
+    await tb.reset()
+    tb.ainv_gap = 0.3
+    await run_jobs(tb, 10, timeout=20000)
+
+
+@cocotb.test()
+async def test_wform_corners(dut):
+    """Random A^-1 mantissas and exponents: negative diagonals, clamped mu, limited shifts."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=24)
+    await tb.reset()
+    await run_jobs(tb, 12, timeout=20000, synthetic=True)
+
+
+@cocotb.test()
+async def test_wform_rate(dut):
+    """Inputs ready and consumers free: FORM occupancy and latency."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=22)
+    await tb.reset()
+    tb.refuse = 0.0
+    tb.ready_p = 1.0
+    await run_jobs(tb, 6, timeout=10000)
+    dut._log.info("FORM latency %s, response cycles %s", tb.form_latency, tb.form_done_cycles)
+    assert tb.form_latency[0] <= 200, f"latency {tb.form_latency[0]} cycles"
+    intervals = [b - a for a, b in zip(tb.form_done_cycles, tb.form_done_cycles[1:])]
+    assert max(intervals) <= 160, f"occupancy {max(intervals)} cycles"
+
+
+@cocotb.test()
+async def test_wform_reset(dut):
+    """Reset in mid-traffic and during a commit, then commands from the first cycle after."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=23)
+    await tb.reset()
+    for cycles in (90, 330):
+        clear(tb)
+        tb.jobs = [Job(serial, tb.rng) for serial in range(4)]
+        task = cocotb.start_soon(tb.clock_loop())
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        task.cancel()
+        # the masters are reset too, so nothing is offered until the cycle after release
+        dut.rst_n.value = 0
+        dut.cmd_valid.value = 0
+        dut.hb_rsp_valid.value = 0
+        dut.ainv_valid.value = 0
+        dut.cm_done_valid.value = 0
+        for name in ("rsp_ready", "cm_hdr_ready", "cm_row_ready", "hb_req_ready"):
+            getattr(dut, name).value = 1
+        for _ in range(4):
+            await ReadOnly()
+            for name in ("cmd_ready", "ainv_ready", "rsp_valid", "hb_req_valid", "cm_hdr_valid",
+                         "cm_row_valid"):
+                assert val(getattr(dut, name)) == 0, f"{name} high in reset"
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await run_jobs(tb, 3, timeout=6000)

@@ -1,0 +1,343 @@
+module olm_gram
+  import olm_pkg::*;
+  import olm_gram_pkg::*;
+#(
+    parameter cfg_t CFG   = CFG_DEFAULT,
+    parameter type  cmd_t = gram_cmd_t,
+    parameter type  rsp_t = gram_rsp_t
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   cmd_valid,
+    output logic                   cmd_ready,
+    input  cmd_t                   cmd,
+    output logic                   rsp_valid,
+    input  logic                   rsp_ready,
+    output rsp_t                   rsp,
+    output logic                   hb_req_valid,
+    input  logic                   hb_req_ready,
+    output logic  [   HBUF_AW-1:0] hb_req_addr,
+    input  logic                   hb_rsp_valid,
+    input  logic  [ANT_BEAT_W-1:0] hb_rsp_data,
+    output logic                   a_valid,
+    input  logic                   a_ready,
+    output arow_t                  a
+);
+
+  localparam int unsigned NUM_HALF = 2;
+  localparam int unsigned HRAM_AW = $clog2(NUM_HALF * NUM_LAYER);
+
+  if (CFG.num_ant != NUM_ANT || CFG.num_layer != NUM_LAYER || CFG.gram_acc_w != ACC_W
+      || CFG.mant_w != MANT_W) begin : g_cfg_check
+    $error("olm_gram is built for the default configuration");
+  end
+
+  // local H halves
+  typedef enum logic [1:0] {
+    HALF_FREE,
+    HALF_LOADING,
+    HALF_LOADED,
+    HALF_COMPUTE
+  } half_state_e;
+
+  half_state_e                  half_state    [NUM_HALF];
+  logic        [     JOB_W-1:0] half_rob      [NUM_HALF];
+  logic        [  LAYERS_W-1:0] half_layers   [NUM_HALF];
+  ufloat16_t                    half_reg      [NUM_HALF];
+  logic                         load_ptr;
+  logic                         compute_ptr;
+
+  // command and load
+  logic                         load_busy;
+  logic                         load_done;
+  logic                         load_wr_valid;
+  logic        [    HROW_W-1:0] load_wr_row;
+  logic        [ANT_BEAT_W-1:0] load_wr_data;
+  logic                         cmd_take;
+
+  // nothing is accepted until the first cycle after reset
+  logic                         alive;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+    end
+  end
+
+  assign cmd_ready = alive && !load_busy && half_state[load_ptr] == HALF_FREE;
+  assign cmd_take  = cmd_valid && cmd_ready;
+
+  olm_gram_load u_load (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (cmd_take),
+      .hslot       (cmd.hslot),
+      .busy        (load_busy),
+      .done        (load_done),
+      .hb_req_valid(hb_req_valid),
+      .hb_req_ready(hb_req_ready),
+      .hb_req_addr (hb_req_addr),
+      .hb_rsp_valid(hb_rsp_valid),
+      .hb_rsp_data (hb_rsp_data),
+      .wr_valid    (load_wr_valid),
+      .wr_row      (load_wr_row),
+      .wr_data     (load_wr_data)
+  );
+
+  // compute sequence: 16 diagonal steps, then the upper triangle row by row
+  logic                     run;
+  logic                     run_diag;
+  logic                     run_last;
+  logic                     run_half;
+  logic       [LAYER_W-1:0] run_row;
+  logic       [LAYER_W-1:0] run_col;
+  entry_tag_t               run_tag;
+  logic                     start;
+  logic                     alloc_ready;
+  logic                     alloc_rbuf;
+
+  assign run_last = run && !run_diag && run_row == LAYER_W'(NUM_LAYER - 2)
+                 && run_col == LAYER_W'(NUM_LAYER - 1);
+  assign start = half_state[compute_ptr] == HALF_LOADED && alloc_ready && (!run || run_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_ptr    <= 1'b0;
+      compute_ptr <= 1'b0;
+      for (int h = 0; h < NUM_HALF; h++) begin
+        half_state[h]  <= HALF_FREE;
+        half_rob[h]    <= '0;
+        half_layers[h] <= '0;
+        half_reg[h]    <= '0;
+      end
+    end else begin
+      if (cmd_take) begin
+        half_state[load_ptr]  <= HALF_LOADING;
+        half_rob[load_ptr]    <= cmd.rob;
+        half_layers[load_ptr] <= cmd.layers;
+        half_reg[load_ptr]    <= cmd.reg_val;
+      end
+      if (load_done) begin
+        half_state[load_ptr] <= HALF_LOADED;
+        load_ptr             <= !load_ptr;
+      end
+      if (run_last) begin
+        half_state[run_half] <= HALF_FREE;
+      end
+      if (start) begin
+        half_state[compute_ptr] <= HALF_COMPUTE;
+        compute_ptr             <= !compute_ptr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run      <= 1'b0;
+      run_diag <= 1'b0;
+      run_half <= 1'b0;
+      run_row  <= '0;
+      run_col  <= '0;
+      run_tag  <= '0;
+    end else if (start) begin
+      run             <= 1'b1;
+      run_diag        <= 1'b1;
+      run_half        <= compute_ptr;
+      run_row         <= '0;
+      run_col         <= '0;
+      run_tag.rob     <= half_rob[compute_ptr];
+      run_tag.layers  <= half_layers[compute_ptr];
+      run_tag.reg_val <= half_reg[compute_ptr];
+      run_tag.rbuf    <= alloc_rbuf;
+    end else if (run) begin
+      if (run_last) begin
+        run <= 1'b0;
+      end else if (run_diag) begin
+        run_row <= run_row + 1'b1;
+        run_col <= run_col + 1'b1;
+        if (run_row == LAYER_W'(NUM_LAYER - 1)) begin
+          run_diag <= 1'b0;
+          run_row  <= '0;
+          run_col  <= LAYER_W'(1);
+        end
+      end else if (run_col == LAYER_W'(NUM_LAYER - 1)) begin
+        run_row <= run_row + 1'b1;
+        run_col <= run_row + LAYER_W'(2);
+      end else begin
+        run_col <= run_col + 1'b1;
+      end
+    end
+  end
+
+  // local copy of H, one store per antenna half
+  logic [HRAM_AW-1:0]    hram_waddr;
+  logic [HRAM_AW-1:0]    hram_raddr;
+  logic [ANT_BEAT_W-1:0] hram_rdata [BEATS_PER_SC];
+
+  assign hram_waddr = {load_ptr, load_wr_row[HROW_W-1:1]};
+  assign hram_raddr = {run_half, run_col};
+
+  for (genvar h = 0; h < BEATS_PER_SC; h++) begin : g_hram
+    olm_ram_1r1w #(
+        .DEPTH(NUM_HALF * NUM_LAYER),
+        .WIDTH(ANT_BEAT_W)
+    ) u_hram (
+        .clk  (clk),
+        .we   (load_wr_valid && load_wr_row[0] == 1'(h)),
+        .waddr(hram_waddr),
+        .wdata(load_wr_data),
+        .re   (run),
+        .raddr(hram_raddr),
+        .rdata(hram_rdata[h])
+    );
+  end
+
+  // operands: the row layer comes from the diagonal pass or from the hold registers
+  logic                    op_valid;
+  entry_tag_t              op_tag;
+  logic                    op_first;
+  logic                    op_capture;
+  logic       [HVEC_W-1:0] op_col_vec;
+  logic       [HVEC_W-1:0] op_row_vec;
+  logic       [HVEC_W-1:0] hold_row;
+  logic       [HVEC_W-1:0] hold_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid <= 1'b0;
+    end else begin
+      op_valid <= run;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_tag      <= run_tag;
+    op_tag.diag <= run_diag;
+    op_tag.last <= run_last;
+    op_tag.row  <= run_row;
+    op_tag.col  <= run_col;
+    op_first    <= !run_diag && run_col == run_row + LAYER_W'(1);
+    op_capture  <= run_diag && run_row == '0;
+  end
+
+  assign op_col_vec = {hram_rdata[1], hram_rdata[0]};
+  assign op_row_vec = op_tag.diag ? op_col_vec : (op_first ? hold_next : hold_row);
+
+  always_ff @(posedge clk) begin
+    if (op_valid && op_capture) begin
+      hold_next <= op_col_vec;
+    end
+    if (op_valid && op_first) begin
+      hold_row  <= hold_next;
+      hold_next <= op_col_vec;
+    end
+  end
+
+  // 64 complex multipliers and the adder tree
+  logic                    sum_valid;
+  entry_tag_t              sum_tag;
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
+
+  olm_gram_array u_array (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (op_valid),
+      .in_tag   (op_tag),
+      .row_vec  (op_row_vec),
+      .col_vec  (op_col_vec),
+      .out_valid(sum_valid),
+      .out_tag  (sum_tag),
+      .out_re   (sum_re),
+      .out_im   (sum_im)
+  );
+
+  // block exponent and normalization
+  logic               wr_valid;
+  logic               wr_rbuf;
+  logic [LAYER_W-1:0] wr_row;
+  logic [LAYER_W-1:0] wr_col;
+  logic [MCPLX_W-1:0] wr_data;
+  logic               dg_valid;
+  logic               dg_rbuf;
+  logic [LAYER_W-1:0] dg_index;
+  logic [ MANT_W-1:0] dg_mant;
+  logic               done;
+  logic               done_rbuf;
+  logic [  JOB_W-1:0] done_rob;
+  logic [  EXP_W-1:0] done_bexp;
+
+  olm_gram_norm u_norm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sum_valid),
+      .in_tag   (sum_tag),
+      .in_re    (sum_re),
+      .in_im    (sum_im),
+      .wr_valid (wr_valid),
+      .wr_rbuf  (wr_rbuf),
+      .wr_row   (wr_row),
+      .wr_col   (wr_col),
+      .wr_data  (wr_data),
+      .dg_valid (dg_valid),
+      .dg_rbuf  (dg_rbuf),
+      .dg_index (dg_index),
+      .dg_mant  (dg_mant),
+      .done     (done),
+      .done_rbuf(done_rbuf),
+      .done_rob (done_rob),
+      .done_bexp(done_bexp)
+  );
+
+  // result buffers, response and rows
+  olm_gram_out #(
+      .rsp_t(rsp_t),
+      .row_t(arow_t)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_ready(alloc_ready),
+      .alloc_rbuf (alloc_rbuf),
+      .alloc      (start),
+      .wr_valid   (wr_valid),
+      .wr_rbuf    (wr_rbuf),
+      .wr_row     (wr_row),
+      .wr_col     (wr_col),
+      .wr_data    (wr_data),
+      .dg_valid   (dg_valid),
+      .dg_rbuf    (dg_rbuf),
+      .dg_index   (dg_index),
+      .dg_mant    (dg_mant),
+      .done       (done),
+      .done_rbuf  (done_rbuf),
+      .done_rob   (done_rob),
+      .done_bexp  (done_bexp),
+      .rsp_valid  (rsp_valid),
+      .rsp_ready  (rsp_ready),
+      .rsp        (rsp),
+      .a_valid    (a_valid),
+      .a_ready    (a_ready),
+      .a          (a)
+  );
+
+`ifndef SYNTHESIS
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ));
+  a_uplink_only :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd.dir == DIR_UL);
+  a_layers_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> 32'(cmd.layers) <= NUM_LAYER);
+  a_load_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_wr_valid |-> half_state[load_ptr] == HALF_LOADING);
+  a_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start |-> half_state[compute_ptr] == HALF_LOADED);
+`endif
+
+endmodule

@@ -1,0 +1,228 @@
+module olm_gram_out
+  import olm_pkg::*;
+  import olm_gram_pkg::*;
+#(
+    parameter type rsp_t = gram_rsp_t,
+    parameter type row_t = arow_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // buffer allocation at compute start
+    output logic alloc_ready,
+    output logic alloc_rbuf,
+    input  logic alloc,
+
+    input logic               wr_valid,
+    input logic               wr_rbuf,
+    input logic [LAYER_W-1:0] wr_row,
+    input logic [LAYER_W-1:0] wr_col,
+    input logic [MCPLX_W-1:0] wr_data,
+    input logic               dg_valid,
+    input logic               dg_rbuf,
+    input logic [LAYER_W-1:0] dg_index,
+    input logic [ MANT_W-1:0] dg_mant,
+    input logic               done,
+    input logic               done_rbuf,
+    input logic [  JOB_W-1:0] done_rob,
+    input logic [  EXP_W-1:0] done_bexp,
+
+    output logic rsp_valid,
+    input  logic rsp_ready,
+    output rsp_t rsp,
+    output logic a_valid,
+    input  logic a_ready,
+    output row_t a
+);
+
+  localparam int unsigned NUM_BUF = 2;
+  localparam int unsigned RAM_AW = $clog2(NUM_BUF * NUM_LAYER);
+  localparam int unsigned FIFO_CW = $clog2(NUM_BUF + 1);
+
+  logic [NUM_BUF-1:0] busy;
+  logic [NUM_BUF-1:0] full;
+  logic [NUM_BUF-1:0] rows_sent;
+  logic [NUM_BUF-1:0] rsp_sent;
+  logic [  JOB_W-1:0] buf_rob   [NUM_BUF];
+  logic [  EXP_W-1:0] buf_bexp  [NUM_BUF];
+  logic [ MANT_W-1:0] diag_mant [NUM_BUF] [NUM_LAYER];
+  logic               rsp_ptr;
+  logic               row_ptr;
+  logic [LAYER_W-1:0] row_index;
+
+  assign alloc_ready = !busy[alloc_rbuf];
+
+  // column stores, the entry (r, c) in store c and its conjugate in store r
+  logic [MCPLX_W-1:0] col_rdata[NUM_LAYER];
+  logic               rd_issue;
+  logic [ RAM_AW-1:0] rd_addr;
+
+  assign rd_addr = {row_ptr, row_index};
+
+  for (genvar c = 0; c < NUM_LAYER; c++) begin : g_col
+    logic               col_we;
+    logic [ RAM_AW-1:0] col_waddr;
+    logic [MCPLX_W-1:0] col_wdata;
+    logic [ MANT_W-1:0] conj_im;
+
+    assign conj_im   = -wr_data[MCPLX_W-1:MANT_W];
+    assign col_we    = wr_valid && (wr_col == LAYER_W'(c) || wr_row == LAYER_W'(c));
+    assign col_waddr = (wr_col == LAYER_W'(c)) ? {wr_rbuf, wr_row} : {wr_rbuf, wr_col};
+    assign col_wdata = (wr_col == LAYER_W'(c)) ? wr_data : {conj_im, wr_data[MANT_W-1:0]};
+
+    olm_ram_1r1w #(
+        .DEPTH(NUM_BUF * NUM_LAYER),
+        .WIDTH(MCPLX_W)
+    ) u_col (
+        .clk  (clk),
+        .we   (col_we),
+        .waddr(col_waddr),
+        .wdata(col_wdata),
+        .re   (rd_issue),
+        .raddr(rd_addr),
+        .rdata(col_rdata[c])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (dg_valid) begin
+      diag_mant[dg_rbuf][dg_index] <= dg_mant;
+    end
+  end
+
+  // buffer states
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy       <= '0;
+      full       <= '0;
+      rows_sent  <= '0;
+      rsp_sent   <= '0;
+      alloc_rbuf <= 1'b0;
+      rsp_ptr    <= 1'b0;
+      for (int b = 0; b < NUM_BUF; b++) begin
+        buf_rob[b]  <= '0;
+        buf_bexp[b] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < NUM_BUF; b++) begin
+        if (busy[b] && full[b] && rows_sent[b] && rsp_sent[b]) begin
+          busy[b]      <= 1'b0;
+          full[b]      <= 1'b0;
+          rows_sent[b] <= 1'b0;
+          rsp_sent[b]  <= 1'b0;
+        end
+      end
+      if (alloc) begin
+        busy[alloc_rbuf] <= 1'b1;
+        alloc_rbuf       <= !alloc_rbuf;
+      end
+      if (done) begin
+        full[done_rbuf]     <= 1'b1;
+        buf_rob[done_rbuf]  <= done_rob;
+        buf_bexp[done_rbuf] <= done_bexp;
+      end
+      if (rd_issue && row_index == LAYER_W'(NUM_LAYER - 1)) begin
+        rows_sent[row_ptr] <= 1'b1;
+      end
+      if (rsp_valid && rsp_ready) begin
+        rsp_sent[rsp_ptr] <= 1'b1;
+        rsp_ptr           <= !rsp_ptr;
+      end
+    end
+  end
+
+  // response, in buffer order
+  assign rsp_valid = full[rsp_ptr] && !rsp_sent[rsp_ptr];
+
+  always_comb begin
+    rsp      = '0;
+    rsp.rob  = buf_rob[rsp_ptr];
+    rsp.bexp = buf_bexp[rsp_ptr];
+  end
+
+  // rows, read ahead into a two-entry queue
+  logic               rd_pending;
+  logic               rd_pending_rbuf;
+  logic [LAYER_W-1:0] rd_pending_row;
+  logic               fifo_in_ready;
+  logic [FIFO_CW-1:0] fifo_count;
+  row_t               row_word;
+
+  assign rd_issue = full[row_ptr] && !rows_sent[row_ptr]
+                 && (32'(fifo_count) + 32'(rd_pending) < NUM_BUF);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_ptr         <= 1'b0;
+      row_index       <= '0;
+      rd_pending      <= 1'b0;
+      rd_pending_rbuf <= 1'b0;
+      rd_pending_row  <= '0;
+    end else begin
+      rd_pending      <= rd_issue;
+      rd_pending_rbuf <= row_ptr;
+      rd_pending_row  <= row_index;
+      if (rd_issue) begin
+        row_index <= row_index + 1'b1;
+        if (row_index == LAYER_W'(NUM_LAYER - 1)) begin
+          row_ptr <= !row_ptr;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    row_word      = '0;
+    row_word.rob  = buf_rob[rd_pending_rbuf];
+    row_word.row  = rd_pending_row;
+    row_word.last = rd_pending_row == LAYER_W'(NUM_LAYER - 1);
+    for (int c = 0; c < NUM_LAYER; c++) begin
+      if (LAYER_W'(c) == rd_pending_row) begin
+        row_word.data[MCPLX_W*c+:MCPLX_W] = {{MANT_W{1'b0}}, diag_mant[rd_pending_rbuf][c]};
+      end else begin
+        row_word.data[MCPLX_W*c+:MCPLX_W] = col_rdata[c];
+      end
+    end
+  end
+
+  olm_fifo #(
+      .T    (row_t),
+      .DEPTH(NUM_BUF)
+  ) u_row_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_pending),
+      .in_ready (fifo_in_ready),
+      .in_data  (row_word),
+      .out_valid(a_valid),
+      .out_ready(a_ready),
+      .out_data (a),
+      .count    (fifo_count)
+  );
+
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_ready);
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done |-> busy[done_rbuf] && !full[done_rbuf]);
+  a_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid |-> busy[wr_rbuf] && !full[wr_rbuf] && (wr_row < wr_col));
+  a_diag_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dg_valid |-> busy[dg_rbuf] && !full[dg_rbuf]);
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pending |-> fifo_in_ready);
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp
+  ));
+  a_row_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid && !a_ready |=> a_valid && $stable(
+      a
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,110 @@
+module olm_wform_mac
+  import olm_pkg::*;
+  import olm_wform_pkg::*;
+#(
+    localparam int unsigned CMUL_LAT = 4
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  mac_tag_t                  in_tag,
+    input  logic        [MCPLX_W-1:0] coef_even,
+    input  logic        [MCPLX_W-1:0] coef_odd,
+    input  logic        [ HVEC_W-1:0] h_even,
+    input  logic        [ HVEC_W-1:0] h_odd,
+    output logic                      row_valid,
+    output row_tag_t                  row_tag,
+    output logic signed [  ACC_W-1:0] row_re   [NUM_ANT],
+    output logic signed [  ACC_W-1:0] row_im   [NUM_ANT]
+);
+
+  logic signed [ WPROD_W-1:0] prod_re    [       2] [NUM_ANT];
+  logic signed [ WPROD_W-1:0] prod_im    [       2] [NUM_ANT];
+  logic        [CMUL_LAT-1:0] valid_pipe;
+  mac_tag_t                   tag_pipe   [CMUL_LAT];
+  logic        [ MCPLX_W-1:0] coef       [       2];
+  logic        [  HVEC_W-1:0] h_vec      [       2];
+
+  assign coef[0]  = coef_even;
+  assign coef[1]  = coef_odd;
+  assign h_vec[0] = h_even;
+  assign h_vec[1] = h_odd;
+
+  // m * conj(h) is formed as -j * (m * swap(h)), so no sample is negated. The accumulators add
+  // the imaginary products into the real part and subtract the real products from the
+  // imaginary part.
+  for (genvar l = 0; l < 2; l++) begin : g_layer
+    for (genvar a = 0; a < NUM_ANT; a++) begin : g_ant
+      olm_cmul3 #(
+          .AW(MANT_W),
+          .BW(SAMPLE_W)
+      ) u_cmul (
+          .clk (clk),
+          .en  (1'b1),
+          .a_re(coef[l][MANT_W-1:0]),
+          .a_im(coef[l][MCPLX_W-1:MANT_W]),
+          .b_re(h_vec[l][CPLX_W*a+SAMPLE_W+:SAMPLE_W]),
+          .b_im(h_vec[l][CPLX_W*a+:SAMPLE_W]),
+          .p_re(prod_re[l][a]),
+          .p_im(prod_im[l][a])
+      );
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_pipe <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[CMUL_LAT-2:0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_pipe[0] <= in_tag;
+    for (int s = 1; s < CMUL_LAT; s++) begin
+      tag_pipe[s] <= tag_pipe[s-1];
+    end
+  end
+
+  // accumulate eight steps, the last one goes straight to the row register
+  logic                    prod_valid;
+  mac_tag_t                prod_tag;
+  logic signed [ACC_W-1:0] acc_re     [NUM_ANT];
+  logic signed [ACC_W-1:0] acc_im     [NUM_ANT];
+  logic signed [ACC_W-1:0] next_re    [NUM_ANT];
+  logic signed [ACC_W-1:0] next_im    [NUM_ANT];
+
+  assign prod_valid = valid_pipe[CMUL_LAT-1];
+  assign prod_tag   = tag_pipe[CMUL_LAT-1];
+
+  always_comb begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      next_re[a] = (prod_tag.first ? '0 : acc_re[a]) + ACC_W'(prod_im[0][a])
+                 + ACC_W'(prod_im[1][a]);
+      next_im[a] = (prod_tag.first ? '0 : acc_im[a]) - ACC_W'(prod_re[0][a])
+                 - ACC_W'(prod_re[1][a]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prod_valid) begin
+      if (prod_tag.last) begin
+        row_re  <= next_re;
+        row_im  <= next_im;
+        row_tag <= prod_tag.row;
+      end else begin
+        acc_re <= next_re;
+        acc_im <= next_im;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid <= 1'b0;
+    end else begin
+      row_valid <= prod_valid && prod_tag.last;
+    end
+  end
+
+endmodule

@@ -1,0 +1,44 @@
+package olm_wform_pkg;
+
+  import olm_pkg::*;
+
+  localparam int unsigned STEPS_PER_ROW = NUM_LAYER / 2;
+  localparam int unsigned STEP_W = $clog2(STEPS_PER_ROW);
+  localparam int unsigned HVEC_W = NUM_ANT * CPLX_W;
+  localparam int unsigned WPROD_W = MANT_W + SAMPLE_W + 1;
+  localparam int unsigned WEIGHT_W = SAMPLE_W;
+  localparam int unsigned TEXP_W = 7;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned SCALE_W = 16;
+
+  // what a weight row carries from the multipliers to the sideband pipeline
+  typedef struct packed {
+    logic                    rbuf;
+    logic [LAYER_W-1:0]      row;
+    logic                    active;
+    ufloat16_t               reg_val;
+    logic signed [EXP_W-1:0] bexp;
+    logic signed [EXP_W-1:0] rexp;
+    logic [MANT_W-1:0]       diag;
+  } row_tag_t;
+
+  typedef struct packed {
+    row_tag_t row;
+    logic     first;
+    logic     last;
+  } mac_tag_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0] rob;
+    wf_op_e           op;
+  } retire_t;
+
+  // one layer of the sideband row
+  typedef struct packed {
+    logic [SHIFT_W-1:0] shift;
+    logic [SCALE_W-1:0] scale;
+    pfloat16_t          gain;
+    pfloat16_t          nvar;
+  } side_entry_t;
+
+endpackage

@@ -1,0 +1,326 @@
+module olm_wform_result
+  import olm_pkg::*;
+  import olm_wform_pkg::*;
+#(
+    parameter type cmd_t = wform_cmd_t,
+    parameter type rsp_t = wform_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // allocation at compute start, with the FORM command
+    output logic alloc_ready,
+    output logic alloc_rbuf,
+    input  logic alloc,
+    input  cmd_t alloc_cmd,
+
+    input logic                       wr_valid,
+    input logic                       wr_rbuf,
+    input logic        [ LAYER_W-1:0] wr_row,
+    input logic        [WS_ROW_W-1:0] wr_data,
+    input logic                       side_valid,
+    input logic                       side_rbuf,
+    input logic        [ LAYER_W-1:0] side_row,
+    input side_entry_t                side_entry,
+
+    // COMMIT and DISCARD, oldest formed group first
+    input  logic    retire_valid,
+    output logic    retire_ready,
+    input  retire_t retire_cmd,
+
+    output logic rsp_valid,
+    input  logic rsp_ready,
+    output rsp_t rsp,
+
+    output logic           cm_hdr_valid,
+    input  logic           cm_hdr_ready,
+    output commit_hdr_t    cm_hdr,
+    output logic           cm_row_valid,
+    input  logic           cm_row_ready,
+    output commit_row_t    cm_row,
+    input  logic           cm_done_valid,
+    input  commit_status_e cm_done_status
+);
+
+  localparam int unsigned NUM_BUF = 2;
+  localparam int unsigned RAM_AW = $clog2(NUM_BUF * NUM_LAYER);
+  localparam int unsigned RSP_CW = $clog2(NUM_BUF + 1);
+
+  typedef enum logic [1:0] {
+    COMMIT_IDLE,
+    COMMIT_HDR,
+    COMMIT_ROWS,
+    COMMIT_WAIT
+  } commit_state_e;
+
+  logic        [NUM_BUF-1:0] busy;
+  logic        [NUM_BUF-1:0] formed;
+  cmd_t                      buf_cmd [NUM_BUF];
+  side_entry_t               side_mem[NUM_BUF] [NUM_LAYER];
+  logic                      head;
+
+  assign alloc_ready = !busy[alloc_rbuf];
+
+  // weight rows
+  logic                ram_re;
+  logic [  RAM_AW-1:0] ram_raddr;
+  logic [WS_ROW_W-1:0] ram_rdata;
+
+  olm_ram_1r1w #(
+      .DEPTH(NUM_BUF * NUM_LAYER),
+      .WIDTH(WS_ROW_W)
+  ) u_rows (
+      .clk  (clk),
+      .we   (wr_valid),
+      .waddr({wr_rbuf, wr_row}),
+      .wdata(wr_data),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (side_valid) begin
+      side_mem[side_rbuf][side_row] <= side_entry;
+    end
+    if (alloc) begin
+      buf_cmd[alloc_rbuf] <= alloc_cmd;
+    end
+  end
+
+  // responses: FORM when formed, COMMIT and DISCARD from the retire engine
+  logic              form_push;
+  logic              form_push_ready;
+  rsp_t              form_push_rsp;
+  logic              form_rsp_valid;
+  logic              form_rsp_ready;
+  rsp_t              form_rsp;
+  logic [RSP_CW-1:0] form_count;
+  logic              end_push;
+  logic              end_push_ready;
+  rsp_t              end_push_rsp;
+  logic              end_rsp_valid;
+  logic              end_rsp_ready;
+  rsp_t              end_rsp;
+  logic [RSP_CW-1:0] end_count;
+
+  assign form_push = side_valid && side_row == LAYER_W'(NUM_LAYER - 1);
+
+  always_comb begin
+    form_push_rsp        = '0;
+    form_push_rsp.rob    = buf_cmd[side_rbuf].rob;
+    form_push_rsp.op     = WF_FORM;
+    form_push_rsp.status = WF_OK;
+  end
+
+  olm_fifo #(
+      .T    (rsp_t),
+      .DEPTH(NUM_BUF)
+  ) u_form_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (form_push),
+      .in_ready (form_push_ready),
+      .in_data  (form_push_rsp),
+      .out_valid(form_rsp_valid),
+      .out_ready(form_rsp_ready),
+      .out_data (form_rsp),
+      .count    (form_count)
+  );
+
+  olm_fifo #(
+      .T    (rsp_t),
+      .DEPTH(NUM_BUF)
+  ) u_end_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (end_push),
+      .in_ready (end_push_ready),
+      .in_data  (end_push_rsp),
+      .out_valid(end_rsp_valid),
+      .out_ready(end_rsp_ready),
+      .out_data (end_rsp),
+      .count    (end_count)
+  );
+
+  // a response once offered is held, so the choice is frozen while it waits
+  logic rsp_hold;
+  logic rsp_hold_end;
+  logic pick_end;
+
+  assign pick_end       = rsp_hold ? rsp_hold_end : end_rsp_valid;
+  assign rsp_valid      = pick_end ? end_rsp_valid : form_rsp_valid;
+  assign rsp            = pick_end ? end_rsp : form_rsp;
+  assign end_rsp_ready  = rsp_ready && pick_end;
+  assign form_rsp_ready = rsp_ready && !pick_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_hold     <= 1'b0;
+      rsp_hold_end <= 1'b0;
+    end else begin
+      rsp_hold     <= rsp_valid && !rsp_ready;
+      rsp_hold_end <= pick_end;
+    end
+  end
+
+  // retire engine
+  commit_state_e                    state;
+  logic          [WS_ROW_IDX_W-1:0] row_index;
+  logic                             free_head;
+  logic                             start_commit;
+  logic                             do_discard;
+  ul_side_row_t                     side_row_word;
+
+  assign start_commit = state == COMMIT_IDLE && retire_valid && retire_cmd.op == WF_COMMIT
+                     && formed[head] && end_push_ready;
+  assign do_discard   = state == COMMIT_IDLE && retire_valid && retire_cmd.op != WF_COMMIT
+                     && formed[head] && end_push_ready;
+  assign free_head = do_discard || (state == COMMIT_WAIT && cm_done_valid);
+  assign retire_ready = free_head;
+
+  always_comb begin
+    end_push_rsp     = '0;
+    end_push_rsp.rob = retire_cmd.rob;
+    end_push_rsp.op  = retire_cmd.op;
+    if (do_discard) begin
+      end_push_rsp.status = WF_DROPPED;
+    end else begin
+      end_push_rsp.status = (cm_done_status == CM_PUBLISHED) ? WF_PUBLISHED : WF_TIMEOUT;
+    end
+  end
+
+  assign end_push = free_head;
+
+  // header and rows. Each row is read when the previous one is taken, and the macro output holds
+  // it while cm_row_ready is low.
+  assign cm_hdr_valid = state == COMMIT_HDR;
+  assign cm_row_valid = state == COMMIT_ROWS;
+  assign ram_re       = (cm_hdr_valid && cm_hdr_ready)
+                     || (cm_row_valid && cm_row_ready && row_index < WS_ROW_IDX_W'(NUM_LAYER - 1));
+  assign ram_raddr = {head, cm_hdr_valid ? LAYER_W'(0) : LAYER_W'(row_index + 1'b1)};
+
+  always_comb begin
+    cm_hdr          = '0;
+    cm_hdr.dir      = buf_cmd[head].dir;
+    cm_hdr.group    = buf_cmd[head].group;
+    cm_hdr.ver      = buf_cmd[head].ver;
+    cm_hdr.prev_ver = buf_cmd[head].prev_ver;
+    cm_hdr.slot     = buf_cmd[head].slot;
+    cm_hdr.symbol   = buf_cmd[head].symbol;
+  end
+
+  always_comb begin
+    side_row_word                = '0;
+    side_row_word.grp.pivot_flag = buf_cmd[head].pivot_flag;
+    side_row_word.grp.layers     = buf_cmd[head].layers;
+    side_row_word.grp.group      = buf_cmd[head].group;
+    side_row_word.grp.pivot_mask = buf_cmd[head].pivot_mask;
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      side_row_word.layer[k].shift = side_mem[head][k].shift;
+      side_row_word.layer[k].scale = side_mem[head][k].scale;
+      side_row_word.layer[k].gain  = side_mem[head][k].gain;
+      side_row_word.layer[k].nvar  = side_mem[head][k].nvar;
+    end
+  end
+
+  always_comb begin
+    cm_row      = '0;
+    cm_row.row  = row_index;
+    cm_row.last = row_index == WS_ROW_IDX_W'(WS_SIDE_ROW);
+    cm_row.data = (row_index == WS_ROW_IDX_W'(WS_SIDE_ROW)) ? side_row_word : ram_rdata;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state      <= COMMIT_IDLE;
+      row_index  <= '0;
+      busy       <= '0;
+      formed     <= '0;
+      head       <= 1'b0;
+      alloc_rbuf <= 1'b0;
+    end else begin
+      if (alloc) begin
+        busy[alloc_rbuf] <= 1'b1;
+        alloc_rbuf       <= !alloc_rbuf;
+      end
+      if (form_push) begin
+        formed[side_rbuf] <= 1'b1;
+      end
+      if (free_head) begin
+        busy[head]   <= 1'b0;
+        formed[head] <= 1'b0;
+        head         <= !head;
+      end
+      unique case (state)
+        COMMIT_IDLE: begin
+          if (start_commit) begin
+            state <= COMMIT_HDR;
+          end
+        end
+        COMMIT_HDR: begin
+          if (cm_hdr_ready) begin
+            state     <= COMMIT_ROWS;
+            row_index <= '0;
+          end
+        end
+        COMMIT_ROWS: begin
+          if (cm_row_ready) begin
+            row_index <= row_index + 1'b1;
+            if (cm_row.last) begin
+              state <= COMMIT_WAIT;
+            end
+          end
+        end
+        COMMIT_WAIT: begin
+          if (cm_done_valid) begin
+            state <= COMMIT_IDLE;
+          end
+        end
+        default: state <= COMMIT_IDLE;
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_ready);
+  a_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid |-> busy[wr_rbuf] && !formed[wr_rbuf]);
+  a_side_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    side_valid |-> busy[side_rbuf] && !formed[side_rbuf]);
+  a_form_room :
+  assert property (@(posedge clk) disable iff (!rst_n) form_push |-> form_push_ready);
+  a_retire_formed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_valid && state == COMMIT_IDLE |-> formed[head]);
+  a_retire_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_valid && state == COMMIT_IDLE |-> retire_cmd.rob == buf_cmd[head].rob);
+  a_form_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(form_count) <= 32'($countones(busy)));
+  a_end_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == COMMIT_WAIT |-> 32'(end_count) < NUM_BUF);
+  a_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_done_valid |-> state == COMMIT_WAIT);
+  a_hdr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cm_hdr_valid && !cm_hdr_ready |=> cm_hdr_valid && $stable(
+      cm_hdr
+  ));
+  a_row_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cm_row_valid && !cm_row_ready |=> cm_row_valid && $stable(
+      cm_row
+  ));
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp
+  ));
+`endif
+
+endmodule

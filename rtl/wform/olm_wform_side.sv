@@ -1,0 +1,295 @@
+module olm_wform_side
+  import olm_pkg::*;
+  import olm_wform_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  row_tag_t                  in_tag,
+    input  logic signed [ TEXP_W-1:0] in_texp,
+    output logic                      out_valid,
+    output logic                      out_rbuf,
+    output logic        [LAYER_W-1:0] out_row,
+    output side_entry_t               out_entry
+);
+
+  localparam int unsigned FIX_W = 32;
+  localparam int unsigned PROD_W = 11 + MANT_W - 1;
+  localparam int unsigned U_W = FIX_W + 1;
+  localparam int unsigned Z_W = 6;
+  localparam int unsigned WIDE_W = 10;
+  localparam int unsigned NV_W = U_W + MANT_W;
+  localparam int unsigned NVLEN_W = $clog2(NV_W + 1);
+  localparam int unsigned MU_MIN_BITS = 16;
+  localparam int unsigned HALF_MANT = MANT_W / 2;
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  function automatic logic [NVLEN_W-1:0] bit_length(input logic [NV_W-1:0] value);
+    bit_length = '0;
+    for (int b = 0; b < NV_W; b++) begin
+      if (value[b]) begin
+        bit_length = NVLEN_W'(b + 1);
+      end
+    end
+  endfunction
+
+  // nearest pfloat16 of value * 2^scale_exp, ties up. A nonzero value is always at least 2^23
+  // here (a reciprocal mantissa, or one times a positive integer), so it is never shifted left.
+  function automatic pfloat16_t pf_encode(input logic [NV_W-1:0] value,
+                                          input logic [NVLEN_W-1:0] length, input wide_t scale_exp);
+    logic  [NV_W:0] rounded;
+    wide_t          exp_field;
+    pf_encode = '0;
+    if (value != '0) begin
+      // (v + 2^(n-12)) >> (n-11) is ((v >> (n-12)) + 1) >> 1
+      rounded   = (({1'b0, value} >> (length - 12)) + 1'b1) >> 1;
+      exp_field = wide_t'(length) - 1 + scale_exp + 32;
+      if (rounded[11]) begin
+        rounded   = rounded >> 1;
+        exp_field = exp_field + 1;
+      end
+      if (exp_field > 63) begin
+        pf_encode = '{exp: '1, frac: '1};
+      end else if (exp_field >= 1) begin
+        pf_encode = '{exp: exp_field[5:0], frac: rounded[9:0]};
+      end
+    end
+  endfunction
+
+  // stage 1: residual product and exponents
+  logic                  s1_valid;
+  row_tag_t              s1_tag;
+  logic     [PROD_W-1:0] s1_prod;
+  wide_t                 s1_shift;
+  wide_t                 s1_wexp;
+  logic     [MANT_W-2:0] diag_pos;
+
+  assign diag_pos = in_tag.diag[MANT_W-1] ? '0 : in_tag.diag[MANT_W-2:0];
+
+  always_ff @(posedge clk) begin
+    s1_tag   <= in_tag;
+    s1_prod  <= PROD_W'(in_tag.reg_val.mant) * PROD_W'(diag_pos);
+    s1_shift <= wide_t'(in_tag.reg_val.exp) + wide_t'(in_tag.rexp) - 14 - wide_t'(in_tag.bexp);
+    s1_wexp  <= wide_t'(in_texp) + wide_t'(in_tag.rexp) - 46 - wide_t'(in_tag.bexp);
+  end
+
+  // stage 2: nu with 32 fraction bits, limited to 1
+  logic                      s2_valid;
+  row_tag_t                  s2_tag;
+  wide_t                     s2_wexp;
+  logic     [       U_W-1:0] s2_nu;
+  logic     [PROD_W+FIX_W:0] left_value;
+  logic     [    PROD_W+1:0] right_value;
+  logic     [       U_W-1:0] nu;
+  wide_t                     right_amount;
+
+  assign right_amount = -s1_shift;
+
+  always_comb begin
+    left_value  = '0;
+    right_value = '0;
+    nu          = '0;
+    if (s1_shift >= 0) begin
+      if (s1_shift > wide_t'(FIX_W)) begin
+        nu = (s1_prod != '0) ? U_W'(1) << FIX_W : '0;
+      end else begin
+        left_value = (PROD_W + FIX_W + 1)'(s1_prod) << s1_shift;
+        nu = (left_value > (PROD_W + FIX_W + 1)'(1) << FIX_W) ? U_W'(1) << FIX_W : U_W'(left_value);
+      end
+    end else if (right_amount <= wide_t'(PROD_W + 1)) begin
+      right_value = ((PROD_W + 2)'(s1_prod) + ((PROD_W + 2)'(1) << (right_amount - 1)))
+                    >> right_amount;
+      nu = (right_value > (PROD_W + 2)'(1) << FIX_W) ? U_W'(1) << FIX_W : U_W'(right_value);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_tag  <= s1_tag;
+    s2_wexp <= s1_wexp;
+    s2_nu   <= nu;
+  end
+
+  // stage 3: mu, limited below, and its normalized mantissa
+  logic               s3_valid;
+  row_tag_t           s3_tag;
+  wide_t              s3_wexp;
+  logic     [U_W-1:0] s3_mu;
+  logic     [U_W-1:0] s3_rest;
+  logic     [U_W-1:0] mu;
+  logic     [Z_W-1:0] mu_top;
+
+  always_comb begin
+    mu = (U_W'(1) << FIX_W) - s2_nu;
+    if (mu < (U_W'(1) << MU_MIN_BITS)) begin
+      mu = U_W'(1) << MU_MIN_BITS;
+    end
+    mu_top = '0;
+    for (int b = 0; b < U_W; b++) begin
+      if (mu[b]) begin
+        mu_top = Z_W'(b);
+      end
+    end
+  end
+
+  logic [Z_W-1:0] s3_top;
+
+  always_ff @(posedge clk) begin
+    s3_tag  <= s2_tag;
+    s3_wexp <= s2_wexp;
+    s3_mu   <= mu;
+    s3_rest <= (U_W'(1) << FIX_W) - mu;
+    s3_top  <= mu_top;
+  end
+
+  // stage 4: reciprocal of the mantissa
+  typedef struct packed {
+    row_tag_t       tag;
+    wide_t          wexp;
+    logic [U_W-1:0] rest;
+    logic [Z_W-1:0] top;
+  } recip_tag_t;
+
+  logic       [MANT_W-1:0] mantissa;
+  recip_tag_t              recip_in_tag;
+  logic                    recip_valid;
+  recip_tag_t              recip_tag;
+  logic       [MANT_W-1:0] recip_mant;
+  logic       [       4:0] recip_shift;
+
+  assign mantissa = (s3_top >= Z_W'(MANT_W - 1)) ? MANT_W'(s3_mu >> (s3_top - Z_W'(MANT_W - 1)))
+                                                 : MANT_W'(s3_mu << (Z_W'(MANT_W - 1) - s3_top));
+  assign recip_in_tag = '{tag: s3_tag, wexp: s3_wexp, rest: s3_rest, top: s3_top};
+
+  olm_recip #(
+      .tag_t(recip_tag_t)
+  ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s3_valid),
+      .in_x     (mantissa),
+      .in_tag   (recip_in_tag),
+      .out_valid(recip_valid),
+      .out_mant (recip_mant),
+      .out_shift(recip_shift),
+      .out_tag  (recip_tag)
+  );
+
+  // stage 5: gain, scale, shift and the noise product
+  logic                    s5_valid;
+  logic                    s5_rbuf;
+  logic      [LAYER_W-1:0] s5_row;
+  logic                    s5_active;
+  wide_t                   s5_nv_exp;
+  logic      [   NV_W-1:0] s5_nv_low;
+  logic      [   NV_W-1:0] s5_nv_high;
+  pfloat16_t               s5_gain;
+  logic      [SCALE_W-1:0] s5_scale;
+  logic      [SHIFT_W-1:0] s5_shift;
+  wide_t                   shift_raw;
+  wide_t                   gain_exp;
+
+  assign gain_exp  = 8 - wide_t'(recip_tag.top);
+  assign shift_raw = wide_t'(recip_tag.top) - wide_t'(17 + OUT_FRAC_W) - recip_tag.wexp;
+
+  always_ff @(posedge clk) begin
+    s5_rbuf    <= recip_tag.tag.rbuf;
+    s5_row     <= recip_tag.tag.row;
+    s5_active  <= recip_tag.tag.active;
+    s5_gain    <= pf_encode(NV_W'(recip_mant), NVLEN_W'(MANT_W), gain_exp);
+    s5_scale   <= SCALE_W'((SCALE_W + 9)'(recip_mant) + (SCALE_W + 9)'(256) >> 9);
+    s5_shift   <= (shift_raw < 0) ? '0 : (shift_raw > 63) ? SHIFT_W'(63) : SHIFT_W'(shift_raw);
+    s5_nv_low  <= NV_W'(recip_tag.rest) * NV_W'(recip_mant[HALF_MANT-1:0]);
+    s5_nv_high <= NV_W'(recip_tag.rest) * NV_W'(recip_mant[MANT_W-1:HALF_MANT]);
+    s5_nv_exp  <= -24 - wide_t'(recip_tag.top);
+  end
+
+  // stage 6: the two halves of the noise product
+  logic                    s6_valid;
+  logic                    s6_rbuf;
+  logic      [LAYER_W-1:0] s6_row;
+  logic                    s6_active;
+  wide_t                   s6_nv_exp;
+  logic      [   NV_W-1:0] s6_nv_value;
+  pfloat16_t               s6_gain;
+  logic      [SCALE_W-1:0] s6_scale;
+  logic      [SHIFT_W-1:0] s6_shift;
+
+  always_ff @(posedge clk) begin
+    s6_rbuf     <= s5_rbuf;
+    s6_row      <= s5_row;
+    s6_active   <= s5_active;
+    s6_nv_exp   <= s5_nv_exp;
+    s6_nv_value <= s5_nv_low + (s5_nv_high << HALF_MANT);
+    s6_gain     <= s5_gain;
+    s6_scale    <= s5_scale;
+    s6_shift    <= s5_shift;
+  end
+
+  // stage 7: its length
+  logic                    s7_valid;
+  logic                    s7_rbuf;
+  logic      [LAYER_W-1:0] s7_row;
+  logic                    s7_active;
+  wide_t                   s7_nv_exp;
+  logic      [   NV_W-1:0] s7_nv_value;
+  logic      [NVLEN_W-1:0] s7_nv_length;
+  pfloat16_t               s7_gain;
+  logic      [SCALE_W-1:0] s7_scale;
+  logic      [SHIFT_W-1:0] s7_shift;
+
+  always_ff @(posedge clk) begin
+    s7_rbuf      <= s6_rbuf;
+    s7_row       <= s6_row;
+    s7_active    <= s6_active;
+    s7_nv_exp    <= s6_nv_exp;
+    s7_nv_value  <= s6_nv_value;
+    s7_nv_length <= bit_length(s6_nv_value);
+    s7_gain      <= s6_gain;
+    s7_scale     <= s6_scale;
+    s7_shift     <= s6_shift;
+  end
+
+  // stage 8: noise variance code and the entry
+  always_ff @(posedge clk) begin
+    out_rbuf <= s7_rbuf;
+    out_row  <= s7_row;
+    if (s7_active) begin
+      out_entry.shift <= s7_shift;
+      out_entry.scale <= s7_scale;
+      out_entry.gain  <= s7_gain;
+      out_entry.nvar  <= pf_encode(s7_nv_value, s7_nv_length, s7_nv_exp);
+    end else begin
+      out_entry <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+      s3_valid  <= 1'b0;
+      s5_valid  <= 1'b0;
+      s6_valid  <= 1'b0;
+      s7_valid  <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      s1_valid  <= in_valid;
+      s2_valid  <= s1_valid;
+      s3_valid  <= s2_valid;
+      s5_valid  <= recip_valid;
+      s6_valid  <= s5_valid;
+      s7_valid  <= s6_valid;
+      out_valid <= s7_valid;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_noise_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s7_valid && s7_nv_value != '0 |-> s7_nv_length >= NVLEN_W'(MANT_W));
+  a_recip_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n) recip_valid |-> recip_shift == '0);
+`endif
+
+endmodule
