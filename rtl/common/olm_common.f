@@ -5,3 +5,6 @@ olm_rst_sync.sv
 olm_fifo.sv
 olm_skid.sv
 olm_cmul3.sv
+olm_seed_pkg.sv
+olm_recip.sv
+olm_rsqrt.sv

@@ -1,0 +1,419 @@
+Inversion unit
+==============
+
+olm_inv inverts the normalized Gram matrix ``Ã`` of one group by an LDL^H factorization and
+returns ``Ã^-1`` row by row, each row with its own exponent. Inside the unit every complex value
+carries 24-bit I and Q mantissas and its own exponent, so the users' power spread and the small
+pivots of nearly colocated users cost no precision. The factorization is done by in-place
+Gaussian elimination with the multipliers ``l_ij = S_ij / d_j``. The same row operations turn the
+strict lower triangle into ``L^-1``, and a second pass accumulates
+``Ã^-1 = L^-H D^-1 L^-1`` row by row.
+
+The datapath has 32 complex multiply-add lanes, arranged as two row units of 16 lanes. Unit 0
+works on even rows and unit 1 on odd rows, and both take the same source row, so one operation
+updates two rows of one group. Four groups (contexts) are in flight and the datapath serves them
+in turn, one cycle each. Every context runs the same fixed program of 139 operation slots, so a
+group holds a context for 556 cycles plus the pipeline, a new group can start about every 139
+cycles, and neither figure depends on the data or the layer count.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width or type
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``pivot_thr``
+     - in
+     - 24
+     - pivot threshold from the control register, static while jobs run
+   * - ``cmd_valid``, ``cmd_ready``, ``cmd``
+     - in, out, in
+     - ``inv_cmd_t``
+     - one command per group (``rob``, ``layers``), in issue order
+   * - ``rsp_valid``, ``rsp_ready``, ``rsp``
+     - out, in, out
+     - ``inv_rsp_t``
+     - ``rob``, ``pivot_flag`` and ``pivot_mask``, one per command, held until accepted
+   * - ``a_valid``, ``a_ready``, ``a``
+     - in, out, in
+     - ``arow_t``
+     - 16 rows of ``Ã`` per group in row order, groups in issue order
+   * - ``ainv_valid``, ``ainv_ready``, ``ainv``
+     - out, in, out
+     - ``ainv_row_t``
+     - 16 rows of ``Ã^-1`` per group in row order, groups in issue order
+
+The command and response types are the type parameters ``cmd_t`` and ``rsp_t`` (defaults
+``inv_cmd_t`` and ``inv_rsp_t``), and the row types are ``a_row_t`` and ``ainv_row_t`` (defaults
+``arow_t`` and ``ainv_row_t``).
+
+Normal operation
+----------------
+
+A group starts when its row 0 is accepted, which needs a free context. ``a_ready`` is low while
+four groups are in flight and in the first cycle after reset. The 16 rows are written into the
+context's input store as they arrive, one per cycle at most, already converted to the internal
+format, and the first column step reads them from there. Commands wait in an eight-entry queue
+and are paired with groups in order. A group needs its command only when it reaches the final
+part of its program, so a command may arrive before or after the rows. The ``rob`` of the rows is
+expected to equal that of the command (a simulation assertion checks it), and ``ainv`` carries
+the command's ``rob``.
+
+The last operation of each row pair writes the two finished rows, normalized, into the output
+store, which has one region of eight pairs per context and is read in group order. A context
+enters the final part of its program (slot 124 onwards) only when it holds the oldest group that
+has not entered it, its region has been read out completely, its command is present and the
+four-entry response queue has room. It otherwise waits in place, which is the only stall of the
+program. The response is queued at that point, since every pivot is known by then, and the 16
+``ainv`` rows follow from about 15 cycles later. ``ainv`` carries the row number, ``last`` on
+row 15 and the row exponent ``rexp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - occupancy, four groups per 556 cycles with every row offered at once
+     - 139 cycles per group (target 160)
+   * - latency, first ``a`` row accepted to last ``ainv`` row accepted, ``ainv_ready`` high
+     - 569 to 572 cycles (target 640)
+   * - groups offered every 160 cycles
+     - every group accepted at once
+   * - complex multiply-add lanes
+     - 32, plus two coefficient multipliers and two reciprocal units
+
+The latency does not depend on the data or the layer count. It varies by up to three cycles with
+the cycle on which row 0 arrives, because a context issues only on every fourth cycle. The
+figures are those measured by the testbench (see Verification).
+
+Arithmetic
+----------
+
+Every rule below fixes output bits. Each value is defined by one operation on stored values
+followed by one normalization, and each element is updated in a fixed order that the algorithm
+itself sets. The results therefore do not depend on the schedule.
+
+Complex floating-point format
+   An internal value is a triple ``(m_re, m_im, e)`` with signed mantissas ``m_re`` and ``m_im``
+   in -2^23 to 2^23 - 1 and an exponent ``e`` in ``E_MIN = -151`` to ``E_MAX = 104``. Its value is
+   ``(m_re + j m_im) * 2^e``. In hardware the exponent is a 9-bit signed field.
+
+Normalization ``N(x)``
+   ``N`` maps an exact complex value ``x`` to the format above. If ``x`` is zero the result is
+   ``(0, 0, E_MIN)``. Otherwise let ``e*`` be the smallest integer for which
+   ``floor(Re x / 2^e*)`` and ``floor(Im x / 2^e*)`` both lie in -2^23 to 2^23 - 1, and let
+   ``e = max(e*, E_MIN)``. If ``e <= E_MAX`` the mantissas are ``floor(Re x / 2^e)`` and
+   ``floor(Im x / 2^e)``. If ``e > E_MAX`` the exponent is ``E_MAX`` and each mantissa is
+   ``floor(. / 2^E_MAX)`` clamped to -2^23 to 2^23 - 1. Rounding is therefore always floor
+   (towards minus infinity), and ``N`` leaves a value that is already normalized unchanged.
+
+Fused multiply-add ``F(a, c, b)``
+   ``F`` forms ``a + c * b`` for three values of the format above with one normalization. The
+   product mantissas ``P_re = c_re b_re - c_im b_im`` and ``P_im = c_re b_im + c_im b_re`` are
+   exact, with exponent ``e_p = e_c + e_b``. If ``c`` or ``b`` has both mantissas zero, the result
+   is ``a``. Otherwise let ``s = max(e_a + 24, e_p + 49)`` and ``w = s - 76``. The sum, formed
+   separately for the real and the imaginary part, is
+   ``x = floor(a_m * 2^(e_a - w)) + floor(P * 2^(e_p - w))``, and the result is ``N(x * 2^w)``.
+   Each operand is thus truncated to a 76-bit window below the larger of the two magnitude bounds
+   before the exact sum. When ``a``, ``c`` and ``b`` are each zero or have a mantissa of magnitude
+   at least 2^22, and the result is not clamped at ``E_MAX``, the window never changes the
+   result, which is then ``N`` of the exact ``a + c * b``. The window rule above is nevertheless
+   the definition, and it gives different bits when an exponent reaches ``E_MAX``.
+
+Reciprocal format
+   A reciprocal ``r`` is a pair ``(g, q)`` with an unsigned mantissa ``g`` in 2^23 to 2^24 - 1 and
+   an integer ``q``. Its value is ``g * 2^q``.
+
+Input
+   Let ``a_re[i][k]`` and ``a_im[i][k]`` be the mantissas of row ``i`` of ``Ã``. The working
+   matrix starts as ``S[i][k] = N((a_re[i][k] + j a_im[i][k]) * 2^-23)``, which is exact. All 256
+   entries are used as received, and the unit does not force Hermitian symmetry.
+
+Pivot
+   Pivot ``j`` (0 to 15) is taken when row ``j`` is final, that is from the loaded matrix for
+   ``j = 0`` and after elimination step ``j - 1`` otherwise. Its value is ``p_j = m_re * 2^e`` of
+   ``S[j][j]`` (the imaginary part is ignored). With ``thr = max(pivot_thr, 1)`` and
+   ``c_j = max(a_re[j][j], 1)`` (the input diagonal mantissa), the threshold is
+   ``t_j = thr * c_j * 2^-46``, so a pivot is compared with ``pivot_thr * 2^-23`` times the
+   diagonal entry ``Ã[j][j]``. If ``p_j < t_j`` (exact comparison, which includes zero and
+   negative pivots) bit ``j`` of the pivot flags is set and ``d_j = t_j``. Otherwise
+   ``d_j = p_j``. A zero ``pivot_thr`` therefore acts as 1.
+
+Reciprocal of a pivot
+   ``d_j`` is positive. Let ``k`` be the integer with ``2^23 <= floor(d_j / 2^k) < 2^24`` and
+   ``f = floor(d_j / 2^k)``. The reciprocal is ``r_j = (g, -47 - k)`` with ``g = RECIP(f)`` from
+   the reciprocal unit below, so ``r_j`` approximates ``1 / d_j``.
+
+Elimination
+   For ``j = 0`` to 14 in turn, and for every row ``i = j + 1`` to 15:
+
+   #. ``c = N(-S[i][j] * r_j)``, the exact product of the complex ``S[i][j]`` and the real
+      ``r_j``, negated.
+   #. For every ``k != j``: ``S[i][k] = F(S[i][k], c, S[j][k])``.
+   #. ``S[i][j] = c``.
+
+   All three use the values of row ``j`` and row ``i`` as left by step ``j - 1``. When step 14 is
+   done, ``X[i][k] = S[i][k]`` for ``k < i`` is the strict lower triangle of ``X = L^-1``, with
+   ``X[i][i] = 1`` and ``X[i][k] = 0`` for ``k > i``. The upper triangle of ``S`` is no longer
+   used.
+
+Inverse
+   Row ``i`` of ``Z = X^H D^-1 X`` starts at ``Z[i][k] = (0, 0, E_MIN)`` for every ``k`` and is
+   accumulated over ``m = i, i + 1, ..., 15`` in that order:
+
+   #. ``c = N(r_m)`` (the exact value ``g * 2^q``) for ``m = i``, and ``c = N(conj(X[m][i]) * r_m)``
+      for ``m > i``, the product exact.
+   #. For every ``k`` (0 to 15): ``Z[i][k] = F(Z[i][k], c, X[m][k])``, where ``X[m][m] = 1``
+      (the value ``(2^22, 0, -22)``) and ``X[m][k] = 0`` for ``k > m``, so the elements with
+      ``k > m`` are unchanged.
+
+   The rows of ``Z`` approximate the rows of ``Ã^-1``. No symmetry is imposed on ``Z``.
+
+Output row
+   For row ``i``, let ``E`` be the largest exponent among the elements ``Z[i][k]`` whose mantissas
+   are not both zero, and ``E = E_MIN`` if there is none. Each mantissa ``m`` of an element with
+   exponent ``e`` becomes ``m`` if ``e = E`` and ``floor(m / 2^(E - e) + 1/2)`` otherwise (round
+   half up, which can never leave the 24-bit range). The row exponent is ``rexp = E + 23``, which
+   lies in -128 to 127, so row ``i`` of ``Ã^-1`` is ``mant * 2^(rexp - 23)``. Unless ``E`` is
+   ``E_MIN``, the largest ``|I|`` or ``|Q|`` of the row lies in 2^22 to 2^23. Element ``c`` is
+   packed with I in ``data[48c+23:48c]`` and Q in ``data[48c+47:48c+24]``. No saturation occurs
+   at the output.
+
+Pivot flags
+   ``pivot_mask`` is the pivot flags with the bits at and above the command's ``layers`` cleared
+   (all bits kept for ``layers = 16``, none for ``layers = 0``), and ``pivot_flag`` is set when
+   ``pivot_mask`` is not zero. The identity block has relative pivots of 1 and is only flagged
+   when ``pivot_thr`` exceeds 2^23, in which case the flag is masked anyway.
+
+Layers at or above the layer count arrive as an identity block. The unit processes them like any
+other row, so a group costs the same whatever its layer count, and their output rows hold
+``1 / Ã[k][k]`` on the diagonal. ``layers`` only masks the pivot flags.
+
+Reciprocal and reciprocal square root
+-------------------------------------
+
+olm_recip and olm_rsqrt are pipelined units in the common library. Each takes one operand per
+cycle, has a fixed latency and no stall, and carries a tag of type parameter ``tag_t`` alongside
+the operand. Both use a 128-entry seed table and two Newton-Raphson steps, and every step below
+truncates with an arithmetic right shift (floor). The seed tables are constant functions in
+``olm_seed_pkg``, generated by ``scripts/olm_seed_tables.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - description
+   * - ``in_valid``, ``in_x``, ``in_tag``
+     - in
+     - 1, 24, ``tag_t``
+     - operand ``x``, 1 to 2^24 - 1 (0 gives an unspecified mantissa)
+   * - ``out_valid``, ``out_mant``, ``out_shift``, ``out_tag``
+     - out
+     - 1, 24, 5, ``tag_t``
+     - result mantissa ``g`` in 2^23 to 2^24 - 1 and shift ``s``, ``LATENCY`` cycles later (9 for
+       olm_recip, 11 for olm_rsqrt)
+
+Reciprocal (olm_recip)
+   ``s`` is the number of leading zeros of ``x`` in 24 bits, and ``f = x * 2^s`` lies in 2^23 to
+   2^24 - 1. The result approximates ``1 / x = g * 2^(s - 47)``, and ``g = RECIP(f)`` is:
+
+   .. code-block:: text
+
+      i   = (f >> 16) - 128                            seed index, 0 to 127
+      T   = floor((2^24 + 257 + 2i) / (2 (257 + 2i)))   = round(2^23 / (257 + 2i)), 15 bits
+      e1  = 2^39 - f * T                                2 - F R0, LSB 2^-38
+      r1  = (T * (e1 >> 14)) >> 13                      R1, LSB 2^-26
+      e2  = 2^50 - f * r1                               2 - F R1, LSB 2^-49
+      r2  = (r1 * (e2 >> 22)) >> 29                     R2, LSB 2^-24
+      g   = min(r2, 2^24 - 1)
+
+   Over all ``f`` the result is within 1.13 LSB of ``2^47 / f``.
+
+Reciprocal square root (olm_rsqrt)
+   ``u`` is half the number of leading zeros of ``x`` in 24 bits, rounded down, so
+   ``f = x * 4^u`` lies in 2^22 to 2^24 - 1, and ``s = u``. The result approximates
+   ``x^(-1/2) = g * 2^(s - 35)``, and ``g = RSQRT(f)`` is:
+
+   .. code-block:: text
+
+      i   = f >> 17                                     seed index, 32 to 127
+      T   = (isqrt(floor(2^40 / (2i + 1))) + 1) >> 1    = round(2^19 / sqrt(2i + 1)), 16 bits
+      e1  = 3 * 2^30 - ((f * T * T) >> 24)              3 - F Y0^2, LSB 2^-30
+      y1  = (T * e1) >> 21                              Y1, LSB 2^-26
+      q2  = (y1 * y1) >> 26                             Y1^2, LSB 2^-26
+      e2  = 3 * 2^26 - ((f * q2) >> 22)                 3 - F Y1^2, LSB 2^-26
+      y2  = (y1 * e2) >> 29                             Y2, LSB 2^-24
+      g   = min(y2, 2^24 - 1)
+
+   ``isqrt`` is the integer square root (largest integer whose square does not exceed the
+   argument). Table entries 0 to 31 are never addressed and hold 0. Over all ``x`` the result is
+   within 1.2 LSB of ``2^(35 - s) / sqrt(x)``.
+
+Schedule
+--------
+
+The program has two kinds of operation. ``ELIM(j, p)`` applies elimination step ``j`` to the
+rows ``2p`` and ``2p + 1`` that lie below row ``j``, and ``ACC(m, p)`` adds term ``m`` to rows
+``2p`` and ``2p + 1`` of ``Z`` for the rows with ``i <= m``. There are 64 ELIM and 72 ACC
+operations. The program (``olm_inv_prog_pkg``) is a constant table generated by
+``scripts/olm_inv_sched.py``, a list scheduler that places one operation per slot by longest
+remaining path, subject to the distances below. It fills 136 of 139 slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - dependency
+     - distance
+   * - row written, then read by the same context
+     - 3 slots (the write-back is 11 cycles after issue)
+   * - row ``j`` final, then ``r_j`` used
+     - 5 slots (pivot stage, then olm_recip with 9 cycles, forwarded to the reader)
+   * - row 0 accepted, then ``r_0`` used
+     - 3 slots (a second pivot stage and olm_recip on the input path)
+   * - last term of output pair ``p - 1``, then of pair ``p``
+     - 1 slot
+
+The pipeline of one operation, counted from its issue cycle, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - 0
+     - program lookup, stall check, RAM read addresses
+   * - 1
+     - operand rows and coefficient sources selected, ``r`` read
+   * - 2
+     - coefficient product ``s * g``
+   * - 3
+     - coefficient sign, length search
+   * - 4
+     - coefficient shift, exponent limits
+   * - 5, 6
+     - lane products ``c * b``
+   * - 7
+     - alignment into the 76-bit window
+   * - 8
+     - sum
+   * - 9
+     - length search
+   * - 10
+     - shift, exponent limits
+   * - 11
+     - RAM write, pivot stage, output row stage
+
+Column step ``j`` therefore takes five slots (20 cycles) on the path from one pivot to the next,
+and the chain of 15 steps ends near slot 114. The elimination rows that are off that path, and
+the accumulation terms whose rows of ``X`` are already final, fill the remaining slots. The last
+term of every pair waits for ``r_15``, so the output pairs leave from slot 124 onwards.
+
+The storage is split by row so that one operation never meets a port conflict:
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - organization
+     - use
+   * - input rows
+     - 16 RAMs (one per row) of 4 contexts x 912 bits
+     - written as rows arrive (already in the internal format), read by step 0
+   * - working rows
+     - 15 RAMs (rows 1 to 15) of 4 contexts x 912 bits
+     - ``S`` and then ``X``, read and written by ELIM, read by ACC
+   * - inverse rows
+     - 16 RAMs of 4 contexts x 912 bits
+     - partial rows of ``Z``, read and written by ACC
+   * - output pairs
+     - one RAM of 32 x 1,559 bits (eight pairs per context)
+     - normalized output rows, two per entry, with ``rob``, the pair number and two exponents
+   * - pivots
+     - flops
+     - ``t_j`` numerators, ``r_j`` and the pivot flags of every context
+
+Row 0 of ``X`` is constant, so it has no working RAM. A context is released when its last
+operation issues, and its next group may then start at once, because the last operations read
+nothing that the new group writes.
+
+The last pair is written about ``1 + 4 * 138 + 11`` cycles after row 0 is accepted. The two
+output stages, the output RAM and one cycle for the second row of the pair bring the latency to
+the measured 569 to 572 cycles.
+
+Special cases
+-------------
+
+A pivot below the threshold is flagged, clamped to the threshold and the job continues. Two users
+on the same channel with little regularization give one pivot near zero. When it is below the
+threshold it is replaced by the threshold, so the inverse is large in that direction but finite,
+and the flag travels with the group's weights.
+
+An input that is not positive semi-definite (a negative or zero diagonal, for example) is still
+processed by the rules above and gives defined output bits. The exponent limits ``E_MIN`` and
+``E_MAX`` give every input defined bits. A positive definite ``Ã`` is not expected to reach
+them.
+
+A reset (``rst_n``) empties the contexts, the command and response queues and the output store.
+Groups in flight are dropped without a response. ``a_ready`` and ``cmd_ready`` are low during
+the reset and in the first cycle after it, and ``ainv_valid`` and ``rsp_valid`` are low until a
+new group produces them.
+
+Verification
+------------
+
+The testbench in ``dv/tests/inv`` drives olm_inv, olm_recip and olm_rsqrt with cocotb on
+Verilator, with assertions on, and compares every output bit with the reference model
+(``olm_model.inv``), which was written from this document. Gram matrices are formed from seeded
+channels by the Gram model, so they have the rounding and identity block of olm_gram. It is run
+with ``python -m pytest dv/tests/inv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``test_inv_model``
+     - 24 groups with 20 dB power spread, equal power, nearly colocated users, two users on one
+       channel or line of sight, layer counts 1 to 16, gaps between rows, random ``ainv_ready``
+       and ``rsp_ready``
+     - output mantissas, ``rexp``, ``rob``, ``row``, ``last`` and the response against the model,
+       error against a float64 inverse below -60 dB for the spread, equal and line-of-sight
+       groups, at least one flagged pivot
+   * - ``test_inv_threshold``
+     - ``pivot_thr`` of 2^22 and of 0
+     - as above
+   * - ``test_inv_hermitian``
+     - Hermitian inputs that are not positive definite, with zero and negative diagonals and
+       exponents that reach ``E_MAX``
+     - as above
+   * - ``test_inv_stall``
+     - ``ainv_ready`` high 3% and ``rsp_ready`` high 1% of cycles
+     - as above, four groups in flight
+   * - ``test_inv_rate``
+     - 16 groups with every row offered at once, then 12 groups offered every 160 cycles
+     - occupancy at most 160 cycles per group, latency at most 640 cycles, latency spread at most
+       three cycles, no paced group refused
+   * - ``test_inv_reset``
+     - reset after 300 cycles of traffic, then rows and a command from the first cycle after it
+     - no ready and no valid output in reset, the next groups as above
+   * - ``test_olm_recip``, ``test_olm_rsqrt``
+     - about 4,800 operands, including both ends of every seed interval
+     - mantissa and shift against the model, fixed latency, tag carried
+
+The timing of the datapath at 368.64 MHz has not been checked by synthesis of the whole unit.
+

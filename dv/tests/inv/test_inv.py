@@ -1,0 +1,19 @@
+from pathlib import Path
+
+from tb.sim import run
+
+HERE = Path(__file__).resolve().parent
+
+
+def test_olm_inv():
+    run("inv", "olm_inv", ["common/olm_common.f", "inv/olm_inv.f"], "inv_tb", HERE)
+
+
+def test_olm_recip():
+    run("inv_recip", "olm_recip", ["common/olm_common.f"], "recip_tb", HERE,
+        extra_env={"RECIP_UNIT": "recip"})
+
+
+def test_olm_rsqrt():
+    run("inv_rsqrt", "olm_rsqrt", ["common/olm_common.f"], "recip_tb", HERE,
+        extra_env={"RECIP_UNIT": "rsqrt"})

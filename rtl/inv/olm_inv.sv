@@ -1,0 +1,300 @@
+module olm_inv
+  import olm_pkg::*;
+  import olm_inv_pkg::*;
+  import olm_inv_prog_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type cmd_t = inv_cmd_t,
+    parameter type rsp_t = inv_rsp_t,
+    parameter type a_row_t = arow_t,
+    parameter type ainv_row_t = olm_pkg::ainv_row_t
+) (
+    input logic        clk,
+    // the assertions sample the asynchronous reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input logic        rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic [23:0] pivot_thr,
+
+    input  logic cmd_valid,
+    output logic cmd_ready,
+    input  cmd_t cmd,
+
+    output logic rsp_valid,
+    input  logic rsp_ready,
+    output rsp_t rsp,
+
+    input  logic   a_valid,
+    output logic   a_ready,
+    input  a_row_t a,
+
+    output logic      ainv_valid,
+    input  logic      ainv_ready,
+    output ainv_row_t ainv
+);
+
+  localparam int unsigned CMD_DEPTH = 8;
+  localparam int unsigned RSP_DEPTH = 4;
+
+  if (CFG.num_layer != ROWS || CFG.mant_w != M_W) begin : g_cfg_check
+    $error("olm_inv is built for 16 layers and 24-bit mantissas");
+  end
+
+  // no transfer is accepted in reset or in its first cycle
+  logic alive;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+    end
+  end
+
+  // command and response queues
+  logic    cmd_head_valid;
+  logic    cmd_room;
+  logic    cmd_pop;
+  cmd_t    cmd_head;
+  logic    rsp_push;
+  logic [$clog2(CMD_DEPTH+1)-1:0] unused_cmd_count;
+  logic [$clog2(RSP_DEPTH+1)-1:0] unused_rsp_count;
+  logic    rsp_room;
+  rsp_t    rsp_word;
+
+  olm_fifo #(
+      .T    (cmd_t),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_valid && alive),
+      .in_ready (cmd_room),
+      .in_data  (cmd),
+      .out_valid(cmd_head_valid),
+      .out_ready(cmd_pop),
+      .out_data (cmd_head),
+      .count    (unused_cmd_count)
+  );
+
+  olm_fifo #(
+      .T    (rsp_t),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp_push),
+      .in_ready (rsp_room),
+      .in_data  (rsp_word),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_ready),
+      .out_data (rsp),
+      .count    (unused_rsp_count)
+  );
+
+  // contexts
+  logic [  CTX-1:0] busy;
+  logic [ PC_W-1:0] pc        [CTX];
+  logic [ ROWS-1:0] present   [CTX];
+  logic [  CTX-1:0] r0_ready;
+  logic [JOB_W-1:0] row_rob   [CTX];
+  logic [JOB_W-1:0] out_rob   [CTX];
+  logic [CTX_W-1:0] alloc_ptr;
+  logic [CTX_W-1:0] gate_ptr;
+  logic [CTX_W-1:0] phase;
+
+  // input rows
+  logic             in_active;
+  logic [CTX_W-1:0] in_ctx;
+  logic [ROW_W-1:0] in_row;
+  logic             a_take;
+  logic             start;
+  logic [CTX_W-1:0] row_ctx;
+
+  assign cmd_ready = cmd_room && alive;
+  assign a_ready = alive && (in_active || !busy[alloc_ptr]);
+  assign a_take = a_valid && a_ready;
+  assign start = a_take && !in_active;
+  assign row_ctx = in_active ? in_ctx : alloc_ptr;
+
+  // finished rows from the datapath
+  logic                  out_valid;
+  logic     [ CTX_W-1:0] out_ctx;
+  logic     [PAIR_W-1:0] out_pair;
+  cf_row_t               out_rows    [  2];
+
+  // issue
+  prog_op_t              op;
+  logic     [ ROW_W-1:0] row_even;
+  logic                  rows_ok;
+  logic                  need_rows;
+  logic                  need_r0;
+  logic                  is_gate;
+  logic                  gate_ok;
+  logic                  running;
+  logic                  op_ready;
+  logic                  advance;
+  logic                  issue_valid;
+  logic     [  ROWS-1:0] flags       [CTX];
+  logic     [  ROWS-1:0] layer_mask;
+  logic     [   CTX-1:0] drained;
+
+  assign op = prog_op(pc[phase]);
+  assign row_even = {op.pair, 1'b0};
+  assign running = busy[phase];
+  assign need_rows = op.kind == OP_ELIM && op.idx == '0;
+  assign need_r0 = (op.kind == OP_ELIM || op.kind == OP_ACC) && op.idx == '0;
+  assign rows_ok   = present[phase][0] && present[phase][row_even+1'b1] &&
+                     (row_even == '0 || present[phase][row_even]);
+  assign is_gate = op.kind == OP_ACC && op.idx == ROW_W'(ROWS - 1) && op.pair == '0;
+  // a context starts its output pairs once the rows of its previous group have all been read
+  assign gate_ok = phase == gate_ptr && cmd_head_valid && rsp_room && drained[phase];
+  assign op_ready  = (!need_rows || rows_ok) && (!need_r0 || r0_ready[phase]) &&
+                     (!is_gate || gate_ok);
+  assign advance = running && (op.kind == OP_NOP || op_ready);
+  assign issue_valid = running && op.kind != OP_NOP && op_ready;
+  assign cmd_pop = issue_valid && is_gate;
+  assign rsp_push = cmd_pop;
+
+  assign layer_mask = (cmd_head.layers >= LAYERS_W'(ROWS)) ? '1 :
+                      ROWS'((ROWS + 1)'(1) << cmd_head.layers) - 1'b1;
+
+  always_comb begin
+    rsp_word            = '0;
+    rsp_word.rob        = cmd_head.rob;
+    rsp_word.pivot_mask = flags[phase] & layer_mask;
+    rsp_word.pivot_flag = (flags[phase] & layer_mask) != '0;
+  end
+
+  // input and pivot 0 progress
+  logic             in_written;
+  logic [CTX_W-1:0] in_written_ctx;
+  logic [ROW_W-1:0] in_written_row;
+  logic             r0_written;
+  logic [CTX_W-1:0] r0_written_ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy      <= '0;
+      r0_ready  <= '0;
+      alloc_ptr <= '0;
+      gate_ptr  <= '0;
+      phase     <= '0;
+      in_active <= 1'b0;
+      in_ctx    <= '0;
+      in_row    <= '0;
+      for (int c = 0; c < CTX; c++) begin
+        pc[c]      <= '0;
+        present[c] <= '0;
+      end
+    end else begin
+      phase <= phase + 1'b1;
+
+      if (a_take) begin
+        in_ctx    <= row_ctx;
+        in_row    <= in_row + 1'b1;
+        in_active <= in_row != ROW_W'(ROWS - 1);
+      end
+      if (start) begin
+        busy[alloc_ptr]     <= 1'b1;
+        pc[alloc_ptr]       <= '0;
+        present[alloc_ptr]  <= '0;
+        r0_ready[alloc_ptr] <= 1'b0;
+        alloc_ptr           <= alloc_ptr + 1'b1;
+      end
+      if (in_written) begin
+        present[in_written_ctx][in_written_row] <= 1'b1;
+      end
+      if (r0_written) begin
+        r0_ready[r0_written_ctx] <= 1'b1;
+      end
+
+      if (advance) begin
+        pc[phase] <= pc[phase] + 1'b1;
+        if (pc[phase] == PC_W'(PROG_LEN - 1)) begin
+          busy[phase] <= 1'b0;
+        end
+      end
+      if (cmd_pop) begin
+        gate_ptr <= gate_ptr + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      row_rob[alloc_ptr] <= a.rob;
+    end
+    if (cmd_pop) begin
+      out_rob[phase] <= cmd_head.rob;
+    end
+  end
+
+  // datapath
+  olm_inv_dp u_dp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pivot_thr     (pivot_thr),
+      .in_valid      (a_take),
+      .in_ctx        (row_ctx),
+      .in_row        (in_row),
+      .in_data       (a.data),
+      .in_written    (in_written),
+      .in_written_ctx(in_written_ctx),
+      .in_written_row(in_written_row),
+      .r0_written    (r0_written),
+      .r0_written_ctx(r0_written_ctx),
+      .start_valid   (start),
+      .start_ctx     (alloc_ptr),
+      .flags         (flags),
+      .issue_valid   (issue_valid),
+      .issue_ctx     (phase),
+      .issue_op      (op),
+      .out_valid     (out_valid),
+      .out_ctx       (out_ctx),
+      .out_pair      (out_pair),
+      .out_rows      (out_rows)
+  );
+
+  olm_inv_out #(
+      .ainv_row_t(ainv_row_t)
+  ) u_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (out_valid),
+      .in_ctx    (out_ctx),
+      .in_rob    (out_rob[out_ctx]),
+      .in_pair   (out_pair),
+      .in_rows   (out_rows),
+      .ainv_valid(ainv_valid),
+      .ainv_ready(ainv_ready),
+      .ainv      (ainv),
+      .drained   (drained)
+  );
+
+`ifndef SYNTHESIS
+  a_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n) a_take |-> a.row == in_row);
+  a_row_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    a_take |-> a.last == (in_row == ROW_W'(ROWS - 1)));
+  a_rob_pairing :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_pop |-> cmd_head.rob == row_rob[phase]);
+  a_gate_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid && is_gate |-> phase == gate_ptr);
+  a_ainv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ainv_valid && !ainv_ready |=> ainv_valid && $stable(
+      ainv
+  ));
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp
+  ));
+  a_a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy[alloc_ptr]);
+`endif
+
+endmodule

@@ -1,0 +1,193 @@
+module olm_inv_out
+  import olm_pkg::*;
+  import olm_inv_pkg::*;
+#(
+    parameter type ainv_row_t = olm_pkg::ainv_row_t
+) (
+    input  logic                   clk,
+    // the assertions sample the asynchronous reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                   rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                   in_valid,
+    input  logic      [ CTX_W-1:0] in_ctx,
+    input  logic      [ JOB_W-1:0] in_rob,
+    input  logic      [PAIR_W-1:0] in_pair,
+    input  cf_row_t                in_rows   [2],
+    output logic                   ainv_valid,
+    input  logic                   ainv_ready,
+    output ainv_row_t              ainv,
+    output logic      [   CTX-1:0] drained
+);
+
+  localparam int unsigned DEPTH = CTX * PAIRS;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]       rob;
+    logic [PAIR_W-1:0]      pair;
+    logic [1:0][EXP_W-1:0]  rexp;
+    logic [1:0][MROW_W-1:0] data;
+  } entry_t;
+
+  function automatic logic signed [E_W-1:0] row_exponent(input cf_row_t row);
+    logic signed [E_W-1:0] level[ROWS];
+    for (int k = 0; k < ROWS; k++) begin
+      level[k] = (row[k].re != '0 || row[k].im != '0) ? row[k].e : E_W'(E_MIN);
+    end
+    for (int width = ROWS / 2; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        level[k] = (level[2*k] > level[2*k+1]) ? level[2*k] : level[2*k+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic signed [M_W-1:0] align(input logic signed [M_W-1:0] m,
+                                                  input logic [E_W:0] shift);
+    logic signed [  M_W:0] extended;
+    logic signed [  M_W:0] bias;
+    logic signed [M_W-1:0] rounded;
+    if (shift == '0) begin
+      return m;
+    end
+    if (shift >= (E_W + 1)'(M_W)) begin
+      return '0;
+    end
+    extended = (M_W + 1)'(m);
+    bias     = (M_W + 1)'(1) << (shift - 1'b1);
+    rounded  = M_W'((extended + bias) >>> shift);
+    return rounded;
+  endfunction
+
+  // row exponents
+  logic                     s1_valid;
+  logic        [ CTX_W-1:0] s1_ctx;
+  logic        [ JOB_W-1:0] s1_rob;
+  logic        [PAIR_W-1:0] s1_pair;
+  cf_row_t                  s1_rows  [2];
+  logic signed [   E_W-1:0] s1_exp   [2];
+  logic                     s2_valid;
+  logic        [ CTX_W-1:0] s2_ctx;
+  entry_t                   s2_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      s1_valid <= in_valid;
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_ctx  <= in_ctx;
+    s1_rob  <= in_rob;
+    s1_pair <= in_pair;
+    for (int u = 0; u < 2; u++) begin
+      s1_rows[u] <= in_rows[u];
+      s1_exp[u]  <= row_exponent(in_rows[u]);
+    end
+  end
+
+  // mantissas, round half up
+  always_ff @(posedge clk) begin
+    s2_ctx        <= s1_ctx;
+    s2_entry.rob  <= s1_rob;
+    s2_entry.pair <= s1_pair;
+    for (int u = 0; u < 2; u++) begin
+      s2_entry.rexp[u] <= EXP_W'(s1_exp[u] + E_W'(M_W - 1));
+      for (int k = 0; k < ROWS; k++) begin
+        s2_entry.data[u][MCPLX_W*k+:M_W] <= align(
+            s1_rows[u][k].re, (E_W + 1)'(s1_exp[u]) - (E_W + 1)'(s1_rows[u][k].e)
+        );
+        s2_entry.data[u][MCPLX_W*k+M_W+:M_W] <= align(
+            s1_rows[u][k].im, (E_W + 1)'(s1_exp[u]) - (E_W + 1)'(s1_rows[u][k].e)
+        );
+      end
+    end
+  end
+
+  // pair store, one region per context, read in job order
+  logic   [ PAIRS-1:0] written    [CTX];
+  logic   [ CTX_W-1:0] rd_ctx;
+  logic   [PAIR_W-1:0] rd_pair;
+  logic                head_valid;
+  logic                head_odd;
+  logic                rd_go;
+  logic                accept;
+  entry_t              head;
+
+  assign accept     = ainv_valid && ainv_ready;
+  assign rd_go      = written[rd_ctx][rd_pair] && (!head_valid || (accept && head_odd));
+  assign ainv_valid = head_valid;
+
+  for (genvar c = 0; c < CTX; c++) begin : g_drained
+    assign drained[c] = written[c] == '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ctx     <= '0;
+      rd_pair    <= '0;
+      head_valid <= 1'b0;
+      head_odd   <= 1'b0;
+      for (int c = 0; c < CTX; c++) begin
+        written[c] <= '0;
+      end
+    end else begin
+      if (s2_valid) begin
+        written[s2_ctx][s2_entry.pair] <= 1'b1;
+      end
+      if (rd_go) begin
+        written[rd_ctx][rd_pair] <= 1'b0;
+        rd_pair <= rd_pair + 1'b1;
+        if (rd_pair == PAIR_W'(PAIRS - 1)) begin
+          rd_ctx <= rd_ctx + 1'b1;
+        end
+      end
+      if (rd_go) begin
+        head_valid <= 1'b1;
+        head_odd   <= 1'b0;
+      end else if (accept) begin
+        if (head_odd) begin
+          head_valid <= 1'b0;
+        end
+        head_odd <= 1'b1;
+      end
+    end
+  end
+
+  olm_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(entry_t))
+  ) u_pair_ram (
+      .clk  (clk),
+      .we   (s2_valid),
+      .waddr({s2_ctx, s2_entry.pair}),
+      .wdata(s2_entry),
+      .re   (rd_go),
+      .raddr({rd_ctx, rd_pair}),
+      .rdata(head)
+  );
+
+  always_comb begin
+    ainv      = '0;
+    ainv.rob  = head.rob;
+    ainv.row  = {head.pair, head_odd};
+    ainv.last = ({head.pair, head_odd} == ROW_W'(ROWS - 1));
+    ainv.rexp = head.rexp[head_odd];
+    ainv.data = head.data[head_odd];
+  end
+
+`ifndef SYNTHESIS
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> !written[s2_ctx][s2_entry.pair]);
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ainv_valid && !ainv_ready |=> ainv_valid && $stable(
+      ainv
+  ));
+`endif
+
+endmodule

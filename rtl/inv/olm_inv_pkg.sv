@@ -1,0 +1,146 @@
+package olm_inv_pkg;
+
+  import olm_pkg::*;
+
+  localparam int unsigned ROWS = NUM_LAYER;
+  localparam int unsigned PAIRS = ROWS / 2;
+  localparam int unsigned CTX = 4;
+  localparam int unsigned CTX_W = $clog2(CTX);
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned PAIR_W = $clog2(PAIRS);
+  localparam int unsigned PC_W = 8;
+  localparam int unsigned M_W = MANT_W;
+  localparam int unsigned E_W = 9;
+  localparam int unsigned WIN_W = 78;
+  localparam int unsigned WEXP_W = 13;
+  localparam int unsigned Q_W = 10;
+  localparam int unsigned TNUM_W = 2 * M_W - 1;
+  localparam int signed E_MIN = -151;
+  localparam int signed E_MAX = 104;
+
+  // internal complex value (re + j im) * 2^e
+  typedef struct packed {
+    logic signed [E_W-1:0] e;
+    logic signed [M_W-1:0] im;
+    logic signed [M_W-1:0] re;
+  } cf_t;
+
+  typedef cf_t [ROWS-1:0] cf_row_t;
+
+  localparam int unsigned ROW_CF_W = $bits(cf_row_t);
+
+  localparam cf_t CF_ZERO = '{e: E_W'(E_MIN), im: '0, re: '0};
+  localparam cf_t CF_ONE = '{e: -E_W'(22), im: '0, re: M_W'(1 << 22)};
+
+  // reciprocal g * 2^q
+  typedef struct packed {
+    logic [M_W-1:0]        g;
+    logic signed [Q_W-1:0] q;
+  } recip_t;
+
+  typedef enum logic [1:0] {
+    OP_NOP  = 2'd0,
+    OP_ELIM = 2'd1,
+    OP_ACC  = 2'd2
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e          kind;
+    logic [ROW_W-1:0]  idx;
+    logic [PAIR_W-1:0] pair;
+  } prog_op_t;
+
+  function automatic logic [6:0] bit_length(input logic [WIN_W-1:0] x);
+    logic [6:0] n;
+    n = '0;
+    for (int b = 0; b < WIN_W; b++) begin
+      if (x[b]) begin
+        n = 7'(b + 1);
+      end
+    end
+    return n;
+  endfunction
+
+  localparam logic signed [WEXP_W-1:0] SHIFT_LOW = -WEXP_W'(M_W);
+  localparam logic signed [M_W-1:0] MANT_HIGH = {1'b0, {(M_W - 1) {1'b1}}};
+  localparam logic signed [M_W-1:0] MANT_LOW = {1'b1, {(M_W - 1) {1'b0}}};
+
+  // floor(x / 2^(amount - 24)), clamped to the mantissa range; low marks a left shift beyond
+  // the mantissa width, which can only saturate
+  function automatic logic signed [M_W-1:0] sat_shift(input logic signed [WIN_W-1:0] x,
+                                                      input logic [7:0] amount, input logic low);
+    logic signed [WIN_W+M_W-1:0] wide;
+    logic signed [WIN_W+M_W-1:0] shifted;
+    logic                        fits;
+    if (low) begin
+      return (x == '0) ? '0 : (x[WIN_W-1] ? MANT_LOW : MANT_HIGH);
+    end
+    wide = {x, {M_W{1'b0}}};
+    shifted = wide >>> amount;
+    fits = &shifted[WIN_W+M_W-1:M_W-1] || ~|shifted[WIN_W+M_W-1:M_W-1];
+    return fits ? shifted[M_W-1:0] : (x[WIN_W-1] ? MANT_LOW : MANT_HIGH);
+  endfunction
+
+  // floor normalization of (re + j im) * 2^w in three steps (length search, exponent and
+  // shift, shift), so that a pipeline can split it
+  typedef struct packed {
+    logic                     zero;
+    logic signed [WEXP_W-1:0] e;
+    logic [7:0]               amount;
+    logic                     low;
+  } cf_scale_t;
+
+  function automatic logic [6:0] cf_length(input logic signed [WIN_W-1:0] re,
+                                           input logic signed [WIN_W-1:0] im);
+    return bit_length((re ^ {WIN_W{re[WIN_W-1]}}) | (im ^ {WIN_W{im[WIN_W-1]}}));
+  endfunction
+
+  function automatic cf_scale_t cf_scale(input logic signed [WEXP_W-1:0] w,
+                                         input logic [6:0] length, input logic zero);
+    cf_scale_t                scale;
+    logic signed [WEXP_W-1:0] e_star;
+    logic signed [WEXP_W-1:0] sh;
+    e_star = w + WEXP_W'(length) - WEXP_W'(M_W - 1);
+    if (e_star < WEXP_W'(E_MIN)) begin
+      scale.e = WEXP_W'(E_MIN);
+    end else if (e_star > WEXP_W'(E_MAX)) begin
+      scale.e = WEXP_W'(E_MAX);
+    end else begin
+      scale.e = e_star;
+    end
+    sh           = scale.e - w;
+    scale.low    = sh < SHIFT_LOW;
+    scale.amount = (sh > WEXP_W'(100)) ? 8'd124 : 8'(sh + WEXP_W'(M_W));
+    scale.zero   = zero;
+    return scale;
+  endfunction
+
+  function automatic cf_t cf_apply(input logic signed [WIN_W-1:0] re,
+                                   input logic signed [WIN_W-1:0] im, input cf_scale_t scale);
+    cf_t out;
+    if (scale.zero) begin
+      return CF_ZERO;
+    end
+    out.e  = E_W'(scale.e);
+    out.re = sat_shift(re, scale.amount, scale.low);
+    out.im = sat_shift(im, scale.amount, scale.low);
+    return out;
+  endfunction
+
+  function automatic cf_t cf_finish(
+      input logic signed [WIN_W-1:0] re, input logic signed [WIN_W-1:0] im,
+      input logic signed [WEXP_W-1:0] w, input logic [6:0] length, input logic zero);
+    return cf_apply(re, im, cf_scale(w, length, zero));
+  endfunction
+
+  function automatic logic cf_normalized(input cf_t x);
+    return x.e == E_W'(E_MIN) || x.re[M_W-1] != x.re[M_W-2] || x.im[M_W-1] != x.im[M_W-2];
+  endfunction
+
+  function automatic cf_t cf_norm(input logic signed [WIN_W-1:0] re,
+                                  input logic signed [WIN_W-1:0] im,
+                                  input logic signed [WEXP_W-1:0] w);
+    return cf_finish(re, im, w, cf_length(re, im), re == '0 && im == '0);
+  endfunction
+
+endpackage
