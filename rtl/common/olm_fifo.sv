@@ -21,8 +21,10 @@ module olm_fifo #(
   logic [PW-1:0]  rd_ptr;
   logic           push;
   logic           pop;
+  logic           active;
 
-  assign in_ready  = (count != CW'(DEPTH));
+  // no transfer is accepted while the fifo is in reset
+  assign in_ready  = active && (count != CW'(DEPTH));
   assign out_valid = (count != '0);
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;
@@ -30,10 +32,12 @@ module olm_fifo #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      active <= 1'b0;
       wr_ptr <= '0;
       rd_ptr <= '0;
       count  <= '0;
     end else begin
+      active <= 1'b1;
       if (push) begin
         wr_ptr <= (32'(wr_ptr) == DEPTH - 1) ? '0 : wr_ptr + 1'b1;
       end

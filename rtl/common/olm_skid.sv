@@ -13,16 +13,20 @@ module olm_skid #(
 
   T     skid_data;
   logic skid_valid;
+  logic active;
 
-  assign in_ready = !skid_valid;
+  // no transfer is accepted while the buffer is in reset
+  assign in_ready = active && !skid_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      active     <= 1'b0;
       out_valid  <= 1'b0;
       skid_valid <= 1'b0;
     end else begin
+      active <= 1'b1;
       if (out_ready || !out_valid) begin
-        out_valid  <= skid_valid || in_valid;
+        out_valid  <= skid_valid || (in_valid && in_ready);
         skid_valid <= 1'b0;
       end else if (in_valid && in_ready) begin
         skid_valid <= 1'b1;
