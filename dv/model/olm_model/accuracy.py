@@ -1,0 +1,118 @@
+import argparse
+import multiprocessing
+import os
+import sys
+from concurrent.futures import ProcessPoolExecutor
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import channels, chain, detect, reference, structs
+
+OUT_UNIT = 2.0 ** structs.OUT_FRAC_W
+TARGET_DB = -40.0
+TARGET_FRACTION = 0.99
+SUBCARRIERS = 48
+GROUPS_PER_CLASS = 320
+MODULATIONS = ("qpsk", "16qam")
+
+
+@dataclass
+class GroupResult:
+    kind: str
+    seed: int
+    layers: int
+    snr_db: float
+    error_db: float
+    worst_layer: int
+    layer_error_db: np.ndarray
+    aggregate_db: float
+    clipped_error_db: float
+    saturated: int
+    reference_saturated: int
+    pivot_mask: int
+
+    @property
+    def passed(self):
+        return self.error_db <= TARGET_DB
+
+
+def run_group(group, subcarriers=SUBCARRIERS, modulation="qpsk", **options):
+    """Error of one group's detected layers against the float64 unbiased MMSE estimate."""
+    result = chain.weights_for_group(group.h_re, group.h_im, group.layers, group.nvar, **options)
+    _, y_re, y_im, _ = channels.received(group, subcarriers, modulation=modulation)
+    x_re, x_im, sat = detect.detect(y_re, y_im, result["rows"])
+    layers = group.layers
+    model = (x_re[:, :layers] + 1j * x_im[:, :layers]) / OUT_UNIT
+    expected = reference.detect(group.h_int, group.nvar_value, y_re + 1j * y_im)
+    layer_error = reference.error_db(model, expected, axis=0)
+    low, high = -32768 / OUT_UNIT, 32767 / OUT_UNIT
+    clipped = np.clip(expected.real, low, high) + 1j * np.clip(expected.imag, low, high)
+    ref_sat = int(np.count_nonzero(clipped != expected))
+    return GroupResult(
+        kind=group.kind, seed=group.seed, layers=layers, snr_db=group.snr_db,
+        error_db=float(np.max(layer_error)), worst_layer=int(np.argmax(layer_error)),
+        layer_error_db=layer_error, aggregate_db=float(reference.error_db(model, expected)),
+        clipped_error_db=float(np.max(reference.error_db(model, clipped, axis=0))),
+        saturated=int(np.count_nonzero(sat[:, :layers])), reference_saturated=ref_sat,
+        pivot_mask=int(result["pivot_mask"]))
+
+
+def measure(kind, count, seed=0, start=0, stop=None, **options):
+    """Groups start to stop of a seeded set of count groups, QPSK and 16QAM in turn."""
+    groups = channels.make_set(kind, count, seed)
+    stop = count if stop is None else stop
+    return [run_group(groups[index], modulation=MODULATIONS[(index // 16) % 2], **options)
+            for index in range(start, stop)]
+
+
+def _chunk(arguments):
+    kind, count, seed, start, stop = arguments
+    return measure(kind, count, seed, start, stop)
+
+
+def measure_parallel(kind, count, seed=0, processes=None):
+    """measure() spread over worker processes, results in group order."""
+    processes = processes or os.cpu_count() or 1
+    step = max(1, -(-count // (4 * processes)))
+    chunks = [(kind, count, seed, start, min(start + step, count))
+              for start in range(0, count, step)]
+    context = multiprocessing.get_context("fork")
+    with ProcessPoolExecutor(max_workers=processes, mp_context=context) as pool:
+        return [result for part in pool.map(_chunk, chunks) for result in part]
+
+
+def summary(results):
+    errors = np.array([r.error_db for r in results])
+    return {
+        "groups": len(results),
+        "pass_fraction": float(np.mean(errors <= TARGET_DB)),
+        "median_db": float(np.median(errors)),
+        "p99_db": float(np.percentile(errors, 99)),
+        "worst_db": float(np.max(errors)),
+        "clipped_pass_fraction": float(np.mean(
+            np.array([r.clipped_error_db for r in results]) <= TARGET_DB)),
+        "saturated_groups": int(sum(r.saturated > 0 for r in results)),
+        "pivot_groups": int(sum(r.pivot_mask != 0 for r in results)),
+    }
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="accuracy of the bit-accurate model")
+    parser.add_argument("--groups", type=int, default=GROUPS_PER_CLASS)
+    parser.add_argument("--seed", type=int, default=0)
+    parser.add_argument("--kinds", nargs="*", default=list(channels.KINDS))
+    args = parser.parse_args(argv)
+    print(f"{'class':16} {'groups':>6} {'pass':>7} {'median':>8} {'p99':>8} {'worst':>8} "
+          f"{'sat':>4} {'pivot':>5} {'clipped':>8}")
+    for kind in args.kinds:
+        stats = summary(measure_parallel(kind, args.groups, args.seed))
+        print(f"{kind:16} {stats['groups']:6d} {100 * stats['pass_fraction']:6.1f}% "
+              f"{stats['median_db']:8.1f} {stats['p99_db']:8.1f} {stats['worst_db']:8.1f} "
+              f"{stats['saturated_groups']:4d} {stats['pivot_groups']:5d} "
+              f"{100 * stats['clipped_pass_fraction']:7.1f}%")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

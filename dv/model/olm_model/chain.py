@@ -1,0 +1,23 @@
+from . import gram, inv, wform
+
+
+def weights_for_group(h_re, h_im, layers, nvar, pivot_thr=0, pivot_skip=0, group=0):
+    """Gram, inversion and weight formation of one uplink group.
+
+    h_re, h_im: 64 x L (or wider) 16-bit channel estimate; nvar: ufloat16_t code
+    of the noise variance; pivot_thr, pivot_skip: the PIVOT register fields.
+    With pivot_skip set and a flagged pivot, the job publishes nothing
+    (published is False) and the group keeps its previous weights.
+    """
+    a_re, a_im, bexp = gram.gram(h_re, h_im, layers, nvar)
+    b_re, b_im, rexp, pivot_mask = inv.invert(a_re, a_im, layers, pivot_thr)
+    pivot_flag = int(pivot_mask != 0)
+    weights = wform.wform(b_re, b_im, rexp, h_re, h_im, layers, nvar, bexp, group=group,
+                          pivot_flag=pivot_flag, pivot_mask=pivot_mask)
+    return {
+        "a_re": a_re, "a_im": a_im, "bexp": bexp,
+        "b_re": b_re, "b_im": b_im, "rexp": rexp,
+        "pivot_mask": pivot_mask, "pivot_flag": pivot_flag,
+        "weights": weights, "rows": weights.rows,
+        "published": not (pivot_skip and pivot_flag),
+    }

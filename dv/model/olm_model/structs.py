@@ -1,0 +1,231 @@
+from .formats import mask
+
+NUM_ANT = 64
+ANT_PER_BEAT = 32
+NUM_LAYER = 16
+SAMPLE_W = 16
+SLOT_W = 16
+SYM_W = 4
+SC_W = 12
+PRB_W = 9
+GROUP_W = 7
+LAYERS_W = 5
+LAYER_W = 4
+JOB_W = 4
+MANT_W = 24
+EXP_W = 8
+UL_FLAGS_W = 8
+WS_ROW_W = NUM_ANT * 2 * SAMPLE_W
+WS_ROW_IDX_W = 5
+ANT_BEAT_W = ANT_PER_BEAT * 2 * SAMPLE_W
+LAYER_BEAT_W = NUM_LAYER * 2 * SAMPLE_W
+MROW_W = NUM_LAYER * 2 * MANT_W
+OUT_FRAC_W = 10
+
+FLAG_MISSING = 0
+FLAG_PIVOT = 1
+FLAG_SAT = 2
+
+
+class Array:
+    def __init__(self, count, element):
+        self.count = count
+        self.element = element
+
+    @property
+    def width(self):
+        return self.count * width_of(self.element)
+
+
+class Struct:
+    """A SystemVerilog packed struct: the first declared field is the most significant.
+
+    A field is (name, spec) where spec is a width in bits, another Struct, or an
+    Array of either. Array element 0 sits at the least significant end, as in
+    ``t [N-1:0] name``.
+    """
+
+    def __init__(self, name, fields):
+        self.name = name
+        self.fields = list(fields)
+
+    @property
+    def width(self):
+        return sum(width_of(spec) for _, spec in self.fields)
+
+    def offsets(self):
+        position = self.width
+        table = {}
+        for name, spec in self.fields:
+            position -= width_of(spec)
+            table[name] = (position, width_of(spec))
+        return table
+
+    def pack(self, values=None, **kwargs):
+        values = dict(values or {}, **kwargs)
+        unknown = set(values) - {name for name, _ in self.fields}
+        if unknown:
+            raise KeyError(f"{self.name} has no field {sorted(unknown)}")
+        word = 0
+        for name, (offset, width) in self.offsets().items():
+            if name in values:
+                spec = dict(self.fields)[name]
+                word |= _pack_spec(spec, values[name], f"{self.name}.{name}") << offset
+        return word
+
+    def unpack(self, word):
+        word = int(word)
+        result = {}
+        for name, spec in self.fields:
+            offset, width = self.offsets()[name]
+            result[name] = _unpack_spec(spec, (word >> offset) & mask(width))
+        return result
+
+    def zero(self):
+        return self.unpack(0)
+
+
+def width_of(spec):
+    if isinstance(spec, int):
+        return spec
+    return spec.width
+
+
+def _pack_spec(spec, value, label):
+    if isinstance(spec, int):
+        value = int(value)
+        if value < 0:
+            value &= mask(spec)
+        if value >> spec:
+            raise ValueError(f"{label} = {value} does not fit {spec} bits")
+        return value
+    if isinstance(spec, Struct):
+        return value if isinstance(value, int) else spec.pack(value)
+    word = 0
+    element_width = width_of(spec.element)
+    for index, item in enumerate(value):
+        word |= _pack_spec(spec.element, item, f"{label}[{index}]") << (element_width * index)
+    return word
+
+
+def _unpack_spec(spec, word):
+    if isinstance(spec, int):
+        return word
+    if isinstance(spec, Struct):
+        return spec.unpack(word)
+    element_width = width_of(spec.element)
+    return [_unpack_spec(spec.element, (word >> (element_width * index)) & mask(element_width))
+            for index in range(spec.count)]
+
+
+# number formats
+ufloat16_t = Struct("ufloat16_t", [("exp", 5), ("mant", 11)])
+pfloat16_t = Struct("pfloat16_t", [("exp", 6), ("frac", 10)])
+
+ver_t = Struct("ver_t", [("valid", 1), ("slot", SLOT_W), ("idx", 1)])
+
+# stream user fields
+ul_ant_user_t = Struct("ul_ant_user_t", [
+    ("half", 1), ("subc", SC_W), ("symbol", SYM_W), ("slot", SLOT_W)])
+
+ce_user_t = Struct("ce_user_t", [
+    ("group", GROUP_W), ("symbol", SYM_W), ("slot", SLOT_W), ("dir", 1)])
+
+dl_layer_user_t = Struct("dl_layer_user_t", [
+    ("subc", SC_W), ("symbol", SYM_W), ("slot", SLOT_W)])
+
+layer_side_t = Struct("layer_side_t", [("gain", 16), ("nvar", 16)])
+
+ul_layer_user_t = Struct("ul_layer_user_t", [
+    ("side", Array(NUM_LAYER, layer_side_t)),
+    ("ver", ver_t),
+    ("flags", UL_FLAGS_W),
+    ("subc", SC_W),
+    ("symbol", SYM_W),
+    ("slot", SLOT_W)])
+
+dl_ant_user_t = Struct("dl_ant_user_t", [
+    ("ver", 16), ("flags", UL_FLAGS_W), ("half", 1), ("subc", SC_W), ("symbol", SYM_W),
+    ("slot", SLOT_W)])
+
+# allocation
+alloc_entry_t = Struct("alloc_entry_t", [
+    ("srs_mask", 14), ("dmrs_mask", 14), ("dl_reg", 16), ("ul_nvar", 16),
+    ("dl_layers", LAYERS_W), ("ul_layers", LAYERS_W)])
+
+# jobs and unit commands
+job_t = Struct("job_t", [
+    ("hslot", JOB_W), ("dir", 1), ("group", GROUP_W), ("slot", SLOT_W), ("symbol", SYM_W),
+    ("ver", ver_t), ("prev_ver", ver_t), ("layers", LAYERS_W), ("reg_val", 16)])
+
+gram_cmd_t = Struct("gram_cmd_t", [
+    ("rob", JOB_W), ("hslot", JOB_W), ("dir", 1), ("layers", LAYERS_W), ("reg_val", 16)])
+
+gram_rsp_t = Struct("gram_rsp_t", [("rob", JOB_W), ("bexp", EXP_W)])
+
+inv_cmd_t = Struct("inv_cmd_t", [("rob", JOB_W), ("layers", LAYERS_W)])
+
+inv_rsp_t = Struct("inv_rsp_t", [("rob", JOB_W), ("pivot_flag", 1), ("pivot_mask", NUM_LAYER)])
+
+wform_cmd_t = Struct("wform_cmd_t", [
+    ("rob", JOB_W), ("op", 2), ("hslot", JOB_W), ("dir", 1), ("group", GROUP_W),
+    ("layers", LAYERS_W), ("reg_val", 16), ("bexp", EXP_W), ("slot", SLOT_W),
+    ("symbol", SYM_W), ("ver", ver_t), ("prev_ver", ver_t), ("pivot_flag", 1),
+    ("pivot_mask", NUM_LAYER)])
+
+wform_rsp_t = Struct("wform_rsp_t", [("rob", JOB_W), ("op", 2), ("status", 2)])
+
+# bulk rows between the weight units
+arow_t = Struct("arow_t", [("rob", JOB_W), ("row", LAYER_W), ("last", 1), ("data", MROW_W)])
+
+ainv_row_t = Struct("ainv_row_t", [
+    ("rob", JOB_W), ("row", LAYER_W), ("last", 1), ("rexp", EXP_W), ("data", MROW_W)])
+
+# weight store
+commit_hdr_t = Struct("commit_hdr_t", [
+    ("dir", 1), ("group", GROUP_W), ("ver", ver_t), ("prev_ver", ver_t), ("slot", SLOT_W),
+    ("symbol", SYM_W)])
+
+commit_row_t = Struct("commit_row_t", [("row", WS_ROW_IDX_W), ("last", 1), ("data", WS_ROW_W)])
+
+pf_req_t = Struct("pf_req_t", [("group", GROUP_W)])
+
+pf_row_t = Struct("pf_row_t", [
+    ("group", GROUP_W), ("ver", ver_t), ("row", WS_ROW_IDX_W), ("last", 1), ("data", WS_ROW_W)])
+
+pub_t = Struct("pub_t", [("group", GROUP_W), ("ver", ver_t)])
+
+# uplink sideband row
+ul_side_layer_t = Struct("ul_side_layer_t", [
+    ("rsvd", 10), ("shift", 6), ("scale", 16), ("gain", 16), ("nvar", 16)])
+
+ul_side_group_t = Struct("ul_side_group_t", [
+    ("rsvd", 35), ("pivot_flag", 1), ("layers", LAYERS_W), ("group", GROUP_W),
+    ("pivot_mask", NUM_LAYER)])
+
+UL_SIDE_USED_W = NUM_LAYER * ul_side_layer_t.width + ul_side_group_t.width
+
+ul_side_row_t = Struct("ul_side_row_t", [
+    ("rsvd", WS_ROW_W - UL_SIDE_USED_W),
+    ("grp", ul_side_group_t),
+    ("layer", Array(NUM_LAYER, ul_side_layer_t))])
+
+# uplink beat from ingress
+ul_tag_t = Struct("ul_tag_t", [
+    ("req_ver", ver_t), ("layers", LAYERS_W), ("pair_ok", 1), ("sym_last", 1),
+    ("grp_first", 1), ("group", GROUP_W), ("half", 1), ("subc", SC_W), ("symbol", SYM_W),
+    ("slot", SLOT_W)])
+
+ul_beat_t = Struct("ul_beat_t", [("tag", ul_tag_t), ("data", ANT_BEAT_W)])
+
+# run-time control
+ctrl_t = Struct("ctrl_t", [
+    ("enable", 1), ("n_prb", PRB_W), ("pivot_thr", 24), ("pivot_skip", 1),
+    ("hold_timeout", 24), ("dl_inflight", 5), ("dl_power", 16)])
+
+ALL = {s.name: s for s in [
+    ufloat16_t, pfloat16_t, ver_t, ul_ant_user_t, ce_user_t, dl_layer_user_t, layer_side_t,
+    ul_layer_user_t, dl_ant_user_t, alloc_entry_t, job_t, gram_cmd_t, gram_rsp_t, inv_cmd_t,
+    inv_rsp_t, wform_cmd_t, wform_rsp_t, arow_t, ainv_row_t, commit_hdr_t, commit_row_t,
+    pf_req_t, pf_row_t, pub_t, ul_side_layer_t, ul_side_group_t, ul_side_row_t, ul_tag_t,
+    ul_beat_t, ctrl_t]}

@@ -1,0 +1,655 @@
+import re
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+from . import chain, detect, formats, structs
+
+HEADER = Path(__file__).resolve().parents[3] / "sw" / "olm_regs.h"
+
+NUM_GROUPS = 69
+SC_PER_GROUP = 48
+SYM_PER_SLOT = 14
+SOFT_RST_CYCLES = 18
+RST_SYNC_CYCLES = 2
+WEIGHT_LATENCY = 2000
+PREFETCH_MARGIN = 24
+CE_CAUSES = {"NO_SLOT": 0, "LENGTH": 1, "SYMBOL": 2, "LATE": 3, "DISABLED": 4, "GROUP": 5,
+             "DIR": 6}
+COUNTERS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "DL_DROP", "MISSING", "UL_SAT",
+            "FIFO_DROP", "PIVOT", "TIMEOUT", "SWAP", "CARRY", "RETIRE_UL", "RETIRE_DL"]
+STATUS_BITS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "CE_DROP", "DL_DROP", "MISSING",
+               "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT"]
+MASK32 = 0xFFFFFFFF
+
+
+class RegisterMap:
+    """Offsets, fields and reset values read from the register header."""
+
+    def __init__(self, path=HEADER):
+        text = Path(path).read_text()
+        self.defines = {}
+        for name, value in re.findall(r"#define\s+OLM_(\w+)\s+\(?(0x[0-9A-Fa-f]+|\d+)u\)?\s", text):
+            self.defines[name] = int(value, 0)
+        self.ce_drop_cnt = int(re.search(r"OLM_CE_DROP_CNT\(cause\)\s+\((0x[0-9A-Fa-f]+)u", text)
+                               .group(1), 16)
+
+    def address(self, name, index=0):
+        if name == "CE_DROP_CNT":
+            return self.ce_drop_cnt + 4 * index
+        if name == "ALLOC_ENTRY":
+            group, word = index
+            return self.defines["ALLOC_WINDOW"] + 16 * group + 4 * word
+        return self.defines[name]
+
+    def counter(self, name):
+        return self.defines[f"{name}_CNT"]
+
+    def status_bit(self, name):
+        return STATUS_BITS.index(name)
+
+    def reset(self, name):
+        return self.defines.get(f"{name}_RESET", 0)
+
+    def _field(self, name, field_name):
+        return self.defines[f"{name}_{field_name}_SHIFT"], self.defines[f"{name}_{field_name}_MASK"]
+
+    def get_field(self, name, field_name, value):
+        shift, mask = self._field(name, field_name)
+        return (value & mask) >> shift
+
+    def make(self, name, **fields):
+        value = 0
+        for field_name, field_value in fields.items():
+            shift, mask = self._field(name, field_name)
+            value |= (int(field_value) << shift) & mask
+        return value
+
+
+def alloc_words(ul_layers=0, dl_layers=0, ul_nvar=0, dl_reg=0, dmrs_mask=0, srs_mask=0):
+    return [ul_layers | dl_layers << 8, ul_nvar | dl_reg << 16, dmrs_mask | srs_mask << 16]
+
+
+def _entry(words):
+    return {
+        "ul_layers": min(words[0] & 0x1F, 16),
+        "dl_layers": min((words[0] >> 8) & 0x1F, 16),
+        "ul_nvar": words[1] & 0xFFFF,
+        "dl_reg": words[1] >> 16,
+        "dmrs_mask": words[2] & 0x3FFF,
+        "srs_mask": (words[2] >> 16) & 0x3FFF,
+    }
+
+
+def dmrs_symbols(mask):
+    """The DMRS symbols that count: the two lowest set bits."""
+    return [s for s in range(SYM_PER_SLOT) if mask >> s & 1][:2]
+
+
+@dataclass
+class Table:
+    valid: bool = False
+    slot: int = 0
+    entries: list = field(default_factory=lambda: [_entry([0, 0, 0]) for _ in range(NUM_GROUPS)])
+
+
+class Allocation:
+    def __init__(self):
+        self.shadow = [[0, 0, 0] for _ in range(NUM_GROUPS)]
+        self.armed = False
+        self.active = Table()
+        self.previous = Table()
+
+    def write(self, group, word, data):
+        if group < NUM_GROUPS and word < 3:
+            if word == 0:
+                ul_layers = min(data & 0x1F, 16)
+                dl_layers = min((data >> 8) & 0x1F, 16)
+                data = ul_layers | dl_layers << 8
+            elif word == 2:
+                data &= 0x3FFF3FFF
+            self.shadow[group][word] = data & MASK32
+
+    def read(self, group, word):
+        if group < NUM_GROUPS and word < 3:
+            return self.shadow[group][word]
+        return 0
+
+    def boundary(self, slot):
+        """Returns 'swap' or 'carry'."""
+        self.previous = self.active
+        if self.armed:
+            entries = [_entry(words) for words in self.shadow]
+            self.armed = False
+            kind = "swap"
+        else:
+            entries = self.previous.entries
+            kind = "carry"
+        self.active = Table(True, slot, entries)
+        return kind
+
+    def table(self, slot):
+        for table in (self.active, self.previous):
+            if table.valid and table.slot == slot:
+                return table
+        return None
+
+
+@dataclass
+class Version:
+    slot: int
+    idx: int
+
+    def key(self):
+        return (self.slot, self.idx)
+
+
+@dataclass
+class Job:
+    group: int
+    version: Version
+    symbol: int
+    cycle_last: int
+    result: dict
+    layers: int
+    release: int | None = None
+
+
+@dataclass(eq=False)
+class Occurrence:
+    slot: int
+    symbol: int
+    group: int
+    first_cycle: int
+    layers: int
+    version: Version | None
+    request_cycle: int | None
+    outcome: str = "missing"
+    job: Job | None = None
+    reason: str = ""
+    outputs: list = field(default_factory=list)
+
+
+@dataclass(eq=False)
+class Expected:
+    slot: int
+    symbol: int
+    subc: int
+    last: bool
+    cycle: int
+    occurrence: Occurrence
+    y_re: np.ndarray
+    y_im: np.ndarray
+    epoch: int
+    x: dict | None = None
+
+    @property
+    def key(self):
+        return (self.slot, self.symbol, self.subc)
+
+
+class TopModel:
+    """Transaction-level model of olm_top at its ports.
+
+    Events are fed in cycle order (the cycle is the testbench tick in which a beat is presented
+    or an APB transfer completes). Timing inside the block is not modelled: an occurrence whose
+    weights may or may not be loaded in time is marked 'either', and the scoreboard accepts both
+    outcomes for it.
+    """
+
+    def __init__(self, regmap=None):
+        self.map = regmap or RegisterMap()
+        self.alloc = Allocation()
+        self.regs = {}
+        self.counters = {name: 0 for name in COUNTERS}
+        self.ce_drop_counts = [0] * len(CE_CAUSES)
+        self.status = 0
+        self.ce_drop_info = 0
+        self.pivot_info = 0
+        self.expected = []
+        self.occurrences = []
+        self.ce_groups = []
+        self.jobs = []
+        self.epoch = 0
+        self.log = []
+        self._system_reset(0)
+
+    # registers
+
+    def _system_reset(self, cycle):
+        self.regs = {
+            "CTRL": self.map.reset("CTRL") & ~0x3,
+            "PIVOT": self.map.reset("PIVOT"),
+            "HOLD_TIMEOUT": self.map.reset("HOLD_TIMEOUT"),
+            "DL_INFLIGHT": self.map.reset("DL_INFLIGHT"),
+            "DL_POWER": self.map.reset("DL_POWER"),
+            "IRQ_EN": 0,
+        }
+        self.counters = {name: 0 for name in COUNTERS}
+        self.ce_drop_counts = [0] * len(CE_CAUSES)
+        self.status = 0
+        self.ce_drop_info = 0
+        self.pivot_info = 0
+        self.alloc = Allocation()
+        self.counters_since = cycle
+        self.rst_low = False
+        self.datapath_reset_until = cycle
+        self._datapath_reset(cycle)
+
+    def _datapath_reset(self, cycle):
+        self.epoch += 1
+        self.store = {}
+        self.jobs_live = []
+        self.ce_current = None
+        self.ce_after_last = True
+        self.wait_half0 = True
+        self.unchecked_next = True
+        self.previous_beat = None
+        self.pending_half0 = None
+        self.length_count = None
+        self.awaited = 0
+        self.awaited_cycle = cycle + 2
+        self.occurrence = None
+        self.reader_position = None
+        self.started = set()
+        self.dp_reset_cycle = cycle
+
+    @property
+    def enable(self):
+        return bool(self.regs["CTRL"] & 1)
+
+    @property
+    def n_prb(self):
+        return (self.regs["CTRL"] >> 16) & 0x1FF
+
+    @property
+    def n_groups(self):
+        return -(-self.n_prb // 4)
+
+    @property
+    def last_group(self):
+        return (max(self.n_prb, 1) - 1) // 4
+
+    def _event(self, name, count=1):
+        if name in self.counters:
+            self.counters[name] = min(MASK32, self.counters[name] + count)
+        if name in STATUS_BITS:
+            self.status |= 1 << STATUS_BITS.index(name)
+
+    def apb_write(self, cycle, addr, data, strb=0xF):
+        """A write whose completion cycle is cycle."""
+        addr &= 0xFFC
+        if strb != 0xF:
+            mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
+        else:
+            mask = MASK32
+        m = self.map
+        if addr == m.address("CTRL"):
+            old = self.regs["CTRL"]
+            new = (old & ~mask) | (data & mask)
+            n_prb = (new >> 16) & 0x1FF
+            if n_prb == 0 or n_prb > 273:
+                new = (new & ~0x01FF0000) | (old & 0x01FF0000)
+            soft = bool(data & mask & 0x2)
+            self.regs["CTRL"] = new & 0x01FF0001
+            if soft:
+                self._datapath_reset(cycle)
+                self.datapath_reset_until = cycle + SOFT_RST_CYCLES + 1
+                self.log.append((cycle, "soft reset"))
+        elif addr == m.address("PIVOT"):
+            self.regs["PIVOT"] = ((self.regs["PIVOT"] & ~mask) | (data & mask)) & 0x80FFFFFF
+        elif addr == m.address("HOLD_TIMEOUT"):
+            self.regs["HOLD_TIMEOUT"] = ((self.regs["HOLD_TIMEOUT"] & ~mask) | (data & mask)) & 0xFFFFFF
+        elif addr == m.address("STATUS"):
+            self.status &= ~(data & mask)
+        elif addr == m.address("IRQ_EN"):
+            self.regs["IRQ_EN"] = ((self.regs["IRQ_EN"] & ~mask) | (data & mask)) & 0x1FFF
+        elif addr == m.address("ALLOC_CTRL"):
+            if data & mask & 1:
+                self.alloc.armed = True
+        elif m.address("ALLOC_WINDOW") <= addr < m.address("ALLOC_WINDOW") + 16 * NUM_GROUPS:
+            offset = addr - m.address("ALLOC_WINDOW")
+            group, word = offset // 16, (offset % 16) // 4
+            old = self.alloc.read(group, word)
+            self.alloc.write(group, word, (old & ~mask) | (data & mask))
+        elif m.counter("UL_DROP") <= addr <= m.counter("RETIRE_DL"):
+            if strb:
+                name = COUNTERS[(addr - m.counter("UL_DROP")) // 4]
+                self.counters[name] = 0
+        elif m.address("CE_DROP_CNT", 0) <= addr < m.address("CE_DROP_CNT", len(CE_CAUSES)):
+            if strb:
+                self.ce_drop_counts[(addr - m.address("CE_DROP_CNT", 0)) // 4] = 0
+
+    def register(self, name):
+        """Expected value of a register that the model tracks, None where it depends on timing."""
+        if name in ("CTRL", "PIVOT", "HOLD_TIMEOUT", "IRQ_EN"):
+            return self.regs[name]
+        if name == "STATUS":
+            return self.status
+        if name == "IRQ_PENDING":
+            return self.status & self.regs["IRQ_EN"]
+        if name == "ALLOC_CTRL":
+            return int(self.alloc.armed)
+        if name == "CE_DROP_INFO":
+            return self.ce_drop_info
+        if name.endswith("_CNT") and name[:-4] in self.counters:
+            return self.counters[name[:-4]]
+        if name in ("ID", "VERSION", "HWCFG", "DL_INFLIGHT", "DL_POWER"):
+            return self.map.reset(name)
+        return None
+
+    def rst(self, cycle, level):
+        if not level:
+            self.rst_low = True
+            self._system_reset(cycle)
+            self.log.append((cycle, "rst_n low"))
+        else:
+            self.rst_low = False
+            self.datapath_reset_until = cycle + RST_SYNC_CYCLES
+            self.awaited_cycle = cycle + RST_SYNC_CYCLES + 2
+            self.log.append((cycle, "rst_n high"))
+
+    def in_reset(self, cycle):
+        return self.rst_low or cycle < self.datapath_reset_until
+
+    # required weight version
+
+    def required_version(self, slot, symbol, group):
+        table = self.alloc.table(slot)
+        if table is not None:
+            before = [s for s in dmrs_symbols(table.entries[group]["dmrs_mask"]) if s < symbol]
+            if before:
+                return Version(slot, len(before) - 1)
+        prev = self.alloc.previous
+        if prev.valid and prev.slot == (slot - 1) & 0xFFFF:
+            symbols = dmrs_symbols(prev.entries[group]["dmrs_mask"])
+            if symbols:
+                return Version(prev.slot, len(symbols) - 1)
+        return None
+
+    # channel-estimate stream
+
+    def ce_beat(self, cycle, user, data, last):
+        if self.in_reset(cycle):
+            return
+        tags = structs.ce_user_t.unpack(user)
+        if self.ce_after_last or self.ce_current is None:
+            self.ce_current = {"cycle_first": cycle, "tags": tags, "beats": [], "disabled": False,
+                               "table": None}
+            self._ce_first(self.ce_current)
+        group = self.ce_current
+        group["beats"].append(data)
+        if not self.enable:
+            group["disabled"] = True
+        self.ce_after_last = bool(last)
+        if last:
+            group["cycle_last"] = cycle
+            self._ce_end(group)
+            self.ce_current = None
+
+    def _ce_first(self, group):
+        # the table is looked up when the group starts
+        group["table"] = self.alloc.table(group["tags"]["slot"])
+
+    def _ce_end(self, ce):
+        tags = ce["tags"]
+        table = ce["table"]
+        cause = None
+        if ce["disabled"]:
+            cause = "DISABLED"
+        elif tags["group"] >= self.n_groups:
+            cause = "GROUP"
+        elif table is None:
+            cause = "LATE"
+        else:
+            entry = table.entries[tags["group"]]
+            if tags["dir"]:
+                symbols = [s for s in range(SYM_PER_SLOT) if entry["srs_mask"] >> s & 1]
+                layers = entry["dl_layers"]
+            else:
+                symbols = dmrs_symbols(entry["dmrs_mask"])
+                layers = entry["ul_layers"]
+            if tags["symbol"] not in symbols:
+                cause = "SYMBOL"
+            elif layers == 0 or len(ce["beats"]) != 2 * layers:
+                cause = "LENGTH"
+            elif tags["dir"]:
+                cause = "DIR"
+        record = dict(ce, cause=cause)
+        self.ce_groups.append(record)
+        if cause is not None:
+            code = CE_CAUSES[cause]
+            self.ce_drop_counts[code] = min(MASK32, self.ce_drop_counts[code] + 1)
+            self.ce_drop_info = code | (tags["group"] & 0x7F) << 8
+            self._event("CE_DROP")
+            self.log.append((ce["cycle_last"], f"CE dropped {cause} {tags}"))
+            return
+
+        # an accepted uplink group becomes a job
+        entry = table.entries[tags["group"]]
+        layers = entry["ul_layers"]
+        h_re = np.zeros((64, layers), dtype=np.int64)
+        h_im = np.zeros((64, layers), dtype=np.int64)
+        for index, word in enumerate(ce["beats"]):
+            re_part, im_part = formats.unpack_cplx16(word, 32)
+            rows = slice(32 * (index % 2), 32 * (index % 2) + 32)
+            h_re[rows, index // 2] = re_part
+            h_im[rows, index // 2] = im_part
+        pivot = self.regs["PIVOT"]
+        result = chain.weights_for_group(h_re, h_im, layers, entry["ul_nvar"],
+                                         pivot_thr=pivot & 0xFFFFFF, pivot_skip=pivot >> 31,
+                                         group=tags["group"])
+        idx = dmrs_symbols(entry["dmrs_mask"]).index(tags["symbol"])
+        job = Job(tags["group"], Version(tags["slot"], idx), tags["symbol"], ce["cycle_last"],
+                  result, layers)
+        # a reader already at or past the DMRS group releases the hold at once
+        position = self.reader_position
+        if (tags["slot"], tags["symbol"], tags["group"]) in self.started or (
+                position is not None and self._after(*position, tags["slot"], tags["symbol"])):
+            job.release = ce["cycle_last"]
+        self.jobs.append(job)
+        self.counters["RETIRE_UL"] = min(MASK32, self.counters["RETIRE_UL"] + 1)
+        if result["pivot_flag"]:
+            self._event("PIVOT")
+            self.pivot_info = tags["group"] & 0x7F
+        if result["published"]:
+            self.store.setdefault(tags["group"], []).append(job)
+            self.jobs_live.append(job)
+
+    def dl_beat(self, cycle, user, data, last):
+        if self.in_reset(cycle):
+            return
+        self._event("DL_DROP")
+
+    # uplink antenna stream
+
+    def _release_holds(self, cycle, slot, symbol, group, first_of_group):
+        """The reader reaching a position releases the hold of every commit at or before it."""
+        for job in self.jobs_live:
+            if job.release is not None:
+                continue
+            if (slot, symbol) != (job.version.slot, job.symbol):
+                if self._after(slot, symbol, job.version.slot, job.symbol):
+                    job.release = cycle
+            elif group == job.group and first_of_group:
+                job.release = cycle
+
+    @staticmethod
+    def _after(slot, symbol, ref_slot, ref_symbol):
+        delta = (slot - ref_slot) & 0xFFFF
+        if delta == 0:
+            return symbol > ref_symbol
+        return delta < 0x8000
+
+    def ul_beat(self, cycle, user, data, last):
+        if self.in_reset(cycle):
+            return
+        tags = structs.ul_ant_user_t.unpack(user)
+        slot, symbol, subc, half = tags["slot"], tags["symbol"], tags["subc"], tags["half"]
+        if not self.enable:
+            self._event("UL_DROP")
+            self._count_length(last, dropped=True, subc=subc, half=half)
+            self.wait_half0 = True
+            self.unchecked_next = True
+            self.pending_half0 = None
+            return
+        if subc >= 12 * self.n_prb:
+            self._event("UL_FRAMING")
+            self._count_length(last, dropped=True, subc=subc, half=half)
+            return
+
+        # slot boundary
+        active = self.alloc.active
+        if not active.valid or active.slot != slot:
+            kind = self.alloc.boundary(slot)
+            self._event("SWAP" if kind == "swap" else "CARRY")
+            self._event("SLOT")
+
+        # framing, skipped for the first beat after entering the wait state
+        if self.unchecked_next:
+            self.unchecked_next = False
+        elif self.previous_beat is not None:
+            p_slot, p_symbol, p_subc, p_half, p_last = self.previous_beat
+            if p_last:
+                ok = subc == 0 and half == 0
+            elif p_half == 0:
+                ok = (slot, symbol, subc, half) == (p_slot, p_symbol, p_subc, 1)
+            else:
+                ok = (slot, symbol, subc, half) == (p_slot, p_symbol, p_subc + 1, 0)
+            if not ok:
+                self._event("UL_FRAMING")
+        self.previous_beat = (slot, symbol, subc, half, bool(last))
+        self._count_length(last, dropped=False, subc=subc, half=half)
+
+        # group occurrence and hold release
+        group = subc // SC_PER_GROUP
+        grp_first = subc % SC_PER_GROUP == 0 and half == 0
+        occ = self.occurrence
+        new_occurrence = (occ is None or grp_first
+                          or (occ.slot, occ.symbol, occ.group) != (slot, symbol, group))
+        self._release_holds(cycle, slot, symbol, group, new_occurrence)
+        self.reader_position = (slot, symbol)
+        if new_occurrence:
+            self.started.add((slot, symbol, group))
+            self._start_occurrence(cycle, slot, symbol, group)
+
+        # pairing
+        lone = False
+        output = None
+        if half == 0:
+            if self.pending_half0 is not None:
+                lone = True
+            self.pending_half0 = (slot, symbol, subc, data, cycle)
+            self.wait_half0 = False
+        else:
+            if self.wait_half0:
+                lone = True
+            elif self.pending_half0 is not None and self.pending_half0[:3] == (slot, symbol, subc):
+                output = self.pending_half0
+            else:
+                lone = True
+                self.wait_half0 = True
+                self.unchecked_next = True
+            self.pending_half0 = None
+        if lone:
+            self._event("UL_LONE")
+        if output is not None:
+            self._emit(cycle, slot, symbol, subc, output[3], data, bool(last))
+
+    def _count_length(self, last, dropped, subc, half):
+        if subc == 0 and half == 0 and not dropped:
+            self.length_count = 0
+        if self.length_count is not None:
+            self.length_count += 1
+        if last:
+            if self.length_count is not None and self.length_count != 24 * self.n_prb:
+                self._event("UL_LENGTH")
+            self.length_count = None
+
+    def _start_occurrence(self, cycle, slot, symbol, group):
+        table = self.alloc.table(slot)
+        layers = table.entries[group]["ul_layers"] if table is not None and group < NUM_GROUPS else 0
+        version = self.required_version(slot, symbol, group) if group < NUM_GROUPS else None
+        request = self.awaited_cycle if self.awaited == group else None
+        occ = Occurrence(slot, symbol, group, cycle, layers, version, request)
+        if layers == 0:
+            occ.outcome = "zero"
+        elif version is None:
+            occ.reason = "no valid version"
+        elif request is None:
+            occ.reason = f"group {self.awaited} was prefetched, not {group}"
+        else:
+            job = self._latest_job(group, version)
+            if job is None:
+                occ.reason = "no accepted CE for the required version"
+            else:
+                occ.job = job
+                release = job.release if job.release is not None else cycle
+                ready = max(job.cycle_last + WEIGHT_LATENCY, release, request) + PREFETCH_MARGIN
+                timeout = self.regs["HOLD_TIMEOUT"]
+                if cycle <= job.cycle_last or cycle <= request:
+                    occ.reason = "CE not complete at the first beat"
+                elif release - job.cycle_last - WEIGHT_LATENCY > timeout:
+                    occ.reason = "publication held past the timeout"
+                elif ready <= cycle and release - job.cycle_last <= timeout:
+                    occ.outcome = "weights"
+                else:
+                    occ.outcome = "either"
+        self.occurrences.append(occ)
+        self.occurrence = occ
+        self.awaited = 0 if group >= self.last_group else group + 1
+        self.awaited_cycle = cycle
+
+    def _latest_job(self, group, version):
+        for job in reversed(self.store.get(group, [])):
+            if job.version.key() == version.key():
+                return job
+        return None
+
+    def _emit(self, cycle, slot, symbol, subc, word0, word1, last):
+        re0, im0 = formats.unpack_cplx16(word0, 32)
+        re1, im1 = formats.unpack_cplx16(word1, 32)
+        exp = Expected(slot, symbol, subc, last, cycle, self.occurrence,
+                       np.array(re0 + re1, dtype=np.int64), np.array(im0 + im1, dtype=np.int64),
+                       self.epoch)
+        self.occurrence.outputs.append(exp)
+        self.expected.append(exp)
+
+    # expected outputs
+
+    def finish(self):
+        """Computes the detected values of every expected output that may use weights."""
+        for occ in self.occurrences:
+            if occ.job is None or not occ.outputs:
+                continue
+            y_re = np.stack([e.y_re for e in occ.outputs])
+            y_im = np.stack([e.y_im for e in occ.outputs])
+            rows = occ.job.result["rows"]
+            x_re, x_im, sat = detect.detect(y_re, y_im, rows)
+            _, _, side = detect.unpack_rows(rows)
+            layers = side["grp"]["layers"]
+            gain = [side["layer"][k]["gain"] if k < layers else 0 for k in range(16)]
+            nvar = [side["layer"][k]["nvar"] if k < layers else 0 for k in range(16)]
+            pivot = side["grp"]["pivot_flag"]
+            for index, exp in enumerate(occ.outputs):
+                exp.x = {"re": x_re[index], "im": x_im[index], "sat": sat[index],
+                         "gain": gain, "nvar": nvar, "pivot": pivot}
+        return self.expected
+
+
+def replay(model, events):
+    """Feeds (cycle, order, kind, payload) events to the model in cycle order."""
+    for cycle, _, kind, payload in sorted(events, key=lambda e: (e[0], e[1])):
+        if kind == "rst":
+            model.rst(cycle, payload)
+        elif kind == "apb":
+            model.apb_write(cycle, *payload)
+        elif kind == "ul":
+            model.ul_beat(cycle, *payload)
+        elif kind == "ce":
+            model.ce_beat(cycle, *payload)
+        elif kind == "dl":
+            model.dl_beat(cycle, *payload)
+    model.finish()
+    return model

@@ -1,0 +1,152 @@
+from fractions import Fraction
+
+import numpy as np
+import pytest
+
+from olm_model import formats, structs
+from olm_model.pkgparse import Package
+
+
+def test_twos_complement():
+    for width in (4, 16, 24, 48):
+        for value in (-(1 << (width - 1)), -1, 0, 1, (1 << (width - 1)) - 1):
+            assert formats.to_signed(formats.to_unsigned(value, width), width) == value
+    assert formats.to_unsigned(-1, 16) == 0xFFFF
+    assert formats.to_signed(0x8000, 16) == -32768
+    assert formats.sat_signed(40000, 16) == 32767
+    assert formats.sat_signed(-40000, 16) == -32768
+    assert formats.sat_signed(-5, 16) == -5
+
+
+def test_round_shift():
+    assert formats.round_shift(3, 1) == 2
+    assert formats.round_shift(-3, 1) == -1
+    assert formats.round_shift(-5, 2) == -1
+    assert formats.round_shift(6, 2) == 2
+    assert formats.round_shift(7, 0) == 7
+    assert formats.round_shift(7, -2) == 28
+
+
+def test_ufloat16_every_code():
+    for word in range(1 << 16):
+        exp, mant = formats.ufloat16_fields(word)
+        value = formats.ufloat16_decode(word)
+        assert value == mant * (1 << exp)
+        code = formats.ufloat16_encode(value)
+        assert formats.ufloat16_decode(code) == value
+        # smallest exponent is the canonical form
+        assert code == word or formats.ufloat16_fields(code)[0] < exp
+
+
+def test_ufloat16_rounding():
+    assert formats.ufloat16_encode(2047) == 2047
+    assert formats.ufloat16_decode(formats.ufloat16_encode(2048)) == 2048
+    assert formats.ufloat16_decode(formats.ufloat16_encode(4095)) == 4096
+    assert formats.ufloat16_decode(formats.ufloat16_encode(4094.9)) == 4094
+    assert formats.ufloat16_decode(formats.ufloat16_encode(0.4)) == 0
+    assert formats.ufloat16_decode(formats.ufloat16_encode(1e30)) == 2047 << 31
+    rng = np.random.default_rng(11)
+    for value in rng.uniform(0, 1e9, 2000):
+        decoded = formats.ufloat16_decode(formats.ufloat16_encode(value))
+        assert abs(decoded - value) <= max(0.5, value * 2.0 ** -11)
+
+
+def test_pfloat16_every_code():
+    for word in range(1 << 16):
+        value = formats.pfloat16_decode_exact(word)
+        exp = word >> 10
+        if exp == 0:
+            assert value == 0
+            assert formats.pfloat16_encode(value) == 0
+            continue
+        assert float(value) == formats.pfloat16_decode(word)
+        assert formats.pfloat16_encode(value) == word
+
+
+def test_pfloat16_rounding():
+    one = formats.pfloat16_pack(32, 0)
+    assert formats.pfloat16_decode(one) == 1.0
+    assert formats.pfloat16_encode(1.0) == one
+    assert formats.pfloat16_encode(Fraction(2049, 2048)) == one + 1
+    assert formats.pfloat16_encode(Fraction(4095, 2048)) == formats.pfloat16_pack(33, 0)
+    assert formats.pfloat16_encode(2.0 ** 40) == 0xFFFF
+    assert formats.pfloat16_encode(2.0 ** -40) == 0
+    rng = np.random.default_rng(12)
+    for value in np.exp(rng.uniform(-20, 20, 2000)):
+        decoded = formats.pfloat16_decode(formats.pfloat16_encode(value))
+        assert abs(decoded / value - 1) <= 2.0 ** -11 * 1.0001
+
+
+@pytest.mark.parametrize("width", [16, 24])
+def test_complex_packing(width):
+    rng = np.random.default_rng(width)
+    count = 32 if width == 16 else 16
+    top = 1 << (width - 1)
+    re = rng.integers(-top, top, count)
+    im = rng.integers(-top, top, count)
+    word = formats.pack_cplx(re, im, width)
+    assert word >> (2 * width * count) == 0
+    back_re, back_im = formats.unpack_cplx(word, count, width)
+    assert back_re == list(re) and back_im == list(im)
+    for element in range(count):
+        lane = word >> (2 * width * element)
+        assert formats.to_signed(lane, width) == re[element]
+        assert formats.to_signed(lane >> width, width) == im[element]
+
+
+def test_complex_packing_layout():
+    word = formats.pack_cplx16([1, -1], [2, -2])
+    assert word & 0xFFFF == 1
+    assert (word >> 16) & 0xFFFF == 2
+    assert (word >> 32) & 0xFFFF == 0xFFFF
+    assert (word >> 48) & 0xFFFF == 0xFFFE
+    word = formats.pack_cplx24([5], [-3])
+    assert word == (((1 << 24) - 3) << 24) | 5
+    with pytest.raises(ValueError):
+        formats.pack_cplx16([40000], [0])
+
+
+def test_struct_field_lists_match_package():
+    package = Package()
+    for name, struct in structs.ALL.items():
+        declared = [(field, structs.width_of(spec)) for field, spec in struct.fields]
+        assert declared == package.fields(name), name
+        assert struct.width == package.width(name), name
+    assert structs.ul_side_row_t.width == package.params["WS_ROW_W"]
+
+
+def test_struct_order():
+    word = structs.ul_ant_user_t.pack(half=1, subc=0xABC, symbol=5, slot=0x1234)
+    assert word & 0xFFFF == 0x1234
+    assert (word >> 16) & 0xF == 5
+    assert (word >> 20) & 0xFFF == 0xABC
+    assert word >> 32 == 1
+    assert structs.ul_ant_user_t.unpack(word) == {"half": 1, "subc": 0xABC, "symbol": 5,
+                                                  "slot": 0x1234}
+
+
+def test_struct_arrays_and_nesting():
+    rng = np.random.default_rng(3)
+    layers = [{"rsvd": 0, "shift": int(rng.integers(64)), "scale": int(rng.integers(1 << 16)),
+               "gain": int(rng.integers(1 << 16)), "nvar": int(rng.integers(1 << 16))}
+              for _ in range(16)]
+    group = {"rsvd": 0, "pivot_flag": 1, "layers": 9, "group": 68, "pivot_mask": 0x0204}
+    word = structs.ul_side_row_t.pack(layer=layers, grp=group)
+    # layer 0 at the bottom, nvar its lowest field
+    assert word & 0xFFFF == layers[0]["nvar"]
+    assert (word >> 64) & 0xFFFF == layers[1]["nvar"]
+    assert (word >> (15 * 64 + 48)) & 0x3F == layers[15]["shift"]
+    assert (word >> 1024) & 0xFFFF == 0x0204
+    back = structs.ul_side_row_t.unpack(word)
+    assert back["layer"] == layers and back["grp"] == group and back["rsvd"] == 0
+    with pytest.raises(ValueError):
+        structs.ul_side_layer_t.pack(shift=64)
+    with pytest.raises(KeyError):
+        structs.ul_side_layer_t.pack(bogus=1)
+
+
+def test_signed_fields_round_trip():
+    word = structs.ainv_row_t.pack(rob=3, row=15, last=1, rexp=-5, data=0)
+    fields = structs.ainv_row_t.unpack(word)
+    assert formats.to_signed(fields["rexp"], 8) == -5
+    assert fields["row"] == 15 and fields["last"] == 1 and fields["rob"] == 3

@@ -1,0 +1,125 @@
+import numpy as np
+import pytest
+
+from olm_model import channels, formats, gram
+
+
+def _exact_sums(h_re, h_im, layers):
+    # Python integers, one entry at a time
+    s = {}
+    for i in range(layers):
+        for j in range(layers):
+            re = sum(int(h_re[a, i]) * int(h_re[a, j]) + int(h_im[a, i]) * int(h_im[a, j])
+                     for a in range(64))
+            im = sum(int(h_re[a, i]) * int(h_im[a, j]) - int(h_im[a, i]) * int(h_re[a, j])
+                     for a in range(64))
+            s[i, j] = (re, im)
+    return s
+
+
+def _expected_mantissa(x, bexp):
+    if bexp > 0:
+        x = (x + 2 ** (bexp - 1)) // 2 ** bexp
+    else:
+        x = x * 2 ** -bexp
+    return max(-(2 ** 23 - 1), min(2 ** 23 - 1, x))
+
+
+def _check(h_re, h_im, layers, reg_val):
+    a_re, a_im, bexp = gram.gram(h_re, h_im, layers, reg_val)
+    r = formats.ufloat16_decode(reg_val)
+    s = _exact_sums(h_re, h_im, layers)
+    diag = [s[k, k][0] + r for k in range(layers)]
+    top = max(diag, default=0)
+    n = 0
+    while top >= 2 ** n:
+        n += 1
+    assert bexp == max(n, 1) - 23
+    assert -22 <= bexp <= 20
+    for i in range(16):
+        for j in range(16):
+            if i < layers and j < layers:
+                re, im = s[i, j]
+                if i == j:
+                    re += r
+                if i <= j:
+                    assert a_re[i, j] == _expected_mantissa(re, bexp), (i, j)
+                    assert a_im[i, j] == _expected_mantissa(im, bexp), (i, j)
+                else:
+                    assert a_re[i, j] == a_re[j, i] and a_im[i, j] == -a_im[j, i]
+            elif i == j:
+                assert (a_re[i, j], a_im[i, j]) == (2 ** 22, 0)
+            else:
+                assert (a_re[i, j], a_im[i, j]) == (0, 0)
+    if layers:
+        assert 2 ** 22 <= max(a_re[k, k] for k in range(layers)) <= 2 ** 23 - 1
+    return a_re, a_im, bexp
+
+
+@pytest.mark.parametrize("kind,layers", [("rayleigh", 16), ("los_spread", 9),
+                                         ("rank_deficient", 4), ("colocated", 2),
+                                         ("rayleigh", 1)])
+def test_gram_matches_exact_sums(kind, layers):
+    group = channels.make_group(kind, layers, 21)
+    a_re, a_im, bexp = _check(group.h_re, group.h_im, layers, group.nvar)
+    a = gram.to_float(a_re, a_im, bexp)[:layers, :layers]
+    h = group.h_int
+    expected = h.conj().T @ h + group.nvar_value * np.eye(layers)
+    assert np.max(np.abs(a - expected)) <= 2.0 ** bexp
+
+
+def test_gram_random_full_scale():
+    rng = np.random.default_rng(5)
+    for layers in (3, 16):
+        h_re = rng.integers(-32768, 32768, (64, 16))
+        h_im = rng.integers(-32768, 32768, (64, 16))
+        h_re[:, 0] = -32768
+        h_im[:, 0] = -32768
+        _check(h_re, h_im, layers, formats.ufloat16_pack(31, 2047))
+
+
+def test_gram_small_values_shift_left():
+    h_re = np.zeros((64, 16), dtype=np.int64)
+    h_im = np.zeros((64, 16), dtype=np.int64)
+    h_re[0, 0], h_im[0, 1], h_re[5, 1] = 3, 2, 1
+    a_re, a_im, bexp = _check(h_re, h_im, 2, formats.ufloat16_pack(0, 1))
+    # D = 10, 4 bits, mantissas are left shifted by 19
+    assert bexp == -19
+    assert a_re[0, 0] == 10 * 2 ** 19
+
+
+def test_gram_saturates_rounded_top():
+    h_re = np.zeros((64, 1), dtype=np.int64)
+    h_im = np.zeros((64, 1), dtype=np.int64)
+    h_re[:4, 0] = [4095, 90, 9, 3]
+    a_re, _, bexp = _check(h_re, h_im, 1, 0)
+    assert bexp == 1 and a_re[0, 0] == 2 ** 23 - 1
+
+
+def test_gram_ties_round_up():
+    # S[0][1] = -3 rounds to -1 at bexp = 1
+    h_re = np.zeros((64, 2), dtype=np.int64)
+    h_im = np.zeros((64, 2), dtype=np.int64)
+    h_re[0] = [1, -3]
+    h_re[1] = [2048, 0]
+    h_re[2] = [0, 2048]
+    h_re[3] = [0, 0]
+    a_re, a_im, bexp = _check(h_re, h_im, 2, formats.ufloat16_encode(2 ** 24 - 2 ** 23))
+    assert bexp == 1
+    assert a_re[0, 1] == -1
+
+
+def test_gram_zero_layers():
+    h = np.zeros((64, 16), dtype=np.int64)
+    a_re, a_im, bexp = gram.gram(h, h, 0, formats.ufloat16_encode(1000))
+    assert bexp == -22
+    assert np.array_equal(a_re, np.eye(16, dtype=np.int64) * 2 ** 22) and not np.any(a_im)
+
+
+def test_arow_round_trip():
+    group = channels.make_group("rayleigh", 6, 2)
+    a_re, a_im, _ = gram.gram(group.h_re, group.h_im, 6, group.nvar)
+    words = gram.arows(a_re, a_im, rob=5)
+    assert len(words) == 16 and words[15] >> 773 == 5 and (words[15] >> 768) & 0x1F == 0x1F
+    back_re, back_im = gram.from_arows(words)
+    assert np.array_equal(back_re, a_re) and np.array_equal(back_im, a_im)

@@ -1,0 +1,228 @@
+from fractions import Fraction
+
+import numpy as np
+import pytest
+
+from olm_model import channels, formats, gram, inv
+
+
+def test_recip_accuracy_all_operands():
+    f = np.arange(1 << 23, 1 << 24, dtype=np.int64)
+    g = inv.recip_mantissa_array(f)
+    error = np.abs(g - 2.0 ** 47 / f)
+    worst = int(np.argmax(error))
+    assert error[worst] <= 1.13, f"RECIP({f[worst]}) = {g[worst]}, {error[worst]:.3f} LSB off"
+    assert np.all((g >= 1 << 23) & (g <= (1 << 24) - 1))
+    for value in (1 << 23, (1 << 23) + 1, 12345678, (1 << 24) - 1):
+        assert inv.recip_mantissa(value) == g[value - (1 << 23)]
+
+
+def test_rsqrt_accuracy_all_operands():
+    f = np.arange(1 << 22, 1 << 24, dtype=np.int64)
+    g = inv.rsqrt_mantissa_array(f)
+    error = np.abs(g - 2.0 ** 35 / np.sqrt(f.astype(np.float64)))
+    worst = int(np.argmax(error))
+    assert error[worst] <= 1.2, (
+        f"RSQRT({f[worst]}) = {g[worst]} is {error[worst]:.3f} LSB from 2^35/sqrt(f), "
+        f"{np.count_nonzero(error > 1.2)} operands above 1.2 LSB")
+    for value in (1 << 22, (1 << 23) - 1, 1 << 23, 9999999, (1 << 24) - 1):
+        assert inv.rsqrt_mantissa(value) == g[value - (1 << 22)]
+
+
+def test_seed_tables():
+    assert inv.RECIP_SEED[0] == round(2 ** 23 / 257)
+    assert all(inv.RECIP_SEED[i] == round(2 ** 23 / (257 + 2 * i)) for i in range(128))
+    assert inv.RSQRT_SEED[:32] == [0] * 32
+    assert all(abs(inv.RSQRT_SEED[i] - 2 ** 19 / np.sqrt(2 * i + 1)) <= 0.5 for i in range(32, 128))
+    assert max(inv.RSQRT_SEED) < 1 << 16 and max(inv.RECIP_SEED) < 1 << 15
+
+
+def test_recip_and_rsqrt_units_normalize():
+    for x in (1, 3, 255, 1 << 20, 5000000, (1 << 24) - 1):
+        g, s = inv.recip(x)
+        assert abs(g * 2.0 ** (s - 47) * x - 1) < 2 ** -22
+        g, s = inv.rsqrt(x)
+        assert abs(g * 2.0 ** (s - 35) * np.sqrt(x) - 1) < 2 ** -22
+    with pytest.raises(ValueError):
+        inv.recip(0)
+
+
+def _normalize_by_search(re, im, exp):
+    # the definition: smallest e with both floors in range, then the limits
+    if re == 0 and im == 0:
+        return (0, 0, inv.E_MIN)
+    value_re = Fraction(re) * Fraction(2) ** exp
+    value_im = Fraction(im) * Fraction(2) ** exp
+
+    def floors(e):
+        scale = Fraction(2) ** e
+        return value_re / scale // 1, value_im / scale // 1
+
+    e = exp + max(abs(re).bit_length(), abs(im).bit_length()) + 2
+    while all(-2 ** 23 <= m <= 2 ** 23 - 1 for m in floors(e - 1)):
+        e -= 1
+    e = max(e, inv.E_MIN)
+    if e <= inv.E_MAX:
+        m_re, m_im = floors(e)
+        return int(m_re), int(m_im), e
+    m_re, m_im = floors(inv.E_MAX)
+    return (int(max(-2 ** 23, min(2 ** 23 - 1, m_re))),
+            int(max(-2 ** 23, min(2 ** 23 - 1, m_im))), inv.E_MAX)
+
+
+def test_normalize_definition():
+    rng = np.random.default_rng(8)
+    cases = [(0, 0, 5), (-1, 0, 0), (1, 0, 0), (-(2 ** 23), 0, 0), (2 ** 23, 0, 0),
+             (2 ** 23 - 1, -(2 ** 23), 3), (-(2 ** 24), 1, -10), (3, -7, -200), (5, 5, 150),
+             (-(2 ** 60), 2 ** 59, 60)]
+    for _ in range(300):
+        bits = int(rng.integers(1, 80))
+        cases.append((int(rng.integers(-2 ** 62, 2 ** 62)) >> (62 - min(bits, 62)),
+                      int(rng.integers(-2 ** 62, 2 ** 62)) >> int(rng.integers(0, 63)),
+                      int(rng.integers(-220, 150))))
+    for re, im, exp in cases:
+        assert inv.normalize(re, im, exp) == _normalize_by_search(re, im, exp), (re, im, exp)
+        once = inv.normalize(re, im, exp)
+        assert inv.normalize(*once) == once
+
+
+def _fused_by_definition(a, c, b):
+    # F(a, c, b) with Fractions: 76-bit window below the larger magnitude bound, then N
+    if (c[0], c[1]) == (0, 0) or (b[0], b[1]) == (0, 0):
+        return a
+    p_re = c[0] * b[0] - c[1] * b[1]
+    p_im = c[0] * b[1] + c[1] * b[0]
+    e_p = c[2] + b[2]
+    w = max(a[2] + 24, e_p + 49) - 76
+    scale_a = Fraction(2) ** (a[2] - w)
+    scale_p = Fraction(2) ** (e_p - w)
+    x_re = (a[0] * scale_a) // 1 + (p_re * scale_p) // 1
+    x_im = (a[1] * scale_a) // 1 + (p_im * scale_p) // 1
+    return _normalize_by_search(int(x_re), int(x_im), w)
+
+
+def _random_value(rng, full):
+    if rng.random() < 0.1:
+        return inv.ZERO
+    low = 2 ** 22 if full else 1
+    values = []
+    for _ in range(2):
+        magnitude = int(rng.integers(low, 2 ** 23))
+        values.append(magnitude if rng.random() < 0.5 else -magnitude)
+    if not full and rng.random() < 0.5:
+        values[int(rng.integers(2))] = 0
+    return values[0], values[1], int(rng.integers(-140, 60))
+
+
+def test_fused_multiply_add_definition():
+    rng = np.random.default_rng(21)
+    for index in range(400):
+        full = index % 2 == 0
+        a, c, b = (_random_value(rng, full) for _ in range(3))
+        if rng.random() < 0.3:
+            a = (a[0], a[1], c[2] + b[2] + int(rng.integers(-30, 30)))
+        result = inv.multiply_add(a, c, b)
+        assert result == _fused_by_definition(a, c, b), (a, c, b)
+        if full and (c[0] or c[1]) and (b[0] or b[1]) and result[2] < inv.E_MAX:
+            # operands with full mantissas: the window does not change N of the exact sum
+            exact = Fraction(a[0]) * Fraction(2) ** a[2] + Fraction(c[0] * b[0] - c[1] * b[1]) * Fraction(2) ** (c[2] + b[2])
+            exact_im = Fraction(a[1]) * Fraction(2) ** a[2] + Fraction(c[0] * b[1] + c[1] * b[0]) * Fraction(2) ** (c[2] + b[2])
+            low = min(a[2], c[2] + b[2])
+            scaled = [int(v / Fraction(2) ** low) for v in (exact, exact_im)]
+            assert result == inv.normalize(scaled[0], scaled[1], low)
+
+
+def _group_matrix(kind, layers, seed):
+    group = channels.make_group(kind, layers, seed)
+    a_re, a_im, bexp = gram.gram(group.h_re, group.h_im, layers, group.nvar)
+    return a_re, a_im
+
+
+@pytest.mark.parametrize("kind,layers,seed", [("rayleigh", 16, 1), ("rayleigh", 5, 2),
+                                              ("los_spread", 16, 3), ("rayleigh_spread", 11, 4),
+                                              ("colocated", 8, 5)])
+def test_invert_against_float(kind, layers, seed):
+    a_re, a_im = _group_matrix(kind, layers, seed)
+    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, layers, 0)
+    assert mask == 0
+    a = (a_re + 1j * a_im) / 2.0 ** 23
+    b = inv.to_float(b_re, b_im, rexp)
+    expected = np.linalg.inv(a)
+    condition = np.linalg.cond(a)
+    error = np.max(np.abs(b - expected)) / np.max(np.abs(expected))
+    assert error < 2.0 ** -20 * condition, (error, condition)
+    # identity block rows hold the reciprocal of 0.5
+    half = inv.normalize(inv.recip_mantissa(2 ** 23), 0, -23)
+    for k in range(layers, 16):
+        assert (b_re[k, k], b_im[k, k], rexp[k]) == (half[0], 0, half[2] + 23)
+        assert np.count_nonzero(b_re[k]) == 1 and not np.any(b_im[k])
+    for i in range(16):
+        top = max(np.max(np.abs(b_re[i])), np.max(np.abs(b_im[i])))
+        assert 2 ** 22 <= top <= 2 ** 23
+        assert -128 <= rexp[i] <= 127
+
+
+def test_invert_diagonal_is_recip():
+    a_re = np.diag([2 ** 22 + 3 * k * 1000 for k in range(16)]).astype(np.int64)
+    a_im = np.zeros((16, 16), dtype=np.int64)
+    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 16, 0)
+    assert mask == 0 and not np.any(b_im)
+    for k in range(16):
+        d = int(a_re[k, k])
+        shift = 24 - d.bit_length()
+        g = inv.recip_mantissa(d << shift)
+        # 1 / (d * 2^-23) = g * 2^(-47 + shift + 23), one 24-bit mantissa after normalization
+        expected = inv.normalize(g, 0, -24 + shift)
+        assert b_re[k, k] == expected[0] and rexp[k] == expected[2] + 23
+        assert np.count_nonzero(b_re[k]) == 1
+
+
+def test_pivot_flags_and_clamp():
+    group = channels.make_group("rank_deficient", 6, 7, snr_db=30)
+    a_re, a_im, _ = gram.gram(group.h_re, group.h_im, 6, 0)
+    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 6, 0)
+    assert mask != 0 and bin(mask).count("1") == 1
+    pair = group.extra["pair"]
+    assert mask.bit_length() - 1 == max(pair)
+    # with a high threshold every real pivot is flagged, the identity block is masked
+    _, _, _, mask = inv.invert(a_re, a_im, 6, 2 ** 23 + 5)
+    assert mask == 0x3F
+    _, _, _, mask = inv.invert(a_re, a_im, 0, 2 ** 23 + 5)
+    assert mask == 0
+    _, _, _, full = inv.invert(a_re, a_im, 16, 2 ** 23 + 5)
+    assert full == 0xFFFF
+
+
+def test_clamped_pivot_value():
+    # a 2 x 2 singular block: the second pivot is 0 and is replaced by thr * c * 2^-46
+    a_re = np.eye(16, dtype=np.int64) * 2 ** 22
+    a_im = np.zeros((16, 16), dtype=np.int64)
+    a_re[:2, :2] = 2 ** 22
+    thr = 1000
+    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 2, thr)
+    assert mask == 2
+    d1 = Fraction(thr * 2 ** 22, 2 ** 46)
+    b = inv.to_float(b_re, b_im, rexp)
+    assert np.isclose(b[1, 1], 1 / float(d1), rtol=1e-6)
+    assert np.isclose(b[0, 1], -1 / float(d1), rtol=1e-6)
+
+
+def test_defined_on_bad_input():
+    a_re = np.zeros((16, 16), dtype=np.int64)
+    a_im = np.zeros((16, 16), dtype=np.int64)
+    a_re[3, 3] = -5
+    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 16, 0)
+    assert mask == 0xFFFF
+    rng = np.random.default_rng(1)
+    a_re = rng.integers(-2 ** 23 + 1, 2 ** 23, (16, 16))
+    a_im = rng.integers(-2 ** 23 + 1, 2 ** 23, (16, 16))
+    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 16, 12345)
+    assert np.all(np.abs(b_re) <= 2 ** 23) and np.all(np.abs(b_im) <= 2 ** 23)
+
+
+def test_ainv_row_round_trip():
+    a_re, a_im = _group_matrix("rayleigh", 7, 9)
+    b_re, b_im, rexp, _ = inv.invert(a_re, a_im, 7, 0)
+    words = inv.ainv_rows(b_re, b_im, rexp, rob=9)
+    back = inv.from_ainv_rows(words)
+    assert np.array_equal(back[0], b_re) and np.array_equal(back[1], b_im) and back[2] == rexp
