@@ -1,6 +1,8 @@
 """Build and run one cocotb testbench on Verilator."""
 
+import fcntl
 import os
+from contextlib import contextmanager, nullcontext
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -23,32 +25,51 @@ def read_filelist(path):
     return files
 
 
+@contextmanager
+def _locked(path):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+
+
 def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), parameters=None,
-        seed=None, testcase=None, extra_env=None, build_args=()):
+        seed=None, testcase=None, extra_env=None, build_args=(), build_name=None):
+    """Builds and runs in build/<name>.
+
+    With build_name, several runs share one build in build/<build_name>, made under a file lock
+    so that parallel pytest workers build it once, and each run keeps its results in build/<name>.
+    """
     sources = []
     for f in filelists:
         sources += read_filelist(RTL / f)
     sources += [Path(s).resolve() for s in extra_sources]
-    build_dir = ROOT / "build" / name
+    build_dir = ROOT / "build" / (build_name or name)
+    run_dir = ROOT / "build" / name if build_name else test_dir
     runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        parameters=parameters or {},
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", str(os.cpu_count() or 2),
-                    *build_args],
-        timescale=("1ns", "1ps"),
-        waves=False,
-    )
-    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])}
+    lock = _locked(ROOT / "build" / f"{build_name}.lock") if build_name else nullcontext()
+    with lock:
+        runner.build(
+            sources=sources,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            parameters=parameters or {},
+            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", str(os.cpu_count() or 2),
+                        *build_args],
+            timescale=("1ns", "1ps"),
+            waves=False,
+        )
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(test_dir)])}
     env.update(extra_env or {})
     runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
         build_dir=build_dir,
-        test_dir=test_dir,
+        test_dir=run_dir,
         seed=seed if seed is not None else 1,
         testcase=testcase,
         extra_env=env,

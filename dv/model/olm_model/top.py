@@ -14,6 +14,8 @@ SYM_PER_SLOT = 14
 SOFT_RST_CYCLES = 18
 RST_SYNC_CYCLES = 2
 WEIGHT_LATENCY = 2000
+UL_LATENCY = 22
+H_SLOTS = 16
 PREFETCH_MARGIN = 24
 CE_CAUSES = {"NO_SLOT": 0, "LENGTH": 1, "SYMBOL": 2, "LATE": 3, "DISABLED": 4, "GROUP": 5,
              "DIR": 6}
@@ -154,6 +156,9 @@ class Job:
     result: dict
     layers: int
     release: int | None = None
+    state: str = "published"
+    publish_by: int = 0
+    uncertain: bool = False
 
 
 @dataclass(eq=False)
@@ -211,6 +216,7 @@ class TopModel:
         self.occurrences = []
         self.ce_groups = []
         self.jobs = []
+        self.uncertain_jobs = 0
         self.epoch = 0
         self.log = []
         self._system_reset(0)
@@ -228,6 +234,7 @@ class TopModel:
         }
         self.counters = {name: 0 for name in COUNTERS}
         self.ce_drop_counts = [0] * len(CE_CAUSES)
+        self.uncertain_jobs = 0
         self.status = 0
         self.ce_drop_info = 0
         self.pivot_info = 0
@@ -333,6 +340,8 @@ class TopModel:
             return int(self.alloc.armed)
         if name == "CE_DROP_INFO":
             return self.ce_drop_info
+        if name == "RETIRE_UL_CNT" and self.uncertain_jobs:
+            return None
         if name.endswith("_CNT") and name[:-4] in self.counters:
             return self.counters[name[:-4]]
         if name in ("ID", "VERSION", "HWCFG", "DL_INFLIGHT", "DL_POWER"):
@@ -341,8 +350,8 @@ class TopModel:
 
     def rst(self, cycle, level):
         if not level:
-            self.rst_low = True
             self._system_reset(cycle)
+            self.rst_low = True
             self.log.append((cycle, "rst_n low"))
         else:
             self.rst_low = False
@@ -391,6 +400,12 @@ class TopModel:
     def _ce_first(self, group):
         # the table is looked up when the group starts
         group["table"] = self.alloc.table(group["tags"]["slot"])
+
+        # with every H slot possibly taken by a job that may not have retired, the group may
+        # be dropped for NO_SLOT; retirement has no lower bound in time, so this stays open
+        self._hold_chain()
+        holding = sum(1 for job in self.jobs_live if job.publish_by >= group["cycle_first"])
+        group["slot_uncertain"] = holding >= H_SLOTS
 
     def _ce_end(self, ce):
         tags = ce["tags"]
@@ -443,13 +458,20 @@ class TopModel:
         idx = dmrs_symbols(entry["dmrs_mask"]).index(tags["symbol"])
         job = Job(tags["group"], Version(tags["slot"], idx), tags["symbol"], ce["cycle_last"],
                   result, layers)
-        # a reader already at or past the DMRS group releases the hold at once
+        # a reader already at or past the DMRS group releases the hold at once, and so does a
+        # group whose data before the DMRS have no stored version to protect
         position = self.reader_position
+        before = self.required_version(tags["slot"], tags["symbol"], tags["group"])
         if (tags["slot"], tags["symbol"], tags["group"]) in self.started or (
-                position is not None and self._after(*position, tags["slot"], tags["symbol"])):
+                position is not None and self._after(*position, tags["slot"], tags["symbol"])) \
+                or before is None or self._latest_job(tags["group"], before) is None:
             job.release = ce["cycle_last"]
+        job.uncertain = ce["slot_uncertain"]
         self.jobs.append(job)
-        self.counters["RETIRE_UL"] = min(MASK32, self.counters["RETIRE_UL"] + 1)
+        if job.uncertain:
+            self.uncertain_jobs += 1
+        else:
+            self.counters["RETIRE_UL"] = min(MASK32, self.counters["RETIRE_UL"] + 1)
         if result["pivot_flag"]:
             self._event("PIVOT")
             self.pivot_info = tags["group"] & 0x7F
@@ -489,7 +511,7 @@ class TopModel:
         slot, symbol, subc, half = tags["slot"], tags["symbol"], tags["subc"], tags["half"]
         if not self.enable:
             self._event("UL_DROP")
-            self._count_length(last, dropped=True, subc=subc, half=half)
+            self.length_count = None
             self.wait_half0 = True
             self.unchecked_next = True
             self.pending_half0 = None
@@ -585,14 +607,15 @@ class TopModel:
                 occ.reason = "no accepted CE for the required version"
             else:
                 occ.job = job
-                release = job.release if job.release is not None else cycle
-                ready = max(job.cycle_last + WEIGHT_LATENCY, release, request) + PREFETCH_MARGIN
-                timeout = self.regs["HOLD_TIMEOUT"]
+                self._hold_chain()
                 if cycle <= job.cycle_last or cycle <= request:
                     occ.reason = "CE not complete at the first beat"
-                elif release - job.cycle_last - WEIGHT_LATENCY > timeout:
+                elif job.state == "timeout":
                     occ.reason = "publication held past the timeout"
-                elif ready <= cycle and release - job.cycle_last <= timeout:
+                elif job.uncertain:
+                    occ.outcome = "either"
+                elif job.state == "published" and \
+                        max(job.publish_by, request) + PREFETCH_MARGIN <= cycle:
                     occ.outcome = "weights"
                 else:
                     occ.outcome = "either"
@@ -600,6 +623,39 @@ class TopModel:
         self.occurrence = occ
         self.awaited = 0 if group >= self.last_group else group + 1
         self.awaited_cycle = cycle
+
+    def _hold_chain(self):
+        """Bounds the publication of every stored job.
+
+        Commits publish in issue order and only the oldest can be held, so a held commit delays
+        every later one. A job's hold starts between its last CE beat and the later of that beat
+        plus the weight latency and the end of the previous job's hold. A release not yet seen
+        counts as never.
+        """
+        timeout = self.regs["HOLD_TIMEOUT"]
+        never = 1 << 60
+        previous_end = 0
+        for job in self.jobs_live:
+            start_low = job.cycle_last
+            start_high = max(job.cycle_last + WEIGHT_LATENCY, previous_end)
+            release = job.release if job.release is not None else never
+            if timeout and release > start_high + timeout - 1:
+                job.state = "timeout"
+                end = start_high + timeout
+            elif not timeout or release <= start_low + timeout - 1:
+                job.state = "published"
+                end = max(start_high, release)
+            else:
+                job.state = "maybe"
+                end = min(max(start_high, release), start_high + timeout)
+            job.publish_by = end
+            previous_end = end
+
+    def timeouts(self):
+        """Discarded publications: (certain, possible)."""
+        self._hold_chain()
+        states = [job.state for job in self.jobs_live if job.cycle_last >= self.counters_since]
+        return states.count("timeout"), states.count("timeout") + states.count("maybe")
 
     def _latest_job(self, group, version):
         for job in reversed(self.store.get(group, [])):

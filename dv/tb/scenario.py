@@ -1,0 +1,90 @@
+from .traffic import CE_GROUP_CYCLES, Traffic
+
+
+def mask_of(symbols):
+    mask = 0
+    for symbol in symbols:
+        mask |= 1 << symbol
+    return mask
+
+
+class Uplink:
+    """Allocation, channel estimates and antenna data of a run, kept consistent per slot.
+
+    Each slot has a layer count per group and DMRS symbols per group; every (slot, DMRS symbol,
+    group) has its own channel, and the data of a symbol are shaped by the channel of the latest
+    DMRS before it.
+    """
+
+    def __init__(self, env, n_prb, seed=1, kind="rayleigh"):
+        self.env = env
+        self.traffic = Traffic(n_prb, seed, kind)
+        self.n_prb = n_prb
+        self.groups = self.traffic.groups
+        self.slots = {}
+        self.kind_of = {}
+
+    def plan(self, slot, layers, dmrs, kinds=None, nvar=None):
+        """layers and dmrs: one entry per group (an int or list, a list of symbols)."""
+        if isinstance(layers, int):
+            layers = [layers] * self.groups
+        if dmrs and isinstance(dmrs[0], int):
+            dmrs = [list(dmrs)] * self.groups
+        chans = {}
+        entries = []
+        for group in range(self.groups):
+            kind = kinds[group] if kinds else None
+            for symbol in sorted(dmrs[group])[:2]:
+                chans[(symbol, group)] = self.traffic.channel(
+                    layers[group], (slot, symbol, group, kind), kind=kind)
+            first = chans.get((sorted(dmrs[group])[0], group)) if dmrs[group] else None
+            entries.append({
+                "ul_layers": layers[group],
+                "ul_nvar": nvar if nvar is not None else (first.nvar if first else 0),
+                "dmrs_mask": mask_of(dmrs[group]),
+            })
+        self.slots[slot] = {"layers": layers, "dmrs": dmrs, "chans": chans, "entries": entries}
+        return entries
+
+    async def program(self, slot, arm=True):
+        await self.env.write_alloc(self.slots[slot]["entries"], arm)
+
+    def channel_for(self, slot, symbol, group):
+        plan = self.slots.get(slot)
+        if plan is None:
+            return None
+        best = None
+        for (dmrs_symbol, chan_group), chan in plan["chans"].items():
+            if chan_group == group and dmrs_symbol <= symbol:
+                if best is None or dmrs_symbol > best[0]:
+                    best = (dmrs_symbol, chan)
+        if best is None:
+            for (dmrs_symbol, chan_group), chan in plan["chans"].items():
+                if chan_group == group:
+                    return chan
+            return None
+        return best[1]
+
+    def ce(self, slot, symbol, at, groups=None, period=CE_GROUP_CYCLES, send=True, direction=0,
+           layers=None, spacing=1):
+        plan = self.slots[slot]
+        beats = []
+        order = list(groups) if groups is not None else list(range(self.groups))
+        for index, group in enumerate(order):
+            chan = plan["chans"].get((symbol, group))
+            if chan is None:
+                chan = self.channel_for(slot, symbol, group)
+            if chan is None:
+                continue
+            beats += self.traffic.ce_group(slot, symbol, group, chan, at + index * period,
+                                           direction=direction, layers=layers, spacing=spacing)
+        if send:
+            self.env.ce.extend(beats)
+        return beats
+
+    def data(self, slot, symbol, at, send=True, **options):
+        chans = {group: self.channel_for(slot, symbol, group) for group in range(self.groups)}
+        beats = self.traffic.ul_symbol(slot, symbol, chans, at, **options)
+        if send:
+            self.env.ul.extend(beats)
+        return beats

@@ -1,0 +1,30 @@
+import sys
+from pathlib import Path
+
+if __name__ == "__main__":
+    sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from tb.sim import ROOT, run  # noqa: E402
+
+# the simulator's Python path is taken from this process
+if str(ROOT / "dv" / "model") not in sys.path:
+    sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+HERE = Path(__file__).resolve().parent
+BUILD = "top_build"
+
+
+def run_top(name, tests, seed=1):
+    """Runs a subset of the top-level cocotb tests on the shared olm_top build."""
+    run_dir = ROOT / "build" / f"top_{name}"
+    run_dir.mkdir(parents=True, exist_ok=True)
+    measured = run_dir / "measured.json"
+    if measured.exists():
+        measured.unlink()
+    run(f"top_{name}", "olm_top", ["olm_top.f"], "top_cocotb", HERE, seed=seed,
+        testcase=tests, build_name=BUILD, extra_env={"OLM_MEASURED": str(measured)})
+
+
+if __name__ == "__main__":
+    # a chosen subset, for example: python dv/tests/top/top_run.py smoke,output_stall
+    run_top("selected", sys.argv[1].split(","))

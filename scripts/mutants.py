@@ -1,0 +1,217 @@
+#!/usr/bin/env python3
+"""One-line RTL mutants: draw lines once, apply each fault to a copy, run its test."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+UNITS = ["ingress", "alloc", "seq", "gram", "inv", "wform", "wstore", "ulapply", "regs"]
+TOTAL = 30
+SEED_TEXT = "olinda-mimo mutant draw"
+TIMEOUT_S = 900
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r" == ", " != "),
+    (r" != ", " == "),
+    (r" && ", " || "),
+    (r" \|\| ", " && "),
+    (r" >= ", " > "),
+    (r" > ", " >= "),
+    (r" < ", " >= "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\(!", "(!!"),
+    (r" \+ 1'b1", " + 2'd2"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" >>> ", " >> "),
+    (r" << ", " >> "),
+    (r" \^ ", " & "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|ptr|count|busy|full|empty|first|last|hold|free|grant|req|credit|head|tail|"
+    r"issue|retire|pend|sel|\bif\b|case|enable|drop|swap|arm|miss|timeout|stall"
+)
+SKIP_LINE = re.compile(r"^\s*(//|assert|assume|cover|a_|c_|input|output|logic|localparam|parameter|typedef|`)")
+
+
+def unit_files(unit):
+    return sorted((ROOT / "rtl" / unit).glob("*.sv"))
+
+
+def candidates():
+    rows = []
+    for unit in UNITS:
+        for path in unit_files(unit):
+            in_assert = False
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                if "ifndef SYNTHESIS" in text:
+                    in_assert = True
+                if in_assert:
+                    if text.strip().startswith("`endif"):
+                        in_assert = False
+                    continue
+                if SKIP_LINE.search(text) or "<=" in text and " <= " not in text:
+                    continue
+                for pattern, replacement in OPERATORS:
+                    if re.search(pattern, text):
+                        kind = "control" if CONTROL_WORDS.search(text) else "data"
+                        rows.append((unit, path.relative_to(ROOT).as_posix(), number, kind, pattern, replacement, text))
+                        break
+    return rows
+
+
+def shuf(lines, count):
+    """Draw with shuf from a fixed random source, so the draw is repeatable."""
+    source = ROOT / "build" / "mutant_random_source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_text((SEED_TEXT + "\n") * 4096)
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def default_test(unit):
+    own = ROOT / "dv" / "tests" / unit
+    if own.is_dir():
+        return f"dv/tests/{unit}"
+    return "dv/tests/top -m mutant"
+
+
+def draw(count):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates() if (c[1], str(c[2])) not in taken]
+    keyed = {f"{c[1]}:{c[2]}": c for c in pool}
+    control = [key for key, c in keyed.items() if c[3] == "control"]
+    data = [key for key, c in keyed.items() if c[3] == "data"]
+    picks = shuf(control, count // 2) + shuf(data, count - count // 2)
+    next_id = len(rows) + 1
+    for key in picks:
+        unit, file, number, kind, pattern, replacement, text = keyed[key]
+        old = text.strip()
+        new = re.sub(pattern, replacement, text, count=1).strip()
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": str(number), "kind": kind,
+                     "old": old, "new": new, "test": default_test(unit), "waiver": ""})
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picks)} rows drawn, {len(rows)} in the table")
+
+
+def enabled_units():
+    path = ROOT / "dv" / "mutants" / "units.txt"
+    return [line.split("#")[0].strip() for line in path.read_text().splitlines() if line.split("#")[0].strip()]
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for part in ("rtl", "dv", "scripts", "sw"):
+        shutil.copytree(ROOT / part, work / part, ignore=shutil.ignore_patterns("__pycache__", "*.result.xml"))
+    shutil.copy(ROOT / "pytest.ini", work / "pytest.ini")
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "-F", str(work / "rtl" / "olm_top.f"), "--top-module", "olm_top"],
+                          capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row["id"], "no build"
+
+    python = os.environ.get("MUTANT_PYTHON", sys.executable)
+    command = [python, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider"] + row["test"].split()
+    try:
+        test = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return row["id"], "survived (wall-clock time-out)"
+    (work / "test.log").write_text(test.stdout + test.stderr)
+    if test.returncode == 0:
+        return row["id"], "survived"
+    return row["id"], "killed"
+
+
+def run(jobs):
+    units = enabled_units()
+    rows = [row for row in read_table() if row["unit"] in units]
+    if not rows:
+        print("no mutant rows for the enabled units")
+        return 1
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for mutant_id, status in pool.map(run_one, rows):
+            results[mutant_id] = status
+    failures = 0
+    waived = 0
+    for row in rows:
+        status = results[row["id"]]
+        if status.startswith("survived") and row["waiver"]:
+            status += f" (waived: {row['waiver']})"
+            waived += 1
+        elif status in ("no build", "line gone"):
+            status += " (row leaves the table)"
+        elif status != "killed":
+            failures += 1
+        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{status}")
+    killed = sum(1 for status in results.values() if status == "killed")
+    print(f"mutants: {killed} killed, {failures} not killed, {waived} waived, of {len(rows)}")
+    if waived > 2:
+        print("more than two waivers")
+        return 1
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["draw", "run", "list"])
+    parser.add_argument("--count", type=int, default=TOTAL)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+    if args.action == "draw":
+        draw(args.count)
+        return 0
+    if args.action == "list":
+        for c in candidates():
+            print(c[0], c[1], c[2], c[3], c[6].strip())
+        return 0
+    return run(args.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
