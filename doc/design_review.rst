@@ -1,0 +1,138 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work started, by reviewers who had no part in
+it, working concrete cases through the plan. A second set of cases was found later by reading the
+plan against the requirements. Each case below held for the plan as it then stood. The table gives
+the fix that the design carries and the tests or runs that show the fixed behaviour. Test names
+are cocotb tests in the folder given (``dv/tests/<folder>``), and proofs are SymbiYosys tasks in
+``formal/``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A downlink job issued between uplink jobs is overtaken at every unit by younger uplink jobs,
+       which fill both held weight-formation buffers while the downlink job is the reorder head.
+       Nothing moves again, the H slots fill and every later CE group is dropped.
+     - high (deadlock)
+     - Priority is applied only at issue and every unit takes commands in issue order. A
+       downlink job is issued only when no uplink job is posted, olm_gram has no queued command,
+       and fewer downlink jobs are in flight than ``DL_INFLIGHT`` allows.
+     - ``seq``: ``mixed_random``, ``downlink_burst``, ``full_rate_uplink_with_downlink``;
+       retire-order proof in ``formal/seq``
+   * - R2
+     - The CE of a DMRS or SRS in the last symbols of a slot arrives after the next slot's first
+       beat has swapped the allocation, and was dropped as late in every slot.
+     - high (missed target)
+     - olm_alloc keeps the outgoing active table as the previous table. A CE group reads the table
+       of its own slot and is late only when older than the previous table.
+     - ``ingress``: ``ce_lookup_at_boundary``; ``top``: ``review_r2_late_ce``
+   * - R3
+     - A downlink prefetch reads part of a group while a commit of the same group rewrites its
+       rows, and precodes with a mixed matrix and the old scale, unflagged.
+     - high (silent corruption)
+     - 75 physical slots for 69 groups. A commit writes a free slot and publishes pointer and
+       version in one cycle, a prefetch latches the pointer at its start, and an old slot is
+       freed only when no prefetch holds it.
+     - ``wstore``: ``commit_meets_prefetch`` (48 relative timings, both directions),
+       ``free_list_pressure``; ``formal/wstore`` tasks ``prove`` and ``data``
+   * - R4
+     - First slot after reset, DMRS in symbol 2. The hold on each uplink commit ended only with a
+       successful prefetch for that symbol, which cannot succeed with nothing stored, so the head
+       job was held for a whole symbol and 53 CE groups were dropped.
+     - high (self-sustaining loss)
+     - The hold ends at the group's first beat in the DMRS symbol, when the reader has moved past
+       that symbol, or at once when the published version is not the one the symbol's data need.
+       Only the publication waits, the rows are written.
+     - ``wstore``: ``hold_first_beat``, ``hold_moved_past``, ``hold_stale``, ``hold_history``,
+       ``hold_timeout``; ``formal/wstore`` task ``prove``; ``top``: ``review_r4_first_slot``
+   * - R5
+     - The prefetch for symbol 0 of slot n+1 read slot n's DMRS mask, so with type-B DMRS in
+       symbol 0 of slot n and DMRS {2, 11} in slot n+1 group 0 of symbols 1 and 2 was output as
+       missing although its weights were stored.
+     - medium
+     - The required version of a beat is computed from the table of the beat's own slot and the
+       table of the slot before it, and checked again at the group's first beat.
+     - ``ingress``: ``ul_versions_across_slots``; ``top``: ``review_r5_type_b``
+   * - R6
+     - A reset ending in mid-symbol made ingress count the next beat (second half of subcarrier
+       1,000) as subcarrier 0, first half, and pair halves of two subcarriers for the rest of the
+       symbol, unflagged.
+     - high (unflagged wrong outputs)
+     - ``s_ul_ant`` tuser carries subcarrier and half. Ingress tags from tuser, checks the
+       sequence, and after a reset or a lone second half waits for the next first-half beat.
+     - ``ingress``: ``reset_in_mid_symbol``, ``ul_framing_errors``; ``top``:
+       ``review_r6_second_half_first``, ``rst_n_mid_traffic``
+   * - R7
+     - The olm_inv column recurrence is about 13 ns of logic, more than the four cycles that a
+       four-way interleave gives one group per step.
+     - medium (wrong figure, target kept)
+     - A column step spans five program slots (20 cycles) on the pivot chain. The fixed program
+       of 139 slots gives one group per 139 cycles with four in flight and at most 572 cycles of
+       latency.
+     - ``inv``: ``test_inv_rate`` (occupancy and latency measured)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - After a short symbol or a jump, the prefetched buffer holds another group's weights whose
+       version also matches the next group's requirement, and that group is detected with them.
+     - high (unflagged wrong outputs)
+     - Each loaded weight buffer carries its group number. At a group's first beat the weights
+       are used only when the number matches the beat's group. The downlink rule is fixed in the
+       microarchitecture document.
+     - ``ulapply``: ``detection_and_prefetch``; ``top``: ``short_symbol_and_jump``
+   * - S2
+     - Sixteen downlink CE groups back to back take every H slot, and the next uplink DMRS group
+       is dropped.
+     - high (missed target)
+     - Eight of the 16 H slots are reserved for uplink groups.
+     - ``top``: ``downlink_burst``. In this release a downlink group holds a slot only while it is
+       received, so the reservation is not reached at the ports.
+   * - S3
+     - A limit of four downlink jobs in flight cannot keep up with a full SRS symbol, and about
+       nine groups per SRS occasion are dropped.
+     - medium
+     - ``DL_INFLIGHT`` resets to 8. A full-rate SRS symbol needs at least 7.
+     - ``seq``: ``full_rate_srs``; ``regs``: ``reset_values_and_first_access``
+   * - S4
+     - A soft reset in mid-slot makes ingress see the next beat as the first of a new slot, and an
+       armed table becomes active early.
+     - high (wrong weights)
+     - olm_alloc keeps the active table's slot number and a valid bit under the system reset and
+       swaps only when a beat's slot differs from it.
+     - ``ingress``: ``datapath_reset_in_mid_slot``; ``top``: ``soft_reset_armed``
+   * - S5
+     - The first downlink group after reset is output as zeros although its weights were
+       committed, because a prefetch starts only when the preceding group starts.
+     - medium
+     - Not built in this release. The rule (prefetch the awaited group again on every
+       publication, group 0 awaited after reset) is fixed in the microarchitecture document,
+       section Downlink path.
+     - test plan entry, no test until the downlink path is built
+   * - S6
+     - A soft reset withdraws ``tvalid`` from an output beat that the receiver has not accepted.
+     - high (protocol violation)
+     - The final output register of each stream is under the system reset only and holds an
+       offered beat until it is accepted.
+     - ``ulapply``: ``soft_reset_holds_offered_beat``; ``top``: ``soft_reset_offered_beat``

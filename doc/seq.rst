@@ -1,0 +1,434 @@
+Job sequencer
+=============
+
+olm_seq runs the weight jobs of the weight pipeline. It follows the sequencing model of the
+FPGA coprocessor framework described in the reference document (Section III, Register Transfer
+Machine, and the thesis section on functional units): a pipelined register-transfer machine
+dispatches microinstructions to functional units, lets them finish out of order and retires the
+results in issue order. Each unit holds its result until the sequencer acknowledges it. The
+functional units here are olm_gram, olm_inv and olm_wform.
+
+A job is one CE group, posted by olm_ingress when the group's last CE beat has been written to the
+H buffer. The sequencer has five stages:
+
+#. Issue picks the next posted job, allocates the next reorder-table entry and writes the job's H
+   slot into the descriptor file at that entry.
+#. Fetch reads the job's next microinstruction from the microcode ROM.
+#. Dispatch waits for the instruction's operands, reads them from the descriptor and the job
+   table and sends the command to its unit.
+#. The write arbiter accepts the units' responses, one per cycle, into the descriptor.
+#. Retire takes the reorder-table head once its COMMIT or DISCARD has been answered, releases the
+   H slot and reports the job.
+
+The job table, the reorder table, the descriptor file and the posted queues have ``CFG.num_job``
+(16) entries, one per H slot, so a job that has been posted always finds an entry.
+
+.. code-block:: text
+
+   job ──> job table, posted queues ──> issue ──> reorder table + descriptor file
+                                                      │          ▲
+                                                      ▼          │ write arbiter
+                         GRAM lane ──> gram_cmd       │          ├──── gram_rsp
+                         INV lane  ──> inv_cmd        │          ├──── inv_rsp
+                         FORM lane ──┐                │          └──── wf_rsp
+                         head lane ──┴─> wf_cmd       ▼
+                                                   retire ──> free_hslot, evt
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width or type
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``ctrl``
+     - in
+     - ``ctrl_t``
+     - run-time control; ``dl_inflight`` and ``pivot_skip`` are used
+   * - ``job_valid``, ``job_ready``, ``job``
+     - in, out, in
+     - ``job_t``
+     - job posted by olm_ingress, ``job.hslot`` is the H slot and the job's identity
+   * - ``free_valid``, ``free_hslot``
+     - out, out
+     - 1, ``JOB_W``
+     - H slot released to olm_ingress when its job retires, one cycle
+   * - ``gram_cmd_valid``, ``gram_cmd_ready``, ``gram_cmd``
+     - out, in, out
+     - ``gram_cmd_t``
+     - GRAM commands in issue order
+   * - ``gram_rsp_valid``, ``gram_rsp_ready``, ``gram_rsp``
+     - in, out, in
+     - ``gram_rsp_t``
+     - Gram results (block exponent)
+   * - ``inv_cmd_valid``, ``inv_cmd_ready``, ``inv_cmd``
+     - out, in, out
+     - ``inv_cmd_t``
+     - INV commands in issue order
+   * - ``inv_rsp_valid``, ``inv_rsp_ready``, ``inv_rsp``
+     - in, out, in
+     - ``inv_rsp_t``
+     - inversion results (pivot flag and mask)
+   * - ``wf_cmd_valid``, ``wf_cmd_ready``, ``wf_cmd``
+     - out, in, out
+     - ``wform_cmd_t``
+     - FORM commands in issue order, COMMIT and DISCARD commands at the head
+   * - ``wf_rsp_valid``, ``wf_rsp_ready``, ``wf_rsp``
+     - in, out, in
+     - ``wform_rsp_t``
+     - FORM, COMMIT and DISCARD results
+   * - ``evt``
+     - out
+     - ``seq_evt_t``
+     - retire event, one cycle per job
+
+Every handshake follows the AXI4-Stream rule: valid and data are held until ready. The commands
+are registered outputs. ``job_ready`` and the three ``rsp_ready`` are low while ``rst_n`` is
+asserted and in the first cycle after it is released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - description
+   * - ``CFG``
+     - ``CFG_DEFAULT``
+     - configuration, ``num_job`` sets the size of every table (a power of two)
+   * - ``JOB_T``, ``GRAM_CMD_T``, ``GRAM_RSP_T``, ``INV_CMD_T``, ``INV_RSP_T``, ``WF_CMD_T``,
+       ``WF_RSP_T``, ``EVT_T``
+     - the ``olm_pkg`` types of the ports
+     - port types; the latency counter is as wide as ``EVT_T``'s ``latency`` field
+   * - ``WF_FORM_DEPTH``
+     - 4
+     - FORM commands that may be outstanding at olm_wform (sent, response not yet accepted)
+
+Posting and issue
+-----------------
+
+``job_ready`` is high while fewer than ``CFG.num_job`` jobs are posted or in flight. A posted job
+waits in the posted queue of its direction.
+
+At most one job is issued per cycle, and a job posted in cycle t can be issued in cycle t + 1 at
+the earliest. The issue rule is:
+
+#. If an uplink job is posted, the oldest posted uplink job is issued.
+#. Otherwise the oldest posted downlink job is issued if all three conditions hold:
+
+   * The Gram queue is empty, which means that every issued job's GRAM command has been accepted
+     by olm_gram before this cycle.
+   * The downlink jobs in flight (issued and not retired) are fewer than ``ctrl.dl_inflight``. A
+     retiring job stops counting in the cycle in which its ``free_valid`` is asserted.
+   * No uplink job is posted (rule 1).
+
+Jobs of one direction are therefore issued in post order. Priority is applied at issue only, and
+after issue every unit takes its commands in issue order, whatever the direction. This avoids a
+deadlock. If uplink jobs could overtake a downlink job at a unit, two younger uplink jobs could
+fill both result buffers of olm_wform while the downlink job is the reorder-table head and needs
+one of them. Nothing would move again, the H slots would fill and every later CE group would be
+dropped.
+
+The admission conditions bound what the issue order costs the uplink. An uplink job is never held
+at issue by a downlink job, and at most one downlink job is ahead of it in the Gram queue, because
+a downlink job is issued only behind an empty Gram queue. The in-flight limit bounds the downlink
+jobs ahead of it at the later units.
+
+``ctrl.dl_inflight`` defaults to 8. A full-rate SRS symbol (69 groups, one every 190 cycles, about
+1,100 cycles per job) needs at least 7. A value of 0 stops downlink issue, and downlink jobs then
+stay posted and hold their H slots.
+
+In this release olm_ingress drops downlink CE groups before they become jobs, so at the top level
+only uplink jobs arrive. The downlink program is in the ROM, and downlink jobs go through issue,
+the reorder table and dispatch like uplink jobs.
+
+Job table, reorder table and descriptor file
+--------------------------------------------
+
+A posted job is written into the job table at its H slot, together with the value of a
+free-running cycle counter, and stays there until it retires. The H slot is the job's identity,
+and olm_ingress does not reuse it before ``free_valid`` releases it. The posted queues hold H slot
+numbers only.
+
+The reorder table is a ring of ``CFG.num_job`` entries with a head and a tail pointer. Issue
+allocates the tail entry, retire frees the head entry, and the entry number is the ``rob`` field of
+every command and response. The descriptor file holds, per entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - written by
+     - contents
+   * - H slot
+     - issue
+     - selects the job's operands in the job table (``hslot``, ``dir``, ``group``, ``slot``,
+       ``symbol``, ``ver``, ``prev_ver``, ``layers``, ``reg_val``) and its post time
+   * - Gram result
+     - write arbiter
+     - ``gram_rsp`` (``bexp``)
+   * - inversion result
+     - write arbiter
+     - ``inv_rsp`` (``pivot_flag``, ``pivot_mask``)
+   * - timeout
+     - write arbiter
+     - the COMMIT response was ``WF_TIMEOUT``
+   * - ``gram_done``, ``inv_done``, ``form_done``, ``end_done``
+     - cleared at issue, set by the write arbiter
+     - the response of that step has been accepted
+
+Microcode
+---------
+
+Each microinstruction is 13 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``unit``
+     - 2
+     - ``UNIT_NONE`` (branch only), ``UNIT_GRAM``, ``UNIT_INV``, ``UNIT_WFORM``
+   * - ``op``
+     - 2
+     - ``wf_op_e`` of a wform command
+   * - ``need``
+     - 4
+     - operands to wait for: Gram result, inversion result, FORM result, job at the head
+   * - ``branch``
+     - 1
+     - branch to ``target`` when ``ctrl.pivot_skip`` is set and the job's pivot flag is raised
+   * - ``target``
+     - 3
+     - branch target
+   * - ``last``
+     - 1
+     - last instruction of the program
+
+The ROM is addressed by direction and step (``{dir, pc}``). Both programs have the same shape:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pc
+     - uplink MMSE (``dir`` 0)
+     - downlink RZF (``dir`` 1)
+   * - 0
+     - GRAM
+     - GRAM
+   * - 1
+     - INV
+     - INV
+   * - 2
+     - WFORM ``WF_FORM``, needs the Gram and inversion results
+     - same
+   * - 3
+     - branch on the pivot flag to 5, needs the inversion result
+     - same
+   * - 4
+     - WFORM ``WF_COMMIT``, needs the FORM result and the head, last
+     - same
+   * - 5
+     - WFORM ``WF_DISCARD``, needs the FORM result and the head, last
+     - same
+
+With ``ctrl.pivot_skip`` clear every job commits. With it set, a job whose inversion raised the
+pivot flag is discarded, and the weight store keeps the group's previous weights.
+
+Dispatch
+--------
+
+Each program step has its own lane, so several jobs are dispatched at once and no table is
+searched. A lane is a fetch pointer and a dispatch pointer into the reorder table, a fetch register
+and the unit's command register. The GRAM lane follows the tail, the INV lane follows the GRAM
+lane's dispatch pointer and the FORM lane follows the INV lane's, so each lane takes jobs in issue
+order and never passes the lane before it. A lane fetches the instruction of its step for the job
+at its fetch pointer, waits in the fetch register until the instruction's operands are present,
+then loads the command register, which holds the command until the unit accepts it. The dispatch
+pointer advances at the command handshake.
+
+The head lane serves the reorder-table head only. It starts once the head's FORM command has been
+accepted, evaluates the branch at pc 3 when the inversion result is present, fetches the COMMIT or
+DISCARD instruction, and sends it when the FORM result is present. It then waits for the response
+and the retire. The head lane serves one job at a time, so two retires are at least the COMMIT
+latency (handshake to response) plus six cycles apart, well below the 190 cycles of a group.
+
+The FORM lane and the head lane share ``wf_cmd``. When both are ready in the same cycle, the head
+lane's COMMIT or DISCARD is sent first. A FORM is offered only while fewer than ``WF_FORM_DEPTH``
+FORM commands are outstanding, so olm_wform can always accept it, and a FORM waiting on the port
+never holds back the COMMIT that frees a result buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - field
+     - source
+   * - ``gram_cmd``
+     - ``rob``, ``hslot``, ``dir``, ``layers``, ``reg_val``
+     - entry number, job
+   * - ``inv_cmd``
+     - ``rob``, ``layers``
+     - entry number, job
+   * - ``wf_cmd``
+     - ``rob``, ``op``
+     - entry number, microinstruction
+   * - ``wf_cmd``
+     - ``hslot``, ``dir``, ``group``, ``layers``, ``reg_val``, ``slot``, ``symbol``, ``ver``,
+       ``prev_ver``
+     - job
+   * - ``wf_cmd``
+     - ``bexp``
+     - Gram result
+   * - ``wf_cmd``
+     - ``pivot_flag``, ``pivot_mask``
+     - inversion result
+
+Write arbiter
+-------------
+
+The write arbiter accepts one response per cycle, with olm_wform first, then olm_inv, then
+olm_gram. ``rsp_ready`` of a unit is high in the cycle its valid response is granted. An accepted
+response is registered and written into the descriptor at the next clock edge, so a result
+accepted in cycle r can be used by dispatch and retire in cycle r + 2.
+
+Retire
+------
+
+Retire takes the head entry once its COMMIT or DISCARD response has been accepted, one job per
+cycle at most. In the next cycle ``free_valid`` is asserted with the job's ``hslot`` and
+``evt.retire`` is asserted with the fields below. The entry and its H slot are then free. Jobs
+retire strictly in issue order, and since COMMIT is sent only for the head, weights are published
+in issue order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``seq_evt_t`` field
+     - value
+   * - ``retire``
+     - 1 for one cycle per job, with ``free_valid``
+   * - ``dir``, ``group``
+     - the job's direction and group
+   * - ``latency``
+     - cycles from the post handshake to ``evt.retire``, modulo 2^16
+   * - ``pivot``
+     - the inversion's pivot flag
+   * - ``timeout``
+     - the COMMIT response was ``WF_TIMEOUT`` (the publication was dropped by olm_wstore)
+
+Timing of one job
+-----------------
+
+With every ready high and no other job in the way, the steps of one job follow each other as
+below (cycle 0 is the post handshake).
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycle
+   * - issue
+     - 1
+   * - GRAM command offered
+     - 4
+   * - INV command offered
+     - GRAM handshake + 3
+   * - FORM command offered
+     - 3 after the last of the INV handshake, the Gram response and the inversion response
+   * - COMMIT or DISCARD offered
+     - the later of FORM handshake + 4 and FORM response + 3
+   * - ``free_valid``, ``evt.retire``
+     - COMMIT or DISCARD response + 3
+
+When every unit answers in the cycle after its command, a job retires 19 cycles after its post. The
+planned unit latencies (Gram 200, inversion 640, weight formation about 200, commit about 20
+cycles) give about 1,100 cycles, so about six uplink jobs are in flight at one group per 190
+cycles. With unit models of that timing, the testbench measures 1,075 cycles from post to retire
+for a full-rate uplink symbol, and at most 1,386 cycles when a downlink job is posted after every
+fourth uplink group.
+
+Reset
+-----
+
+``rst_n`` clears the posted queues, the reorder table, the lanes, the head lane and every counter.
+Jobs posted or in flight are then forgotten without a retire event or ``free_valid``, so olm_ingress
+must be reset with the sequencer (both take the datapath reset at the top). The job table, the
+descriptor results and the command registers are not reset, because control state qualifies
+them. No command is offered and no job or response is accepted while ``rst_n`` is asserted and in
+the first cycle after it is released.
+
+Requirements on the units
+-------------------------
+
+* A unit sends exactly one response per command, holds it until accepted, and does not make the
+  acceptance of a command depend on a later command.
+* olm_gram raises ``cmd_ready`` only when it can start the command. The downlink admission rule
+  counts the Gram queue on the sequencer side, so a command queue inside olm_gram would let more
+  downlink jobs ahead of an uplink job.
+* olm_wform accepts FORM commands and COMMIT or DISCARD commands into separate queues, and its FORM
+  queue holds at least ``WF_FORM_DEPTH`` commands.
+
+Verification
+------------
+
+The RTL carries concurrent assertions for Verilator: command and response handshake stability,
+each command being its job's next program step and matching its job, every unit's commands in
+issue order, the lanes never passing each other, responses only for outstanding commands, COMMIT
+and DISCARD only at the head, retire in issue order and only after the COMMIT or DISCARD response,
+unique H slots among live jobs, each H slot freed once, the downlink admission rule, and the
+structural invariants that tie the lanes, the program steps and the results to the reorder table.
+
+The retire-order properties and the invariants are written a second time as one-expression clocked
+assertions under ``FORMAL``. There the unit and ingress rules they rely on become assumptions: one
+held response per outstanding command, held job offers, and a fresh H slot for each posted job.
+``formal/seq/olm_seq.sby`` has three tasks, all with 1-bit stand-ins for the data fields of the
+port types:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - size
+     - method
+     - properties
+   * - ``prove``
+     - 4 entries
+     - k-induction, depth 3 (unbounded)
+     - retire in issue order, entries allocated only when free, commands in issue order at each
+       unit, each command its job's next step, COMMIT and DISCARD only at the head, retire only
+       after their response, each H slot held once and freed only while live, the job count,
+       the downlink admission rule, the invariants
+   * - ``bmc``
+     - 2 entries
+     - bounded, 42 cycles
+     - the above, and at the ports: H slots freed in GRAM command order and, per direction, in
+       post order, COMMIT or DISCARD naming the oldest job, every freed H slot live
+   * - ``cover``
+     - 4 entries
+     - cover, 40 cycles
+     - a job retires, a downlink job retires after an uplink job
+
+The testbench ``dv/tests/seq`` drives olm_seq alone, with models of olm_ingress and the three
+units. The models stall the command ports at random, answer after random latencies and in any
+order within a unit, and olm_wform's model has its two result buffers and separate FORM and
+COMMIT queues. A checker models the rules of this manual: it predicts every issue cycle by cycle
+and checks the order of every unit's commands, the operands of each command, COMMIT only at the
+head, the branch on the pivot flag, the write arbiter's priority, retire order, the retire event
+and its latency, the downlink in-flight limit, the bound of one downlink job ahead of an uplink
+job, and that every H slot is freed exactly once. Tests cover uplink-only and mixed random traffic,
+a downlink burst with a limit of 1, a limit of 0 raised to 2 in mid-run, both pivot policies, a
+full-rate uplink symbol with and without downlink jobs and a full-rate SRS symbol with the planned
+unit timing, reset in mid-traffic, and the timing of one job.

@@ -1,0 +1,736 @@
+"""olm_seq testbench: an ingress model, three unit models and a checker of the sequencing rules."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from seq_types import (CTRL, DIR_DL, DIR_UL, EVT, GRAM_CMD, GRAM_RSP, INV_CMD, INV_RSP, JOB,
+                       WF_CMD, WF_COMMIT, WF_DISCARD, WF_DROPPED, WF_FORM, WF_OK, WF_PUBLISHED,
+                       WF_RSP, WF_TIMEOUT)
+
+NUM_JOB = 16
+FORM_LIMIT = 4
+
+
+def val(signal):
+    return int(signal.value)
+
+
+class Job:
+    def __init__(self, rng, hslot, direction, serial):
+        self.serial = serial
+        self.hslot = hslot
+        self.dir = direction
+        self.fields = dict(hslot=hslot, dir=direction, group=rng.randrange(69),
+                           slot=rng.randrange(1 << 16), symbol=rng.randrange(14),
+                           ver=rng.randrange(1 << 18), prev_ver=rng.randrange(1 << 18),
+                           layers=rng.randint(1, 16), reg_val=rng.randrange(1 << 16))
+        self.post_cycle = None
+        self.issue_cycle = None
+        self.gram_sent = False
+        self.inv_sent = False
+        self.form_sent = False
+        self.end_sent = False
+        self.bexp = None
+        self.pivot = None
+        self.pivot_mask = None
+        self.form_done = False
+        self.end_status = None
+        self.end_op = None
+        self.dl_gram_ahead = 0
+
+    def __repr__(self):
+        return f"job{self.serial}(h{self.hslot},{'DL' if self.dir else 'UL'})"
+
+
+class Ingress:
+    """Posts jobs from a schedule of (earliest cycle, direction), one H slot each."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.pool = list(range(NUM_JOB))
+        self.schedule = deque()
+        self.presenting = None
+        self.serial = 0
+        self.ready_low = 0
+
+    def reset(self):
+        self.pool = list(range(NUM_JOB))
+        self.schedule.clear()
+        self.presenting = None
+
+    def drive(self, cycle):
+        if self.presenting is None and self.schedule and self.schedule[0][0] <= cycle and self.pool:
+            _, direction = self.schedule.popleft()
+            hslot = self.pool.pop(self.rng.randrange(len(self.pool)))
+            self.presenting = Job(self.rng, hslot, direction, self.serial)
+            self.serial += 1
+        self.dut.job_valid.value = int(self.presenting is not None)
+        self.dut.job.value = JOB.pack(**self.presenting.fields) if self.presenting else 0
+
+    def sample(self):
+        if val(self.dut.job_valid) and not val(self.dut.job_ready):
+            self.ready_low += 1
+        if val(self.dut.job_valid) and val(self.dut.job_ready):
+            job = self.presenting
+            self.presenting = None
+            return job
+        return None
+
+    def release(self, hslot):
+        assert hslot not in self.pool, f"H slot {hslot} freed twice"
+        self.pool.append(hslot)
+
+
+class Unit:
+    """Behavioural unit: random ready, limited capacity, latency per job, any finish order."""
+
+    def __init__(self, tb, name, cmd_layout, rsp_layout, latency, cap, p_ready, interval=0):
+        self.tb = tb
+        self.dut = tb.dut
+        self.name = name
+        self.cmd_layout = cmd_layout
+        self.rsp_layout = rsp_layout
+        self.latency = latency
+        self.cap = cap
+        self.p_ready = p_ready
+        self.interval = interval
+        self.reset()
+
+    def reset(self):
+        self.inflight = []
+        self.rsp = None
+        self.last_accept = -(10 ** 9)
+        self.ready = 0
+
+    def sig(self, suffix):
+        return getattr(self.dut, f"{self.name}_{suffix}")
+
+    def occupancy(self):
+        return len(self.inflight) + (self.rsp is not None)
+
+    def can_accept(self, cycle):
+        return (self.occupancy() < self.cap and cycle - self.last_accept >= self.interval)
+
+    def drive(self, cycle):
+        self.ready = int(self.can_accept(cycle) and self.tb.rng.random() < self.p_ready)
+        self.sig("cmd_ready").value = self.ready
+        if self.rsp is None:
+            done = [entry for entry in self.inflight if entry["done_at"] <= cycle]
+            if done:
+                entry = self.tb.rng.choice(done)
+                self.inflight.remove(entry)
+                self.rsp = entry
+        self.sig("rsp_valid").value = int(self.rsp is not None)
+        self.sig("rsp").value = self.rsp_layout.pack(**self.rsp["rsp"]) if self.rsp else 0
+
+    def sample(self, cycle):
+        accepted = None
+        if val(self.sig("cmd_valid")) and val(self.sig("cmd_ready")):
+            cmd = self.cmd_layout.unpack(val(self.sig("cmd")))
+            self.last_accept = cycle
+            accepted = cmd
+            self.accept(cmd, cycle)
+        if self.rsp is not None and val(self.sig("rsp_ready")):
+            self.rsp = None
+        return accepted
+
+    def lat(self):
+        low, high = self.latency
+        return self.tb.rng.randint(low, high)
+
+
+class GramModel(Unit):
+    def accept(self, cmd, cycle):
+        # the rows go on to inv when done, the response may be offered later
+        done_at = cycle + self.lat()
+        self.tb.gram_done_at[cmd["hslot"]] = done_at
+        offer_at = done_at + self.tb.rng.randint(0, self.tb.gram_rsp_slack)
+        self.inflight.append(dict(done_at=offer_at, rsp=dict(rob=cmd["rob"],
+                                                            bexp=self.tb.rng.randrange(256))))
+
+
+class InvModel(Unit):
+    def accept(self, cmd, cycle):
+        hslot = self.tb.hslot_of_rob(cmd["rob"])
+        start = max(cycle, self.tb.gram_done_at[hslot])
+        done_at = start + self.lat()
+        self.tb.inv_done_at[hslot] = done_at
+        flag = int(self.tb.rng.random() < self.tb.p_pivot)
+        mask = self.tb.rng.randrange(1, 1 << 16) if flag else 0
+        self.inflight.append(dict(done_at=done_at, rsp=dict(rob=cmd["rob"], pivot_flag=flag,
+                                                            pivot_mask=mask)))
+
+
+class WformModel:
+    """olm_wform as its reference manual describes it: a four-entry FORM queue, a two-entry
+    COMMIT and DISCARD queue, two result buffers, FORM responses in FORM order."""
+
+    FORM_QUEUE = 4
+    END_QUEUE = 2
+    BUFFERS = 2
+
+    def __init__(self, tb, latency, interval, p_ready):
+        self.tb = tb
+        self.dut = tb.dut
+        self.latency = latency
+        self.interval = interval
+        self.p_ready = p_ready
+        self.reset()
+
+    def reset(self):
+        self.form_q = deque()
+        self.end_q = deque()
+        self.buffers = deque()
+        self.form_rsp = deque()
+        self.end_rsp = deque()
+        self.end_active = None
+        self.rsp = None
+        self.last_start = -(10 ** 9)
+
+    def drive(self, cycle):
+        tb = self.tb
+
+        # compute start: a free buffer, the group's A^-1 present, one group per interval
+        if (self.form_q and len(self.buffers) < self.BUFFERS
+                and cycle - self.last_start >= self.interval
+                and tb.inv_done_at[self.form_q[0]["hslot"]] <= cycle):
+            cmd = self.form_q.popleft()
+            buffer = dict(rob=cmd["rob"], formed_at=cycle + tb.rng.randint(*self.latency))
+            self.buffers.append(buffer)
+            self.form_rsp.append((buffer["formed_at"], dict(rob=cmd["rob"], op=WF_FORM,
+                                                            status=WF_OK)))
+            self.last_start = cycle
+
+        # commit or discard of the oldest formed group
+        if self.end_active is None and self.end_q:
+            cmd = self.end_q[0]
+            if self.buffers and self.buffers[0]["formed_at"] <= cycle:
+                assert cmd["rob"] == self.buffers[0]["rob"], (
+                    f"cycle {cycle}: end op for rob {cmd['rob']}, oldest formed "
+                    f"{self.buffers[0]['rob']}")
+                self.end_q.popleft()
+                if cmd["op"] == WF_DISCARD:
+                    done_at, status = cycle + 1, WF_DROPPED
+                else:
+                    done_at = cycle + tb.rng.randint(*tb.commit_latency)
+                    status = WF_TIMEOUT if tb.rng.random() < tb.p_timeout else WF_PUBLISHED
+                self.end_active = (done_at, dict(rob=cmd["rob"], op=cmd["op"], status=status))
+        if self.end_active is not None and self.end_active[0] <= cycle:
+            self.buffers.popleft()
+            self.end_rsp.append(self.end_active[1])
+            self.end_active = None
+
+        # responses, free order between the two kinds
+        if self.rsp is None:
+            ready = []
+            if self.form_rsp and self.form_rsp[0][0] <= cycle:
+                ready.append("form")
+            if self.end_rsp:
+                ready.append("end")
+            if ready:
+                kind = tb.rng.choice(ready)
+                self.rsp = self.form_rsp.popleft()[1] if kind == "form" else self.end_rsp.popleft()
+        self.dut.wf_rsp_valid.value = int(self.rsp is not None)
+        self.dut.wf_rsp.value = WF_RSP.pack(**self.rsp) if self.rsp else 0
+
+        # ready for the offered command's own queue
+        room = True
+        if val(self.dut.wf_cmd_valid):
+            op = WF_CMD.unpack(val(self.dut.wf_cmd))["op"]
+            room = (len(self.form_q) < self.FORM_QUEUE if op == WF_FORM
+                    else len(self.end_q) < self.END_QUEUE)
+        self.dut.wf_cmd_ready.value = int(room and tb.rng.random() < self.p_ready)
+
+    def sample(self, cycle):
+        if val(self.dut.wf_cmd_valid) and val(self.dut.wf_cmd_ready):
+            cmd = WF_CMD.unpack(val(self.dut.wf_cmd))
+            (self.form_q if cmd["op"] == WF_FORM else self.end_q).append(cmd)
+        if self.rsp is not None and val(self.dut.wf_rsp_ready):
+            self.rsp = None
+
+
+class Tb:
+    def __init__(self, dut, seed, *, dl_inflight=8, pivot_skip=0, p_pivot=0.3, p_timeout=0.1,
+                 unit_latency=((1, 40), (1, 60), (1, 40)), unit_cap=(2, 5),
+                 unit_interval=(0, 0, 0), p_ready=0.7, commit_latency=(1, 10), gram_rsp_slack=0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.dl_inflight = dl_inflight
+        self.pivot_skip = pivot_skip
+        self.p_pivot = p_pivot
+        self.p_timeout = p_timeout
+        self.commit_latency = commit_latency
+        self.gram_rsp_slack = gram_rsp_slack
+        self.ctrl_changed = False
+        self.ingress = Ingress(dut, self.rng)
+        self.gram = GramModel(self, "gram", GRAM_CMD, GRAM_RSP, unit_latency[0], unit_cap[0],
+                              p_ready, unit_interval[0])
+        self.inv = InvModel(self, "inv", INV_CMD, INV_RSP, unit_latency[1], unit_cap[1], p_ready,
+                            unit_interval[1])
+        self.wf = WformModel(self, unit_latency[2], unit_interval[2], p_ready)
+        self.cycle = 0
+        self.stats = dict(retired=0, ul=0, dl=0, max_latency_ul=0, max_inflight=0,
+                          max_dl_inflight=0, discards=0, commits=0, timeouts=0, max_dl_ahead=0,
+                          dl_issue_blocked_limit=0, dl_issue_blocked_gram=0,
+                          dl_issue_blocked_ul=0, max_dl_posted=0)
+        self.clear()
+
+    def clear(self):
+        self.ul_q = deque()
+        self.dl_q = deque()
+        self.issued = []
+        self.rob = deque()
+        self.gram_next = 0
+        self.inv_next = 0
+        self.form_next = 0
+        self.live = {}
+        self.dl_live = 0
+        self.gram_done_at = {}
+        self.inv_done_at = {}
+        self.rob_map = {}
+        self.forms_out = 0
+
+    def hslot_of_rob(self, rob):
+        return self.rob_map[rob].hslot
+
+    def set_ctrl(self):
+        self.dut.ctrl.value = CTRL.pack(enable=1, n_prb=273, pivot_thr=1000,
+                                        pivot_skip=self.pivot_skip, hold_timeout=5000,
+                                        dl_inflight=self.dl_inflight, dl_power=0)
+
+    async def start(self):
+        # the layouts in seq_types must match the package
+        for name, layout in (("job", JOB), ("gram_cmd", GRAM_CMD), ("gram_rsp", GRAM_RSP),
+                             ("inv_cmd", INV_CMD), ("inv_rsp", INV_RSP), ("wf_cmd", WF_CMD),
+                             ("wf_rsp", WF_RSP), ("evt", EVT), ("ctrl", CTRL)):
+            width = len(getattr(self.dut, name))
+            assert width == layout.width, f"{name} is {width} bits, layout has {layout.width}"
+        cocotb.start_soon(self.clock())
+        self.dut.rst_n.value = 0
+        self.set_ctrl()
+        self.drive_idle()
+        for _ in range(5):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+
+    async def clock(self):
+        await Clock(self.dut.clk, 10, unit="ns").start()
+
+    def drive_idle(self):
+        for name in ("job_valid", "gram_cmd_ready", "gram_rsp_valid", "inv_cmd_ready",
+                     "inv_rsp_valid", "wf_cmd_ready", "wf_rsp_valid"):
+            getattr(self.dut, name).value = 0
+        for name in ("job", "gram_rsp", "inv_rsp", "wf_rsp"):
+            getattr(self.dut, name).value = 0
+
+    # one cycle: drive at the falling edge, sample the settled values before the rising edge
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        if self.ctrl_changed:
+            self.set_ctrl()
+            self.ctrl_changed = False
+        self.ingress.drive(self.cycle)
+        self.gram.drive(self.cycle)
+        self.inv.drive(self.cycle)
+        self.wf.drive(self.cycle)
+        await ReadOnly()
+        self.check_cycle()
+
+    def busy(self):
+        return (self.ingress.schedule or self.ingress.presenting or self.live)
+
+    async def run(self, max_cycles):
+        limit = self.cycle + max_cycles
+        while self.busy():
+            assert self.cycle < limit, (
+                f"no progress: {len(self.live)} jobs live, rob {list(self.rob)}, "
+                f"posted ul {list(self.ul_q)} dl {list(self.dl_q)}")
+            await self.step()
+
+    # expected behaviour
+    def check_cycle(self):
+        dut = self.dut
+        cycle = self.cycle
+
+        # retire, in issue order
+        if val(dut.free_valid):
+            evt = EVT.unpack(val(dut.evt))
+            assert evt["retire"] == 1, "free without retire event"
+            assert self.rob, "retire with no job in flight"
+            job = self.rob.popleft()
+            hslot = val(dut.free_hslot)
+            assert hslot == job.hslot, f"cycle {cycle}: retired H slot {hslot}, expected {job}"
+            assert job.end_status is not None, f"{job} retired before its commit response"
+            assert evt["dir"] == job.dir and evt["group"] == job.fields["group"], (job, evt)
+            assert evt["latency"] == cycle - job.post_cycle, (
+                f"{job}: latency {evt['latency']}, expected {cycle - job.post_cycle}")
+            assert evt["pivot"] == job.pivot, (job, evt)
+            assert evt["timeout"] == int(job.end_status == WF_TIMEOUT), (job, evt)
+            del self.live[job.hslot]
+            self.ingress.release(job.hslot)
+            if job.dir == DIR_DL:
+                self.dl_live -= 1
+            else:
+                self.stats["max_latency_ul"] = max(self.stats["max_latency_ul"], evt["latency"])
+            self.stats["retired"] += 1
+            self.stats["ul" if job.dir == DIR_UL else "dl"] += 1
+        else:
+            assert EVT.unpack(val(dut.evt))["retire"] == 0, "retire event without free"
+
+        # issue rule
+        gram_pending = len(self.issued) - self.gram_next
+        expect = None
+        if self.ul_q:
+            expect = self.ul_q[0]
+            self.stats["dl_issue_blocked_ul"] += int(bool(self.dl_q))
+        elif self.dl_q:
+            if gram_pending:
+                self.stats["dl_issue_blocked_gram"] += 1
+            elif self.dl_live >= self.dl_inflight:
+                self.stats["dl_issue_blocked_limit"] += 1
+            else:
+                expect = self.dl_q[0]
+        issue = val(dut.issue_valid)
+        if expect is None:
+            assert not issue, f"cycle {cycle}: unexpected issue"
+        else:
+            assert issue, f"cycle {cycle}: {expect} not issued"
+            got = val(dut.issue_hslot)
+            assert got == expect.hslot, f"cycle {cycle}: issued H slot {got}, expected {expect}"
+            assert val(dut.issue_dl) == expect.dir
+            (self.ul_q if expect.dir == DIR_UL else self.dl_q).popleft()
+            expect.issue_cycle = cycle
+            self.issued.append(expect)
+            self.rob.append(expect)
+            if expect.dir == DIR_DL:
+                self.dl_live += 1
+                self.stats["max_dl_inflight"] = max(self.stats["max_dl_inflight"], self.dl_live)
+            assert self.dl_live <= self.dl_inflight
+
+        # gram commands in issue order
+        if val(dut.gram_cmd_valid) and val(dut.gram_cmd_ready):
+            cmd = GRAM_CMD.unpack(val(dut.gram_cmd))
+            assert self.gram_next < len(self.issued), "gram command before issue"
+            job = self.issued[self.gram_next]
+            self.gram_next += 1
+            assert cmd["hslot"] == job.hslot, f"cycle {cycle}: gram got {cmd}, expected {job}"
+            for name in ("dir", "layers", "reg_val"):
+                assert cmd[name] == job.fields[name], (name, cmd, job.fields)
+            self.rob_map[cmd["rob"]] = job
+            job.rob = cmd["rob"]
+            job.gram_sent = True
+            if job.dir == DIR_DL:
+                for other in list(self.ul_q) + self.issued[self.gram_next:]:
+                    if other.dir == DIR_UL:
+                        other.dl_gram_ahead += 1
+            else:
+                self.stats["max_dl_ahead"] = max(self.stats["max_dl_ahead"], job.dl_gram_ahead)
+                assert job.dl_gram_ahead <= 1, f"{job} waited behind {job.dl_gram_ahead} DL jobs"
+
+        # inv commands in issue order
+        if val(dut.inv_cmd_valid) and val(dut.inv_cmd_ready):
+            cmd = INV_CMD.unpack(val(dut.inv_cmd))
+            assert self.inv_next < self.gram_next, "inv command ahead of gram"
+            job = self.issued[self.inv_next]
+            self.inv_next += 1
+            assert cmd["rob"] == job.rob and cmd["layers"] == job.fields["layers"], (cmd, job)
+            job.inv_sent = True
+
+        # wform: forms in issue order, commit or discard at the head only
+        if val(dut.wf_cmd_valid) and val(dut.wf_cmd_ready):
+            cmd = WF_CMD.unpack(val(dut.wf_cmd))
+            if cmd["op"] == WF_FORM:
+                assert self.forms_out < FORM_LIMIT, f"cycle {cycle}: too many forms outstanding"
+                assert self.form_next < self.inv_next, "form ahead of inv"
+                job = self.issued[self.form_next]
+                self.form_next += 1
+                self.forms_out += 1
+                assert cmd["rob"] == job.rob, (cmd, job)
+                assert job.bexp is not None, f"{job}: form before the gram result"
+                assert job.pivot is not None, f"{job}: form before the inv result"
+                assert cmd["bexp"] == job.bexp, (cmd, job.bexp)
+                job.form_sent = True
+            else:
+                assert self.rob, "commit with no job"
+                job = self.rob[0]
+                assert cmd["rob"] == job.rob, (
+                    f"cycle {cycle}: end op for rob {cmd['rob']}, head is {job}")
+                assert job.form_sent and job.form_done and job.pivot is not None, job
+                assert not job.end_sent, f"{job} second commit"
+                expect_op = WF_DISCARD if (self.pivot_skip and job.pivot) else WF_COMMIT
+                assert cmd["op"] == expect_op, f"{job}: op {cmd['op']}, expected {expect_op}"
+                job.end_sent = True
+                job.end_op = cmd["op"]
+                self.stats["discards" if cmd["op"] == WF_DISCARD else "commits"] += 1
+            for name in ("hslot", "dir", "group", "layers", "reg_val", "slot", "symbol", "ver",
+                         "prev_ver"):
+                assert cmd[name] == job.fields[name], (name, cmd, job.fields)
+            assert cmd["bexp"] == job.bexp
+            assert cmd["pivot_flag"] == job.pivot and cmd["pivot_mask"] == job.pivot_mask
+
+        # write arbiter: one response a cycle, wform, then inv, then gram
+        wf_v, inv_v, gram_v = (val(dut.wf_rsp_valid), val(dut.inv_rsp_valid),
+                               val(dut.gram_rsp_valid))
+        expect_ready = (wf_v, inv_v and not wf_v, gram_v and not wf_v and not inv_v)
+        got_ready = (val(dut.wf_rsp_ready), val(dut.inv_rsp_ready), val(dut.gram_rsp_ready))
+        assert tuple(map(int, expect_ready)) == got_ready, (expect_ready, got_ready)
+        if wf_v and got_ready[0]:
+            rsp = WF_RSP.unpack(val(dut.wf_rsp))
+            job = self.rob_map[rsp["rob"]]
+            if rsp["op"] == WF_FORM:
+                job.form_done = True
+                self.forms_out -= 1
+            else:
+                job.end_status = rsp["status"]
+                self.stats["timeouts"] += int(rsp["status"] == WF_TIMEOUT)
+        if inv_v and got_ready[1]:
+            rsp = INV_RSP.unpack(val(dut.inv_rsp))
+            job = self.rob_map[rsp["rob"]]
+            job.pivot = rsp["pivot_flag"]
+            job.pivot_mask = rsp["pivot_mask"]
+        if gram_v and got_ready[2]:
+            rsp = GRAM_RSP.unpack(val(dut.gram_rsp))
+            self.rob_map[rsp["rob"]].bexp = rsp["bexp"]
+
+        # posting
+        assert val(dut.job_ready) == int(len(self.live) != NUM_JOB), (
+            f"cycle {cycle}: job_ready {val(dut.job_ready)} with {len(self.live)} jobs")
+        job = self.ingress.sample()
+        if job is not None:
+            assert job.hslot not in self.live
+            job.post_cycle = cycle
+            self.live[job.hslot] = job
+            (self.ul_q if job.dir == DIR_UL else self.dl_q).append(job)
+        self.stats["max_inflight"] = max(self.stats["max_inflight"], len(self.rob))
+        self.stats["max_dl_posted"] = max(self.stats["max_dl_posted"], len(self.dl_q))
+
+        self.gram.sample(cycle)
+        self.inv.sample(cycle)
+        self.wf.sample(cycle)
+
+    def finish(self):
+        assert not self.live and not self.rob
+        assert sorted(self.ingress.pool) == list(range(NUM_JOB)), "H slots not all returned"
+        self.dut._log.info("stats %s", self.stats)
+
+
+def random_schedule(rng, count, p_dl, gap):
+    cycle = 0
+    out = []
+    for _ in range(count):
+        cycle += rng.randint(*gap)
+        out.append((cycle, DIR_DL if rng.random() < p_dl else DIR_UL))
+    return out
+
+
+@cocotb.test()
+async def uplink_random(dut):
+    """Uplink only, random unit latencies, stalls and finish order."""
+    tb = Tb(dut, 11, gram_rsp_slack=80)
+    await tb.start()
+    tb.ingress.schedule.extend(random_schedule(tb.rng, 300, 0.0, (0, 30)))
+    await tb.run(60000)
+    tb.finish()
+    assert tb.stats["ul"] == 300
+
+
+@cocotb.test()
+async def mixed_random(dut):
+    """Uplink and downlink jobs mixed, in-flight limit 3, pivot skip on."""
+    tb = Tb(dut, 23, dl_inflight=3, pivot_skip=1, p_pivot=0.4, gram_rsp_slack=40)
+    await tb.start()
+    tb.ingress.schedule.extend(random_schedule(tb.rng, 400, 0.5, (0, 25)))
+    await tb.run(80000)
+    tb.finish()
+    assert tb.stats["dl"] > 100 and tb.stats["ul"] > 100
+    assert tb.stats["discards"] > 0 and tb.stats["max_dl_inflight"] == 3
+    assert tb.stats["dl_issue_blocked_limit"] > 0 and tb.stats["dl_issue_blocked_gram"] > 0
+    assert tb.stats["max_dl_ahead"] == 1
+
+
+@cocotb.test()
+async def downlink_burst(dut):
+    """Back-to-back downlink jobs with uplink jobs arriving among them, limit 1."""
+    tb = Tb(dut, 37, dl_inflight=1, p_ready=0.5)
+    await tb.start()
+    sched = [(0, DIR_DL)] * 12 + [(40 * i, DIR_UL) for i in range(1, 20)]
+    tb.ingress.schedule.extend(sorted(sched, key=lambda item: item[0]))
+    await tb.run(40000)
+    tb.finish()
+    assert tb.stats["max_dl_inflight"] == 1 and tb.stats["dl"] == 12
+
+
+@cocotb.test()
+async def downlink_limit_zero(dut):
+    """A limit of 0 holds downlink jobs posted while uplink jobs pass, a limit of 2 lets them go."""
+    tb = Tb(dut, 43, dl_inflight=0)
+    await tb.start()
+    sched = [(0, DIR_DL)] * 4 + [(20 * i, DIR_UL) for i in range(1, 30)]
+    tb.ingress.schedule.extend(sorted(sched, key=lambda item: item[0]))
+    for _ in range(3000):
+        await tb.step()
+    assert tb.stats["ul"] == 29 and tb.stats["dl"] == 0 and len(tb.dl_q) == 4
+    tb.dl_inflight = 2
+    tb.ctrl_changed = True
+    await tb.run(5000)
+    tb.finish()
+    assert tb.stats["dl"] == 4 and tb.stats["max_dl_inflight"] == 2
+
+
+@cocotb.test()
+async def pivot_commit(dut):
+    """With pivot skip clear, a raised pivot flag still commits."""
+    tb = Tb(dut, 41, pivot_skip=0, p_pivot=1.0)
+    await tb.start()
+    tb.ingress.schedule.extend(random_schedule(tb.rng, 60, 0.3, (0, 20)))
+    await tb.run(20000)
+    tb.finish()
+    assert tb.stats["discards"] == 0 and tb.stats["commits"] == 60
+
+
+@cocotb.test()
+async def full_rate_uplink(dut):
+    """A DMRS symbol of 69 groups at one per 190 cycles with the planned unit timing."""
+    tb = Tb(dut, 53, p_ready=1.0, p_timeout=0.0, unit_latency=((200, 200), (640, 640), (200, 200)),
+            unit_cap=(2, 5), unit_interval=(160, 160, 128), commit_latency=(20, 20))
+    await tb.start()
+    tb.ingress.schedule.extend((190 * i, DIR_UL) for i in range(69))
+    await tb.run(30000)
+    tb.finish()
+    dut._log.info("uplink latency max %d cycles, %d jobs in flight at most",
+                  tb.stats["max_latency_ul"], tb.stats["max_inflight"])
+    assert tb.stats["max_latency_ul"] <= 2000
+    assert tb.ingress.ready_low == 0
+
+
+@cocotb.test()
+async def full_rate_uplink_with_downlink(dut):
+    """The uplink symbol again, with a downlink job posted every fourth uplink group."""
+    tb = Tb(dut, 57, p_ready=1.0, p_timeout=0.0, unit_latency=((200, 200), (640, 640), (200, 200)),
+            unit_cap=(2, 5), unit_interval=(160, 160, 128), commit_latency=(20, 20))
+    await tb.start()
+    sched = ([(190 * i, DIR_UL) for i in range(69)]
+             + [(190 * i + 95, DIR_DL) for i in range(0, 69, 4)])
+    tb.ingress.schedule.extend(sorted(sched, key=lambda item: item[0]))
+    await tb.run(40000)
+    tb.finish()
+    dut._log.info("uplink latency max %d cycles with downlink jobs", tb.stats["max_latency_ul"])
+    assert tb.stats["dl"] == 18 and tb.stats["max_dl_ahead"] == 1
+    assert tb.stats["max_latency_ul"] <= 2000
+
+
+@cocotb.test()
+async def full_rate_srs(dut):
+    """A full-rate SRS symbol of downlink jobs under the default in-flight limit keeps up."""
+    tb = Tb(dut, 59, p_ready=1.0, p_timeout=0.0, unit_latency=((200, 200), (640, 640), (200, 200)),
+            unit_cap=(2, 5), unit_interval=(160, 160, 128), commit_latency=(20, 20))
+    await tb.start()
+    tb.ingress.schedule.extend((190 * i, DIR_DL) for i in range(69))
+    await tb.run(30000)
+    tb.finish()
+    dut._log.info("downlink backlog %d posted at most, %d in flight",
+                  tb.stats["max_dl_posted"], tb.stats["max_dl_inflight"])
+    assert tb.stats["max_dl_posted"] <= 1
+    assert tb.ingress.ready_low == 0
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with jobs at every stage, then a clean run; nothing is accepted during reset."""
+    tb = Tb(dut, 67, dl_inflight=4)
+    await tb.start()
+    tb.ingress.schedule.extend(random_schedule(tb.rng, 40, 0.4, (0, 10)))
+    for _ in range(300):
+        await tb.step()
+    assert tb.live, "reset should hit a busy sequencer"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    tb.drive_idle()
+    dut.job_valid.value = 1
+    dut.gram_rsp_valid.value = 1
+    dut.inv_rsp_valid.value = 1
+    dut.wf_rsp_valid.value = 1
+    for _ in range(4):
+        await ReadOnly()
+        for name in ("job_ready", "gram_rsp_ready", "inv_rsp_ready", "wf_rsp_ready",
+                     "gram_cmd_valid", "inv_cmd_valid", "wf_cmd_valid", "free_valid"):
+            assert val(getattr(dut, name)) == 0, f"{name} active during reset"
+        await FallingEdge(dut.clk)
+    tb.drive_idle()
+    dut.rst_n.value = 1
+    tb.ingress.reset()
+    for unit in (tb.gram, tb.inv, tb.wf):
+        unit.reset()
+    tb.clear()
+    tb.cycle += 1
+    retired_before = tb.stats["retired"]
+
+    # a job offered as reset ends is taken at the second clock edge, not the first
+    tb.ingress.schedule.append((tb.cycle, DIR_UL))
+    tb.ingress.drive(tb.cycle)
+    await ReadOnly()
+    assert val(dut.job_valid) == 1 and val(dut.job_ready) == 0, "job taken at the first edge"
+    tb.ingress.schedule.extend((tb.cycle + c, d) for c, d in
+                               random_schedule(tb.rng, 80, 0.4, (0, 15)))
+    await tb.run(30000)
+    tb.finish()
+    assert tb.stats["retired"] - retired_before == 81
+
+
+@cocotb.test()
+async def single_job_timing(dut):
+    """Pipeline timing of one job when every unit answers in the cycle after its command."""
+    tb = Tb(dut, 71, p_ready=1.0, p_timeout=0.0, p_pivot=0.0, unit_latency=((1, 1), (1, 1), (1, 1)),
+            commit_latency=(1, 1))
+    await tb.start()
+    await tb.step()
+    tb.ingress.schedule.append((tb.cycle + 1, DIR_UL))
+    events = {}
+    names = [("post", lambda: val(dut.job_valid) and val(dut.job_ready)),
+             ("issue", lambda: val(dut.issue_valid)),
+             ("gram_cmd", lambda: val(dut.gram_cmd_valid) and val(dut.gram_cmd_ready)),
+             ("gram_rsp", lambda: val(dut.gram_rsp_valid) and val(dut.gram_rsp_ready)),
+             ("inv_cmd", lambda: val(dut.inv_cmd_valid) and val(dut.inv_cmd_ready)),
+             ("inv_rsp", lambda: val(dut.inv_rsp_valid) and val(dut.inv_rsp_ready)),
+             ("form_cmd", lambda: val(dut.wf_cmd_valid) and val(dut.wf_cmd_ready)
+              and WF_CMD.unpack(val(dut.wf_cmd))["op"] == WF_FORM),
+             ("form_rsp", lambda: val(dut.wf_rsp_valid) and val(dut.wf_rsp_ready)
+              and WF_RSP.unpack(val(dut.wf_rsp))["op"] == WF_FORM),
+             ("commit_cmd", lambda: val(dut.wf_cmd_valid) and val(dut.wf_cmd_ready)
+              and WF_CMD.unpack(val(dut.wf_cmd))["op"] == WF_COMMIT),
+             ("commit_rsp", lambda: val(dut.wf_rsp_valid) and val(dut.wf_rsp_ready)
+              and WF_RSP.unpack(val(dut.wf_rsp))["op"] == WF_COMMIT),
+             ("retire", lambda: val(dut.free_valid))]
+    while tb.busy():
+        assert tb.cycle < 200
+        await FallingEdge(dut.clk)
+        tb.cycle += 1
+        tb.ingress.drive(tb.cycle)
+        tb.gram.drive(tb.cycle)
+        tb.inv.drive(tb.cycle)
+        tb.wf.drive(tb.cycle)
+        await ReadOnly()
+        for name, seen in names:
+            if seen() and name not in events:
+                events[name] = tb.cycle
+        tb.check_cycle()
+    tb.finish()
+    start = events["post"]
+    got = {name: events[name] - start for name, _ in names}
+    dut._log.info("job timing %s", got)
+
+    # the stage rules of the manual's timing table, with every ready high
+    expect = dict(issue=got["post"] + 1)
+    expect["gram_cmd"] = expect["issue"] + 3
+    expect["inv_cmd"] = got["gram_cmd"] + 3
+    expect["form_cmd"] = max(got["inv_cmd"], got["gram_rsp"], got["inv_rsp"]) + 3
+    expect["commit_cmd"] = max(got["form_cmd"] + 4, got["form_rsp"] + 3)
+    expect["retire"] = got["commit_rsp"] + 3
+    for name, cycle in expect.items():
+        assert got[name] == cycle, f"{name} in cycle {got[name]}, expected {cycle}"

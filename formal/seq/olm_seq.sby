@@ -1,0 +1,34 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+bmc: mode bmc
+bmc: depth 42
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+prove: read_slang --no-synthesis-define -D FORMAL olm_pkg.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal
+cover: read_slang --no-synthesis-define -D FORMAL olm_pkg.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal
+bmc: read_slang --no-synthesis-define -D FORMAL -D PORT_CHECKS olm_pkg.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal -G JOBS=2
+prep -top olm_seq_formal
+
+[files]
+rtl/common/olm_pkg.sv
+rtl/seq/olm_seq_pkg.sv
+rtl/seq/olm_seq_ucode.sv
+rtl/seq/olm_seq_issue.sv
+rtl/seq/olm_seq_rob.sv
+rtl/seq/olm_seq_desc.sv
+rtl/seq/olm_seq.sv
+formal/seq/olm_seq_formal_pkg.sv
+formal/seq/olm_seq_formal.sv

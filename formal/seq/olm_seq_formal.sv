@@ -1,0 +1,208 @@
+module olm_seq_formal
+  import olm_pkg::cfg_t;
+  import olm_pkg::CFG_DEFAULT;
+  import olm_pkg::ctrl_t;
+  import olm_pkg::JOB_W;
+  import olm_pkg::WF_FORM;
+  import olm_pkg::wform_rsp_t;
+  import olm_seq_formal_pkg::*;
+#(
+    parameter int unsigned JOBS = 4
+) (
+    input logic       clk,
+    input ctrl_t      ctrl_in,
+    input logic       job_valid,
+    input job_t       job,
+    input logic       gram_cmd_ready,
+    input logic       gram_rsp_valid,
+    input gram_rsp_t  gram_rsp,
+    input logic       inv_cmd_ready,
+    input logic       inv_rsp_valid,
+    input inv_rsp_t   inv_rsp,
+    input logic       wf_cmd_ready,
+    input logic       wf_rsp_valid,
+    input wform_rsp_t wf_rsp
+);
+
+  function automatic cfg_t small_cfg();
+    cfg_t cfg;
+    cfg = CFG_DEFAULT;
+    cfg.num_job = JOBS;
+    return cfg;
+  endfunction
+
+  localparam cfg_t CFG = small_cfg();
+  localparam int unsigned N = CFG.num_job;
+  localparam int unsigned IW = $clog2(N);
+
+  // reset in the first cycle, then never again
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  // run-time control is static while traffic runs
+  ctrl_t ctrl;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl <= ctrl_in;
+    end
+  end
+
+  logic                   job_ready;
+  logic                   free_valid;
+  logic       [JOB_W-1:0] free_hslot;
+  logic                   gram_cmd_valid;
+  gram_cmd_t              gram_cmd;
+  logic                   gram_rsp_ready;
+  logic                   inv_cmd_valid;
+  inv_cmd_t               inv_cmd;
+  logic                   inv_rsp_ready;
+  logic                   wf_cmd_valid;
+  wform_cmd_t             wf_cmd;
+  logic                   wf_rsp_ready;
+  seq_evt_t               evt;
+
+  olm_seq #(
+      .CFG       (CFG),
+      .JOB_T     (job_t),
+      .GRAM_CMD_T(gram_cmd_t),
+      .GRAM_RSP_T(gram_rsp_t),
+      .INV_CMD_T (inv_cmd_t),
+      .INV_RSP_T (inv_rsp_t),
+      .WF_CMD_T  (wform_cmd_t),
+      .WF_RSP_T  (wform_rsp_t),
+      .EVT_T     (seq_evt_t)
+  ) u_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl          (ctrl),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready),
+      .job           (job),
+      .free_valid    (free_valid),
+      .free_hslot    (free_hslot),
+      .gram_cmd_valid(gram_cmd_valid),
+      .gram_cmd_ready(gram_cmd_ready),
+      .gram_cmd      (gram_cmd),
+      .gram_rsp_valid(gram_rsp_valid),
+      .gram_rsp_ready(gram_rsp_ready),
+      .gram_rsp      (gram_rsp),
+      .inv_cmd_valid (inv_cmd_valid),
+      .inv_cmd_ready (inv_cmd_ready),
+      .inv_cmd       (inv_cmd),
+      .inv_rsp_valid (inv_rsp_valid),
+      .inv_rsp_ready (inv_rsp_ready),
+      .inv_rsp       (inv_rsp),
+      .wf_cmd_valid  (wf_cmd_valid),
+      .wf_cmd_ready  (wf_cmd_ready),
+      .wf_cmd        (wf_cmd),
+      .wf_rsp_valid  (wf_rsp_valid),
+      .wf_rsp_ready  (wf_rsp_ready),
+      .wf_rsp        (wf_rsp),
+      .evt           (evt)
+  );
+
+  // reachability: a job retires, and a downlink job retires behind an uplink job
+  logic ul_retired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ul_retired <= 1'b0;
+    end else if (evt.retire && !evt.dir) begin
+      ul_retired <= 1'b1;
+    end
+  end
+
+  c_retire :
+  cover property (@(posedge clk) rst_n && free_valid);
+  c_mixed :
+  cover property (@(posedge clk) rst_n && evt.retire && evt.dir && ul_retired);
+
+`ifdef PORT_CHECKS
+  // live H slots as seen at the ports
+  logic         post;
+  logic [N-1:0] hslot_live;
+
+  assign post = job_valid && job_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hslot_live <= '0;
+    end else begin
+      if (post) begin
+        hslot_live[job.hslot[IW-1:0]] <= 1'b1;
+      end
+      if (free_valid) begin
+        hslot_live[free_hslot[IW-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // order seen at the ports: H slots retire in gram command order and, per direction, in post
+  // order, and a commit or discard names the oldest job
+  logic                   gram_sent;
+  logic                   end_sent;
+  logic [JOB_W-1:0]       sent_order   [N];
+  logic [     IW:0]       sent_wr;
+  logic [     IW:0]       sent_rd;
+  logic [JOB_W-1:0]       post_order   [2] [N];
+  logic [      1:0][IW:0] post_wr;
+  logic [      1:0][IW:0] post_rd;
+  logic [    N-1:0]       hslot_dir;
+  logic                   free_dir;
+  logic [JOB_W-1:0]       sent_head;
+  logic [JOB_W-1:0]       post_head;
+  logic [     IW:0]       post_wr_free;
+  logic [     IW:0]       post_rd_free;
+
+  assign gram_sent    = gram_cmd_valid && gram_cmd_ready;
+  assign end_sent     = wf_cmd_valid && wf_cmd_ready && (wf_cmd.op != WF_FORM);
+  assign free_dir     = hslot_dir[free_hslot[IW-1:0]];
+  assign sent_head    = sent_order[sent_rd[IW-1:0]];
+  assign post_wr_free = post_wr[free_dir];
+  assign post_rd_free = post_rd[free_dir];
+  assign post_head    = post_order[free_dir][post_rd_free[IW-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_wr <= '0;
+      sent_rd <= '0;
+      post_wr <= '0;
+      post_rd <= '0;
+    end else begin
+      if (gram_sent) begin
+        sent_order[sent_wr[IW-1:0]] <= gram_cmd.hslot;
+        sent_wr <= sent_wr + 1'b1;
+      end
+      if (free_valid) begin
+        sent_rd <= sent_rd + 1'b1;
+        post_rd[free_dir] <= post_rd[free_dir] + 1'b1;
+      end
+      if (post) begin
+        post_order[job.dir][post_wr[job.dir][IW-1:0]] <= job.hslot;
+        post_wr[job.dir] <= post_wr[job.dir] + 1'b1;
+        hslot_dir[job.hslot[IW-1:0]] <= job.dir;
+      end
+    end
+  end
+
+  p_free_live :
+  assert property (@(posedge clk)
+    !rst_n || !free_valid || ((32'(free_hslot) < N) && hslot_live[free_hslot[IW-1:0]]));
+  p_retire_issue_order :
+  assert property (@(posedge clk)
+    !rst_n || !free_valid || ((sent_wr != sent_rd) && (free_hslot == sent_head)));
+  p_retire_post_order :
+  assert property (@(posedge clk)
+    !rst_n || !free_valid || ((post_wr_free != post_rd_free) && (free_hslot == post_head)));
+  p_end_at_head :
+  assert property (@(posedge clk)
+    !rst_n || !end_sent || ((sent_wr != sent_rd) && (wf_cmd.hslot == sent_head)));
+  p_event :
+  assert property (@(posedge clk) !rst_n || (evt.retire == free_valid));
+`endif
+
+endmodule

@@ -1,0 +1,1015 @@
+module olm_seq
+  import olm_pkg::*;
+  import olm_seq_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type JOB_T = job_t,
+    parameter type GRAM_CMD_T = gram_cmd_t,
+    parameter type GRAM_RSP_T = gram_rsp_t,
+    parameter type INV_CMD_T = inv_cmd_t,
+    parameter type INV_RSP_T = inv_rsp_t,
+    parameter type WF_CMD_T = wform_cmd_t,
+    parameter type WF_RSP_T = wform_rsp_t,
+    parameter type EVT_T = seq_evt_t,
+    parameter int unsigned WF_FORM_DEPTH = 4
+) (
+    input logic  clk,
+    input logic  rst_n,
+    input ctrl_t ctrl,
+
+    // jobs from ingress
+    input  logic             job_valid,
+    output logic             job_ready,
+    input  JOB_T             job,
+    output logic             free_valid,
+    output logic [JOB_W-1:0] free_hslot,
+
+    // gram
+    output logic      gram_cmd_valid,
+    input  logic      gram_cmd_ready,
+    output GRAM_CMD_T gram_cmd,
+    input  logic      gram_rsp_valid,
+    output logic      gram_rsp_ready,
+    input  GRAM_RSP_T gram_rsp,
+
+    // inv
+    output logic     inv_cmd_valid,
+    input  logic     inv_cmd_ready,
+    output INV_CMD_T inv_cmd,
+    input  logic     inv_rsp_valid,
+    output logic     inv_rsp_ready,
+    input  INV_RSP_T inv_rsp,
+
+    // wform
+    output logic    wf_cmd_valid,
+    input  logic    wf_cmd_ready,
+    output WF_CMD_T wf_cmd,
+    input  logic    wf_rsp_valid,
+    output logic    wf_rsp_ready,
+    input  WF_RSP_T wf_rsp,
+
+    output EVT_T evt
+);
+
+  localparam int unsigned N = CFG.num_job;
+  localparam int unsigned IW = $clog2(N);
+  localparam int unsigned PW = IW + 1;
+  localparam int unsigned CW = $clog2(N + 1);
+  localparam int unsigned STAMP_W = $bits(evt.latency);
+  localparam int unsigned BW = $clog2(WF_FORM_DEPTH + 1);
+  localparam int unsigned ROM_PORTS = 5;
+
+  // ready ports open one cycle after reset, so nothing is accepted while reset is active
+  logic running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  // cycle count for the job latency
+  logic [STAMP_W-1:0] now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  // issue
+  logic               issue_valid;
+  logic [     IW-1:0] issue_hslot;
+  logic               issue_dl;
+  JOB_T               slot_job    [N];
+  logic [STAMP_W-1:0] slot_stamp  [N];
+  logic               gram_idle;
+  logic               dl_room;
+  logic [     CW-1:0] dl_count;
+  logic               retire;
+  logic [     CW-1:0] rob_count;
+
+  olm_seq_issue #(
+      .CFG    (CFG),
+      .JOB_T  (JOB_T),
+      .STAMP_W(STAMP_W)
+  ) u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .running    (running),
+      .job_valid  (job_valid),
+      .job_ready  (job_ready),
+      .job        (job),
+      .now        (now),
+      .retire     (retire),
+      .rob_count  (rob_count),
+      .gram_idle  (gram_idle),
+      .dl_room    (dl_room),
+      .issue_valid(issue_valid),
+      .issue_hslot(issue_hslot),
+      .issue_dl   (issue_dl),
+      .slot_job   (slot_job),
+      .slot_stamp (slot_stamp)
+  );
+
+  // reorder table
+  logic [PW-1:0] head;
+  logic [PW-1:0] tail;
+  logic          rob_empty;
+  logic          rob_full;
+  logic [IW-1:0] head_idx;
+
+  olm_seq_rob #(
+      .CFG(CFG)
+  ) u_rob (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .alloc (issue_valid),
+      .retire(retire),
+      .head  (head),
+      .tail  (tail),
+      .empty (rob_empty),
+      .full  (rob_full)
+  );
+
+  assign head_idx  = head[IW-1:0];
+  assign rob_count = CW'(PW'(tail - head));
+
+  // descriptor file
+  logic               wr_valid;
+  unit_e              wr_unit;
+  logic      [IW-1:0] wr_idx;
+  GRAM_RSP_T          wr_gram;
+  INV_RSP_T           wr_inv;
+  WF_RSP_T            wr_wf;
+  logic      [IW-1:0] d_hslot   [N];
+  GRAM_RSP_T          d_gram    [N];
+  INV_RSP_T           d_inv     [N];
+  logic               d_timeout [N];
+  logic      [ N-1:0] gram_done;
+  logic      [ N-1:0] inv_done;
+  logic      [ N-1:0] form_done;
+  logic      [ N-1:0] end_done;
+
+  olm_seq_desc #(
+      .CFG       (CFG),
+      .GRAM_RSP_T(GRAM_RSP_T),
+      .INV_RSP_T (INV_RSP_T),
+      .WF_RSP_T  (WF_RSP_T)
+  ) u_desc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc      (issue_valid),
+      .alloc_idx  (tail[IW-1:0]),
+      .alloc_hslot(issue_hslot),
+      .wr_valid   (wr_valid),
+      .wr_unit    (wr_unit),
+      .wr_idx     (wr_idx),
+      .wr_gram    (wr_gram),
+      .wr_inv     (wr_inv),
+      .wr_wf      (wr_wf),
+      .hslot      (d_hslot),
+      .gram_res   (d_gram),
+      .inv_res    (d_inv),
+      .timeout    (d_timeout),
+      .gram_done  (gram_done),
+      .inv_done   (inv_done),
+      .form_done  (form_done),
+      .end_done   (end_done)
+  );
+
+  // jobs seen through their H slots
+  logic [IW-1:0] gram_stage_idx;
+  logic [IW-1:0] inv_stage_idx;
+  logic [IW-1:0] wf_idx;
+  JOB_T          wf_job;
+  assign wf_job = slot_job[d_hslot[wf_idx]];
+
+  // microcode
+  logic               rom_dir [ROM_PORTS];
+  logic    [PC_W-1:0] rom_pc  [ROM_PORTS];
+  uinstr_t            rom_word[ROM_PORTS];
+
+  olm_seq_ucode #(
+      .PORTS(ROM_PORTS)
+  ) u_ucode (
+      .dir  (rom_dir),
+      .pc   (rom_pc),
+      .instr(rom_word)
+  );
+
+  function automatic logic operands_ready(
+      input need_t need, input logic [IW-1:0] idx, input logic [N-1:0] gram_flags,
+      input logic [N-1:0] inv_flags, input logic [N-1:0] form_flags, input logic [IW-1:0] head_at);
+    return (!need.gram || gram_flags[idx]) && (!need.inv || inv_flags[idx]) &&
+        (!need.form || form_flags[idx]) && (!need.head || (idx == head_at));
+  endfunction
+
+  // gram lane
+  logic  [PW-1:0] gram_fetch_ptr;
+  logic  [PW-1:0] gram_sent_ptr;
+  logic           gram_stage_valid;
+  need_t          gram_stage_need;
+  unit_e          gram_stage_unit;
+  logic           gram_fetch;
+  logic           gram_go;
+  logic           gram_sent;
+
+  assign rom_dir[0] = slot_job[d_hslot[gram_fetch_ptr[IW-1:0]]].dir;
+  assign rom_pc[0] = PC_GRAM;
+
+  assign gram_sent = gram_cmd_valid && gram_cmd_ready;
+  assign gram_go = gram_stage_valid && (!gram_cmd_valid || gram_cmd_ready) && operands_ready(
+      gram_stage_need, gram_stage_idx, gram_done, inv_done, form_done, head_idx
+  );
+  assign gram_fetch = (gram_fetch_ptr != tail) && (!gram_stage_valid || gram_go);
+  assign gram_idle = (gram_sent_ptr == tail);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_fetch_ptr   <= '0;
+      gram_sent_ptr    <= '0;
+      gram_stage_valid <= 1'b0;
+      gram_cmd_valid   <= 1'b0;
+    end else begin
+      if (gram_fetch) begin
+        gram_fetch_ptr <= gram_fetch_ptr + 1'b1;
+      end
+      if (gram_sent) begin
+        gram_sent_ptr <= gram_sent_ptr + 1'b1;
+      end
+      if (gram_fetch) begin
+        gram_stage_valid <= 1'b1;
+      end else if (gram_go) begin
+        gram_stage_valid <= 1'b0;
+      end
+      if (gram_go) begin
+        gram_cmd_valid <= 1'b1;
+      end else if (gram_sent) begin
+        gram_cmd_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gram_fetch) begin
+      gram_stage_idx  <= gram_fetch_ptr[IW-1:0];
+      gram_stage_need <= rom_word[0].need;
+      gram_stage_unit <= rom_word[0].unit;
+    end
+    if (gram_go) begin
+      gram_cmd         <= '0;
+      gram_cmd.rob     <= JOB_W'(gram_stage_idx);
+      gram_cmd.hslot   <= slot_job[d_hslot[gram_stage_idx]].hslot;
+      gram_cmd.dir     <= slot_job[d_hslot[gram_stage_idx]].dir;
+      gram_cmd.layers  <= slot_job[d_hslot[gram_stage_idx]].layers;
+      gram_cmd.reg_val <= slot_job[d_hslot[gram_stage_idx]].reg_val;
+    end
+  end
+
+  // inv lane
+  logic  [PW-1:0] inv_fetch_ptr;
+  logic  [PW-1:0] inv_sent_ptr;
+  logic           inv_stage_valid;
+  need_t          inv_stage_need;
+  unit_e          inv_stage_unit;
+  logic           inv_fetch;
+  logic           inv_go;
+  logic           inv_sent;
+
+  assign rom_dir[1] = slot_job[d_hslot[inv_fetch_ptr[IW-1:0]]].dir;
+  assign rom_pc[1] = PC_INV;
+
+  assign inv_sent = inv_cmd_valid && inv_cmd_ready;
+  assign inv_go = inv_stage_valid && (!inv_cmd_valid || inv_cmd_ready) && operands_ready(
+      inv_stage_need, inv_stage_idx, gram_done, inv_done, form_done, head_idx
+  );
+  assign inv_fetch = (inv_fetch_ptr != gram_sent_ptr) && (!inv_stage_valid || inv_go);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_fetch_ptr   <= '0;
+      inv_sent_ptr    <= '0;
+      inv_stage_valid <= 1'b0;
+      inv_cmd_valid   <= 1'b0;
+    end else begin
+      if (inv_fetch) begin
+        inv_fetch_ptr <= inv_fetch_ptr + 1'b1;
+      end
+      if (inv_sent) begin
+        inv_sent_ptr <= inv_sent_ptr + 1'b1;
+      end
+      if (inv_fetch) begin
+        inv_stage_valid <= 1'b1;
+      end else if (inv_go) begin
+        inv_stage_valid <= 1'b0;
+      end
+      if (inv_go) begin
+        inv_cmd_valid <= 1'b1;
+      end else if (inv_sent) begin
+        inv_cmd_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inv_fetch) begin
+      inv_stage_idx  <= inv_fetch_ptr[IW-1:0];
+      inv_stage_need <= rom_word[1].need;
+      inv_stage_unit <= rom_word[1].unit;
+    end
+    if (inv_go) begin
+      inv_cmd        <= '0;
+      inv_cmd.rob    <= JOB_W'(inv_stage_idx);
+      inv_cmd.layers <= slot_job[d_hslot[inv_stage_idx]].layers;
+    end
+  end
+
+  // form lane and the head lane share the wform port
+  logic   [PW-1:0] form_fetch_ptr;
+  logic   [PW-1:0] form_sent_ptr;
+  logic            form_stage_valid;
+  logic   [IW-1:0] form_stage_idx;
+  need_t           form_stage_need;
+  unit_e           form_stage_unit;
+  wf_op_e          form_stage_op;
+  logic            form_fetch;
+  logic            form_go;
+  logic            wf_sent;
+  logic            wf_load;
+  logic   [BW-1:0] forms_out;
+  logic            end_go;
+  logic            end_rsp;
+  logic            form_rsp;
+
+  assign rom_dir[2] = slot_job[d_hslot[form_fetch_ptr[IW-1:0]]].dir;
+  assign rom_pc[2] = PC_FORM;
+
+  // a form is offered only while the form queue of olm_wform has room, so a form held on the
+  // port can never block the commit that frees a result buffer
+  assign wf_sent = wf_cmd_valid && wf_cmd_ready;
+  assign wf_load = !wf_cmd_valid || wf_cmd_ready;
+  assign form_go    = form_stage_valid && wf_load && !end_go && (forms_out < BW'(WF_FORM_DEPTH)) &&
+      operands_ready(
+      form_stage_need, form_stage_idx, gram_done, inv_done, form_done, head_idx
+  );
+  assign form_fetch = (form_fetch_ptr != inv_sent_ptr) && (!form_stage_valid || form_go);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      form_fetch_ptr   <= '0;
+      form_sent_ptr    <= '0;
+      form_stage_valid <= 1'b0;
+      wf_cmd_valid     <= 1'b0;
+      forms_out        <= '0;
+    end else begin
+      if (form_fetch) begin
+        form_fetch_ptr <= form_fetch_ptr + 1'b1;
+      end
+      if (wf_sent && (wf_cmd.op == WF_FORM)) begin
+        form_sent_ptr <= form_sent_ptr + 1'b1;
+      end
+      if (form_fetch) begin
+        form_stage_valid <= 1'b1;
+      end else if (form_go) begin
+        form_stage_valid <= 1'b0;
+      end
+      if (form_go || end_go) begin
+        wf_cmd_valid <= 1'b1;
+      end else if (wf_sent) begin
+        wf_cmd_valid <= 1'b0;
+      end
+      forms_out <= forms_out + BW'(form_go) - BW'(form_rsp);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (form_fetch) begin
+      form_stage_idx  <= form_fetch_ptr[IW-1:0];
+      form_stage_need <= rom_word[2].need;
+      form_stage_unit <= rom_word[2].unit;
+      form_stage_op   <= rom_word[2].op;
+    end
+  end
+
+  // head lane: branch on the pivot flag, then commit or discard
+  end_state_e end_state;
+  uinstr_t    end_instr;
+  logic       end_start;
+  logic       end_branch;
+  logic       taken;
+
+  assign end_start = (end_state == END_IDLE) && !rob_empty && (head != form_sent_ptr);
+  assign end_branch = (end_state == END_BRANCH) && operands_ready(
+      end_instr.need, head_idx, gram_done, inv_done, form_done, head_idx
+  );
+  assign end_go = (end_state == END_CMD) && wf_load && operands_ready(
+      end_instr.need, head_idx, gram_done, inv_done, form_done, head_idx
+  );
+  assign taken = end_instr.branch && ctrl.pivot_skip && d_inv[head_idx].pivot_flag;
+
+  assign rom_dir[3] = slot_job[d_hslot[head_idx]].dir;
+  assign rom_pc[3] = PC_BRANCH;
+  assign rom_dir[4] = slot_job[d_hslot[head_idx]].dir;
+  assign rom_pc[4] = taken ? end_instr.target : PC_BRANCH + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_state <= END_IDLE;
+    end else begin
+      unique case (end_state)
+        END_IDLE:   if (end_start) end_state <= END_BRANCH;
+        END_BRANCH: if (end_branch) end_state <= END_CMD;
+        END_CMD:    if (end_go) end_state <= END_WAIT;
+        END_WAIT:   if (retire) end_state <= END_IDLE;
+        default:    end_state <= END_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (end_start) begin
+      end_instr <= rom_word[3];
+    end else if (end_branch) begin
+      end_instr <= rom_word[4];
+    end
+  end
+
+  // wform command, head first
+  assign wf_idx = end_go ? head_idx : form_stage_idx;
+
+  always_ff @(posedge clk) begin
+    if (end_go || form_go) begin
+      wf_cmd            <= '0;
+      wf_cmd.rob        <= JOB_W'(wf_idx);
+      wf_cmd.op         <= end_go ? end_instr.op : form_stage_op;
+      wf_cmd.hslot      <= wf_job.hslot;
+      wf_cmd.dir        <= wf_job.dir;
+      wf_cmd.group      <= wf_job.group;
+      wf_cmd.layers     <= wf_job.layers;
+      wf_cmd.reg_val    <= wf_job.reg_val;
+      wf_cmd.bexp       <= d_gram[wf_idx].bexp;
+      wf_cmd.slot       <= wf_job.slot;
+      wf_cmd.symbol     <= wf_job.symbol;
+      wf_cmd.ver        <= wf_job.ver;
+      wf_cmd.prev_ver   <= wf_job.prev_ver;
+      wf_cmd.pivot_flag <= d_inv[wf_idx].pivot_flag;
+      wf_cmd.pivot_mask <= d_inv[wf_idx].pivot_mask;
+    end
+  end
+
+  // write arbiter, one response a cycle, wform first
+  logic grant_gram;
+  logic grant_inv;
+  logic grant_wf;
+
+  assign grant_wf       = running && wf_rsp_valid;
+  assign grant_inv      = running && inv_rsp_valid && !wf_rsp_valid;
+  assign grant_gram     = running && gram_rsp_valid && !wf_rsp_valid && !inv_rsp_valid;
+  assign wf_rsp_ready   = grant_wf;
+  assign inv_rsp_ready  = grant_inv;
+  assign gram_rsp_ready = grant_gram;
+  assign end_rsp        = grant_wf && (wf_rsp.op != WF_FORM);
+  assign form_rsp       = grant_wf && (wf_rsp.op == WF_FORM);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid <= 1'b0;
+    end else begin
+      wr_valid <= grant_wf || grant_inv || grant_gram;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_wf) begin
+      wr_unit <= UNIT_WFORM;
+      wr_idx  <= wf_rsp.rob[IW-1:0];
+    end else if (grant_inv) begin
+      wr_unit <= UNIT_INV;
+      wr_idx  <= inv_rsp.rob[IW-1:0];
+    end else begin
+      wr_unit <= UNIT_GRAM;
+      wr_idx  <= gram_rsp.rob[IW-1:0];
+    end
+    wr_gram <= gram_rsp;
+    wr_inv  <= inv_rsp;
+    wr_wf   <= wf_rsp;
+  end
+
+  // retire
+  logic                        head_dl;
+  logic                        retire_dir;
+  logic [$bits(evt.group)-1:0] retire_group;
+  logic [         STAMP_W-1:0] retire_cycles;
+  logic                        retire_pivot;
+  logic                        retire_tmo;
+
+  assign retire  = (end_state == END_WAIT) && end_done[head_idx];
+  assign head_dl = (slot_job[d_hslot[head_idx]].dir == DIR_DL);
+  assign dl_room = 32'(dl_count) < 32'(ctrl.dl_inflight);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_count   <= '0;
+      free_valid <= 1'b0;
+    end else begin
+      dl_count   <= dl_count + CW'(issue_valid && issue_dl) - CW'(retire && head_dl);
+      free_valid <= retire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire) begin
+      free_hslot    <= slot_job[d_hslot[head_idx]].hslot;
+      retire_dir    <= slot_job[d_hslot[head_idx]].dir;
+      retire_group  <= slot_job[d_hslot[head_idx]].group;
+      retire_cycles <= now - slot_stamp[d_hslot[head_idx]] + 1'b1;
+      retire_pivot  <= d_inv[head_idx].pivot_flag;
+      retire_tmo    <= d_timeout[head_idx];
+    end
+  end
+
+  always_comb begin
+    evt         = '0;
+    evt.retire  = free_valid;
+    evt.dir     = retire_dir;
+    evt.group   = retire_group;
+    evt.latency = retire_cycles;
+    evt.pivot   = retire_pivot;
+    evt.timeout = retire_tmo;
+  end
+
+  logic unused_ctrl;
+  assign unused_ctrl = ^{ctrl.enable, ctrl.n_prb, ctrl.pivot_thr, ctrl.hold_timeout, ctrl.dl_power};
+
+`ifndef SYNTHESIS
+  // per-entry program step and outstanding commands, for the checks only
+  localparam int unsigned HSLOTS = 2 ** JOB_W;
+
+  logic [       2:0] step       [N];
+  logic [     N-1:0] gram_out;
+  logic [     N-1:0] inv_out;
+  logic [     N-1:0] form_out;
+  logic [     N-1:0] end_out;
+  logic [HSLOTS-1:0] hslot_live;
+  logic [    IW-1:0] gram_rob;
+  logic [    IW-1:0] inv_rob;
+  logic [    IW-1:0] wf_rob;
+  logic              form_sent;
+  logic              end_sent;
+  logic              post;
+  logic [       2:0] step_head;
+  logic [       2:0] step_gram;
+  logic [       2:0] step_inv;
+  logic [       2:0] step_wf;
+
+  assign gram_rob  = gram_cmd.rob[IW-1:0];
+  assign inv_rob   = inv_cmd.rob[IW-1:0];
+  assign wf_rob    = wf_cmd.rob[IW-1:0];
+  assign form_sent = wf_sent && (wf_cmd.op == WF_FORM);
+  assign end_sent  = wf_sent && (wf_cmd.op != WF_FORM);
+  assign post      = job_valid && job_ready;
+  assign step_head = step[head_idx];
+  assign step_gram = step[gram_rob];
+  assign step_inv  = step[inv_rob];
+  assign step_wf   = step[wf_rob];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_out   <= '0;
+      inv_out    <= '0;
+      form_out   <= '0;
+      end_out    <= '0;
+      hslot_live <= '0;
+      for (int i = 0; i < N; i++) begin
+        step[i] <= '0;
+      end
+    end else begin
+      if (issue_valid) begin
+        step[tail[IW-1:0]] <= 3'd0;
+      end
+      if (gram_sent) begin
+        step[gram_rob]     <= 3'd1;
+        gram_out[gram_rob] <= 1'b1;
+      end
+      if (inv_sent) begin
+        step[inv_rob]    <= 3'd2;
+        inv_out[inv_rob] <= 1'b1;
+      end
+      if (form_sent) begin
+        step[wf_rob]     <= 3'd3;
+        form_out[wf_rob] <= 1'b1;
+      end
+      if (end_sent) begin
+        step[wf_rob]    <= 3'd4;
+        end_out[wf_rob] <= 1'b1;
+      end
+      if (grant_gram) begin
+        gram_out[gram_rsp.rob[IW-1:0]] <= 1'b0;
+      end
+      if (grant_inv) begin
+        inv_out[inv_rsp.rob[IW-1:0]] <= 1'b0;
+      end
+      if (grant_wf && (wf_rsp.op == WF_FORM)) begin
+        form_out[wf_rsp.rob[IW-1:0]] <= 1'b0;
+      end
+      if (end_rsp) begin
+        end_out[wf_rsp.rob[IW-1:0]] <= 1'b0;
+      end
+      if (post) begin
+        hslot_live[job.hslot] <= 1'b1;
+      end
+      if (free_valid) begin
+        hslot_live[free_hslot] <= 1'b0;
+      end
+    end
+  end
+
+  // invariants that tie the lanes, the program steps and the results to the reorder table, the
+  // lanes never passing each other among them
+  logic [PW-1:0] span_gram_sent;
+  logic [PW-1:0] span_gram_fetch;
+  logic [PW-1:0] span_inv_sent;
+  logic [PW-1:0] span_inv_fetch;
+  logic [PW-1:0] span_form_sent;
+  logic [PW-1:0] span_form_fetch;
+  logic          end_cmd_waiting;
+  logic          form_cmd_waiting;
+  logic          inv_lanes;
+  logic          inv_lane_regs;
+  logic          inv_end_lane;
+  logic          inv_steps;
+  logic          inv_results;
+
+  assign span_gram_sent = gram_sent_ptr - head;
+  assign span_gram_fetch = gram_fetch_ptr - head;
+  assign span_inv_sent = inv_sent_ptr - head;
+  assign span_inv_fetch = inv_fetch_ptr - head;
+  assign span_form_sent = form_sent_ptr - head;
+  assign span_form_fetch = form_fetch_ptr - head;
+  assign end_cmd_waiting = wf_cmd_valid && (wf_cmd.op != WF_FORM);
+  assign form_cmd_waiting = wf_cmd_valid && (wf_cmd.op == WF_FORM);
+
+  assign inv_lanes = (span_form_sent <= span_form_fetch) &&
+      (span_form_fetch <= span_inv_sent) && (span_inv_sent <= span_inv_fetch) &&
+      (span_inv_fetch <= span_gram_sent) && (span_gram_sent <= span_gram_fetch) &&
+      (span_gram_fetch <= PW'(rob_count)) && (32'(rob_count) <= N);
+
+  assign inv_lane_regs =
+      (32'(span_gram_fetch - span_gram_sent) == 32'(gram_stage_valid) + 32'(gram_cmd_valid)) &&
+      (!gram_cmd_valid || (32'(gram_cmd.rob) == 32'(gram_sent_ptr[IW-1:0]))) &&
+      (!gram_stage_valid || (gram_stage_idx == IW'(gram_sent_ptr + PW'(gram_cmd_valid)))) &&
+      (32'(span_inv_fetch - span_inv_sent) == 32'(inv_stage_valid) + 32'(inv_cmd_valid)) &&
+      (!inv_cmd_valid || (32'(inv_cmd.rob) == 32'(inv_sent_ptr[IW-1:0]))) &&
+      (!inv_stage_valid || (inv_stage_idx == IW'(inv_sent_ptr + PW'(inv_cmd_valid)))) &&
+      (32'(span_form_fetch - span_form_sent) ==
+          32'(form_stage_valid) + 32'(form_cmd_waiting)) &&
+      (!form_cmd_waiting || ((32'(wf_cmd.rob) == 32'(form_sent_ptr[IW-1:0])) &&
+          gram_done[wf_rob] && inv_done[wf_rob])) &&
+      (!end_cmd_waiting || form_done[head_idx]) &&
+      (!form_stage_valid || ((form_stage_idx == IW'(form_sent_ptr + PW'(form_cmd_waiting))) &&
+          (form_stage_op == WF_FORM)));
+
+  // the fetch registers hold the words the ROM gives for their jobs
+  logic               check_dir [ROM_PORTS];
+  logic    [PC_W-1:0] check_pc  [ROM_PORTS];
+  uinstr_t            check_word[ROM_PORTS];
+  logic               inv_words;
+
+  olm_seq_ucode #(
+      .PORTS(ROM_PORTS)
+  ) u_ucode_check (
+      .dir  (check_dir),
+      .pc   (check_pc),
+      .instr(check_word)
+  );
+
+  assign check_dir[0] = slot_job[d_hslot[gram_stage_idx]].dir;
+  assign check_pc[0] = PC_GRAM;
+  assign check_dir[1] = slot_job[d_hslot[inv_stage_idx]].dir;
+  assign check_pc[1] = PC_INV;
+  assign check_dir[2] = slot_job[d_hslot[form_stage_idx]].dir;
+  assign check_pc[2] = PC_FORM;
+  assign check_dir[3] = slot_job[d_hslot[head_idx]].dir;
+  assign check_pc[3] = PC_BRANCH;
+  assign check_dir[4] = slot_job[d_hslot[head_idx]].dir;
+  assign check_pc[4]  = (check_word[3].branch && ctrl.pivot_skip && d_inv[head_idx].pivot_flag) ?
+      check_word[3].target : PC_BRANCH + 1'b1;
+
+  assign inv_words =
+      (!gram_stage_valid || ((gram_stage_need == check_word[0].need) &&
+          (gram_stage_unit == check_word[0].unit))) &&
+      (!inv_stage_valid || ((inv_stage_need == check_word[1].need) &&
+          (inv_stage_unit == check_word[1].unit))) &&
+      (!form_stage_valid || ((form_stage_need == check_word[2].need) &&
+          (form_stage_unit == check_word[2].unit) && (form_stage_op == check_word[2].op))) &&
+      ((end_state != END_BRANCH) || (end_instr == check_word[3])) &&
+      (!((end_state == END_CMD) || (end_state == END_WAIT)) ||
+          ((end_instr == check_word[4]) && inv_done[head_idx]));
+
+  assign inv_end_lane =
+      ((end_state == END_IDLE) || ((rob_count != '0) && (span_form_sent != '0))) &&
+      (!end_cmd_waiting || ((end_state == END_WAIT) && (32'(wf_cmd.rob) == 32'(head_idx)) &&
+          (wf_cmd.op != 2'd3))) &&
+      ((end_state != END_CMD) || ((end_instr.op != WF_FORM) && (end_instr.op != 2'd3)));
+
+  always_comb begin
+    inv_steps   = 1'b1;
+    inv_results = 1'b1;
+    for (int i = 0; i < N; i++) begin
+      automatic logic [PW-1:0] offset = PW'(IW'(IW'(i) - head_idx));
+      automatic logic in_rob = offset < PW'(rob_count);
+      automatic logic wr_here = wr_valid && (wr_idx == IW'(i));
+      automatic logic [2:0] expect_step;
+      if (offset >= span_gram_sent) begin
+        expect_step = 3'd0;
+      end else if (offset >= span_inv_sent) begin
+        expect_step = 3'd1;
+      end else if (offset >= span_form_sent) begin
+        expect_step = 3'd2;
+      end else if ((offset == '0) && (end_state == END_WAIT) && !end_cmd_waiting) begin
+        expect_step = 3'd4;
+      end else begin
+        expect_step = 3'd3;
+      end
+      if (in_rob && (step[i] != expect_step)) begin
+        inv_steps = 1'b0;
+      end
+
+      // each issued step has exactly one of: command outstanding, response in the write
+      // stage, result in the descriptor
+      if (in_rob) begin
+        if ((step[i] >= 3'd1) != (gram_out[i] || (wr_here && (wr_unit == UNIT_GRAM)) ||
+                                  gram_done[i])) begin
+          inv_results = 1'b0;
+        end
+        if ((step[i] >= 3'd2) != (inv_out[i] || (wr_here && (wr_unit == UNIT_INV)) ||
+                                  inv_done[i])) begin
+          inv_results = 1'b0;
+        end
+        if ((step[i] >= 3'd3) != (form_out[i] ||
+            (wr_here && (wr_unit == UNIT_WFORM) && (wr_wf.op == WF_FORM)) || form_done[i])) begin
+          inv_results = 1'b0;
+        end
+        if ((step[i] == 3'd4) != (end_out[i] ||
+            (wr_here && (wr_unit == UNIT_WFORM) && (wr_wf.op != WF_FORM)) || end_done[i])) begin
+          inv_results = 1'b0;
+        end
+        if ((32'(gram_out[i]) + 32'(wr_here && (wr_unit == UNIT_GRAM)) + 32'(gram_done[i])) > 1)
+        begin
+          inv_results = 1'b0;
+        end
+        if ((32'(inv_out[i]) + 32'(wr_here && (wr_unit == UNIT_INV)) + 32'(inv_done[i])) > 1) begin
+          inv_results = 1'b0;
+        end
+        if ((32'(form_out[i]) + 32'(wr_here && (wr_unit == UNIT_WFORM) && (wr_wf.op == WF_FORM)) +
+             32'(form_done[i])) > 1) begin
+          inv_results = 1'b0;
+        end
+        if ((32'(end_out[i]) + 32'(wr_here && (wr_unit == UNIT_WFORM) && (wr_wf.op != WF_FORM)) +
+             32'(end_done[i])) > 1) begin
+          inv_results = 1'b0;
+        end
+        // a form waits for the gram and inv results, a commit or discard for the form result
+        if ((step[i] >= 3'd3) && !(gram_done[i] && inv_done[i])) begin
+          inv_results = 1'b0;
+        end
+        if ((step[i] == 3'd4) && !form_done[i]) begin
+          inv_results = 1'b0;
+        end
+      end else if (gram_out[i] || inv_out[i] || form_out[i] || end_out[i] || wr_here) begin
+        inv_results = 1'b0;
+      end
+    end
+  end
+
+
+  // every H slot held by a posted job, a reorder-table entry or a pending free is live, holds
+  // its own job in the job table, and is held once
+  localparam int unsigned HELD = 3 * N + 1;
+
+  logic [HELD-1:0][IW-1:0] held_slot;
+  logic [HELD-1:0]         held_valid;
+  logic                    inv_hslots;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      held_slot[i]      = d_hslot[i];
+      held_valid[i]     = PW'(IW'(IW'(i) - head_idx)) < PW'(rob_count);
+      held_slot[N+i]    = u_issue.ul_queue[i];
+      held_valid[N+i]   = CW'(IW'(IW'(i) - u_issue.ul_rd[IW-1:0])) < u_issue.ul_posted;
+      held_slot[2*N+i]  = u_issue.dl_queue[i];
+      held_valid[2*N+i] = CW'(IW'(IW'(i) - u_issue.dl_rd[IW-1:0])) < u_issue.dl_posted;
+    end
+    held_slot[3*N] = free_hslot[IW-1:0];
+    held_valid[3*N] = free_valid;
+
+    inv_hslots = !free_valid || (32'(free_hslot) < N);
+    for (int a = 0; a < HELD; a++) begin
+      if (held_valid[a] && !(hslot_live[JOB_W'(held_slot[a])] &&
+          (32'(slot_job[held_slot[a]].hslot) == 32'(held_slot[a])))) begin
+        inv_hslots = 1'b0;
+      end
+      for (int b = a + 1; b < HELD; b++) begin
+        if (held_valid[a] && held_valid[b] && (held_slot[a] == held_slot[b])) begin
+          inv_hslots = 1'b0;
+        end
+      end
+    end
+  end
+
+`ifndef FORMAL
+  // handshakes
+  a_gram_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gram_cmd_valid && !gram_cmd_ready |=> gram_cmd_valid && $stable(
+      gram_cmd
+  ));
+  a_inv_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inv_cmd_valid && !inv_cmd_ready |=> inv_cmd_valid && $stable(
+      inv_cmd
+  ));
+  a_wf_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wf_cmd_valid && !wf_cmd_ready |=> wf_cmd_valid && $stable(
+      wf_cmd
+  ));
+  a_gram_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gram_rsp_valid && !gram_rsp_ready |=> gram_rsp_valid && $stable(
+      gram_rsp
+  ));
+  a_inv_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inv_rsp_valid && !inv_rsp_ready |=> inv_rsp_valid && $stable(
+      inv_rsp
+  ));
+  a_wf_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wf_rsp_valid && !wf_rsp_ready |=> wf_rsp_valid && $stable(
+      wf_rsp
+  ));
+
+  // each command is its job's next program step, in issue order at every unit
+  a_gram_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gram_sent |-> (step_gram == 3'd0) && (gram_rob == gram_sent_ptr[IW-1:0]) &&
+        (gram_cmd.hslot == slot_job[d_hslot[gram_rob]].hslot) &&
+        (gram_cmd.dir == slot_job[d_hslot[gram_rob]].dir) &&
+        (gram_cmd.layers == slot_job[d_hslot[gram_rob]].layers));
+  a_inv_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inv_sent |-> (step_inv == 3'd1) && (inv_rob == inv_sent_ptr[IW-1:0]));
+  a_form_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    form_sent |-> (step_wf == 3'd2) && (wf_rob == form_sent_ptr[IW-1:0]) &&
+        gram_done[wf_rob] && (wf_cmd.bexp == d_gram[wf_rob].bexp) && inv_done[wf_rob] &&
+        (wf_cmd.pivot_flag == d_inv[wf_rob].pivot_flag) &&
+        (wf_cmd.hslot == slot_job[d_hslot[wf_rob]].hslot));
+  a_end_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_sent |-> (step_wf == 3'd3) && form_done[wf_rob] && inv_done[wf_rob] &&
+        (wf_cmd.op == ((ctrl.pivot_skip && d_inv[wf_rob].pivot_flag) ? WF_DISCARD : WF_COMMIT)));
+  a_lane_units :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!gram_go || (gram_stage_unit == UNIT_GRAM)) && (!inv_go || (inv_stage_unit == UNIT_INV)) &&
+        (!form_go || (form_stage_unit == UNIT_WFORM)) &&
+        (!end_go || ((end_instr.unit == UNIT_WFORM) && end_instr.last)));
+
+  // responses match outstanding commands
+  a_gram_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gram_rsp_valid |-> gram_out[gram_rsp.rob[IW-1:0]]);
+  a_inv_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inv_rsp_valid |-> inv_out[inv_rsp.rob[IW-1:0]]);
+  a_wf_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wf_rsp_valid |-> ((wf_rsp.op == WF_FORM) ? form_out[wf_rsp.rob[IW-1:0]] :
+        end_out[wf_rsp.rob[IW-1:0]]));
+
+  a_wf_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) forms_out <= BW'(WF_FORM_DEPTH));
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !rob_full);
+  a_dl_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid && issue_dl |-> 32'(dl_count) < 32'(ctrl.dl_inflight));
+
+  // structural invariants
+  a_inv_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_lanes);
+  a_inv_lane_regs :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_lane_regs);
+  a_inv_end_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_end_lane);
+  a_inv_words :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_words);
+  a_inv_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_steps);
+  a_inv_results :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_results);
+
+  // retire order and commit at the head
+  a_commit_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wf_cmd_valid && (wf_cmd.op != WF_FORM) |-> !rob_empty && (wf_rob == head_idx));
+  a_retire_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire |-> (step_head == 3'd4) && !end_out[head_idx]);
+  a_post_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) post |-> !hslot_live[job.hslot]);
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> hslot_live[free_hslot]);
+  a_inv_hslots :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_hslots);
+`else
+  // one-expression forms for the proof
+  f_inv_lanes :
+  assert property (@(posedge clk) !rst_n || inv_lanes);
+  f_inv_lane_regs :
+  assert property (@(posedge clk) !rst_n || inv_lane_regs);
+  f_inv_end_lane :
+  assert property (@(posedge clk) !rst_n || inv_end_lane);
+  f_inv_words :
+  assert property (@(posedge clk) !rst_n || inv_words);
+  f_inv_steps :
+  assert property (@(posedge clk) !rst_n || inv_steps);
+  f_inv_results :
+  assert property (@(posedge clk) !rst_n || inv_results);
+
+  // unit and ingress behaviour the proof relies on, checked as assertions in simulation
+  logic      gram_rsp_wait;
+  logic      inv_rsp_wait;
+  logic      wf_rsp_wait;
+  logic      job_wait;
+  GRAM_RSP_T gram_rsp_last;
+  INV_RSP_T  inv_rsp_last;
+  WF_RSP_T   wf_rsp_last;
+  JOB_T      job_last;
+
+  always_ff @(posedge clk) begin
+    gram_rsp_wait <= rst_n && gram_rsp_valid && !gram_rsp_ready;
+    inv_rsp_wait  <= rst_n && inv_rsp_valid && !inv_rsp_ready;
+    wf_rsp_wait   <= rst_n && wf_rsp_valid && !wf_rsp_ready;
+    job_wait      <= rst_n && job_valid && !job_ready;
+    gram_rsp_last <= gram_rsp;
+    inv_rsp_last  <= inv_rsp;
+    wf_rsp_last   <= wf_rsp;
+    job_last      <= job;
+  end
+
+  m_gram_rsp_hold :
+  assume property (@(posedge clk)
+    !rst_n || !gram_rsp_wait || (gram_rsp_valid && (gram_rsp == gram_rsp_last)));
+  m_inv_rsp_hold :
+  assume property (@(posedge clk)
+    !rst_n || !inv_rsp_wait || (inv_rsp_valid && (inv_rsp == inv_rsp_last)));
+  m_wf_rsp_hold :
+  assume property (@(posedge clk)
+    !rst_n || !wf_rsp_wait || (wf_rsp_valid && (wf_rsp == wf_rsp_last)));
+  m_job_hold :
+  assume property (@(posedge clk) !rst_n || !job_wait || (job_valid && (job == job_last)));
+  m_gram_rsp_known :
+  assume property (@(posedge clk)
+    !rst_n || !gram_rsp_valid || ((32'(gram_rsp.rob) < N) && gram_out[gram_rsp.rob[IW-1:0]]));
+  m_inv_rsp_known :
+  assume property (@(posedge clk)
+    !rst_n || !inv_rsp_valid || ((32'(inv_rsp.rob) < N) && inv_out[inv_rsp.rob[IW-1:0]]));
+  m_wf_rsp_known :
+  assume property (@(posedge clk)
+    !rst_n || !wf_rsp_valid || ((32'(wf_rsp.rob) < N) && ((wf_rsp.op == WF_FORM) ?
+        form_out[wf_rsp.rob[IW-1:0]] :
+        ((wf_rsp.op != 2'd3) && end_out[wf_rsp.rob[IW-1:0]]))));
+  f_commit_head :
+  assert property (@(posedge clk)
+    !rst_n || !wf_cmd_valid || (wf_cmd.op == WF_FORM) || (!rob_empty && (wf_rob == head_idx)));
+  f_retire_done :
+  assert property (@(posedge clk) !rst_n || !retire || ((step_head == 3'd4) && !end_out[head_idx]));
+  f_gram_order :
+  assert property (@(posedge clk)
+    !rst_n || !gram_sent || ((step_gram == 3'd0) && (gram_rob == gram_sent_ptr[IW-1:0])));
+  f_inv_order :
+  assert property (@(posedge clk)
+    !rst_n || !inv_sent || ((step_inv == 3'd1) && (inv_rob == inv_sent_ptr[IW-1:0])));
+  f_form_order :
+  assert property (@(posedge clk)
+    !rst_n || !form_sent || ((step_wf == 3'd2) && (wf_rob == form_sent_ptr[IW-1:0])));
+  f_end_step :
+  assert property (@(posedge clk) !rst_n || !end_sent || (step_wf == 3'd3));
+  f_free_once :
+  assert property (@(posedge clk) !rst_n || !free_valid || hslot_live[free_hslot]);
+  f_inv_hslots :
+  assert property (@(posedge clk) !rst_n || inv_hslots);
+  m_job_fresh :
+  assume property (@(posedge clk)
+    !rst_n || !job_valid || ((32'(job.hslot) < N) && !hslot_live[job.hslot]));
+`endif
+`endif
+
+endmodule
