@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all venv lint test elab mutants formal model clean
+.PHONY: all venv lint test elab mutants formal model synth pnr clean
 
 all: lint test elab
 
@@ -29,6 +29,21 @@ mutants: venv
 
 formal:
 	set -e; for f in formal/*/*.sby; do sby -f $$f; done
+
+DESIGN_TOP ?= olm_top
+PNR_TOP    ?= olm_wstore
+NUM_CORES  ?= 4
+FLOW_HOME  ?= /opt/orfs/flow
+ORFS        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+              NUM_CORES=$(NUM_CORES) TMPDIR=/tmp
+
+synth:
+	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(CURDIR)/build/syn/$(DESIGN_TOP) synth synth-report
+	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(CURDIR)/build/syn/$(DESIGN_TOP) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=olm_timing_wc
+
+pnr:
+	$(ORFS) DESIGN_TOP=$(PNR_TOP) WORK_HOME=$(CURDIR)/build/pnr/$(PNR_TOP) finish
 
 clean:
 	rm -rf build

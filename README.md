@@ -48,7 +48,7 @@ has its ports in place but is not built in this release.
 
 ## Build and test
 
-The test command is `make lint test elab mutants`, and `.ci/run` runs it from a clean clone
+The test command is `make lint test elab formal mutants`, and `.ci/run` runs it from a clean clone
 after installing what it needs. It needs Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys and Python 3.11; `make venv` installs cocotb 2.1, cocotbext-axi, cocotbext-apb,
 NumPy, SciPy and pytest into `.venv`.
