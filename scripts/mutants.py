@@ -43,9 +43,13 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|ptr|count|busy|full|empty|first|last|hold|free|grant|req|credit|head|tail|"
-    r"issue|retire|pend|sel|\bif\b|case|enable|drop|swap|arm|miss|timeout|stall"
+    r"issue|retire|pend|sel|\bif\b|case|enable|drop|swap|arm|miss|timeout|stall|idx|index|addr|row|"
+    r"col|step|phase|run|done|rst"
 )
-SKIP_LINE = re.compile(r"^\s*(//|assert|assume|cover|a_|c_|input|output|logic|localparam|parameter|typedef|`)")
+ARITHMETIC = re.compile(r" \+ | - |>>>|<<| \^ |\*")
+SKIP_LINE = re.compile(
+    r"^\s*(//|assert|assume|cover|a_|c_|input|output|logic|localparam|parameter|typedef|`|for \(|\$)|begin : g_"
+)
 
 
 def unit_files(unit):
@@ -68,7 +72,8 @@ def candidates():
                     continue
                 for pattern, replacement in OPERATORS:
                     if re.search(pattern, text):
-                        kind = "control" if CONTROL_WORDS.search(text) else "data"
+                        data = ARITHMETIC.search(text) and not CONTROL_WORDS.search(text)
+                        kind = "data" if data else "control"
                         rows.append((unit, path.relative_to(ROOT).as_posix(), number, kind, pattern, replacement, text))
                         break
     return rows
