@@ -1,12 +1,11 @@
 Job sequencer
 =============
 
-olm_seq runs the weight jobs of the weight pipeline. It follows the sequencing model of the
-FPGA coprocessor framework described in the reference document (Section III, Register Transfer
-Machine, and the thesis section on functional units): a pipelined register-transfer machine
-dispatches microinstructions to functional units, lets them finish out of order and retires the
-results in issue order. Each unit holds its result until the sequencer acknowledges it. The
-functional units here are olm_gram, olm_inv and olm_wform.
+olm_seq runs the weight jobs of the weight pipeline. It follows the sequencing model of the paper
+on an FPGA coprocessor framework with a pipelined register transfer machine (Section III,
+Register Transfer Machine). Microinstructions are dispatched to functional units, the units
+finish out of order, and the results retire in issue order. Each unit holds its result until the
+sequencer acknowledges it. The functional units here are olm_gram, olm_inv and olm_wform.
 
 A job is one CE group, posted by olm_ingress when the group's last CE beat has been written to the
 H buffer. The sequencer has five stages:
@@ -329,6 +328,49 @@ in issue order.
    * - ``timeout``
      - the COMMIT response was ``WF_TIMEOUT`` (the publication was dropped by olm_wstore)
 
+Because COMMIT and DISCARD are sent only for the head, and the next job becomes the head only
+after this one has retired, commits reach olm_wstore one at a time in issue order. The hold of a
+commit in the weight store therefore starts only after the previous commit has been published or
+discarded, and the hold timeout applies to each commit in turn (weight store document, section
+Hold timeout).
+
+Retire time
+-----------
+
+The cycle in which a job retires, and so the cycle in which its H slot is free again, is not fixed
+at the ports. It depends on the unit latencies, on the other jobs in flight and on the hold of
+the job's own publication and of the publications before it. The following rules hold.
+
+Lower bound
+   Let ``G``, ``F`` and ``C`` be the cycles from the handshake of the job's GRAM, FORM and COMMIT
+   (or DISCARD) command to the handshake of its response. From the step rules of the table in
+   `Timing of one job`_, which hold as minima under any stall, ``free_valid`` comes at least
+   ``13 + G + F + C`` cycles after the post handshake. With the fixed latencies of olm_gram (184
+   cycles) and olm_wform (190 cycles for a FORM) given in their own documents, and at least 19
+   cycles from a commit's header to its publication in the weight store, a committed job frees
+   its H slot no earlier than 406 cycles after its post, which is 410 cycles after its group's
+   last CE beat (388 cycles after the post for a discarded job). The bound leaves out the
+   inversion, so the real figure is larger.
+
+Upper bound
+   When the uplink load is within the specification's (one group per 190 cycles with a downlink
+   job pending) and neither the job's own publication nor that of an earlier job is held by the
+   hazard rule of the weight store, the job retires at most 2,000 cycles after its post, the
+   weight latency that ``WLAT_MAX`` is checked against. Ingress posts a job 4 cycles after its
+   group's last CE beat, so the H slot is free again at most 2,004 cycles after that beat. A held
+   publication delays the job and every job behind it until the hold is released or times out.
+   Outside the specified load no upper bound is given.
+
+Order
+   H slots are freed in issue order. Uplink jobs are issued in post order, so among uplink jobs
+   the slots come free in the order in which their groups ended.
+
+In a CE burst, an earlier group that took an H slot holds it for certain until its last beat and,
+once its job is posted, for at least 406 more cycles (388 when ``ctrl.pivot_skip`` is set and jobs
+can be discarded). It may hold the slot until its upper bound has passed. A group therefore finds
+a free slot for certain when fewer than 16 earlier groups may still hold one, and finds none when
+16 hold one for certain. In every other case either outcome is correct.
+
 Timing of one job
 -----------------
 
@@ -421,14 +463,14 @@ port types:
      - cover, 40 cycles
      - a job retires, a downlink job retires after an uplink job
 
-The testbench ``dv/tests/seq`` drives olm_seq alone, with models of olm_ingress and the three
-units. The models stall the command ports at random, answer after random latencies and in any
-order within a unit, and olm_wform's model has its two result buffers and separate FORM and
-COMMIT queues. A checker models the rules of this manual: it predicts every issue cycle by cycle
-and checks the order of every unit's commands, the operands of each command, COMMIT only at the
-head, the branch on the pivot flag, the write arbiter's priority, retire order, the retire event
-and its latency, the downlink in-flight limit, the bound of one downlink job ahead of an uplink
-job, and that every H slot is freed exactly once. Tests cover uplink-only and mixed random traffic,
-a downlink burst with a limit of 1, a limit of 0 raised to 2 in mid-run, both pivot policies, a
-full-rate uplink symbol with and without downlink jobs and a full-rate SRS symbol with the planned
-unit timing, reset in mid-traffic, and the timing of one job.
+The testbench ``dv/tests/seq`` drives olm_seq alone, with models of olm_ingress and the three units.
+The models stall the command ports at random, answer after random latencies and in any order within
+a unit, and olm_wform's model has its two result buffers and separate FORM and COMMIT queues. A
+checker models the rules of this manual: it predicts every issue cycle by cycle and checks the order
+of every unit's commands, the operands of each command, COMMIT only at the head, the branch on the
+pivot flag, the write arbiter's priority, retire order, the retire event and its latency, the lower
+bound of every job's retire time, the downlink in-flight limit, the bound of one downlink job ahead
+of an uplink job, and that every H slot is freed exactly once. Tests cover uplink-only and mixed
+random traffic, a downlink burst with a limit of 1, a limit of 0 raised to 2 in mid-run, both pivot
+policies, a full-rate uplink symbol with and without downlink jobs and a full-rate SRS symbol with
+the planned unit timing, reset in mid-traffic, and the timing of one job.

@@ -214,6 +214,20 @@ pointer and version unchanged and returns the commit's slot to the free list at 
 cycle. In the next cycle ``cm_done_valid`` pulses with ``CM_TIMEOUT`` and ``timeout_valid`` with
 the group. No ``pub_valid`` is sent.
 
+Commits are published one at a time in issue order. The store accepts the next header only from
+the ``cm_done_valid`` cycle of the previous commit, and olm_seq sends the next COMMIT only after
+the previous job has retired. The hold of a commit therefore starts only when the commit before it
+has been published or discarded, and the timeout is counted for each commit in turn from its own
+cycle ``h``. When several commits would each be held, the first is decided at the latest in its
+hold cycle ``hold_timeout``, and the second starts its hold only after that, so it can still be
+released by the reader and published. For example, with ``hold_timeout`` at 4,000 and two held
+commits of groups 0 and 1, the commit of group 0 is discarded after 4,000 hold cycles, and the
+commit of group 1 is published if the reader reaches group 1 of its DMRS symbol, or moves past
+that symbol, before its own 4,000 hold cycles have passed. When n commits in a row are each held
+until the timeout, the last of them is discarded no earlier than ``n * hold_timeout`` cycles after
+the first hold began. A job keeps its H slot until its commit has been decided, so a held
+publication also delays the release of H slots (job sequencer document, section Retire time).
+
 A ``hold_timeout`` of 0 holds the publication until it is released. With a stopped antenna stream
 this stops the weight pipeline, so a value of 0 is meant for tests only. The downlink bank
 ignores ``hold_timeout``.
@@ -323,9 +337,14 @@ until ready, group in range, header direction, row order) and these invariants:
    * - prefetch rows
      - rows start two cycles after the handshake, count 0 to 16 without gaps, and keep their
        group and version
+   * - result pulses
+     - ``cm_done_valid`` follows a hold cycle and comes with exactly one of ``pub_valid`` (status
+       ``CM_PUBLISHED``) and ``timeout_valid`` (status ``CM_TIMEOUT``)
 
-Each invariant is written twice, as concurrent SVA for Verilator and as a clocked one-expression
-``assert property`` for the Yosys proof (under ``FORMAL``).
+Each invariant but the result pulses is written twice, as concurrent SVA for Verilator and as a
+clocked one-expression ``assert property`` for the Yosys proof (under ``FORMAL``). The hazard
+tracker asserts that its group position belongs to a known reader position and that its release
+is the hold rule of the previous cycle.
 
 Formal proof
 ------------
@@ -397,6 +416,10 @@ the three ready signals, every ``pf_row`` beat with its version and data, every 
    * - ``hold_timeout``
      - uplink
      - discards at ``hold_timeout`` 40, 1 and 2, hold of 1,500 cycles at 0
+   * - ``hold_timeout_in_turn``
+     - uplink
+     - two held commits in a row, the first discarded at its timeout, the second timed from its
+       own hold and published by a reader beat
    * - ``free_list_pressure``
      - uplink, 6 groups, 7 slots
      - a held slot makes the next header wait
@@ -415,5 +438,7 @@ Timing
 
 The prefetch handshake reads the pointer table (a 69-to-1 multiplexer of 7 bits) and multiplies
 the slot by 17 (a shift and an 11-bit add) into the address register. The hold rule (a 16-bit
-serial compare) is registered before it enables the table write. The design has not yet been
-through synthesis and timing.
+serial compare) is registered before it enables the table write. At the default configuration the
+store meets the clock after synthesis with 902 ps of setup slack at the slow corner, before
+placement, and its worst path runs from ``cm_row_valid`` to the enables of the RAM macros (see
+the synthesis and timing document, section Unit results).

@@ -1,14 +1,17 @@
 module olm_skid #(
-  parameter type T = logic
+    parameter type T = logic
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic in_valid,
-  output logic in_ready,
-  input  T     in_data,
-  output logic out_valid,
-  input  logic out_ready,
-  output T     out_data
+    input  logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the reset, the logic uses it only asynchronously
+    input  logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic in_valid,
+    output logic in_ready,
+    input  T     in_data,
+    output logic out_valid,
+    input  logic out_ready,
+    output T     out_data
 );
 
   T     skid_data;
@@ -44,8 +47,13 @@ module olm_skid #(
   end
 
 `ifndef SYNTHESIS
-  a_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+  a_skid_behind_out :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> out_valid);
 `endif
 
 endmodule

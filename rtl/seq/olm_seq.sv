@@ -14,7 +14,10 @@ module olm_seq
     parameter int unsigned WF_FORM_DEPTH = 4
 ) (
     input logic  clk,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the reset, the logic uses it only asynchronously
     input logic  rst_n,
+    // verilator lint_on SYNCASYNCNET
     input ctrl_t ctrl,
 
     // jobs from ingress
@@ -549,23 +552,32 @@ module olm_seq
 `ifndef SYNTHESIS
   // per-entry program step and outstanding commands, for the checks only
   localparam int unsigned HSLOTS = 2 ** JOB_W;
+  localparam wf_op_e WF_OP_NONE = wf_op_e'(2'd3);
 
-  logic [       2:0] step       [N];
-  logic [     N-1:0] gram_out;
-  logic [     N-1:0] inv_out;
-  logic [     N-1:0] form_out;
-  logic [     N-1:0] end_out;
-  logic [HSLOTS-1:0] hslot_live;
-  logic [    IW-1:0] gram_rob;
-  logic [    IW-1:0] inv_rob;
-  logic [    IW-1:0] wf_rob;
-  logic              form_sent;
-  logic              end_sent;
-  logic              post;
-  logic [       2:0] step_head;
-  logic [       2:0] step_gram;
-  logic [       2:0] step_inv;
-  logic [       2:0] step_wf;
+  typedef enum logic [2:0] {
+    STEP_POSTED,
+    STEP_GRAM,
+    STEP_INV,
+    STEP_FORM,
+    STEP_END
+  } step_e;
+
+  step_e              step       [N];
+  logic  [     N-1:0] gram_out;
+  logic  [     N-1:0] inv_out;
+  logic  [     N-1:0] form_out;
+  logic  [     N-1:0] end_out;
+  logic  [HSLOTS-1:0] hslot_live;
+  logic  [    IW-1:0] gram_rob;
+  logic  [    IW-1:0] inv_rob;
+  logic  [    IW-1:0] wf_rob;
+  logic               form_sent;
+  logic               end_sent;
+  logic               post;
+  step_e              step_head;
+  step_e              step_gram;
+  step_e              step_inv;
+  step_e              step_wf;
 
   assign gram_rob  = gram_cmd.rob[IW-1:0];
   assign inv_rob   = inv_cmd.rob[IW-1:0];
@@ -586,26 +598,26 @@ module olm_seq
       end_out    <= '0;
       hslot_live <= '0;
       for (int i = 0; i < N; i++) begin
-        step[i] <= '0;
+        step[i] <= STEP_POSTED;
       end
     end else begin
       if (issue_valid) begin
-        step[tail[IW-1:0]] <= 3'd0;
+        step[tail[IW-1:0]] <= STEP_POSTED;
       end
       if (gram_sent) begin
-        step[gram_rob]     <= 3'd1;
+        step[gram_rob]     <= STEP_GRAM;
         gram_out[gram_rob] <= 1'b1;
       end
       if (inv_sent) begin
-        step[inv_rob]    <= 3'd2;
+        step[inv_rob]    <= STEP_INV;
         inv_out[inv_rob] <= 1'b1;
       end
       if (form_sent) begin
-        step[wf_rob]     <= 3'd3;
+        step[wf_rob]     <= STEP_FORM;
         form_out[wf_rob] <= 1'b1;
       end
       if (end_sent) begin
-        step[wf_rob]    <= 3'd4;
+        step[wf_rob]    <= STEP_END;
         end_out[wf_rob] <= 1'b1;
       end
       if (grant_gram) begin
@@ -714,8 +726,8 @@ module olm_seq
   assign inv_end_lane =
       ((end_state == END_IDLE) || ((rob_count != '0) && (span_form_sent != '0))) &&
       (!end_cmd_waiting || ((end_state == END_WAIT) && (32'(wf_cmd.rob) == 32'(head_idx)) &&
-          (wf_cmd.op != 2'd3))) &&
-      ((end_state != END_CMD) || ((end_instr.op != WF_FORM) && (end_instr.op != 2'd3)));
+          (wf_cmd.op != WF_OP_NONE))) &&
+      ((end_state != END_CMD) || ((end_instr.op != WF_FORM) && (end_instr.op != WF_OP_NONE)));
 
   always_comb begin
     inv_steps   = 1'b1;
@@ -724,17 +736,17 @@ module olm_seq
       automatic logic [PW-1:0] offset = PW'(IW'(IW'(i) - head_idx));
       automatic logic in_rob = offset < PW'(rob_count);
       automatic logic wr_here = wr_valid && (wr_idx == IW'(i));
-      automatic logic [2:0] expect_step;
+      automatic step_e expect_step;
       if (offset >= span_gram_sent) begin
-        expect_step = 3'd0;
+        expect_step = STEP_POSTED;
       end else if (offset >= span_inv_sent) begin
-        expect_step = 3'd1;
+        expect_step = STEP_GRAM;
       end else if (offset >= span_form_sent) begin
-        expect_step = 3'd2;
+        expect_step = STEP_INV;
       end else if ((offset == '0) && (end_state == END_WAIT) && !end_cmd_waiting) begin
-        expect_step = 3'd4;
+        expect_step = STEP_END;
       end else begin
-        expect_step = 3'd3;
+        expect_step = STEP_FORM;
       end
       if (in_rob && (step[i] != expect_step)) begin
         inv_steps = 1'b0;
@@ -743,19 +755,19 @@ module olm_seq
       // each issued step has exactly one of: command outstanding, response in the write
       // stage, result in the descriptor
       if (in_rob) begin
-        if ((step[i] >= 3'd1) != (gram_out[i] || (wr_here && (wr_unit == UNIT_GRAM)) ||
+        if ((step[i] >= STEP_GRAM) != (gram_out[i] || (wr_here && (wr_unit == UNIT_GRAM)) ||
                                   gram_done[i])) begin
           inv_results = 1'b0;
         end
-        if ((step[i] >= 3'd2) != (inv_out[i] || (wr_here && (wr_unit == UNIT_INV)) ||
+        if ((step[i] >= STEP_INV) != (inv_out[i] || (wr_here && (wr_unit == UNIT_INV)) ||
                                   inv_done[i])) begin
           inv_results = 1'b0;
         end
-        if ((step[i] >= 3'd3) != (form_out[i] ||
+        if ((step[i] >= STEP_FORM) != (form_out[i] ||
             (wr_here && (wr_unit == UNIT_WFORM) && (wr_wf.op == WF_FORM)) || form_done[i])) begin
           inv_results = 1'b0;
         end
-        if ((step[i] == 3'd4) != (end_out[i] ||
+        if ((step[i] == STEP_END) != (end_out[i] ||
             (wr_here && (wr_unit == UNIT_WFORM) && (wr_wf.op != WF_FORM)) || end_done[i])) begin
           inv_results = 1'b0;
         end
@@ -775,10 +787,10 @@ module olm_seq
           inv_results = 1'b0;
         end
         // a form waits for the gram and inv results, a commit or discard for the form result
-        if ((step[i] >= 3'd3) && !(gram_done[i] && inv_done[i])) begin
+        if ((step[i] >= STEP_FORM) && !(gram_done[i] && inv_done[i])) begin
           inv_results = 1'b0;
         end
-        if ((step[i] == 3'd4) && !form_done[i]) begin
+        if ((step[i] == STEP_END) && !form_done[i]) begin
           inv_results = 1'b0;
         end
       end else if (gram_out[i] || inv_out[i] || form_out[i] || end_out[i] || wr_here) begin
@@ -858,22 +870,22 @@ module olm_seq
   // each command is its job's next program step, in issue order at every unit
   a_gram_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gram_sent |-> (step_gram == 3'd0) && (gram_rob == gram_sent_ptr[IW-1:0]) &&
+    gram_sent |-> (step_gram == STEP_POSTED) && (gram_rob == gram_sent_ptr[IW-1:0]) &&
         (gram_cmd.hslot == slot_job[d_hslot[gram_rob]].hslot) &&
         (gram_cmd.dir == slot_job[d_hslot[gram_rob]].dir) &&
         (gram_cmd.layers == slot_job[d_hslot[gram_rob]].layers));
   a_inv_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    inv_sent |-> (step_inv == 3'd1) && (inv_rob == inv_sent_ptr[IW-1:0]));
+    inv_sent |-> (step_inv == STEP_GRAM) && (inv_rob == inv_sent_ptr[IW-1:0]));
   a_form_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    form_sent |-> (step_wf == 3'd2) && (wf_rob == form_sent_ptr[IW-1:0]) &&
+    form_sent |-> (step_wf == STEP_INV) && (wf_rob == form_sent_ptr[IW-1:0]) &&
         gram_done[wf_rob] && (wf_cmd.bexp == d_gram[wf_rob].bexp) && inv_done[wf_rob] &&
         (wf_cmd.pivot_flag == d_inv[wf_rob].pivot_flag) &&
         (wf_cmd.hslot == slot_job[d_hslot[wf_rob]].hslot));
   a_end_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    end_sent |-> (step_wf == 3'd3) && form_done[wf_rob] && inv_done[wf_rob] &&
+    end_sent |-> (step_wf == STEP_FORM) && form_done[wf_rob] && inv_done[wf_rob] &&
         (wf_cmd.op == ((ctrl.pivot_skip && d_inv[wf_rob].pivot_flag) ? WF_DISCARD : WF_COMMIT)));
   a_lane_units :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -921,7 +933,7 @@ module olm_seq
     wf_cmd_valid && (wf_cmd.op != WF_FORM) |-> !rob_empty && (wf_rob == head_idx));
   a_retire_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retire |-> (step_head == 3'd4) && !end_out[head_idx]);
+    retire |-> (step_head == STEP_END) && !end_out[head_idx]);
   a_post_unique :
   assert property (@(posedge clk) disable iff (!rst_n) post |-> !hslot_live[job.hslot]);
   a_free_once :
@@ -985,23 +997,23 @@ module olm_seq
   assume property (@(posedge clk)
     !rst_n || !wf_rsp_valid || ((32'(wf_rsp.rob) < N) && ((wf_rsp.op == WF_FORM) ?
         form_out[wf_rsp.rob[IW-1:0]] :
-        ((wf_rsp.op != 2'd3) && end_out[wf_rsp.rob[IW-1:0]]))));
+        ((wf_rsp.op != WF_OP_NONE) && end_out[wf_rsp.rob[IW-1:0]]))));
   f_commit_head :
   assert property (@(posedge clk)
     !rst_n || !wf_cmd_valid || (wf_cmd.op == WF_FORM) || (!rob_empty && (wf_rob == head_idx)));
   f_retire_done :
-  assert property (@(posedge clk) !rst_n || !retire || ((step_head == 3'd4) && !end_out[head_idx]));
+  assert property (@(posedge clk) !rst_n || !retire || ((step_head == STEP_END) && !end_out[head_idx]));
   f_gram_order :
   assert property (@(posedge clk)
-    !rst_n || !gram_sent || ((step_gram == 3'd0) && (gram_rob == gram_sent_ptr[IW-1:0])));
+    !rst_n || !gram_sent || ((step_gram == STEP_POSTED) && (gram_rob == gram_sent_ptr[IW-1:0])));
   f_inv_order :
   assert property (@(posedge clk)
-    !rst_n || !inv_sent || ((step_inv == 3'd1) && (inv_rob == inv_sent_ptr[IW-1:0])));
+    !rst_n || !inv_sent || ((step_inv == STEP_GRAM) && (inv_rob == inv_sent_ptr[IW-1:0])));
   f_form_order :
   assert property (@(posedge clk)
-    !rst_n || !form_sent || ((step_wf == 3'd2) && (wf_rob == form_sent_ptr[IW-1:0])));
+    !rst_n || !form_sent || ((step_wf == STEP_INV) && (wf_rob == form_sent_ptr[IW-1:0])));
   f_end_step :
-  assert property (@(posedge clk) !rst_n || !end_sent || (step_wf == 3'd3));
+  assert property (@(posedge clk) !rst_n || !end_sent || (step_wf == STEP_FORM));
   f_free_once :
   assert property (@(posedge clk) !rst_n || !free_valid || hslot_live[free_hslot]);
   f_inv_hslots :

@@ -10,7 +10,10 @@ module olm_seq_desc
     localparam int unsigned IW = $clog2(N)
 ) (
     input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the reset, the logic uses it only asynchronously
     input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
 
     // issue
     input logic          alloc,

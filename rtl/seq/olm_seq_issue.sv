@@ -9,7 +9,10 @@ module olm_seq_issue
     localparam int unsigned CW = $clog2(N + 1)
 ) (
     input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the reset, the logic uses it only asynchronously
     input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
     input logic running,
 
     // posting

@@ -7,7 +7,10 @@ module olm_seq_rob
     localparam int unsigned PW = IW + 1
 ) (
     input  logic          clk,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the reset, the logic uses it only asynchronously
     input  logic          rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  logic          alloc,
     input  logic          retire,
     output logic [PW-1:0] head,

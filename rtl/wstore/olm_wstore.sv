@@ -547,6 +547,18 @@ module olm_wstore
   assert property (@(posedge clk) disable iff (!rst_n) hold_ok);
   a_expire_rule :
   assert property (@(posedge clk) disable iff (!rst_n) expire_ok);
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_done_valid |-> $past(
+      state_q == ST_HOLD
+  ) && state_q == ST_IDLE);
+  a_pub_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pub_valid |-> cm_done_valid && cm_done_status == CM_PUBLISHED);
+  a_timeout_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timeout_valid |-> cm_done_valid && cm_done_status == CM_TIMEOUT && !pub_valid);
+  a_done_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_done_valid |-> pub_valid || timeout_valid);
   if (DIR == DIR_DL) begin : g_dl_rule
     a_dl_at_once :
     assert property (@(posedge clk) disable iff (!rst_n) row_done |=> publish);

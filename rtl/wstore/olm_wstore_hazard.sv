@@ -4,7 +4,10 @@ module olm_wstore_hazard
     parameter type tag_t = ul_tag_t
 ) (
     input  logic               clk,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the reset, the logic uses it only asynchronously
     input  logic               rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  logic               rd_valid,
     // verilator lint_off UNUSEDSIGNAL
     // only the position fields of the beat tag are used
@@ -79,5 +82,17 @@ module olm_wstore_hazard
   end
 
   assign release_hold = release_q;
+
+`ifndef SYNTHESIS
+`ifdef FORMAL
+  f_first_in_position :
+  assert property (@(posedge clk) !rst_n || !first_valid_q || pos_valid_q);
+`else
+  a_first_in_position :
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid_q |-> pos_valid_q);
+  a_release_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> release_hold == $past(hold_rule));
+`endif
+`endif
 
 endmodule

@@ -41,6 +41,7 @@ class Job:
         self.end_status = None
         self.end_op = None
         self.dl_gram_ahead = 0
+        self.hs = {}
 
     def __repr__(self):
         return f"job{self.serial}(h{self.hslot},{'DL' if self.dir else 'UL'})"
@@ -277,7 +278,8 @@ class Tb:
         self.stats = dict(retired=0, ul=0, dl=0, max_latency_ul=0, max_inflight=0,
                           max_dl_inflight=0, discards=0, commits=0, timeouts=0, max_dl_ahead=0,
                           dl_issue_blocked_limit=0, dl_issue_blocked_gram=0,
-                          dl_issue_blocked_ul=0, max_dl_posted=0)
+                          dl_issue_blocked_ul=0, max_dl_posted=0,
+                          min_retire_margin=10 ** 9)
         self.clear()
 
     def clear(self):
@@ -372,6 +374,14 @@ class Tb:
                 f"{job}: latency {evt['latency']}, expected {cycle - job.post_cycle}")
             assert evt["pivot"] == job.pivot, (job, evt)
             assert evt["timeout"] == int(job.end_status == WF_TIMEOUT), (job, evt)
+            # lower bound of the retire time, from the step rules of the manual
+            hs = job.hs
+            floor = (13 + hs["gram_rsp"] - hs["gram_cmd"] + hs["form_rsp"] - hs["form_cmd"]
+                     + hs["end_rsp"] - hs["end_cmd"])
+            assert cycle - job.post_cycle >= floor, (
+                f"{job} retired {cycle - job.post_cycle} cycles after its post, bound {floor}")
+            self.stats["min_retire_margin"] = min(self.stats["min_retire_margin"],
+                                                  cycle - job.post_cycle - floor)
             del self.live[job.hslot]
             self.ingress.release(job.hslot)
             if job.dir == DIR_DL:
@@ -425,6 +435,7 @@ class Tb:
             self.rob_map[cmd["rob"]] = job
             job.rob = cmd["rob"]
             job.gram_sent = True
+            job.hs["gram_cmd"] = cycle
             if job.dir == DIR_DL:
                 for other in list(self.ul_q) + self.issued[self.gram_next:]:
                     if other.dir == DIR_UL:
@@ -456,6 +467,7 @@ class Tb:
                 assert job.pivot is not None, f"{job}: form before the inv result"
                 assert cmd["bexp"] == job.bexp, (cmd, job.bexp)
                 job.form_sent = True
+                job.hs["form_cmd"] = cycle
             else:
                 assert self.rob, "commit with no job"
                 job = self.rob[0]
@@ -466,6 +478,7 @@ class Tb:
                 expect_op = WF_DISCARD if (self.pivot_skip and job.pivot) else WF_COMMIT
                 assert cmd["op"] == expect_op, f"{job}: op {cmd['op']}, expected {expect_op}"
                 job.end_sent = True
+                job.hs["end_cmd"] = cycle
                 job.end_op = cmd["op"]
                 self.stats["discards" if cmd["op"] == WF_DISCARD else "commits"] += 1
             for name in ("hslot", "dir", "group", "layers", "reg_val", "slot", "symbol", "ver",
@@ -486,8 +499,10 @@ class Tb:
             if rsp["op"] == WF_FORM:
                 job.form_done = True
                 self.forms_out -= 1
+                job.hs["form_rsp"] = cycle
             else:
                 job.end_status = rsp["status"]
+                job.hs["end_rsp"] = cycle
                 self.stats["timeouts"] += int(rsp["status"] == WF_TIMEOUT)
         if inv_v and got_ready[1]:
             rsp = INV_RSP.unpack(val(dut.inv_rsp))
@@ -497,6 +512,7 @@ class Tb:
         if gram_v and got_ready[2]:
             rsp = GRAM_RSP.unpack(val(dut.gram_rsp))
             self.rob_map[rsp["rob"]].bexp = rsp["bexp"]
+            self.rob_map[rsp["rob"]].hs["gram_rsp"] = cycle
 
         # posting
         assert val(dut.job_ready) == int(len(self.live) != NUM_JOB), (

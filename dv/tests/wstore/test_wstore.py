@@ -17,8 +17,8 @@ def build(name, groups, slots, dl, tests):
 def test_wstore_ul():
     build("wstore_ul", 69, 75, False,
           ["publish_and_prefetch", "commit_meets_prefetch", "reads_beat_writes", "hold_first_beat",
-           "hold_history", "hold_moved_past", "hold_stale", "hold_timeout", "reset_mid_commit",
-           "random_traffic"])
+           "hold_history", "hold_moved_past", "hold_stale", "hold_timeout", "hold_timeout_in_turn",
+           "reset_mid_commit", "random_traffic"])
 
 
 def test_wstore_small():

@@ -235,6 +235,38 @@ async def hold_timeout(dut):
 
 
 @cocotb.test()
+async def hold_timeout_in_turn(dut):
+    """Two held commits in a row: each is timed from its own hold, so the second can publish."""
+    bench = await make_bench(dut, seed=13)
+    n, d, timeout = 6, 2, 60
+    for g in (0, 1):
+        await publish_base(bench, g, ver(5))
+    bench.rd_plan[bench.cycle + 1] = beat(n, d - 1, 0)
+    bench.hold_timeout = timeout
+    first = Commit(0, ver(n), prev_ver=ver(5), slot=n, symbol=d, rng=bench.rng)
+    second = Commit(1, ver(n), prev_ver=ver(5), slot=n, symbol=d, rng=bench.rng)
+    bench.commits.extend([first, second])
+    await run_until(bench, lambda: held(bench))
+    first_hold = bench.model.hold_start
+    await run_until(bench, lambda: bench.model.hdr["group"] == 1 and held(bench))
+    second_hold = bench.model.hold_start
+    await bench.run(timeout // 2)
+    bench.rd_plan[bench.cycle + 1] = beat(n, d, 1)
+    await bench.drain()
+    bench.check()
+
+    # the first is discarded in its hold cycle 60, the second header waits for that decision
+    done = [c for c, kind, status in bench.outputs if kind == "done"]
+    timeouts = [(c, g) for c, kind, g in bench.outputs if kind == "timeout"]
+    assert timeouts == [(first_hold + timeout, 0)], timeouts
+    assert second.hdr_cycle >= first_hold + timeout
+    assert second_hold > first_hold + timeout
+    pubs = pub_cycles(bench, 1)
+    assert len(pubs) == 2 and second_hold + timeout // 2 < pubs[1] < second_hold + timeout
+    assert len(done) == 4 and bench.model.cover["timeout"] == 1
+
+
+@cocotb.test()
 async def free_list_pressure(dut):
     """With every group published, an old slot held by a prefetch makes the next header wait."""
     bench = await make_bench(dut, seed=9)
