@@ -142,7 +142,7 @@ def run_one(row):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for part in ("rtl", "dv", "scripts", "sw"):
+    for part in ("rtl", "dv", "scripts", "sw", "formal"):
         shutil.copytree(ROOT / part, work / part, ignore=shutil.ignore_patterns("__pycache__", "*.result.xml"))
     shutil.copy(ROOT / "pytest.ini", work / "pytest.ini")
     target = work / row["file"]
@@ -169,12 +169,16 @@ def run_one(row):
     (work / "test.log").write_text(test.stdout + test.stderr)
     if test.returncode == 0:
         return row["id"], "survived"
-    return row["id"], "killed"
+    # a failure counts as a kill only when the simulation ran and a check fired
+    log = test.stdout + test.stderr
+    if any(mark in log for mark in ("TESTS=", "Assertion failed", "AssertionError", "watchdog")):
+        return row["id"], "killed"
+    return row["id"], "did not run"
 
 
-def run(jobs):
+def run(jobs, only=None):
     units = enabled_units()
-    rows = [row for row in read_table() if row["unit"] in units]
+    rows = [row for row in read_table() if row["unit"] in units and (not only or row["id"] in only)]
     if not rows:
         print("no mutant rows for the enabled units")
         return 1
@@ -207,6 +211,7 @@ def main():
     parser.add_argument("action", choices=["draw", "run", "list"])
     parser.add_argument("--count", type=int, default=TOTAL)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--only", nargs="*", help="mutant ids to run")
     args = parser.parse_args()
     if args.action == "draw":
         draw(args.count)
@@ -215,7 +220,7 @@ def main():
         for c in candidates():
             print(c[0], c[1], c[2], c[3], c[6].strip())
         return 0
-    return run(args.jobs)
+    return run(args.jobs, args.only)
 
 
 if __name__ == "__main__":
