@@ -137,6 +137,15 @@ def enabled_units():
     return [line.split("#")[0].strip() for line in path.read_text().splitlines() if line.split("#")[0].strip()]
 
 
+def locate(lines, row):
+    """Index of the drawn line: at its number, else its one exact copy if the file moved it."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def run_one(row):
     work = ROOT / "build" / "mutants" / row["id"]
     if work.exists():
@@ -147,8 +156,8 @@ def run_one(row):
     shutil.copy(ROOT / "pytest.ini", work / "pytest.ini")
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return row["id"], "line gone"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
