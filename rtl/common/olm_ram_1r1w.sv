@@ -1,19 +1,21 @@
 module olm_ram_1r1w #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned WIDTH = 64,
-  localparam int unsigned AW = $clog2(DEPTH)
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64,
+    localparam int unsigned AW = $clog2(DEPTH)
 ) (
-  input  logic             clk,
-  input  logic             we,
-  input  logic [AW-1:0]    waddr,
-  input  logic [WIDTH-1:0] wdata,
-  input  logic             re,
-  input  logic [AW-1:0]    raddr,
-  output logic [WIDTH-1:0] rdata
+    input  logic             clk,
+    input  logic             we,
+    input  logic [   AW-1:0] waddr,
+    input  logic [WIDTH-1:0] wdata,
+    input  logic             re,
+    input  logic [   AW-1:0] raddr,
+    output logic [WIDTH-1:0] rdata
 );
 
+`ifndef OLM_ASAP7
+
   // behavioural model, a read of the address written in the same cycle returns the old word
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
     if (we) begin
@@ -24,9 +26,149 @@ module olm_ram_1r1w #(
     end
   end
 
+`else
+
+  localparam int unsigned FLOP_BITS = 4096;
+
+  // register file macros: 32x46, 64x64, 128x64
+  localparam int unsigned NUM_KIND = 3;
+  localparam int unsigned KIND_DEPTH[NUM_KIND] = '{32, 64, 128};
+  localparam int unsigned KIND_WIDTH[NUM_KIND] = '{46, 64, 64};
+
+  // placement footprint of one macro with its 2 um halo, in um^2
+  localparam int unsigned KIND_AREA[NUM_KIND] = '{210, 396, 465};
+
+  function automatic int unsigned footprint(int unsigned depth, int unsigned width,
+                                            int unsigned area);
+    return ((DEPTH + depth - 1) / depth) * ((WIDTH + width - 1) / width) * area;
+  endfunction
+
+  function automatic int unsigned pick_kind();
+    int unsigned best = 0;
+    int unsigned best_area = footprint(KIND_DEPTH[0], KIND_WIDTH[0], KIND_AREA[0]);
+    for (int unsigned kind = 1; kind < NUM_KIND; kind++) begin
+      if (footprint(KIND_DEPTH[kind], KIND_WIDTH[kind], KIND_AREA[kind]) < best_area) begin
+        best      = kind;
+        best_area = footprint(KIND_DEPTH[kind], KIND_WIDTH[kind], KIND_AREA[kind]);
+      end
+    end
+    return best;
+  endfunction
+
+  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flop
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+      if (re) begin
+        rdata <= mem[raddr];
+      end
+    end
+
+  end else begin : g_macro
+
+    // rdata is valid in the cycle after a read only, and a read of the address written in
+    // the same cycle is taken to return the old word, which the library does not state
+    localparam int unsigned KIND = pick_kind();
+    localparam int unsigned MACRO_DEPTH = KIND_DEPTH[KIND];
+    localparam int unsigned MACRO_WIDTH = KIND_WIDTH[KIND];
+    localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned TILE_W = COLS * MACRO_WIDTH;
+
+    logic [MACRO_AW-1:0] macro_waddr;
+    logic [MACRO_AW-1:0] macro_raddr;
+    logic [ROW_W-1:0] write_row;
+    logic [ROW_W-1:0] read_row;
+    logic [TILE_W-1:0] tile_wdata;
+    // the pad bits above WIDTH are written as zero and never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TILE_W-1:0] tile_rdata[ROWS];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign macro_waddr = MACRO_AW'(waddr);
+    assign macro_raddr = MACRO_AW'(raddr);
+    assign write_row   = (ROWS > 1) ? ROW_W'(32'(waddr) >> MACRO_AW) : '0;
+    assign read_row    = (ROWS > 1) ? ROW_W'(32'(raddr) >> MACRO_AW) : '0;
+    assign tile_wdata  = TILE_W'(wdata);
+
+    // depth tiling
+    if (ROWS > 1) begin : g_read_row
+      logic [ROW_W-1:0] read_row_q;
+
+      always_ff @(posedge clk) begin
+        if (re) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      assign rdata = WIDTH'(tile_rdata[read_row_q]);
+    end else begin : g_one_row
+      assign rdata = WIDTH'(tile_rdata[0]);
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_we;
+      logic row_re;
+
+      assign row_we = we && (write_row == ROW_W'(r));
+      assign row_re = re && (read_row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (KIND == 0) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+  end
+
+`endif
+
 `ifndef SYNTHESIS
-  a_waddr_range: assert property (@(posedge clk) we |-> (32'(waddr) < DEPTH));
-  a_raddr_range: assert property (@(posedge clk) re |-> (32'(raddr) < DEPTH));
+  a_waddr_range :
+  assert property (@(posedge clk) we |-> (32'(waddr) < DEPTH));
+  a_raddr_range :
+  assert property (@(posedge clk) re |-> (32'(raddr) < DEPTH));
 `endif
 
 endmodule

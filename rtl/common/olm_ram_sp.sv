@@ -1,18 +1,20 @@
 module olm_ram_sp #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 256,
-  localparam int unsigned AW = $clog2(DEPTH)
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 256,
+    localparam int unsigned AW = $clog2(DEPTH)
 ) (
-  input  logic             clk,
-  input  logic             en,
-  input  logic             we,
-  input  logic [AW-1:0]    addr,
-  input  logic [WIDTH-1:0] wdata,
-  output logic [WIDTH-1:0] rdata
+    input  logic             clk,
+    input  logic             en,
+    input  logic             we,
+    input  logic [   AW-1:0] addr,
+    input  logic [WIDTH-1:0] wdata,
+    output logic [WIDTH-1:0] rdata
 );
 
-  // behavioural model, replaced by the macro tiling in synthesis
-  logic [WIDTH-1:0] mem [DEPTH];
+`ifndef OLM_ASAP7
+
+  // behavioural model, the macro tiling below is used in the ASAP7 flow
+  logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -24,8 +26,142 @@ module olm_ram_sp #(
     end
   end
 
+`else
+
+  localparam int unsigned FLOP_BITS = 4096;
+
+  // one-port macros: 256x256, 64x256, 2048x39, 256x32
+  localparam int unsigned NUM_KIND = 4;
+  localparam int unsigned KIND_DEPTH[NUM_KIND] = '{256, 64, 2048, 256};
+  localparam int unsigned KIND_WIDTH[NUM_KIND] = '{256, 256, 39, 32};
+
+  // placement footprint of one macro with its 2 um halo, in um^2
+  localparam int unsigned KIND_AREA[NUM_KIND] = '{3278, 1892, 4151, 569};
+
+  function automatic int unsigned footprint(int unsigned depth, int unsigned width,
+                                            int unsigned area);
+    return ((DEPTH + depth - 1) / depth) * ((WIDTH + width - 1) / width) * area;
+  endfunction
+
+  function automatic int unsigned pick_kind();
+    int unsigned best = 0;
+    int unsigned best_area = footprint(KIND_DEPTH[0], KIND_WIDTH[0], KIND_AREA[0]);
+    for (int unsigned kind = 1; kind < NUM_KIND; kind++) begin
+      if (footprint(KIND_DEPTH[kind], KIND_WIDTH[kind], KIND_AREA[kind]) < best_area) begin
+        best      = kind;
+        best_area = footprint(KIND_DEPTH[kind], KIND_WIDTH[kind], KIND_AREA[kind]);
+      end
+    end
+    return best;
+  endfunction
+
+  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flop
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
+      end
+    end
+
+  end else begin : g_macro
+
+    // rdata is valid in the cycle after a read only, because a macro does not hold it
+    // through a write or an idle cycle as the model does
+    localparam int unsigned KIND = pick_kind();
+    localparam int unsigned MACRO_DEPTH = KIND_DEPTH[KIND];
+    localparam int unsigned MACRO_WIDTH = KIND_WIDTH[KIND];
+    localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned TILE_W = COLS * MACRO_WIDTH;
+
+    logic [MACRO_AW-1:0] macro_addr;
+    logic [ROW_W-1:0] row;
+    logic [TILE_W-1:0] tile_wdata;
+    // the pad bits above WIDTH are written as zero and never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TILE_W-1:0] tile_rdata[ROWS];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign macro_addr = MACRO_AW'(addr);
+    assign row        = (ROWS > 1) ? ROW_W'(32'(addr) >> MACRO_AW) : '0;
+    assign tile_wdata = TILE_W'(wdata);
+
+    // depth tiling
+    if (ROWS > 1) begin : g_read_row
+      logic [ROW_W-1:0] read_row_q;
+
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_row_q <= row;
+        end
+      end
+
+      assign rdata = WIDTH'(tile_rdata[read_row_q]);
+    end else begin : g_one_row
+      assign rdata = WIDTH'(tile_rdata[0]);
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_en;
+
+      assign row_en = en && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (KIND == 0) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == 1) begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == 2) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+  end
+
+`endif
+
 `ifndef SYNTHESIS
-  a_addr_range: assert property (@(posedge clk) en |-> (32'(addr) < DEPTH));
+  a_addr_range :
+  assert property (@(posedge clk) en |-> (32'(addr) < DEPTH));
 `endif
 
 endmodule

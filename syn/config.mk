@@ -1,0 +1,36 @@
+OLM_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+DESIGN_TOP ?= olm_top
+
+# files of a .f list, nested -F lists resolved against their own folder
+olm_flist = $(foreach word,$(shell sed 's/^-F */@/' $(1)),$(if $(filter @%,$(word)),$(call olm_flist,$(dir $(1))$(patsubst @%,%,$(word))),$(dir $(1))$(word)))
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(DESIGN_TOP)
+
+export VERILOG_FILES   := $(call olm_flist,$(OLM_ROOT)/rtl/olm_top.f) $(OLM_ROOT)/syn/olm_syn_pkg.sv
+export VERILOG_DEFINES  = -D OLM_ASAP7
+export SDC_FILE         = $(OLM_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# macros reached by the RAM wrappers
+OLM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
+             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(OLM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(OLM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner drives optimization, both corners are reported
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
