@@ -6,8 +6,8 @@ and downlink layers enter on three AXI4-Stream inputs that have no ``tready``, d
 layers and precoded downlink antennas leave on two AXI4-Stream outputs with ``tready``, and
 software controls the block through an APB4 slave. This document specifies what is seen at those
 ports and registers. The numerics of the Gram matrix, the inversion, the weight formation and the
-detection are specified in doc/gram.rst, doc/inv.rst, doc/wform.rst and doc/ulapply.rst, and the
-rules of the weight store in doc/wstore.rst.
+detection are specified in the Gram engine, inversion, weight formation and uplink detection
+documents, and the rules of the weight store in the weight store document.
 
 The downlink path is not built in this release. Its ports exist with their final widths,
 ``m_dl_ant_tvalid`` is never asserted, every ``s_dl_layer`` beat is discarded and counted, and
@@ -338,7 +338,8 @@ exactly 22 cycles, whatever the layer count, load or weight state. Outputs go th
 further beat is dropped and reported.
 
 The weights of a group are checked once per group occurrence (one group in one symbol), at its
-first beat, and the result holds for every subcarrier of the occurrence:
+first beat, and the result holds for every subcarrier of the occurrence. A period with
+``CTRL.ENABLE`` at 0 inside an occurrence does not start a new one. The outcome of the check:
 
 .. list-table::
    :header-rows: 1
@@ -425,12 +426,13 @@ Slot boundary
 ~~~~~~~~~~~~~
 
 A slot boundary occurs at an accepted ``s_ul_ant`` beat whose ``slot`` differs from the active
-table's slot number, and at any accepted beat while the active table is not valid. At the boundary the active
-table, with its slot number, becomes the previous table. If the shadow is armed, its contents
-become the active table and the shadow is disarmed (a swap, counted in ``SWAP_CNT``). Otherwise
-the active contents stay and are carried over to the new slot (a carry, counted in
-``CARRY_CNT`` and reported in ``STATUS.CARRY``). In both cases the active table takes the beat's
-slot number and becomes valid, and ``STATUS.SLOT`` is set. The shadow keeps its contents.
+table's slot number, and at any accepted beat while the active table is not valid. At the
+boundary the active table, with its slot number, becomes the previous table. If the shadow is
+armed, its contents become the active table and the shadow is disarmed (a swap, counted in
+``SWAP_CNT``). Otherwise the active contents stay and are carried over to the new slot (a carry,
+counted in ``CARRY_CNT`` and reported in ``STATUS.CARRY``). In both cases the active table takes
+the beat's slot number and becomes valid, and ``STATUS.SLOT`` is set. The shadow keeps its
+contents.
 
 Accepted means received while the datapath is out of reset and ``CTRL.ENABLE`` is 1, with a
 subcarrier below 12 N_PRB. The slot number and valid bit of both tables are kept through the soft
@@ -448,7 +450,8 @@ A channel-estimate group of slot ``m`` uses the table of slot ``m``, whether it 
 previous. The CE of a DMRS or SRS in the last symbols of a slot, which arrives after the next
 slot has started, therefore still finds its allocation. A group that passes every check becomes a
 weight job, whose weights are published in the weight store within 2,000 cycles of the group's
-last beat (doc/wstore.rst).
+last beat, or later when the weight store holds the publication under its hazard rule (weight
+store document, section Uplink hazard rule).
 
 A group is dropped, its beats discarded, when one of these causes applies. Only the first cause
 that applies in the order of the table is reported.
@@ -662,14 +665,16 @@ writes.
 
 ``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT`` and ``DL_POWER`` must not change while
 traffic runs. ``ENABLE`` may change at any time and applies to every beat from the cycle after
-the write. The threshold format of ``PIVOT.THR`` is given in doc/inv.rst. With ``PIVOT.SKIP`` at 0
-a pivot below the threshold is clamped, the weights are published and the group's outputs carry
-the pivot flag. With ``PIVOT.SKIP`` at 1 the job's weights are discarded and the group keeps its
-published version. A write of more than 16 to ``DL_INFLIGHT`` stores 16, and a full-rate SRS symbol
-needs at least 7.
+the write. The threshold format of ``PIVOT.THR`` is given in the inversion document, section
+Arithmetic. With ``PIVOT.SKIP`` at 0 a pivot below the threshold is clamped, the weights are
+published and the group's outputs carry the pivot flag. With ``PIVOT.SKIP`` at 1 the job's
+weights are discarded and the group keeps its published version. A write of more than 16 to
+``DL_INFLIGHT`` stores 16, and a full-rate SRS symbol needs at least 7.
 
-An uplink publication that the weight store holds for more than ``HOLD_TIMEOUT`` cycles is
-discarded (doc/wstore.rst).
+An uplink publication that the weight store has held for ``HOLD_TIMEOUT`` cycles without a
+release is discarded (weight store document, section Hold timeout). A ``HOLD_TIMEOUT`` of 0
+disables the discard. It is meant for tests only, because a stopped antenna stream then stops the
+weight pipeline.
 
 Status and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -754,7 +759,8 @@ Counters are 32 bits wide and stop at 0xFFFFFFFF.
      - uplink group occurrences (one group in one symbol) output as missing
    * - 0x118
      - ``UL_SAT_CNT``
-     - saturated uplink output layers, summed over beats
+     - saturated uplink output layers, summed over beats, including beats dropped at a full
+       FIFO
    * - 0x11C
      - ``FIFO_DROP_CNT``
      - uplink output beats dropped at a full FIFO
@@ -846,7 +852,7 @@ Errors and events
      - action
      - report
    * - ``s_ul_ant`` beat while ``ENABLE`` is 0
-     - dropped, and the next beat after enabling is treated as after a reset
+     - dropped, framing restarts as after a reset, and the group occurrence carries on
      - ``UL_DROP``, ``UL_DROP_CNT``
    * - any input beat while the datapath is in reset
      - ignored
@@ -891,21 +897,28 @@ Errors and events
 Uplink framing
 ~~~~~~~~~~~~~~
 
-Ingress tags every beat from its own ``tuser`` and checks it against the beat before it. After a
-beat with ``tlast`` the next beat is expected at subcarrier 0, half 0, in any slot and symbol.
-Otherwise it is expected in the same slot and symbol, at the same subcarrier with half 1 after a
-half-0 beat, and at the next subcarrier with half 0 after a half-1 beat. A beat that differs is a
-framing error, and tagging continues from its ``tuser``.
+Ingress tags every accepted beat from its own ``tuser`` and checks it against the accepted beat
+before it. After a beat with ``tlast`` the next beat is expected at subcarrier 0, half 0, in any
+slot and symbol. Otherwise it is expected in the same slot and symbol, at the same subcarrier with
+half 1 after a half-0 beat, and at the next subcarrier with half 0 after a half-1 beat. A beat that
+differs is a framing error, and tagging continues from its ``tuser``.
 
-After either reset, after a beat dropped while ``ENABLE`` is 0, and after a lone half-1 beat,
-ingress waits for a half-0 beat. The first beat in that state is not checked, and half-1 beats are
-dropped as lone until a half-0 beat arrives, so the halves of two subcarriers are never paired. A
-half-0 beat that is not followed by its own half 1 is reported as lone when the next beat arrives.
-Two lone beats found at one beat count once.
+A beat with a subcarrier at or above 12 N_PRB is reported as a framing error and dropped before
+these checks. It changes neither the expected position nor the pairing, so the halves around it
+still form a pair.
+
+After either reset, after a beat dropped while ``ENABLE`` is 0, and after a lone half-1 beat that
+arrives while ingress is not already waiting, ingress waits for a half-0 beat. The first accepted
+beat after entering that state is not checked, and half-1 beats are dropped as lone until a
+half-0 beat arrives, so the halves of two subcarriers are never paired. A half-0 beat that is not
+followed by its own half 1 is reported as lone when the next accepted beat arrives. A beat dropped
+while ``ENABLE`` is 0 discards a waiting half 0 without a report. Two lone beats found at one beat
+count once.
 
 The length of a symbol is counted from a beat at subcarrier 0, half 0, to the next beat with
-``tlast``. Lone beats and beats out of range count. A symbol whose start was not seen (after a
-reset or a disabled period in mid-symbol, for example) is not checked.
+``tlast``. Lone beats and beats out of range count. A beat dropped while ``ENABLE`` is 0 ends the
+count, and that symbol is not checked. A symbol whose start was not seen (after a reset, for
+example) is not checked either.
 
 Concurrent requests
 -------------------
@@ -931,7 +944,7 @@ Concurrent requests
    * - ``WLAT_MAX`` updated and cleared by a write
      - ``WLAT_MAX`` holds the new latency
    * - a commit and a prefetch of one group in the weight store
-     - as in doc/wstore.rst
+     - as in the weight store document, section Requests that meet
    * - a freed H slot and a new CE group
      - the freed slot can be taken in the next cycle, not in the same one
    * - the first beat of a CE group at ``s_ce`` and an ``s_ul_ant`` beat that causes a slot
@@ -953,11 +966,12 @@ the H buffer control, the sequencer, the weight units, the weight store's pointe
 tables, the detection unit and its output FIFO. The registers, counters, status, allocation tables
 (with their slot numbers) and the armed state are kept. The datapath reset is asserted at the edge
 that ends the write and released 18 cycles later (a 16-cycle pulse, then the two-stage
-synchronizer), and ``CTRL.SOFT_RST`` reads 1 for those 18 cycles. Input beats presented in the completion cycle of the write or in the 18 cycles after it
-are ignored and not counted, and no event is reported from the datapath. Beats from the 19th
-cycle on are accepted. After the soft reset every group is missing until new weights are
-published. Writing 1 to ``CTRL.SOFT_RST`` while it reads 1 starts the 18 cycles again. APB
-transfers complete normally during the soft reset, and the allocation window stays writable.
+synchronizer), and ``CTRL.SOFT_RST`` reads 1 for those 18 cycles. Input beats presented in the
+completion cycle of the write or in the 18 cycles after it are ignored and not counted, and no
+event is reported from the datapath. Beats from the 19th cycle on are accepted. After the soft
+reset every group is missing until new weights are published. Writing 1 to ``CTRL.SOFT_RST``
+while it reads 1 starts the 18 cycles again. APB transfers complete normally during the soft
+reset, and the allocation window stays writable.
 
 Each output stream ends in an output register that only ``rst_n`` resets. A beat that it offers
 when the soft reset starts stays offered, unchanged, until ``tready`` accepts it, and no further

@@ -175,8 +175,11 @@ Group occurrences
 -----------------
 
 A beat starts a new group occurrence when it has ``grp_first`` set, when its slot, symbol or group
-differs from that of the running occurrence, or when it is the first beat after a reset. The
-check is made once, at that beat, and holds for every beat of the occurrence:
+differs from that of the running occurrence, or when it is the first beat after a reset. olm_ingress
+sets ``grp_first`` on its first beat after a reset and on a beat whose slot, symbol or group
+differs from those of the beat before it, so a period with ``ctrl.enable`` at 0 does not end an
+occurrence. The check is made once, at the first beat, and holds for every beat of the
+occurrence:
 
 .. list-table::
    :header-rows: 1

@@ -381,7 +381,6 @@ package olm_pkg;
     logic [2:0]         ce_cause;
     logic [GROUP_W-1:0] ce_group;
     logic               dl_drop;
-    logic               slot_swap;
   } ing_evt_t;
 
   typedef enum logic [2:0] {

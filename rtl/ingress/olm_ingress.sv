@@ -72,7 +72,6 @@ module olm_ingress
   logic ul_framing;
   logic ul_length;
   logic ul_lone;
-  logic ul_slot_new;
 
   olm_ingress_ul #(
       .CFG   (CFG),
@@ -99,8 +98,7 @@ module olm_ingress
       .evt_drop   (ul_drop),
       .evt_framing(ul_framing),
       .evt_length (ul_length),
-      .evt_lone   (ul_lone),
-      .evt_slot   (ul_slot_new)
+      .evt_lone   (ul_lone)
   );
 
   // channel estimates
@@ -159,7 +157,6 @@ module olm_ingress
     evt.ce_cause   = ce_cause;
     evt.ce_group   = ce_group;
     evt.dl_drop    = dl_drop;
-    evt.slot_swap  = ul_slot_new;
   end
 
 `ifndef SYNTHESIS

@@ -31,8 +31,7 @@ module olm_ingress_ul
     output logic                   evt_drop,
     output logic                   evt_framing,
     output logic                   evt_length,
-    output logic                   evt_lone,
-    output logic                   evt_slot
+    output logic                   evt_lone
 );
 
   // group = floor(subc / GROUP_SC): the power-of-two factor of GROUP_SC is shifted out, the odd
@@ -95,8 +94,9 @@ module olm_ingress_ul
     end
   end
 
-  // framing state
+  // framing state, updated by accepted beats only
   logic               waiting;
+  logic               unchecked;
   logic               prev_last;
   logic [ SLOT_W-1:0] prev_slot;
   logic [  SYM_W-1:0] prev_symbol;
@@ -105,8 +105,6 @@ module olm_ingress_ul
   logic               open_half;
   logic               len_started;
   logic [COUNT_W-1:0] len_count;
-  logic               seen_valid;
-  logic [ SLOT_W-1:0] seen_slot;
 
   logic               beat_on;
   logic               beat_off;
@@ -139,10 +137,11 @@ module olm_ingress_ul
     end
   end
 
-  assign pair        = in_user.half && open_half && same_symbol && (in_user.subc == prev_subc);
-  assign lone_second = beat_on && in_range && in_user.half && !pair;
-  assign lone_first  = beat_on && open_half && !pair;
+  // a beat out of range is dropped before pairing, so it never splits a pair
   assign send        = beat_on && in_range;
+  assign pair        = in_user.half && open_half && same_symbol && (in_user.subc == prev_subc);
+  assign lone_second = send && in_user.half && !pair;
+  assign lone_first  = send && open_half && !pair;
 
   assign count_now   = sym_start ? COUNT_W'(1) : len_count + COUNT_W'(len_count != '1);
   assign length_bad  = in_last && (sym_start || len_started) && (count_now != beat_limit);
@@ -153,6 +152,7 @@ module olm_ingress_ul
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting     <= 1'b1;
+      unchecked   <= 1'b1;
       prev_last   <= 1'b0;
       prev_slot   <= '0;
       prev_symbol <= '0;
@@ -161,23 +161,25 @@ module olm_ingress_ul
       open_half   <= 1'b0;
       len_started <= 1'b0;
       len_count   <= '0;
-      seen_valid  <= 1'b0;
-      seen_slot   <= '0;
     end else if (beat_off) begin
       waiting     <= 1'b1;
+      unchecked   <= 1'b1;
       open_half   <= 1'b0;
       len_started <= 1'b0;
     end else if (beat_on) begin
-      prev_last   <= in_last;
-      prev_slot   <= in_user.slot;
-      prev_symbol <= in_user.symbol;
-      prev_subc   <= in_user.subc;
-      prev_half   <= in_user.half;
-      open_half   <= send && !in_user.half;
-      if (in_range && !in_user.half) begin
-        waiting <= 1'b0;
-      end else if (lone_second) begin
-        waiting <= 1'b1;
+      if (send) begin
+        prev_last   <= in_last;
+        prev_slot   <= in_user.slot;
+        prev_symbol <= in_user.symbol;
+        prev_subc   <= in_user.subc;
+        prev_half   <= in_user.half;
+        open_half   <= !in_user.half;
+        unchecked   <= lone_second && !waiting;
+        if (!in_user.half) begin
+          waiting <= 1'b0;
+        end else if (lone_second) begin
+          waiting <= 1'b1;
+        end
       end
       if (sym_start || len_started) begin
         len_count <= count_now;
@@ -186,10 +188,6 @@ module olm_ingress_ul
         len_started <= 1'b0;
       end else if (sym_start) begin
         len_started <= 1'b1;
-      end
-      if (send) begin
-        seen_valid <= 1'b1;
-        seen_slot  <= in_user.slot;
       end
     end
   end
@@ -201,13 +199,11 @@ module olm_ingress_ul
       evt_framing <= 1'b0;
       evt_length  <= 1'b0;
       evt_lone    <= 1'b0;
-      evt_slot    <= 1'b0;
     end else begin
       evt_drop    <= beat_off;
-      evt_framing <= beat_on && (!in_range || (!waiting && !expect_ok));
+      evt_framing <= beat_on && (!in_range || (!unchecked && !expect_ok));
       evt_length  <= beat_on && length_bad;
       evt_lone    <= lone_first || lone_second;
-      evt_slot    <= send && (!seen_valid || (in_user.slot != seen_slot));
     end
   end
 
@@ -253,8 +249,6 @@ module olm_ingress_ul
       last_slot   <= '0;
       last_symbol <= '0;
       last_group  <= '0;
-    end else if (beat_off) begin
-      last_valid <= 1'b0;
     end else if (tag_valid) begin
       last_valid  <= 1'b1;
       last_slot   <= tag.slot;
@@ -337,6 +331,8 @@ module olm_ingress_ul
   assert property (@(posedge clk) disable iff (!rst_n) send |-> (32'(group) < MAX_GROUP));
   a_pair_half :
   assert property (@(posedge clk) disable iff (!rst_n) tag_valid && tag.pair_ok |-> tag.half);
+  a_open_not_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) open_half |-> !waiting);
   a_layers_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     ul_valid |-> (32'(ul_beat.tag.layers) <= NUM_LAYER));

@@ -39,9 +39,9 @@ module olm_regs
     input  logic      [       31:0] alloc_rd_data,
     input  logic                    alloc_carry,
     input  logic                    alloc_swap,
-    // verilator lint_off UNUSEDSIGNAL
-    // the slot boundary is taken from olm_alloc and publication timeouts from the store
     input  ing_evt_t                ing_evt,
+    // verilator lint_off UNUSEDSIGNAL
+    // publication timeouts are taken from the store
     input  seq_evt_t                seq_evt,
     // verilator lint_on UNUSEDSIGNAL
     input  ulap_evt_t               ulap_evt,

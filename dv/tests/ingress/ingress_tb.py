@@ -19,7 +19,7 @@ from olm_model.structs import (Struct, alloc_entry_t, ce_user_t, ctrl_t, job_t, 
 alloc_wr_t = Struct("alloc_wr_t", [("group", 7), ("word", 2), ("data", 32)])
 ing_evt_t = Struct("ing_evt_t", [
     ("ul_drop", 1), ("ul_framing", 1), ("ul_length", 1), ("ul_lone", 1), ("ce_drop", 1),
-    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1), ("slot_swap", 1)])
+    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1)])
 
 CE_NO_SLOT, CE_LENGTH, CE_SYMBOL, CE_LATE, CE_DISABLED, CE_GROUP, CE_DIR = range(7)
 UL_LATENCY = 5
@@ -91,6 +91,7 @@ class Framing:
 
     def reset(self):
         self.waiting = True
+        self.unchecked = True
         self.prev = None
         self.prev_last = False
         self.open = False
@@ -98,27 +99,14 @@ class Framing:
         self.last_sent = None
 
     def disabled(self):
+        """A beat dropped while disabled: framing restarts, the group occurrence carries on."""
         self.waiting = True
+        self.unchecked = True
         self.open = False
         self.len_count = None
-        self.last_sent = None
 
     def beat(self, slot, symbol, subc, half, last):
         in_range = subc < 12 * self.n_prb
-        if self.prev is None:
-            expect_ok = False
-        elif self.prev_last:
-            expect_ok = subc == 0 and half == 0
-        else:
-            pslot, psym, psubc, phalf = self.prev
-            same = (slot, symbol) == (pslot, psym)
-            if phalf:
-                expect_ok = same and subc == psubc + 1 and half == 0
-            else:
-                expect_ok = same and subc == psubc and half == 1
-        framing = (not in_range) or (not self.waiting and not expect_ok)
-        pair = bool(half and self.open and self.prev[:3] == (slot, symbol, subc))
-        lone = (self.open and not pair) or (in_range and half and not pair)
         start = subc == 0 and half == 0
         length = False
         if start:
@@ -130,21 +118,39 @@ class Framing:
         if last and count is not None:
             length = count != 24 * self.n_prb
         self.len_count = None if last else count
+
+        # a beat out of range is dropped before the sequence and pairing checks
+        if not in_range:
+            return dict(framing=True, lone=False, length=length, tag=None)
+
+        if self.unchecked:
+            expect_ok = True
+        elif self.prev_last:
+            expect_ok = subc == 0 and half == 0
+        else:
+            pslot, psym, psubc, phalf = self.prev
+            same = (slot, symbol) == (pslot, psym)
+            if phalf:
+                expect_ok = same and subc == psubc + 1 and half == 0
+            else:
+                expect_ok = same and subc == psubc and half == 1
+        framing = not expect_ok
+        pair = bool(half and self.open and self.prev[:3] == (slot, symbol, subc))
+        lone = (self.open and not pair) or (half and not pair)
+        # only the first accepted beat after entering the wait state goes unchecked
+        self.unchecked = bool(half and not pair and not self.waiting)
+        if half == 0:
+            self.waiting = False
+        elif not pair:
+            self.waiting = True
         self.prev = (slot, symbol, subc, half)
         self.prev_last = last
-        self.open = in_range and half == 0
-        if in_range and half == 0:
-            self.waiting = False
-        elif in_range and half and not pair:
-            self.waiting = True
-        tag = None
-        if in_range:
-            group = subc // 48
-            key = (slot, symbol, group)
-            tag = dict(slot=slot, symbol=symbol, subc=subc, half=half, group=group,
-                       sym_last=int(last), pair_ok=int(pair),
-                       grp_first=int(self.last_sent != key))
-            self.last_sent = key
+        self.open = half == 0
+        group = subc // 48
+        key = (slot, symbol, group)
+        tag = dict(slot=slot, symbol=symbol, subc=subc, half=half, group=group,
+                   sym_last=int(last), pair_ok=int(pair), grp_first=int(self.last_sent != key))
+        self.last_sent = key
         return dict(framing=framing, lone=lone, length=length, tag=tag)
 
 
@@ -380,6 +386,13 @@ async def ul_framing_errors(dut):
     beats += sym
     beats += tb.ul_symbol(1, 3)[:30]
     beats += tb.ul_symbol(1, 4)
+    # an out-of-range beat between the halves of subcarrier 3 leaves the pair intact, and of
+    # three half-1 beats in a row only the first one after entering the wait state goes unchecked
+    sym = [b for b in tb.ul_symbol(1, 8)
+           if not (b[0]["half"] == 0 and b[0]["subc"] in (9, 10, 11))]
+    k = next(i for i, b in enumerate(sym) if (b[0]["subc"], b[0]["half"]) == (3, 1))
+    sym.insert(k, (dict(slot=1, symbol=8, subc=40, half=1), data_word(rng), False))
+    beats += sym
     # a symbol longer than 24 N_PRB beats
     beats += tb.ul_symbol(1, 5)[:-1] + [(dict(slot=1, symbol=5, subc=23, half=1),
                                          data_word(rng), False),
@@ -388,12 +401,20 @@ async def ul_framing_errors(dut):
     tb.ul_in += beats
     await tb.run(len(tb.ul_in) + 20)
     check_ul(tb, model, framing)
+    tags = {(t["symbol"], t["subc"], t["half"]): t for t in (b["tag"] for _, b in tb.ul_out)}
+    assert tags[(8, 3, 1)]["pair_ok"] == 1
+    assert tags[(8, 11, 1)]["pair_ok"] == 0
 
-    # beats while disabled are dropped and counted
+    # beats while disabled are dropped and counted, the open half 0 before them is discarded
+    # without a lone report, and group 0 of symbol 6 carries on after them
+    sym = tb.ul_symbol(1, 6)
+    tb.ul_in += sym[:7]
+    await tb.run(len(tb.ul_in) + 20)
+    check_ul(tb, model, framing)
     tb.enable = 0
     tb.set_ctrl()
     sent_before = len(tb.ul_sent)
-    tb.ul_in += tb.ul_symbol(1, 6)[:10]
+    tb.ul_in += sym[7:17]
     await tb.run(30)
     drops = sum(e["ul_drop"] for _, e in tb.events)
     assert drops == 10, drops
@@ -403,9 +424,13 @@ async def ul_framing_errors(dut):
     framing.disabled()
     tb.enable = 1
     tb.set_ctrl()
-    tb.ul_in += tb.ul_symbol(1, 6)[10:] + tb.ul_symbol(1, 7)
+    resumed = len(tb.ul_out)
+    tb.ul_in += sym[17:] + tb.ul_symbol(1, 7)
     await tb.run(len(tb.ul_in) + 20)
     check_ul(tb, model, framing)
+    first = tb.ul_out[resumed][1]["tag"]
+    assert (first["symbol"], first["subc"], first["half"]) == (6, 8, 1)
+    assert first["grp_first"] == 0 and first["pair_ok"] == 0
     for kind in ["ul_framing", "ul_lone", "ul_length"]:
         assert sum(e[kind] for _, e in tb.events) > 0, kind
 

@@ -17,7 +17,7 @@ from olm_model.structs import Struct, alloc_entry_t, ctrl_t  # noqa: E402
 
 ing_evt_t = Struct("ing_evt_t", [
     ("ul_drop", 1), ("ul_framing", 1), ("ul_length", 1), ("ul_lone", 1), ("ce_drop", 1),
-    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1), ("slot_swap", 1)])
+    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1)])
 seq_evt_t = Struct("seq_evt_t", [
     ("retire", 1), ("dir", 1), ("group", 7), ("latency", 16), ("pivot", 1), ("timeout", 1)])
 ulap_evt_t = Struct("ulap_evt_t", [
@@ -257,8 +257,8 @@ async def status_and_interrupt(dut):
         assert await tb.read(0x030) == expect, name
         await tb.write(0x030, 0x1FFF)
         assert await tb.read(0x030) == 0, name
-    # events that are not status sources: a retire without pivot, the ingress slot pulse
-    await tb.idle(1, seq=dict(retire=1, latency=5), ing=dict(slot_swap=1))
+    # an event that is not a status source: a retire without pivot
+    await tb.idle(1, seq=dict(retire=1, latency=5))
     await tb.idle(2)
     assert await tb.read(0x030) == 0
 
