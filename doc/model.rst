@@ -205,21 +205,21 @@ Model tests
    * - ``test_formats.py``
      - every ``ufloat16_t`` and ``pfloat16_t`` code round trip, rounding of both encoders, complex
        packing layout, struct field lists against ``olm_pkg``, struct bit positions
-   * - ``test_gram.py``
+   * - ``test_model_gram.py``
      - A and ``bexp`` against Gram sums formed one element at a time with Python integers, for
        channel classes, full-scale random data, left-shifted small values, the saturated top
        mantissa, ties and zero layers
-   * - ``test_inv.py``
+   * - ``test_model_inv.py``
      - every reciprocal and reciprocal square root operand against the stated error bound,
        normalization against a search over exponents, the fused multiply-add against its window
        definition with fractions, A^-1 against the float64 inverse within a
        bound scaled by the condition number, reciprocal-only diagonal inverses, pivot flags,
        clamping and masking, non-positive inputs
-   * - ``test_wform.py``
+   * - ``test_model_wform.py``
      - weights, gains and noise variances against float64 MMSE, the row quantization rule
        element by element, exact weight sums, sideband bit positions, pivot fields and the skip
        policy, the bias factor limit, zero layers
-   * - ``test_detect.py``
+   * - ``test_model_detect.py``
      - detection against the formula evaluated with Python integers, rounding and saturation
        cases, layers above the count
    * - ``test_reference.py``, ``test_channels.py``

@@ -82,11 +82,28 @@ Timing results per unit are in `doc/timing.rst`.
   discarded, and downlink CE groups are dropped with cause `DIR`.
 - The accuracy margin is thin on line-of-sight channels: 3 of 320 groups in both the `los` and
   `los_spread` classes miss -40 dB (worst -9.3 dB), all with two users less than 0.3 degrees
-  apart. The inversion rounds by truncation. A trial of round-to-nearest in the model cut the
-  worst case to -22.9 dB, but it is not adopted.
+  apart and condition numbers of 3e4 to 7e4. The inversion rounds by truncation. A trial of
+  round-to-nearest in the model cut the worst case to -22.9 dB, but it is not adopted.
 - Nearly colocated users (outside the accuracy target's classes) reach -40 dB in 97.8% of groups,
   and rank-deficient groups in 75.0%. At the reset value of the pivot threshold no pivot is
   flagged for a regularized rank-deficient Gram.
+- Timing is measured only on synthesized netlists of single units or submodules, with ideal
+  clocks and no wires (`doc/timing.rst`). `olm_top`, `olm_ulapply` at 16 layers, and `olm_inv`,
+  `olm_gram` and `olm_wform` as whole units were not synthesized, and `make pnr`, the gate-level
+  test and the start-from-X check have not been run. The PDK's Verilog models of the macros are
+  not usable for gate-level simulation, so the project must write its own.
+- In the macro build a RAM's read data are valid only in the cycle after the read, while the
+  behavioural model holds them. Every current user samples in that cycle, but simulation would
+  not catch a later user that does not.
 - The eight H slots reserved for uplink groups cannot be reached at the ports in this release,
   because downlink CE groups are dropped as they arrive.
-- Coverage, a full-block synthesis and place and route have not been run.
+- Beats that arrive while the soft reset is active are dropped without being counted, because
+  ingress is itself in reset.
+- The top-level model starts a new group occurrence at a repeated first subcarrier of a group in
+  the same symbol, which the interface specification does not, and the testbench does not check
+  `UL_SAT_CNT` after drops at a full output FIFO. Neither case is driven by a current test.
+- Two of the 30 mutants survive and are waived in `dv/mutants/table.tsv` with their reasons
+  (a reset value that is never observed, and an interlock that the fixed inversion program does
+  not appear to need). Neither is proved equivalent by eqy or mcy.
+- `olm_skid` is a library module with no user in the block and no test beyond lint.
+- Line and branch coverage have not been measured.
