@@ -74,11 +74,11 @@ the command's ``rob``.
 The last operation of each row pair writes the two finished rows, normalized, into the output
 store, which has one region of eight pairs per context and is read in group order. A context
 enters the final part of its program (slot 124 onwards) only when it holds the oldest group that
-has not entered it, its region has been read out completely, its command is present and the
-four-entry response queue has room. It otherwise waits in place, which is the only stall of the
-program. The response is queued at that point, since every pivot is known by then, and the 16
-``ainv`` rows follow from about 15 cycles later. ``ainv`` carries the row number, ``last`` on
-row 15 and the row exponent ``rexp``.
+has not entered it, every row of its region has been accepted on ``ainv``, its command is
+present and the four-entry response queue has room. It otherwise waits in place, which is the
+only stall of the program. The response is queued at that point, since every pivot is known by
+then, and the 16 ``ainv`` rows follow from about 15 cycles later. ``ainv`` carries the row
+number, ``last`` on row 15 and the row exponent ``rexp``.
 
 .. list-table::
    :header-rows: 1
@@ -227,6 +227,10 @@ truncates with an arithmetic right shift (floor). The seed tables are constant f
      - result mantissa ``g`` in 2^23 to 2^24 - 1 and shift ``s``, ``LATENCY`` cycles later (9 for
        olm_recip, 11 for olm_rsqrt)
 
+olm_recip has a parameter ``NORMALIZED``. When it is set, every operand must have bit 23 set, the
+normalizing stage is left out, ``s`` is 0 and ``LATENCY`` is 8. The results are those of the
+default unit for the same operand. The pivot units of olm_inv use this form.
+
 Reciprocal (olm_recip)
    ``s`` is the number of leading zeros of ``x`` in 24 bits, and ``f = x * 2^s`` lies in 2^23 to
    2^24 - 1. The result approximates ``1 / x = g * 2^(s - 47)``, and ``g = RECIP(f)`` is:
@@ -281,9 +285,9 @@ remaining path, subject to the distances below. It fills 136 of 139 slots.
    * - row written, then read by the same context
      - 3 slots (the write-back is 11 cycles after issue)
    * - row ``j`` final, then ``r_j`` used
-     - 5 slots (pivot stage, then olm_recip with 9 cycles, forwarded to the reader)
+     - 5 slots (two pivot stages, then olm_recip with 8 cycles, forwarded to the reader)
    * - row 0 accepted, then ``r_0`` used
-     - 3 slots (a second pivot stage and olm_recip on the input path)
+     - 3 slots (a second pivot unit on the input path)
    * - last term of output pair ``p - 1``, then of pair ``p``
      - 1 slot
 
@@ -304,8 +308,10 @@ The pipeline of one operation, counted from its issue cycle, is:
      - coefficient sign, length search
    * - 4
      - coefficient shift, exponent limits
-   * - 5, 6
-     - lane products ``c * b``
+   * - 5
+     - lane products of ``c`` with the upper and the lower 12 bits of each mantissa of ``b``
+   * - 6
+     - the partial products added into ``c * b``
    * - 7
      - alignment into the 76-bit window
    * - 8
@@ -315,7 +321,7 @@ The pipeline of one operation, counted from its issue cycle, is:
    * - 10
      - shift, exponent limits
    * - 11
-     - RAM write, pivot stage, output row stage
+     - RAM write, first pivot stage, output row stage
 
 Column step ``j`` therefore takes five slots (20 cycles) on the path from one pivot to the next,
 and the chain of 15 steps ends near slot 114. The elimination rows that are off that path, and
@@ -341,10 +347,13 @@ The storage is split by row so that one operation never meets a port conflict:
      - partial rows of ``Z``, read and written by ACC
    * - output pairs
      - one RAM of 32 x 1,559 bits (eight pairs per context)
-     - normalized output rows, two per entry, with ``rob``, the pair number and two exponents
+     - normalized output rows, two per entry, with ``rob``, the pair number and two exponents,
+       read again in every cycle that ``ainv`` is held, because the macro output is valid only
+       in the cycle after a read
    * - pivots
      - flops
-     - ``t_j`` numerators, ``r_j`` and the pivot flags of every context
+     - ``t_j`` (numerator shifted to its top bit, with its exponent), ``r_j`` and the pivot
+       flags of every context
 
 Row 0 of ``X`` is constant, so it has no working RAM. A context is released when its last
 operation issues, and its next group may then start at once, because the last operations read
@@ -414,6 +423,11 @@ with ``python -m pytest dv/tests/inv``.
    * - ``test_olm_recip``, ``test_olm_rsqrt``
      - about 4,800 operands, including both ends of every seed interval
      - mantissa and shift against the model, fixed latency, tag carried
+   * - ``test_olm_recip_normalized``
+     - the 1,861 operands of that set with bit 23 set
+     - as above, with ``NORMALIZED`` set
 
-The timing of the datapath at 368.64 MHz has not been checked by synthesis of the whole unit.
+The unit is too large to be synthesized whole. Its lane, pivot unit and coefficient unit have
+been synthesized alone at the slow corner, and the results are in the synthesis and timing
+document, section Unit results.
 

@@ -24,7 +24,8 @@ A group moves through four stages:
    scale and shift with one olm_recip.
 #. Result. Two result buffers hold formed groups until COMMIT or DISCARD. The weight rows are in
    one 1R1W RAM of 32 x 2,048 bits, and the sideband entries and the FORM command in flops. A
-   COMMIT streams one buffer to olm_wstore.
+   COMMIT streams one buffer to olm_wstore. A row that ``cm_row_ready`` holds back is read again
+   in every cycle, because the macro output is valid only in the cycle after a read.
 
 The H loader is the one of olm_gram (``olm_gram_load``), so the file list of olm_gram must be
 read before that of olm_wform.

@@ -2,7 +2,9 @@ module olm_recip
   import olm_seed_pkg::*;
 #(
     parameter type tag_t = logic,
-    localparam int unsigned LATENCY = 9
+    // the operand has its top bit set, so the normalizing stage is left out
+    parameter bit NORMALIZED = 1'b0,
+    localparam int unsigned LATENCY = NORMALIZED ? 8 : 9
 ) (
     input  logic        clk,
     // the assertions sample the asynchronous reset in disable iff
@@ -67,10 +69,19 @@ module olm_recip
 
   always_ff @(posedge clk) begin
     tag[0]   <= in_tag;
-    shift[0] <= lead_zeros(in_x);
+    shift[0] <= NORMALIZED ? '0 : lead_zeros(in_x);
     for (int s = 1; s < LATENCY; s++) begin
       tag[s]   <= tag[s-1];
       shift[s] <= shift[s-1];
+    end
+  end
+
+  // normalize
+  if (NORMALIZED) begin : g_normalized
+    assign f1 = in_x;
+  end else begin : g_normalize
+    always_ff @(posedge clk) begin
+      f1 <= in_x << lead_zeros(in_x);
     end
   end
 
@@ -79,9 +90,6 @@ module olm_recip
   assign r2 = 26'(p8 >> 29);
 
   always_ff @(posedge clk) begin
-    // normalize
-    f1    <= in_x << lead_zeros(in_x);
-
     // seed
     f2    <= f1;
     seed2 <= recip_seed(f1[22:16]);
@@ -113,9 +121,11 @@ module olm_recip
 
 `ifndef SYNTHESIS
   a_positive_error :
-  assert property (@(posedge clk) disable iff (!rst_n) valid[2] |-> !e1[39]);
+  assert property (@(posedge clk) disable iff (!rst_n) valid[LATENCY-7] |-> !e1[39]);
   a_second_error :
-  assert property (@(posedge clk) disable iff (!rst_n) valid[5] |-> !e2[50]);
+  assert property (@(posedge clk) disable iff (!rst_n) valid[LATENCY-4] |-> !e2[50]);
+  a_operand_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && NORMALIZED |-> in_x[23]);
 `endif
 
 endmodule

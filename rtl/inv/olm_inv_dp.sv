@@ -90,9 +90,10 @@ module olm_inv_dp
   logic        [ ROW_W-1:0] in2_row;
   cf_row_t                  in2_row_cf;
   logic        [TNUM_W-1:0] in2_tnum;
+  thr_t                     in2_thr;
   logic        [   M_W-1:0] thr_one;
   logic signed [   M_W-1:0] diag;
-  logic        [   M_W-1:0] diag_one;
+  logic        [   M_W-1:0] in1_diag_one;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,17 +105,18 @@ module olm_inv_dp
     end
   end
 
-  assign thr_one  = (pivot_thr == '0) ? M_W'(1) : pivot_thr;
-  assign diag     = in1_data[MCPLX_W*in1_row+:M_W];
-  assign diag_one = (diag < 1) ? M_W'(1) : unsigned'(diag);
+  assign thr_one = (pivot_thr == '0) ? M_W'(1) : pivot_thr;
+  assign diag    = in_data[MCPLX_W*in_row+:M_W];
+  assign in2_thr = thr_norm(in2_tnum);
 
   always_ff @(posedge clk) begin
-    in1_ctx  <= in_ctx;
-    in1_row  <= in_row;
-    in1_data <= in_data;
-    in2_ctx  <= in1_ctx;
-    in2_row  <= in1_row;
-    in2_tnum <= TNUM_W'(thr_one) * TNUM_W'(diag_one);
+    in1_ctx      <= in_ctx;
+    in1_row      <= in_row;
+    in1_data     <= in_data;
+    in1_diag_one <= (diag < 1) ? M_W'(1) : unsigned'(diag);
+    in2_ctx      <= in1_ctx;
+    in2_row      <= in1_row;
+    in2_tnum     <= TNUM_W'(thr_one) * TNUM_W'(in1_diag_one);
     for (int k = 0; k < ROWS; k++) begin
       in2_row_cf[k] <= cf_norm(
           WIN_W'($signed(
@@ -132,12 +134,12 @@ module olm_inv_dp
   assign in_written_ctx = in2_ctx;
   assign in_written_row = in2_row;
 
-  // pivot numerators
-  logic [TNUM_W-1:0] tnum[CTX][ROWS];
+  // pivot thresholds
+  thr_t thr[CTX][ROWS];
 
   always_ff @(posedge clk) begin
     if (in2_valid) begin
-      tnum[in2_ctx][in2_row] <= in2_tnum;
+      thr[in2_ctx][in2_row] <= in2_thr;
     end
   end
 
@@ -214,22 +216,23 @@ module olm_inv_dp
   end
 
   // operand selection
-  logic        [STAGES:1] valid;
-  info_t                  info   [1:STAGES];
-  recip_t                 recips [     CTX] [ROWS];
-  cf_row_t                raw_a  [       2];
-  cf_row_t                raw_b;
-  cf_row_t                op_a   [       2];
-  cf_row_t                op_b;
-  cf_t                    src    [       2];
-  cf_row_t                a_pipe [       2] [   4];
-  cf_row_t                b_pipe [       4];
-  cf_t                    src2   [       2];
-  logic signed [ Q_W-1:0] q2;
-  recip_t                 recip1;
-  logic signed [   M_W:0] g_re2;
-  logic signed [   M_W:0] g_im2;
-  cf_t                    coef   [       2];
+  logic        [STAGES:1]      valid;
+  info_t                       info   [1:STAGES];
+  recip_t                      recips [     CTX] [ROWS];
+  cf_row_t                     raw_a  [       2];
+  cf_row_t                     raw_b;
+  cf_row_t                     op_a   [       2];
+  cf_row_t                     op_b;
+  cf_t                         src    [       2];
+  // the operand delay lines are packed, so that synthesis does not take them for RAMs
+  cf_row_t     [     1:0][3:0] a_pipe;
+  cf_row_t     [     3:0]      b_pipe;
+  cf_t                         src2   [       2];
+  logic signed [ Q_W-1:0]      q2;
+  recip_t                      recip1;
+  logic signed [   M_W:0]      g_re2;
+  logic signed [   M_W:0]      g_im2;
+  cf_t                         coef   [       2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,7 +354,7 @@ module olm_inv_dp
       .in_valid  (tap_valid),
       .in_mant   (tap_d.re),
       .in_exp    (tap_d.e),
-      .in_tnum   (tnum[wb.ctx][tap_row]),
+      .in_thr    (thr[wb.ctx][tap_row]),
       .in_ctx    (wb.ctx),
       .in_row    (tap_row),
       .flag_valid(flag_valid[0]),
@@ -371,7 +374,7 @@ module olm_inv_dp
       .in_valid  (in2_valid && in2_row == '0),
       .in_mant   (in2_row_cf[0].re),
       .in_exp    (in2_row_cf[0].e),
-      .in_tnum   (in2_tnum),
+      .in_thr    (in2_thr),
       .in_ctx    (in2_ctx),
       .in_row    (in2_row),
       .flag_valid(flag_valid[1]),

@@ -9,15 +9,21 @@ module olm_inv_lane
 );
 
   localparam int unsigned P_W = 2 * M_W + 1;
+  localparam int unsigned HALF_W = M_W / 2;
+  localparam int unsigned HP_W = M_W + HALF_W + 1;
   localparam int unsigned D_W = 12;
   localparam int unsigned A_POS = WIN_W - 2 - M_W;
   localparam int unsigned P_POS = WIN_W - 2 - P_W;
   localparam logic signed [D_W-1:0] LIMIT = D_W'(WIN_W);
 
-  logic signed [ 2*M_W-1:0] rr1;
-  logic signed [ 2*M_W-1:0] ii1;
-  logic signed [ 2*M_W-1:0] ri1;
-  logic signed [ 2*M_W-1:0] ir1;
+  logic signed [  HALF_W:0] b_re_high;
+  logic signed [  HALF_W:0] b_im_high;
+  logic signed [  HALF_W:0] b_re_low;
+  logic signed [  HALF_W:0] b_im_low;
+  logic signed [  HP_W-1:0] rr1       [2];
+  logic signed [  HP_W-1:0] ii1       [2];
+  logic signed [  HP_W-1:0] ri1       [2];
+  logic signed [  HP_W-1:0] ir1       [2];
   cf_t                      a1;
   logic signed [   D_W-1:0] ep1;
   logic                     bypass1;
@@ -50,12 +56,22 @@ module olm_inv_lane
   logic                     bypass5;
   cf_scale_t                scale5;
 
-  // products
+  // Each product is formed in two halves of b and the halves are added in the next stage, to
+  // keep the multiplier stage short behind the fan-out of c, which drives 16 lanes.
+  assign b_re_high = (HALF_W + 1)'($signed(b.re[M_W-1:HALF_W]));
+  assign b_im_high = (HALF_W + 1)'($signed(b.im[M_W-1:HALF_W]));
+  assign b_re_low  = $signed({1'b0, b.re[HALF_W-1:0]});
+  assign b_im_low  = $signed({1'b0, b.im[HALF_W-1:0]});
+
   always_ff @(posedge clk) begin
-    rr1     <= c.re * b.re;
-    ii1     <= c.im * b.im;
-    ri1     <= c.re * b.im;
-    ir1     <= c.im * b.re;
+    rr1[1]  <= HP_W'(c.re * b_re_high);
+    rr1[0]  <= HP_W'(c.re * b_re_low);
+    ii1[1]  <= HP_W'(c.im * b_im_high);
+    ii1[0]  <= HP_W'(c.im * b_im_low);
+    ri1[1]  <= HP_W'(c.re * b_im_high);
+    ri1[0]  <= HP_W'(c.re * b_im_low);
+    ir1[1]  <= HP_W'(c.im * b_re_high);
+    ir1[0]  <= HP_W'(c.im * b_re_low);
     a1      <= a;
     ep1     <= D_W'(c.e) + D_W'(b.e);
     bypass1 <= (c.re == '0 && c.im == '0) || (b.re == '0 && b.im == '0);
@@ -63,8 +79,8 @@ module olm_inv_lane
 
   always_ff @(posedge clk) begin
     d2      <= ep1 - D_W'(a1.e) + D_W'(P_W - M_W);
-    p_re2   <= P_W'(rr1) - P_W'(ii1);
-    p_im2   <= P_W'(ri1) + P_W'(ir1);
+    p_re2   <= ((P_W'(rr1[1]) - P_W'(ii1[1])) <<< HALF_W) + P_W'(rr1[0]) - P_W'(ii1[0]);
+    p_im2   <= ((P_W'(ri1[1]) + P_W'(ir1[1])) <<< HALF_W) + P_W'(ri1[0]) + P_W'(ir1[0]);
     a2      <= a1;
     ep2     <= ep1;
     bypass2 <= bypass1;

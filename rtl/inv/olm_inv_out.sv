@@ -108,19 +108,31 @@ module olm_inv_out
     end
   end
 
-  // pair store, one region per context, read in job order
-  logic   [ PAIRS-1:0] written    [CTX];
+  // pair store, one region per context, read in job order. The macro output is valid only in the
+  // cycle after a read, so the head pair is read again in every cycle it is held, and its entry
+  // is freed only when its second row is taken.
+  logic   [ PAIRS-1:0] written      [CTX];
   logic   [ CTX_W-1:0] rd_ctx;
   logic   [PAIR_W-1:0] rd_pair;
   logic                head_valid;
   logic                head_odd;
+  logic   [ CTX_W-1:0] head_ctx;
+  logic   [PAIR_W-1:0] head_pair;
   logic                rd_go;
   logic                accept;
+  logic                release_head;
+  logic                ram_re;
+  logic   [ CTX_W-1:0] ram_ctx;
+  logic   [PAIR_W-1:0] ram_pair;
   entry_t              head;
 
-  assign accept     = ainv_valid && ainv_ready;
-  assign rd_go      = written[rd_ctx][rd_pair] && (!head_valid || (accept && head_odd));
-  assign ainv_valid = head_valid;
+  assign accept       = ainv_valid && ainv_ready;
+  assign release_head = accept && head_odd;
+  assign rd_go        = written[rd_ctx][rd_pair] && (!head_valid || release_head);
+  assign ram_re       = rd_go || (head_valid && !release_head);
+  assign ram_ctx      = rd_go ? rd_ctx : head_ctx;
+  assign ram_pair     = rd_go ? rd_pair : head_pair;
+  assign ainv_valid   = head_valid;
 
   for (genvar c = 0; c < CTX; c++) begin : g_drained
     assign drained[c] = written[c] == '0;
@@ -132,6 +144,8 @@ module olm_inv_out
       rd_pair    <= '0;
       head_valid <= 1'b0;
       head_odd   <= 1'b0;
+      head_ctx   <= '0;
+      head_pair  <= '0;
       for (int c = 0; c < CTX; c++) begin
         written[c] <= '0;
       end
@@ -139,9 +153,13 @@ module olm_inv_out
       if (s2_valid) begin
         written[s2_ctx][s2_entry.pair] <= 1'b1;
       end
+      if (release_head) begin
+        written[head_ctx][head_pair] <= 1'b0;
+      end
       if (rd_go) begin
-        written[rd_ctx][rd_pair] <= 1'b0;
-        rd_pair <= rd_pair + 1'b1;
+        head_ctx  <= rd_ctx;
+        head_pair <= rd_pair;
+        rd_pair   <= rd_pair + 1'b1;
         if (rd_pair == PAIR_W'(PAIRS - 1)) begin
           rd_ctx <= rd_ctx + 1'b1;
         end
@@ -166,8 +184,8 @@ module olm_inv_out
       .we   (s2_valid),
       .waddr({s2_ctx, s2_entry.pair}),
       .wdata(s2_entry),
-      .re   (rd_go),
-      .raddr({rd_ctx, rd_pair}),
+      .re   (ram_re),
+      .raddr({ram_ctx, ram_pair}),
       .rdata(head)
   );
 

@@ -1,25 +1,25 @@
 module olm_inv_pivot
   import olm_inv_pkg::*;
 (
-    input  logic                     clk,
+    input  logic                    clk,
     // the assertions sample the asynchronous reset in disable iff
     // verilator lint_off SYNCASYNCNET
-    input  logic                     rst_n,
+    input  logic                    rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                     in_valid,
-    input  logic signed [   M_W-1:0] in_mant,
-    input  logic signed [   E_W-1:0] in_exp,
-    input  logic        [TNUM_W-1:0] in_tnum,
-    input  logic        [ CTX_W-1:0] in_ctx,
-    input  logic        [ ROW_W-1:0] in_row,
-    output logic                     flag_valid,
-    output logic                     flag,
-    output logic        [ CTX_W-1:0] flag_ctx,
-    output logic        [ ROW_W-1:0] flag_row,
-    output logic                     r_valid,
-    output recip_t                   r,
-    output logic        [ CTX_W-1:0] r_ctx,
-    output logic        [ ROW_W-1:0] r_row
+    input  logic                    in_valid,
+    input  logic signed [  M_W-1:0] in_mant,
+    input  logic signed [  E_W-1:0] in_exp,
+    input  thr_t                    in_thr,
+    input  logic        [CTX_W-1:0] in_ctx,
+    input  logic        [ROW_W-1:0] in_row,
+    output logic                    flag_valid,
+    output logic                    flag,
+    output logic        [CTX_W-1:0] flag_ctx,
+    output logic        [ROW_W-1:0] flag_row,
+    output logic                    r_valid,
+    output recip_t                  r,
+    output logic        [CTX_W-1:0] r_ctx,
+    output logic        [ROW_W-1:0] r_row
 );
 
   typedef struct packed {
@@ -28,54 +28,67 @@ module olm_inv_pivot
     logic [ROW_W-1:0]      row;
   } tag_t;
 
-  localparam logic signed [WEXP_W-1:0] TNUM_EXP = -WEXP_W'(2 * M_W - 2);
+  localparam logic signed [WEXP_W-1:0] Q_BIAS = -WEXP_W'(47 - M_W);
 
+  // pivot aligned like the threshold
   logic        [       6:0] p_length;
-  logic        [       6:0] t_length;
-  logic signed [WEXP_W-1:0] p_top;
-  logic signed [WEXP_W-1:0] t_top;
-  logic        [TNUM_W-1:0] p_aligned;
-  logic        [TNUM_W-1:0] t_aligned;
-  logic                     below;
-  logic signed [WEXP_W-1:0] k;
-  logic                     stage_valid;
-  logic        [   M_W-1:0] stage_f;
-  tag_t                     stage_tag;
-  tag_t                     out_tag;
-  logic        [       4:0] out_shift;
+  logic                     a_valid;
+  logic                     a_nonpos;
+  logic signed [WEXP_W-1:0] a_p_top;
+  logic        [TNUM_W-1:0] a_p_aligned;
+  thr_t                     a_thr;
+  logic        [ CTX_W-1:0] a_ctx;
+  logic        [ ROW_W-1:0] a_row;
 
-  // compare the pivot with t = tnum * 2^-46, both positive when the pivot is
-  assign p_length  = bit_length(WIN_W'(unsigned'(in_mant)));
-  assign t_length  = bit_length(WIN_W'(in_tnum));
-  assign p_top     = WEXP_W'(in_exp) + WEXP_W'(p_length);
-  assign t_top     = WEXP_W'(t_length) + TNUM_EXP;
-  assign p_aligned = TNUM_W'(unsigned'(in_mant)) << (7'(TNUM_W) - p_length);
-  assign t_aligned = in_tnum << (7'(TNUM_W) - t_length);
-  assign below     = (in_mant <= 0) || (p_top < t_top) || (p_top == t_top && p_aligned < t_aligned);
-  assign k         = below ? t_top - WEXP_W'(M_W) : p_top - WEXP_W'(M_W);
+  assign p_length = bit_length(WIN_W'(unsigned'(in_mant)));
+
+  always_ff @(posedge clk) begin
+    a_nonpos    <= in_mant <= 0;
+    a_p_top     <= WEXP_W'(in_exp) + WEXP_W'(p_length);
+    a_p_aligned <= TNUM_W'(unsigned'(in_mant)) << (7'(TNUM_W) - p_length);
+    a_thr       <= in_thr;
+    a_ctx       <= in_ctx;
+    a_row       <= in_row;
+  end
+
+  // compare with t, both positive when the pivot is
+  logic           below;
+  logic           stage_valid;
+  logic [M_W-1:0] stage_f;
+  tag_t           stage_tag;
+  tag_t           out_tag;
+  logic [    4:0] out_shift;
+
+  assign below = a_nonpos || (a_p_top < a_thr.top)
+              || (a_p_top == a_thr.top && a_p_aligned < a_thr.aligned);
+
+  always_ff @(posedge clk) begin
+    stage_f       <= below ? a_thr.aligned[TNUM_W-1-:M_W] : a_p_aligned[TNUM_W-1-:M_W];
+    stage_tag.q   <= Q_W'(Q_BIAS - (below ? a_thr.top : a_p_top));
+    stage_tag.ctx <= a_ctx;
+    stage_tag.row <= a_row;
+    flag          <= below;
+    flag_ctx      <= a_ctx;
+    flag_row      <= a_row;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      a_valid     <= 1'b0;
       stage_valid <= 1'b0;
     end else begin
-      stage_valid <= in_valid;
+      a_valid     <= in_valid;
+      stage_valid <= a_valid;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    stage_f       <= below ? t_aligned[TNUM_W-1-:M_W] : p_aligned[TNUM_W-1-:M_W];
-    stage_tag.q   <= Q_W'(-WEXP_W'(47) - k);
-    stage_tag.ctx <= in_ctx;
-    stage_tag.row <= in_row;
-    flag          <= below;
-    flag_ctx      <= in_ctx;
-    flag_row      <= in_row;
   end
 
   assign flag_valid = stage_valid;
 
+  // The compare takes two stages and the reciprocal unit skips its normalizing stage, so r is
+  // ready ten cycles after in_valid, as the schedule expects.
   olm_recip #(
-      .tag_t(tag_t)
+      .tag_t     (tag_t),
+      .NORMALIZED(1'b1)
   ) u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -93,8 +106,8 @@ module olm_inv_pivot
   assign r_row = out_tag.row;
 
 `ifndef SYNTHESIS
-  a_tnum_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_tnum != '0);
+  a_thr_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_thr.aligned[TNUM_W-1]);
   a_normalized :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> stage_f[M_W-1]);
   a_no_shift :

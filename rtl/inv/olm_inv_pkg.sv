@@ -29,6 +29,12 @@ package olm_inv_pkg;
 
   localparam int unsigned ROW_CF_W = $bits(cf_row_t);
 
+  // pivot threshold t = top-aligned numerator * 2^(top - 47), with the numerator's top bit set
+  typedef struct packed {
+    logic signed [WEXP_W-1:0] top;
+    logic [TNUM_W-1:0]        aligned;
+  } thr_t;
+
   localparam cf_t CF_ZERO = '{e: E_W'(E_MIN), im: '0, re: '0};
   localparam cf_t CF_ONE = '{e: -E_W'(22), im: '0, re: M_W'(1 << 22)};
 
@@ -59,6 +65,16 @@ package olm_inv_pkg;
       end
     end
     return n;
+  endfunction
+
+  // the threshold numerator thr * c_j is scaled by 2^-46
+  function automatic thr_t thr_norm(input logic [TNUM_W-1:0] tnum);
+    thr_t       thr;
+    logic [6:0] length;
+    length      = bit_length(WIN_W'(tnum));
+    thr.top     = WEXP_W'(length) - WEXP_W'(2 * M_W - 2);
+    thr.aligned = tnum << (7'(TNUM_W) - length);
+    return thr;
   endfunction
 
   localparam logic signed [WEXP_W-1:0] SHIFT_LOW = -WEXP_W'(M_W);

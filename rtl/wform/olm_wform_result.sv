@@ -192,13 +192,16 @@ module olm_wform_result
 
   assign end_push = free_head;
 
-  // header and rows. Each row is read when the previous one is taken, and the macro output holds
-  // it while cm_row_ready is low.
+  // header and rows. The macro output is valid only in the cycle after a read, so a row that is
+  // not taken is read again, and the next one is read when it is taken.
+  logic [WS_ROW_IDX_W-1:0] read_index;
+
   assign cm_hdr_valid = state == COMMIT_HDR;
   assign cm_row_valid = state == COMMIT_ROWS;
+  assign read_index = cm_hdr_valid ? '0 : (cm_row_ready ? row_index + 1'b1 : row_index);
   assign ram_re       = (cm_hdr_valid && cm_hdr_ready)
-                     || (cm_row_valid && cm_row_ready && row_index < WS_ROW_IDX_W'(NUM_LAYER - 1));
-  assign ram_raddr = {head, cm_hdr_valid ? LAYER_W'(0) : LAYER_W'(row_index + 1'b1)};
+                     || (cm_row_valid && read_index < WS_ROW_IDX_W'(NUM_LAYER));
+  assign ram_raddr = {head, LAYER_W'(read_index)};
 
   always_comb begin
     cm_hdr          = '0;

@@ -17,7 +17,7 @@ try:
 except ImportError as error:
     raise AssertionError(f"the reference model olm_model.inv is missing: {error}") from error
 
-LATENCY = {"recip": 9, "rsqrt": 11}
+LATENCY = {"recip": 9, "recip_normalized": 8, "rsqrt": 11}
 
 
 def operands(seed):
@@ -37,7 +37,10 @@ def operands(seed):
 async def test_unit(dut):
     """Every operand against the model, tags carried, fixed latency."""
     unit = os.environ["RECIP_UNIT"]
-    function = inv_model.recip if unit == "recip" else inv_model.rsqrt
+    function = inv_model.rsqrt if unit == "rsqrt" else inv_model.recip
+    values = operands(7)
+    if unit == "recip_normalized":
+        values = [v for v in values if v >> 23]
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.rst_n.value = 0
     dut.in_valid.value = 0
@@ -48,7 +51,7 @@ async def test_unit(dut):
     dut.rst_n.value = 1
 
     prng = random.Random(5)
-    queue = deque(operands(7))
+    queue = deque(values)
     sent = deque()
     checked = 0
     cycle = 0
@@ -76,4 +79,4 @@ async def test_unit(dut):
         elif sent:
             assert cycle - sent[0][0] < LATENCY[unit], f"{unit} result of {sent[0][1]} missing"
     dut._log.info("%s: %d operands checked", unit, checked)
-    assert checked > 4000
+    assert checked > (1800 if unit == "recip_normalized" else 4000)

@@ -14,6 +14,11 @@ def test_olm_recip():
         extra_env={"RECIP_UNIT": "recip"})
 
 
+def test_olm_recip_normalized():
+    run("inv_recip_normalized", "olm_recip", ["common/olm_common.f"], "recip_tb", HERE,
+        parameters={"NORMALIZED": 1}, extra_env={"RECIP_UNIT": "recip_normalized"})
+
+
 def test_olm_rsqrt():
     run("inv_rsqrt", "olm_rsqrt", ["common/olm_common.f"], "recip_tb", HERE,
         extra_env={"RECIP_UNIT": "rsqrt"})
