@@ -96,9 +96,10 @@ halo around every macro.
      - ``fakeregfile_32x46``, ``fakeregfile_64x64``, ``fakeregfile_128x64``
      - one read and one write port on the same clock, write mask tied high
 
-The behavioural model of each wrapper holds ``rdata`` until the next read. A macro does not, so
-in the macro build ``rdata`` is valid only in the cycle after the read, and after a write or an
-idle cycle it is undefined. Every current user takes read data in that cycle. The Liberty views
+A macro does not hold its read data, so ``rdata`` is valid only in the cycle after the read, and
+after a write or an idle cycle it is undefined. The behavioural model of each wrapper drives
+``rdata`` to X in every cycle after one without a read, so a user that relies on a hold fails in
+simulation. Every current user takes read data in that cycle. The Liberty views
 of the register files do not specify a read of the address written in the same cycle. The
 macro build assumes the old word, as the behavioural model returns.
 

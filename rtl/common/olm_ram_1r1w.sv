@@ -23,6 +23,9 @@ module olm_ram_1r1w #(
     end
     if (re) begin
       rdata <= mem[raddr];
+    end else begin
+      // read data last one cycle, as at a macro, so a user that relies on a hold sees garbage
+      rdata <= 'x;
     end
   end
 

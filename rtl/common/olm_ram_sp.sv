@@ -17,12 +17,14 @@ module olm_ram_sp #(
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
-      end
+    if (en && we) begin
+      mem[addr] <= wdata;
+    end
+    if (en && !we) begin
+      rdata <= mem[addr];
+    end else begin
+      // read data last one cycle, as at a macro, so a user that relies on a hold sees garbage
+      rdata <= 'x;
     end
   end
 

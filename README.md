@@ -89,12 +89,10 @@ Timing results per unit are in `doc/timing.rst`.
   flagged for a regularized rank-deficient Gram.
 - Timing is measured only on synthesized netlists of single units or submodules, with ideal
   clocks and no wires (`doc/timing.rst`). `olm_top`, `olm_ulapply` at 16 layers, and `olm_inv`,
-  `olm_gram` and `olm_wform` as whole units were not synthesized, and `make pnr`, the gate-level
+  `olm_gram` and `olm_wform` as whole units were not synthesized (so the control and operand
+  selection paths of `olm_inv` are not timed), and `make pnr`, the gate-level
   test and the start-from-X check have not been run. The PDK's Verilog models of the macros are
   not usable for gate-level simulation, so the project must write its own.
-- In the macro build a RAM's read data are valid only in the cycle after the read, while the
-  behavioural model holds them. Every current user samples in that cycle, but simulation would
-  not catch a later user that does not.
 - The eight H slots reserved for uplink groups cannot be reached at the ports in this release,
   because downlink CE groups are dropped as they arrive.
 - Beats that arrive while the soft reset is active are dropped without being counted, because
