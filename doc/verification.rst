@@ -1,7 +1,7 @@
 Verification
 ============
 
-Olinda-MIMO is verified against a transaction-level model written from the interface
+Olinda-MIMO is checked against a transaction-level model written from the interface
 specification, without reference to the RTL. The top-level testbench drives ``olm_top`` at its
 ports only, replays the same port activity in the model and compares every output beat bit for
 bit. The numbers inside each group (Gram matrix, inversion, weight formation, detection) come from
