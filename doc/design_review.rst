@@ -4,9 +4,8 @@ Design review
 The architecture plan was worked through with concrete cases before design work started, and a
 second set of cases was found later by reading the plan against the requirements. Each case below
 held for the plan as it then stood. The table gives the fix that the design carries and the tests
-or runs that show the fixed behaviour. Test names
-are cocotb tests in the folder given (``dv/tests/<folder>``), and proofs are SymbiYosys tasks in
-``formal/``.
+or runs that show the fixed behaviour. Test names are cocotb tests in the folder given
+(``dv/tests/<folder>``), and proofs are SymbiYosys tasks in ``formal/``.
 
 First review
 ------------
