@@ -155,10 +155,62 @@ saturates to [-32768, 32767]. Rows of layers at or above the group's layer count
 Downlink path
 -------------
 
-The downlink path (olm_dlapply, the downlink programs of olm_gram and olm_wform, and the downlink
-weight bank) is not built in this release. Its ports exist with their final widths,
-``m_dl_ant_tvalid`` is never asserted, and olm_ingress drops downlink CE groups with a reported
-cause. These rules are fixed for it now:
+A downlink job starts from a CE group of an SRS symbol, which carries the ``L`` rows of the
+``L x 64`` downlink channel in the uplink beat layout, so row ``k`` of the group is stored where
+the uplink stores layer ``k``. With the stored rows ``S``, olm_gram forms
+``A = S S^H + alpha I`` (``alpha`` is ``dl_reg``), olm_inv inverts it with the uplink program, and
+olm_wform forms the precoder ``P = S^H A^-1`` and writes it transposed, so that row ``k`` of the
+17 stored rows holds ``P[a][k]`` for the 64 antennas ``a``. Row 16 is the sideband row
+(``dl_side_row_t``) with one power scale and shift for the group, the layer count, the group
+number and the pivot flags. The precoded antenna is
+
+.. code-block:: text
+
+   acc_a = sum over k of P[a][k] * s_k               (complex product, no conjugate)
+   x_a   = sat16((acc_a * scale + 2^(shift - 1)) >> shift)   (I and Q alike)
+
+with the rounding and saturation rules of the uplink detection. The weight-formation document
+fixes how ``scale`` and ``shift`` bring the strongest antenna to ``DL_POWER``.
+
+The downlink bank is a second ``olm_wstore`` with ``DIR`` set to ``DIR_DL``. A commit is
+published as soon as its rows are written and has no hold. Its version is the group's commit
+count (``ver.slot``, starting at 1 for the first commit after reset, ``ver.idx`` zero), which
+``m_dl_ant_tuser.ver`` carries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - signals
+     - rule
+   * - olm_ingress
+     - olm_dlapply
+     - ``dl_valid``, ``dl_beat`` (``dl_beat_t``), no ready
+     - one entry per accepted ``s_dl_layer`` beat, at least two cycles apart, tagged with the
+       group and the group's downlink layer count from the allocation table of the beat's slot
+   * - olm_ingress
+     - olm_alloc
+     - ``dl_alloc_req_valid``, ``dl_alloc_req``, ``dl_alloc_rsp``
+     - third lookup port with the timing of the other two
+   * - olm_wform
+     - olm_wstore (downlink)
+     - ``dl_cm_hdr_*``, ``dl_cm_row_*``, ``dl_cm_done_*``
+     - as the uplink commit, used by jobs whose ``dir`` is 1
+   * - olm_dlapply
+     - olm_wstore (downlink)
+     - ``dl_pf_req_*``, ``dl_pf_row_*``; ``dl_pub_valid``, ``dl_pub``
+     - as the uplink prefetch and publication
+   * - olm_dlapply
+     - top output
+     - ``m_dl_ant_*``
+     - through the 512-entry elastic FIFO, two beats per subcarrier
+   * - olm_dlapply
+     - olm_regs
+     - ``dlap_evt`` (``dlap_evt_t``)
+     - single-cycle pulses, as ``ulap_evt``
+
+These rules hold for the downlink:
 
 * A downlink group may hold an H slot only while fewer than eight downlink groups hold one, so
   eight of the 16 slots always remain for uplink groups.

@@ -107,7 +107,7 @@ package olm_pkg;
     DIR_DL = 1'b1
   } dir_e;
 
-  // weight version: uplink (slot, DMRS index), downlink commit count in slot
+  // weight version: uplink (slot, DMRS index), downlink commit count of the group in slot
   typedef struct packed {
     logic              valid;
     logic [SLOT_W-1:0] slot;
@@ -205,6 +205,22 @@ package olm_pkg;
     ul_tag_t                tag;
     logic [ANT_BEAT_W-1:0]  data;
   } ul_beat_t;
+
+  // downlink layer beat from ingress to the precoding path
+  typedef struct packed {
+    logic [LAYERS_W-1:0] layers;
+    logic                sym_last;
+    logic                grp_first;
+    logic [GROUP_W-1:0]  group;
+    logic [SC_W-1:0]     subc;
+    logic [SYM_W-1:0]    symbol;
+    logic [SLOT_W-1:0]   slot;
+  } dl_tag_t;
+
+  typedef struct packed {
+    dl_tag_t                 tag;
+    logic [LAYER_BEAT_W-1:0] data;
+  } dl_beat_t;
 
   // weight job posted by ingress
   typedef struct packed {
@@ -360,6 +376,25 @@ package olm_pkg;
     ul_side_layer_t [NUM_LAYER-1:0]     layer;
   } ul_side_row_t;
 
+  // downlink sideband row, one group word
+  typedef struct packed {
+    logic [24:0]          rsvd;
+    logic                 pivot_flag;
+    logic [LAYERS_W-1:0]  layers;
+    logic [GROUP_W-1:0]   group;
+    logic [NUM_LAYER-1:0] pivot_mask;
+    logic [5:0]           shift;
+    logic [15:0]          scale;
+  } dl_side_group_t;
+
+  typedef struct packed {
+    logic [WS_ROW_W-$bits(dl_side_group_t)-1:0] rsvd;
+    dl_side_group_t                             grp;
+  } dl_side_row_t;
+
+  // reset value of PIVOT.THR, chosen in the inversion document
+  localparam logic [23:0] PIVOT_THR_RESET = 24'h00_0000;
+
   // run-time control from the register block
   typedef struct packed {
     logic              enable;
@@ -381,6 +416,11 @@ package olm_pkg;
     logic [2:0]         ce_cause;
     logic [GROUP_W-1:0] ce_group;
     logic               dl_drop;
+    logic               dl_framing;
+    logic               dl_overflow;
+    logic [SLOT_W-1:0]  dl_ov_slot;
+    logic [SYM_W-1:0]   dl_ov_symbol;
+    logic [SC_W-1:0]    dl_ov_subc;
   } ing_evt_t;
 
   typedef enum logic [2:0] {
@@ -410,5 +450,14 @@ package olm_pkg;
     logic [SYM_W-1:0]      drop_symbol;
     logic [SC_W-1:0]       drop_subc;
   } ulap_evt_t;
+
+  typedef struct packed {
+    logic                  missing;
+    logic [5:0]            sat_count;
+    logic                  fifo_drop;
+    logic [SLOT_W-1:0]     drop_slot;
+    logic [SYM_W-1:0]      drop_symbol;
+    logic [SC_W-1:0]       drop_subc;
+  } dlap_evt_t;
 
 endpackage
