@@ -14,7 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
-UNITS = ["ingress", "alloc", "seq", "gram", "inv", "wform", "wstore", "ulapply", "regs"]
+UNITS = ["ingress", "alloc", "seq", "gram", "inv", "wform", "wstore", "ulapply", "dlapply", "regs"]
 TOTAL = 30
 SEED_TEXT = "olinda-mimo mutant draw"
 TIMEOUT_S = 900
@@ -56,10 +56,27 @@ def unit_files(unit):
     return sorted((ROOT / "rtl" / unit).glob("*.sv"))
 
 
-def candidates():
+def added_lines(path, since):
+    """Line numbers of path added since the revision, or None for every line."""
+    if not since:
+        return None
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "cat-file", "-e", f"{since}:{path.relative_to(ROOT).as_posix()}"],
+                                   cwd=ROOT, capture_output=True).returncode != 0:
+        return None
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + length))
+    return lines
+
+
+def candidates(units=UNITS, since=None):
     rows = []
-    for unit in UNITS:
+    for unit in units:
         for path in unit_files(unit):
+            added = added_lines(path, since)
             in_assert = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 if "ifndef SYNTHESIS" in text:
@@ -69,6 +86,8 @@ def candidates():
                         in_assert = False
                     continue
                 if SKIP_LINE.search(text) or "<=" in text and " <= " not in text:
+                    continue
+                if added is not None and number not in added:
                     continue
                 for pattern, replacement in OPERATORS:
                     if re.search(pattern, text):
@@ -112,10 +131,10 @@ def default_test(unit):
     return "dv/tests/top -m mutant"
 
 
-def draw(count):
+def draw(count, units=UNITS, since=None):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates() if (c[1], str(c[2])) not in taken]
+    pool = [c for c in candidates(units, since) if (c[1], str(c[2])) not in taken]
     keyed = {f"{c[1]}:{c[2]}": c for c in pool}
     control = [key for key, c in keyed.items() if c[3] == "control"]
     data = [key for key, c in keyed.items() if c[3] == "data"]
@@ -221,9 +240,11 @@ def main():
     parser.add_argument("--count", type=int, default=TOTAL)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    parser.add_argument("--units", nargs="*", default=UNITS, help="units a draw takes lines from")
+    parser.add_argument("--since", help="a draw takes only lines added since this revision")
     args = parser.parse_args()
     if args.action == "draw":
-        draw(args.count)
+        draw(args.count, args.units, args.since)
         return 0
     if args.action == "list":
         for c in candidates():
