@@ -9,10 +9,6 @@ ports and registers. The numerics of the Gram matrix, the inversion, the weight 
 detection are specified in the Gram engine, inversion, weight formation and uplink detection
 documents, and the rules of the weight store in the weight store document.
 
-The downlink path is not built in this release. Its ports exist with their final widths,
-``m_dl_ant_tvalid`` is never asserted, every ``s_dl_layer`` beat is discarded and counted, and
-every downlink channel-estimate group is dropped with cause ``DIR`` after its checks.
-
 Ports
 -----
 
@@ -104,23 +100,23 @@ Ports
    * - ``m_dl_ant_tvalid``
      - out
      - 1
-     - precoded antenna beat valid, always low in this release
+     - precoded antenna beat valid
    * - ``m_dl_ant_tready``
      - in
      - 1
-     - precoded antenna beat accepted, ignored in this release
+     - precoded antenna beat accepted
    * - ``m_dl_ant_tdata``
      - out
      - 1,024
-     - 32 antennas of 16-bit I and Q, zero in this release
+     - 32 antennas of 16-bit I and Q
    * - ``m_dl_ant_tuser``
      - out
      - 57
-     - ``dl_ant_user_t``, zero in this release
+     - ``dl_ant_user_t``
    * - ``m_dl_ant_tlast``
      - out
      - 1
-     - last beat of the symbol, low in this release
+     - last beat of the symbol
    * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
      - in
      - 1 each
@@ -221,13 +217,13 @@ Each ``tuser`` is a packed struct of ``olm_pkg`` whose first field is the most s
      - meaning
    * - [31:20]
      - ``subc``
-     - subcarrier
+     - subcarrier, 0 to 12 N_PRB - 1
    * - [19:16]
      - ``symbol``
-     - symbol in the slot
+     - symbol in the slot, 0 to 13
    * - [15:0]
      - ``slot``
-     - slot number
+     - slot number, any value, wraps at 65,536
 
 .. list-table:: ``m_ul_layer_tuser`` (``ul_layer_user_t``)
    :header-rows: 1
@@ -263,7 +259,7 @@ Each ``tuser`` is a packed struct of ``olm_pkg`` whose first field is the most s
      - ``slot``
      - slot, copied from the input
 
-.. list-table:: ``m_dl_ant_tuser`` (``dl_ant_user_t``), reserved for the downlink
+.. list-table:: ``m_dl_ant_tuser`` (``dl_ant_user_t``)
    :header-rows: 1
 
    * - bits
@@ -271,22 +267,22 @@ Each ``tuser`` is a packed struct of ``olm_pkg`` whose first field is the most s
      - meaning
    * - [56:41]
      - ``ver``
-     - downlink weight version (commit count of the group)
+     - version of the weights used (commit count of the group), 0 when none were used
    * - [40:33]
      - ``flags``
-     - bit 0 missing weights, bit 1 pivot, bit 2 saturation
+     - bit 0 missing weights, bit 1 pivot, bit 2 saturation, bits 7 to 3 zero
    * - [32]
      - ``half``
      - 0 for antennas 0 to 31, 1 for antennas 32 to 63
    * - [31:20]
      - ``subc``
-     - subcarrier
+     - subcarrier, copied from the layer beat
    * - [19:16]
      - ``symbol``
-     - symbol
+     - symbol, copied from the layer beat
    * - [15:0]
      - ``slot``
-     - slot
+     - slot, copied from the layer beat
 
 A ``pfloat16_t`` value is ``(1 + frac/1024) * 2^(exp - 32)`` with ``exp`` in bits [15:10] and
 ``frac`` in bits [9:0], and it is zero when ``exp`` is 0.
@@ -296,8 +292,10 @@ Symbols, subcarriers and groups
 
 N_PRB is the value of ``CTRL.N_PRB`` (1 to 273). A symbol has 12 N_PRB subcarriers, sent as
 24 N_PRB beats on ``s_ul_ant`` in the order subcarrier 0 half 0, subcarrier 0 half 1,
-subcarrier 1 half 0, and so on, with ``tlast`` on the last beat. Subcarrier ``c`` belongs to group
-``floor(c/48)``. There are ceil(N_PRB/4) groups, and the last one holds 12, 24 or 36 subcarriers
+subcarrier 1 half 0, and so on, with ``tlast`` on the last beat. A downlink symbol is sent as
+12 N_PRB beats on ``s_dl_layer``, one per subcarrier in increasing order, with ``tlast`` on the
+beat of subcarrier 12 N_PRB - 1. Subcarrier ``c`` belongs to group ``floor(c/48)`` in both
+directions. There are ceil(N_PRB/4) groups, and the last one holds 12, 24 or 36 subcarriers
 when N_PRB is not a multiple of 4 (at 273 PRBs, 69 groups and 12 subcarriers in group 68).
 
 Input rates
@@ -381,11 +379,94 @@ The data of a DMRS symbol therefore use the version from before it, and the next
 Weights older than the previous slot are never used. Only the two lowest set bits of a DMRS mask
 count, and higher set bits are ignored everywhere.
 
+Downlink input
+~~~~~~~~~~~~~~
+
+An ``s_dl_layer`` beat is accepted when it arrives while the datapath is out of reset and
+``CTRL.ENABLE`` is 1, its subcarrier is below 12 N_PRB, and no beat was accepted in the cycle
+before. Every accepted beat is tagged from its own ``tuser`` with its slot, symbol, subcarrier
+and group, and ``s_dl_layer_tlast`` is kept with it. The checks that decide acceptance are
+described under Downlink framing. A source that keeps to one beat every two cycles therefore has
+every beat in range accepted.
+
+A group occurrence on the downlink is a run of accepted beats with the same slot, symbol and
+group. Its first beat is the first accepted beat after either reset, or an accepted beat whose
+slot, symbol or group differs from those of the accepted beat before it. A period with
+``CTRL.ENABLE`` at 0 does not start a new occurrence by itself. The layer count L of an
+occurrence is read at its first beat. It is ``dl_layers`` of the group in the table of the beat's
+slot (section Slot boundary), or 0 when that slot has no table, and it holds for every beat of
+the occurrence.
+
+An ``s_dl_layer`` beat presented in the same cycle as an ``s_ul_ant`` beat that causes a slot
+boundary, or later, is looked up in the tables after the boundary. One presented earlier is
+looked up in the tables before it.
+
 Downlink output
 ~~~~~~~~~~~~~~~
 
-The downlink precoder is not built. ``m_dl_ant_tvalid`` stays low and the other ``m_dl_ant``
-outputs are zero.
+Each accepted ``s_dl_layer`` beat gives exactly two ``m_dl_ant`` beats, in input order: half 0
+(antennas 0 to 31), then half 1 (antennas 32 to 63). Both carry the slot, symbol and subcarrier of
+the layer beat and its ``half``. ``m_dl_ant_tlast`` is set on half 1 of an accepted beat that
+carried ``s_dl_layer_tlast``.
+
+The weights of a group are checked once per group occurrence, at its first beat, and the result
+holds for every beat of the occurrence:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition at the first beat
+     - output
+     - ``flags``
+     - ``ver``
+   * - L is 0
+     - zeros
+     - 0
+     - 0
+   * - the weights of the group are loaded
+     - precoded antennas
+     - bit 1 pivot flag of the weights, bit 2 saturation in this beat
+     - commit count of the weights
+   * - otherwise (missing weights)
+     - zeros
+     - bit 0
+     - 0
+
+A missing occurrence raises one downlink missing event, and an occurrence with L of 0 raises
+none. Antenna ``a`` of a precoded beat is computed from the stored weights of the group as given
+in the weight formation document, with the layers of the beat as ``s_k``. Flag bit 2 is set on
+an output beat when the I or Q value of any of its 32 antennas saturated.
+
+The weights of a group are loaded when they have been fetched from the downlink weight store
+into the precoder. The precoder keeps one awaited group. After either reset it is group 0. At
+the first beat of an occurrence of group ``g`` it becomes group ``g + 1``, or group 0 when ``g``
+is the last group, ceil(N_PRB/4) - 1. The awaited group is fetched when it becomes awaited and
+again at every publication of that group until its first beat arrives. Weights are therefore
+used when they were published before that first beat, whether they were committed before the
+first downlink symbol after a reset or refreshed during a pause in the stream. A beat of any
+other group (after a jump or a short symbol, for example) finds no loaded weights, and its
+occurrence is missing.
+
+The fetch takes time, so these windows are free:
+
+* A publication less than 64 cycles before the group's first beat may or may not be used. The
+  output then carries the previous version, or the new one, or is missing if there was no
+  previous version.
+* A group that becomes awaited less than 64 cycles before its first beat may be output as
+  missing although its weights are stored. At one beat every two cycles this happens only to
+  group 0 after a partial last group of 12 subcarriers when the next symbol follows without a
+  gap.
+
+``ver`` lets a testbench tell which version was used. Weights committed to the downlink bank are
+published as soon as their rows are written, and their version is the number of commits of the
+group since the last reset of the datapath, starting at 1.
+
+The latency from the cycle in which a layer beat is presented at ``s_dl_layer`` to the cycle in
+which its half-1 beat is presented at ``m_dl_ant``, with ``m_dl_ant_tready`` high, is constant
+and at most 48 cycles, whatever the layer count, weight state or load. Outputs go through an
+elastic FIFO of 256 subcarriers (512 output beats), so ``tready`` may be low for a while without
+loss. A subcarrier that finds the FIFO full is dropped whole (both of its output beats), and its
+position is reported as described under Output overflow capture.
 
 Allocation
 ----------
@@ -449,9 +530,17 @@ Channel-estimate groups
 A channel-estimate group of slot ``m`` uses the table of slot ``m``, whether it is active or
 previous. The CE of a DMRS or SRS in the last symbols of a slot, which arrives after the next
 slot has started, therefore still finds its allocation. A group that passes every check becomes a
-weight job, whose weights are published in the weight store within 2,000 cycles of the group's
-last beat, or later when the weight store holds the publication under its hazard rule (weight
-store document, section Uplink hazard rule).
+weight job of its direction (``dir`` of its first beat).
+
+An uplink job uses the group's ``ul_layers`` and ``ul_nvar``, and its weights are published in the
+uplink bank within 2,000 cycles of the group's last beat, or later when the weight store holds the
+publication under its hazard rule (weight store document, section Uplink hazard rule).
+
+A downlink group comes from an SRS symbol and carries the L rows of the downlink channel, beat
+``b`` being row ``floor(b/2)``, half ``b mod 2``, with L the group's ``dl_layers``. Its job uses L
+and ``dl_reg`` as the regularization. Downlink jobs wait while uplink jobs are posted, and at
+most ``DL_INFLIGHT`` of them are in flight. Their weights are published in the downlink bank as
+soon as they are written, with no hold, and replace the group's previous downlink weights.
 
 A group is dropped, its beats discarded, when one of these causes applies. Only the first cause
 that applies in the order of the table is reported.
@@ -482,13 +571,17 @@ that applies in the order of the table is reported.
      - ``LENGTH``
      - the group's beat count is not 2L, with L the uplink (or downlink) layer count in that
        table, and L = 0 always counts as wrong
-   * - 6
-     - ``DIR``
-     - a downlink group, which this release does not process
+
+Cause codes 6 and 7 are not used. A dropped group that held an H slot frees it when the drop is
+reported, 4 cycles after the group's last beat.
 
 The block holds 16 H slots. A group takes one at its first beat and frees it when its job retires
 or when it is dropped. Eight slots are kept for uplink groups, so a downlink group can take a slot
-only while fewer than eight downlink groups hold one. At one group per 190 cycles about eight
+only while fewer than eight downlink groups hold one. A downlink group that finds eight downlink
+groups holding slots is dropped as ``NO_SLOT``, even while uplink slots are free. An uplink group
+can take any free slot. A burst of 16 downlink groups followed by an uplink group therefore has
+its first eight downlink groups accepted, the other eight dropped as ``NO_SLOT``, and the uplink
+group accepted, provided no earlier group holds a slot. At one group per 190 cycles about eight
 uplink jobs are in flight, so a burst of more than about eight groups faster than that rate can
 exhaust the slots.
 
@@ -594,7 +687,7 @@ Register map
      - ``CE_DROP_INFO``
      - RO
      - 0x00000000
-     - last dropped CE group: [2:0] cause code, [14:8] group
+     - last dropped CE group: [2:0] cause code, [14:8] group, [15] direction
    * - 0x054
      - ``PIVOT_INFO``
      - RO
@@ -609,27 +702,57 @@ Register map
      - ``FIFO_FIRST``
      - RO
      - 0x00000000
-     - first dropped output: [15:0] slot, [19:16] symbol, [31:20] subcarrier
+     - first dropped uplink output: [15:0] slot, [19:16] symbol, [31:20] subcarrier
    * - 0x064
      - ``FIFO_LAST``
      - RO
      - 0x00000000
-     - last dropped output, same layout
+     - last dropped uplink output, same layout
    * - 0x068
      - ``WLAT_MAX``
      - WC
      - 0x00000000
      - [15:0] largest uplink weight latency in cycles
+   * - 0x06C
+     - ``WLAT_DL_MAX``
+     - WC
+     - 0x00000000
+     - [15:0] largest downlink weight latency in cycles
+   * - 0x070
+     - ``DL_OV_INFO``
+     - RO
+     - 0x00000000
+     - last ``s_dl_layer`` beat lost to overflow, same layout as ``FIFO_FIRST``
+   * - 0x074
+     - ``DL_FIFO_FIRST``
+     - RO
+     - 0x00000000
+     - first dropped downlink subcarrier, same layout as ``FIFO_FIRST``
+   * - 0x078
+     - ``DL_FIFO_LAST``
+     - RO
+     - 0x00000000
+     - last dropped downlink subcarrier, same layout
    * - 0x100 to 0x134
      - event counters
      - WC
      - 0x00000000
      - see below
-   * - 0x140 to 0x158
+   * - 0x140 to 0x154
      - ``CE_DROP_CNT[c]``
      - WC
      - 0x00000000
-     - dropped CE groups of cause code ``c`` at 0x140 + 4c
+     - dropped uplink CE groups of cause code ``c`` at 0x140 + 4c
+   * - 0x160 to 0x174
+     - ``DL_CE_DROP_CNT[c]``
+     - WC
+     - 0x00000000
+     - dropped downlink CE groups of cause code ``c`` at 0x160 + 4c
+   * - 0x180 to 0x190
+     - downlink event counters
+     - WC
+     - 0x00000000
+     - see below
    * - 0x400 to 0x84F
      - allocation window
      - RW
@@ -669,7 +792,10 @@ the write. The threshold format of ``PIVOT.THR`` is given in the inversion docum
 Arithmetic. With ``PIVOT.SKIP`` at 0 a pivot below the threshold is clamped, the weights are
 published and the group's outputs carry the pivot flag. With ``PIVOT.SKIP`` at 1 the job's
 weights are discarded and the group keeps its published version. A write of more than 16 to
-``DL_INFLIGHT`` stores 16, and a full-rate SRS symbol needs at least 7.
+``DL_INFLIGHT`` stores 16. A full-rate SRS symbol (69 groups, one every 190 cycles) needs at
+least 7, and a value of 0 stops downlink issue, so that downlink jobs stay posted and hold their
+H slots. ``DL_POWER`` is the power to which the strongest antenna of a downlink group is
+normalized, as given in the weight formation document.
 
 An uplink publication that the weight store has held for ``HOLD_TIMEOUT`` cycles without a
 release is discarded (weight store document, section Hold timeout). A ``HOLD_TIMEOUT`` of 0
@@ -702,7 +828,7 @@ Status and interrupts
      - a channel-estimate group is dropped
    * - 5
      - ``DL_DROP``
-     - an ``s_dl_layer`` beat is discarded
+     - an ``s_dl_layer`` beat is dropped because ``CTRL.ENABLE`` is 0
    * - 6
      - ``MISSING``
      - an uplink group starts without its required weights
@@ -724,6 +850,22 @@ Status and interrupts
    * - 12
      - ``SLOT``
      - a slot boundary occurs
+   * - 13
+     - ``DL_FRAMING``
+     - an ``s_dl_layer`` beat breaks the subcarrier sequence, has a subcarrier out of range, or
+       carries ``tlast`` at another subcarrier than 12 N_PRB - 1
+   * - 14
+     - ``DL_OVERFLOW``
+     - an ``s_dl_layer`` beat is lost because it came less than two cycles after an accepted one
+   * - 15
+     - ``DL_MISSING``
+     - a downlink group occurrence starts without loaded weights
+   * - 16
+     - ``DL_FIFO_DROP``
+     - a downlink subcarrier is dropped because the downlink output FIFO is full
+   * - 17
+     - ``DL_SAT``
+     - a downlink output value saturates
 
 ``irq`` is high while ``IRQ_PENDING`` is not zero, one cycle after the ``STATUS`` or ``IRQ_EN``
 change that causes it.
@@ -753,7 +895,7 @@ Counters are 32 bits wide and stop at 0xFFFFFFFF.
      - cycles in which a lone uplink beat is found
    * - 0x110
      - ``DL_DROP_CNT``
-     - ``s_dl_layer`` beats discarded
+     - ``s_dl_layer`` beats dropped while ``CTRL.ENABLE`` is 0
    * - 0x114
      - ``MISSING_CNT``
      - uplink group occurrences (one group in one symbol) output as missing
@@ -782,11 +924,33 @@ Counters are 32 bits wide and stop at 0xFFFFFFFF.
    * - 0x134
      - ``RETIRE_DL_CNT``
      - retired downlink jobs
+   * - 0x140 + 4c
+     - ``CE_DROP_CNT[c]``
+     - uplink CE groups dropped with cause code ``c`` (0 to 5)
+   * - 0x160 + 4c
+     - ``DL_CE_DROP_CNT[c]``
+     - downlink CE groups dropped with cause code ``c`` (0 to 5)
+   * - 0x180
+     - ``DL_FRAMING_CNT``
+     - ``s_dl_layer`` beats with a framing error, one count per beat
+   * - 0x184
+     - ``DL_OVERFLOW_CNT``
+     - ``s_dl_layer`` beats lost to overflow
+   * - 0x188
+     - ``DL_MISSING_CNT``
+     - downlink group occurrences output as missing
+   * - 0x18C
+     - ``DL_SAT_CNT``
+     - saturated downlink antenna samples (an antenna whose I or Q saturates counts once per
+       output beat), summed over output beats, including subcarriers dropped at a full FIFO
+   * - 0x190
+     - ``DL_FIFO_DROP_CNT``
+     - downlink subcarriers dropped at a full FIFO, each counted once for its two output beats
 
-``WLAT_MAX`` holds the largest latency of a retired uplink job since it was last cleared. The
-latency is counted by the sequencer in cycles, from the cycle in which it takes the job from
-ingress to the cycle in which the job retires, both included. Ingress offers a job 4 cycles after
-the group's last beat.
+``WLAT_MAX`` holds the largest latency of a retired uplink job since it was last cleared, and
+``WLAT_DL_MAX`` that of a retired downlink job. The latency is counted by the sequencer in cycles,
+from the cycle in which it takes the job from ingress to the cycle in which the job retires, both
+included. Ingress offers a job 4 cycles after the group's last beat.
 
 Output overflow capture
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -794,6 +958,9 @@ Output overflow capture
 While ``STATUS.FIFO_DROP`` is 0, the next dropped output beat loads both ``FIFO_FIRST`` and
 ``FIFO_LAST``. While it is 1, each further drop loads ``FIFO_LAST`` only. Clearing the bit
 therefore starts a new range. Both registers keep their values after the bit is cleared.
+``DL_FIFO_FIRST`` and ``DL_FIFO_LAST`` follow the same rule with ``STATUS.DL_FIFO_DROP`` and the
+position of each dropped downlink subcarrier. ``DL_OV_INFO`` is loaded with the position of
+every ``s_dl_layer`` beat lost to overflow.
 
 Allocation window
 ~~~~~~~~~~~~~~~~~
@@ -839,7 +1006,9 @@ Start-up
 After ``rst_n``, software sets ``CTRL.N_PRB``, writes the shadow entries of the first slot, arms
 the shadow and sets ``CTRL.ENABLE``. The first accepted ``s_ul_ant`` beat then makes the shadow
 active. The channel estimates of a slot must follow the first antenna beat of that slot, because
-a group whose slot has no table yet is dropped as ``LATE``.
+a group whose slot has no table yet is dropped as ``LATE``. Downlink layer beats of a slot must
+follow it too, because an occurrence whose slot has no table has a layer count of 0 and is output
+as zeros.
 
 Errors and events
 -----------------
@@ -871,13 +1040,24 @@ Errors and events
      - ``UL_LONE``, ``UL_LONE_CNT``
    * - CE group dropped
      - beats discarded, H slot freed
-     - ``CE_DROP``, ``CE_DROP_INFO``, ``CE_DROP_CNT[c]``
-   * - ``s_dl_layer`` beat
-     - discarded (downlink not built)
+     - ``CE_DROP``, ``CE_DROP_INFO``, ``CE_DROP_CNT[c]`` (uplink) or ``DL_CE_DROP_CNT[c]``
+       (downlink)
+   * - ``s_dl_layer`` beat while ``ENABLE`` is 0
+     - dropped, framing restarts as after a reset, and the group occurrence carries on
      - ``DL_DROP``, ``DL_DROP_CNT``
+   * - ``s_dl_layer`` beat out of sequence, or with ``tlast`` at another subcarrier than
+       12 N_PRB - 1
+     - processed with the tags of its own ``tuser``
+     - ``DL_FRAMING``, ``DL_FRAMING_CNT``
+   * - ``s_dl_layer`` beat with subcarrier at or above 12 N_PRB
+     - dropped
+     - ``DL_FRAMING``, ``DL_FRAMING_CNT``
+   * - ``s_dl_layer`` beat less than two cycles after an accepted beat
+     - dropped
+     - ``DL_OVERFLOW``, ``DL_OV_INFO``, ``DL_OVERFLOW_CNT``
    * - weights missing at a group's first beat
      - zeros with the missing flag on every subcarrier of the group in that symbol
-     - ``MISSING``, ``MISSING_CNT``
+     - ``MISSING``, ``MISSING_CNT`` (uplink) or ``DL_MISSING``, ``DL_MISSING_CNT`` (downlink)
    * - pivot below threshold
      - clamp and flag, or discard with ``PIVOT.SKIP``
      - ``PIVOT``, ``PIVOT_INFO``, ``PIVOT_CNT``
@@ -887,9 +1067,15 @@ Errors and events
    * - uplink output FIFO full
      - beat dropped
      - ``FIFO_DROP``, ``FIFO_FIRST``, ``FIFO_LAST``, ``FIFO_DROP_CNT``
+   * - downlink output FIFO full
+     - subcarrier dropped, both output beats
+     - ``DL_FIFO_DROP``, ``DL_FIFO_FIRST``, ``DL_FIFO_LAST``, ``DL_FIFO_DROP_CNT``
    * - uplink output saturation
      - saturated to [-32768, 32767]
      - ``UL_SAT``, ``UL_SAT_CNT``, flag bit 2
+   * - downlink output saturation
+     - saturated to [-32768, 32767]
+     - ``DL_SAT``, ``DL_SAT_CNT``, flag bit 2
    * - slot boundary without an armed shadow
      - active contents carried over
      - ``CARRY``, ``CARRY_CNT``
@@ -919,6 +1105,39 @@ The length of a symbol is counted from a beat at subcarrier 0, half 0, to the ne
 ``tlast``. Lone beats and beats out of range count. A beat dropped while ``ENABLE`` is 0 ends the
 count, and that symbol is not checked. A symbol whose start was not seen (after a reset, for
 example) is not checked either.
+
+Downlink framing
+~~~~~~~~~~~~~~~~
+
+The checks apply in this order to every ``s_dl_layer`` beat that arrives while the datapath is out
+of reset:
+
+#. While ``CTRL.ENABLE`` is 0 the beat is dropped and reported as ``DL_DROP``.
+#. A beat with a subcarrier at or above 12 N_PRB is dropped and reported as a framing error. It
+   changes neither the expected position nor the spacing check.
+#. The beat is checked against the expected position (below), and a beat that differs, or that
+   carries ``tlast`` at another subcarrier than 12 N_PRB - 1, is reported as a framing error. It
+   keeps its own tags, and the expected position continues from it.
+#. If a beat was accepted in the cycle before, the beat is dropped and reported as an overflow
+   with its slot, symbol and subcarrier. Otherwise it is accepted.
+
+After a beat with ``tlast`` the next beat is expected at subcarrier 0 in any slot and symbol.
+Otherwise it is expected in the same slot and symbol at the next subcarrier. A beat lost to
+overflow sets the expected position like any other, so a source running at one beat per cycle
+loses every second beat to overflow without framing errors. A jump (a subcarrier other than the
+expected one) and a short symbol (``tlast`` before subcarrier 12 N_PRB - 1) each give one framing
+error, and a symbol without ``tlast`` gives one at the first beat of the next symbol. A beat
+counts once however many of these it breaks.
+
+After either reset and after a beat dropped while ``ENABLE`` is 0, the next beat that reaches
+step 3 is not checked against the expected position, but a ``tlast`` at another subcarrier than
+12 N_PRB - 1 is still reported. The first accepted beat after either reset has no spacing
+constraint and starts a new group occurrence. Because every beat is tagged from its own
+``tuser``, the stream resynchronizes at once after a reset in mid-symbol, from whichever
+subcarrier comes first.
+
+At 273 PRBs a downlink symbol has 3,276 beats, and its last group, group 68, holds the 12
+subcarriers 3,264 to 3,275. Its occurrence ends at ``tlast`` like any other.
 
 Concurrent requests
 -------------------
@@ -951,19 +1170,32 @@ Concurrent requests
        boundary
      - the CE group uses the tables before the boundary. A CE group whose first beat comes one
        cycle or more after that ``s_ul_ant`` beat uses the tables after it.
+   * - the first beat of a downlink group occurrence at ``s_dl_layer`` and an ``s_ul_ant`` beat
+       that causes a slot boundary
+     - the layer beat is looked up in the tables after the boundary
+   * - a freed H slot of a downlink group and a new downlink CE group that finds eight downlink
+       groups holding slots
+     - the new group is dropped as ``NO_SLOT``, the freed slot counts from the next cycle
+   * - a publication of the awaited downlink group and the first beat of its occurrence
+     - the order is free within 64 cycles, and ``m_dl_ant_tuser.ver`` shows the version used
+   * - ``DL_FIFO_DROP`` set by a drop and cleared by a write
+     - the bit stays set, and the drop loads both ``DL_FIFO_FIRST`` and ``DL_FIFO_LAST``
+   * - ``WLAT_DL_MAX`` updated and cleared by a write
+     - ``WLAT_DL_MAX`` holds the new latency
 
 Resets
 ------
 
 ``rst_n`` resets the whole block. The reset is released at the second rising edge of ``clk``
-after ``rst_n`` rises. Until then no input beat is accepted, ``m_ul_layer_tvalid``, ``irq`` and
-``s_apb_pready`` are low, and ``m_ul_layer_tdata``, ``tuser`` and ``tlast`` are 0. Afterwards every
+after ``rst_n`` rises. Until then no input beat is accepted, ``m_ul_layer_tvalid``,
+``m_dl_ant_tvalid``, ``irq`` and ``s_apb_pready`` are low, and the ``tdata``, ``tuser`` and ``tlast``
+of both output streams are 0. Afterwards every
 register holds its reset value, the allocation tables are zero and not valid, and the shadow is
 not armed.
 
 The soft reset, started by writing 1 to ``CTRL.SOFT_RST``, resets the datapath alone: ingress,
-the H buffer control, the sequencer, the weight units, the weight store's pointer and version
-tables, the detection unit and its output FIFO. The registers, counters, status, allocation tables
+the H buffer control, the sequencer, the weight units, the pointer and version tables of both
+weight banks, the detection and precoding units and their output FIFOs. The registers, counters, status, allocation tables
 (with their slot numbers) and the armed state are kept. The datapath reset is asserted at the edge
 that ends the write and released 18 cycles later (a 16-cycle pulse, then the two-stage
 synchronizer), and ``CTRL.SOFT_RST`` reads 1 for those 18 cycles. Input beats presented in the
@@ -980,7 +1212,14 @@ output FIFO, CE groups being received and jobs in flight are lost without an eve
 
 The first cycle after a reset is the cycle that starts at the releasing edge (for the soft reset,
 the 19th cycle after the completion cycle of the write). An input beat in that cycle is accepted
-and processed as the first beat after a reset. An APB transfer whose access phase starts there
+and processed as the first beat after a reset.
+
+On the downlink, either reset returns ingress to its state after reset (the next beat in range
+is not checked against the expected position, is accepted whatever the spacing and starts a
+group occurrence), makes group 0 the awaited group, clears the downlink weight store's pointer
+and version tables (every group is missing until new weights are published, and the commit
+count starts again at 1) and empties the downlink output FIFO. ``m_dl_ant`` behaves as
+``m_ul_layer`` through a soft reset, with its own output register. An APB transfer whose access phase starts there
 completes normally after its wait state and returns the reset values, or the kept values after
 the soft reset.
 
@@ -994,6 +1233,8 @@ Latency
      - cycles
    * - half-1 beat at ``s_ul_ant`` to its output at ``m_ul_layer`` (``tready`` high)
      - 22
+   * - accepted beat at ``s_dl_layer`` to its half-1 output at ``m_dl_ant`` (``tready`` high)
+     - constant, at most 48
    * - last beat of a CE group at ``s_ce`` to its job posting at the sequencer, when the
        sequencer takes it at once
      - 4
