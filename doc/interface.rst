@@ -687,7 +687,7 @@ Register map
      - ``CE_DROP_INFO``
      - RO
      - 0x00000000
-     - last dropped CE group: [2:0] cause code, [14:8] group, [15] direction
+     - last dropped CE group: [2:0] cause code, [14:8] group
    * - 0x054
      - ``PIVOT_INFO``
      - RO
@@ -742,12 +742,7 @@ Register map
      - ``CE_DROP_CNT[c]``
      - WC
      - 0x00000000
-     - dropped uplink CE groups of cause code ``c`` at 0x140 + 4c
-   * - 0x160 to 0x174
-     - ``DL_CE_DROP_CNT[c]``
-     - WC
-     - 0x00000000
-     - dropped downlink CE groups of cause code ``c`` at 0x160 + 4c
+     - dropped CE groups of cause code ``c`` at 0x140 + 4c
    * - 0x180 to 0x190
      - downlink event counters
      - WC
@@ -926,10 +921,7 @@ Counters are 32 bits wide and stop at 0xFFFFFFFF.
      - retired downlink jobs
    * - 0x140 + 4c
      - ``CE_DROP_CNT[c]``
-     - uplink CE groups dropped with cause code ``c`` (0 to 5)
-   * - 0x160 + 4c
-     - ``DL_CE_DROP_CNT[c]``
-     - downlink CE groups dropped with cause code ``c`` (0 to 5)
+     - CE groups of either direction dropped with cause code ``c`` (0 to 5)
    * - 0x180
      - ``DL_FRAMING_CNT``
      - ``s_dl_layer`` beats with a framing error, one count per beat
@@ -1040,8 +1032,7 @@ Errors and events
      - ``UL_LONE``, ``UL_LONE_CNT``
    * - CE group dropped
      - beats discarded, H slot freed
-     - ``CE_DROP``, ``CE_DROP_INFO``, ``CE_DROP_CNT[c]`` (uplink) or ``DL_CE_DROP_CNT[c]``
-       (downlink)
+     - ``CE_DROP``, ``CE_DROP_INFO``, ``CE_DROP_CNT[c]``
    * - ``s_dl_layer`` beat while ``ENABLE`` is 0
      - dropped, framing restarts as after a reset, and the group occurrence carries on
      - ``DL_DROP``, ``DL_DROP_CNT``
