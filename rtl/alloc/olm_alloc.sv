@@ -31,7 +31,10 @@ module olm_alloc
     output rsp_t              ce_rsp,
     input  logic              ul_req_valid,
     input  req_t              ul_req,
-    output rsp_t              ul_rsp
+    output rsp_t              ul_rsp,
+    input  logic              dl_req_valid,
+    input  req_t              dl_req,
+    output rsp_t              dl_rsp
 );
 
   // Every table is split into one flop array per field, the largest 69 x 16 bits, so that a
@@ -41,6 +44,10 @@ module olm_alloc
   localparam logic [1:0] ACTIVE = 2'd1;
   localparam logic [1:0] PREVIOUS = 2'd2;
   localparam int unsigned GROUPS = CFG.max_group;
+  localparam int unsigned NUM_PORTS = 3;
+  localparam int unsigned PORT_CE = 0;
+  localparam int unsigned PORT_UL = 1;
+  localparam int unsigned PORT_DL = 2;
 
   typedef logic [SYM_PER_SLOT-1:0] mask_t;
 
@@ -191,31 +198,38 @@ module olm_alloc
   end
 
   // lookups, answered two cycles after the request with the tables after any boundary
-  logic req_valid_q[2];
-  req_t req_q      [2];
+  logic req_valid_in[NUM_PORTS];
+  req_t req_in      [NUM_PORTS];
+  logic req_valid_q [NUM_PORTS];
+  req_t req_q       [NUM_PORTS];
+
+  assign req_valid_in[PORT_CE] = ce_req_valid;
+  assign req_valid_in[PORT_UL] = ul_req_valid;
+  assign req_valid_in[PORT_DL] = dl_req_valid;
+  assign req_in[PORT_CE]       = ce_req;
+  assign req_in[PORT_UL]       = ul_req;
+  assign req_in[PORT_DL]       = dl_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q[0] <= 1'b0;
-      req_valid_q[1] <= 1'b0;
-      req_q[0]       <= '0;
-      req_q[1]       <= '0;
-    end else begin
-      req_valid_q[0] <= ce_req_valid;
-      req_valid_q[1] <= ul_req_valid;
-      if (ce_req_valid) begin
-        req_q[0] <= ce_req;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        req_valid_q[p] <= 1'b0;
+        req_q[p]       <= '0;
       end
-      if (ul_req_valid) begin
-        req_q[1] <= ul_req;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        req_valid_q[p] <= req_valid_in[p];
+        if (req_valid_in[p]) begin
+          req_q[p] <= req_in[p];
+        end
       end
     end
   end
 
-  rsp_t lookup[2];
+  rsp_t lookup[NUM_PORTS];
 
   always_comb begin
-    for (int unsigned p = 0; p < 2; p++) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       logic [SLOT_W-1:0] older_slot;
       logic active_cur;
       logic prev_cur;
@@ -244,11 +258,14 @@ module olm_alloc
 
   // responses carry qualified data only
   always_ff @(posedge clk) begin
-    if (req_valid_q[0]) begin
-      ce_rsp <= lookup[0];
+    if (req_valid_q[PORT_CE]) begin
+      ce_rsp <= lookup[PORT_CE];
     end
-    if (req_valid_q[1]) begin
-      ul_rsp <= lookup[1];
+    if (req_valid_q[PORT_UL]) begin
+      ul_rsp <= lookup[PORT_UL];
+    end
+    if (req_valid_q[PORT_DL]) begin
+      dl_rsp <= lookup[PORT_DL];
     end
   end
 

@@ -1,5 +1,6 @@
 olm_ingress_pkg.sv
 olm_ingress_ul.sv
 olm_ingress_ce.sv
+olm_ingress_dl.sv
 olm_ingress.sv
 olm_hbuf.sv

@@ -4,6 +4,7 @@ module olm_ingress
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type control_t = olm_pkg::ctrl_t,
     parameter type beat_t = olm_pkg::ul_beat_t,
+    parameter type dl_beat_t = olm_pkg::dl_beat_t,
     parameter type req_t = olm_pkg::alloc_req_t,
     parameter type rsp_t = olm_pkg::alloc_rsp_t,
     parameter type job_post_t = olm_pkg::job_t,
@@ -27,12 +28,9 @@ module olm_ingress
     input  logic      [      $bits(ce_user_t)-1:0] s_ce_tuser,
     input  logic                                   s_ce_tlast,
     input  logic                                   s_dl_layer_tvalid,
-    // the downlink layer stream is counted and discarded in this release
-    // verilator lint_off UNUSEDSIGNAL
     input  logic      [          LAYER_BEAT_W-1:0] s_dl_layer_tdata,
     input  logic      [$bits(dl_layer_user_t)-1:0] s_dl_layer_tuser,
     input  logic                                   s_dl_layer_tlast,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                                   ul_valid,
     output beat_t                                  ul_beat,
     output logic                                   ul_slot_valid,
@@ -43,6 +41,11 @@ module olm_ingress
     output logic                                   ul_alloc_req_valid,
     output req_t                                   ul_alloc_req,
     input  rsp_t                                   ul_alloc_rsp,
+    output logic                                   dl_alloc_req_valid,
+    output req_t                                   dl_alloc_req,
+    input  rsp_t                                   dl_alloc_rsp,
+    output logic                                   dl_valid,
+    output dl_beat_t                               dl_beat,
     output logic                                   hbuf_wr_valid,
     output logic      [               HBUF_AW-1:0] hbuf_wr_addr,
     output logic      [            ANT_BEAT_W-1:0] hbuf_wr_data,
@@ -137,26 +140,55 @@ module olm_ingress
   );
 
   // downlink layers
-  logic dl_drop;
+  logic              dl_drop;
+  logic              dl_framing;
+  logic              dl_overflow;
+  logic [SLOT_W-1:0] dl_ov_slot;
+  logic [ SYM_W-1:0] dl_ov_symbol;
+  logic [  SC_W-1:0] dl_ov_subc;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dl_drop <= 1'b0;
-    end else begin
-      dl_drop <= s_dl_layer_tvalid;
-    end
-  end
+  olm_ingress_dl #(
+      .CFG   (CFG),
+      .beat_t(dl_beat_t),
+      .req_t (req_t),
+      .rsp_t (rsp_t)
+  ) u_dl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (ctrl.enable),
+      .sc_limit     (sc_limit),
+      .s_tvalid     (s_dl_layer_tvalid),
+      .s_tdata      (s_dl_layer_tdata),
+      .s_tuser      (dl_layer_user_t'(s_dl_layer_tuser)),
+      .s_tlast      (s_dl_layer_tlast),
+      .dl_valid     (dl_valid),
+      .dl_beat      (dl_beat),
+      .req_valid    (dl_alloc_req_valid),
+      .req          (dl_alloc_req),
+      .rsp          (dl_alloc_rsp),
+      .evt_drop     (dl_drop),
+      .evt_framing  (dl_framing),
+      .evt_overflow (dl_overflow),
+      .evt_ov_slot  (dl_ov_slot),
+      .evt_ov_symbol(dl_ov_symbol),
+      .evt_ov_subc  (dl_ov_subc)
+  );
 
   always_comb begin
-    evt            = '0;
-    evt.ul_drop    = ul_drop;
-    evt.ul_framing = ul_framing;
-    evt.ul_length  = ul_length;
-    evt.ul_lone    = ul_lone;
-    evt.ce_drop    = ce_drop;
-    evt.ce_cause   = ce_cause;
-    evt.ce_group   = ce_group;
-    evt.dl_drop    = dl_drop;
+    evt              = '0;
+    evt.ul_drop      = ul_drop;
+    evt.ul_framing   = ul_framing;
+    evt.ul_length    = ul_length;
+    evt.ul_lone      = ul_lone;
+    evt.ce_drop      = ce_drop;
+    evt.ce_cause     = ce_cause;
+    evt.ce_group     = ce_group;
+    evt.dl_drop      = dl_drop;
+    evt.dl_framing   = dl_framing;
+    evt.dl_overflow  = dl_overflow;
+    evt.dl_ov_slot   = dl_ov_slot;
+    evt.dl_ov_symbol = dl_ov_symbol;
+    evt.dl_ov_subc   = dl_ov_subc;
   end
 
 `ifndef SYNTHESIS

@@ -228,7 +228,7 @@ module olm_ingress_ce
 
   always_comb begin
     fin_post  = 1'b0;
-    fin_cause = CE_DIR;
+    fin_cause = CE_LENGTH;
     if (fin.disabled) begin
       fin_cause = CE_DISABLED;
     end else if (!fin.has_slot) begin
@@ -241,8 +241,6 @@ module olm_ingress_ce
       fin_cause = CE_SYMBOL;
     end else if ((fin_layers == '0) || (fin.beats != {fin_layers, 1'b0})) begin
       fin_cause = CE_LENGTH;
-    end else if (fin.dir) begin
-      fin_cause = CE_DIR;
     end else begin
       fin_post = 1'b1;
     end
@@ -255,20 +253,23 @@ module olm_ingress_ce
     fin_job.group = fin.group;
     fin_job.slot = fin.slot;
     fin_job.symbol = fin.symbol;
-    fin_job.ver = '{
-        valid: 1'b1,
-        slot: fin.slot,
-        idx: dmrs_index(grp_rsp.cur.dmrs_mask, fin.symbol)
-    };
-    fin_job.prev_ver = required_version(
-      fin.slot,
-      fin.symbol,
-      grp_rsp.cur_hit,
-      grp_rsp.cur.dmrs_mask,
-      grp_rsp.prev_hit,
-      grp_rsp.prev.dmrs_mask
-    );
-    fin_job.layers = fin_layers;
+    // downlink versions are counted by the store, so a downlink job carries none
+    if (!fin.dir) begin
+      fin_job.ver = '{
+          valid: 1'b1,
+          slot: fin.slot,
+          idx: dmrs_index(grp_rsp.cur.dmrs_mask, fin.symbol)
+      };
+      fin_job.prev_ver = required_version(
+        fin.slot,
+        fin.symbol,
+        grp_rsp.cur_hit,
+        grp_rsp.cur.dmrs_mask,
+        grp_rsp.prev_hit,
+        grp_rsp.prev.dmrs_mask
+      );
+    end
+    fin_job.layers  = fin_layers;
     fin_job.reg_val = fin.dir ? grp_rsp.cur.dl_reg : grp_rsp.cur.ul_nvar;
   end
 

@@ -6,7 +6,8 @@ module olm_regs
     parameter type wr_t = olm_pkg::alloc_wr_t,
     parameter type ing_evt_t = olm_pkg::ing_evt_t,
     parameter type seq_evt_t = olm_pkg::seq_evt_t,
-    parameter type ulap_evt_t = olm_pkg::ulap_evt_t
+    parameter type ulap_evt_t = olm_pkg::ulap_evt_t,
+    parameter type dlap_evt_t = olm_pkg::dlap_evt_t
 ) (
     input  logic                    clk,
     // the assertions sample the asynchronous reset in disable iff
@@ -45,6 +46,7 @@ module olm_regs
     input  seq_evt_t                seq_evt,
     // verilator lint_on UNUSEDSIGNAL
     input  ulap_evt_t               ulap_evt,
+    input  dlap_evt_t               dlap_evt,
     input  logic                    ws_ul_timeout,
     input  logic      [GROUP_W-1:0] ws_ul_timeout_group,
     output logic                    irq
@@ -69,8 +71,13 @@ module olm_regs
   localparam logic [11:0] ADDR_FIFO_FIRST = 12'h060;
   localparam logic [11:0] ADDR_FIFO_LAST = 12'h064;
   localparam logic [11:0] ADDR_WLAT_MAX = 12'h068;
+  localparam logic [11:0] ADDR_WLAT_DL_MAX = 12'h06C;
+  localparam logic [11:0] ADDR_DL_OV_INFO = 12'h070;
+  localparam logic [11:0] ADDR_DL_FIFO_FIRST = 12'h074;
+  localparam logic [11:0] ADDR_DL_FIFO_LAST = 12'h078;
   localparam logic [11:0] ADDR_COUNT_BASE = 12'h100;
   localparam logic [11:0] ADDR_CE_COUNT_BASE = 12'h140;
+  localparam logic [11:0] ADDR_DL_COUNT_BASE = 12'h180;
   localparam logic [11:0] ADDR_WINDOW = 12'h400;
 
   localparam logic [31:0] ID_VALUE = 32'h4F4C_4D49;
@@ -86,44 +93,55 @@ module olm_regs
 
   // status bits
   typedef enum int unsigned {
-    ST_UL_DROP    = 0,
-    ST_UL_FRAMING = 1,
-    ST_UL_LENGTH  = 2,
-    ST_UL_LONE    = 3,
-    ST_CE_DROP    = 4,
-    ST_DL_DROP    = 5,
-    ST_MISSING    = 6,
-    ST_PIVOT      = 7,
-    ST_TIMEOUT    = 8,
-    ST_FIFO_DROP  = 9,
-    ST_UL_SAT     = 10,
-    ST_CARRY      = 11,
-    ST_SLOT       = 12,
-    NUM_STATUS    = 13
+    ST_UL_DROP      = 0,
+    ST_UL_FRAMING   = 1,
+    ST_UL_LENGTH    = 2,
+    ST_UL_LONE      = 3,
+    ST_CE_DROP      = 4,
+    ST_DL_DROP      = 5,
+    ST_MISSING      = 6,
+    ST_PIVOT        = 7,
+    ST_TIMEOUT      = 8,
+    ST_FIFO_DROP    = 9,
+    ST_UL_SAT       = 10,
+    ST_CARRY        = 11,
+    ST_SLOT         = 12,
+    ST_DL_FRAMING   = 13,
+    ST_DL_OVERFLOW  = 14,
+    ST_DL_MISSING   = 15,
+    ST_DL_FIFO_DROP = 16,
+    ST_DL_SAT       = 17,
+    NUM_STATUS      = 18
   } status_bit_e;
 
   // counters, in address order
   typedef enum int unsigned {
-    CNT_UL_DROP    = 0,
-    CNT_UL_FRAMING = 1,
-    CNT_UL_LENGTH  = 2,
-    CNT_UL_LONE    = 3,
-    CNT_DL_DROP    = 4,
-    CNT_MISSING    = 5,
-    CNT_UL_SAT     = 6,
-    CNT_FIFO_DROP  = 7,
-    CNT_PIVOT      = 8,
-    CNT_TIMEOUT    = 9,
-    CNT_SWAP       = 10,
-    CNT_CARRY      = 11,
-    CNT_RETIRE_UL  = 12,
-    CNT_RETIRE_DL  = 13,
-    CNT_CE_BASE    = 14,
-    NUM_COUNT      = 21
+    CNT_UL_DROP      = 0,
+    CNT_UL_FRAMING   = 1,
+    CNT_UL_LENGTH    = 2,
+    CNT_UL_LONE      = 3,
+    CNT_DL_DROP      = 4,
+    CNT_MISSING      = 5,
+    CNT_UL_SAT       = 6,
+    CNT_FIFO_DROP    = 7,
+    CNT_PIVOT        = 8,
+    CNT_TIMEOUT      = 9,
+    CNT_SWAP         = 10,
+    CNT_CARRY        = 11,
+    CNT_RETIRE_UL    = 12,
+    CNT_RETIRE_DL    = 13,
+    CNT_CE_BASE      = 14,
+    CNT_DL_FRAMING   = 20,
+    CNT_DL_OVERFLOW  = 21,
+    CNT_DL_MISSING   = 22,
+    CNT_DL_SAT       = 23,
+    CNT_DL_FIFO_DROP = 24,
+    NUM_COUNT        = 25
   } count_e;
 
-  localparam int unsigned NUM_CE_CAUSE = NUM_COUNT - CNT_CE_BASE;
-  localparam int unsigned INC_W = 5;
+  localparam int unsigned NUM_CE_CAUSE = CNT_DL_FRAMING - CNT_CE_BASE;
+  localparam int unsigned NUM_DL_COUNT = NUM_COUNT - CNT_DL_FRAMING;
+  localparam int unsigned INC_W = 6;
 
   // APB: every transfer has one wait state, read data are sampled in it
   logic        access;
@@ -148,8 +166,11 @@ module olm_regs
   logic        in_window;
   logic        in_counters;
   logic        in_ce_counters;
+  logic        in_dl_counters;
+  logic        in_any_counter;
   logic [11:0] count_offset;
   logic [11:0] ce_count_offset;
+  logic [11:0] dl_count_offset;
   logic [ 4:0] count_index;
   logic        mapped;
 
@@ -160,17 +181,29 @@ module olm_regs
   assign ce_count_offset = addr - ADDR_CE_COUNT_BASE;
   assign in_counters = (addr >= ADDR_COUNT_BASE) && (32'(count_offset) < 4 * CNT_CE_BASE);
   assign in_ce_counters = (addr >= ADDR_CE_COUNT_BASE) && (32'(ce_count_offset) < 4 * NUM_CE_CAUSE);
-  assign count_index     = in_ce_counters ? 5'(CNT_CE_BASE + 32'(ce_count_offset[11:2]))
-                                          : count_offset[6:2];
+  assign dl_count_offset = addr - ADDR_DL_COUNT_BASE;
+  assign in_dl_counters = (addr >= ADDR_DL_COUNT_BASE) && (32'(dl_count_offset) < 4 * NUM_DL_COUNT);
+  assign in_any_counter = in_counters || in_ce_counters || in_dl_counters;
+
+  always_comb begin
+    if (in_ce_counters) begin
+      count_index = 5'(CNT_CE_BASE + 32'(ce_count_offset[11:2]));
+    end else if (in_dl_counters) begin
+      count_index = 5'(CNT_DL_FRAMING + 32'(dl_count_offset[11:2]));
+    end else begin
+      count_index = count_offset[6:2];
+    end
+  end
 
   always_comb begin
     case (addr)
       ADDR_ID, ADDR_VERSION, ADDR_HWCFG, ADDR_CTRL, ADDR_PIVOT, ADDR_HOLD_TIMEOUT,
       ADDR_DL_INFLIGHT, ADDR_DL_POWER, ADDR_STATUS, ADDR_IRQ_EN, ADDR_IRQ_PENDING,
       ADDR_ALLOC_CTRL, ADDR_CE_DROP_INFO, ADDR_PIVOT_INFO, ADDR_TIMEOUT_INFO, ADDR_FIFO_FIRST,
-      ADDR_FIFO_LAST, ADDR_WLAT_MAX:
+      ADDR_FIFO_LAST, ADDR_WLAT_MAX, ADDR_WLAT_DL_MAX, ADDR_DL_OV_INFO, ADDR_DL_FIFO_FIRST,
+      ADDR_DL_FIFO_LAST:
       mapped = 1'b1;
-      default: mapped = in_window || in_counters || in_ce_counters;
+      default: mapped = in_window || in_any_counter;
     endcase
   end
 
@@ -193,6 +226,10 @@ module olm_regs
   logic [          31:0] fifo_first;
   logic [          31:0] fifo_last;
   logic [          15:0] wlat_max;
+  logic [          15:0] wlat_dl_max;
+  logic [          31:0] dl_ov_info;
+  logic [          31:0] dl_fifo_first;
+  logic [          31:0] dl_fifo_last;
   logic [          31:0] count              [NUM_COUNT];
 
   // read mux
@@ -201,9 +238,9 @@ module olm_regs
   always_comb begin
     rd_value = '0;
     case (addr)
-      ADDR_ID:           rd_value = ID_VALUE;
-      ADDR_VERSION:      rd_value = VERSION_VALUE;
-      ADDR_HWCFG:        rd_value = HWCFG_VALUE;
+      ADDR_ID:            rd_value = ID_VALUE;
+      ADDR_VERSION:       rd_value = VERSION_VALUE;
+      ADDR_HWCFG:         rd_value = HWCFG_VALUE;
       ADDR_CTRL: begin
         rd_value[0]     = enable;
         rd_value[1]     = soft_count != '0;
@@ -213,13 +250,13 @@ module olm_regs
         rd_value[23:0] = pivot_thr;
         rd_value[31]   = pivot_skip;
       end
-      ADDR_HOLD_TIMEOUT: rd_value[23:0] = hold_timeout;
-      ADDR_DL_INFLIGHT:  rd_value[4:0] = dl_inflight;
-      ADDR_DL_POWER:     rd_value[15:0] = dl_power;
-      ADDR_STATUS:       rd_value[NUM_STATUS-1:0] = status;
-      ADDR_IRQ_EN:       rd_value[NUM_STATUS-1:0] = irq_en;
-      ADDR_IRQ_PENDING:  rd_value[NUM_STATUS-1:0] = status & irq_en;
-      ADDR_ALLOC_CTRL:   rd_value[0] = alloc_armed;
+      ADDR_HOLD_TIMEOUT:  rd_value[23:0] = hold_timeout;
+      ADDR_DL_INFLIGHT:   rd_value[4:0] = dl_inflight;
+      ADDR_DL_POWER:      rd_value[15:0] = dl_power;
+      ADDR_STATUS:        rd_value[NUM_STATUS-1:0] = status;
+      ADDR_IRQ_EN:        rd_value[NUM_STATUS-1:0] = irq_en;
+      ADDR_IRQ_PENDING:   rd_value[NUM_STATUS-1:0] = status & irq_en;
+      ADDR_ALLOC_CTRL:    rd_value[0] = alloc_armed;
       ADDR_CE_DROP_INFO: begin
         rd_value[2:0]  = ce_info_cause;
         rd_value[14:8] = ce_info_group;
@@ -228,12 +265,16 @@ module olm_regs
         rd_value[6:0] = pivot_info_group;
         rd_value[15]  = pivot_info_dir;
       end
-      ADDR_TIMEOUT_INFO: rd_value[6:0] = timeout_info_group;
-      ADDR_FIFO_FIRST:   rd_value = fifo_first;
-      ADDR_FIFO_LAST:    rd_value = fifo_last;
-      ADDR_WLAT_MAX:     rd_value[15:0] = wlat_max;
+      ADDR_TIMEOUT_INFO:  rd_value[6:0] = timeout_info_group;
+      ADDR_FIFO_FIRST:    rd_value = fifo_first;
+      ADDR_FIFO_LAST:     rd_value = fifo_last;
+      ADDR_WLAT_MAX:      rd_value[15:0] = wlat_max;
+      ADDR_WLAT_DL_MAX:   rd_value[15:0] = wlat_dl_max;
+      ADDR_DL_OV_INFO:    rd_value = dl_ov_info;
+      ADDR_DL_FIFO_FIRST: rd_value = dl_fifo_first;
+      ADDR_DL_FIFO_LAST:  rd_value = dl_fifo_last;
       default: begin
-        if (in_counters || in_ce_counters) begin
+        if (in_any_counter) begin
           rd_value = count[count_index];
         end
       end
@@ -287,7 +328,7 @@ module olm_regs
     if (!rst_n) begin
       enable       <= 1'b0;
       n_prb        <= PRB_W'(CFG.max_prb);
-      pivot_thr    <= '0;
+      pivot_thr    <= PIVOT_THR_RESET;
       pivot_skip   <= 1'b0;
       hold_timeout <= 24'h00_8000;
       dl_inflight  <= 5'(CFG.dl_inflight_default);
@@ -353,27 +394,36 @@ module olm_regs
   logic [NUM_STATUS-1:0] status_set;
   logic [NUM_STATUS-1:0] status_clear;
   logic [          31:0] fifo_pos;
+  logic [          31:0] dl_fifo_pos;
+  logic [          31:0] dl_ov_pos;
 
   assign retire_ul = seq_evt.retire && (seq_evt.dir == DIR_UL);
   assign retire_dl = seq_evt.retire && (seq_evt.dir == DIR_DL);
   assign pivot_evt = seq_evt.retire && seq_evt.pivot;
-  assign fifo_pos  = {ulap_evt.drop_subc, ulap_evt.drop_symbol, ulap_evt.drop_slot};
+  assign fifo_pos = {ulap_evt.drop_subc, ulap_evt.drop_symbol, ulap_evt.drop_slot};
+  assign dl_fifo_pos = {dlap_evt.drop_subc, dlap_evt.drop_symbol, dlap_evt.drop_slot};
+  assign dl_ov_pos = {ing_evt.dl_ov_subc, ing_evt.dl_ov_symbol, ing_evt.dl_ov_slot};
 
   always_comb begin
-    status_set                = '0;
-    status_set[ST_UL_DROP]    = ing_evt.ul_drop;
-    status_set[ST_UL_FRAMING] = ing_evt.ul_framing;
-    status_set[ST_UL_LENGTH]  = ing_evt.ul_length;
-    status_set[ST_UL_LONE]    = ing_evt.ul_lone;
-    status_set[ST_CE_DROP]    = ing_evt.ce_drop;
-    status_set[ST_DL_DROP]    = ing_evt.dl_drop;
-    status_set[ST_MISSING]    = ulap_evt.missing;
-    status_set[ST_PIVOT]      = pivot_evt;
-    status_set[ST_TIMEOUT]    = ws_ul_timeout;
-    status_set[ST_FIFO_DROP]  = ulap_evt.fifo_drop;
-    status_set[ST_UL_SAT]     = ulap_evt.sat_count != '0;
-    status_set[ST_CARRY]      = alloc_carry;
-    status_set[ST_SLOT]       = alloc_swap || alloc_carry;
+    status_set                  = '0;
+    status_set[ST_UL_DROP]      = ing_evt.ul_drop;
+    status_set[ST_UL_FRAMING]   = ing_evt.ul_framing;
+    status_set[ST_UL_LENGTH]    = ing_evt.ul_length;
+    status_set[ST_UL_LONE]      = ing_evt.ul_lone;
+    status_set[ST_CE_DROP]      = ing_evt.ce_drop;
+    status_set[ST_DL_DROP]      = ing_evt.dl_drop;
+    status_set[ST_MISSING]      = ulap_evt.missing;
+    status_set[ST_PIVOT]        = pivot_evt;
+    status_set[ST_TIMEOUT]      = ws_ul_timeout;
+    status_set[ST_FIFO_DROP]    = ulap_evt.fifo_drop;
+    status_set[ST_UL_SAT]       = ulap_evt.sat_count != '0;
+    status_set[ST_CARRY]        = alloc_carry;
+    status_set[ST_SLOT]         = alloc_swap || alloc_carry;
+    status_set[ST_DL_FRAMING]   = ing_evt.dl_framing;
+    status_set[ST_DL_OVERFLOW]  = ing_evt.dl_overflow;
+    status_set[ST_DL_MISSING]   = dlap_evt.missing;
+    status_set[ST_DL_FIFO_DROP] = dlap_evt.fifo_drop;
+    status_set[ST_DL_SAT]       = dlap_evt.sat_count != '0;
   end
 
   assign status_clear = (write && (addr == ADDR_STATUS)) ? (pwdata[NUM_STATUS-1:0] &
@@ -390,6 +440,9 @@ module olm_regs
       timeout_info_group <= '0;
       fifo_first         <= '0;
       fifo_last          <= '0;
+      dl_ov_info         <= '0;
+      dl_fifo_first      <= '0;
+      dl_fifo_last       <= '0;
     end else begin
       status <= (status & ~status_clear) | status_set;
       irq    <= |(status & irq_en);
@@ -410,6 +463,15 @@ module olm_regs
         end
         fifo_last <= fifo_pos;
       end
+      if (ing_evt.dl_overflow) begin
+        dl_ov_info <= dl_ov_pos;
+      end
+      if (dlap_evt.fifo_drop) begin
+        if (!status[ST_DL_FIFO_DROP] || status_clear[ST_DL_FIFO_DROP]) begin
+          dl_fifo_first <= dl_fifo_pos;
+        end
+        dl_fifo_last <= dl_fifo_pos;
+      end
     end
   end
 
@@ -419,9 +481,8 @@ module olm_regs
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_COUNT; i++) begin
-      count_inc[i] = '0;
-      count_clear[i] = write && (in_counters || in_ce_counters) && (pstrb != '0) &&
-                       (32'(count_index) == i);
+      count_inc[i]   = '0;
+      count_clear[i] = write && in_any_counter && (pstrb != '0) && (32'(count_index) == i);
     end
     count_inc[CNT_UL_DROP]    = INC_W'(ing_evt.ul_drop);
     count_inc[CNT_UL_FRAMING] = INC_W'(ing_evt.ul_framing);
@@ -429,7 +490,7 @@ module olm_regs
     count_inc[CNT_UL_LONE]    = INC_W'(ing_evt.ul_lone);
     count_inc[CNT_DL_DROP]    = INC_W'(ing_evt.dl_drop);
     count_inc[CNT_MISSING]    = INC_W'(ulap_evt.missing);
-    count_inc[CNT_UL_SAT]     = ulap_evt.sat_count;
+    count_inc[CNT_UL_SAT]     = INC_W'(ulap_evt.sat_count);
     count_inc[CNT_FIFO_DROP]  = INC_W'(ulap_evt.fifo_drop);
     count_inc[CNT_PIVOT]      = INC_W'(pivot_evt);
     count_inc[CNT_TIMEOUT]    = INC_W'(ws_ul_timeout);
@@ -440,6 +501,11 @@ module olm_regs
     for (int unsigned c = 0; c < NUM_CE_CAUSE; c++) begin
       count_inc[CNT_CE_BASE+c] = INC_W'(ing_evt.ce_drop && (32'(ing_evt.ce_cause) == c));
     end
+    count_inc[CNT_DL_FRAMING]   = INC_W'(ing_evt.dl_framing);
+    count_inc[CNT_DL_OVERFLOW]  = INC_W'(ing_evt.dl_overflow);
+    count_inc[CNT_DL_MISSING]   = INC_W'(dlap_evt.missing);
+    count_inc[CNT_DL_SAT]       = INC_W'(dlap_evt.sat_count);
+    count_inc[CNT_DL_FIFO_DROP] = INC_W'(dlap_evt.fifo_drop);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -460,10 +526,12 @@ module olm_regs
     end
   end
 
-  // largest uplink weight latency
+  // largest weight latency per direction
   logic wlat_clear;
+  logic wlat_dl_clear;
 
-  assign wlat_clear = write && (addr == ADDR_WLAT_MAX) && (pstrb != '0);
+  assign wlat_clear    = write && (addr == ADDR_WLAT_MAX) && (pstrb != '0);
+  assign wlat_dl_clear = write && (addr == ADDR_WLAT_DL_MAX) && (pstrb != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -472,6 +540,16 @@ module olm_regs
       wlat_max <= retire_ul ? seq_evt.latency : '0;
     end else if (retire_ul && (seq_evt.latency > wlat_max)) begin
       wlat_max <= seq_evt.latency;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wlat_dl_max <= '0;
+    end else if (wlat_dl_clear) begin
+      wlat_dl_max <= retire_dl ? seq_evt.latency : '0;
+    end else if (retire_dl && (seq_evt.latency > wlat_dl_max)) begin
+      wlat_dl_max <= seq_evt.latency;
     end
   end
 
