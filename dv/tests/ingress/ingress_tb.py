@@ -13,16 +13,24 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from olm_model.structs import (Struct, alloc_entry_t, ce_user_t, ctrl_t, job_t, ul_ant_user_t,
-                               ul_beat_t)
+from olm_model.structs import (Struct, alloc_entry_t, ce_user_t, ctrl_t, dl_layer_user_t, job_t,
+                               ul_ant_user_t, ul_beat_t)
 
 alloc_wr_t = Struct("alloc_wr_t", [("group", 7), ("word", 2), ("data", 32)])
 ing_evt_t = Struct("ing_evt_t", [
     ("ul_drop", 1), ("ul_framing", 1), ("ul_length", 1), ("ul_lone", 1), ("ce_drop", 1),
-    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1)])
+    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1), ("dl_framing", 1), ("dl_overflow", 1),
+    ("dl_ov_slot", 16), ("dl_ov_symbol", 4), ("dl_ov_subc", 12)])
+dl_tag_t = Struct("dl_tag_t", [
+    ("layers", 5), ("sym_last", 1), ("grp_first", 1), ("group", 7), ("subc", 12), ("symbol", 4),
+    ("slot", 16)])
+dl_beat_t = Struct("dl_beat_t", [("tag", dl_tag_t), ("data", 512)])
 
-CE_NO_SLOT, CE_LENGTH, CE_SYMBOL, CE_LATE, CE_DISABLED, CE_GROUP, CE_DIR = range(7)
+CE_NO_SLOT, CE_LENGTH, CE_SYMBOL, CE_LATE, CE_DISABLED, CE_GROUP = range(6)
+EVENT_KEYS = ["ul_drop", "ul_framing", "ul_length", "ul_lone", "ce_drop", "dl_drop", "dl_framing",
+              "dl_overflow"]
 UL_LATENCY = 5
+DL_LATENCY = 5
 JOB_LATENCY = 4
 NUM_GROUPS_MAX = 69
 
@@ -154,6 +162,47 @@ class Framing:
         return dict(framing=framing, lone=lone, length=length, tag=tag)
 
 
+class DlFraming:
+    """Downlink acceptance, framing and occurrence rules, one call per beat in cycle order."""
+
+    def __init__(self, n_prb):
+        self.n_prb = n_prb
+        self.reset()
+
+    def reset(self):
+        self.unchecked = True
+        self.prev = None
+        self.prev_last = False
+        self.accepted_cycle = None
+        self.last_key = None
+
+    def beat(self, cycle, enabled, slot, symbol, subc, last):
+        if not enabled:
+            self.unchecked = True
+            return dict(drop=True, framing=False, overflow=False, tag=None)
+        limit = 12 * self.n_prb
+        if subc >= limit:
+            return dict(drop=False, framing=True, overflow=False, tag=None)
+        if self.unchecked:
+            expect_ok = True
+        elif self.prev_last:
+            expect_ok = subc == 0
+        else:
+            expect_ok = (slot, symbol) == self.prev[:2] and subc == self.prev[2] + 1
+        framing = not expect_ok or (last and subc != limit - 1)
+        self.unchecked = False
+        self.prev = (slot, symbol, subc)
+        self.prev_last = last
+        if self.accepted_cycle is not None and cycle - self.accepted_cycle < 2:
+            return dict(drop=False, framing=framing, overflow=True, tag=None)
+        self.accepted_cycle = cycle
+        key = (slot, symbol, subc // 48)
+        tag = dict(slot=slot, symbol=symbol, subc=subc, group=subc // 48, sym_last=int(last),
+                   grp_first=int(key != self.last_key))
+        self.last_key = key
+        return dict(drop=False, framing=framing, overflow=False, tag=tag)
+
+
 def data_word(rng):
     return rng.getrandbits(1024)
 
@@ -168,6 +217,8 @@ class Tb:
         self.ul_in = []
         self.ce_in = []
         self.dl_in = []
+        self.dl_sent = []
+        self.dl_out = []
         self.ul_out = []
         self.jobs = []
         self.events = []
@@ -226,7 +277,7 @@ class Tb:
         for _ in range(cycles):
             self.drive_stream(self.ul_in, "s_ul_ant", ul_ant_user_t)
             self.drive_stream(self.ce_in, "s_ce", ce_user_t)
-            d.s_dl_layer_tvalid.value = self.dl_in.pop(0) if self.dl_in else 0
+            self.drive_dl()
             d.job_ready.value = int(self.rng.random() < self.job_ready_p)
             if self.free_queue and self.free_queue[0][0] <= self.cycle:
                 d.free_valid.value = 1
@@ -239,9 +290,10 @@ class Tb:
             await ReadOnly()
             if int(d.ul_valid.value):
                 self.ul_out.append((self.cycle, ul_beat_t.unpack(int(d.ul_beat.value))))
+            if int(d.dl_valid.value):
+                self.dl_out.append((self.cycle, dl_beat_t.unpack(int(d.dl_beat.value))))
             evt = ing_evt_t.unpack(int(d.evt.value))
-            if any(evt[k] for k in ["ul_drop", "ul_framing", "ul_length", "ul_lone", "ce_drop",
-                                     "dl_drop"]):
+            if any(evt[k] for k in EVENT_KEYS):
                 self.events.append((self.cycle, evt))
             if int(d.alloc_swap.value):
                 self.swap_cycles.append(self.cycle)
@@ -255,6 +307,30 @@ class Tb:
                 self.rd_queue.pop(0)
             await FallingEdge(d.clk)
             self.cycle += 1
+
+    def drive_dl(self):
+        d = self.dut
+        item = self.dl_in.pop(0) if self.dl_in else None
+        if item is None:
+            d.s_dl_layer_tvalid.value = 0
+            return
+        user, data, last = item
+        d.s_dl_layer_tvalid.value = 1
+        d.s_dl_layer_tdata.value = data
+        d.s_dl_layer_tuser.value = dl_layer_user_t.pack(user)
+        d.s_dl_layer_tlast.value = int(last)
+        self.dl_sent.append((self.cycle, self.enable, user, data, last))
+
+    def dl_symbol(self, slot, symbol, start=0, stop=None, gap=1):
+        """Layer beats of one symbol, one every gap + 1 cycles."""
+        stop = 12 * self.n_prb if stop is None else stop
+        items = []
+        for subc in range(start, stop):
+            last = subc == 12 * self.n_prb - 1
+            items.append((dict(slot=slot, symbol=symbol, subc=subc), self.rng.getrandbits(512),
+                          last))
+            items += [None] * gap
+        return items
 
     def drive_stream(self, queue, prefix, user_t):
         d = self.dut
@@ -473,8 +549,10 @@ async def ce_jobs_and_drops(dut):
         (ce_group(tb, 20, 2, 3, 2), CE_GROUP),
         (ce_group(tb, 19, 2, 0, 4), CE_LATE),
         (ce_group(tb, 21, 2, 0, 4), CE_LATE),
-        (ce_group(tb, 20, 13, 0, 6, direction=1), CE_DIR),
+        (ce_group(tb, 20, 13, 0, 6, direction=1), None),
         (ce_group(tb, 20, 12, 0, 6, direction=1), CE_SYMBOL),
+        (ce_group(tb, 20, 13, 0, 4, direction=1), CE_LENGTH),
+        (ce_group(tb, 20, 13, 1, 2, direction=1), CE_SYMBOL),
     ]
     for beats, _ in cases:
         tb.ce_in += beats
@@ -501,12 +579,18 @@ async def ce_jobs_and_drops(dut):
         slot, symbol, group = user["slot"], user["symbol"], user["group"]
         ent = model.entry(slot, group)
         dmrs = usable(ent["dmrs_mask"])
-        assert job["dir"] == 0
+        assert job["dir"] == user["dir"]
         assert (job["group"], job["slot"], job["symbol"]) == (group, slot, symbol)
-        assert job["layers"] == ent["ul_layers"]
-        assert job["reg_val"] == ent["ul_nvar"]
-        assert job["ver"] == dict(valid=1, slot=slot, idx=dmrs.index(symbol))
-        assert job["prev_ver"] == model.req_ver(slot, symbol, group), job
+        if user["dir"]:
+            assert job["layers"] == ent["dl_layers"]
+            assert job["reg_val"] == ent["dl_reg"]
+            assert job["ver"] == dict(valid=0, slot=0, idx=0)
+            assert job["prev_ver"] == dict(valid=0, slot=0, idx=0)
+        else:
+            assert job["layers"] == ent["ul_layers"]
+            assert job["reg_val"] == ent["ul_nvar"]
+            assert job["ver"] == dict(valid=1, slot=slot, idx=dmrs.index(symbol))
+            assert job["prev_ver"] == model.req_ver(slot, symbol, group), job
         last_cycle = [c for c, u, d, l in tb.ce_sent if d == beats[-1][1]][0]
         assert cycle == last_cycle + JOB_LATENCY, (cycle, last_cycle)
 
@@ -551,17 +635,6 @@ async def ce_slot_exhaustion(dut):
     assert tb.jobs[-1][1]["group"] == 40 and tb.jobs[-1][1]["hslot"] == 5
     drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
     assert drops[-1] == (CE_NO_SLOT, 41), drops
-
-
-@cocotb.test()
-async def dl_layers_discarded(dut):
-    """Every downlink layer beat is discarded and reported once."""
-    tb = await setup(dut, n_prb=4)
-    pattern = [1, 0, 1, 1, 0, 0, 1]
-    tb.dl_in += pattern
-    await tb.run(20)
-    assert sum(e["dl_drop"] for _, e in tb.events) == sum(pattern)
-    assert not tb.ul_out and not tb.jobs
 
 
 @cocotb.test()
@@ -775,3 +848,328 @@ async def ul_full_carrier_groups(dut):
     assert sum(1 for t in tags if t["group"] == 68) == 24
     assert tags[-1]["sym_last"] == 1 and tags[-1]["subc"] == 3275
     assert not tb.events
+
+
+def check_dl(tb, model, framing):
+    """Replay the layer beats and the slot boundaries since the last check, in cycle order."""
+    merged = [(c, 0, u) for c, u, _, _ in tb.ul_sent[tb.dl_ul_checked:]]
+    merged += [(item[0], 1, item) for item in tb.dl_sent[tb.dl_checked:]]
+    merged.sort(key=lambda m: (m[0], m[1]))
+    tb.dl_ul_checked = len(tb.ul_sent)
+    tb.dl_checked = len(tb.dl_sent)
+    expected = []
+    for cycle, kind, item in merged:
+        if kind == 0:
+            if item["subc"] < 12 * tb.n_prb:
+                model.boundary(item["slot"])
+            continue
+        _, enabled, user, data, last = item
+        result = framing.beat(cycle, enabled, user["slot"], user["symbol"], user["subc"], last)
+        tb.dl_exp["dl_drop"] += int(result["drop"])
+        tb.dl_exp["dl_framing"] += int(result["framing"])
+        if result["overflow"]:
+            tb.dl_exp_ov.append((user["slot"], user["symbol"], user["subc"]))
+        tag = result["tag"]
+        if tag is None:
+            continue
+        if tag["grp_first"]:
+            ent = model.entry(tag["slot"], tag["group"])
+            tb.dl_held = ent["dl_layers"] if ent else 0
+        expected.append((cycle + DL_LATENCY, dict(tag, layers=tb.dl_held), data))
+    outputs = tb.dl_out[tb.dl_out_checked:]
+    tb.dl_out_checked = len(tb.dl_out)
+    assert len(outputs) == len(expected), (len(outputs), len(expected))
+    for (cycle, beat), (exp_cycle, tag, data) in zip(outputs, expected):
+        assert cycle == exp_cycle, (cycle, exp_cycle, tag)
+        assert beat["data"] == data
+        for key, value in tag.items():
+            assert beat["tag"][key] == value, (key, beat["tag"][key], value, tag)
+    events = [e for c, e in tb.events if c >= tb.dl_since]
+    seen = {k: sum(e[k] for e in events) for k in tb.dl_exp}
+    assert seen == tb.dl_exp, (seen, tb.dl_exp)
+    ov = [(e["dl_ov_slot"], e["dl_ov_symbol"], e["dl_ov_subc"]) for e in events
+          if e["dl_overflow"]]
+    assert ov == tb.dl_exp_ov, (ov, tb.dl_exp_ov)
+    return expected
+
+
+async def dl_setup(dut, **kwargs):
+    tb = await setup(dut, **kwargs)
+    tb.dl_ul_checked = 0
+    tb.dl_checked = 0
+    tb.dl_out_checked = 0
+    tb.dl_held = 0
+    tb.dl_exp = {"dl_drop": 0, "dl_framing": 0}
+    tb.dl_exp_ov = []
+    tb.dl_since = 0
+    return tb, AllocModel(), DlFraming(tb.n_prb)
+
+
+def dl_restart(tb, release):
+    """Checks start again from the first cycle after a reset, beats before it are lost."""
+    tb.dl_sent = [i for i in tb.dl_sent if i[0] >= release]
+    tb.dl_checked = 0
+    tb.dl_out_checked = len([o for o in tb.dl_out if o[0] < release])
+    tb.dl_ul_checked = len([u for u in tb.ul_sent if u[0] < release])
+    tb.dl_exp = {k: 0 for k in tb.dl_exp}
+    tb.dl_exp_ov = []
+    tb.dl_since = release
+
+
+async def load_tables(tb, model, tables):
+    for g, e in tables.items():
+        await tb.write_entry(g, e)
+        model.shadow[g] = e
+    await tb.arm()
+    model.armed = True
+
+
+@cocotb.test()
+async def dl_tags_and_layers(dut):
+    """Layer beats at one every two cycles and slower: tags, occurrences and layer counts."""
+    tb, model, framing = await dl_setup(dut, n_prb=5, seed=41)
+    await load_tables(tb, model, {0: entry(dl_layers=4), 1: entry(dl_layers=16),
+                                  2: entry(dl_layers=0)})
+    tb.ul_in += tb.ul_symbol(60, 0, n_sc=1)
+    await tb.run(12)
+    for symbol, gap in [(0, 1), (1, 2), (5, 1)]:
+        tb.dl_in += tb.dl_symbol(60, symbol, gap=gap)
+    await tb.run(len(tb.dl_in) + 10)
+    out = check_dl(tb, model, framing)
+    assert [t["layers"] for _, t, _ in out if t["grp_first"]] == [4, 16] * 3
+    assert sum(t["sym_last"] for _, t, _ in out) == 3
+    assert not tb.events
+
+    # a new shadow for slot 61, and slot 60's layer beats still use slot 60's table
+    await load_tables(tb, model, {0: entry(dl_layers=7), 1: entry(dl_layers=1)})
+    tb.ul_in += tb.ul_symbol(61, 0, n_sc=1)
+    await tb.run(12)
+    gapped = []
+    for item in tb.dl_symbol(61, 2, gap=1) + tb.dl_symbol(60, 13, gap=1):
+        gapped.append(item)
+        if item is not None and tb.rng.random() < 0.3:
+            gapped.append(None)
+    tb.dl_in += gapped
+    await tb.run(len(tb.dl_in) + 10)
+    out = check_dl(tb, model, framing)
+    firsts = [(t["slot"], t["group"], t["layers"]) for _, t, _ in out if t["grp_first"]]
+    assert firsts == [(61, 0, 7), (61, 1, 1), (60, 0, 4), (60, 1, 16)], firsts
+    # a slot with no table gives a layer count of 0
+    tb.dl_in += tb.dl_symbol(63, 0, gap=1)
+    await tb.run(len(tb.dl_in) + 10)
+    out = check_dl(tb, model, framing)
+    assert all(t["layers"] == 0 for _, t, _ in out)
+
+
+@cocotb.test()
+async def dl_full_carrier_groups(dut):
+    """One downlink symbol at 273 PRBs: 69 occurrences, the last one of 12 subcarriers."""
+    tb, model, framing = await dl_setup(dut, n_prb=273, seed=43)
+    await load_tables(tb, model, {68: entry(dl_layers=9), 67: entry(dl_layers=2)})
+    tb.ul_in += tb.ul_symbol(8, 0, n_sc=1)
+    await tb.run(12)
+    tb.dl_in += tb.dl_symbol(8, 4)
+    await tb.run(len(tb.dl_in) + 10)
+    out = check_dl(tb, model, framing)
+    assert len(out) == 3276
+    firsts = [t["group"] for _, t, _ in out if t["grp_first"]]
+    assert firsts == list(range(69))
+    last_group = [t for _, t, _ in out if t["group"] == 68]
+    assert len(last_group) == 12 and all(t["layers"] == 9 for t in last_group)
+    assert [t["subc"] for t in last_group] == list(range(3264, 3276))
+    assert out[-1][1]["sym_last"] == 1 and sum(t["sym_last"] for _, t, _ in out) == 1
+    assert not tb.events
+
+
+@cocotb.test()
+async def dl_framing_errors(dut):
+    """Jumps, a short symbol, a missing tlast, out-of-range subcarriers and disabled beats."""
+    tb, model, framing = await dl_setup(dut, n_prb=2, seed=47)
+    await load_tables(tb, model, {0: entry(dl_layers=3)})
+    tb.ul_in += tb.ul_symbol(5, 0, n_sc=1)
+    await tb.run(12)
+
+    # a jump forward and back inside symbol 0
+    sym = tb.dl_symbol(5, 0)
+    del sym[10:14]
+    sym[20:22] = [(dict(slot=5, symbol=0, subc=3), tb.rng.getrandbits(512), False), None]
+    tb.dl_in += sym
+    # a short symbol: tlast at subcarrier 15 of 24
+    sym = tb.dl_symbol(5, 1, stop=16)
+    sym[-2] = (sym[-2][0], sym[-2][1], True)
+    tb.dl_in += sym
+    # a symbol without tlast, followed by one that starts normally
+    sym = tb.dl_symbol(5, 2)
+    sym[-2] = (sym[-2][0], sym[-2][1], False)
+    tb.dl_in += sym + tb.dl_symbol(5, 3)
+    # out-of-range beats keep the expected position
+    sym = tb.dl_symbol(5, 4)
+    sym[12:12] = [(dict(slot=5, symbol=4, subc=24), 0, False), None,
+                  (dict(slot=5, symbol=4, subc=4000), 0, True), None]
+    tb.dl_in += sym
+    await tb.run(len(tb.dl_in) + 10)
+    check_dl(tb, model, framing)
+    assert tb.dl_exp["dl_framing"] == 3 + 1 + 1 + 2, tb.dl_exp
+
+    # beats while disabled are dropped, the next one goes unchecked and the occurrence carries on
+    sym = tb.dl_symbol(5, 6)
+    tb.dl_in += sym[:10]
+    await tb.run(len(tb.dl_in) + 4)
+    tb.enable = 0
+    tb.set_ctrl()
+    tb.dl_in += sym[10:20]
+    await tb.run(10)
+    tb.enable = 1
+    tb.set_ctrl()
+    tb.dl_in += sym[26:]
+    await tb.run(len(tb.dl_in) + 10)
+    out = check_dl(tb, model, framing)
+    assert tb.dl_exp["dl_drop"] == 5
+    resumed = [t for _, t, _ in out if t["symbol"] == 6 and t["subc"] == 13]
+    assert resumed and resumed[0]["grp_first"] == 0
+    assert tb.dl_exp["dl_framing"] == 7, "the beat after the drops is not checked"
+
+
+@cocotb.test()
+async def dl_overflow_spacing(dut):
+    """Back-to-back layer beats: every second one is lost and reported with its position."""
+    tb, model, framing = await dl_setup(dut, n_prb=3, seed=53)
+    await load_tables(tb, model, {0: entry(dl_layers=5)})
+    tb.ul_in += tb.ul_symbol(9, 0, n_sc=1)
+    await tb.run(12)
+    tb.dl_in += tb.dl_symbol(9, 1, gap=0)
+    await tb.run(len(tb.dl_in) + 10)
+    out = check_dl(tb, model, framing)
+    assert [t["subc"] for _, t, _ in out] == list(range(0, 36, 2))
+    assert tb.dl_exp_ov == [(9, 1, c) for c in range(1, 36, 2)]
+    assert tb.dl_exp["dl_framing"] == 0
+
+    # irregular spacing: gaps of 0, 1 and 2 cycles, with a disabled and an out-of-range beat
+    rng = random.Random(59)
+    items = []
+    for item in tb.dl_symbol(9, 2, gap=0) + tb.dl_symbol(9, 3, gap=0):
+        items.append(item)
+        items += [None] * rng.choice([0, 0, 1, 2])
+    items[30:30] = [(dict(slot=9, symbol=2, subc=500), 0, False)]
+    tb.dl_in += items
+    await tb.run(len(tb.dl_in) + 10)
+    check_dl(tb, model, framing)
+    assert tb.dl_exp_ov and tb.dl_exp["dl_framing"] == 1
+
+
+@cocotb.test()
+async def dl_resync_after_resets(dut):
+    """A reset of either kind in mid-symbol: the beat in the first cycle after it is taken,
+    goes unchecked and starts an occurrence."""
+    tb, model, framing = await dl_setup(dut, n_prb=4, seed=61)
+    await load_tables(tb, model, {0: entry(dl_layers=6), 1: entry(dl_layers=11)})
+    tb.ul_in += tb.ul_symbol(70, 0, n_sc=1)
+    await tb.run(12)
+    tb.dl_in += tb.dl_symbol(70, 3, stop=20)
+    await tb.run(len(tb.dl_in) + 10)
+    check_dl(tb, model, framing)
+
+    # datapath reset: the tables stay, beats run through it at one per cycle
+    tb.dl_in += tb.dl_symbol(70, 3, start=20, gap=0)
+    await tb.run(10)
+    dut.dp_rst_n.value = 0
+    await tb.run(3)
+    dut.dp_rst_n.value = 1
+    release = tb.cycle
+    await tb.run(len(tb.dl_in) + 10)
+    dl_restart(tb, release)
+    framing.reset()
+    out = check_dl(tb, model, framing)
+    first = tb.dl_sent[0]
+    assert first[0] == release
+    assert out[0][0] == release + DL_LATENCY and out[0][1]["subc"] == first[2]["subc"]
+    assert out[0][1]["grp_first"] == 1 and out[0][1]["layers"] == [6, 11][first[2]["subc"] // 48]
+    assert tb.dl_exp_ov and tb.dl_exp["dl_framing"] == 0
+
+    # system reset: the tables are gone, so the layer count is 0, and the beat is still taken
+    tb.dl_in += tb.dl_symbol(71, 4, start=5, gap=0)
+    await tb.run(6)
+    dut.rst_n.value = 0
+    await tb.run(3)
+    dut.rst_n.value = 1
+    release = tb.cycle
+    await tb.run(len(tb.dl_in) + 10)
+    dl_restart(tb, release)
+    framing.reset()
+    model = AllocModel()
+    out = check_dl(tb, model, framing)
+    assert out[0][0] == release + DL_LATENCY and out[0][1]["grp_first"] == 1
+    assert all(t["layers"] == 0 for _, t, _ in out)
+
+
+@cocotb.test()
+async def dl_lookup_at_boundary(dut):
+    """The layer count is read at the occurrence's first beat, with the tables after a boundary
+    caused in the same cycle, and it holds when a boundary comes in mid-occurrence."""
+    tb, model, framing = await dl_setup(dut, n_prb=4, seed=67)
+    await load_tables(tb, model, {0: entry(dl_layers=3), 1: entry(dl_layers=3)})
+    tb.ul_in += tb.ul_symbol(80, 0, n_sc=1)
+    await tb.run(12)
+    await load_tables(tb, model, {0: entry(dl_layers=12), 1: entry(dl_layers=13)})
+
+    # slot 81 has no table yet when group 0 starts, the boundary comes in mid-occurrence
+    tb.dl_in += tb.dl_symbol(81, 0, stop=60)
+    tb.ul_in += [None] * 20 + tb.ul_symbol(81, 0, n_sc=1)
+    await tb.run(len(tb.dl_in) + 10)
+    out = check_dl(tb, model, framing)
+    assert all(t["layers"] == 0 for _, t, _ in out if t["group"] == 0)
+    assert all(t["layers"] == 13 for _, t, _ in out if t["group"] == 1)
+
+    # the first beat of an occurrence in the boundary cycle itself sees the new table
+    await load_tables(tb, model, {0: entry(dl_layers=2)})
+    tb.ul_in += tb.ul_symbol(82, 0, n_sc=1)
+    tb.dl_in += tb.dl_symbol(82, 1, stop=4)
+    await tb.run(20)
+    out = check_dl(tb, model, framing)
+    assert out[0][1]["layers"] == 2, out[0][1]
+    # one cycle earlier, the tables before it
+    await load_tables(tb, model, {0: entry(dl_layers=9)})
+    tb.ul_in += [None] + tb.ul_symbol(83, 0, n_sc=1)
+    tb.dl_in += tb.dl_symbol(83, 1, stop=4)
+    await tb.run(20)
+    out = check_dl(tb, model, framing)
+    assert out[0][1]["layers"] == 0, out[0][1]
+
+
+@cocotb.test()
+async def dl_ce_reservation(dut):
+    """Sixteen downlink CE groups in a burst take eight H slots, the uplink group after them
+    still gets one, and a freed downlink slot admits one more downlink group."""
+    tb = await setup(dut, n_prb=273, seed=71)
+    for g in range(NUM_GROUPS_MAX):
+        await tb.write_entry(g, entry(ul_layers=1, dl_layers=2, dmrs_mask=1 << 3,
+                                      srs_mask=1 << 12))
+    await tb.arm()
+    tb.ul_in += tb.ul_symbol(4, 0, n_sc=1)
+    await tb.run(10)
+
+    for g in range(16):
+        tb.ce_in += ce_group(tb, 4, 12, g, 4, direction=1)
+    tb.ce_in += ce_group(tb, 4, 3, 50, 2)
+    await tb.run(len(tb.ce_in) + 20)
+    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
+    assert drops == [(CE_NO_SLOT, g) for g in range(8, 16)], drops
+    assert [(j["dir"], j["group"]) for _, j in tb.jobs] == [(1, g) for g in range(8)] + [(0, 50)]
+    dl_slots = [j["hslot"] for _, j in tb.jobs if j["dir"] == 1]
+    assert len(set(dl_slots + [tb.jobs[-1][1]["hslot"]])) == 9
+
+    # with eight downlink slots held, a downlink group is refused even though slots are free
+    tb.ce_in += ce_group(tb, 4, 12, 20, 4, direction=1) + ce_group(tb, 4, 3, 51, 2)
+    await tb.run(30)
+    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
+    assert drops[-1] == (CE_NO_SLOT, 20), drops
+    assert tb.jobs[-1][1]["group"] == 51
+
+    # freeing one downlink slot admits exactly one more downlink group
+    tb.free_queue.append((tb.cycle, dl_slots[3]))
+    await tb.run(3)
+    tb.ce_in += ce_group(tb, 4, 12, 21, 4, direction=1) + ce_group(tb, 4, 12, 22, 4, direction=1)
+    await tb.run(30)
+    assert tb.jobs[-1][1]["group"] == 21 and tb.jobs[-1][1]["hslot"] == dl_slots[3]
+    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
+    assert drops[-1] == (CE_NO_SLOT, 22), drops

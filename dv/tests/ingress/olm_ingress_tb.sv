@@ -25,6 +25,8 @@ module olm_ingress_tb
     input  logic                              s_dl_layer_tlast,
     output logic                              ul_valid,
     output logic [      $bits(ul_beat_t)-1:0] ul_beat,
+    output logic                              dl_valid,
+    output logic [      $bits(dl_beat_t)-1:0] dl_beat,
     output logic                              job_valid,
     input  logic                              job_ready,
     output logic [          $bits(job_t)-1:0] job,
@@ -46,6 +48,10 @@ module olm_ingress_tb
   logic                        ul_req_valid;
   alloc_req_t                  ul_req;
   alloc_rsp_t                  ul_rsp;
+  logic                        dl_req_valid;
+  alloc_req_t                  dl_req;
+  alloc_rsp_t                  dl_rsp;
+  dl_beat_t                    dl_out;
   logic                        hbuf_wr_valid;
   logic       [   HBUF_AW-1:0] hbuf_wr_addr;
   logic       [ANT_BEAT_W-1:0] hbuf_wr_data;
@@ -73,7 +79,10 @@ module olm_ingress_tb
       .ce_rsp       (ce_rsp),
       .ul_req_valid (ul_req_valid),
       .ul_req       (ul_req),
-      .ul_rsp       (ul_rsp)
+      .ul_rsp       (ul_rsp),
+      .dl_req_valid (dl_req_valid),
+      .dl_req       (dl_req),
+      .dl_rsp       (dl_rsp)
   );
 
   olm_ingress u_ingress (
@@ -102,6 +111,11 @@ module olm_ingress_tb
       .ul_alloc_req_valid(ul_req_valid),
       .ul_alloc_req      (ul_req),
       .ul_alloc_rsp      (ul_rsp),
+      .dl_alloc_req_valid(dl_req_valid),
+      .dl_alloc_req      (dl_req),
+      .dl_alloc_rsp      (dl_rsp),
+      .dl_valid          (dl_valid),
+      .dl_beat           (dl_out),
       .hbuf_wr_valid     (hbuf_wr_valid),
       .hbuf_wr_addr      (hbuf_wr_addr),
       .hbuf_wr_data      (hbuf_wr_data),
@@ -132,6 +146,7 @@ module olm_ingress_tb
   );
 
   assign ul_beat = beat;
+  assign dl_beat = dl_out;
   assign job     = job_out;
   assign evt     = evt_out;
 
