@@ -17,6 +17,7 @@ module olm_regs_tb
     input  logic [  $bits(ing_evt_t)-1:0] ing_evt,
     input  logic [  $bits(seq_evt_t)-1:0] seq_evt,
     input  logic [ $bits(ulap_evt_t)-1:0] ulap_evt,
+    input  logic [ $bits(dlap_evt_t)-1:0] dlap_evt,
     input  logic                          ws_ul_timeout,
     input  logic [           GROUP_W-1:0] ws_ul_timeout_group,
     output logic                          irq,
@@ -39,6 +40,7 @@ module olm_regs_tb
   logic       [31:0] alloc_rd_data;
   alloc_rsp_t        ce_rsp_out;
   alloc_rsp_t        ul_rsp_unused;
+  alloc_rsp_t        dl_rsp_unused;
 
   olm_regs u_regs (
       .clk                (clk),
@@ -67,6 +69,7 @@ module olm_regs_tb
       .ing_evt            (ing_evt_t'(ing_evt)),
       .seq_evt            (seq_evt_t'(seq_evt)),
       .ulap_evt           (ulap_evt_t'(ulap_evt)),
+      .dlap_evt           (dlap_evt_t'(dlap_evt)),
       .ws_ul_timeout      (ws_ul_timeout),
       .ws_ul_timeout_group(ws_ul_timeout_group),
       .irq                (irq)
@@ -91,7 +94,10 @@ module olm_regs_tb
       .ce_rsp       (ce_rsp_out),
       .ul_req_valid (1'b0),
       .ul_req       ('0),
-      .ul_rsp       (ul_rsp_unused)
+      .ul_rsp       (ul_rsp_unused),
+      .dl_req_valid (1'b0),
+      .dl_req       ('0),
+      .dl_rsp       (dl_rsp_unused)
   );
 
   assign ctrl   = ctrl_out;

@@ -17,11 +17,15 @@ from olm_model.structs import Struct, alloc_entry_t, ctrl_t  # noqa: E402
 
 ing_evt_t = Struct("ing_evt_t", [
     ("ul_drop", 1), ("ul_framing", 1), ("ul_length", 1), ("ul_lone", 1), ("ce_drop", 1),
-    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1)])
+    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1), ("dl_framing", 1), ("dl_overflow", 1),
+    ("dl_ov_slot", 16), ("dl_ov_symbol", 4), ("dl_ov_subc", 12)])
 seq_evt_t = Struct("seq_evt_t", [
     ("retire", 1), ("dir", 1), ("group", 7), ("latency", 16), ("pivot", 1), ("timeout", 1)])
 ulap_evt_t = Struct("ulap_evt_t", [
     ("missing", 1), ("sat_count", 5), ("fifo_drop", 1), ("drop_slot", 16), ("drop_symbol", 4),
+    ("drop_subc", 12)])
+dlap_evt_t = Struct("dlap_evt_t", [
+    ("missing", 1), ("sat_count", 6), ("fifo_drop", 1), ("drop_slot", 16), ("drop_symbol", 4),
     ("drop_subc", 12)])
 alloc_req_t = Struct("alloc_req_t", [("slot", 16), ("group", 7)])
 alloc_rsp_t = Struct("alloc_rsp_t", [
@@ -30,7 +34,8 @@ alloc_rsp_t = Struct("alloc_rsp_t", [
 RESET = {
     0x000: 0x4F4C4D49, 0x004: 0x00000100, 0x008: 0x10451040, 0x010: 0x01110000,
     0x014: 0, 0x018: 0x00008000, 0x01C: 8, 0x020: 0x00008400, 0x030: 0, 0x034: 0, 0x038: 0,
-    0x040: 0, 0x050: 0, 0x054: 0, 0x058: 0, 0x060: 0, 0x064: 0, 0x068: 0,
+    0x040: 0, 0x050: 0, 0x054: 0, 0x058: 0, 0x060: 0, 0x064: 0, 0x068: 0, 0x06C: 0, 0x070: 0,
+    0x074: 0, 0x078: 0,
 }
 COUNTERS = {
     "UL_DROP": 0x100, "UL_FRAMING": 0x104, "UL_LENGTH": 0x108, "UL_LONE": 0x10C,
@@ -38,15 +43,24 @@ COUNTERS = {
     "TIMEOUT": 0x124, "SWAP": 0x128, "CARRY": 0x12C, "RETIRE_UL": 0x130, "RETIRE_DL": 0x134,
 }
 COUNTERS_INDEX = {name: i for i, name in enumerate(COUNTERS)}
+# storage index of DL_SAT_CNT inside olm_regs, used only to preload it
+DL_SAT_INDEX = 23
+DL_COUNTERS = {
+    "DL_FRAMING": 0x180, "DL_OVERFLOW": 0x184, "DL_MISSING": 0x188, "DL_SAT": 0x18C,
+    "DL_FIFO_DROP": 0x190,
+}
 CE_COUNT = 0x140
+NUM_CAUSES = 6
 STATUS_BITS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "CE_DROP", "DL_DROP", "MISSING",
-               "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT"]
+               "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT", "DL_FRAMING",
+               "DL_OVERFLOW", "DL_MISSING", "DL_FIFO_DROP", "DL_SAT"]
 ST = {name: 1 << i for i, name in enumerate(STATUS_BITS)}
+ST_ALL = (1 << len(STATUS_BITS)) - 1
 WINDOW = 0x400
 RW_MASKS = {0x010: 0x01FF0001, 0x014: 0x80FFFFFF, 0x018: 0x00FFFFFF, 0x01C: 0x1F,
-            0x020: 0xFFFF, 0x034: 0x1FFF}
-UNMAPPED = [0x00C, 0x024, 0x02C, 0x03C, 0x044, 0x04C, 0x05C, 0x06C, 0x0FC, 0x138, 0x13C,
-            0x15C, 0x3FC, 0x850, 0x854, 0xA00, 0xFFC]
+            0x020: 0xFFFF, 0x034: ST_ALL}
+UNMAPPED = [0x00C, 0x024, 0x02C, 0x03C, 0x044, 0x04C, 0x05C, 0x07C, 0x0FC, 0x138, 0x13C,
+            0x158, 0x15C, 0x160, 0x17C, 0x194, 0x1FC, 0x3FC, 0x850, 0x854, 0xA00, 0xFFC]
 SOFT_RST_CYCLES = 16
 SOFT_RST_READ = 18
 
@@ -68,7 +82,7 @@ class Tb:
         self.dut.rst_n.value = 1
 
     async def step(self, psel=0, penable=0, pwrite=0, paddr=0, pwdata=0, pstrb=0, ing=None,
-                   seq=None, ulap=None, timeout=None, slot=None, ce_req=None):
+                   seq=None, ulap=None, dlap=None, timeout=None, slot=None, ce_req=None):
         """One cycle: drive the inputs, then sample the outputs of that cycle."""
         d = self.dut
         d.psel.value = psel
@@ -80,6 +94,7 @@ class Tb:
         d.ing_evt.value = ing_evt_t.pack(ing or {})
         d.seq_evt.value = seq_evt_t.pack(seq or {})
         d.ulap_evt.value = ulap_evt_t.pack(ulap or {})
+        d.dlap_evt.value = dlap_evt_t.pack(dlap or {})
         d.ws_ul_timeout.value = int(timeout is not None)
         d.ws_ul_timeout_group.value = timeout or 0
         d.ul_slot_valid.value = int(slot is not None)
@@ -158,7 +173,8 @@ async def reset_values_and_first_access(dut):
 
     for addr, value in RESET.items():
         assert await tb.read(addr) == value, hex(addr)
-    for addr in list(COUNTERS.values()) + [CE_COUNT + 4 * c for c in range(7)]:
+    for addr in (list(COUNTERS.values()) + list(DL_COUNTERS.values()) +
+                 [CE_COUNT + 4 * c for c in range(NUM_CAUSES)]):
         assert await tb.read(addr) == 0, hex(addr)
     for g in [0, 37, 68]:
         for w in range(4):
@@ -169,12 +185,12 @@ async def reset_values_and_first_access(dut):
 
     # reset in mid-operation clears what was written
     await tb.write(0x010, 0x00050001)
-    await tb.write(0x034, 0x1FFF)
-    await tb.idle(2, ing=dict(ul_drop=1))
+    await tb.write(0x034, ST_ALL)
+    await tb.idle(2, ing=dict(ul_drop=1, dl_overflow=1), dlap=dict(sat_count=2))
     dut.rst_n.value = 0
     await tb.idle(2)
     dut.rst_n.value = 1
-    for addr in [0x010, 0x030, 0x034, 0x100]:
+    for addr in [0x010, 0x030, 0x034, 0x100, 0x184, 0x18C]:
         assert await tb.read(addr) == RESET.get(addr, 0), hex(addr)
 
 
@@ -187,7 +203,8 @@ async def unmapped_and_read_only(dut):
         assert err == 1 and data == 0, hex(addr)
         _, err = await tb.xfer(addr, 1, 0xFFFFFFFF)
         assert err == 1, hex(addr)
-    for addr in [0x000, 0x004, 0x008, 0x038, 0x050, 0x054, 0x058, 0x060, 0x064]:
+    for addr in [0x000, 0x004, 0x008, 0x038, 0x050, 0x054, 0x058, 0x060, 0x064, 0x070, 0x074,
+                 0x078]:
         await tb.write(addr, 0xFFFFFFFF)
     for addr, value in RESET.items():
         assert await tb.read(addr) == value, hex(addr)
@@ -248,14 +265,17 @@ async def status_and_interrupt(dut):
         ("DL_DROP", dict(ing=dict(dl_drop=1))), ("MISSING", dict(ulap=dict(missing=1))),
         ("PIVOT", dict(seq=dict(retire=1, pivot=1, group=5))), ("TIMEOUT", dict(timeout=7)),
         ("FIFO_DROP", dict(ulap=dict(fifo_drop=1))), ("UL_SAT", dict(ulap=dict(sat_count=3))),
-        ("CARRY", dict(slot=4)),
+        ("CARRY", dict(slot=4)), ("DL_FRAMING", dict(ing=dict(dl_framing=1))),
+        ("DL_OVERFLOW", dict(ing=dict(dl_overflow=1, dl_ov_subc=7))),
+        ("DL_MISSING", dict(dlap=dict(missing=1))), ("DL_FIFO_DROP", dict(dlap=dict(fifo_drop=1))),
+        ("DL_SAT", dict(dlap=dict(sat_count=32))),
     ]
     for name, inputs in sources:
         await tb.idle(1, **inputs)
         await tb.idle(2)
         expect = ST[name] | (ST["SLOT"] if name == "CARRY" else 0)
         assert await tb.read(0x030) == expect, name
-        await tb.write(0x030, 0x1FFF)
+        await tb.write(0x030, ST_ALL)
         assert await tb.read(0x030) == 0, name
     # an event that is not a status source: a retire without pivot
     await tb.idle(1, seq=dict(retire=1, latency=5))
@@ -296,6 +316,29 @@ async def status_and_interrupt(dut):
     await tb.idle(2)
     assert tb.irq[-1] == 0
 
+    # every downlink bit raises irq through its own enable only
+    await tb.write(0x030, ST_ALL)
+    dl_sources = [("DL_DROP", dict(ing=dict(dl_drop=1))),
+                  ("DL_FRAMING", dict(ing=dict(dl_framing=1))),
+                  ("DL_OVERFLOW", dict(ing=dict(dl_overflow=1))),
+                  ("DL_MISSING", dict(dlap=dict(missing=1))),
+                  ("DL_FIFO_DROP", dict(dlap=dict(fifo_drop=1))),
+                  ("DL_SAT", dict(dlap=dict(sat_count=1)))]
+    for name, inputs in dl_sources:
+        await tb.write(0x034, ST_ALL & ~ST[name])
+        await tb.idle(1, **inputs)
+        await tb.idle(2)
+        assert tb.irq[-1] == 0, name
+        assert await tb.read(0x038) == 0, name
+        await tb.write(0x034, ST[name])
+        await tb.idle(2)
+        assert tb.irq[-1] == 1, name
+        assert await tb.read(0x038) == ST[name], name
+        await tb.write(0x030, ST[name])
+        await tb.idle(2)
+        assert tb.irq[-1] == 0, name
+    await tb.write(0x034, 0)
+
 
 @cocotb.test()
 async def counters(dut):
@@ -310,9 +353,15 @@ async def counters(dut):
         ("PIVOT", dict(seq=dict(retire=1, pivot=1)), 1), ("TIMEOUT", dict(timeout=3), 1),
         ("RETIRE_UL", dict(seq=dict(retire=1, dir=0)), 1),
         ("RETIRE_DL", dict(seq=dict(retire=1, dir=1)), 1),
+        ("DL_FRAMING", dict(ing=dict(dl_framing=1)), 1),
+        ("DL_OVERFLOW", dict(ing=dict(dl_overflow=1)), 1),
+        ("DL_MISSING", dict(dlap=dict(missing=1)), 1),
+        ("DL_SAT", dict(dlap=dict(sat_count=33)), 33),
+        ("DL_FIFO_DROP", dict(dlap=dict(fifo_drop=1)), 1),
     ]
-    expect = {name: 0 for name in COUNTERS}
-    ce_expect = [0] * 7
+    all_counters = dict(COUNTERS, **DL_COUNTERS)
+    expect = {name: 0 for name in all_counters}
+    ce_expect = [0] * NUM_CAUSES
     rng = random.Random(5)
     for _ in range(40):
         name, inputs, amount = rng.choice(plan)
@@ -320,7 +369,7 @@ async def counters(dut):
         expect[name] += amount
         if name == "PIVOT":
             expect["RETIRE_UL"] += 1
-        cause = rng.randrange(7)
+        cause = rng.randrange(NUM_CAUSES)
         await tb.idle(1, ing=dict(ce_drop=1, ce_cause=cause))
         ce_expect[cause] += 1
     # slot boundaries: the first has no armed shadow
@@ -330,9 +379,9 @@ async def counters(dut):
     await tb.idle(1, slot=2)
     expect["SWAP"] += 1
     await tb.idle(2)
-    for name, addr in COUNTERS.items():
+    for name, addr in all_counters.items():
         assert await tb.read(addr) == expect[name], name
-    for c in range(7):
+    for c in range(NUM_CAUSES):
         assert await tb.read(CE_COUNT + 4 * c) == ce_expect[c], c
 
     # an event in the wait cycle of a read is not in the value read, but is counted
@@ -351,6 +400,13 @@ async def counters(dut):
     # a write with no strobe leaves the counter
     await tb.write(COUNTERS["MISSING"], 0, strb=0)
     assert await tb.read(COUNTERS["MISSING"]) == expect["MISSING"]
+    # the downlink counters clear alone, and keep an event of the clearing cycle
+    for name, addr in DL_COUNTERS.items():
+        await tb.write(addr, 0)
+        assert await tb.read(addr) == 0, name
+    await tb.write(DL_COUNTERS["DL_SAT"], 0, during={2: dict(dlap=dict(sat_count=63))})
+    assert await tb.read(DL_COUNTERS["DL_SAT"]) == 63
+    assert await tb.read(COUNTERS["UL_SAT"]) == 4
 
 
 @cocotb.test()
@@ -400,6 +456,48 @@ async def capture_registers(dut):
     assert await tb.read(0x068) == 0
     await tb.write(0x068, 0, during={2: dict(seq=dict(retire=1, latency=77))})
     assert await tb.read(0x068) == 77
+
+    # latency maximum of downlink retirements only
+    assert await tb.read(0x06C) == 4000
+    await tb.write(0x06C, 0)
+    for lat, direction in [(800, 1), (2500, 1), (1200, 1), (9000, 0)]:
+        await tb.idle(1, seq=dict(retire=1, dir=direction, latency=lat))
+    await tb.idle(1, seq=dict(retire=0, dir=1, latency=60000))
+    await tb.idle(2)
+    assert await tb.read(0x06C) == 2500
+    assert await tb.read(0x068) == 9000
+    await tb.write(0x06C, 0)
+    assert await tb.read(0x06C) == 0 and await tb.read(0x068) == 9000
+    await tb.write(0x06C, 0, during={2: dict(seq=dict(retire=1, dir=1, latency=55))})
+    assert await tb.read(0x06C) == 55
+
+    # overflow position: the last one is kept, clearing the status bit keeps it
+    for slot, symbol, subc in [(3, 4, 5), (6, 7, 3275)]:
+        await tb.idle(1, ing=dict(dl_overflow=1, dl_ov_slot=slot, dl_ov_symbol=symbol,
+                                  dl_ov_subc=subc))
+    await tb.idle(2)
+    assert await tb.read(0x070) == pos(6, 7, 3275)
+    await tb.write(0x030, ST["DL_OVERFLOW"])
+    assert await tb.read(0x070) == pos(6, 7, 3275)
+
+    # downlink FIFO drop range, independent of the uplink one
+    def dl_drop(slot, symbol, subc):
+        return dict(dlap=dict(fifo_drop=1, drop_slot=slot, drop_symbol=symbol, drop_subc=subc))
+
+    await tb.idle(1, **dl_drop(20, 1, 7))
+    await tb.idle(1, **dl_drop(20, 1, 9))
+    await tb.idle(2)
+    assert await tb.read(0x074) == pos(20, 1, 7)
+    assert await tb.read(0x078) == pos(20, 1, 9)
+    assert await tb.read(0x060) == pos(10, 2, 3)
+    await tb.write(0x030, ST["DL_FIFO_DROP"])
+    assert await tb.read(0x074) == pos(20, 1, 7)
+    await tb.idle(1, **dl_drop(21, 0, 0))
+    await tb.idle(2)
+    assert await tb.read(0x074) == pos(21, 0, 0) and await tb.read(0x078) == pos(21, 0, 0)
+    await tb.write(0x030, ST["DL_FIFO_DROP"], during={2: dl_drop(22, 5, 1)})
+    assert await tb.read(0x030) & ST["DL_FIFO_DROP"]
+    assert await tb.read(0x074) == pos(22, 5, 1) and await tb.read(0x078) == pos(22, 5, 1)
 
 
 def entry_words(e):
@@ -535,3 +633,8 @@ async def counter_saturates(dut):
     assert await tb.read(COUNTERS["UL_DROP"]) == 0xFFFFFFFF
     await tb.write(COUNTERS["UL_DROP"], 0)
     assert await tb.read(COUNTERS["UL_DROP"]) == 0
+    # a downlink saturation count of up to 63 per cycle stops at all ones as well
+    dut.u_regs.count[DL_SAT_INDEX].value = 0xFFFFFFC0
+    await tb.idle(1, dlap=dict(sat_count=63))
+    await tb.idle(1)
+    assert await tb.read(DL_COUNTERS["DL_SAT"]) == 0xFFFFFFFF
