@@ -23,6 +23,10 @@
 #define OLM_FIFO_FIRST         0x060u
 #define OLM_FIFO_LAST          0x064u
 #define OLM_WLAT_MAX           0x068u
+#define OLM_WLAT_DL_MAX        0x06Cu
+#define OLM_DL_OV_INFO         0x070u
+#define OLM_DL_FIFO_FIRST      0x074u
+#define OLM_DL_FIFO_LAST       0x078u
 
 /* event counters, 32 bits, stop at all ones, any write clears */
 #define OLM_UL_DROP_CNT        0x100u
@@ -40,6 +44,11 @@
 #define OLM_RETIRE_UL_CNT      0x130u
 #define OLM_RETIRE_DL_CNT      0x134u
 #define OLM_CE_DROP_CNT(cause) (0x140u + 4u * (uint32_t)(cause))
+#define OLM_DL_FRAMING_CNT     0x180u
+#define OLM_DL_OVERFLOW_CNT    0x184u
+#define OLM_DL_MISSING_CNT     0x188u
+#define OLM_DL_SAT_CNT         0x18Cu
+#define OLM_DL_FIFO_DROP_CNT   0x190u
 
 /* allocation window: shadow entry of group g, word w */
 #define OLM_ALLOC_WINDOW       0x400u
@@ -100,6 +109,8 @@
 #define OLM_HOLD_TIMEOUT_MASK  0x00FFFFFFu
 #define OLM_DL_INFLIGHT_SHIFT  0u
 #define OLM_DL_INFLIGHT_MASK   0x0000001Fu
+#define OLM_DL_INFLIGHT_MAX    16u
+#define OLM_DL_INFLIGHT_MIN_SRS 7u
 #define OLM_DL_POWER_SHIFT     0u
 #define OLM_DL_POWER_MASK      0x0000FFFFu
 
@@ -117,7 +128,12 @@
 #define OLM_ST_UL_SAT          (1u << 10)
 #define OLM_ST_CARRY           (1u << 11)
 #define OLM_ST_SLOT            (1u << 12)
-#define OLM_ST_ALL             0x00001FFFu
+#define OLM_ST_DL_FRAMING      (1u << 13)
+#define OLM_ST_DL_OVERFLOW     (1u << 14)
+#define OLM_ST_DL_MISSING      (1u << 15)
+#define OLM_ST_DL_FIFO_DROP    (1u << 16)
+#define OLM_ST_DL_SAT          (1u << 17)
+#define OLM_ST_ALL             0x0003FFFFu
 
 /* ALLOC_CTRL */
 #define OLM_ALLOC_CTRL_ARM_SHIFT 0u
@@ -135,8 +151,7 @@
 #define OLM_CE_LATE            3u
 #define OLM_CE_DISABLED        4u
 #define OLM_CE_GROUP           5u
-#define OLM_CE_DIR             6u
-#define OLM_CE_NUM_CAUSES      7u
+#define OLM_CE_NUM_CAUSES      6u
 
 /* PIVOT_INFO, TIMEOUT_INFO */
 #define OLM_PIVOT_INFO_GROUP_SHIFT   0u
@@ -146,7 +161,7 @@
 #define OLM_TIMEOUT_INFO_GROUP_SHIFT 0u
 #define OLM_TIMEOUT_INFO_GROUP_MASK  0x0000007Fu
 
-/* FIFO_FIRST, FIFO_LAST */
+/* FIFO_FIRST, FIFO_LAST, DL_OV_INFO, DL_FIFO_FIRST, DL_FIFO_LAST */
 #define OLM_FIFO_POS_SLOT_SHIFT   0u
 #define OLM_FIFO_POS_SLOT_MASK    0x0000FFFFu
 #define OLM_FIFO_POS_SYMBOL_SHIFT 16u
@@ -154,7 +169,7 @@
 #define OLM_FIFO_POS_SUBC_SHIFT   20u
 #define OLM_FIFO_POS_SUBC_MASK    0xFFF00000u
 
-/* WLAT_MAX */
+/* WLAT_MAX, WLAT_DL_MAX */
 #define OLM_WLAT_MAX_SHIFT     0u
 #define OLM_WLAT_MAX_MASK      0x0000FFFFu
 
