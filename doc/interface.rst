@@ -450,8 +450,8 @@ occurrence is missing.
 The fetch takes time, so these windows are free:
 
 * A publication less than 64 cycles before the group's first beat may or may not be used. The
-  output then carries the previous version, or the new one, or is missing if there was no
-  previous version.
+  occurrence then uses the previous version or the new one, or it is output as missing, because
+  the fetch of the new version can replace the loaded weights before it completes.
 * A group that becomes awaited less than 64 cycles before its first beat may be output as
   missing although its weights are stored. At one beat every two cycles this happens only to
   group 0 after a partial last group of 12 subcarriers when the next symbol follows without a
