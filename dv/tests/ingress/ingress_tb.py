@@ -527,7 +527,7 @@ async def ce_jobs_and_drops(dut):
     table = {0: entry(ul_layers=2, dl_layers=3, dmrs_mask=(1 << 2) | (1 << 9),
                       srs_mask=1 << 13),
              1: entry(ul_layers=1, dmrs_mask=1 << 2, ul_nvar=0x0777),
-             2: entry(ul_layers=0, dmrs_mask=1 << 2)}
+             2: entry(ul_layers=0, dl_layers=0, dmrs_mask=1 << 2, srs_mask=1 << 13)}
     for g, e in table.items():
         await tb.write_entry(g, e)
         model.shadow[g] = e
@@ -553,6 +553,9 @@ async def ce_jobs_and_drops(dut):
         (ce_group(tb, 20, 12, 0, 6, direction=1), CE_SYMBOL),
         (ce_group(tb, 20, 13, 0, 4, direction=1), CE_LENGTH),
         (ce_group(tb, 20, 13, 1, 2, direction=1), CE_SYMBOL),
+        (ce_group(tb, 20, 13, 2, 2, direction=1), CE_LENGTH),
+        (ce_group(tb, 20, 13, 3, 2, direction=1), CE_GROUP),
+        (ce_group(tb, 19, 13, 0, 6, direction=1), CE_LATE),
     ]
     for beats, _ in cases:
         tb.ce_in += beats
@@ -707,6 +710,25 @@ async def ce_disabled_group(dut):
     drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
     assert drops == [(CE_DISABLED, 0)], drops
     assert len(tb.jobs) == 1 and tb.jobs[0][1]["hslot"] == 0
+
+    # the same for a downlink group of an SRS symbol
+    await tb.write_entry(0, entry(ul_layers=2, dl_layers=3, dmrs_mask=1 << 3, srs_mask=1 << 5))
+    await tb.arm()
+    tb.ul_in += tb.ul_symbol(3, 0, n_sc=1)
+    await tb.run(8)
+    tb.ce_in += ce_group(tb, 3, 5, 0, 6, direction=1)[:5]
+    await tb.run(5)
+    tb.enable = 0
+    tb.set_ctrl()
+    tb.ce_in += ce_group(tb, 3, 5, 0, 6, direction=1)[5:]
+    await tb.run(2)
+    tb.enable = 1
+    tb.set_ctrl()
+    tb.ce_in += ce_group(tb, 3, 5, 0, 6, direction=1)
+    await tb.run(20)
+    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
+    assert drops == [(CE_DISABLED, 0)] * 2, drops
+    assert len(tb.jobs) == 2 and tb.jobs[1][1]["dir"] == 1 and tb.jobs[1][1]["layers"] == 3
 
 
 @cocotb.test()
