@@ -646,8 +646,9 @@ Register map
    * - 0x014
      - ``PIVOT``
      - RW
-     - 0x00000000
-     - [23:0] ``THR`` pivot threshold, [31] ``SKIP`` pivot policy
+     - 0x00010000
+     - [23:0] ``THR`` pivot flag threshold as a fraction of the pivot's diagonal entry in units
+       of 2^-23 (reset 2^-7), [31] ``SKIP`` pivot policy
    * - 0x018
      - ``HOLD_TIMEOUT``
      - RW
@@ -784,8 +785,9 @@ writes.
 ``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT`` and ``DL_POWER`` must not change while
 traffic runs. ``ENABLE`` may change at any time and applies to every beat from the cycle after
 the write. The threshold format of ``PIVOT.THR`` is given in the inversion document, section
-Arithmetic. With ``PIVOT.SKIP`` at 0 a pivot below the threshold is clamped, the weights are
-published and the group's outputs carry the pivot flag. With ``PIVOT.SKIP`` at 1 the job's
+Arithmetic. The threshold sets the pivot flags only, and a pivot is clamped at 2^-23 of its
+diagonal entry whatever its value. With ``PIVOT.SKIP`` at 0 a group with a pivot below the
+threshold publishes its weights and the group's outputs carry the pivot flag. With ``PIVOT.SKIP`` at 1 the job's
 weights are discarded and the group keeps its published version. A write of more than 16 to
 ``DL_INFLIGHT`` stores 16. A full-rate SRS symbol (69 groups, one every 190 cycles) needs at
 least 7, and a value of 0 stops downlink issue, so that downlink jobs stay posted and hold their
@@ -1050,7 +1052,7 @@ Errors and events
      - zeros with the missing flag on every subcarrier of the group in that symbol
      - ``MISSING``, ``MISSING_CNT`` (uplink) or ``DL_MISSING``, ``DL_MISSING_CNT`` (downlink)
    * - pivot below threshold
-     - clamp and flag, or discard with ``PIVOT.SKIP``
+     - flag, or discard with ``PIVOT.SKIP``
      - ``PIVOT``, ``PIVOT_INFO``, ``PIVOT_CNT``
    * - uplink publication held past ``HOLD_TIMEOUT``
      - rows discarded, version unchanged

@@ -33,7 +33,7 @@ alloc_rsp_t = Struct("alloc_rsp_t", [
 
 RESET = {
     0x000: 0x4F4C4D49, 0x004: 0x00000100, 0x008: 0x10451040, 0x010: 0x01110000,
-    0x014: 0, 0x018: 0x00008000, 0x01C: 8, 0x020: 0x00008400, 0x030: 0, 0x034: 0, 0x038: 0,
+    0x014: 0x00010000, 0x018: 0x00008000, 0x01C: 8, 0x020: 0x00008400, 0x030: 0, 0x034: 0, 0x038: 0,
     0x040: 0, 0x050: 0, 0x054: 0, 0x058: 0, 0x060: 0, 0x064: 0, 0x068: 0, 0x06C: 0, 0x070: 0,
     0x074: 0, 0x078: 0,
 }
@@ -180,8 +180,8 @@ async def reset_values_and_first_access(dut):
         for w in range(4):
             assert await tb.read(WINDOW + 16 * g + 4 * w) == 0
     ctrl = (await tb.step())["ctrl"]
-    assert ctrl == dict(enable=0, n_prb=273, pivot_thr=0, pivot_skip=0, hold_timeout=0x8000,
-                        dl_inflight=8, dl_power=0x8400)
+    assert ctrl == dict(enable=0, n_prb=273, pivot_thr=0x010000, pivot_skip=0,
+                        hold_timeout=0x8000, dl_inflight=8, dl_power=0x8400)
 
     # reset in mid-operation clears what was written
     await tb.write(0x010, 0x00050001)
