@@ -461,12 +461,14 @@ The fetch takes time, so these windows are free:
 published as soon as their rows are written, and their version is the number of commits of the
 group since the last reset of the datapath, starting at 1.
 
-The latency from the cycle in which a layer beat is presented at ``s_dl_layer`` to the cycle in
-which its half-1 beat is presented at ``m_dl_ant``, with ``m_dl_ant_tready`` high, is constant
-and at most 48 cycles, whatever the layer count, weight state or load. Outputs go through an
-elastic FIFO of 256 subcarriers (512 output beats), so ``tready`` may be low for a while without
-loss. A subcarrier that finds the FIFO full is dropped whole (both of its output beats), and its
-position is reported as described under Output overflow capture.
+With ``m_dl_ant_tready`` held high, half 1 of an accepted layer beat is presented at ``m_dl_ant``
+exactly 22 cycles after the layer beat was presented at ``s_dl_layer``, and half 0 in the cycle
+before, whatever the layer count, weight state or load. Outputs go through an elastic FIFO of 256
+subcarriers (512 output beats), so ``tready`` may be low for a while without loss. A subcarrier is
+held from its entry into the FIFO until its half-1 beat is accepted. A subcarrier that finds 256
+held is dropped whole (both of its output beats), and its position is reported as described under
+Output overflow capture. With ``tready`` held low, the first 256 subcarriers are therefore kept
+and every later one is dropped.
 
 Allocation
 ----------
@@ -1212,7 +1214,8 @@ is not checked against the expected position, is accepted whatever the spacing a
 group occurrence), makes group 0 the awaited group, clears the downlink weight store's pointer
 and version tables (every group is missing until new weights are published, and the commit
 count starts again at 1) and empties the downlink output FIFO. ``m_dl_ant`` behaves as
-``m_ul_layer`` through a soft reset, with its own output register. An APB transfer whose access phase starts there
+``m_ul_layer`` through a soft reset, with its own output register. When the beat held there is a
+half 0, its half 1 is lost with the FIFO contents, without an event. An APB transfer whose access phase starts there
 completes normally after its wait state and returns the reset values, or the kept values after
 the soft reset.
 
@@ -1227,7 +1230,7 @@ Latency
    * - half-1 beat at ``s_ul_ant`` to its output at ``m_ul_layer`` (``tready`` high)
      - 22
    * - accepted beat at ``s_dl_layer`` to its half-1 output at ``m_dl_ant`` (``tready`` high)
-     - constant, at most 48
+     - 22
    * - last beat of a CE group at ``s_ce`` to its job posting at the sequencer, when the
        sequencer takes it at once
      - 4
