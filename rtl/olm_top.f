@@ -7,5 +7,6 @@
 -F wform/olm_wform.f
 -F wstore/olm_wstore.f
 -F ulapply/olm_ulapply.f
+-F dlapply/olm_dlapply.f
 -F regs/olm_regs.f
 top/olm_top.sv

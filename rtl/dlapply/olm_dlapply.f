@@ -1,0 +1,3 @@
+olm_dlapply_array.sv
+olm_dlapply_fifo.sv
+olm_dlapply.sv
