@@ -236,8 +236,8 @@ module olm_dlapply
   end
 
   // lane markers, each layer beat occupies the array for two cycles
-  lane_t                    lane_in;
-  logic  [LAYER_BEAT_W-1:0] layer_q;
+  lane_t                 lane_in;
+  logic  [NL*CPLX_W-1:0] layer_q;
 
   always_comb begin
     lane_in = '0;
@@ -270,7 +270,7 @@ module olm_dlapply
 
   always_ff @(posedge clk) begin
     if (dl_valid) begin
-      layer_q <= dl_beat.data;
+      layer_q <= dl_beat.data[NL*CPLX_W-1:0];
     end
   end
 

@@ -5,11 +5,11 @@ module olm_dlapply_array
     localparam int unsigned PROD_W = 2 * SAMPLE_W + 1,
     localparam int unsigned SUM_W = PROD_W + $clog2(CFG.num_layer)
 ) (
-    input  logic                                            clk,
-    input  logic        [ LAYER_BEAT_W-1:0]                 in_layer,
-    input  logic        [CFG.num_layer-1:0][ANT_BEAT_W-1:0] in_weight,
-    output logic signed [        SUM_W-1:0]                 acc_re   [CFG.ant_per_beat],
-    output logic signed [        SUM_W-1:0]                 acc_im   [CFG.ant_per_beat]
+    input  logic                                                   clk,
+    input  logic        [CFG.num_layer*CPLX_W-1:0]                 in_layer,
+    input  logic        [       CFG.num_layer-1:0][ANT_BEAT_W-1:0] in_weight,
+    output logic signed [               SUM_W-1:0]                 acc_re   [CFG.ant_per_beat],
+    output logic signed [               SUM_W-1:0]                 acc_im   [CFG.ant_per_beat]
 );
 
   localparam int unsigned NL = CFG.num_layer;
