@@ -60,6 +60,11 @@ EVT = [("missing", 1), ("sat_count", 6), ("fifo_drop", 1), ("drop_slot", 16), ("
        ("drop_subc", 12)]
 
 
+def now_cycle():
+    """The cycle that a signal driven now is sampled in, counted in clock periods."""
+    return round(get_sim_time(unit="ns") / PERIOD_NS)
+
+
 def ver_word(count):
     return pack(VER, {"valid": 1, "slot": count, "idx": 0}) if count else 0
 
@@ -139,8 +144,9 @@ class Store:
         self.requests = []
         self.pub_queue = []
 
-    def publish(self, weights):
-        self.pub_queue.append(weights)
+    def publish(self, weights, cycle=0):
+        """Queue a commit; pub_valid pulses in the given cycle, or as soon as possible."""
+        self.pub_queue.append((cycle, weights))
 
     def version(self, group):
         return self.commits.get(group, 0)
@@ -170,11 +176,12 @@ class Store:
                 wait = max(0, self.rng.randint(*self.delay) + FULL_ROWS - ROWS - len(pending))
                 pending += [None] * wait + [(req, count, r, rows[r]) for r in range(ROWS)]
             dut.pub_valid.value = 0
-            if self.pub_queue and int(dut.rst_n.value):
-                weights = self.pub_queue.pop(0)
+            if self.pub_queue and self.pub_queue[0][0] <= now_cycle() and int(dut.rst_n.value):
+                _, weights = self.pub_queue.pop(0)
                 count = self.commits.get(weights.group, 0) + 1
                 self.commits[weights.group] = count
                 self.published[weights.group] = (count, weights)
+                weights.used_ver = count
                 dut.pub_valid.value = 1
                 dut.pub.value = pack(PUB, {"group": weights.group, "ver": ver_word(count)})
             dut.pf_row_valid.value = 0
@@ -213,6 +220,7 @@ class Bench:
         self.sent_at = {}
         self.latencies = []
         self.half0_latencies = []
+        self.on_group_start = None
 
     def weights(self, group, layers, **kwargs):
         return Weights(self.np_rng, group, layers, **kwargs)
@@ -301,9 +309,8 @@ class Bench:
         for sc in range(start, end):
             group = sc // SC_PER_GROUP
             w = weights.get(group)
-            if sc % SC_PER_GROUP == 0 or sc == start:
-                if w is not None:
-                    w.used_ver = self.store.version(group)
+            if sc % SC_PER_GROUP == 0 and self.on_group_start:
+                self.on_group_start(group, now_cycle())
             spacing = gap if isinstance(gap, int) else self.rng.randint(*gap)
             s_re, s_im = await self.beat(slot, symbol, sc, layers[group],
                                          sc % SC_PER_GROUP == 0, sc == n_sc - 1, spacing)
@@ -433,6 +440,48 @@ async def republish_while_waiting(dut):
     vers = sorted({(u["subc"] // SC_PER_GROUP, u["symbol"], u["ver"]) for _, u, _ in tb.received})
     assert vers == [(0, 0, 2), (0, 1, 2), (0, 2, 2), (1, 0, 2), (1, 1, 2), (1, 2, 3)], vers
     assert tb.store.requests[0] == (0, 0), "group 0 was not requested after reset"
+
+
+@cocotb.test()
+async def publication_at_first_beat(dut):
+    """A commit of group 1 published d cycles before its first beat, with the store idle: the loaded
+    version is used up to d = 2 (the rows have not started), the group is missing while the new
+    rows arrive, and the new version is used from d = 20. A publication in the first-beat cycle or
+    inside the group takes effect at the next occurrence."""
+    tb = Bench(dut, n_prb=8, seed=31)
+    await tb.start()
+    weights = {0: tb.weights(0, NUM_LAYER), 1: tb.weights(1, NUM_LAYER)}
+    await publish_all(tb, weights)
+    await tb.drain(30)
+    # with fewer rows the store starts them later, which moves only the first bound
+    extra = FULL_ROWS - ROWS
+    cases = [-5, 0, 1, 2 + extra, 3 + extra, 11, 19, 20, 40]
+    layers = [NUM_LAYER, NUM_LAYER]
+    missing = 0
+    for symbol, d in enumerate(cases):
+        old = weights[1]
+        new = tb.weights(1, NUM_LAYER, pivot=symbol % 2)
+        if d <= 2 + extra:
+            mode, used = "use", old
+        elif d < 20:
+            mode, used = "missing", old
+            missing += 1
+        else:
+            mode, used = "use", new
+
+        def schedule(group, cycle, new=new, d=d):
+            if group == 0:
+                tb.store.publish(new, cycle=cycle + 2 * SC_PER_GROUP - d)
+
+        tb.on_group_start = schedule
+        await tb.symbol(3, symbol, layers, ["use", mode], {0: weights[0], 1: used})
+        tb.on_group_start = None
+        weights[1] = new
+        await tb.drain(40)
+    await tb.drain(60)
+    tb.check()
+    tb.check_latency()
+    assert tb.missing_events == missing, f"{tb.missing_events} missing events, {missing} expected"
 
 
 @cocotb.test()
@@ -582,10 +631,11 @@ async def resets_in_traffic(dut):
     tb.expected = tb.expected[:kept]
     tb.sent_at.clear()
     tb.ready_prob = 1.0
+    await tb.symbol(9, 1, [NUM_LAYER], ["missing"], weights, length=2)
     await publish_all(tb, weights)
     await tb.drain(40)
     tb.latencies, tb.half0_latencies = [], []
-    await tb.symbol(9, 1, [NUM_LAYER], ["use"], weights)
+    await tb.symbol(9, 2, [NUM_LAYER], ["use"], weights)
     await tb.drain(60)
     tb.check()
     tb.check_latency()
@@ -593,7 +643,7 @@ async def resets_in_traffic(dut):
     # datapath reset while a half-0 beat is offered: its half 1 is lost with the FIFO
     tb.ready_prob = 0.0
     await tb.drain(2)
-    await tb.symbol(9, 2, [NUM_LAYER], ["use"], weights, length=3)
+    await tb.symbol(9, 3, [NUM_LAYER], ["use"], weights, length=3)
     await tb.drain(30)
     assert int(dut.m_dl_ant_tvalid.value) == 1
     assert unpack(USER, int(dut.m_dl_ant_tuser.value))["half"] == 0
@@ -604,9 +654,10 @@ async def resets_in_traffic(dut):
     tb.sent_at.clear()
     tb.ready_prob = 1.0
     await tb.drain(40)
-    await tb.symbol(9, 3, [NUM_LAYER], ["missing"], weights, length=2)
+    await tb.symbol(9, 4, [NUM_LAYER], ["missing"], weights, length=2)
     await publish_all(tb, weights)
     await tb.drain(60)
-    await tb.symbol(9, 4, [NUM_LAYER], ["use"], weights, length=4)
+    await tb.symbol(9, 5, [NUM_LAYER], ["use"], weights, length=4)
     await tb.drain(60)
     tb.check()
+    assert tb.missing_events == 2
