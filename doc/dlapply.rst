@@ -328,7 +328,8 @@ Events
      - number of saturated antennas (0 to 32) of an output beat, in cycle 11 for half 0 and cycle
        12 for half 1, also when the subcarrier is dropped, and 0 in every other cycle
    * - ``fifo_drop``, ``drop_slot``, ``drop_symbol``, ``drop_subc``
-     - one pulse per dropped subcarrier with its position, in cycle 13
+     - one pulse per dropped subcarrier with its position, in cycle 13, and 0 in every other
+       cycle
 
 Cycle numbers are those of the pipeline table.
 

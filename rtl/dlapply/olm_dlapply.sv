@@ -401,9 +401,9 @@ module olm_dlapply
       evt.missing     <= start && (start_mode == MODE_MISSING);
       evt.sat_count   <= out_lane.valid ? 6'(sat_count) : '0;
       evt.fifo_drop   <= fifo_drop;
-      evt.drop_slot   <= entry_q[1].user.slot;
-      evt.drop_symbol <= entry_q[1].user.symbol;
-      evt.drop_subc   <= entry_q[1].user.subc;
+      evt.drop_slot   <= fifo_drop ? entry_q[1].user.slot : '0;
+      evt.drop_symbol <= fifo_drop ? entry_q[1].user.symbol : '0;
+      evt.drop_subc   <= fifo_drop ? entry_q[1].user.subc : '0;
     end
   end
 
