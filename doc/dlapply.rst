@@ -407,5 +407,9 @@ bit. In the cases that keep ``tready`` high the latency of every beat is checked
    * - ``resets_in_traffic``
      - a system reset in traffic, a beat in the first cycle after it, a datapath reset while a
        half-0 beat is offered
+   * - ``random_traffic``
+     - random publications, layer counts, gaps, store timing and ``tready`` over 10 PRBs (a
+       partial last group), each beat checked against the version it carries, one outcome per
+       occurrence
 
 With 4 layers the store starts its rows 12 cycles later, so that row 4 arrives when row 16 would.

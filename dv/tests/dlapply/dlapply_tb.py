@@ -141,6 +141,7 @@ class Store:
         self.stall = stall
         self.published = {}
         self.commits = {}
+        self.history = {}
         self.requests = []
         self.pub_queue = []
 
@@ -181,6 +182,7 @@ class Store:
                 count = self.commits.get(weights.group, 0) + 1
                 self.commits[weights.group] = count
                 self.published[weights.group] = (count, weights)
+                self.history[(weights.group, count)] = weights
                 weights.used_ver = count
                 dut.pub_valid.value = 1
                 dut.pub.value = pack(PUB, {"group": weights.group, "ver": ver_word(count)})
@@ -268,7 +270,13 @@ class Bench:
             if evt["fifo_drop"]:
                 self.drop_events.append((evt["drop_slot"], evt["drop_symbol"], evt["drop_subc"]))
 
-    def expect(self, slot, symbol, subc, last, mode, weights, s_re, s_im):
+    def expect(self, slot, symbol, subc, last, mode, weights, s_re, s_im, layers):
+        if mode == "any":
+            for half in (0, 1):
+                self.expected.append(("any", {"slot": slot, "symbol": symbol, "subc": subc,
+                                              "half": half, "last": int(last and half == 1),
+                                              "layers": layers, "s_re": s_re, "s_im": s_im}))
+            return
         if mode == "use":
             x_re, x_im, sat = weights.precode(s_re[:NUM_LAYER], s_im[:NUM_LAYER])
         for half in (0, 1):
@@ -314,7 +322,8 @@ class Bench:
             spacing = gap if isinstance(gap, int) else self.rng.randint(*gap)
             s_re, s_im = await self.beat(slot, symbol, sc, layers[group],
                                          sc % SC_PER_GROUP == 0, sc == n_sc - 1, spacing)
-            self.expect(slot, symbol, sc, sc == n_sc - 1, modes[group], w, s_re, s_im)
+            self.expect(slot, symbol, sc, sc == n_sc - 1, modes[group], w, s_re, s_im,
+                        layers[group])
 
     async def drain(self, cycles=60):
         for _ in range(cycles):
@@ -661,3 +670,71 @@ async def resets_in_traffic(dut):
     await tb.drain(60)
     tb.check()
     assert tb.missing_events == 2
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random publications, layer counts, gaps, store delays and tready over a carrier with a
+    partial last group: every beat is either precoded with the weights of the version it carries
+    or flagged missing, the same for all beats of an occurrence, and zero layers give zeros."""
+    tb = Bench(dut, n_prb=10, seed=37)
+    tb.store.delay = (1, 4)
+    tb.store.stall = 0.2
+    await tb.start()
+
+    async def publisher():
+        while True:
+            await tb.drain(tb.rng.randint(20, 300))
+            group = tb.rng.randrange(tb.groups)
+            tb.store.publish(tb.weights(group, tb.rng.randint(1, NUM_LAYER),
+                                        pivot=tb.rng.randint(0, 1)))
+
+    for group in range(tb.groups - 1):
+        tb.store.publish(tb.weights(group, NUM_LAYER))
+    await tb.drain(100)
+    task = cocotb.start_soon(publisher())
+    tb.ready_prob = 0.8
+    modes = ["any"] * tb.groups
+    for symbol in range(24):
+        layers = [tb.rng.choice([0, 1, NUM_LAYER // 2, NUM_LAYER, NUM_LAYER])
+                  for _ in range(tb.groups)]
+        await tb.symbol(12 + symbol // 14, symbol % 14, layers, modes, {}, gap=(2, 4))
+    task.cancel()
+    tb.ready_prob = 1.0
+    await tb.drain(300)
+
+    assert len(tb.received) == len(tb.expected), \
+        f"{len(tb.received)} beats received, {len(tb.expected)} expected"
+    occurrences = {}
+    for i, ((g_data, g_user, g_last), (_, info)) in enumerate(zip(tb.received, tb.expected)):
+        position = {k: info[k] for k in ("slot", "symbol", "subc", "half")}
+        assert {k: g_user[k] for k in position} == position, f"beat {i}: {g_user} for {position}"
+        assert g_last == info["last"], f"beat {i}: tlast {g_last}"
+        group = info["subc"] // SC_PER_GROUP
+        if info["layers"] == 0:
+            kind = "zero"
+            assert (g_data, g_user["flags"], g_user["ver"]) == (0, 0, 0), f"beat {i}: {g_user}"
+        elif g_user["flags"] & FLAG_MISSING:
+            kind = "missing"
+            assert (g_data, g_user["flags"], g_user["ver"]) == (0, FLAG_MISSING, 0), \
+                f"beat {i}: {g_user}"
+        else:
+            kind = g_user["ver"]
+            weights = tb.store.history.get((group, kind))
+            assert weights is not None, f"beat {i}: version {kind} of group {group} unknown"
+            x_re, x_im, sat = weights.precode(info["s_re"][:NUM_LAYER], info["s_im"][:NUM_LAYER])
+            lo, hi = info["half"] * ANT_PER_BEAT, (info["half"] + 1) * ANT_PER_BEAT
+            flags = (FLAG_PIVOT if weights.pivot else 0) | (FLAG_SAT if sat[lo:hi].any() else 0)
+            assert g_user["flags"] == flags, f"beat {i}: flags {g_user['flags']} expected {flags}"
+            assert g_data == pack_cplx(x_re[lo:hi], x_im[lo:hi]), \
+                f"beat {i}: data differs from version {kind} of group {group}"
+        key = (info["slot"], info["symbol"], group)
+        assert occurrences.setdefault(key, kind) == kind, \
+            f"beat {i}: {kind} inside an occurrence of {occurrences[key]}"
+    kinds = list(occurrences.values())
+    missing = kinds.count("missing")
+    used = len(kinds) - missing - kinds.count("zero")
+    assert tb.missing_events == missing, f"{tb.missing_events} events, {missing} occurrences"
+    assert used and missing and kinds.count("zero"), kinds
+    dut._log.info("%d occurrences used weights, %d missing, %d zero layers, %d publications",
+                  used, missing, kinds.count("zero"), len(tb.store.history))
