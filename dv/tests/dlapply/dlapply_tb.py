@@ -396,7 +396,8 @@ async def missing_and_zero_layers(dut):
     layers give zeros without a flag or event."""
     tb = Bench(dut, n_prb=12, seed=5)
     await tb.start()
-    weights = {0: tb.weights(0, NUM_LAYER), 2: tb.weights(2, NUM_LAYER)}
+    # the groups after a saturating one must not report its saturation
+    weights = {0: tb.weights(0, NUM_LAYER, shift=28), 2: tb.weights(2, NUM_LAYER, shift=28)}
     await publish_all(tb, weights)
     await tb.drain(30)
     layers = [NUM_LAYER, NUM_LAYER, 0]
@@ -406,6 +407,8 @@ async def missing_and_zero_layers(dut):
     tb.check()
     tb.check_latency()
     assert tb.missing_events == 2, f"{tb.missing_events} missing events"
+    assert tb.sat_events == [s for s in tb.sat_expected if s], "saturation counts differ"
+    assert sum(tb.sat_expected) > 0, "no saturation was exercised"
 
 
 @cocotb.test()
