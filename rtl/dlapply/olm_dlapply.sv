@@ -53,7 +53,7 @@ module olm_dlapply
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SAT_W = $clog2(NA + 1);
 
-  // pipeline stages, counted from the cycle in which a beat is presented, half 1 one cycle later
+  // pipeline stages of half 0, counted from the cycle a beat is presented
   localparam int unsigned CMUL_LAT = 4;
   localparam int unsigned TREE_LAT = ($clog2(NL) + 1) / 2;
   localparam int unsigned SCALE_LAT = 3;
@@ -61,7 +61,7 @@ module olm_dlapply
   localparam int unsigned STAGE_OUT = STAGE_ACC + SCALE_LAT;
   localparam int unsigned STAGE_WRITE = STAGE_OUT + NUM_HALF;
 
-  // the scale stage takes NUM_LAYER values, so several instances cover one antenna beat
+  // scale instances per antenna beat, each takes NUM_LAYER values
   localparam int unsigned SCALE_N = NUM_LAYER;
   localparam int unsigned NUM_SCALE = NA / SCALE_N;
 
@@ -121,6 +121,7 @@ module olm_dlapply
   logic                     row_we;
   logic                     row_we_buf;
   logic  [WS_ROW_IDX_W-1:0] row_we_idx;
+  // only the valid bit of the next version is checked
   /* verilator lint_off UNUSEDSIGNAL */
   ver_t                     nxt_ver;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -128,7 +129,7 @@ module olm_dlapply
   assign start = dl_valid && (!cur_valid || tag.grp_first || (tag.group != cur_group) ||
                               (tag.symbol != cur_symbol) || (tag.slot != cur_slot));
 
-  // a row written in this cycle still lands in the next buffer, so it blocks the swap
+  // a row written in this cycle still lands in the next buffer and blocks the swap
   assign weights_ok = nxt_complete && !row_we && (nxt_group == tag.group) && nxt_ver.valid;
 
   always_comb begin
@@ -170,8 +171,7 @@ module olm_dlapply
   lane_t                                           lane_q       [1:STAGE_OUT];
   logic        [     NL-1:0][ANT_BEAT_W-1:0]       rd_weight;
 
-  // the uplink sideband view of the buffers is not used, the downlink row is kept below, and a
-  // downlink version is its commit count with the valid bit
+  // unused uplink sideband outputs of the shared buffers, and the version bits besides the count
   /* verilator lint_off UNUSEDSIGNAL */
   ver_t        [NUM_BUF-1:0]                       buf_ver;
   logic        [NUM_BUF-1:0][        NL-1:0][ 5:0] ul_shift;
@@ -217,7 +217,7 @@ module olm_dlapply
       .buf_ver       (buf_ver)
   );
 
-  // downlink sideband of both buffers, written with row NL of a run
+  // downlink sideband per buffer, only scale, shift and pivot flag are kept
   /* verilator lint_off UNUSEDSIGNAL */
   dl_side_row_t                            side_in;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -235,7 +235,7 @@ module olm_dlapply
     end
   end
 
-  // lane markers, each layer beat occupies the array for two cycles
+  // lane markers, half 0 then half 1 of each layer beat
   lane_t                 lane_in;
   logic  [NL*CPLX_W-1:0] layer_q;
 
@@ -320,7 +320,7 @@ module olm_dlapply
     );
   end
 
-  // output beats, both halves of a subcarrier are written to the FIFO together
+  // output beats
   lane_t                out_lane;
   logic                 out_use;
   logic  [      NA-1:0] sat_on;

@@ -38,12 +38,12 @@ module olm_dlapply_fifo #(
   logic                pop;
   logic [STAGE_CW-1:0] stage_count;
 
-  // occupancy in subcarriers, counting the one whose half 1 is offered
+  // occupancy in subcarriers, including the one whose half 1 is offered
   assign full = (held + CW'(m_valid && m_half)) >= CW'(DEPTH);
   assign write = in_valid && !full;
   assign in_drop = in_valid && full;
 
-  // writes are never back to back, so a read always finds a free cycle
+  // writes come at most every other cycle, reads use the cycles between
   assign read = (ram_count != '0) && !write && ((32'(stage_count) + 32'(read_q)) < STAGE_DEPTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -176,12 +176,12 @@ module olm_dlapply_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n)
     read_q |-> (32'(stage_count) < STAGE_DEPTH) || pop);
 
-  // every entry leaves as half 0 then half 1, and only then is it released
+  // half 0 then half 1 of every word before it is released
   a_two_beats_per_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
     load |-> (stage_half == load_half) && (pop == load_half));
 
-  // a subcarrier written while nothing is held reaches the output four cycles later
+  // fixed delay through an empty FIFO
   a_empty_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
     write && (held == '0) && !m_valid |-> ##4 m_valid && !m_half);
