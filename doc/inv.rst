@@ -111,13 +111,24 @@ Complex floating-point format
    ``(m_re + j m_im) * 2^e``. In hardware the exponent is a 9-bit signed field.
 
 Normalization ``N(x)``
-   ``N`` maps an exact complex value ``x`` to the format above. If ``x`` is zero the result is
-   ``(0, 0, E_MIN)``. Otherwise let ``e*`` be the smallest integer for which
-   ``floor(Re x / 2^e*)`` and ``floor(Im x / 2^e*)`` both lie in -2^23 to 2^23 - 1, and let
-   ``e = max(e*, E_MIN)``. If ``e <= E_MAX`` the mantissas are ``floor(Re x / 2^e)`` and
-   ``floor(Im x / 2^e)``. If ``e > E_MAX`` the exponent is ``E_MAX`` and each mantissa is
-   ``floor(. / 2^E_MAX)`` clamped to -2^23 to 2^23 - 1. Rounding is therefore always floor
-   (towards minus infinity), and ``N`` leaves a value that is already normalized unchanged.
+   ``N`` maps an exact complex value ``x`` to the format above, rounding to nearest with ties
+   towards plus infinity (round half up). If ``x`` is zero the result is ``(0, 0, E_MIN)``.
+   Otherwise the exponent is taken from the unrounded value. Let ``e*`` be the smallest integer
+   for which ``floor(Re x / 2^e*)`` and ``floor(Im x / 2^e*)`` both lie in -2^23 to 2^23 - 1, and
+   let ``e = max(e*, E_MIN)``. The mantissas are ``floor(Re x / 2^e + 1/2)`` and
+   ``floor(Im x / 2^e + 1/2)``. If either of them is 2^23, which is the only overflow the rounding
+   can cause, ``e`` is increased by one and both mantissas are rounded again from ``x`` at the new
+   exponent. If ``e > E_MAX`` the exponent is ``E_MAX`` and each mantissa is
+   ``floor(. / 2^E_MAX + 1/2)`` clamped to -2^23 to 2^23 - 1. A result can hold a mantissa of
+   -2^22 at an exponent one above the smallest that would hold its value (``x = -2^22 - 1/4``,
+   for example, gives ``(-2^22, 0, 0)``). It is a valid value, and ``N`` of it returns
+   ``(-2^23, 0, -1)``.
+
+   Both roundings come from one shifter output that keeps a single bit below the mantissa. With
+   ``v = floor(x / 2^(e - 1))`` for each part (25 bits), the mantissa is ``(v + 1) >> 1`` at ``e``
+   and ``(v + 2) >> 2`` at ``e + 1``, both exact, and the carry occurs exactly when a part has
+   ``v = 2^24 - 1``. No second shift is needed. The second rounding must not be taken from the
+   first result, because rounding twice gives different bits when the first result ends in a half.
 
 Fused multiply-add ``F(a, c, b)``
    ``F`` forms ``a + c * b`` for three values of the format above with one normalization. The
@@ -130,7 +141,9 @@ Fused multiply-add ``F(a, c, b)``
    before the exact sum. When ``a``, ``c`` and ``b`` are each zero or have a mantissa of magnitude
    at least 2^22, and the result is not clamped at ``E_MAX``, the window never changes the
    result, which is then ``N`` of the exact ``a + c * b``. The window rule above is nevertheless
-   the definition, and it gives different bits when an exponent reaches ``E_MAX``.
+   the definition, and it gives different bits when an exponent reaches ``E_MAX``. The statement
+   holds for the rounding of ``N`` because the discarded bits lie at least one bit below the
+   rounding position whenever the operands have full mantissas.
 
 Reciprocal format
    A reciprocal ``r`` is a pair ``(g, q)`` with an unsigned mantissa ``g`` in 2^23 to 2^24 - 1 and

@@ -95,6 +95,9 @@ user ``k`` over the 64 antennas.
    * - ``colocated``
      - line of sight, two users within 0.2 degrees of each other
      - equal
+   * - ``colocated_spread``
+     - as ``colocated``
+     - as ``los_spread``
 
 The SNR is that of the strongest user per antenna, drawn uniformly from 0 to 30 dB. The group is
 then scaled so that the mean received power per antenna, all users and noise together, lies 15 dB
@@ -128,9 +131,9 @@ every 32 use QPSK and groups 16 to 31 use 16QAM.
 Results
 -------
 
-Measured with ``PYTHONPATH=dv/model python -m olm_model.accuracy`` (320 groups per class, seed 0).
-The four classes of the target are asserted by
-``python -m pytest dv/tests/model/test_accuracy.py``, which fails while any of them misses it.
+Measured with ``PYTHONPATH=dv/model python -m olm_model.accuracy --groups 1000 --check`` (seed 0),
+which exits with an error when a target class misses 99% or a colocated class has a saturated
+output. The worst group is given by its seed, layer count and SNR.
 
 .. list-table::
    :header-rows: 1
@@ -140,57 +143,144 @@ The four classes of the target are asserted by
      - median
      - 99th percentile
      - worst
+     - worst group
      - groups with saturated outputs
    * - ``rayleigh``
      - 100.0%
      - -67.4 dB
-     - -66.4 dB
-     - -66.2 dB
+     - -66.5 dB
+     - -65.9 dB
+     - 477, 14 layers, 4.1 dB
      - 0
    * - ``los``
-     - 99.1%
+     - 99.9%
      - -67.4 dB
-     - -43.1 dB
-     - -9.3 dB
+     - -51.2 dB
+     - -22.9 dB
+     - 206, 15 layers, 24.5 dB
      - 0
    * - ``rayleigh_spread``
      - 100.0%
      - -67.4 dB
-     - -66.5 dB
      - -66.4 dB
+     - -66.0 dB
+     - 530, 3 layers, 28.0 dB
      - 0
    * - ``los_spread``
-     - 99.1%
-     - -67.5 dB
-     - -40.5 dB
-     - -16.0 dB
-     - 0
-   * - ``rank_deficient``
-     - 75.0%
-     - -56.2 dB
-     - -19.2 dB
-     - -15.5 dB
+     - 99.0%
+     - -67.4 dB
+     - -40.1 dB
+     - -20.1 dB
+     - 94, 15 layers, 24.6 dB
      - 0
    * - ``colocated``
-     - 97.8%
+     - 98.8%
+     - -67.2 dB
+     - -39.3 dB
+     - -28.6 dB
+     - 108, 13 layers, 29.5 dB
+     - 0
+   * - ``colocated_spread``
+     - 96.5%
+     - -66.2 dB
+     - -32.0 dB
+     - -13.0 dB
+     - 729, 10 layers, 24.6 dB
+     - 0
+   * - ``rank_deficient``
+     - 93.9%
      - -66.9 dB
-     - -26.5 dB
-     - -20.3 dB
+     - -34.2 dB
+     - -28.5 dB
+     - 684, 13 layers, 28.6 dB
      - 0
 
-The target is met for the four target classes, each with three or fewer of its 320 groups above
--40 dB, so the margin is small: a fourth such group in ``los`` or ``los_spread`` would miss it.
-The last two classes are corner cases outside the target and are given for information. The
-median of about -67 dB is the rounding of the outputs to 2^-10 of the unit amplitude.
+The four target classes meet the target. The requirements ask that the inversion survive nearly
+colocated users, and they set no accuracy figure for them, so for ``colocated`` and
+``colocated_spread`` the specification requires only that no output saturates. Their accuracy
+and that of ``rank_deficient`` are given for information. The median of about -67 dB is the
+rounding of the outputs to 2^-10 of the unit amplitude.
 
-Every group that misses the target has two users less than 0.3 degrees apart, which gives a Gram
-matrix with a condition number between 3 x 10^4 and 7 x 10^4. The inversion keeps 24-bit mantissas and rounds every
-normalization towards minus infinity, so its own error grows with the condition number and
-exceeds the error that the 24-bit input matrix already carries. In ``los`` group 206 (15 layers,
-two pairs of users 0.04 and 0.02 degrees apart) the rows of the model's A^-1 are up to
-6.8 x 10^-2 away from the float64 inverse of the same 24-bit matrix, and the worst layer's error
-vector is -9.3 dB. The ``rank_deficient`` class is the limit of this effect. No pivot falls below
-the reset threshold in any of these groups, and no output saturates.
+``python -m pytest dv/tests/model/test_accuracy.py`` runs the first 320 groups of every target
+and colocated class with seed 0 (about 30 s on eight cores) and asserts the same targets, so it
+fails when a target class has more than three groups above -40 dB. The 1,000-group measurement
+above is run by ``make accuracy`` and is not part of ``make test``.
+
+Error sources
+-------------
+
+Every group above -40 dB has two users less than 0.3 degrees apart, and the Gram matrix has a
+condition number of 3 x 10^4 or more. ``python -m olm_model.accuracy --stages CLASS:INDEX`` gives
+the error of a group with float64 arithmetic after each bit-accurate stage: the float64 inverse
+of the 24-bit Gram matrix (Gram), the model's A^-1 with float64 weights and unbiasing (inverse),
+and the detected outputs (full). The table compares the inversion with rounding towards minus
+infinity (floor) and with the round-half-up normalization now specified (nearest).
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - layers
+     - condition number
+     - Gram
+     - inverse, floor
+     - inverse, nearest
+     - full, nearest
+   * - ``los`` 206
+     - 15
+     - 7.1 x 10^4
+     - -43.0 dB
+     - -9.3 dB
+     - -22.9 dB
+     - -22.9 dB
+   * - ``los`` 62
+     - 15
+     - 4.5 x 10^4
+     - -44.9 dB
+     - -30.2 dB
+     - -42.3 dB
+     - -42.3 dB
+   * - ``los`` 92
+     - 13
+     - 4.1 x 10^4
+     - -46.9 dB
+     - -33.8 dB
+     - -41.3 dB
+     - -41.3 dB
+   * - ``los_spread`` 94
+     - 15
+     - 2.8 x 10^4
+     - -19.2 dB
+     - -16.0 dB
+     - -20.1 dB
+     - -20.1 dB
+   * - ``los_spread`` 238
+     - 15
+     - 3.6 x 10^4
+     - -32.7 dB
+     - -27.5 dB
+     - -32.1 dB
+     - -32.1 dB
+   * - ``colocated`` 93
+     - 14
+     - 1.2 x 10^5
+     - -38.9 dB
+     - -24.6 dB
+     - -34.8 dB
+     - -34.7 dB
+
+The 16-bit weights, the reciprocal and the output rounding add at most 0.2 dB in these groups.
+Rounding towards minus infinity biased every normalization of the inversion in one direction, and
+the bias accumulated along the elimination into the small pivot of the close pair. Rounding half up
+removes most of it. Over the four sets of 1,000 groups with seeds 0 to 3, the groups above -40 dB
+fell from 28 to 8 in ``los`` and from 31 to 26 in ``los_spread``.
+
+The remaining groups are limited by the 24-bit Gram matrix itself. With a 20 dB spread the weak
+users' entries keep only about 16 significant bits under the group's block exponent, and an exact
+inverse of the 24-bit matrix gives -19.2 dB in ``los_spread`` group 94. A trial model of the
+inversion with 32-bit internal mantissas brings ``los`` group 206 to -43.0 dB, the Gram limit, so
+the inversion's 24-bit mantissas also matter where the condition number passes about 5 x 10^4. Both
+widths are set by the requirements.
 
 Model tests
 -----------
@@ -226,4 +316,5 @@ Model tests
      - the float64 reference (unbiasedness and noise variance by simulation, RZF) and the
        generators (seeding, ranges, SNR, power spread, corner classes, beat layout)
    * - ``test_accuracy.py``
-     - the accuracy target for the four target classes
+     - the accuracy target for the four target classes and no saturation in the colocated classes,
+       320 groups each

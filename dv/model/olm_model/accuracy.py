@@ -7,7 +7,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import channels, chain, detect, reference, structs
+from . import channels, chain, detect, gram, inv, reference, structs
 
 OUT_UNIT = 2.0 ** structs.OUT_FRAC_W
 TARGET_DB = -40.0
@@ -58,6 +58,36 @@ def run_group(group, subcarriers=SUBCARRIERS, modulation="qpsk", **options):
         pivot_mask=int(result["pivot_mask"]))
 
 
+def _float_error(a_inv, group, y, expected):
+    w = a_inv @ group.h_int.conj().T
+    mu = 1.0 - group.nvar_value * np.real(np.diag(a_inv))
+    return float(np.max(reference.error_db((y @ w.T) / mu, expected, axis=0)))
+
+
+def stage_errors(group, subcarriers=SUBCARRIERS, modulation="qpsk"):
+    """Group error with float64 arithmetic after each bit-accurate stage.
+
+    gram: float64 inverse of the 24-bit Gram matrix; inverse: the model's A^-1;
+    both with float64 weights and unbiasing. full: the detected outputs.
+    """
+    _, y_re, y_im, _ = channels.received(group, subcarriers, modulation=modulation)
+    y = y_re + 1j * y_im
+    expected = reference.detect(group.h_int, group.nvar_value, y)
+    layers = group.layers
+    result = chain.weights_for_group(group.h_re, group.h_im, layers, group.nvar)
+    a = gram.to_float(result["a_re"], result["a_im"], result["bexp"])[:layers, :layers]
+    a_inv = inv.to_float(result["b_re"], result["b_im"], result["rexp"])[:layers, :layers]
+    a_inv = a_inv * 2.0 ** (-result["bexp"] - (structs.MANT_W - 1))
+    x_re, x_im, _ = detect.detect(y_re, y_im, result["rows"])
+    model = (x_re[:, :layers] + 1j * x_im[:, :layers]) / OUT_UNIT
+    return {
+        "condition": float(np.linalg.cond(a)),
+        "gram": _float_error(reference.hermitian_inverse(a), group, y, expected),
+        "inverse": _float_error(a_inv, group, y, expected),
+        "full": float(np.max(reference.error_db(model, expected, axis=0))),
+    }
+
+
 def measure(kind, count, seed=0, start=0, stop=None, **options):
     """Groups start to stop of a seeded set of count groups, QPSK and 16QAM in turn."""
     groups = channels.make_set(kind, count, seed)
@@ -84,7 +114,9 @@ def measure_parallel(kind, count, seed=0, processes=None):
 
 def summary(results):
     errors = np.array([r.error_db for r in results])
+    worst = results[int(np.argmax(errors))]
     return {
+        "worst_group": (worst.seed, worst.layers, worst.snr_db),
         "groups": len(results),
         "pass_fraction": float(np.mean(errors <= TARGET_DB)),
         "median_db": float(np.median(errors)),
@@ -102,15 +134,38 @@ def main(argv=None):
     parser.add_argument("--groups", type=int, default=GROUPS_PER_CLASS)
     parser.add_argument("--seed", type=int, default=0)
     parser.add_argument("--kinds", nargs="*", default=list(channels.KINDS))
+    parser.add_argument("--check", action="store_true",
+                        help="exit with 1 when a class misses its target")
+    parser.add_argument("--stages", nargs="*", metavar="CLASS:INDEX",
+                        help="error after each stage for single groups of the seeded set")
     args = parser.parse_args(argv)
+    if args.stages:
+        print(f"{'group':20} {'layers':>6} {'cond':>8} {'gram':>7} {'inverse':>8} {'full':>7}")
+        for item in args.stages:
+            kind, index = item.split(":")
+            index = int(index)
+            group = channels.make_set(kind, index + 1, args.seed)[index]
+            errors = stage_errors(group, modulation=MODULATIONS[(index // 16) % 2])
+            print(f"{item:20} {group.layers:6d} {errors['condition']:8.1e} {errors['gram']:7.1f} "
+                  f"{errors['inverse']:8.1f} {errors['full']:7.1f}")
+        return 0
     print(f"{'class':16} {'groups':>6} {'pass':>7} {'median':>8} {'p99':>8} {'worst':>8} "
-          f"{'sat':>4} {'pivot':>5} {'clipped':>8}")
+          f"{'seed':>6} {'layers':>6} {'snr':>5} {'sat':>4} {'pivot':>5}")
+    failed = []
     for kind in args.kinds:
         stats = summary(measure_parallel(kind, args.groups, args.seed))
+        seed, layers, snr_db = stats["worst_group"]
         print(f"{kind:16} {stats['groups']:6d} {100 * stats['pass_fraction']:6.1f}% "
               f"{stats['median_db']:8.1f} {stats['p99_db']:8.1f} {stats['worst_db']:8.1f} "
-              f"{stats['saturated_groups']:4d} {stats['pivot_groups']:5d} "
-              f"{100 * stats['clipped_pass_fraction']:7.1f}%")
+              f"{seed:6d} {layers:6d} {snr_db:5.1f} {stats['saturated_groups']:4d} "
+              f"{stats['pivot_groups']:5d}", flush=True)
+        if kind in channels.TARGET_KINDS and stats["pass_fraction"] < TARGET_FRACTION:
+            failed.append(kind)
+        if kind in channels.COLOCATED_KINDS and stats["saturated_groups"]:
+            failed.append(kind)
+    if args.check and failed:
+        print(f"target missed: {' '.join(failed)}")
+        return 1
     return 0
 
 

@@ -16,9 +16,11 @@ KINDS = {
     "los_spread": 4,
     "rank_deficient": 5,
     "colocated": 6,
+    "colocated_spread": 7,
 }
 
 TARGET_KINDS = ("rayleigh", "los", "rayleigh_spread", "los_spread")
+COLOCATED_KINDS = ("colocated", "colocated_spread")
 
 SPREAD_DB = 20.0
 SNR_RANGE_DB = (0.0, 30.0)

@@ -96,22 +96,22 @@ def _signed_length(value):
 
 
 def normalize(re, im, exp):
-    """N((re + j im) * 2^exp) for integers re, im."""
+    """N((re + j im) * 2^exp) for integers re, im, rounded half up."""
     if re == 0 and im == 0:
         return ZERO
     e = exp + max(_signed_length(re), _signed_length(im)) - (MANT_W - 1)
     e = max(e, E_MIN)
-    clamp = e > E_MAX
-    if clamp:
+    m_re, m_im = formats.round_shift(re, e - exp), formats.round_shift(im, e - exp)
+
+    # a carry out of the top bit moves the point once, rounding again from the exact value
+    if m_re > M_HIGH or m_im > M_HIGH:
+        e += 1
+        m_re, m_im = formats.round_shift(re, e - exp), formats.round_shift(im, e - exp)
+
+    if e > E_MAX:
         e = E_MAX
-    shift = e - exp
-    if shift >= 0:
-        m_re, m_im = re >> shift, im >> shift
-    else:
-        m_re, m_im = re << -shift, im << -shift
-    if clamp:
-        m_re = max(M_LOW, min(M_HIGH, m_re))
-        m_im = max(M_LOW, min(M_HIGH, m_im))
+        m_re = max(M_LOW, min(M_HIGH, formats.round_shift(re, e - exp)))
+        m_im = max(M_LOW, min(M_HIGH, formats.round_shift(im, e - exp)))
     return m_re, m_im, e
 
 

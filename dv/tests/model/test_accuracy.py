@@ -19,12 +19,23 @@ def _report(kind, results):
     return stats, "\n".join(lines)
 
 
-@pytest.mark.parametrize("kind", channels.TARGET_KINDS)
-def test_accuracy_target(kind):
+def _measure(kind):
     results = accuracy.measure_parallel(kind, accuracy.GROUPS_PER_CLASS)
     assert len(results) == accuracy.GROUPS_PER_CLASS
     assert sorted({r.layers for r in results}) == list(range(1, 17))
     assert all(np.isfinite(r.error_db) for r in results)
-    stats, text = _report(kind, results)
+    return results
+
+
+@pytest.mark.parametrize("kind", channels.TARGET_KINDS)
+def test_accuracy_target(kind):
+    stats, text = _report(kind, _measure(kind))
     print(text)
     assert stats["pass_fraction"] >= accuracy.TARGET_FRACTION, text
+
+
+@pytest.mark.parametrize("kind", channels.COLOCATED_KINDS)
+def test_accuracy_colocated(kind):
+    stats, text = _report(kind, _measure(kind))
+    print(text)
+    assert stats["saturated_groups"] == 0, text

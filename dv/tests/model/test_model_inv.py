@@ -48,7 +48,7 @@ def test_recip_and_rsqrt_units_normalize():
 
 
 def _normalize_by_search(re, im, exp):
-    # the definition: smallest e with both floors in range, then the limits
+    # the definition: smallest e with both floors in range, round half up, one carry, the limits
     if re == 0 and im == 0:
         return (0, 0, inv.E_MIN)
     value_re = Fraction(re) * Fraction(2) ** exp
@@ -58,14 +58,20 @@ def _normalize_by_search(re, im, exp):
         scale = Fraction(2) ** e
         return value_re / scale // 1, value_im / scale // 1
 
+    def rounded(e):
+        scale = Fraction(2) ** e
+        return (value_re / scale + Fraction(1, 2)) // 1, (value_im / scale + Fraction(1, 2)) // 1
+
     e = exp + max(abs(re).bit_length(), abs(im).bit_length()) + 2
     while all(-2 ** 23 <= m <= 2 ** 23 - 1 for m in floors(e - 1)):
         e -= 1
     e = max(e, inv.E_MIN)
+    if max(rounded(e)) == 2 ** 23:
+        e += 1
     if e <= inv.E_MAX:
-        m_re, m_im = floors(e)
+        m_re, m_im = rounded(e)
         return int(m_re), int(m_im), e
-    m_re, m_im = floors(inv.E_MAX)
+    m_re, m_im = rounded(inv.E_MAX)
     return (int(max(-2 ** 23, min(2 ** 23 - 1, m_re))),
             int(max(-2 ** 23, min(2 ** 23 - 1, m_im))), inv.E_MAX)
 
@@ -74,7 +80,9 @@ def test_normalize_definition():
     rng = np.random.default_rng(8)
     cases = [(0, 0, 5), (-1, 0, 0), (1, 0, 0), (-(2 ** 23), 0, 0), (2 ** 23, 0, 0),
              (2 ** 23 - 1, -(2 ** 23), 3), (-(2 ** 24), 1, -10), (3, -7, -200), (5, 5, 150),
-             (-(2 ** 60), 2 ** 59, 60)]
+             (-(2 ** 60), 2 ** 59, 60), (2 ** 24 - 1, 0, 0), (2 ** 24 - 1, -(2 ** 24), -1),
+             (2 ** 25 - 2, 2 ** 25 - 3, 7), (-(2 ** 24) - 1, 1, 0), (2 ** 24 - 1, 0, 81),
+             (5, -3, -153), (2 ** 23 - 1, 1, inv.E_MIN)]
     for _ in range(300):
         bits = int(rng.integers(1, 80))
         cases.append((int(rng.integers(-2 ** 62, 2 ** 62)) >> (62 - min(bits, 62)),
@@ -83,7 +91,11 @@ def test_normalize_definition():
     for re, im, exp in cases:
         assert inv.normalize(re, im, exp) == _normalize_by_search(re, im, exp), (re, im, exp)
         once = inv.normalize(re, im, exp)
-        assert inv.normalize(*once) == once
+        twice = inv.normalize(*once)
+        if twice != once:
+            # a rounded -2^22 moves one exponent down, same value
+            assert -2 ** 22 in once[:2] and twice[2] == once[2] - 1
+            assert (twice[0], twice[1]) == (2 * once[0], 2 * once[1])
 
 
 def _fused_by_definition(a, c, b):
