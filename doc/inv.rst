@@ -37,7 +37,7 @@ Ports
    * - ``pivot_thr``
      - in
      - 24
-     - pivot threshold from the control register, static while jobs run
+     - pivot flag threshold from the control register (``PIVOT.THR``), static while jobs run
    * - ``cmd_valid``, ``cmd_ready``, ``cmd``
      - in, out, in
      - ``inv_cmd_t``
@@ -157,12 +157,17 @@ Input
 Pivot
    Pivot ``j`` (0 to 15) is taken when row ``j`` is final, that is from the loaded matrix for
    ``j = 0`` and after elimination step ``j - 1`` otherwise. Its value is ``p_j = m_re * 2^e`` of
-   ``S[j][j]`` (the imaginary part is ignored). With ``thr = max(pivot_thr, 1)`` and
-   ``c_j = max(a_re[j][j], 1)`` (the input diagonal mantissa), the threshold is
-   ``t_j = thr * c_j * 2^-46``, so a pivot is compared with ``pivot_thr * 2^-23`` times the
-   diagonal entry ``Ã[j][j]``. If ``p_j < t_j`` (exact comparison, which includes zero and
-   negative pivots) bit ``j`` of the pivot flags is set and ``d_j = t_j``. Otherwise
-   ``d_j = p_j``. A zero ``pivot_thr`` therefore acts as 1.
+   ``S[j][j]`` (the imaginary part is ignored). Let ``c_j = max(a_re[j][j], 1)`` be the input
+   diagonal mantissa and ``thr = max(pivot_thr, 1)``. The flag threshold is
+   ``t_j = thr * c_j * 2^-46`` and the clamp floor is ``u_j = c_j * 2^-46``. If ``p_j < t_j``
+   (exact comparison, which includes zero and negative pivots) bit ``j`` of the pivot flags is
+   set. If ``p_j < u_j`` the pivot is clamped, ``d_j = u_j``, and otherwise ``d_j = p_j``.
+
+   ``pivot_thr`` is thus an unsigned 24-bit fraction of the diagonal in units of 2^-23. A pivot
+   is flagged when it is below ``pivot_thr * 2^-23`` times the input diagonal entry ``Ã[j][j]``,
+   and clamped only below 2^-23 times that entry, whatever the threshold. The threshold therefore
+   changes the flags and never the output mantissas. The reset value of ``PIVOT.THR`` is
+   2^16 (``olm_pkg::PIVOT_THR_RESET``), a pivot of 2^-7 of its diagonal entry.
 
 Reciprocal of a pivot
    ``d_j`` is positive. Let ``k`` be the integer with ``2^23 <= floor(d_j / 2^k) < 2^24`` and
@@ -379,10 +384,15 @@ the measured 569 to 572 cycles.
 Special cases
 -------------
 
-A pivot below the threshold is flagged, clamped to the threshold and the job continues. Two users
-on the same channel with little regularization give one pivot near zero. When it is below the
-threshold it is replaced by the threshold, so the inverse is large in that direction but finite,
-and the flag travels with the group's weights.
+A pivot below the threshold is flagged and the job continues. Two users on the same channel give
+one pivot near the regularization. Measured on the Gram model over 6,000 such groups at an SNR
+of 10 dB, with 2 to 16 layers, that pivot is at most 42,383 x 2^-23 of its diagonal entry, so the
+reset threshold of 2^16 flags every one of them, and the margin grows with the SNR. The relative
+pivot of a Rayleigh group stays above 0.59 (4,996,476 x 2^-23 over 1,000 groups of each Rayleigh
+class), far above the threshold. A line-of-sight group is flagged when two of its users are as
+nearly dependent as a duplicated user at 10 dB, which happens in about 6% of the ``los`` class
+(condition numbers from 5 x 10^2). A pivot below 2^-23 of its diagonal entry is clamped to that
+value, so the inverse is large in that direction but finite.
 
 An input that is not positive semi-definite (a negative or zero diagonal, for example) is still
 processed by the rules above and gives defined output bits. The exponent limits ``E_MIN`` and

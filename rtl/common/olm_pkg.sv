@@ -393,7 +393,7 @@ package olm_pkg;
   } dl_side_row_t;
 
   // reset value of PIVOT.THR, chosen in the inversion document
-  localparam logic [23:0] PIVOT_THR_RESET = 24'h00_0000;
+  localparam logic [23:0] PIVOT_THR_RESET = 24'h01_0000;
 
   // run-time control from the register block
   typedef struct packed {

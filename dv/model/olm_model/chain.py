@@ -1,7 +1,8 @@
 from . import gram, inv, wform
 
 
-def weights_for_group(h_re, h_im, layers, nvar, pivot_thr=0, pivot_skip=0, group=0):
+def weights_for_group(h_re, h_im, layers, nvar, pivot_thr=inv.PIVOT_THR_RESET, pivot_skip=0,
+                      group=0):
     """Gram, inversion and weight formation of one uplink group.
 
     h_re, h_im: 64 x L (or wider) 16-bit channel estimate; nvar: ufloat16_t code

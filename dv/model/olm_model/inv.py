@@ -12,6 +12,7 @@ M_LOW = -(1 << (MANT_W - 1))
 M_HIGH = (1 << (MANT_W - 1)) - 1
 ZERO = (0, 0, E_MIN)
 WINDOW = 76
+PIVOT_THR_RESET = 1 << 16
 
 
 # reciprocal and reciprocal square root units
@@ -163,14 +164,15 @@ def invert(a_re, a_im, layers, pivot_thr):
     flags = 0
     recips = []
     for j in range(NUM_LAYER):
-        # pivot check: m_re * 2^e < thr * c_j * 2^-46
+        # flag below thr * c_j * 2^-46, clamp below c_j * 2^-46
         m_re, _, e = s[j][j]
         c_j = max(a_re[j][j], 1)
-        t_mant, t_exp = thr * c_j, -46
-        low = min(e, t_exp)
-        if (m_re << (e - low)) < (t_mant << (t_exp - low)):
+        low = min(e, -46)
+        pivot = m_re << (e - low)
+        if pivot < (thr * c_j) << (-46 - low):
             flags |= 1 << j
-            recips.append(pivot_reciprocal(t_mant, t_exp))
+        if pivot < c_j << (-46 - low):
+            recips.append(pivot_reciprocal(c_j, -46))
         else:
             recips.append(pivot_reciprocal(m_re, e))
         if j == NUM_LAYER - 1:

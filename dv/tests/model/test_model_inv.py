@@ -1,4 +1,6 @@
+import re
 from fractions import Fraction
+from pathlib import Path
 
 import numpy as np
 import pytest
@@ -206,17 +208,50 @@ def test_pivot_flags_and_clamp():
 
 
 def test_clamped_pivot_value():
-    # a 2 x 2 singular block: the second pivot is 0 and is replaced by thr * c * 2^-46
+    # a 2 x 2 singular block: the second pivot is 0, flagged at thr, clamped to c * 2^-46
     a_re = np.eye(16, dtype=np.int64) * 2 ** 22
     a_im = np.zeros((16, 16), dtype=np.int64)
     a_re[:2, :2] = 2 ** 22
-    thr = 1000
-    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 2, thr)
-    assert mask == 2
-    d1 = Fraction(thr * 2 ** 22, 2 ** 46)
-    b = inv.to_float(b_re, b_im, rexp)
-    assert np.isclose(b[1, 1], 1 / float(d1), rtol=1e-6)
-    assert np.isclose(b[0, 1], -1 / float(d1), rtol=1e-6)
+    for thr in (1000, inv.PIVOT_THR_RESET):
+        b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 2, thr)
+        assert mask == 2
+        d1 = Fraction(2 ** 22, 2 ** 46)
+        b = inv.to_float(b_re, b_im, rexp)
+        assert np.isclose(b[1, 1], 1 / float(d1), rtol=1e-6)
+        assert np.isclose(b[0, 1], -1 / float(d1), rtol=1e-6)
+
+
+def test_threshold_changes_flags_only():
+    # a pivot of 2^-10 of its diagonal: flagged at 2^16, never clamped
+    a_re = np.eye(16, dtype=np.int64) * 2 ** 22
+    a_im = np.zeros((16, 16), dtype=np.int64)
+    a_re[0, 1] = a_re[1, 0] = 2 ** 22 - 2 ** 12
+    low = inv.invert(a_re, a_im, 2, 0)
+    high = inv.invert(a_re, a_im, 2, inv.PIVOT_THR_RESET)
+    assert low[3] == 0 and high[3] == 2
+    for x, y in zip(low[:3], high[:3]):
+        assert np.array_equal(x, y)
+
+
+def test_pivot_reset_value_matches_package():
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "common" / "olm_pkg.sv").read_text()
+    value = re.search(r"PIVOT_THR_RESET\s*=\s*24'h([0-9a-fA-F_]+)\s*;", text).group(1)
+    assert int(value.replace("_", ""), 16) == inv.PIVOT_THR_RESET
+
+
+@pytest.mark.parametrize("layers", [2, 9, 16])
+def test_reset_threshold_flags_duplicate_user(layers):
+    # two users on one channel at 10 dB and above are flagged, Rayleigh groups are not
+    for seed in range(12):
+        for snr_db in (10.0, 20.0, 30.0):
+            group = channels.make_group("rank_deficient", layers, 900 + seed, snr_db=snr_db)
+            a_re, a_im, _ = gram.gram(group.h_re, group.h_im, layers, group.nvar)
+            mask = inv.invert(a_re, a_im, layers, inv.PIVOT_THR_RESET)[3]
+            assert mask.bit_length() - 1 == max(group.extra["pair"]), (seed, snr_db)
+        for kind in ("rayleigh", "rayleigh_spread"):
+            group = channels.make_group(kind, layers, 900 + seed)
+            a_re, a_im, _ = gram.gram(group.h_re, group.h_im, layers, group.nvar)
+            assert inv.invert(a_re, a_im, layers, inv.PIVOT_THR_RESET)[3] == 0
 
 
 def test_defined_on_bad_input():
