@@ -53,8 +53,25 @@ Struct fields are given in declaration order, so the first field is the most sig
 reads ``olm_pkg`` and fails when a field list differs from the package in name or width. Signed
 fields (``bexp``, ``rexp``) are returned unsigned by ``unpack`` and read with ``to_signed``.
 
-The downlink Gram matrix is not yet specified. ``gram(..., direction="dl")`` forms ``H H^H`` of
-a layers x antennas channel given in the same column layout, with the uplink rounding rules.
+The downlink chain follows the Gram engine and weight formation documents, sections Arithmetic
+and Downlink arithmetic. ``gram(..., direction="dl")`` forms ``S S^H + alpha I`` of the
+layers x antennas channel ``S`` whose row ``k`` is stored as column ``k``, with the uplink rounding
+rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - function (module ``dl``)
+     - result
+   * - ``dl_weights_for_group(h_re, h_im, layers, dl_reg, dl_power, pivot_thr, pivot_skip, group)``
+     - the Gram, inversion and downlink weight results and the 17 stored rows, as
+       ``weights_for_group``
+   * - ``dl_wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, bexp, dl_power, group, pivot_flag, pivot_mask)``
+     - ``DlWeights`` with the 16-bit precoder rows, group exponent, ``Pmax``, scale, shift and rows
+   * - ``precode(s_re, s_im, rows)``
+     - the 64 antenna samples and their saturation for n x 16 layer symbols
+   * - ``power_scale(pmax, dl_power)``
+     - scale and shift of the Power scale rule
 
 Accuracy reference
 ------------------
@@ -127,6 +144,19 @@ saturated, so an output that saturates counts as error.
 
 A class holds 320 groups with layer counts 1 to 16 in turn (20 groups each). Groups 0 to 15 of
 every 32 use QPSK and groups 16 to 31 use 16QAM.
+
+The downlink is measured on the same groups, whose channel columns are taken as the rows of the
+downlink channel and whose ``ul_nvar`` code serves as ``dl_reg``. The layer symbols are unit-power
+QPSK or 16QAM at 2^10, rounded to integers, and ``DL_POWER`` is at its reset value (0x8400). The
+reference is ``P = S^H (S S^H + alpha I)^-1`` in float64 from the same 16-bit channel and the
+decoded ``alpha``, scaled so that its strongest antenna has the power ``DL_POWER``. The error of
+antenna ``a`` is the error vector of ``x_a`` over the subcarriers against the reference, and the
+group's error is the largest over the 64 antennas. The uplink target applies.
+
+The weight formation document leaves one point open for the model. It does not say whether
+``DL_POWER`` refers to the quantized weights or to the exact precoder. The model follows the code
+block, which uses ``Pmax`` of the stored 16-bit weights, and the reference uses its own exact
+row powers.
 
 Results
 -------

@@ -7,7 +7,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import channels, chain, detect, gram, inv, reference, structs
+from . import channels, chain, detect, dl, formats, gram, inv, reference, structs
 
 OUT_UNIT = 2.0 ** structs.OUT_FRAC_W
 TARGET_DB = -40.0
@@ -15,6 +15,8 @@ TARGET_FRACTION = 0.99
 SUBCARRIERS = 48
 GROUPS_PER_CLASS = 320
 MODULATIONS = ("qpsk", "16qam")
+DL_POWER_RESET = 0x8400
+DL_GROUPS_CI = 160
 
 
 @dataclass
@@ -58,6 +60,56 @@ def run_group(group, subcarriers=SUBCARRIERS, modulation="qpsk", **options):
         pivot_mask=int(result["pivot_mask"]))
 
 
+@dataclass
+class DlGroupResult:
+    kind: str
+    seed: int
+    layers: int
+    snr_db: float
+    error_db: float
+    worst_antenna: int
+    saturated: int
+    pivot_mask: int
+
+    @property
+    def passed(self):
+        return self.error_db <= TARGET_DB
+
+
+def layer_symbols(group, count, modulation="qpsk"):
+    """count x 16 integer layer symbols, unit power at 2^10, zero above the layer count."""
+    rng = channels.generator(group.kind, group.seed, stream=101)
+    x = channels.symbols(rng, count, group.layers, modulation) * OUT_UNIT
+    s_re = np.zeros((count, structs.NUM_LAYER), dtype=np.int64)
+    s_im = np.zeros((count, structs.NUM_LAYER), dtype=np.int64)
+    s_re[:, :group.layers] = np.floor(x.real + 0.5)
+    s_im[:, :group.layers] = np.floor(x.imag + 0.5)
+    return s_re, s_im
+
+
+def run_dl_group(group, subcarriers=SUBCARRIERS, modulation="qpsk", dl_power=DL_POWER_RESET,
+                 **options):
+    """Error of one group's precoded antennas against the float64 RZF precoder.
+
+    The channel columns are the rows of the downlink channel, alpha is the group's
+    noise variance code and the reference is scaled to DL_POWER at its strongest antenna.
+    """
+    result = dl.dl_weights_for_group(group.h_re, group.h_im, group.layers, group.nvar,
+                                     dl_power, **options)
+    s_re, s_im = layer_symbols(group, subcarriers, modulation)
+    x_re, x_im, sat = dl.precode(s_re, s_im, result["rows"])
+    layers = group.layers
+    power = formats.ufloat16_decode(dl_power) / OUT_UNIT ** 2
+    expected = reference.precode(group.h_int.T, group.nvar_value, power,
+                                 (s_re + 1j * s_im)[:, :layers])
+    antenna_error = reference.error_db(x_re + 1j * x_im, expected, axis=0)
+    return DlGroupResult(kind=group.kind, seed=group.seed, layers=layers, snr_db=group.snr_db,
+                         error_db=float(np.max(antenna_error)),
+                         worst_antenna=int(np.argmax(antenna_error)),
+                         saturated=int(np.count_nonzero(sat)),
+                         pivot_mask=int(result["pivot_mask"]))
+
+
 def _float_error(a_inv, group, y, expected):
     w = a_inv @ group.h_int.conj().T
     mu = 1.0 - group.nvar_value * np.real(np.diag(a_inv))
@@ -88,24 +140,25 @@ def stage_errors(group, subcarriers=SUBCARRIERS, modulation="qpsk"):
     }
 
 
-def measure(kind, count, seed=0, start=0, stop=None, **options):
+def measure(kind, count, seed=0, start=0, stop=None, direction="ul", **options):
     """Groups start to stop of a seeded set of count groups, QPSK and 16QAM in turn."""
     groups = channels.make_set(kind, count, seed)
     stop = count if stop is None else stop
-    return [run_group(groups[index], modulation=MODULATIONS[(index // 16) % 2], **options)
+    run = run_group if direction == "ul" else run_dl_group
+    return [run(groups[index], modulation=MODULATIONS[(index // 16) % 2], **options)
             for index in range(start, stop)]
 
 
 def _chunk(arguments):
-    kind, count, seed, start, stop = arguments
-    return measure(kind, count, seed, start, stop)
+    kind, count, seed, start, stop, direction = arguments
+    return measure(kind, count, seed, start, stop, direction)
 
 
-def measure_parallel(kind, count, seed=0, processes=None):
+def measure_parallel(kind, count, seed=0, processes=None, direction="ul"):
     """measure() spread over worker processes, results in group order."""
     processes = processes or os.cpu_count() or 1
     step = max(1, -(-count // (4 * processes)))
-    chunks = [(kind, count, seed, start, min(start + step, count))
+    chunks = [(kind, count, seed, start, min(start + step, count), direction)
               for start in range(0, count, step)]
     context = multiprocessing.get_context("fork")
     with ProcessPoolExecutor(max_workers=processes, mp_context=context) as pool:
@@ -122,8 +175,6 @@ def summary(results):
         "median_db": float(np.median(errors)),
         "p99_db": float(np.percentile(errors, 99)),
         "worst_db": float(np.max(errors)),
-        "clipped_pass_fraction": float(np.mean(
-            np.array([r.clipped_error_db for r in results]) <= TARGET_DB)),
         "saturated_groups": int(sum(r.saturated > 0 for r in results)),
         "pivot_groups": int(sum(r.pivot_mask != 0 for r in results)),
     }
@@ -134,6 +185,7 @@ def main(argv=None):
     parser.add_argument("--groups", type=int, default=GROUPS_PER_CLASS)
     parser.add_argument("--seed", type=int, default=0)
     parser.add_argument("--kinds", nargs="*", default=list(channels.KINDS))
+    parser.add_argument("--direction", choices=("ul", "dl"), default="ul")
     parser.add_argument("--check", action="store_true",
                         help="exit with 1 when a class misses its target")
     parser.add_argument("--stages", nargs="*", metavar="CLASS:INDEX",
@@ -153,7 +205,7 @@ def main(argv=None):
           f"{'seed':>6} {'layers':>6} {'snr':>5} {'sat':>4} {'pivot':>5}")
     failed = []
     for kind in args.kinds:
-        stats = summary(measure_parallel(kind, args.groups, args.seed))
+        stats = summary(measure_parallel(kind, args.groups, args.seed, direction=args.direction))
         seed, layers, snr_db = stats["worst_group"]
         print(f"{kind:16} {stats['groups']:6d} {100 * stats['pass_fraction']:6.1f}% "
               f"{stats['median_db']:8.1f} {stats['p99_db']:8.1f} {stats['worst_db']:8.1f} "

@@ -74,3 +74,12 @@ def error_db(estimate, reference, axis=None):
     power = np.sum(np.abs(reference) ** 2, axis=axis)
     with np.errstate(divide="ignore"):
         return 10.0 * np.log10(error / power)
+
+
+def precode(h_dl, alpha, power, s):
+    """Float64 RZF antenna samples for layer symbols s (subcarriers x layers).
+
+    The precoder is scaled so that its strongest antenna has row power power.
+    """
+    p, _ = rzf(h_dl, alpha, power)
+    return as_complex(s) @ p.T

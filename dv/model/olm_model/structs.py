@@ -210,6 +210,14 @@ ul_side_row_t = Struct("ul_side_row_t", [
     ("grp", ul_side_group_t),
     ("layer", Array(NUM_LAYER, ul_side_layer_t))])
 
+# downlink sideband row
+dl_side_group_t = Struct("dl_side_group_t", [
+    ("rsvd", 25), ("pivot_flag", 1), ("layers", LAYERS_W), ("group", GROUP_W),
+    ("pivot_mask", NUM_LAYER), ("shift", 6), ("scale", 16)])
+
+dl_side_row_t = Struct("dl_side_row_t", [
+    ("rsvd", WS_ROW_W - dl_side_group_t.width), ("grp", dl_side_group_t)])
+
 # uplink beat from ingress
 ul_tag_t = Struct("ul_tag_t", [
     ("req_ver", ver_t), ("layers", LAYERS_W), ("pair_ok", 1), ("sym_last", 1),
@@ -227,5 +235,5 @@ ALL = {s.name: s for s in [
     ufloat16_t, pfloat16_t, ver_t, ul_ant_user_t, ce_user_t, dl_layer_user_t, layer_side_t,
     ul_layer_user_t, dl_ant_user_t, alloc_entry_t, job_t, gram_cmd_t, gram_rsp_t, inv_cmd_t,
     inv_rsp_t, wform_cmd_t, wform_rsp_t, arow_t, ainv_row_t, commit_hdr_t, commit_row_t,
-    pf_req_t, pf_row_t, pub_t, ul_side_layer_t, ul_side_group_t, ul_side_row_t, ul_tag_t,
-    ul_beat_t, ctrl_t]}
+    pf_req_t, pf_row_t, pub_t, ul_side_layer_t, ul_side_group_t, ul_side_row_t,
+    dl_side_group_t, dl_side_row_t, ul_tag_t, ul_beat_t, ctrl_t]}
