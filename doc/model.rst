@@ -236,6 +236,56 @@ and colocated class with seed 0 (about 30 s on eight cores) and asserts the same
 fails when a target class has more than three groups above -40 dB. The 1,000-group measurement
 above is run by ``make accuracy`` and is not part of ``make test``.
 
+The downlink, measured with ``python -m olm_model.accuracy --direction dl --groups 1000 --check``
+(seed 0), meets the target in the four target classes. No antenna output saturates in any class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - groups within -40 dB
+     - median
+     - worst
+     - worst group
+   * - ``rayleigh``
+     - 99.9%
+     - -70.1 dB
+     - -39.7 dB
+     - 528, 1 layer, 18.2 dB
+   * - ``los``
+     - 99.8%
+     - -70.5 dB
+     - -37.5 dB
+     - 206, 15 layers, 24.5 dB
+   * - ``rayleigh_spread``
+     - 99.8%
+     - -63.4 dB
+     - -38.6 dB
+     - 288, 1 layer, 3.0 dB
+   * - ``los_spread``
+     - 99.9%
+     - -66.8 dB
+     - -38.3 dB
+     - 671, 16 layers, 29.4 dB
+   * - ``colocated``
+     - 98.8%
+     - -55.3 dB
+     - -33.4 dB
+     - 300, 13 layers, 28.7 dB
+   * - ``colocated_spread``
+     - 99.0%
+     - -58.3 dB
+     - -33.6 dB
+     - 257, 2 layers, 18.5 dB
+   * - ``rank_deficient``
+     - 53.9%
+     - -41.3 dB
+     - 0.0 dB
+     - 833, 2 layers, 22.4 dB
+
+``dv/tests/model/test_model_dl.py`` asserts the downlink target on the first 160 groups of each
+target class (about 25 s on eight cores).
+
 Error sources
 -------------
 
