@@ -385,14 +385,14 @@ Special cases
 -------------
 
 A pivot below the threshold is flagged and the job continues. Two users on the same channel give
-one pivot near the regularization. Measured on the Gram model over 6,000 such groups at an SNR
-of 10 dB, with 2 to 16 layers, that pivot is at most 42,383 x 2^-23 of its diagonal entry, so the
-reset threshold of 2^16 flags every one of them, and the margin grows with the SNR. The relative
-pivot of a Rayleigh group stays above 0.59 (4,996,476 x 2^-23 over 1,000 groups of each Rayleigh
-class), far above the threshold. A line-of-sight group is flagged when two of its users are as
-nearly dependent as a duplicated user at 10 dB, which happens in about 6% of the ``los`` class
-(condition numbers from 5 x 10^2). A pivot below 2^-23 of its diagonal entry is clamped to that
-value, so the inverse is large in that direction but finite.
+one pivot near the regularization. At an SNR of 10 dB and with 2 to 16 layers, the bit-accurate
+model flags every one of 6,000 such groups at the reset threshold of 2^16, and the small pivot of
+these groups is at most 42,383 x 2^-23 of its diagonal entry. The margin grows with the SNR. The
+relative pivots of Rayleigh groups stay above 0.59 (4,996,476 x 2^-23 over 1,000 groups of each
+Rayleigh class), far above the threshold. A line-of-sight group is flagged when two of its users
+are as nearly dependent as a duplicated user at 10 dB, which happens in 60 of 1,000 ``los``
+groups (condition numbers from 5 x 10^2). A pivot below 2^-23 of its diagonal entry is clamped to
+that value, so the inverse is large in that direction but finite.
 
 An input that is not positive semi-definite (a negative or zero diagonal, for example) is still
 processed by the rules above and gives defined output bits. The exponent limits ``E_MIN`` and

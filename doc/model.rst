@@ -40,6 +40,8 @@ Modules
    * - ``chain``
      - ``weights_for_group(h_re, h_im, layers, nvar, pivot_thr, pivot_skip, group)`` chains
        ``gram``, ``invert`` and ``wform`` and returns every intermediate result
+   * - ``dl``
+     - the downlink weight formation, its chain and the precoding, listed below
    * - ``reference``
      - float64 MMSE weights, unbiasing gains and post-detection noise variance, the RZF precoder
        and the error-vector measure
@@ -53,10 +55,11 @@ Struct fields are given in declaration order, so the first field is the most sig
 reads ``olm_pkg`` and fails when a field list differs from the package in name or width. Signed
 fields (``bexp``, ``rexp``) are returned unsigned by ``unpack`` and read with ``to_signed``.
 
-The downlink chain follows the Gram engine and weight formation documents, sections Arithmetic
-and Downlink arithmetic. ``gram(..., direction="dl")`` forms ``S S^H + alpha I`` of the
-layers x antennas channel ``S`` whose row ``k`` is stored as column ``k``, with the uplink rounding
-rules.
+The downlink model follows the Gram engine and weight formation documents, sections Arithmetic
+and Downlink arithmetic, and the precoding formula of the microarchitecture document, section
+Downlink path. ``gram(..., direction="dl")`` forms ``S S^H + alpha I`` of the layers x antennas
+channel ``S``, whose row ``k`` is given as column ``k`` of ``h_re`` and ``h_im``. The ``pivot_thr``
+argument of both chains defaults to the reset value of ``PIVOT.THR``.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +69,8 @@ rules.
    * - ``dl_weights_for_group(h_re, h_im, layers, dl_reg, dl_power, pivot_thr, pivot_skip, group)``
      - the Gram, inversion and downlink weight results and the 17 stored rows, as
        ``weights_for_group``
-   * - ``dl_wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, bexp, dl_power, group, pivot_flag, pivot_mask)``
+   * - ``dl_wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, bexp, dl_power, group,
+       pivot_flag, pivot_mask)``
      - ``DlWeights`` with the 16-bit precoder rows, group exponent, ``Pmax``, scale, shift and rows
    * - ``precode(s_re, s_im, rows)``
      - the 64 antenna samples and their saturation for n x 16 layer symbols
@@ -128,7 +132,7 @@ Accuracy measure
 ----------------
 
 A group is measured on 48 subcarriers. The model detects them with the weight rows of
-``weights_for_group`` at the reset values of the ``PIVOT`` register (threshold 0, no skip). The
+``weights_for_group`` at the reset values of the ``PIVOT`` register (threshold 2^16, no skip). The
 reference is the float64 unbiased MMSE estimate computed from the same 16-bit channel estimate,
 the decoded ``ul_nvar`` and the same 16-bit antenna samples. For each layer ``k`` below the group's
 layer count, the error of the layer is
@@ -175,12 +179,14 @@ output. The worst group is given by its seed, layer count and SNR.
      - worst
      - worst group
      - groups with saturated outputs
+     - groups with a pivot flag
    * - ``rayleigh``
      - 100.0%
      - -67.4 dB
      - -66.5 dB
      - -65.9 dB
      - 477, 14 layers, 4.1 dB
+     - 0
      - 0
    * - ``los``
      - 99.9%
@@ -189,12 +195,14 @@ output. The worst group is given by its seed, layer count and SNR.
      - -22.9 dB
      - 206, 15 layers, 24.5 dB
      - 0
+     - 60
    * - ``rayleigh_spread``
      - 100.0%
      - -67.4 dB
      - -66.4 dB
      - -66.0 dB
      - 530, 3 layers, 28.0 dB
+     - 0
      - 0
    * - ``los_spread``
      - 99.0%
@@ -203,6 +211,7 @@ output. The worst group is given by its seed, layer count and SNR.
      - -20.1 dB
      - 94, 15 layers, 24.6 dB
      - 0
+     - 37
    * - ``colocated``
      - 98.8%
      - -67.2 dB
@@ -210,6 +219,7 @@ output. The worst group is given by its seed, layer count and SNR.
      - -28.6 dB
      - 108, 13 layers, 29.5 dB
      - 0
+     - 468
    * - ``colocated_spread``
      - 96.5%
      - -66.2 dB
@@ -217,6 +227,7 @@ output. The worst group is given by its seed, layer count and SNR.
      - -13.0 dB
      - 729, 10 layers, 24.6 dB
      - 0
+     - 195
    * - ``rank_deficient``
      - 93.9%
      - -66.9 dB
@@ -224,6 +235,7 @@ output. The worst group is given by its seed, layer count and SNR.
      - -28.5 dB
      - 684, 13 layers, 28.6 dB
      - 0
+     - 740
 
 The four target classes meet the target. The requirements ask that the inversion survive nearly
 colocated users, and they set no accuracy figure for them, so for ``colocated`` and
@@ -382,9 +394,9 @@ Model tests
    * - ``test_model_inv.py``
      - every reciprocal and reciprocal square root operand against the stated error bound,
        normalization against a search over exponents, the fused multiply-add against its window
-       definition with fractions, A^-1 against the float64 inverse within a
-       bound scaled by the condition number, reciprocal-only diagonal inverses, pivot flags,
-       clamping and masking, non-positive inputs
+       definition with fractions, A^-1 against the float64 inverse within a bound scaled by the
+       condition number, reciprocal-only diagonal inverses, pivot flags, clamping and masking, the
+       reset threshold against ``olm_pkg`` and on duplicated users, non-positive inputs
    * - ``test_model_wform.py``
      - weights, gains and noise variances against float64 MMSE, the row quantization rule
        element by element, exact weight sums, sideband bit positions, pivot fields and the skip
@@ -395,6 +407,10 @@ Model tests
    * - ``test_reference.py``, ``test_channels.py``
      - the float64 reference (unbiasedness and noise variance by simulation, RZF) and the
        generators (seeding, ranges, SNR, power spread, corner classes, beat layout)
+   * - ``test_model_dl.py``
+     - the downlink precoder against float64 RZF, the power scale against ``DL_POWER``, precoding
+       against the formula evaluated with Python integers, sideband bit positions, zero layers, the
+       conjugated row, the downlink Gram, and the downlink accuracy target on 160 groups per class
    * - ``test_accuracy.py``
      - the accuracy target for the four target classes and no saturation in the colocated classes,
        320 groups each

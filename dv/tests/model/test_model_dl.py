@@ -97,3 +97,13 @@ def test_dl_accuracy_target(kind):
     print(f"{kind}: {100 * stats['pass_fraction']:.1f}% of {stats['groups']} groups within "
           f"-40 dB, worst {stats['worst_db']:.1f} dB {misses}")
     assert stats["pass_fraction"] >= accuracy.TARGET_FRACTION, misses
+
+
+@pytest.mark.parametrize("kind", channels.COLOCATED_KINDS)
+def test_dl_accuracy_colocated(kind):
+    results = accuracy.measure_parallel(kind, accuracy.DL_GROUPS_CI, direction="dl")
+    stats = accuracy.summary(results)
+    print(f"{kind}: {100 * stats['pass_fraction']:.1f}% of {stats['groups']} groups within "
+          f"-40 dB, worst {stats['worst_db']:.1f} dB")
+    assert all(np.isfinite(r.error_db) for r in results)
+    assert stats["saturated_groups"] == 0
