@@ -393,7 +393,7 @@ Model tests
        mantissa, ties and zero layers
    * - ``test_model_inv.py``
      - every reciprocal and reciprocal square root operand against the stated error bound,
-       normalization against a search over exponents, the fused multiply-add against its window
+       normalization against a search over exponents and against the shifter form, the fused multiply-add against its window
        definition with fractions, A^-1 against the float64 inverse within a bound scaled by the
        condition number, reciprocal-only diagonal inverses, pivot flags, clamping and masking, the
        reset threshold against ``olm_pkg`` and on duplicated users, non-positive inputs

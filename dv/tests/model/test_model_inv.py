@@ -100,6 +100,37 @@ def test_normalize_definition():
             assert (twice[0], twice[1]) == (2 * once[0], 2 * once[1])
 
 
+def _normalize_by_shifter(re, im, exp):
+    # the hardware form: one shift to e - 1, two adders and the all-ones carry test
+    if re == 0 and im == 0:
+        return inv.ZERO
+    length = max((v if v >= 0 else ~v).bit_length() for v in (re, im))
+    e = max(exp + length - 23, inv.E_MIN)
+    if e > inv.E_MAX:
+        return None
+    v = [x >> (e - 1 - exp) if e - 1 >= exp else x << (exp - e + 1) for x in (re, im)]
+    if (1 << 24) - 1 in v:
+        return (v[0] + 2) >> 2, (v[1] + 2) >> 2, e + 1
+    return (v[0] + 1) >> 1, (v[1] + 1) >> 1, e
+
+
+def test_normalize_shifter_form():
+    rng = np.random.default_rng(5)
+    cases = [(2 ** 24 - 1, 5, 0), (2 ** 25 - 1, -(2 ** 25), 0), (-(2 ** 24) - 1, 2 ** 24 - 1, 3)]
+    for _ in range(3000):
+        bits = int(rng.integers(1, 60))
+        value = int(rng.integers(0, 2 ** bits))
+        if rng.random() < 0.3:
+            value |= (1 << bits) - (1 << max(bits - 26, 0))
+        other = int(rng.integers(-(2 ** bits), 2 ** bits))
+        sign = 1 if rng.random() < 0.5 else -1
+        cases.append((sign * value, other, int(rng.integers(-160, 60))))
+    for re, im, exp in cases:
+        expected = inv.normalize(re, im, exp)
+        if expected[2] < inv.E_MAX:
+            assert _normalize_by_shifter(re, im, exp) == expected, (re, im, exp)
+
+
 def _fused_by_definition(a, c, b):
     # F(a, c, b) with Fractions: 76-bit window below the larger magnitude bound, then N
     if (c[0], c[1]) == (0, 0) or (b[0], b[1]) == (0, 0):
