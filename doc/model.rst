@@ -393,10 +393,11 @@ Model tests
        mantissa, ties and zero layers
    * - ``test_model_inv.py``
      - every reciprocal and reciprocal square root operand against the stated error bound,
-       normalization against a search over exponents and against the shifter form, the fused multiply-add against its window
-       definition with fractions, A^-1 against the float64 inverse within a bound scaled by the
-       condition number, reciprocal-only diagonal inverses, pivot flags, clamping and masking, the
-       reset threshold against ``olm_pkg`` and on duplicated users, non-positive inputs
+       normalization against a search over exponents and against the shifter form, the fused
+       multiply-add against its window definition with fractions, A^-1 against the float64 inverse
+       within a bound scaled by the condition number, reciprocal-only diagonal inverses, pivot
+       flags, clamping and masking, the reset threshold against ``olm_pkg`` and on duplicated users,
+       non-positive inputs
    * - ``test_model_wform.py``
      - weights, gains and noise variances against float64 MMSE, the row quantization rule
        element by element, exact weight sums, sideband bit positions, pivot fields and the skip
