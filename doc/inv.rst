@@ -37,7 +37,7 @@ Ports
    * - ``pivot_thr``
      - in
      - 24
-     - pivot threshold from the control register, static while jobs run
+     - pivot flag threshold from the control register (``PIVOT.THR``), static while jobs run
    * - ``cmd_valid``, ``cmd_ready``, ``cmd``
      - in, out, in
      - ``inv_cmd_t``
@@ -111,13 +111,24 @@ Complex floating-point format
    ``(m_re + j m_im) * 2^e``. In hardware the exponent is a 9-bit signed field.
 
 Normalization ``N(x)``
-   ``N`` maps an exact complex value ``x`` to the format above. If ``x`` is zero the result is
-   ``(0, 0, E_MIN)``. Otherwise let ``e*`` be the smallest integer for which
-   ``floor(Re x / 2^e*)`` and ``floor(Im x / 2^e*)`` both lie in -2^23 to 2^23 - 1, and let
-   ``e = max(e*, E_MIN)``. If ``e <= E_MAX`` the mantissas are ``floor(Re x / 2^e)`` and
-   ``floor(Im x / 2^e)``. If ``e > E_MAX`` the exponent is ``E_MAX`` and each mantissa is
-   ``floor(. / 2^E_MAX)`` clamped to -2^23 to 2^23 - 1. Rounding is therefore always floor
-   (towards minus infinity), and ``N`` leaves a value that is already normalized unchanged.
+   ``N`` maps an exact complex value ``x`` to the format above, rounding to nearest with ties
+   towards plus infinity (round half up). If ``x`` is zero the result is ``(0, 0, E_MIN)``.
+   Otherwise the exponent is taken from the unrounded value. Let ``e*`` be the smallest integer
+   for which ``floor(Re x / 2^e*)`` and ``floor(Im x / 2^e*)`` both lie in -2^23 to 2^23 - 1, and
+   let ``e = max(e*, E_MIN)``. The mantissas are ``floor(Re x / 2^e + 1/2)`` and
+   ``floor(Im x / 2^e + 1/2)``. If either of them is 2^23, which is the only overflow the rounding
+   can cause, ``e`` is increased by one and both mantissas are rounded again from ``x`` at the new
+   exponent. If ``e > E_MAX`` the exponent is ``E_MAX`` and each mantissa is
+   ``floor(. / 2^E_MAX + 1/2)`` clamped to -2^23 to 2^23 - 1. A result can hold a mantissa of
+   -2^22 at an exponent one above the smallest that would hold its value (``x = -2^22 - 1/4``,
+   for example, gives ``(-2^22, 0, 0)``). It is a valid value, and ``N`` of it returns
+   ``(-2^23, 0, -1)``.
+
+   Both roundings come from one shifter output that keeps a single bit below the mantissa. With
+   ``v = floor(x / 2^(e - 1))`` for each part (25 bits), the mantissa is ``(v + 1) >> 1`` at ``e``
+   and ``(v + 2) >> 2`` at ``e + 1``, both exact, and the carry occurs exactly when a part has
+   ``v = 2^24 - 1``. No second shift is needed. The second rounding must not be taken from the
+   first result, because rounding twice gives different bits when the first result ends in a half.
 
 Fused multiply-add ``F(a, c, b)``
    ``F`` forms ``a + c * b`` for three values of the format above with one normalization. The
@@ -130,7 +141,9 @@ Fused multiply-add ``F(a, c, b)``
    before the exact sum. When ``a``, ``c`` and ``b`` are each zero or have a mantissa of magnitude
    at least 2^22, and the result is not clamped at ``E_MAX``, the window never changes the
    result, which is then ``N`` of the exact ``a + c * b``. The window rule above is nevertheless
-   the definition, and it gives different bits when an exponent reaches ``E_MAX``.
+   the definition, and it gives different bits when an exponent reaches ``E_MAX``. The statement
+   holds for the rounding of ``N`` because the discarded bits lie at least one bit below the
+   rounding position whenever the operands have full mantissas.
 
 Reciprocal format
    A reciprocal ``r`` is a pair ``(g, q)`` with an unsigned mantissa ``g`` in 2^23 to 2^24 - 1 and
@@ -144,12 +157,17 @@ Input
 Pivot
    Pivot ``j`` (0 to 15) is taken when row ``j`` is final, that is from the loaded matrix for
    ``j = 0`` and after elimination step ``j - 1`` otherwise. Its value is ``p_j = m_re * 2^e`` of
-   ``S[j][j]`` (the imaginary part is ignored). With ``thr = max(pivot_thr, 1)`` and
-   ``c_j = max(a_re[j][j], 1)`` (the input diagonal mantissa), the threshold is
-   ``t_j = thr * c_j * 2^-46``, so a pivot is compared with ``pivot_thr * 2^-23`` times the
-   diagonal entry ``Ã[j][j]``. If ``p_j < t_j`` (exact comparison, which includes zero and
-   negative pivots) bit ``j`` of the pivot flags is set and ``d_j = t_j``. Otherwise
-   ``d_j = p_j``. A zero ``pivot_thr`` therefore acts as 1.
+   ``S[j][j]`` (the imaginary part is ignored). Let ``c_j = max(a_re[j][j], 1)`` be the input
+   diagonal mantissa and ``thr = max(pivot_thr, 1)``. The flag threshold is
+   ``t_j = thr * c_j * 2^-46`` and the clamp floor is ``u_j = c_j * 2^-46``. If ``p_j < t_j``
+   (exact comparison, which includes zero and negative pivots) bit ``j`` of the pivot flags is
+   set. If ``p_j < u_j`` the pivot is clamped, ``d_j = u_j``, and otherwise ``d_j = p_j``.
+
+   ``pivot_thr`` is thus an unsigned 24-bit fraction of the diagonal in units of 2^-23. A pivot
+   is flagged when it is below ``pivot_thr * 2^-23`` times the input diagonal entry ``Ã[j][j]``,
+   and clamped only below 2^-23 times that entry, whatever the threshold. The threshold therefore
+   changes the flags and never the output mantissas. The reset value of ``PIVOT.THR`` is
+   2^16 (``olm_pkg::PIVOT_THR_RESET``), a pivot of 2^-7 of its diagonal entry.
 
 Reciprocal of a pivot
    ``d_j`` is positive. Let ``k`` be the integer with ``2^23 <= floor(d_j / 2^k) < 2^24`` and
@@ -366,10 +384,15 @@ the measured 569 to 572 cycles.
 Special cases
 -------------
 
-A pivot below the threshold is flagged, clamped to the threshold and the job continues. Two users
-on the same channel with little regularization give one pivot near zero. When it is below the
-threshold it is replaced by the threshold, so the inverse is large in that direction but finite,
-and the flag travels with the group's weights.
+A pivot below the threshold is flagged and the job continues. Two users on the same channel give
+one pivot near the regularization. At an SNR of 10 dB and with 2 to 16 layers, the bit-accurate
+model flags every one of 6,000 such groups at the reset threshold of 2^16, and the small pivot of
+these groups is at most 42,383 x 2^-23 of its diagonal entry. The margin grows with the SNR. The
+relative pivots of Rayleigh groups stay above 0.59 (4,996,476 x 2^-23 over 1,000 groups of each
+Rayleigh class), far above the threshold. A line-of-sight group is flagged when two of its users
+are as nearly dependent as a duplicated user at 10 dB, which happens in 60 of 1,000 ``los``
+groups (condition numbers from 5 x 10^2). A pivot below 2^-23 of its diagonal entry is clamped to
+that value, so the inverse is large in that direction but finite.
 
 An input that is not positive semi-definite (a negative or zero diagonal, for example) is still
 processed by the rules above and gives defined output bits. The exponent limits ``E_MIN`` and
