@@ -375,8 +375,9 @@ Unit testbench
 
 The testbench in ``dv/tests/dlapply`` drives the unit through a harness that sets the layer count
 of the configuration, and runs every case on the full array and on an array of 4 layers. Expected
-beats come from a NumPy evaluation of the formula above on the test's own weights, and the store
-is a model with the timing of the weight store document. Every output beat is compared bit for
+beats come from ``dl.precode`` of the reference model on the test's own weight rows, which the
+testbench also checks against a direct NumPy evaluation of the formula above. The store is a model
+with the timing of the weight store document. Every output beat is compared bit for
 bit. In the cases that keep ``tready`` high the latency of every beat is checked against 17 cycles
 (16 with 4 layers).
 
@@ -407,6 +408,9 @@ bit. In the cases that keep ``tready`` high the latency of every beat is checked
    * - ``resets_in_traffic``
      - a system reset in traffic, a beat in the first cycle after it, a datapath reset while a
        half-0 beat is offered
+   * - ``model_weights``
+     - weights from the model's downlink chain for Rayleigh and line-of-sight channels, QPSK and
+       16QAM layer symbols
    * - ``random_traffic``
      - random publications, layer counts, gaps, store timing and ``tready`` over 10 PRBs (a
        partial last group), each beat checked against the version it carries, one outcome per

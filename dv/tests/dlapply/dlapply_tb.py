@@ -1,5 +1,5 @@
-"""olm_dlapply unit tests. Expected antenna beats come from a NumPy evaluation of the precoding
-formula on the test's own weights, not from the reference model."""
+"""olm_dlapply unit tests. Expected antenna beats come from the reference model's precode on the
+test's own weight rows, checked against a direct NumPy evaluation of the formula."""
 
 import os
 import random
@@ -9,6 +9,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
+from olm_model import accuracy, channels, dl
 
 NUM_LAYER = int(os.environ.get("DLAPPLY_LAYERS", "16"))
 NUM_ANT = 64
@@ -116,18 +117,49 @@ class Weights:
         rows.append(side)
         return rows
 
+    @classmethod
+    def from_model(cls, group, rows):
+        """Weights from the 17 rows of the model's downlink weight formation."""
+        self = cls.__new__(cls)
+        p_re, p_im, side = dl.unpack_rows(rows)
+        assert not p_re[NUM_LAYER:].any() and not p_im[NUM_LAYER:].any(), "too many layers"
+        self.group = group
+        self.layers = side["grp"]["layers"]
+        self.pivot = side["grp"]["pivot_flag"]
+        self.p_re = p_re[:NUM_LAYER].T.copy()
+        self.p_im = p_im[:NUM_LAYER].T.copy()
+        self.scale = side["grp"]["scale"]
+        self.shift = side["grp"]["shift"]
+        return self
+
+    def model_rows(self):
+        """The 17 rows of the full-size store, with zero rows above NUM_LAYER."""
+        rows = self.rows()
+        return rows[:NUM_LAYER] + [0] * (FULL_ROWS - ROWS) + [rows[NUM_LAYER]]
+
     def precode(self, s_re, s_im):
-        """x_a = sat16((acc_a * scale + 2^(shift-1)) >> shift), acc_a = sum_k P[a][k] s_k."""
-        acc_re = self.p_re @ s_re - self.p_im @ s_im
-        acc_im = self.p_re @ s_im + self.p_im @ s_re
-        out = []
+        """Antennas for the layers s_k, k below NUM_LAYER, from the model's precode."""
+        lanes_re = np.zeros(BEAT_LAYERS, dtype=np.int64)
+        lanes_im = np.zeros(BEAT_LAYERS, dtype=np.int64)
+        lanes_re[:NUM_LAYER] = s_re[:NUM_LAYER]
+        lanes_im[:NUM_LAYER] = s_im[:NUM_LAYER]
+        x_re, x_im, sat = dl.precode(lanes_re, lanes_im, self.model_rows())
+
+        # direct evaluation of x_a = sat16((acc_a * scale + 2^(shift-1)) >> shift)
+        acc_re = self.p_re @ lanes_re[:NUM_LAYER] - self.p_im @ lanes_im[:NUM_LAYER]
+        acc_im = self.p_re @ lanes_im[:NUM_LAYER] + self.p_im @ lanes_re[:NUM_LAYER]
+        direct = []
         for acc in (acc_re, acc_im):
             value = acc * self.scale
             if self.shift:
                 value = (value + (1 << (self.shift - 1))) >> self.shift
-            out.append(value)
-        sat = (out[0] > 32767) | (out[0] < -32768) | (out[1] > 32767) | (out[1] < -32768)
-        return np.clip(out[0], -32768, 32767), np.clip(out[1], -32768, 32767), sat
+            direct.append(value)
+        direct_sat = ((direct[0] > 32767) | (direct[0] < -32768) | (direct[1] > 32767)
+                      | (direct[1] < -32768))
+        assert (np.array_equal(x_re[0], np.clip(direct[0], -32768, 32767))
+                and np.array_equal(x_im[0], np.clip(direct[1], -32768, 32767))
+                and np.array_equal(sat[0], direct_sat)), "model precode differs from the formula"
+        return x_re[0], x_im[0], sat[0]
 
 
 class Store:
@@ -223,6 +255,7 @@ class Bench:
         self.latencies = []
         self.half0_latencies = []
         self.on_group_start = None
+        self.layer_source = None
 
     def weights(self, group, layers, **kwargs):
         return Weights(self.np_rng, group, layers, **kwargs)
@@ -296,8 +329,11 @@ class Bench:
 
     async def beat(self, slot, symbol, subc, layers, first, last, gap):
         dut = self.dut
-        s_re = sample(self.np_rng, BEAT_LAYERS)
-        s_im = sample(self.np_rng, BEAT_LAYERS)
+        if self.layer_source:
+            s_re, s_im = self.layer_source(subc)
+        else:
+            s_re = sample(self.np_rng, BEAT_LAYERS)
+            s_im = sample(self.np_rng, BEAT_LAYERS)
         tag = {"layers": layers, "sym_last": int(last), "grp_first": int(first),
                "group": subc // SC_PER_GROUP, "subc": subc, "symbol": symbol, "slot": slot}
         dut.dl_valid.value = 1
@@ -741,3 +777,38 @@ async def random_traffic(dut):
     assert used and missing and kinds.count("zero"), kinds
     dut._log.info("%d occurrences used weights, %d missing, %d zero layers, %d publications",
                   used, missing, kinds.count("zero"), len(tb.store.history))
+
+
+@cocotb.test()
+async def model_weights(dut):
+    """Weights of the model's downlink chain for Rayleigh and line-of-sight channels, with QPSK and
+    16QAM layer symbols, give the model's antennas bit for bit."""
+    tb = Bench(dut, n_prb=12, seed=41)
+    await tb.start()
+    counts = [NUM_LAYER, max(NUM_LAYER // 3, 1), 1]
+    kinds = ["rayleigh", "los", "rayleigh"]
+    groups = [channels.make_group(kind, layers, 100 + g)
+              for g, (kind, layers) in enumerate(zip(kinds, counts))]
+    weights = {}
+    for g, group in enumerate(groups):
+        result = dl.dl_weights_for_group(group.h_re, group.h_im, group.layers, group.nvar,
+                                         accuracy.DL_POWER_RESET, group=g)
+        weights[g] = Weights.from_model(g, result["rows"])
+    await publish_all(tb, weights)
+    await tb.drain(30)
+
+    for symbol, modulation in enumerate(["qpsk", "16qam"]):
+        symbols = [accuracy.layer_symbols(group, SC_PER_GROUP, modulation) for group in groups]
+
+        def source(subc, symbols=symbols):
+            s_re, s_im = symbols[subc // SC_PER_GROUP]
+            return s_re[subc % SC_PER_GROUP], s_im[subc % SC_PER_GROUP]
+
+        tb.layer_source = source
+        await tb.symbol(10, symbol, counts, ["use"] * 3, weights)
+    tb.layer_source = None
+    await tb.drain(60)
+    tb.check()
+    tb.check_latency()
+    assert any(data for data, _, _ in tb.expected), "every antenna is zero"
+    dut._log.info("scale and shift per group %s", [(w.scale, w.shift) for w in weights.values()])
