@@ -129,7 +129,7 @@ The latency from the layer beat on ``dl_beat`` to its half-1 beat on ``m_dl_ant`
 cycles when ``m_dl_ant_tready`` is high, and half 0 is offered in the cycle before. Words are
 written at most once every two cycles and each leaves in two cycles with ``tready`` high, so every
 word finds the FIFO empty apart from the half-1 beat of the word before. The figure holds for
-``CFG_DEFAULT``; a build with four layers has one tree stage less. The 48-cycle target counts from
+``CFG_DEFAULT``. A build with four layers has one tree stage less. The 48-cycle target counts from
 the ``s_dl_layer`` handshake and so also covers the ingress delay.
 
 Precoding arithmetic
