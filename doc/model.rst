@@ -295,8 +295,14 @@ The downlink, measured with ``python -m olm_model.accuracy --direction dl --grou
      - 0.0 dB
      - 833, 2 layers, 22.4 dB
 
+The downlink errors of the colocated and rank-deficient classes come from the group exponent.
+It is taken from the bound ``|P[a][k]|^2 <= [A^-1]_kk``, which is loose by about
+``|h|^2 / alpha`` when two users are nearly dependent, so the 16-bit weights keep few significant
+bits. A trial model that took the exponent from the largest exact precoder sum instead gave
+100.0% in ``los``, ``colocated`` and ``colocated_spread`` and 99.3% in ``rank_deficient``.
+
 ``dv/tests/model/test_model_dl.py`` asserts the downlink target on the first 160 groups of each
-target class (about 25 s on eight cores).
+target class and no saturation in the colocated classes (about 35 s on eight cores).
 
 Error sources
 -------------
