@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all venv lint test elab mutants formal model synth pnr clean
+.PHONY: all venv lint test elab mutants formal model accuracy synth pnr clean
 
 all: lint test elab
 
@@ -26,6 +26,10 @@ elab:
 
 mutants: venv
 	$(PY) scripts/mutants.py run
+
+accuracy: venv
+	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --groups 1000 --check
+	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --direction dl --groups 1000 --check
 
 formal:
 	set -e; for f in formal/*/*.sby; do sby -f $$f; done
