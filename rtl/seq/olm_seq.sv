@@ -213,57 +213,47 @@ module olm_seq
   endfunction
 
   // gram lane
-  logic  [PW-1:0] gram_fetch_ptr;
-  logic  [PW-1:0] gram_sent_ptr;
-  logic           gram_stage_valid;
-  need_t          gram_stage_need;
-  unit_e          gram_stage_unit;
-  logic           gram_fetch;
-  logic           gram_go;
-  logic           gram_sent;
+  logic   [PW-1:0] gram_fetch_ptr;
+  logic   [PW-1:0] gram_sent_ptr;
+  logic            gram_stage_valid;
+  need_t           gram_stage_need;
+  unit_e           gram_stage_unit;
+  wf_op_e          gram_stage_op;
+  logic            gram_go;
+  logic            gram_sent;
 
   assign rom_dir[0] = slot_job[d_hslot[gram_fetch_ptr[IW-1:0]]].dir;
-  assign rom_pc[0] = PC_GRAM;
+  assign rom_pc[0]  = PC_GRAM;
+  assign gram_sent  = gram_cmd_valid && gram_cmd_ready;
+  assign gram_idle  = (gram_sent_ptr == tail);
 
-  assign gram_sent = gram_cmd_valid && gram_cmd_ready;
-  assign gram_go = gram_stage_valid && (!gram_cmd_valid || gram_cmd_ready) && operands_ready(
-      gram_stage_need, gram_stage_idx, gram_done, inv_done, form_done, head_idx
+  olm_seq_lane #(
+      .CFG(CFG)
+  ) u_gram_lane (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .limit      (tail),
+      .fetch_ptr  (gram_fetch_ptr),
+      .word       (rom_word[0]),
+      .gram_done  (gram_done),
+      .inv_done   (inv_done),
+      .form_done  (form_done),
+      .head_idx   (head_idx),
+      .allow      (1'b1),
+      .claim      (1'b0),
+      .cmd_valid  (gram_cmd_valid),
+      .cmd_ready  (gram_cmd_ready),
+      .sent       (gram_sent),
+      .go         (gram_go),
+      .sent_ptr   (gram_sent_ptr),
+      .stage_valid(gram_stage_valid),
+      .stage_idx  (gram_stage_idx),
+      .stage_need (gram_stage_need),
+      .stage_unit (gram_stage_unit),
+      .stage_op   (gram_stage_op)
   );
-  assign gram_fetch = (gram_fetch_ptr != tail) && (!gram_stage_valid || gram_go);
-  assign gram_idle = (gram_sent_ptr == tail);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gram_fetch_ptr   <= '0;
-      gram_sent_ptr    <= '0;
-      gram_stage_valid <= 1'b0;
-      gram_cmd_valid   <= 1'b0;
-    end else begin
-      if (gram_fetch) begin
-        gram_fetch_ptr <= gram_fetch_ptr + 1'b1;
-      end
-      if (gram_sent) begin
-        gram_sent_ptr <= gram_sent_ptr + 1'b1;
-      end
-      if (gram_fetch) begin
-        gram_stage_valid <= 1'b1;
-      end else if (gram_go) begin
-        gram_stage_valid <= 1'b0;
-      end
-      if (gram_go) begin
-        gram_cmd_valid <= 1'b1;
-      end else if (gram_sent) begin
-        gram_cmd_valid <= 1'b0;
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
-    if (gram_fetch) begin
-      gram_stage_idx  <= gram_fetch_ptr[IW-1:0];
-      gram_stage_need <= rom_word[0].need;
-      gram_stage_unit <= rom_word[0].unit;
-    end
     if (gram_go) begin
       gram_cmd         <= '0;
       gram_cmd.rob     <= JOB_W'(gram_stage_idx);
@@ -275,56 +265,46 @@ module olm_seq
   end
 
   // inv lane
-  logic  [PW-1:0] inv_fetch_ptr;
-  logic  [PW-1:0] inv_sent_ptr;
-  logic           inv_stage_valid;
-  need_t          inv_stage_need;
-  unit_e          inv_stage_unit;
-  logic           inv_fetch;
-  logic           inv_go;
-  logic           inv_sent;
+  logic   [PW-1:0] inv_fetch_ptr;
+  logic   [PW-1:0] inv_sent_ptr;
+  logic            inv_stage_valid;
+  need_t           inv_stage_need;
+  unit_e           inv_stage_unit;
+  wf_op_e          inv_stage_op;
+  logic            inv_go;
+  logic            inv_sent;
 
   assign rom_dir[1] = slot_job[d_hslot[inv_fetch_ptr[IW-1:0]]].dir;
-  assign rom_pc[1] = PC_INV;
+  assign rom_pc[1]  = PC_INV;
+  assign inv_sent   = inv_cmd_valid && inv_cmd_ready;
 
-  assign inv_sent = inv_cmd_valid && inv_cmd_ready;
-  assign inv_go = inv_stage_valid && (!inv_cmd_valid || inv_cmd_ready) && operands_ready(
-      inv_stage_need, inv_stage_idx, gram_done, inv_done, form_done, head_idx
+  olm_seq_lane #(
+      .CFG(CFG)
+  ) u_inv_lane (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .limit      (gram_sent_ptr),
+      .fetch_ptr  (inv_fetch_ptr),
+      .word       (rom_word[1]),
+      .gram_done  (gram_done),
+      .inv_done   (inv_done),
+      .form_done  (form_done),
+      .head_idx   (head_idx),
+      .allow      (1'b1),
+      .claim      (1'b0),
+      .cmd_valid  (inv_cmd_valid),
+      .cmd_ready  (inv_cmd_ready),
+      .sent       (inv_sent),
+      .go         (inv_go),
+      .sent_ptr   (inv_sent_ptr),
+      .stage_valid(inv_stage_valid),
+      .stage_idx  (inv_stage_idx),
+      .stage_need (inv_stage_need),
+      .stage_unit (inv_stage_unit),
+      .stage_op   (inv_stage_op)
   );
-  assign inv_fetch = (inv_fetch_ptr != gram_sent_ptr) && (!inv_stage_valid || inv_go);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inv_fetch_ptr   <= '0;
-      inv_sent_ptr    <= '0;
-      inv_stage_valid <= 1'b0;
-      inv_cmd_valid   <= 1'b0;
-    end else begin
-      if (inv_fetch) begin
-        inv_fetch_ptr <= inv_fetch_ptr + 1'b1;
-      end
-      if (inv_sent) begin
-        inv_sent_ptr <= inv_sent_ptr + 1'b1;
-      end
-      if (inv_fetch) begin
-        inv_stage_valid <= 1'b1;
-      end else if (inv_go) begin
-        inv_stage_valid <= 1'b0;
-      end
-      if (inv_go) begin
-        inv_cmd_valid <= 1'b1;
-      end else if (inv_sent) begin
-        inv_cmd_valid <= 1'b0;
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
-    if (inv_fetch) begin
-      inv_stage_idx  <= inv_fetch_ptr[IW-1:0];
-      inv_stage_need <= rom_word[1].need;
-      inv_stage_unit <= rom_word[1].unit;
-    end
     if (inv_go) begin
       inv_cmd        <= '0;
       inv_cmd.rob    <= JOB_W'(inv_stage_idx);
@@ -340,8 +320,9 @@ module olm_seq
   need_t           form_stage_need;
   unit_e           form_stage_unit;
   wf_op_e          form_stage_op;
-  logic            form_fetch;
   logic            form_go;
+  logic            form_room;
+  logic            form_sent;
   logic            wf_sent;
   logic            wf_load;
   logic   [BW-1:0] forms_out;
@@ -356,46 +337,40 @@ module olm_seq
   // port can never block the commit that frees a result buffer
   assign wf_sent = wf_cmd_valid && wf_cmd_ready;
   assign wf_load = !wf_cmd_valid || wf_cmd_ready;
-  assign form_go    = form_stage_valid && wf_load && !end_go && (forms_out < BW'(WF_FORM_DEPTH)) &&
-      operands_ready(
-      form_stage_need, form_stage_idx, gram_done, inv_done, form_done, head_idx
+  assign form_sent = wf_sent && (wf_cmd.op == WF_FORM);
+  assign form_room = (forms_out < BW'(WF_FORM_DEPTH));
+
+  olm_seq_lane #(
+      .CFG(CFG)
+  ) u_form_lane (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .limit      (inv_sent_ptr),
+      .fetch_ptr  (form_fetch_ptr),
+      .word       (rom_word[2]),
+      .gram_done  (gram_done),
+      .inv_done   (inv_done),
+      .form_done  (form_done),
+      .head_idx   (head_idx),
+      .allow      (form_room),
+      .claim      (end_go),
+      .cmd_valid  (wf_cmd_valid),
+      .cmd_ready  (wf_cmd_ready),
+      .sent       (form_sent),
+      .go         (form_go),
+      .sent_ptr   (form_sent_ptr),
+      .stage_valid(form_stage_valid),
+      .stage_idx  (form_stage_idx),
+      .stage_need (form_stage_need),
+      .stage_unit (form_stage_unit),
+      .stage_op   (form_stage_op)
   );
-  assign form_fetch = (form_fetch_ptr != inv_sent_ptr) && (!form_stage_valid || form_go);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      form_fetch_ptr   <= '0;
-      form_sent_ptr    <= '0;
-      form_stage_valid <= 1'b0;
-      wf_cmd_valid     <= 1'b0;
-      forms_out        <= '0;
+      forms_out <= '0;
     end else begin
-      if (form_fetch) begin
-        form_fetch_ptr <= form_fetch_ptr + 1'b1;
-      end
-      if (wf_sent && (wf_cmd.op == WF_FORM)) begin
-        form_sent_ptr <= form_sent_ptr + 1'b1;
-      end
-      if (form_fetch) begin
-        form_stage_valid <= 1'b1;
-      end else if (form_go) begin
-        form_stage_valid <= 1'b0;
-      end
-      if (form_go || end_go) begin
-        wf_cmd_valid <= 1'b1;
-      end else if (wf_sent) begin
-        wf_cmd_valid <= 1'b0;
-      end
       forms_out <= forms_out + BW'(form_go) - BW'(form_rsp);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (form_fetch) begin
-      form_stage_idx  <= form_fetch_ptr[IW-1:0];
-      form_stage_need <= rom_word[2].need;
-      form_stage_unit <= rom_word[2].unit;
-      form_stage_op   <= rom_word[2].op;
     end
   end
 
@@ -571,7 +546,6 @@ module olm_seq
   logic  [    IW-1:0] gram_rob;
   logic  [    IW-1:0] inv_rob;
   logic  [    IW-1:0] wf_rob;
-  logic               form_sent;
   logic               end_sent;
   logic               post;
   step_e              step_head;
@@ -582,7 +556,6 @@ module olm_seq
   assign gram_rob  = gram_cmd.rob[IW-1:0];
   assign inv_rob   = inv_cmd.rob[IW-1:0];
   assign wf_rob    = wf_cmd.rob[IW-1:0];
-  assign form_sent = wf_sent && (wf_cmd.op == WF_FORM);
   assign end_sent  = wf_sent && (wf_cmd.op != WF_FORM);
   assign post      = job_valid && job_ready;
   assign step_head = step[head_idx];
@@ -714,9 +687,9 @@ module olm_seq
 
   assign inv_words =
       (!gram_stage_valid || ((gram_stage_need == check_word[0].need) &&
-          (gram_stage_unit == check_word[0].unit))) &&
+          (gram_stage_unit == check_word[0].unit) && (gram_stage_op == check_word[0].op))) &&
       (!inv_stage_valid || ((inv_stage_need == check_word[1].need) &&
-          (inv_stage_unit == check_word[1].unit))) &&
+          (inv_stage_unit == check_word[1].unit) && (inv_stage_op == check_word[1].op))) &&
       (!form_stage_valid || ((form_stage_need == check_word[2].need) &&
           (form_stage_unit == check_word[2].unit) && (form_stage_op == check_word[2].op))) &&
       ((end_state != END_BRANCH) || (end_instr == check_word[3])) &&

@@ -279,7 +279,10 @@ class Tb:
                           max_dl_inflight=0, discards=0, commits=0, timeouts=0, max_dl_ahead=0,
                           dl_issue_blocked_limit=0, dl_issue_blocked_gram=0,
                           dl_issue_blocked_ul=0, max_dl_posted=0,
-                          min_retire_margin=10 ** 9)
+                          min_retire_margin=10 ** 9, max_latency_dl=0, dl_after_ul=0,
+                          ul_after_dl=0, dl_commits=0, dl_discards=0, dl_pivot_commits=0,
+                          ul_inv_before_older_dl=0, ul_behind_dl=0)
+        self.last_retired = None
         self.clear()
 
     def clear(self):
@@ -384,8 +387,12 @@ class Tb:
                                                   cycle - job.post_cycle - floor)
             del self.live[job.hslot]
             self.ingress.release(job.hslot)
+            if self.last_retired is not None and self.last_retired != job.dir:
+                self.stats["dl_after_ul" if job.dir == DIR_DL else "ul_after_dl"] += 1
+            self.last_retired = job.dir
             if job.dir == DIR_DL:
                 self.dl_live -= 1
+                self.stats["max_latency_dl"] = max(self.stats["max_latency_dl"], evt["latency"])
             else:
                 self.stats["max_latency_ul"] = max(self.stats["max_latency_ul"], evt["latency"])
             self.stats["retired"] += 1
@@ -442,6 +449,7 @@ class Tb:
                         other.dl_gram_ahead += 1
             else:
                 self.stats["max_dl_ahead"] = max(self.stats["max_dl_ahead"], job.dl_gram_ahead)
+                self.stats["ul_behind_dl"] += int(job.dl_gram_ahead == 1)
                 assert job.dl_gram_ahead <= 1, f"{job} waited behind {job.dl_gram_ahead} DL jobs"
 
         # inv commands in issue order
@@ -481,6 +489,9 @@ class Tb:
                 job.hs["end_cmd"] = cycle
                 job.end_op = cmd["op"]
                 self.stats["discards" if cmd["op"] == WF_DISCARD else "commits"] += 1
+                if job.dir == DIR_DL:
+                    self.stats["dl_discards" if cmd["op"] == WF_DISCARD else "dl_commits"] += 1
+                    self.stats["dl_pivot_commits"] += int(cmd["op"] == WF_COMMIT and job.pivot)
             for name in ("hslot", "dir", "group", "layers", "reg_val", "slot", "symbol", "ver",
                          "prev_ver"):
                 assert cmd[name] == job.fields[name], (name, cmd, job.fields)
@@ -507,6 +518,10 @@ class Tb:
         if inv_v and got_ready[1]:
             rsp = INV_RSP.unpack(val(dut.inv_rsp))
             job = self.rob_map[rsp["rob"]]
+            if job.dir == DIR_UL and any(other.dir == DIR_DL and other.pivot is None
+                                         and other.issue_cycle < job.issue_cycle
+                                         for other in self.rob):
+                self.stats["ul_inv_before_older_dl"] += 1
             job.pivot = rsp["pivot_flag"]
             job.pivot_mask = rsp["pivot_mask"]
         if gram_v and got_ready[2]:
@@ -597,6 +612,60 @@ async def downlink_limit_zero(dut):
     await tb.run(5000)
     tb.finish()
     assert tb.stats["dl"] == 4 and tb.stats["max_dl_inflight"] == 2
+
+
+@cocotb.test()
+async def downlink_issue_rule(dut):
+    """Downlink bursts meet uplink jobs behind a slow Gram engine, limit 2."""
+    tb = Tb(dut, 47, dl_inflight=2, unit_latency=((20, 60), (1, 60), (1, 40)), p_ready=0.5)
+    await tb.start()
+    sched = []
+    for burst in range(12):
+        base = 250 * burst
+        sched += [(base, DIR_DL)] * 3
+        sched += [(base + offset, DIR_UL) for offset in (2, 5, 40, 41)]
+    tb.ingress.schedule.extend(sorted(sched, key=lambda item: item[0]))
+    await tb.run(60000)
+    tb.finish()
+    assert tb.stats["dl"] == 36 and tb.stats["ul"] == 48
+    assert tb.stats["max_dl_ahead"] == 1 and tb.stats["ul_behind_dl"] > 0
+    assert tb.stats["max_dl_inflight"] == 2
+    for name in ("dl_issue_blocked_ul", "dl_issue_blocked_gram", "dl_issue_blocked_limit"):
+        assert tb.stats[name] > 0, f"{name} not reached"
+
+
+@cocotb.test()
+async def downlink_retire_order(dut):
+    """Downlink jobs finish out of order with uplink jobs and still retire in issue order."""
+    tb = Tb(dut, 61, dl_inflight=8, pivot_skip=1, p_pivot=0.3,
+            unit_latency=((1, 40), (1, 200), (1, 40)))
+    await tb.start()
+    tb.ingress.schedule.extend(random_schedule(tb.rng, 200, 0.5, (0, 15)))
+    await tb.run(60000)
+    tb.finish()
+    for name in ("dl_after_ul", "ul_after_dl", "ul_inv_before_older_dl", "dl_discards",
+                 "dl_commits"):
+        assert tb.stats[name] > 0, f"{name} not reached"
+    assert tb.stats["max_latency_dl"] > 0
+
+
+@cocotb.test()
+async def downlink_pivot_branch(dut):
+    """A downlink job with the pivot flag is discarded under pivot skip and committed without."""
+    tb = Tb(dut, 73, pivot_skip=1, p_pivot=0.5)
+    await tb.start()
+    tb.ingress.schedule.extend(random_schedule(tb.rng, 60, 0.7, (0, 20)))
+    await tb.run(20000)
+    assert tb.stats["dl_discards"] > 0 and tb.stats["dl_commits"] > 0
+    assert tb.stats["dl_pivot_commits"] == 0
+    discards = tb.stats["dl_discards"]
+    tb.pivot_skip = 0
+    tb.p_pivot = 1.0
+    tb.ctrl_changed = True
+    tb.ingress.schedule.extend((tb.cycle + 10 * i, DIR_DL) for i in range(20))
+    await tb.run(20000)
+    tb.finish()
+    assert tb.stats["dl_discards"] == discards and tb.stats["dl_pivot_commits"] == 20
 
 
 @cocotb.test()
