@@ -147,9 +147,48 @@ jobs ahead of it at the later units.
 1,100 cycles per job) needs at least 7. A value of 0 stops downlink issue, and downlink jobs then
 stay posted and hold their H slots.
 
-In this release olm_ingress drops downlink CE groups before they become jobs, so at the top level
-only uplink jobs arrive. The downlink program is in the ROM, and downlink jobs go through issue,
-the reorder table and dispatch like uplink jobs.
+When ``ctrl.dl_inflight`` is lowered below the number of downlink jobs in flight, no downlink job
+is issued until enough of them have retired. Jobs already issued are not affected.
+
+Downlink jobs
+-------------
+
+A downlink job is posted by olm_ingress for a CE group of an SRS symbol and runs the downlink RZF
+program of the ROM (see `Microcode`_). It goes through issue, the reorder table, the lanes and
+retire exactly as an uplink job does, and only its direction differs. The table below gives each
+downlink rule and the logic that implements it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - implementation
+   * - the program is GRAM, INV, WFORM, then COMMIT or DISCARD by the pivot branch of
+       ``ctrl.pivot_skip``
+     - ROM words ``{1, pc}`` in ``olm_seq_ucode``, the same shape as the uplink program. The head
+       lane takes the branch for either direction from the job's inversion result.
+   * - every command carries the job's direction
+     - ``gram_cmd.dir`` and ``wf_cmd.dir`` are copied from the job table. ``inv_cmd`` has no
+       ``dir`` field, because the inversion is the same for both directions. olm_wform sends a
+       COMMIT with ``dir`` 1 to the downlink bank through its second commit port, so the
+       sequencer's COMMIT is the same command for both directions.
+   * - uplink priority applies at issue only
+     - ``olm_seq_issue`` keeps one posted queue per direction and issues a downlink job only when
+       the uplink queue is empty, ``gram_idle`` is set and ``dl_room`` is set
+   * - the in-flight limit is ``ctrl.dl_inflight`` (reset value 8)
+     - ``dl_count`` counts issued downlink jobs and drops when a downlink job retires. The reset
+       value comes from ``CFG.dl_inflight_default`` in olm_regs.
+   * - every unit takes commands in issue order
+     - the GRAM, INV and FORM lanes follow each other's dispatch pointers, and COMMIT or DISCARD
+       is sent only for the reorder-table head
+   * - jobs retire in issue order
+     - retire takes only the reorder-table head
+   * - the retire event carries the direction and the latency for both directions
+     - ``evt.dir`` and ``evt.latency`` are set for every retired job, so a separate maximum can
+       be kept per direction from these two fields
+
+Apart from the second posted queue and ``dl_count``, no logic in the sequencer depends on the
+direction.
 
 Job table, reorder table and descriptor file
 --------------------------------------------
@@ -250,8 +289,9 @@ Dispatch
 --------
 
 Each program step has its own lane, so several jobs are dispatched at once and no table is
-searched. A lane is a fetch pointer and a dispatch pointer into the reorder table, a fetch register
-and the unit's command register. The GRAM lane follows the tail, the INV lane follows the GRAM
+searched. A lane (``olm_seq_lane``, placed three times) is a fetch pointer and a dispatch pointer
+into the reorder table, a fetch register and the valid bit of the unit's command register. The
+command fields are loaded by ``olm_seq`` when the lane's ``go`` is asserted. The GRAM lane follows the tail, the INV lane follows the GRAM
 lane's dispatch pointer and the FORM lane follows the INV lane's, so each lane takes jobs in issue
 order and never passes the lane before it. A lane fetches the instruction of its step for the job
 at its fetch pointer, waits in the fetch register until the instruction's operands are present,
@@ -265,7 +305,8 @@ and the retire. The head lane serves one job at a time, so two retires are at le
 latency (handshake to response) plus six cycles apart, well below the 190 cycles of a group.
 
 The FORM lane and the head lane share ``wf_cmd``. When both are ready in the same cycle, the head
-lane's COMMIT or DISCARD is sent first. A FORM is offered only while fewer than ``WF_FORM_DEPTH``
+lane's COMMIT or DISCARD is sent first. The head lane claims the port through the FORM lane's
+``claim`` input, which holds the FORM back and sets the shared valid bit. A FORM is offered only while fewer than ``WF_FORM_DEPTH``
 FORM commands are outstanding, so olm_wform can always accept it, and a FORM waiting on the port
 never holds back the COMMIT that frees a result buffer.
 
@@ -405,12 +446,44 @@ fourth uplink group.
 Reset
 -----
 
-``rst_n`` clears the posted queues, the reorder table, the lanes, the head lane and every counter.
-Jobs posted or in flight are then forgotten without a retire event or ``free_valid``, so olm_ingress
-must be reset with the sequencer (both take the datapath reset at the top). The job table, the
-descriptor results and the command registers are not reset, because control state qualifies
-them. No command is offered and no job or response is accepted while ``rst_n`` is asserted and in
-the first cycle after it is released.
+``rst_n`` clears the posted queues, the reorder table, the lanes, the head lane and every counter,
+``dl_count`` among them. Jobs posted or in flight are then forgotten without a retire event or
+``free_valid``, so olm_ingress must be reset with the sequencer. The job table, the descriptor
+results and the command registers are not reset, because control state qualifies them. No command
+is offered and no job or response is accepted while ``rst_n`` is asserted and in the first cycle
+after it is released.
+
+At the top ``rst_n`` is the datapath reset, which the system reset and the soft reset both
+assert. ``ctrl`` comes from olm_regs, which takes the system reset only, so a soft reset keeps
+``ctrl.dl_inflight`` and ``ctrl.pivot_skip``. The units take the same datapath reset, so no
+response to a forgotten command arrives after it.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - uplink and downlink jobs posted, both could be issued
+     - the uplink job is issued
+   * - a downlink job posted while the GRAM command of an earlier job waits
+     - it waits until that command has been accepted, so an uplink job posted later still goes
+       ahead of it
+   * - a downlink job retires in the cycle another is issued
+     - ``dl_count`` is unchanged, the issued job was checked against the count before the retire
+   * - a job posted in the cycle another retires
+     - both take effect, ``job_ready`` uses the count before the retire
+   * - a FORM and a COMMIT or DISCARD ready for ``wf_cmd`` in the same cycle
+     - the COMMIT or DISCARD is loaded, the FORM waits
+   * - responses of two or three units in the same cycle
+     - olm_wform, then olm_inv, then olm_gram is accepted, the others wait
+   * - an uplink and a downlink job at the head lane
+     - never, the head lane takes the reorder-table head only, in issue order
+   * - ``ctrl.pivot_skip`` changed while a job is at the head
+     - the branch uses the value in the cycle the branch is taken (head lane in ``END_BRANCH``
+       with the inversion result present)
 
 Requirements on the units
 -------------------------
@@ -432,6 +505,9 @@ issue order, the lanes never passing each other, responses only for outstanding 
 and DISCARD only at the head, retire in issue order and only after the COMMIT or DISCARD response,
 unique H slots among live jobs, each H slot freed once, the downlink admission rule, and the
 structural invariants that tie the lanes, the program steps and the results to the reorder table.
+Each lane also asserts that it never fetches past its limit, that its dispatch pointer advances
+only at a handshake of its port, and that a claim of its port comes only when the port can be
+loaded.
 
 The retire-order properties and the invariants are written a second time as one-expression clocked
 assertions under ``FORMAL``. There the unit and ingress rules they rely on become assumptions: one
@@ -470,7 +546,41 @@ checker models the rules of this manual: it predicts every issue cycle by cycle 
 of every unit's commands, the operands of each command, COMMIT only at the head, the branch on the
 pivot flag, the write arbiter's priority, retire order, the retire event and its latency, the lower
 bound of every job's retire time, the downlink in-flight limit, the bound of one downlink job ahead
-of an uplink job, and that every H slot is freed exactly once. Tests cover uplink-only and mixed
-random traffic, a downlink burst with a limit of 1, a limit of 0 raised to 2 in mid-run, both pivot
-policies, a full-rate uplink symbol with and without downlink jobs and a full-rate SRS symbol with
-the planned unit timing, reset in mid-traffic, and the timing of one job.
+of an uplink job, and that every H slot is freed exactly once. It runs with
+``python -m pytest -q dv/tests/seq``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``uplink_random``
+     - 300 uplink jobs with random unit latencies, stalls and finish order
+   * - ``mixed_random``
+     - 400 jobs, about half of them downlink, in-flight limit 3, pivot skip on
+   * - ``downlink_burst``
+     - 12 downlink jobs posted at once with uplink jobs among them, limit 1
+   * - ``downlink_limit_zero``
+     - a limit of 0 holds 4 posted downlink jobs while 29 uplink jobs pass, a limit of 2 then
+       releases them
+   * - ``downlink_issue_rule``
+     - bursts of 3 downlink jobs meet uplink jobs behind a slow Gram engine, limit 2. Downlink
+       issue is held by a posted uplink job, by the Gram queue and by the limit, and uplink jobs
+       wait behind exactly one downlink job.
+   * - ``downlink_retire_order``
+     - 200 mixed jobs with inversion latencies up to 200 cycles, so younger uplink jobs finish
+       their inversion before older downlink jobs, which still retire first
+   * - ``downlink_pivot_branch``
+     - downlink jobs with the pivot flag are discarded under pivot skip and committed without it
+   * - ``pivot_commit``
+     - every job raises the pivot flag and commits with pivot skip clear
+   * - ``full_rate_uplink``
+     - a DMRS symbol of 69 groups, one per 190 cycles, with the planned unit timing
+   * - ``full_rate_uplink_with_downlink``
+     - the same symbol with a downlink job after every fourth uplink group
+   * - ``full_rate_srs``
+     - an SRS symbol of 69 downlink jobs at the default limit keeps up
+   * - ``reset_mid_traffic``
+     - reset with jobs at every stage, then a clean run
+   * - ``single_job_timing``
+     - the table of `Timing of one job`_

@@ -405,6 +405,7 @@ module olm_wstore
   logic                                    last_out_last_q;
   logic                                    last_fire_q;
   logic                                    last_fire_qq;
+  logic                                    last_row_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -414,6 +415,7 @@ module olm_wstore
       last_out_valid_q <= 1'b0;
       last_fire_q      <= 1'b0;
       last_fire_qq     <= 1'b0;
+      last_row_done_q  <= 1'b0;
     end else begin
       last_live_q      <= 1'b1;
       last_publish_q   <= publish;
@@ -421,6 +423,7 @@ module olm_wstore
       last_out_valid_q <= pf_row_valid;
       last_fire_q      <= pf_fire;
       last_fire_qq     <= last_fire_q;
+      last_row_done_q  <= row_done;
     end
   end
 
@@ -450,6 +453,10 @@ module olm_wstore
   logic                 row_next_ok;
   logic                 row_first_ok;
   logic                 row_start_ok;
+  logic                 dl_now_ok;
+  logic                 dl_ver_ok;
+  logic                 dl_done_ok;
+  ver_t                 dl_ver_next;
 
   for (genvar g = 0; g < NUM_GROUP; g++) begin : g_table
     assign table_ok[g] = !last_live_q || ((last_publish_q && last_group_q == GROUP_W'(g)) ?
@@ -480,6 +487,18 @@ module olm_wstore
       pf_row.row == '0;
   assign row_start_ok = !last_live_q || !last_fire_qq || (pf_row_valid && pf_row.row == '0);
 
+  // downlink bank, publication in the first hold cycle with the commit count as version
+  always_comb begin
+    dl_ver_next = '0;
+    dl_ver_next.valid = 1'b1;
+    dl_ver_next.slot = last_ver_q[pub.group].valid ? last_ver_q[pub.group].slot + 1'b1 : SLOT_W'(1);
+  end
+
+  assign dl_now_ok = DIR != DIR_DL || !last_row_done_q || publish;
+  assign dl_ver_ok = DIR != DIR_DL || !last_live_q || !pub_valid || pub.ver == dl_ver_next;
+  assign dl_done_ok = DIR != DIR_DL || (!timeout_valid && !expire &&
+      (!cm_done_valid || cm_done_status == CM_PUBLISHED));
+
 `ifdef FORMAL
   // one-expression forms for the Yosys proof
   f_table :
@@ -508,6 +527,12 @@ module olm_wstore
   assert property (@(posedge clk) !rst_n || row_first_ok);
   f_row_start :
   assert property (@(posedge clk) !rst_n || row_start_ok);
+  f_dl_now :
+  assert property (@(posedge clk) !rst_n || dl_now_ok);
+  f_dl_ver :
+  assert property (@(posedge clk) !rst_n || dl_ver_ok);
+  f_dl_done :
+  assert property (@(posedge clk) !rst_n || dl_done_ok);
 `else
   // senders
   a_hdr_stable :
@@ -559,10 +584,12 @@ module olm_wstore
     timeout_valid |-> cm_done_valid && cm_done_status == CM_TIMEOUT && !pub_valid);
   a_done_kind :
   assert property (@(posedge clk) disable iff (!rst_n) cm_done_valid |-> pub_valid || timeout_valid);
-  if (DIR == DIR_DL) begin : g_dl_rule
-    a_dl_at_once :
-    assert property (@(posedge clk) disable iff (!rst_n) row_done |=> publish);
-  end
+  a_dl_now :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_now_ok);
+  a_dl_ver :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_ver_ok);
+  a_dl_done :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_done_ok);
 
   // slot ownership
   a_own :

@@ -27,5 +27,10 @@ def test_wstore_small():
 
 def test_wstore_dl():
     build("wstore_dl", 69, 75, True,
-          ["publish_and_prefetch", "commit_meets_prefetch", "dl_versions", "reset_mid_commit",
-           "random_traffic"])
+          ["publish_and_prefetch", "commit_meets_prefetch", "reads_beat_writes", "dl_versions",
+           "dl_back_to_back", "reset_mid_commit", "random_traffic"])
+
+
+def test_wstore_dl_small():
+    build("wstore_dl_small", 6, 7, True, ["free_list_pressure", "dl_back_to_back",
+                                           "random_traffic"])

@@ -312,6 +312,40 @@ async def dl_versions(dut):
 
 
 @cocotb.test()
+async def dl_back_to_back(dut):
+    """Back-to-back commits of one group, each publication followed by a prefetch of the group."""
+    bench = await make_bench(dut, seed=14)
+    group = 3
+    other = 4 % NUM_GROUP
+    for _ in range(12):
+        bench.commits.append(Commit(group, NO_VER, rng=bench.rng))
+    bench.commits.append(Commit(other, NO_VER, rng=bench.rng))
+    for _ in range(6):
+        bench.commits.append(Commit(group, NO_VER, rng=bench.rng))
+    seen = 0
+    for _ in range(3000):
+        if not bench.busy():
+            break
+        await bench.tick()
+        ends = [(c, cm) for c, kind, cm in bench.hs if kind == "rows_done"]
+        for c, cm in ends[seen:]:
+            # prefetch in the decision cycle, the pub_valid cycle or the cycle after
+            bench.pf_queue.append((c + 1 + len(ends) % 3, cm.hdr["group"]))
+        seen = len(ends)
+    await bench.drain()
+    bench.check()
+    vers = [(p["group"], p["ver"]["slot"]) for _, kind, p in bench.outputs if kind == "pub"]
+    expect = [(group, n) for n in range(1, 13)] + [(other, 1)]
+    expect += [(group, n) for n in range(13, 19)]
+    assert vers == expect, vers
+    hdrs = [c for c, kind, *_ in bench.hs if kind == "hdr"]
+    done = [c for c, kind, _ in bench.outputs if kind == "done"]
+    assert all(h == d for h, d in zip(hdrs[1:], done)), "a header waited after cm_done_valid"
+    for name in ("old_slot_held", "pf_in_publication_cycle", "pf_in_pub_valid_cycle"):
+        assert bench.model.cover[name] > 0, f"case {name} not reached"
+
+
+@cocotb.test()
 async def reset_mid_commit(dut):
     """Reset during rows, during a hold and during a prefetch; access in the first cycle after."""
     bench = await make_bench(dut, seed=11)
