@@ -3,8 +3,11 @@ Weight store (olm_wstore)
 
 olm_wstore keeps the published weights of every group of one direction and hands them to the
 apply unit of that direction. One instance is placed per direction with the parameter ``DIR``.
-The uplink instance takes its commits from olm_wform and its prefetches from olm_ulapply. The
-downlink instance has the same ports and is reserved for the downlink apply unit.
+The uplink instance takes its commits from olm_wform's ``cm_*`` port and its prefetches from
+olm_ulapply. The downlink instance takes its commits from olm_wform's ``dl_cm_*`` port and its
+prefetches from olm_dlapply. It has the same ports, with ``rd_valid`` tied to 0 and
+``timeout_valid`` and ``timeout_group`` left open at the top, because the downlink bank never
+holds a publication.
 
 .. code-block:: text
 
@@ -150,9 +153,16 @@ commits of the group since reset, modulo 2^16, in the ``slot`` field, with ``idx
 ``valid`` set, so the first commit of a group publishes version 1. The downlink bank ignores
 ``cm_hdr.ver``, ``prev_ver``, ``slot`` and ``symbol``.
 
-The downlink bank publishes in cycle ``h``. Without interference the header is accepted in cycle
-``H``, rows in ``H + 1`` to ``H + 17``, and ``pub_valid`` comes in cycle ``H + 19``. An uplink
-commit publishes in cycle ``h`` too when the hold rule below already allows it.
+The downlink bank always decides in cycle ``h``, so its commit is published as soon as its rows are
+written and ``pub_valid`` comes exactly two cycles after the handshake of row 16. The pointer and
+the version are visible in the tables from the ``pub_valid`` cycle on, so a prefetch accepted in
+that cycle gets the new version. Without interference the header is accepted in cycle ``H``, rows
+in ``H + 1`` to ``H + 17``, and ``pub_valid`` comes in cycle ``H + 19``. An uplink commit
+publishes in cycle ``h`` too when the hold rule below already allows it.
+
+The downlink count wraps from 65,535 to 0 with ``valid`` set, so version 0 is published again
+after 65,536 commits of a group. A consumer that uses a version of 0 to mean missing weights must
+read the ``valid`` bit, not the count.
 
 Prefetch
 --------
@@ -163,6 +173,7 @@ group's pointer and version as they are in cycle ``t``, reads rows 0 to 16 in cy
 ``t + 17`` and presents them on ``pf_row`` in cycles ``t + 2`` to ``t + 18``, one per cycle without
 gaps. Every row carries the group, the latched version, the row number and ``last`` on row 16.
 Prefetches can follow each other without a gap, a new request being accepted in cycle ``t + 17``.
+Both banks serve prefetches the same way.
 
 A group that has never been published since reset returns 17 rows whose version is all zero
 (``valid`` clear). Their data are undefined, and the RAM is not read for them.
@@ -172,9 +183,11 @@ Port priority
 
 Prefetch reads win the RAM port. ``cm_row_ready`` is low in cycles ``t + 1`` to ``t + 17`` of
 every accepted prefetch, whether or not its group is published, so the shortest group (24 beats)
-is always served in time. A commit row waits for the reads to finish. The apply unit makes one
-request per group occurrence, so at least 7 of every 24 cycles are left for row writes. A
-requester that offered prefetches back to back without end would stop the commit.
+is always served in time. A commit row waits for the reads to finish. The uplink apply unit makes
+one request per group occurrence, so at least 7 of every 24 cycles are left for row writes.
+olm_dlapply makes one request per group occurrence and one more for each publication of the group
+it waits for, and its beats are at least two cycles apart, so more cycles are left. A requester
+that offered prefetches back to back without end would stop the commit.
 
 Uplink hazard rule
 ------------------
@@ -293,10 +306,20 @@ Requests that meet
      - ``cm_hdr_ready`` stays low, see `Free list`_
    * - prefetch request while a prefetch reads
      - accepted in the last read cycle of the running prefetch
-   * - release and timeout in the same hold cycle
+   * - release and timeout in the same hold cycle (uplink)
      - the commit is published
-   * - reader beat in the decision cycle
+   * - reader beat in the decision cycle (uplink)
      - the beat is seen two cycles later
+   * - downlink prefetch of ``g`` accepted in the cycle after the handshake of row 16 of a commit
+       of ``g`` (the decision cycle)
+     - old version, the old slot is held until the prefetch has read row 16
+   * - downlink prefetch of ``g`` accepted with ``pub_valid`` of ``g``
+     - new version
+   * - back-to-back downlink commits of ``g``
+     - the second header is accepted in the ``cm_done_valid`` cycle of the first at the earliest.
+       A prefetch that holds the first commit's old slot reads its last row at most 16 cycles
+       after the decision cycle, and the second commit publishes at least 18 cycles after it,
+       so the held slot is free again before the second publication needs to hold one.
 
 Reset
 -----
@@ -305,8 +328,14 @@ Reset
 reader position. A commit in progress is lost without ``cm_done_valid``, and the rows of a running
 prefetch stop. The RAM keeps its contents, which are never read before they are written again.
 ``cm_hdr_ready`` and ``pf_req_ready`` are low while ``rst_n`` is asserted and in cycle 0, so a
-header or request offered in cycle 0 is accepted in cycle 1. The datapath reset of the top, which
-the soft reset also asserts, drives ``rst_n``.
+header or request offered in cycle 0 is accepted in cycle 1. In the downlink bank the commit count
+of every group restarts, so the first commit of a group after a reset publishes version 1.
+
+The store has no other reset. At the top both banks take the datapath reset, which the system
+reset and the soft reset both assert, so a soft reset unpublishes every group of both directions.
+olm_wform and the apply units take the same reset, so no row of a lost commit and no request from
+before the reset arrives after it. ``hold_timeout`` comes from olm_regs under the system reset and
+keeps its value through a soft reset.
 
 Assertions
 ----------
@@ -340,6 +369,10 @@ until ready, group in range, header direction, row order) and these invariants:
    * - result pulses
      - ``cm_done_valid`` follows a hold cycle and comes with exactly one of ``pub_valid`` (status
        ``CM_PUBLISHED``) and ``timeout_valid`` (status ``CM_TIMEOUT``)
+   * - downlink publication
+     - in the downlink bank every commit is published in the cycle after its row 16 handshake,
+       ``pub.ver`` is the group's previous count plus one (1 for a group without a version) with
+       ``idx`` 0, and no timeout or discard happens
 
 Each invariant but the result pulses is written twice, as concurrent SVA for Verilator and as a
 clocked one-expression ``assert property`` for the Yosys proof (under ``FORMAL``). The hazard
@@ -349,13 +382,16 @@ is the hold rule of the previous cycle.
 Formal proof
 ------------
 
-``formal/wstore/wstore.sby`` proves the store at 3 groups, 4 slots and 2 rows per slot, run from
-the repository root as ``sby -f formal/wstore/wstore.sby``. The RAM is replaced by a model that
+``formal/wstore/wstore.sby`` proves both banks at 3 groups, 4 slots and 2 rows per slot, run from
+the repository root as ``sby -f formal/wstore/wstore.sby``. The ``dl_`` tasks build the harness with
+``FV_DL`` and the store with ``DIR_DL``. The RAM is replaced by a model that
 keeps the low 8 bits of each word. The harness lets ``rst_n`` fall at any time and constrains the
 senders to hold valid and data until ready. A checker (``olm_wstore_hazard_check``), written
 from the rule above and independent of the tracker, records for one solver-chosen group, slot and
 symbol the events since reset and the published version, and asserts that no publication of a
-commit from that DMRS happens before (a), (b) or (c).
+commit from that DMRS happens before (a), (b) or (c). For the downlink bank the harness counts
+the commits of each group from the row handshakes and compares the version table and every
+``pub`` with that count.
 
 .. list-table::
    :header-rows: 1
@@ -375,14 +411,29 @@ commit from that DMRS happens before (a), (b) or (c).
      - cover, depth 24
      - release by (a) and by (b) after a hold, a timeout, a header offered while a slot is held, a
        prefetch of an unpublished group
+   * - ``dl_prove``
+     - k-induction, depth 12, unbounded
+     - every invariant of the store and of the free list, the downlink publication rule, the
+       version table equal to the harness count in every cycle, ``pub_valid`` and
+       ``cm_done_valid`` exactly two cycles after row 16 with ``CM_PUBLISHED``
+   * - ``dl_data``
+     - k-induction, depth 12, unbounded
+     - as ``dl_prove``, and every prefetch row of a valid version carries the row of the commit
+       that was published when the prefetch was accepted (commits numbered at the header in the
+       data tag), so no group's rows are read after a newer commit has overwritten them
+   * - ``dl_cover``
+     - cover, depth 24
+     - a second version of a group, a second header of the group accepted with ``pub_valid``, a
+       prefetch in the decision cycle, a header offered while a slot is held
 
-Each task finishes in under a minute on the development machine.
+All six tasks together take about 10 seconds on the development machine.
 
 Testbench
 ---------
 
 ``dv/tests/wstore`` drives ``olm_wstore`` through a wrapper that also instantiates the hazard
-checker. A cycle model (``wstore_model.py``), written from this chapter, predicts in every cycle
+checker in the uplink builds. There are four builds: uplink and downlink at full size, and each
+at 6 groups and 7 slots. A cycle model (``wstore_model.py``), written from this chapter, predicts in every cycle
 the three ready signals, every ``pf_row`` beat with its version and data, every ``pub_valid``,
 ``cm_done_valid`` and ``timeout_valid``. Run it with
 ``python -m pytest -q dv/tests/wstore``.
@@ -401,7 +452,7 @@ the three ready signals, every ``pf_row`` beat with its version and data, every 
      - prefetch of the committed group at 48 offsets from 4 cycles before the header to after
        ``pub_valid``, including the decision cycle and the ``pub_valid`` cycle
    * - ``reads_beat_writes``
-     - uplink
+     - uplink, downlink
      - prefetches every 24 cycles while commits write, rows wait for reads
    * - ``hold_first_beat``, ``hold_history``
      - uplink
@@ -421,16 +472,22 @@ the three ready signals, every ``pf_row`` beat with its version and data, every 
      - two held commits in a row, the first discarded at its timeout, the second timed from its
        own hold and published by a reader beat
    * - ``free_list_pressure``
-     - uplink, 6 groups, 7 slots
+     - uplink and downlink, 6 groups, 7 slots
      - a held slot makes the next header wait
    * - ``dl_versions``
      - downlink
-     - immediate publication and version count per group
+     - immediate publication and version count per group, count restarted by a reset
+   * - ``dl_back_to_back``
+     - downlink, and downlink with 6 groups, 7 slots
+     - 18 commits of one group and one of another, each header offered at once, with a prefetch
+       of the group in the decision cycle, the ``pub_valid`` cycle or the cycle after. Old
+       slots are held, versions 1 to 18 are published in order, and every prefetch returns the
+       rows of the version it latched.
    * - ``reset_mid_commit``
      - uplink, downlink
      - reset during rows, during a hold and during prefetch rows, requests in cycle 0
    * - ``random_traffic``
-     - all three
+     - all four
      - 8,000 cycles of random commits, prefetches and reader beats on a fixed seed
 
 Timing
