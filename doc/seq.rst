@@ -187,8 +187,8 @@ downlink rule and the logic that implements it.
      - ``evt.dir`` and ``evt.latency`` are set for every retired job, so a separate maximum can
        be kept per direction from these two fields
 
-Apart from the second posted queue and ``dl_count``, no logic in the sequencer depends on the
-direction.
+Apart from the second posted queue, ``dl_count`` and the ROM address, no logic in the sequencer
+depends on the direction.
 
 Job table, reorder table and descriptor file
 --------------------------------------------
@@ -580,6 +580,8 @@ of an uplink job, and that every H slot is freed exactly once. It runs with
      - the same symbol with a downlink job after every fourth uplink group
    * - ``full_rate_srs``
      - an SRS symbol of 69 downlink jobs at the default limit keeps up
+   * - ``full_rate_srs_limit_7``
+     - the same symbol keeps up at a limit of 7
    * - ``reset_mid_traffic``
      - reset with jobs at every stage, then a clean run
    * - ``single_job_timing``

@@ -499,3 +499,7 @@ serial compare) is registered before it enables the table write. At the default 
 store meets the clock after synthesis with 902 ps of setup slack at the slow corner, before
 placement, and its worst path runs from ``cm_row_valid`` to the enables of the RAM macros (see
 the synthesis and timing document, section Unit results).
+
+The downlink bank adds a 69-to-1 multiplexer of 17 bits (the group's version) and a 16-bit
+increment in front of the version table and ``pub``, in the decision cycle. The downlink
+instance has not been synthesized on its own.

@@ -726,6 +726,22 @@ async def full_rate_srs(dut):
 
 
 @cocotb.test()
+async def full_rate_srs_limit_7(dut):
+    """The SRS symbol again at an in-flight limit of 7, the smallest the symbol needs."""
+    tb = Tb(dut, 61, dl_inflight=7, p_ready=1.0, p_timeout=0.0,
+            unit_latency=((200, 200), (640, 640), (200, 200)), unit_cap=(2, 5),
+            unit_interval=(160, 160, 128), commit_latency=(20, 20))
+    await tb.start()
+    tb.ingress.schedule.extend((190 * i, DIR_DL) for i in range(69))
+    await tb.run(30000)
+    tb.finish()
+    dut._log.info("limit 7: backlog %d posted at most, %d in flight",
+                  tb.stats["max_dl_posted"], tb.stats["max_dl_inflight"])
+    assert tb.stats["max_dl_posted"] <= 1
+    assert tb.ingress.ready_low == 0
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset with jobs at every stage, then a clean run; nothing is accepted during reset."""
     tb = Tb(dut, 67, dl_inflight=4)
