@@ -370,10 +370,11 @@ module olm_wstore_fv
   f_dl_row_count :
   assert property (@(posedge clk) !rst_n || u_dut.state_q != 2'd1 || u_dut.wr_row_q == row_count_q);
   f_dl_group :
-  assert property (@(posedge clk) !rst_n || u_dut.state_q == 2'd0 || u_dut.hdr_q.group == hdr_group_q);
+  assert property (@(posedge clk)
+    !rst_n || u_dut.state_q == 2'd0 || u_dut.hdr_q.group == hdr_group_q);
   f_dl_rows :
-  assert property (@(posedge clk) !rst_n || (rows_done_q == (u_dut.state_q == 2'd2)) &&
-    (!rows_done_qq || u_dut.state_q != 2'd1));
+  assert property (@(posedge clk) !rst_n || ((rows_done_q == (u_dut.state_q == 2'd2)) &&
+    (!rows_done_qq || u_dut.state_q != 2'd1)));
 
 `ifdef FV_COVER
   // back-to-back commits of one group, a prefetch in the decision cycle, a header waiting for
