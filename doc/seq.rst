@@ -512,7 +512,7 @@ loaded.
 The retire-order properties and the invariants are written a second time as one-expression clocked
 assertions under ``FORMAL``. There the unit and ingress rules they rely on become assumptions: one
 held response per outstanding command, held job offers, and a fresh H slot for each posted job.
-``formal/seq/olm_seq.sby`` has three tasks, all with 1-bit stand-ins for the data fields of the
+``formal/seq/olm_seq.sby`` has five tasks, all with 1-bit stand-ins for the data fields of the
 port types:
 
 .. list-table::
@@ -538,6 +538,23 @@ port types:
      - 4 entries
      - cover, 40 cycles
      - a job retires, a downlink job retires after an uplink job
+   * - ``dl_bmc``
+     - 4 entries
+     - bounded, 24 cycles
+     - the ``bmc`` properties, and at the ports: no uplink job sees more than one downlink GRAM
+       command between its post and its own GRAM command, downlink jobs between their GRAM
+       command and their ``free_valid`` never exceed ``ctrl.dl_inflight``, and COMMIT or DISCARD
+       follows ``ctrl.pivot_skip`` and the pivot flag of the job's inversion response
+   * - ``dl_cover``
+     - 4 entries
+     - cover, 30 cycles
+     - an uplink GRAM command behind one downlink GRAM command, a downlink DISCARD, four downlink
+       jobs in flight at a limit of four
+
+The ``dl_bmc`` task needs 4 entries, because an uplink job behind two downlink jobs takes three H
+slots. With the Gram queue condition removed from issue on a copy of the RTL, it fails within 10
+cycles.
+``ctrl`` is held constant after reset in every task.
 
 The testbench ``dv/tests/seq`` drives olm_seq alone, with models of olm_ingress and the three units.
 The models stall the command ports at random, answer after random latencies and in any order within

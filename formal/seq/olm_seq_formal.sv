@@ -3,6 +3,8 @@ module olm_seq_formal
   import olm_pkg::CFG_DEFAULT;
   import olm_pkg::ctrl_t;
   import olm_pkg::JOB_W;
+  import olm_pkg::WF_COMMIT;
+  import olm_pkg::WF_DISCARD;
   import olm_pkg::WF_FORM;
   import olm_pkg::wform_rsp_t;
   import olm_seq_formal_pkg::*;
@@ -203,6 +205,70 @@ module olm_seq_formal
     !rst_n || !end_sent || ((sent_wr != sent_rd) && (wf_cmd.hslot == sent_head)));
   p_event :
   assert property (@(posedge clk) !rst_n || (evt.retire == free_valid));
+
+`ifdef DL_CHECKS
+  // downlink rules at the ports: an uplink job waits behind at most one downlink GRAM command,
+  // downlink jobs from their GRAM command to their free stay within the limit, and COMMIT or
+  // DISCARD follows the pivot flag of the job's inversion response
+  logic [N-1:0]      ul_wait;
+  logic [N-1:0][1:0] dl_ahead;
+  logic [ IW:0]      dl_out;
+  logic [N-1:0]      pivot_of;
+  logic              dl_ahead_ok;
+  logic              ul_behind_dl;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ul_wait <= '0;
+      dl_out  <= '0;
+    end else begin
+      for (int h = 0; h < N; h++) begin
+        if (gram_sent && gram_cmd.dir && ul_wait[h] && (dl_ahead[h] != 2'd3)) begin
+          dl_ahead[h] <= dl_ahead[h] + 1'b1;
+        end
+      end
+      if (gram_sent && !gram_cmd.dir) begin
+        ul_wait[gram_cmd.hslot[IW-1:0]] <= 1'b0;
+      end
+      if (post && !job.dir) begin
+        ul_wait[job.hslot[IW-1:0]]  <= 1'b1;
+        dl_ahead[job.hslot[IW-1:0]] <= '0;
+      end
+      dl_out <= dl_out + (IW + 1)'(gram_sent && gram_cmd.dir) - (IW + 1)'(free_valid && free_dir);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inv_rsp_valid && inv_rsp_ready) begin
+      pivot_of[inv_rsp.rob[IW-1:0]] <= inv_rsp.pivot_flag;
+    end
+  end
+
+  always_comb begin
+    dl_ahead_ok = 1'b1;
+    for (int h = 0; h < N; h++) begin
+      if (ul_wait[h] && (dl_ahead[h] > 2'd1)) begin
+        dl_ahead_ok = 1'b0;
+      end
+    end
+  end
+
+  assign ul_behind_dl = gram_sent && !gram_cmd.dir && (dl_ahead[gram_cmd.hslot[IW-1:0]] == 2'd1);
+
+  p_dl_ahead :
+  assert property (@(posedge clk) !rst_n || dl_ahead_ok);
+  p_dl_limit :
+  assert property (@(posedge clk) !rst_n || (32'(dl_out) <= 32'(ctrl.dl_inflight)));
+  p_pivot_branch :
+  assert property (@(posedge clk) !rst_n || !end_sent || (wf_cmd.op ==
+    ((ctrl.pivot_skip && pivot_of[wf_cmd.rob[IW-1:0]]) ? WF_DISCARD : WF_COMMIT)));
+  c_ul_behind_dl :
+  cover property (@(posedge clk) rst_n && ul_behind_dl);
+  c_dl_discard :
+  cover property (@(posedge clk) rst_n && end_sent && wf_cmd.dir && (wf_cmd.op == WF_DISCARD));
+  c_dl_limit :
+  cover property (@(posedge clk) rst_n && (dl_out == (IW + 1)'(N)) && (ctrl.dl_inflight == 5'(N)));
+`endif
 `endif
 
 endmodule
