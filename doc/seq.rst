@@ -288,15 +288,15 @@ pivot flag is discarded, and the weight store keeps the group's previous weights
 Dispatch
 --------
 
-Each program step has its own lane, so several jobs are dispatched at once and no table is
-searched. A lane (``olm_seq_lane``, placed three times) is a fetch pointer and a dispatch pointer
-into the reorder table, a fetch register and the valid bit of the unit's command register. The
-command fields are loaded by ``olm_seq`` when the lane's ``go`` is asserted. The GRAM lane follows the tail, the INV lane follows the GRAM
-lane's dispatch pointer and the FORM lane follows the INV lane's, so each lane takes jobs in issue
-order and never passes the lane before it. A lane fetches the instruction of its step for the job
-at its fetch pointer, waits in the fetch register until the instruction's operands are present,
-then loads the command register, which holds the command until the unit accepts it. The dispatch
-pointer advances at the command handshake.
+Each program step has its own lane, so several jobs are dispatched at once and no table is searched.
+A lane (``olm_seq_lane``, placed three times) is a fetch pointer and a dispatch pointer into the
+reorder table, a fetch register and the valid bit of the unit's command register. The command fields
+are loaded by ``olm_seq`` when the lane's ``go`` is asserted. The GRAM lane follows the tail, the
+INV lane follows the GRAM lane's dispatch pointer and the FORM lane follows the INV lane's, so each
+lane takes jobs in issue order and never passes the lane before it. A lane fetches the instruction
+of its step for the job at its fetch pointer, waits in the fetch register until the instruction's
+operands are present, then loads the command register, which holds the command until the unit
+accepts it. The dispatch pointer advances at the command handshake.
 
 The head lane serves the reorder-table head only. It starts once the head's FORM command has been
 accepted, evaluates the branch at pc 3 when the inversion result is present, fetches the COMMIT or
@@ -306,9 +306,9 @@ latency (handshake to response) plus six cycles apart, well below the 190 cycles
 
 The FORM lane and the head lane share ``wf_cmd``. When both are ready in the same cycle, the head
 lane's COMMIT or DISCARD is sent first. The head lane claims the port through the FORM lane's
-``claim`` input, which holds the FORM back and sets the shared valid bit. A FORM is offered only while fewer than ``WF_FORM_DEPTH``
-FORM commands are outstanding, so olm_wform can always accept it, and a FORM waiting on the port
-never holds back the COMMIT that frees a result buffer.
+``claim`` input, which holds the FORM back and sets the shared valid bit. A FORM is offered only
+while fewer than ``WF_FORM_DEPTH`` FORM commands are outstanding, so olm_wform can always accept it,
+and a FORM waiting on the port never holds back the COMMIT that frees a result buffer.
 
 .. list-table::
    :header-rows: 1

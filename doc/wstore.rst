@@ -317,8 +317,8 @@ Requests that meet
      - new version
    * - back-to-back downlink commits of ``g``
      - the second header is accepted in the ``cm_done_valid`` cycle of the first at the earliest.
-       A prefetch that holds the first commit's old slot reads its last row at most 16 cycles
-       after the decision cycle, and the second commit publishes at least 18 cycles after it,
+       A prefetch that holds the first commit's old slot reads its last row at most 17 cycles
+       after the decision cycle, and the second commit publishes at least 19 cycles after it,
        so the held slot is free again before the second publication needs to hold one.
 
 Reset
@@ -432,10 +432,10 @@ Testbench
 ---------
 
 ``dv/tests/wstore`` drives ``olm_wstore`` through a wrapper that also instantiates the hazard
-checker in the uplink builds. There are four builds: uplink and downlink at full size, and each
-at 6 groups and 7 slots. A cycle model (``wstore_model.py``), written from this chapter, predicts in every cycle
-the three ready signals, every ``pf_row`` beat with its version and data, every ``pub_valid``,
-``cm_done_valid`` and ``timeout_valid``. Run it with
+checker in the uplink builds. There are four builds: uplink and downlink at full size, and each at 6
+groups and 7 slots. A cycle model (``wstore_model.py``), written from this chapter, predicts in
+every cycle the three ready signals, every ``pf_row`` beat with its version and data, every
+``pub_valid``, ``cm_done_valid`` and ``timeout_valid``. Run it with
 ``python -m pytest -q dv/tests/wstore``.
 
 .. list-table::
