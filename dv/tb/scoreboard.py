@@ -14,6 +14,7 @@ class Gap:
     stop: int
     epochs: set
     tail: bool
+    fifo: bool = False
 
     @property
     def size(self):
@@ -30,6 +31,8 @@ class Report:
     outcomes: Counter = field(default_factory=Counter)
     missing_occurrences: int = 0
     saturated_layers: int = 0
+    dropped_saturated: int = 0
+    dropped_open: int = 0
 
     def error(self, text):
         self.error_count += 1
@@ -74,6 +77,7 @@ class Scoreboard:
         if position < len(expected):
             report.gaps.append(self._gap(expected, position, len(expected), True))
         self._check_gaps(report, expected)
+        self._count_dropped(report, expected, resolved)
 
         # counters restart at rst_n
         since = self.model.counters_since
@@ -103,9 +107,31 @@ class Scoreboard:
                 continue
             if not gap.tail and fifo_gaps < self.fifo_gaps:
                 fifo_gaps += 1
+                gap.fifo = True
                 continue
             report.error(f"{gap.size} expected outputs lost from {first.key}"
                          f" (input cycle {first.cycle}) to {expected[gap.stop - 1].key}")
+
+    def _count_dropped(self, report, expected, resolved):
+        """Saturated layers of the outputs dropped at a full FIFO, which UL_SAT_CNT includes.
+
+        An output of an open occurrence that no accepted output resolved may or may not have used
+        weights, so its saturated layers are only an upper bound (dropped_open).
+        """
+        since = self.model.counters_since
+        for gap in report.gaps:
+            if not gap.fifo:
+                continue
+            for exp in expected[gap.start:gap.stop]:
+                if exp.cycle < since or exp.x is None:
+                    continue
+                count = int(np.count_nonzero(exp.x["sat"]))
+                occ = exp.occurrence
+                outcome = resolved.get(occ, occ.outcome)
+                if outcome == "weights":
+                    report.dropped_saturated += count
+                elif outcome == "either":
+                    report.dropped_open += count
 
     def _check(self, exp, beat, report, resolved):
         user = beat.user

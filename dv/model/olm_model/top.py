@@ -544,12 +544,11 @@ class TopModel:
         self.previous_beat = (slot, symbol, subc, half, bool(last))
         self._count_length(last, dropped=False, subc=subc, half=half)
 
-        # group occurrence and hold release
+        # group occurrence and hold release; a repeated or jumping subcarrier inside the running
+        # group and symbol carries on the occurrence
         group = subc // SC_PER_GROUP
-        grp_first = subc % SC_PER_GROUP == 0 and half == 0
         occ = self.occurrence
-        new_occurrence = (occ is None or grp_first
-                          or (occ.slot, occ.symbol, occ.group) != (slot, symbol, group))
+        new_occurrence = occ is None or (occ.slot, occ.symbol, occ.group) != (slot, symbol, group)
         self._release_holds(cycle, slot, symbol, group, new_occurrence)
         self.reader_position = (slot, symbol)
         if new_occurrence:

@@ -4,4 +4,4 @@ from top_run import run_top
 def test_top_stream():
     run_top("stream", ["partial_groups", "tagging_273", "short_symbol_and_jump", "downlink_burst",
                        "ce_drops", "saturation",
-                       "enable_mid_symbol", "out_of_range"])
+                       "enable_mid_symbol", "out_of_range", "repeated_subcarrier"])

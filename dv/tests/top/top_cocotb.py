@@ -69,7 +69,13 @@ async def registers(env, model, report, names, errors):
         if name == "MISSING_CNT":
             wanted = report.missing_occurrences
         elif name == "UL_SAT_CNT":
-            wanted = report.saturated_layers
+            # outputs dropped at a full FIFO count as well
+            wanted = report.saturated_layers + report.dropped_saturated
+            if report.dropped_open:
+                if not wanted <= value <= wanted + report.dropped_open:
+                    errors.append(f"UL_SAT_CNT reads {value}, model {wanted} to "
+                                  f"{wanted + report.dropped_open}")
+                continue
         elif name == "RETIRE_UL_CNT" and model.uncertain_jobs:
             low = model.counters["RETIRE_UL"]
             if not low <= value <= low + model.uncertain_jobs:
@@ -78,7 +84,7 @@ async def registers(env, model, report, names, errors):
             continue
         elif name == "STATUS":
             wanted = (model.register("STATUS") | int(report.missing_occurrences > 0) << 6
-                      | int(report.saturated_layers > 0) << 10
+                      | int(report.saturated_layers + report.dropped_saturated > 0) << 10
                       | int(any(not gap.tail for gap in report.gaps)) << 9)
         else:
             wanted = model.register(name)
@@ -483,15 +489,7 @@ async def saturation(dut):
     await env.configure(n_prb=n_prb)
     up = Uplink(env, n_prb, seed=75)
     up.plan(850, layers=[4, 2], dmrs=[0])
-    # channel estimates 64 times weaker than the channel of the data drive the layers past full
-    # scale
-    weak = {}
-    for (symbol, group), chan in up.slots[850]["chans"].items():
-        weak[(symbol, group)] = dataclasses.replace(
-            chan, h_re=np.floor(chan.h_re / 64 + 0.5).astype(np.int64),
-            h_im=np.floor(chan.h_im / 64 + 0.5).astype(np.int64),
-            nvar=ufloat16_encode(chan.noise_var / 4096))
-        up.slots[850]["entries"][group]["ul_nvar"] = weak[(symbol, group)].nvar
+    weak = weak_estimates(up, 850)
     await up.program(850)
     base = env.cycle + 20
     up.data(850, 0, base)
@@ -504,6 +502,62 @@ async def saturation(dut):
     if not report.saturated_layers:
         errors.append("cover: no saturated layer")
     await registers(env, model, report, ["UL_SAT_CNT", "STATUS"], errors)
+    require(errors)
+
+
+def weak_estimates(up, slot, factor=64):
+    """Channel estimates weaker than the channel of the data, which drive the layers past full
+    scale."""
+    weak = {}
+    for (symbol, group), chan in up.slots[slot]["chans"].items():
+        weak[(symbol, group)] = dataclasses.replace(
+            chan, h_re=np.floor(chan.h_re / factor + 0.5).astype(np.int64),
+            h_im=np.floor(chan.h_im / factor + 0.5).astype(np.int64),
+            nvar=ufloat16_encode(chan.noise_var / factor ** 2))
+        up.slots[slot]["entries"][group]["ul_nvar"] = weak[(symbol, group)].nvar
+    return weak
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def saturation_fifo_drop(dut):
+    pattern = ReadyPattern()
+    env = await start(dut, pattern)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=76)
+    slot = 860
+    up.plan(slot, layers=[6, 3], dmrs=[0])
+    weak = weak_estimates(up, slot)
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 0, base)
+    for group in range(up.groups):
+        env.ce.extend(up.traffic.ce_group(slot, 0, group, weak[(0, group)], base + 10 + 190 * group))
+    t = base + up.groups * 190 + SYMBOL_GAP
+    await env.until(t - 10)
+
+    # saturating symbols stream into a stalled output until beats are dropped
+    stall_start = env.cycle + 1
+    pattern.stall(stall_start, stall_start + 6000)
+    for index, symbol in enumerate(range(1, 8)):
+        up.data(slot, symbol, t + index * 220)
+    up.data(slot, 8, stall_start + 6200)
+    await env.until(stall_start + 6000)
+    model, report, errors = await finish(env, fifo_gaps=1, latency=False)
+    require_weights(model, {(slot, s) for s in range(1, 9)}, errors)
+    dut._log.info(f"saturated layers: {report.saturated_layers} in accepted outputs, "
+                  f"{report.dropped_saturated} in dropped outputs")
+    if not [gap for gap in report.gaps if gap.fifo]:
+        errors.append("cover: no output dropped at a full FIFO")
+    if not report.dropped_saturated:
+        errors.append("cover: no saturated layer among the dropped outputs")
+    if report.dropped_open:
+        errors.append(f"test setup: {report.dropped_open} dropped layers with an open outcome")
+    dropped = sum(gap.size for gap in report.gaps if gap.fifo)
+    count = await env.regs.read("FIFO_DROP_CNT")
+    if count != dropped:
+        errors.append(f"FIFO_DROP_CNT {count}, expected {dropped}")
+    await registers(env, model, report, ["UL_SAT_CNT", "STATUS", "MISSING_CNT"], errors)
     require(errors)
 
 
@@ -995,6 +1049,36 @@ async def short_symbol_and_jump(dut):
         if (occ.symbol, occ.group) in ((3, 0), (4, 2)) and occ.outcome != "missing":
             errors.append(f"model: symbol {occ.symbol} group {occ.group} is {occ.outcome}")
     require_weights(model, {(1800, 1), (1800, 5), (1800, 6)}, errors)
+    await registers(env, model, report, ["MISSING_CNT", "UL_FRAMING_CNT", "UL_LENGTH_CNT",
+                                         "UL_LONE_CNT", "STATUS"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def repeated_subcarrier(dut):
+    env = await start(dut)
+    n_prb = 12
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=173)
+    up.plan(1810, layers=[5, 16, 9], dmrs=[0])
+    await up.program(1810)
+    t = await run_slot(env, up, 1810, env.cycle + 20, symbols=(1,))
+
+    # symbol 2 goes back to the first subcarrier of group 1 and later jumps inside group 2;
+    # neither starts a new occurrence, so both groups keep the weights checked at their first
+    # beat and the prefetch order is unchanged
+    order = list(range(0, 60)) + list(range(48, 110)) + list(range(124, 144))
+    up.data(1810, 2, t + 100, subcarriers=order)
+    up.data(1810, 3, t + 500)
+    model, report, errors = await finish(env)
+    occurrences = [(occ.group, len(occ.outputs)) for occ in model.occurrences
+                   if (occ.slot, occ.symbol) == (1810, 2)]
+    if occurrences != [(0, 48), (1, 60), (2, 34)]:
+        errors.append(f"model: occurrences of symbol 2 {occurrences}")
+    require_weights(model, {(1810, 1), (1810, 2), (1810, 3)}, errors)
+    framing = await env.regs.read("UL_FRAMING_CNT")
+    if framing != 2:
+        errors.append(f"UL_FRAMING_CNT {framing}, expected 2")
     await registers(env, model, report, ["MISSING_CNT", "UL_FRAMING_CNT", "UL_LENGTH_CNT",
                                          "UL_LONE_CNT", "STATUS"], errors)
     require(errors)
