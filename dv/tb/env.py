@@ -9,8 +9,8 @@ from olm_model.top import TopModel, alloc_words, replay
 
 from .apb import ApbMonitor, Registers
 from .drivers import ResetDriver, StreamDriver
-from .monitor import ReadyPattern, SilentMonitor, UlLayerMonitor
-from .scoreboard import Scoreboard
+from .monitor import DlAntMonitor, ReadyPattern, UlLayerMonitor
+from .scoreboard import DlScoreboard, Scoreboard
 
 CLOCK_PS = 2712
 
@@ -27,7 +27,7 @@ class TopEnv:
     stable. An input driven at tick c and an output accepted at tick c' are c' - c cycles apart.
     """
 
-    def __init__(self, dut, pattern=None, limit=400_000):
+    def __init__(self, dut, pattern=None, limit=400_000, dl_pattern=None):
         self.dut = dut
         self.cycle = 0
         self.limit = limit
@@ -36,7 +36,7 @@ class TopEnv:
         self.dl = StreamDriver(dut, "s_dl_layer", "dl")
         self.reset = ResetDriver(dut)
         self.monitor = UlLayerMonitor(dut, pattern or ReadyPattern())
-        self.dl_monitor = SilentMonitor(dut, "m_dl_ant")
+        self.dl_monitor = DlAntMonitor(dut, dl_pattern or ReadyPattern())
         self.apb_monitor = ApbMonitor(dut)
         self.components = [self.reset, self.ul, self.ce, self.dl, self.monitor, self.dl_monitor,
                            self.apb_monitor]
@@ -111,16 +111,22 @@ class TopEnv:
         """Waits for the inputs to empty and then for quiet cycles without tvalid."""
         await self.drain(budget)
         drained = self.cycle
-        await self.wait_for(lambda: self.cycle - max(self.monitor.last_valid, drained) >= quiet,
+        await self.wait_for(lambda: self.cycle - max(self.monitor.last_valid,
+                                                     self.dl_monitor.last_valid, drained) >= quiet,
                             budget, f"{quiet} cycles without an output beat")
 
     # register helpers
 
-    async def configure(self, n_prb, enable=True, hold_timeout=0xFFFFFF, pivot=None):
+    async def configure(self, n_prb, enable=True, hold_timeout=0xFFFFFF, pivot=None,
+                        dl_inflight=None, dl_power=None):
         self.n_prb = n_prb
         await self.regs.write("HOLD_TIMEOUT", hold_timeout)
         if pivot is not None:
             await self.regs.write("PIVOT", pivot)
+        if dl_inflight is not None:
+            await self.regs.write("DL_INFLIGHT", dl_inflight)
+        if dl_power is not None:
+            await self.regs.write("DL_POWER", dl_power)
         await self.regs.write("CTRL", (n_prb << 16) | int(enable))
 
     async def write_alloc(self, entries, arm=True):
@@ -156,9 +162,10 @@ class TopEnv:
     def model(self):
         return replay(TopModel(self.regs.map), self.events())
 
-    def score(self, fifo_gaps=0, latency_window=None):
+    def score(self, fifo_gaps=0, latency_window=None, dl_fifo_gaps=0):
         model = self.model()
         report = Scoreboard(model, fifo_gaps).compare(self.monitor.beats, latency_window)
+        self.dl_report = DlScoreboard(model, dl_fifo_gaps).compare(self.dl_monitor.beats)
         return model, report
 
     def protocol_errors(self):
@@ -166,6 +173,7 @@ class TopEnv:
 
     def dump(self, path):
         """Saves the run (events and output beats) for an offline replay of the model."""
-        beats = [(b.cycle, b.data, b.user, b.last) for b in self.monitor.beats]
+        beats = [(b.cycle, b.data, b.user_word, b.last) for b in self.monitor.beats]
+        dl_beats = [(b.cycle, b.data, b.user_word, b.last) for b in self.dl_monitor.beats]
         with gzip.open(path, "wb") as handle:
-            pickle.dump({"events": self.events(), "beats": beats}, handle)
+            pickle.dump({"events": self.events(), "beats": beats, "dl_beats": dl_beats}, handle)

@@ -62,16 +62,44 @@ class LayerBeat:
         return self._user
 
 
-class UlLayerMonitor:
-    """m_ul_layer sink: drives tready from the pattern, collects every accepted beat and checks
+def decode_dl_user(word):
+    """dl_ant_user_t fields by their bit positions (slot at bit 0, ver at bit 41)."""
+    return {
+        "slot": word & 0xFFFF,
+        "symbol": (word >> 16) & 0xF,
+        "subc": (word >> 20) & 0xFFF,
+        "half": (word >> 32) & 1,
+        "flags": (word >> 33) & 0xFF,
+        "ver": (word >> 41) & 0xFFFF,
+    }
+
+
+class AntennaBeat(LayerBeat):
+    def __init__(self, cycle, data, user_word, last):
+        super().__init__(cycle, data, user_word, last)
+        self.key = (user_word & 0xFFFF, (user_word >> 16) & 0xF, (user_word >> 20) & 0xFFF,
+                    (user_word >> 32) & 1)
+
+    @property
+    def user(self):
+        if self._user is None:
+            self._user = decode_dl_user(self.user_word)
+        return self._user
+
+
+class OutputMonitor:
+    """Output stream sink: drives tready from the pattern, collects every accepted beat and checks
     that an offered beat is held unchanged until it is accepted."""
 
-    def __init__(self, dut, pattern=None):
-        self.tvalid = dut.m_ul_layer_tvalid
-        self.tready = dut.m_ul_layer_tready
-        self.tdata = dut.m_ul_layer_tdata
-        self.tuser = dut.m_ul_layer_tuser
-        self.tlast = dut.m_ul_layer_tlast
+    beat_class = LayerBeat
+
+    def __init__(self, dut, prefix, pattern=None):
+        self.name = prefix
+        self.tvalid = getattr(dut, f"{prefix}_tvalid")
+        self.tready = getattr(dut, f"{prefix}_tready")
+        self.tdata = getattr(dut, f"{prefix}_tdata")
+        self.tuser = getattr(dut, f"{prefix}_tuser")
+        self.tlast = getattr(dut, f"{prefix}_tlast")
         self.rst_n = dut.rst_n
         self.pattern = pattern or ReadyPattern()
         self.beats = []
@@ -85,6 +113,10 @@ class UlLayerMonitor:
     def _sample(self):
         return (int(self.tdata.value), int(self.tuser.value), int(self.tlast.value))
 
+    def _error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"{self.name}: {text}")
+
     def tick(self, cycle):
         ready = self.pattern(cycle)
         if ready != self.ready:
@@ -97,13 +129,13 @@ class UlLayerMonitor:
         if in_reset:
             self.offered = None
             if valid:
-                self.errors.append(f"cycle {cycle}: tvalid high while rst_n is low")
+                self._error(f"cycle {cycle}: tvalid high while rst_n is low")
         elif self.offered is not None:
             if not valid:
-                self.errors.append(f"cycle {cycle}: tvalid dropped before the beat was accepted")
+                self._error(f"cycle {cycle}: tvalid dropped before the beat was accepted")
                 self.offered = None
             elif self._sample() != self.offered:
-                self.errors.append(f"cycle {cycle}: offered beat changed before acceptance")
+                self._error(f"cycle {cycle}: offered beat changed before acceptance")
 
         if not valid:
             self.offered = None
@@ -116,18 +148,16 @@ class UlLayerMonitor:
             return
         data, user, last = self._sample()
         self.offered = None
-        self.beats.append(LayerBeat(cycle, data, user, bool(last)))
+        self.beats.append(self.beat_class(cycle, data, user, bool(last)))
 
 
-class SilentMonitor:
-    """An output stream that must never show tvalid in this release."""
+class UlLayerMonitor(OutputMonitor):
+    def __init__(self, dut, pattern=None):
+        super().__init__(dut, "m_ul_layer", pattern)
 
-    def __init__(self, dut, prefix):
-        self.tvalid = getattr(dut, f"{prefix}_tvalid")
-        getattr(dut, f"{prefix}_tready").value = 1
-        self.name = prefix
-        self.errors = []
 
-    def tick(self, cycle):
-        if int(self.tvalid.value) and len(self.errors) < 5:
-            self.errors.append(f"cycle {cycle}: {self.name}_tvalid asserted")
+class DlAntMonitor(OutputMonitor):
+    beat_class = AntennaBeat
+
+    def __init__(self, dut, pattern=None):
+        super().__init__(dut, "m_dl_ant", pattern)

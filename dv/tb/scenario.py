@@ -1,4 +1,8 @@
-from .traffic import CE_GROUP_CYCLES, Traffic
+import numpy as np
+
+from .drivers import Beat
+from .streams import NUM_LAYER, pack_samples
+from .traffic import CE_GROUP_CYCLES, Traffic, dl_user
 
 
 def mask_of(symbols):
@@ -87,4 +91,82 @@ class Uplink:
         beats = self.traffic.ul_symbol(slot, symbol, chans, at, **options)
         if send:
             self.env.ul.extend(beats)
+        return beats
+
+
+class Downlink:
+    """Downlink allocation, SRS channel estimates and layer beats of a run.
+
+    Every (slot, SRS symbol, group) has its own channel. The allocation entries can be shared
+    with an Uplink plan of the same slot, so one table carries both directions.
+    """
+
+    def __init__(self, env, n_prb, seed=1, kind="rayleigh", amplitude=1024):
+        self.env = env
+        self.traffic = Traffic(n_prb, seed, kind)
+        self.n_prb = n_prb
+        self.groups = self.traffic.groups
+        self.subcarriers = self.traffic.subcarriers
+        self.seed = seed
+        self.amplitude = amplitude
+        self.slots = {}
+
+    def plan(self, slot, layers, srs, entries=None, kinds=None):
+        if isinstance(layers, int):
+            layers = [layers] * self.groups
+        if srs and isinstance(srs[0], int):
+            srs = [list(srs)] * self.groups
+        if entries is None:
+            entries = [{} for _ in range(self.groups)]
+        chans = {}
+        for group in range(self.groups):
+            kind = kinds[group] if kinds else None
+            for symbol in srs[group]:
+                chans[(symbol, group)] = self.traffic.channel(
+                    layers[group], ("dl", slot, symbol, group, kind), kind=kind)
+            first = chans.get((srs[group][0], group)) if srs[group] else None
+            entries[group].update(dl_layers=layers[group], srs_mask=mask_of(srs[group]),
+                                  dl_reg=first.nvar if first else 0)
+        self.slots[slot] = {"layers": layers, "srs": srs, "chans": chans, "entries": entries}
+        return entries
+
+    async def program(self, slot, arm=True):
+        await self.env.write_alloc(self.slots[slot]["entries"], arm)
+
+    def ce(self, slot, symbol, at, groups=None, period=CE_GROUP_CYCLES, send=True, layers=None,
+           spacing=1):
+        plan = self.slots[slot]
+        beats = []
+        order = list(groups) if groups is not None else list(range(self.groups))
+        for index, group in enumerate(order):
+            chan = plan["chans"].get((symbol, group))
+            if chan is None:
+                continue
+            beats += self.traffic.ce_group(slot, symbol, group, chan, at + index * period,
+                                           direction=1, layers=layers, spacing=spacing)
+        if send:
+            self.env.ce.extend(beats)
+        return beats
+
+    def data(self, slot, symbol, at, spacing=2, subcarriers=None, early=(), last_on_end=True,
+             send=True, amplitude=None):
+        """One beat per subcarrier, spacing cycles apart; a position in early follows the beat
+        before it by one cycle, which the block must drop as an overflow."""
+        if subcarriers is None:
+            subcarriers = list(range(self.subcarriers))
+        rng = np.random.default_rng([self.seed, slot, symbol])
+        level = amplitude or self.amplitude
+        beats = []
+        cycle = at
+        early = set(early)
+        for position, subc in enumerate(subcarriers):
+            if position:
+                cycle += 1 if position in early else spacing
+            s_re = rng.choice([-level, level], NUM_LAYER)
+            s_im = rng.choice([-level, level], NUM_LAYER)
+            last = last_on_end and position == len(subcarriers) - 1
+            beats.append(Beat(pack_samples(s_re, s_im), dl_user(slot, symbol, subc), last, cycle,
+                              {"slot": slot, "symbol": symbol, "subc": subc}))
+        if send:
+            self.env.dl.extend(beats)
         return beats

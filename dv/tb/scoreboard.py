@@ -33,6 +33,7 @@ class Report:
     saturated_layers: int = 0
     dropped_saturated: int = 0
     dropped_open: int = 0
+    resolved: dict = field(default_factory=dict)
 
     def error(self, text):
         self.error_count += 1
@@ -56,7 +57,7 @@ class Scoreboard:
     def compare(self, beats, latency_window=None):
         report = Report()
         expected = self.model.expected
-        resolved = {}
+        resolved = report.resolved
         position = 0
         for beat in beats:
             stop = position
@@ -190,3 +191,177 @@ class Scoreboard:
         if gains != list(x["gain"]) or nvars != list(x["nvar"]):
             report.error(f"{where}: sideband gain {gains[:4]}.. nvar {nvars[:4]}.., expected "
                          f"{list(x['gain'][:4])}.. {list(x['nvar'][:4])}..")
+
+
+@dataclass
+class DlReport(Report):
+    latencies: dict = field(default_factory=lambda: {0: Counter(), 1: Counter()})
+    versions: Counter = field(default_factory=Counter)
+    accepted: set = field(default_factory=set)
+
+
+class DlScoreboard:
+    """Compares the m_dl_ant beats with the model's expected downlink outputs.
+
+    Every accepted layer beat gives two expected beats, half 0 then half 1. Gaps are allowed as in
+    the uplink scoreboard, and a gap at a full FIFO must hold whole subcarriers. An open
+    occurrence may use any of its candidate commits whose version range holds the output's ver,
+    or be missing where the model allows it, but all its beats must agree.
+    """
+
+    def __init__(self, model, fifo_gaps=0):
+        self.model = model
+        self.fifo_gaps = fifo_gaps
+
+    def compare(self, beats):
+        report = DlReport()
+        expected = self.model.dl_expected
+        resolved = report.resolved
+        position = 0
+        for beat in beats:
+            stop = position
+            while stop < len(expected) and expected[stop].key != beat.key:
+                stop += 1
+            if stop == len(expected):
+                following = expected[position].key if position < len(expected) else None
+                report.error(f"unexpected m_dl_ant beat {beat.key} at cycle {beat.cycle} "
+                             f"(next expected {following})")
+                continue
+            if stop > position:
+                report.gaps.append(Gap(position, stop, {e.epoch for e in expected[position:stop]},
+                                       False))
+            exp = expected[stop]
+            self._check(exp, beat, report, resolved)
+            report.latencies[exp.half][beat.cycle - exp.cycle] += 1
+            report.matched += 1
+            position = stop + 1
+        if position < len(expected):
+            report.gaps.append(Gap(position, len(expected),
+                                   {e.epoch for e in expected[position:]}, True))
+        self._check_gaps(report, expected)
+        self._count(report, expected, resolved)
+        return report
+
+    def _check_gaps(self, report, expected):
+        last_epoch = expected[-1].epoch if expected else None
+        fifo_gaps = 0
+        for gap in report.gaps:
+            first = expected[gap.start]
+            epoch_end = gap.stop == len(expected) or expected[gap.stop].epoch != first.epoch
+            if first.epoch != last_epoch and epoch_end and len(gap.epochs) == 1:
+                continue
+            if not gap.tail and fifo_gaps < self.fifo_gaps:
+                fifo_gaps += 1
+                gap.fifo = True
+                if first.half != 0 or gap.size % 2:
+                    report.error(f"dropped downlink beats from {first.key} are not whole "
+                                 f"subcarriers ({gap.size} beats)")
+                continue
+            report.error(f"{gap.size} expected m_dl_ant beats lost from {first.key} (input cycle "
+                         f"{first.cycle}) to {expected[gap.stop - 1].key}")
+
+    def _count(self, report, expected, resolved):
+        """Missing occurrences and saturated antennas, as DL_MISSING_CNT and DL_SAT_CNT count."""
+        since = self.model.counters_since
+        for occ in self.model.dl_occurrences:
+            if occ.first_cycle < since:
+                continue
+            outcome = resolved.get(occ, (None,))[0]
+            if outcome == "missing" or (outcome is None and occ.outcome == "missing"):
+                report.missing_occurrences += 1
+            elif outcome is None and occ.outcome == "either":
+                report.outcomes["open and not seen"] += 1
+        for exp, counted in self._sat_sources(report, expected, resolved):
+            if exp.cycle < since:
+                continue
+            if counted is None:
+                report.dropped_open += 1
+            else:
+                report.saturated_layers += counted
+
+    def _sat_sources(self, report, expected, resolved):
+        seen = set()
+        for gap in report.gaps:
+            if gap.fifo:
+                seen.update(range(gap.start, gap.stop))
+        for index, exp in enumerate(expected):
+            occ = exp.occurrence
+            if index in seen or exp in report.accepted:
+                outcome, job = resolved.get(occ, (occ.outcome, None))
+                if outcome in ("zero", "missing"):
+                    yield exp, 0
+                elif job is None and len(occ.candidates) == 1 and outcome == "weights":
+                    yield exp, self._sat(exp, occ.candidates[0])
+                elif job is None:
+                    yield exp, None
+                else:
+                    yield exp, self._sat(exp, job)
+
+    def _sat(self, exp, job):
+        _, _, sat = self.model.dl_values(exp.occurrence, job)
+        pair = exp.occurrence.outputs.index(exp) // 2
+        return int(np.count_nonzero(sat[pair, 32 * exp.half:32 * exp.half + 32]))
+
+    def _check(self, exp, beat, report, resolved):
+        report.accepted.add(exp)
+        user = beat.user
+        occ = exp.occurrence
+        flags = user["flags"]
+        ver = user["ver"]
+        where = f"m_dl_ant {exp.key} (cycle {beat.cycle}, occurrence of group {occ.group})"
+        if bool(beat.last) != exp.last:
+            report.error(f"{where}: tlast {int(beat.last)}, expected {int(exp.last)}")
+        re_out, im_out = unpack_samples(beat.data, 32)
+
+        if occ.outcome == "zero" or flags & 1:
+            outcome = "zero" if occ.outcome == "zero" else "missing"
+            previous = resolved.setdefault(occ, (outcome, None))
+            if previous[0] != outcome:
+                report.error(f"{where}: {outcome}, while earlier beats of the occurrence were "
+                             f"{previous[0]}")
+            if outcome == "missing" and occ.outcome != "missing" and not occ.allow_missing:
+                report.error(f"{where}: flagged missing, the model says weights must be loaded "
+                             f"({occ.reason or 'published in time'})")
+            wanted_flags = 1 if outcome == "missing" else 0
+            if flags != wanted_flags or ver or np.any(re_out) or np.any(im_out):
+                report.error(f"{where}: {outcome} beat not all zero (flags {flags:#x}, ver {ver})")
+            return
+
+        if occ.outcome == "missing":
+            report.error(f"{where}: weights of version {ver} used, the model says missing "
+                         f"({occ.reason})")
+            return
+        previous = resolved.get(occ)
+        if previous is not None and previous[0] != "weights":
+            report.error(f"{where}: weights used, while earlier beats were {previous[0]}")
+            return
+        pair = occ.outputs.index(exp) // 2
+        antennas = slice(32 * exp.half, 32 * exp.half + 32)
+        if previous is not None:
+            jobs = [previous[1]]
+        else:
+            jobs = [job for job in occ.candidates if job.versions[0] <= ver <= job.versions[1]]
+        if not jobs:
+            ranges = [job.versions for job in occ.candidates]
+            report.error(f"{where}: version {ver}, candidate versions {ranges}")
+            return
+        mismatch = None
+        for job in jobs:
+            x_re, x_im, sat = self.model.dl_values(occ, job)
+            wanted_flags = (int(job.result["pivot_flag"]) << 1) | (int(np.any(sat[pair, antennas])) << 2)
+            same = (np.array_equal(re_out, x_re[pair, antennas])
+                    and np.array_equal(im_out, x_im[pair, antennas]))
+            if same and flags == wanted_flags and job.versions[0] <= ver <= job.versions[1]:
+                resolved.setdefault(occ, ("weights", job))
+                report.versions[ver] += 1
+                return
+            if mismatch is None:
+                bad = [a for a in range(32) if re_out[a] != x_re[pair, antennas][a]
+                       or im_out[a] != x_im[pair, antennas][a]]
+                mismatch = (f"{where}: ver {ver}, flags {flags:#x} (expected {wanted_flags:#x}), "
+                            f"antennas {[32 * exp.half + a for a in bad[:8]]} differ")
+                if bad:
+                    a = bad[0]
+                    mismatch += (f", antenna {32 * exp.half + a} is ({re_out[a]}, {im_out[a]}), "
+                                 f"expected ({x_re[pair, antennas][a]}, {x_im[pair, antennas][a]})")
+        report.error(mismatch)

@@ -21,6 +21,10 @@ def ul_user(slot, symbol, subc, half):
     return structs.ul_ant_user_t.pack(slot=slot, symbol=symbol, subc=subc, half=half)
 
 
+def dl_user(slot, symbol, subc):
+    return structs.dl_layer_user_t.pack(slot=slot, symbol=symbol, subc=subc)
+
+
 def ce_user(slot, symbol, group, direction=0):
     return structs.ce_user_t.pack(dir=direction, slot=slot, symbol=symbol, group=group)
 

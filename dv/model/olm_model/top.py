@@ -17,13 +17,42 @@ WEIGHT_LATENCY = 2000
 UL_LATENCY = 22
 H_SLOTS = 16
 PREFETCH_MARGIN = 24
-CE_CAUSES = {"NO_SLOT": 0, "LENGTH": 1, "SYMBOL": 2, "LATE": 3, "DISABLED": 4, "GROUP": 5,
-             "DIR": 6}
+CE_CAUSES = {"NO_SLOT": 0, "LENGTH": 1, "SYMBOL": 2, "LATE": 3, "DISABLED": 4, "GROUP": 5}
 COUNTERS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "DL_DROP", "MISSING", "UL_SAT",
             "FIFO_DROP", "PIVOT", "TIMEOUT", "SWAP", "CARRY", "RETIRE_UL", "RETIRE_DL"]
+DL_COUNTERS = ["DL_FRAMING", "DL_OVERFLOW", "DL_MISSING", "DL_SAT", "DL_FIFO_DROP"]
 STATUS_BITS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "CE_DROP", "DL_DROP", "MISSING",
-               "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT"]
+               "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT", "DL_FRAMING",
+               "DL_OVERFLOW", "DL_MISSING", "DL_FIFO_DROP", "DL_SAT"]
 MASK32 = 0xFFFFFFFF
+
+# downlink
+DL_H_SLOTS = 8
+DL_FETCH_WINDOW = 64
+# The specification bounds neither end of a downlink job. The model takes a job to retire no
+# sooner than DL_MIN_JOB cycles after its last CE beat, and to publish no later than
+# DL_WEIGHT_LATENCY cycles after the later of that beat and the last uplink CE group posted
+# before it is published; tests keep clear of both bounds.
+DL_MIN_JOB = 300
+DL_WEIGHT_LATENCY = 2000
+
+# downlink registers that an older header may not define yet, at the offsets of the register map
+SPEC_OFFSETS = {
+    "WLAT_DL_MAX": 0x06C, "DL_OV_INFO": 0x070, "DL_FIFO_FIRST": 0x074, "DL_FIFO_LAST": 0x078,
+    "DL_FRAMING_CNT": 0x180, "DL_OVERFLOW_CNT": 0x184, "DL_MISSING_CNT": 0x188,
+    "DL_SAT_CNT": 0x18C, "DL_FIFO_DROP_CNT": 0x190,
+}
+
+
+def dl_weights(h_re, h_im, layers, dl_reg, dl_power, pivot_thr=0, pivot_skip=0, group=0):
+    """Rows and flags of one downlink job from the bit-accurate model."""
+    return chain.dl_weights_for_group(h_re, h_im, layers, dl_reg, dl_power, pivot_thr=pivot_thr,
+                                      pivot_skip=pivot_skip, group=group)
+
+
+def dl_precode(s_re, s_im, rows):
+    """Precoded antennas (n x 64 I and Q) and their saturation for n layer beats."""
+    return chain.precode(s_re, s_im, rows)
 
 
 class RegisterMap:
@@ -43,10 +72,12 @@ class RegisterMap:
         if name == "ALLOC_ENTRY":
             group, word = index
             return self.defines["ALLOC_WINDOW"] + 16 * group + 4 * word
+        if name not in self.defines and name in SPEC_OFFSETS:
+            return SPEC_OFFSETS[name]
         return self.defines[name]
 
     def counter(self, name):
-        return self.defines[f"{name}_CNT"]
+        return self.address(f"{name}_CNT")
 
     def status_bit(self, name):
         return STATUS_BITS.index(name)
@@ -194,6 +225,58 @@ class Expected:
         return (self.slot, self.symbol, self.subc)
 
 
+@dataclass(eq=False)
+class DlJob:
+    group: int
+    slot: int
+    symbol: int
+    cycle_first: int
+    cycle_last: int
+    layers: int
+    result: dict
+    uncertain: bool = False
+    publish_low: int = 0
+    publish_high: int = 0
+    versions: tuple = (0, 0)
+
+    @property
+    def published(self):
+        return self.result["published"]
+
+
+@dataclass(eq=False)
+class DlOccurrence:
+    slot: int
+    symbol: int
+    group: int
+    first_cycle: int
+    layers: int
+    awaited_cycle: int | None
+    outcome: str = "missing"
+    candidates: list = field(default_factory=list)
+    allow_missing: bool = False
+    reason: str = ""
+    outputs: list = field(default_factory=list)
+
+
+@dataclass(eq=False)
+class DlExpected:
+    slot: int
+    symbol: int
+    subc: int
+    half: int
+    last: bool
+    cycle: int
+    occurrence: DlOccurrence
+    s_re: np.ndarray
+    s_im: np.ndarray
+    epoch: int
+
+    @property
+    def key(self):
+        return (self.slot, self.symbol, self.subc, self.half)
+
+
 class TopModel:
     """Transaction-level model of olm_top at its ports.
 
@@ -217,6 +300,13 @@ class TopModel:
         self.ce_groups = []
         self.jobs = []
         self.uncertain_jobs = 0
+        self.dl_expected = []
+        self.dl_occurrences = []
+        self.dl_jobs = []
+        self.dl_holders = []
+        self.dl_ov_info = None
+        self.dl_cause_open = 0
+        self.uncertain_dl_jobs = 0
         self.epoch = 0
         self.log = []
         self._system_reset(0)
@@ -232,9 +322,12 @@ class TopModel:
             "DL_POWER": self.map.reset("DL_POWER"),
             "IRQ_EN": 0,
         }
-        self.counters = {name: 0 for name in COUNTERS}
+        self.counters = {name: 0 for name in COUNTERS + DL_COUNTERS}
         self.ce_drop_counts = [0] * len(CE_CAUSES)
         self.uncertain_jobs = 0
+        self.uncertain_dl_jobs = 0
+        self.dl_ov_info = 0
+        self.dl_cause_open = 0
         self.status = 0
         self.ce_drop_info = 0
         self.pivot_info = 0
@@ -261,6 +354,16 @@ class TopModel:
         self.reader_position = None
         self.started = set()
         self.dp_reset_cycle = cycle
+
+        # downlink ingress, precoder and bank
+        self.dl_live = []
+        self.dl_holders = []
+        self.dl_unchecked = True
+        self.dl_previous = None
+        self.dl_accepted_cycle = None
+        self.dl_occurrence = None
+        self.dl_awaited = 0
+        self.dl_awaited_cycle = cycle
 
     @property
     def enable(self):
@@ -303,6 +406,7 @@ class TopModel:
             if soft:
                 self._datapath_reset(cycle)
                 self.datapath_reset_until = cycle + SOFT_RST_CYCLES + 1
+                self.dl_awaited_cycle = self.datapath_reset_until
                 self.log.append((cycle, "soft reset"))
         elif addr == m.address("PIVOT"):
             self.regs["PIVOT"] = ((self.regs["PIVOT"] & ~mask) | (data & mask)) & 0x80FFFFFF
@@ -311,7 +415,13 @@ class TopModel:
         elif addr == m.address("STATUS"):
             self.status &= ~(data & mask)
         elif addr == m.address("IRQ_EN"):
-            self.regs["IRQ_EN"] = ((self.regs["IRQ_EN"] & ~mask) | (data & mask)) & 0x1FFF
+            self.regs["IRQ_EN"] = ((self.regs["IRQ_EN"] & ~mask) | (data & mask)) & \
+                ((1 << len(STATUS_BITS)) - 1)
+        elif addr == m.address("DL_INFLIGHT"):
+            value = ((self.regs["DL_INFLIGHT"] & ~mask) | (data & mask)) & 0x1F
+            self.regs["DL_INFLIGHT"] = min(value, 16)
+        elif addr == m.address("DL_POWER"):
+            self.regs["DL_POWER"] = ((self.regs["DL_POWER"] & ~mask) | (data & mask)) & 0xFFFF
         elif addr == m.address("ALLOC_CTRL"):
             if data & mask & 1:
                 self.alloc.armed = True
@@ -327,11 +437,18 @@ class TopModel:
         elif m.address("CE_DROP_CNT", 0) <= addr < m.address("CE_DROP_CNT", len(CE_CAUSES)):
             if strb:
                 self.ce_drop_counts[(addr - m.address("CE_DROP_CNT", 0)) // 4] = 0
+        elif addr in [m.counter(name) for name in DL_COUNTERS]:
+            if strb:
+                self.counters[DL_COUNTERS[[m.counter(n) for n in DL_COUNTERS].index(addr)]] = 0
 
     def register(self, name):
         """Expected value of a register that the model tracks, None where it depends on timing."""
-        if name in ("CTRL", "PIVOT", "HOLD_TIMEOUT", "IRQ_EN"):
+        if name in ("CTRL", "PIVOT", "HOLD_TIMEOUT", "IRQ_EN", "DL_INFLIGHT", "DL_POWER"):
             return self.regs[name]
+        if name == "DL_OV_INFO":
+            return self.dl_ov_info
+        if name == "RETIRE_DL_CNT" and self.uncertain_dl_jobs:
+            return None
         if name == "STATUS":
             return self.status
         if name == "IRQ_PENDING":
@@ -344,7 +461,7 @@ class TopModel:
             return None
         if name.endswith("_CNT") and name[:-4] in self.counters:
             return self.counters[name[:-4]]
-        if name in ("ID", "VERSION", "HWCFG", "DL_INFLIGHT", "DL_POWER"):
+        if name in ("ID", "VERSION", "HWCFG"):
             return self.map.reset(name)
         return None
 
@@ -357,6 +474,7 @@ class TopModel:
             self.rst_low = False
             self.datapath_reset_until = cycle + RST_SYNC_CYCLES
             self.awaited_cycle = cycle + RST_SYNC_CYCLES + 2
+            self.dl_awaited_cycle = cycle + RST_SYNC_CYCLES
             self.log.append((cycle, "rst_n high"))
 
     def in_reset(self, cycle):
@@ -404,8 +522,34 @@ class TopModel:
         # with every H slot possibly taken by a job that may not have retired, the group may
         # be dropped for NO_SLOT; retirement has no lower bound in time, so this stays open
         self._hold_chain()
-        holding = sum(1 for job in self.jobs_live if job.publish_by >= group["cycle_first"])
-        group["slot_uncertain"] = holding >= H_SLOTS
+        now = group["cycle_first"]
+        holding = sum(1 for job in self.jobs_live if job.publish_by >= now)
+        dl_certain, dl_possible = self._dl_holding(now)
+        group["slot_uncertain"] = holding + dl_possible >= H_SLOTS
+        group["no_slot"] = False
+        if group["tags"]["dir"]:
+            group["no_slot"] = dl_certain >= DL_H_SLOTS
+            group["slot_uncertain"] = not group["no_slot"] and (
+                dl_possible >= DL_H_SLOTS or holding + dl_possible >= H_SLOTS)
+            if not group["no_slot"]:
+                group["holder"] = {"first": now, "free_low": None, "free_high": None, "job": None}
+                self.dl_holders.append(group["holder"])
+
+    def _dl_holding(self, cycle):
+        """Downlink groups that certainly and that possibly hold an H slot in this cycle."""
+        self._dl_chain()
+        certain = possible = 0
+        for holder in self.dl_holders:
+            if holder["first"] > cycle:
+                continue
+            job = holder["job"]
+            low = holder["free_low"] if job is None else job.cycle_last + DL_MIN_JOB
+            high = holder["free_high"] if job is None else job.publish_high
+            if low is None or low >= cycle:
+                certain += 1
+            if high is None or high >= cycle:
+                possible += 1
+        return certain, possible
 
     def _ce_end(self, ce):
         tags = ce["tags"]
@@ -429,16 +573,24 @@ class TopModel:
                 cause = "SYMBOL"
             elif layers == 0 or len(ce["beats"]) != 2 * layers:
                 cause = "LENGTH"
-            elif tags["dir"]:
-                cause = "DIR"
+        if ce["no_slot"] and cause != "DISABLED":
+            cause = "NO_SLOT"
         record = dict(ce, cause=cause)
         self.ce_groups.append(record)
+        holder = ce.get("holder")
         if cause is not None:
             code = CE_CAUSES[cause]
             self.ce_drop_counts[code] = min(MASK32, self.ce_drop_counts[code] + 1)
             self.ce_drop_info = code | (tags["group"] & 0x7F) << 8
             self._event("CE_DROP")
             self.log.append((ce["cycle_last"], f"CE dropped {cause} {tags}"))
+            if holder is not None:
+                holder["free_low"] = holder["free_high"] = ce["cycle_last"] + 4
+            if ce["slot_uncertain"] and tags["dir"]:
+                self.dl_cause_open += 1
+            return
+        if tags["dir"]:
+            self._dl_job(ce, table.entries[tags["group"]], holder)
             return
 
         # an accepted uplink group becomes a job
@@ -479,10 +631,171 @@ class TopModel:
             self.store.setdefault(tags["group"], []).append(job)
             self.jobs_live.append(job)
 
+    # downlink jobs
+
+    def _dl_job(self, ce, entry, holder):
+        tags = ce["tags"]
+        layers = entry["dl_layers"]
+        h_re, h_im = self._ce_matrix(ce["beats"], layers)
+        pivot = self.regs["PIVOT"]
+        result = dl_weights(h_re, h_im, layers, entry["dl_reg"], self.regs["DL_POWER"],
+                            pivot_thr=pivot & 0xFFFFFF, pivot_skip=pivot >> 31,
+                            group=tags["group"])
+        job = DlJob(tags["group"], tags["slot"], tags["symbol"], ce["cycle_first"],
+                    ce["cycle_last"], layers, result, uncertain=ce["slot_uncertain"])
+        if holder is not None:
+            holder["job"] = job
+        self.dl_jobs.append(job)
+        self.dl_live.append(job)
+        if job.uncertain:
+            self.uncertain_dl_jobs += 1
+        else:
+            self.counters["RETIRE_DL"] = min(MASK32, self.counters["RETIRE_DL"] + 1)
+        if result["pivot_flag"]:
+            self._event("PIVOT")
+            self.pivot_info = tags["group"] & 0x7F | 1 << 15
+        self.log.append((ce["cycle_last"], f"downlink job {tags}"))
+
+    @staticmethod
+    def _ce_matrix(beats, layers):
+        h_re = np.zeros((64, layers), dtype=np.int64)
+        h_im = np.zeros((64, layers), dtype=np.int64)
+        for index, word in enumerate(beats):
+            re_part, im_part = formats.unpack_cplx16(word, 32)
+            rows = slice(32 * (index % 2), 32 * (index % 2) + 32)
+            h_re[rows, index // 2] = re_part
+            h_im[rows, index // 2] = im_part
+        return h_re, h_im
+
+    def _dl_chain(self):
+        """Publication bounds and version ranges of the downlink jobs since the datapath reset.
+
+        Downlink jobs retire in issue order behind every uplink job posted before they issue, so
+        each later uplink CE group pushes the upper bound out. A job that may have been dropped
+        for NO_SLOT widens the version range of every later commit of its group.
+        """
+        uplink = sorted(job.cycle_last for job in self.jobs if job.cycle_last >= self.dp_reset_cycle)
+        previous_high = 0
+        counts = {}
+        for job in self.dl_live:
+            job.publish_low = job.cycle_last + 4
+            high = job.cycle_last + DL_WEIGHT_LATENCY
+            for posted in uplink:
+                if job.cycle_last <= posted < high:
+                    high = max(high, posted + DL_WEIGHT_LATENCY)
+            job.publish_high = max(high, previous_high)
+            previous_high = job.publish_high
+            low, high = counts.get(job.group, (0, 0))
+            if job.published:
+                job.versions = (low + 1, high + 1)
+                counts[job.group] = (low + (0 if job.uncertain else 1), high + 1)
+
+    # downlink layer stream
+
     def dl_beat(self, cycle, user, data, last):
         if self.in_reset(cycle):
             return
-        self._event("DL_DROP")
+        tags = structs.dl_layer_user_t.unpack(user)
+        slot, symbol, subc = tags["slot"], tags["symbol"], tags["subc"]
+        subcarriers = 12 * self.n_prb
+        if not self.enable:
+            self._event("DL_DROP")
+            self.dl_unchecked = True
+            return
+        if subc >= subcarriers:
+            self._event("DL_FRAMING")
+            return
+
+        # framing
+        bad_last = bool(last) and subc != subcarriers - 1
+        if self.dl_unchecked or self.dl_previous is None:
+            bad = bad_last
+        else:
+            p_slot, p_symbol, p_subc, p_last = self.dl_previous
+            if p_last:
+                bad = subc != 0
+            else:
+                bad = (slot, symbol, subc) != (p_slot, p_symbol, p_subc + 1)
+            bad = bad or bad_last
+        self.dl_unchecked = False
+        self.dl_previous = (slot, symbol, subc, bool(last))
+        if bad:
+            self._event("DL_FRAMING")
+
+        # spacing
+        if self.dl_accepted_cycle is not None and self.dl_accepted_cycle == cycle - 1:
+            self._event("DL_OVERFLOW")
+            self.dl_ov_info = slot | symbol << 16 | subc << 20
+            self.log.append((cycle, f"downlink overflow {tags}"))
+            return
+        self.dl_accepted_cycle = cycle
+
+        # group occurrence
+        group = subc // SC_PER_GROUP
+        occ = self.dl_occurrence
+        if occ is None or (occ.slot, occ.symbol, occ.group) != (slot, symbol, group):
+            occ = self._dl_start(cycle, slot, symbol, group)
+
+        s_re, s_im = formats.unpack_cplx16(data, 16)
+        for half in (0, 1):
+            exp = DlExpected(slot, symbol, subc, half, bool(last) and half == 1, cycle, occ,
+                             np.array(s_re, dtype=np.int64), np.array(s_im, dtype=np.int64),
+                             self.epoch)
+            occ.outputs.append(exp)
+            self.dl_expected.append(exp)
+
+    def _dl_start(self, cycle, slot, symbol, group):
+        """Checks the weights at the first beat of a downlink group occurrence.
+
+        Publications and a change of the awaited group less than DL_FETCH_WINDOW cycles before
+        the first beat leave the outcome open: the previous version, a newer one, or missing
+        where there was no previous version or the group became awaited late.
+        """
+        table = self.alloc.table(slot)
+        layers = table.entries[group]["dl_layers"] if table is not None and group < NUM_GROUPS else 0
+        awaited = self.dl_awaited_cycle if self.dl_awaited == group else None
+        occ = DlOccurrence(slot, symbol, group, cycle, layers, awaited)
+        if layers == 0:
+            occ.outcome = "zero"
+        elif awaited is None:
+            occ.reason = f"group {self.dl_awaited} was awaited, not {group}"
+        else:
+            self._dl_chain()
+            horizon = cycle - DL_FETCH_WINDOW
+            commits = [job for job in self.dl_live if job.group == group and job.published
+                       and job.publish_low < cycle]
+            settled = [job for job in commits if job.publish_high <= horizon and not job.uncertain]
+            latest = settled[-1] if settled else None
+            open_jobs = [job for job in commits if job not in settled
+                         and (latest is None or self.dl_live.index(job) > self.dl_live.index(latest))]
+            late_await = awaited > horizon
+            occ.candidates = ([latest] if latest else []) + open_jobs
+            occ.allow_missing = latest is None or late_await
+            if not occ.candidates:
+                occ.outcome = "missing"
+                occ.reason = "no downlink weights published"
+            elif not open_jobs and not late_await:
+                occ.outcome = "weights"
+            else:
+                occ.outcome = "either"
+                occ.reason = "a publication or the awaited group is inside the fetch window"
+        self.dl_occurrences.append(occ)
+        self.dl_occurrence = occ
+        last_group = (max(self.n_prb, 1) - 1) // 4
+        self.dl_awaited = 0 if group >= last_group else group + 1
+        self.dl_awaited_cycle = cycle
+        return occ
+
+    def dl_values(self, occ, job):
+        """Precoded output beats of an occurrence with the weights of one job, cached."""
+        cache = occ.__dict__.setdefault("values", {})
+        if id(job) not in cache:
+            pairs = occ.outputs[0::2]
+            s_re = np.stack([e.s_re for e in pairs])
+            s_im = np.stack([e.s_im for e in pairs])
+            x_re, x_im, sat = dl_precode(s_re, s_im, job.result["rows"])
+            cache[id(job)] = (x_re, x_im, sat)
+        return cache[id(job)]
 
     # uplink antenna stream
 

@@ -31,8 +31,8 @@ def record(name, value):
     MEASURED.write_text(json.dumps(data, indent=1, sort_keys=True))
 
 
-async def start(dut, pattern=None, limit=400_000):
-    env = TopEnv(dut, pattern, limit)
+async def start(dut, pattern=None, limit=400_000, dl_pattern=None):
+    env = TopEnv(dut, pattern, limit, dl_pattern)
     env.name = inspect.stack()[1].function
     CURRENT["env"] = env
     await env.start()
@@ -40,18 +40,29 @@ async def start(dut, pattern=None, limit=400_000):
     return env
 
 
-async def finish(env, fifo_gaps=0, latency=True, quiet=150, wait=0):
-    """Settles, replays the run in the model and scores every output."""
+async def finish(env, fifo_gaps=0, latency=True, quiet=150, wait=0, dl_fifo_gaps=0,
+                 dl_latency=True):
+    """Settles, replays the run in the model and scores every output of both streams."""
     await env.settle(quiet)
     if wait:
         await env.cycles(wait)
-    model, report = env.score(fifo_gaps)
+    model, report = env.score(fifo_gaps, dl_fifo_gaps=dl_fifo_gaps)
+    dl = env.dl_report
     log = env.dut._log
     log.info(f"outputs {report.matched}, occurrences {dict(report.outcomes)}, "
              f"latencies {dict(report.latencies)}, gaps {[(g.start, g.size) for g in report.gaps]}")
-    errors = list(report.errors) + env.protocol_errors()
-    if report.error_count > len(report.errors):
-        errors.append(f"... {report.error_count - len(report.errors)} more scoreboard errors")
+    if model.dl_expected or dl.matched:
+        log.info(f"m_dl_ant beats {dl.matched} of {len(model.dl_expected)}, versions "
+                 f"{dict(dl.versions)}, latencies half 0 {dict(dl.latencies[0])} half 1 "
+                 f"{dict(dl.latencies[1])}, gaps {[(g.start, g.size) for g in dl.gaps]}")
+    errors = list(report.errors) + list(dl.errors) + env.protocol_errors()
+    for part in (report, dl):
+        if part.error_count > len(part.errors):
+            errors.append(f"... {part.error_count - len(part.errors)} more scoreboard errors")
+    if dl_latency:
+        errors += dl_latency_errors(dl)
+    if model.dl_expected and dl.matched == 0:
+        errors.append("no m_dl_ant beat seen")
     if latency and report.latencies:
         values = sorted(report.latencies)
         if len(values) != 1 or values[0] > MAX_LATENCY or values[0] != UL_LATENCY:
@@ -62,11 +73,42 @@ async def finish(env, fifo_gaps=0, latency=True, quiet=150, wait=0):
     return model, report, errors
 
 
+def dl_latency_errors(dl):
+    """Each half has one latency over the run, and half 1 follows its layer beat by at most 48
+    cycles."""
+    errors = []
+    if not dl.latencies[1]:
+        return errors
+    for half in (0, 1):
+        if len(dl.latencies[half]) != 1:
+            errors.append(f"m_dl_ant half {half} latency not constant: {dict(dl.latencies[half])}")
+    worst = max(dl.latencies[1])
+    if worst > MAX_LATENCY:
+        errors.append(f"m_dl_ant latency {worst} cycles, above {MAX_LATENCY}")
+    if not errors:
+        record("dl_latency", min(dl.latencies[1]))
+    return errors
+
+
 async def registers(env, model, report, names, errors):
     """Reads registers and compares them with the model."""
+    dl = env.dl_report
     for name in names:
         value = await env.regs.read(name)
-        if name == "MISSING_CNT":
+        if name == "DL_MISSING_CNT":
+            wanted = dl.missing_occurrences
+            if dl.outcomes["open and not seen"]:
+                low, high = wanted, wanted + dl.outcomes["open and not seen"]
+                if not low <= value <= high:
+                    errors.append(f"DL_MISSING_CNT reads {value}, model {low} to {high}")
+                continue
+        elif name == "DL_SAT_CNT":
+            wanted = dl.saturated_layers
+            if dl.dropped_open:
+                errors.append(f"DL_SAT_CNT: {dl.dropped_open} dropped beats of open occurrences")
+        elif name == "DL_FIFO_DROP_CNT":
+            wanted = sum(gap.size for gap in dl.gaps if gap.fifo) // 2
+        elif name == "MISSING_CNT":
             wanted = report.missing_occurrences
         elif name == "UL_SAT_CNT":
             # outputs dropped at a full FIFO count as well
@@ -76,6 +118,12 @@ async def registers(env, model, report, names, errors):
                     errors.append(f"UL_SAT_CNT reads {value}, model {wanted} to "
                                   f"{wanted + report.dropped_open}")
                 continue
+        elif name == "RETIRE_DL_CNT" and model.uncertain_dl_jobs:
+            low = model.counters["RETIRE_DL"]
+            if not low <= value <= low + model.uncertain_dl_jobs:
+                errors.append(f"RETIRE_DL_CNT reads {value}, model {low} to "
+                              f"{low + model.uncertain_dl_jobs}")
+            continue
         elif name == "RETIRE_UL_CNT" and model.uncertain_jobs:
             low = model.counters["RETIRE_UL"]
             if not low <= value <= low + model.uncertain_jobs:
@@ -85,7 +133,10 @@ async def registers(env, model, report, names, errors):
         elif name == "STATUS":
             wanted = (model.register("STATUS") | int(report.missing_occurrences > 0) << 6
                       | int(report.saturated_layers + report.dropped_saturated > 0) << 10
-                      | int(any(not gap.tail for gap in report.gaps)) << 9)
+                      | int(any(not gap.tail for gap in report.gaps)) << 9
+                      | int(dl.missing_occurrences > 0) << 15
+                      | int(any(gap.fifo for gap in dl.gaps)) << 16
+                      | int(dl.saturated_layers > 0) << 17)
         else:
             wanted = model.register(name)
         if wanted is None:
@@ -1084,46 +1135,12 @@ async def repeated_subcarrier(dut):
     require(errors)
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
-async def downlink_burst(dut):
-    env = await start(dut)
-    n_prb = 8
-    await env.configure(n_prb=n_prb)
-    up = Uplink(env, n_prb, seed=181)
-    entries = up.plan(1900, layers=[16, 16], dmrs=[1])
-    for entry in entries:
-        entry.update(dl_layers=2, srs_mask=mask_of([1]))
-    await up.program(1900)
-    base = env.cycle + 20
-    up.data(1900, 0, base)
-    up.data(1900, 1, base + 300)
-    # 16 downlink groups back to back, then an uplink group
-    at = base + 320
-    for index in range(16):
-        up.ce(1900, 1, at, groups=[index % 2], direction=1, layers=2)
-        at += 4
-    up.ce(1900, 1, at, groups=[0, 1], period=40)
-    up.data(1900, 2, at + 40 + SYMBOL_GAP)
-    for index in range(8):
-        env.dl.send(_dl_beat(1900, 2, index, at + 2 * index))
-    model, report, errors = await finish(env)
-    require_weights(model, {(1900, 2)}, errors)
-    await ce_drop_counts(env, errors, {"DIR": 16})
-    await registers(env, model, report, ["DL_DROP_CNT", "RETIRE_UL_CNT", "CE_DROP_INFO"], errors)
-    require(errors)
-
-
 def retag(beats, **fields):
     for beat in beats:
         user = structs.ce_user_t.unpack(beat.user)
         user.update(fields)
         beat.user = structs.ce_user_t.pack(user)
     return beats
-
-
-def _dl_beat(slot, symbol, subc, at):
-    return Beat(0x1234 * (subc + 1), structs.dl_layer_user_t.pack(slot=slot, symbol=symbol, subc=subc),
-                False, at)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")

@@ -21,7 +21,7 @@ def run_top(name, tests, seed=1):
     measured = run_dir / "measured.json"
     if measured.exists():
         measured.unlink()
-    run(f"top_{name}", "olm_top", ["olm_top.f"], "top_cocotb", HERE, seed=seed,
+    run(f"top_{name}", "olm_top", ["olm_top.f"], ["top_cocotb", "top_dl_cocotb"], HERE, seed=seed,
         testcase=tests, build_name=BUILD, extra_env={"OLM_MEASURED": str(measured)})
 
 

@@ -1,0 +1,8 @@
+import pytest
+
+from top_run import run_top
+
+
+@pytest.mark.slow
+def test_top_dl_full_carrier():
+    run_top("dl_full", ["dl_full_carrier", "mixed_full_carrier"])

@@ -1,0 +1,651 @@
+import random
+
+import cocotb
+
+from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
+
+from tb.monitor import ReadyPattern
+from tb.scenario import Downlink, Uplink
+from tb.traffic import CE_GROUP_CYCLES
+from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, read_at, record, registers, require,
+                        soft_reset_at, start)
+
+DL_SPACING = 2
+DL_COUNTERS = ["DL_MISSING_CNT", "DL_FRAMING_CNT", "DL_OVERFLOW_CNT", "DL_DROP_CNT", "DL_SAT_CNT",
+               "STATUS"]
+
+
+async def plan_slot(env, n_prb, slot, dl_layers, srs, seed, ul_layers=0, dmrs=(), kinds=None,
+                    program=True):
+    """One allocation table for both directions; the uplink part may be empty."""
+    up = Uplink(env, n_prb, seed=seed)
+    entries = up.plan(slot, layers=ul_layers, dmrs=[list(dmrs)] * up.groups)
+    down = Downlink(env, n_prb, seed=seed + 1)
+    down.plan(slot, dl_layers, srs, entries=entries, kinds=kinds)
+    if program:
+        await up.program(slot)
+    return up, down
+
+
+def open_slot(up, slot, at, subcarriers=48):
+    """A short uplink symbol, whose first beat makes the slot's table active."""
+    return up.data(slot, 0, at, subcarriers=list(range(min(subcarriers, up.traffic.subcarriers))))
+
+
+def require_dl(model, positions, errors, outcome="weights", version=None):
+    """Every downlink occurrence at the given (slot, symbol) positions must have this outcome."""
+    found = False
+    for occ in model.dl_occurrences:
+        if (occ.slot, occ.symbol) not in positions or occ.outcome == "zero":
+            continue
+        found = True
+        if occ.outcome != outcome:
+            errors.append(f"downlink slot {occ.slot} symbol {occ.symbol} group {occ.group}: the "
+                          f"model gives '{occ.outcome}' ({occ.reason}), the test needs {outcome}")
+        elif version is not None and outcome == "weights":
+            versions = occ.candidates[0].versions
+            if versions != (version, version):
+                errors.append(f"downlink slot {occ.slot} symbol {occ.symbol} group {occ.group}: "
+                              f"version {versions}, the test needs {version}")
+    if not found:
+        errors.append(f"no downlink occurrence at {sorted(positions)}")
+
+
+async def wlat_dl(env, errors, name):
+    latency = await env.regs.read("WLAT_DL_MAX")
+    record(name, latency)
+    if not latency:
+        errors.append("WLAT_DL_MAX is 0 after retired downlink jobs")
+    return latency
+
+
+# normal operation
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def dl_smoke(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    slot = 3000
+    up, down = await plan_slot(env, n_prb, slot, [16, 4], [1], seed=3001)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.data(slot, 0, base + 60)
+    down.ce(slot, 1, base + 300)
+    t = base + 300 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    down.data(slot, 2, t)
+    down.data(slot, 3, t + 300)
+    model, report, errors = await finish(env)
+    require_dl(model, {(slot, 0)}, errors, "missing")
+    require_dl(model, {(slot, 2), (slot, 3)}, errors, "weights", version=1)
+    await registers(env, model, report, DL_COUNTERS + ["RETIRE_DL_CNT"], errors)
+    await ce_drop_counts(env, errors, {})
+    await wlat_dl(env, errors, "dl_smoke_wlat_dl_max")
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def dl_layer_counts(dut):
+    env = await start(dut)
+    n_prb = 32
+    await env.configure(n_prb=n_prb)
+    plans = {3100: [1, 9, 0, 16, 2, 11, 4, 12], 3101: [13, 3, 15, 5, 0, 7, 14, 6]}
+    base = env.cycle
+    for slot, layers in plans.items():
+        up, down = await plan_slot(env, n_prb, slot, layers, [0], seed=slot)
+        base = max(env.cycle + 20, base)
+        open_slot(up, slot, base)
+        down.ce(slot, 0, base + 60)
+        t = base + 60 + 8 * CE_GROUP_CYCLES + SYMBOL_GAP
+        down.data(slot, 1, t)
+        down.data(slot, 2, t + 800)
+        base = t + 1800
+        await env.until(base - 400)
+    model, report, errors = await finish(env)
+    require_dl(model, {(3100, 1), (3100, 2)}, errors, "weights", version=1)
+    require_dl(model, {(3101, 1), (3101, 2)}, errors, "weights")
+    for occ in model.dl_occurrences:
+        if occ.slot == 3101 and occ.outcome == "weights":
+            wanted = sum(1 for layers in plans.values() if layers[occ.group])
+            if occ.candidates[0].versions != (wanted, wanted):
+                errors.append(f"model: slot 3101 group {occ.group} uses "
+                              f"{occ.candidates[0].versions}, expected {wanted}")
+    seen = {occ.layers for occ in model.dl_occurrences if occ.outcome == "weights"}
+    zero = [occ for occ in model.dl_occurrences if occ.outcome == "zero"]
+    if seen != set(range(1, 17)) - {8, 10} or len(zero) != 4:
+        errors.append(f"cover: layer counts with weights {sorted(seen)}, {len(zero)} zero occurrences")
+    await registers(env, model, report, DL_COUNTERS + ["RETIRE_DL_CNT"], errors)
+    await ce_drop_counts(env, errors, {"LENGTH": 2})
+    require(errors)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def dl_partial_273(dut):
+    env = await start(dut)
+    n_prb = 273
+    await env.configure(n_prb=n_prb)
+    slot = 3200
+    up, down = await plan_slot(env, n_prb, slot, [3] * 68 + [5], [1], seed=3201)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 1, base + 120, groups=[0, 66, 67, 68])
+    t = base + 120 + 4 * CE_GROUP_CYCLES + SYMBOL_GAP
+    # symbol 3 follows symbol 2 without a gap, so group 0 becomes awaited 24 cycles before its
+    # first beat, inside the fetch window
+    down.data(slot, 2, t)
+    down.data(slot, 3, t + 3276 * DL_SPACING)
+    model, report, errors = await finish(env)
+    occurrences = [occ for occ in model.dl_occurrences if occ.symbol == 2]
+    if len(occurrences) != 69 or len(occurrences[-1].outputs) != 24:
+        errors.append(f"model: {len(occurrences)} occurrences, the last with "
+                      f"{len(occurrences[-1].outputs) // 2} subcarriers")
+    for occ in occurrences:
+        wanted = "weights" if occ.group in (0, 66, 67, 68) else "missing"
+        if occ.outcome != wanted:
+            errors.append(f"model: symbol 2 group {occ.group} is {occ.outcome}")
+    last = [beat.key for beat in env.dl_monitor.beats if beat.last]
+    if last != [(slot, 2, 3275, 1), (slot, 3, 3275, 1)]:
+        errors.append(f"m_dl_ant tlast on {last}")
+    first = next(occ for occ in model.dl_occurrences if occ.symbol == 3)
+    dut._log.info(f"group 0 after the partial group: {first.outcome}, allowed missing "
+                  f"{first.allow_missing}")
+    await registers(env, model, report, ["DL_FRAMING_CNT", "DL_OVERFLOW_CNT", "DL_MISSING_CNT"],
+                    errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def dl_rank_deficient(dut):
+    env = await start(dut)
+    n_prb = 16
+    threshold = (1 << 23) // 100
+    await env.configure(n_prb=n_prb, pivot=threshold)
+    slot = 3300
+    kinds = ["rank_deficient", "rayleigh", "rank_deficient", "colocated"]
+    up, down = await plan_slot(env, n_prb, slot, [16, 16, 4, 8], [1, 5], seed=3301, kinds=kinds)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 1, base + 60)
+    t = base + 60 + 4 * CE_GROUP_CYCLES + SYMBOL_GAP
+    down.data(slot, 2, t)
+    await env.until(t + 400)
+
+    # with the skip policy the flagged jobs publish nothing and their groups keep version 1
+    await env.regs.write("PIVOT", threshold | 1 << 31)
+    base = env.cycle + 20
+    down.ce(slot, 5, base)
+    t = base + 4 * CE_GROUP_CYCLES + SYMBOL_GAP
+    down.data(slot, 6, t)
+    model, report, errors = await finish(env, wait=200)
+    flagged = {(job.symbol, job.group) for job in model.dl_jobs if job.result["pivot_flag"]}
+    dut._log.info(f"downlink jobs with a pivot flag: {sorted(flagged)}")
+    if (1, 0) not in flagged or (1, 1) in flagged:
+        errors.append(f"model: pivot flags {sorted(flagged)}, expected group 0 and not group 1")
+    require_dl(model, {(slot, 2)}, errors, "weights", version=1)
+    for occ in model.dl_occurrences:
+        if occ.symbol != 6 or occ.outcome != "weights":
+            continue
+        wanted = 1 if (5, occ.group) in flagged else 2
+        if occ.candidates[0].versions != (wanted, wanted):
+            errors.append(f"model: symbol 6 group {occ.group} uses {occ.candidates[0].versions}")
+    info = await env.regs.read("PIVOT_INFO")
+    if not info >> 15 & 1 or (5, info & 0x7F) not in flagged:
+        errors.append(f"PIVOT_INFO {info:#x}, expected a flagged downlink group")
+    await registers(env, model, report, ["PIVOT_CNT", "DL_MISSING_CNT", "RETIRE_DL_CNT"], errors)
+    require(errors)
+
+
+# backpressure, overflow and framing
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def dl_output_stall(dut):
+    pattern = ReadyPattern()
+    env = await start(dut, dl_pattern=pattern)
+    n_prb = 12
+    await env.configure(n_prb=n_prb)
+    slot = 3400
+    up, down = await plan_slot(env, n_prb, slot, [16, 12, 16], [0], seed=3401)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + 3 * CE_GROUP_CYCLES + SYMBOL_GAP
+    await env.until(t - 10)
+    before = len(env.dl_monitor.beats)
+
+    # layers keep streaming while m_dl_ant is stalled for 6,000 cycles
+    stall_start = env.cycle + 1
+    pattern.stall(stall_start, stall_start + 6000)
+    for index, symbol in enumerate(range(1, 6)):
+        down.data(slot, symbol, t + index * 320)
+    down.data(slot, 6, stall_start + 6000)
+    down.data(slot, 7, stall_start + 6400)
+    await env.until(stall_start + 6000)
+    model, report, errors = await finish(env, dl_fifo_gaps=1, dl_latency=False)
+    dl = env.dl_report
+    gaps = [gap for gap in dl.gaps if gap.fifo]
+    if len(gaps) != 1:
+        errors.append(f"expected one run of dropped subcarriers, got {[(g.start, g.size) for g in dl.gaps]}")
+    else:
+        gap = gaps[0]
+        kept = gap.start - before
+        record("dl_fifo_kept_during_stall", kept)
+        if kept != 512:
+            errors.append(f"{kept} m_dl_ant beats kept during the stall, expected 512")
+        position = (lambda e: e.slot | e.symbol << 16 | e.subc << 20)
+        for name, exp in (("DL_FIFO_FIRST", model.dl_expected[gap.start]),
+                          ("DL_FIFO_LAST", model.dl_expected[gap.stop - 1])):
+            value = await env.regs.read(name)
+            if value != position(exp):
+                errors.append(f"{name} {value:#010x}, expected {position(exp):#010x} {exp.key[:3]}")
+    require_dl(model, {(slot, s) for s in range(1, 8)}, errors, "weights", version=1)
+    await registers(env, model, report, ["DL_FIFO_DROP_CNT", "DL_SAT_CNT", "STATUS",
+                                         "DL_OVERFLOW_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def dl_early_beats(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    slot = 3500
+    up, down = await plan_slot(env, n_prb, slot, [6, 14], [0], seed=3501)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+
+    # beat 10 and the first beat of group 1 come one cycle after the beat before them
+    beats = down.data(slot, 1, t, early=(10, 48))
+    # symbol 2 at one beat per cycle loses every second beat
+    down.data(slot, 2, beats[-1].at + 100, spacing=1)
+    down.data(slot, 3, beats[-1].at + 400)
+    model, report, errors = await finish(env)
+    lost = await env.regs.read("DL_OVERFLOW_CNT")
+    if lost != 2 + 48:
+        errors.append(f"DL_OVERFLOW_CNT {lost}, expected 50")
+    info = await env.regs.read("DL_OV_INFO")
+    wanted = slot | 2 << 16 | 95 << 20
+    if info != wanted:
+        errors.append(f"DL_OV_INFO {info:#010x}, expected {wanted:#010x} (symbol 2 subcarrier 95)")
+    occ = next(o for o in model.dl_occurrences if (o.symbol, o.group) == (1, 1))
+    if occ.outputs[0].subc != 49 or occ.outcome != "weights":
+        errors.append(f"model: group 1 of symbol 1 starts at {occ.outputs[0].subc}, {occ.outcome}")
+    require_dl(model, {(slot, 1), (slot, 2), (slot, 3)}, errors, "weights", version=1)
+    await registers(env, model, report, DL_COUNTERS, errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def dl_jump_and_short_symbol(dut):
+    env = await start(dut)
+    n_prb = 12
+    await env.configure(n_prb=n_prb)
+    slot = 3600
+    up, down = await plan_slot(env, n_prb, slot, [16, 8, 12], [0], seed=3601)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + 3 * CE_GROUP_CYCLES + SYMBOL_GAP
+    down.data(slot, 1, t)
+    # symbol 2 jumps from group 0 into group 2, whose weights were not awaited
+    down.data(slot, 2, t + 400, subcarriers=list(range(0, 20)) + list(range(100, 144)))
+    # symbol 3 ends inside group 1, so symbol 4 starts while group 2 is awaited
+    down.data(slot, 3, t + 800, subcarriers=list(range(0, 70)))
+    down.data(slot, 4, t + 1100)
+    down.data(slot, 5, t + 1500)
+    model, report, errors = await finish(env)
+    for occ in model.dl_occurrences:
+        if (occ.symbol, occ.group) in ((2, 2), (4, 0)) and occ.outcome != "missing":
+            errors.append(f"model: symbol {occ.symbol} group {occ.group} is {occ.outcome}")
+    require_dl(model, {(slot, 1), (slot, 5)}, errors, "weights", version=1)
+    framing = await env.regs.read("DL_FRAMING_CNT")
+    if framing != 2:
+        errors.append(f"DL_FRAMING_CNT {framing}, expected 2 (one jump, one short symbol)")
+    await registers(env, model, report, DL_COUNTERS, errors)
+    require(errors)
+
+
+# weight versions
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def dl_commit_in_group(dut):
+    env = await start(dut)
+    n_prb = 4
+    await env.configure(n_prb=n_prb)
+    slot = 3700
+    up, down = await plan_slot(env, n_prb, slot, [10], [0, 2], seed=3701)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + CE_GROUP_CYCLES + SYMBOL_GAP
+
+    # group 0 of symbol 3 streams slowly over about 2,000 cycles; the commit of SRS symbol 2 is
+    # published while it streams, and the whole occurrence must keep version 1
+    slow = 42
+    down.data(slot, 3, t, spacing=slow)
+    ce = down.ce(slot, 2, t + 40)
+    occurrence_end = t + 47 * slow
+    down.data(slot, 4, ce[-1].at + 2000 + 400)
+    model, report, errors = await finish(env)
+    require_dl(model, {(slot, 3)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 4)}, errors, "weights", version=2)
+    latency = await wlat_dl(env, errors, "dl_commit_in_group_wlat_dl_max")
+    if ce[-1].cycle + 4 + latency >= occurrence_end:
+        errors.append(f"cover: the commit retired at cycle {ce[-1].cycle + 4 + latency}, after "
+                      f"the occurrence ended at {occurrence_end}")
+    await registers(env, model, report, DL_COUNTERS + ["RETIRE_DL_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def dl_after_reset_and_pause(dut):
+    env = await start(dut)
+    n_prb = 8
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb)
+    slot = 3800
+    up, down = await plan_slot(env, n_prb, slot, [5, 16], [1, 5, 9], seed=3801)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+
+    # weights committed before the first downlink symbol after reset
+    down.ce(slot, 1, base + 60)
+    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    down.data(slot, 2, t)
+
+    # a pause in which both groups are committed again
+    ce = down.ce(slot, 5, t + 1000)
+    t = ce[-1].at + SYMBOL_GAP
+    down.data(slot, 6, t)
+    await env.until(t + 400)
+
+    # a soft reset, then weights committed before the next downlink symbol
+    done = await soft_reset_at(env, env.cycle + 10)
+    base = done + SOFT_RST_CYCLES + 20
+    ce = down.ce(slot, 9, base)
+    t = ce[-1].at + SYMBOL_GAP
+    down.data(slot, 10, t)
+    model, report, errors = await finish(env)
+    require_dl(model, {(slot, 2)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 6)}, errors, "weights", version=2)
+    require_dl(model, {(slot, 10)}, errors, "weights", version=1)
+    await registers(env, model, report, DL_COUNTERS, errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def dl_burst(dut):
+    env = await start(dut)
+    n_prb = 64
+    await env.configure(n_prb=n_prb)
+    slot = 3900
+    up, down = await plan_slot(env, n_prb, slot, 2, [1], seed=3901, ul_layers=[4] + [0] * 15,
+                               dmrs=(1,))
+    base = env.cycle + 20
+    open_slot(up, slot, base, subcarriers=96)
+    up.data(slot, 1, base + 300)
+
+    # 16 downlink groups back to back, then an uplink DMRS group
+    at = base + 700
+    down.ce(slot, 1, at, period=4)
+    up.ce(slot, 1, at + 64, groups=[0])
+    t = at + 64 + SYMBOL_GAP
+    up.data(slot, 2, t)
+    down.data(slot, 2, t + 40)
+    model, report, errors = await finish(env)
+    for occ in model.occurrences:
+        if occ.symbol == 2 and occ.group == 0 and occ.outcome != "weights":
+            errors.append(f"model: uplink group 0 of symbol 2 is {occ.outcome} ({occ.reason})")
+    for occ in model.dl_occurrences:
+        wanted = "weights" if occ.group < 8 else "missing"
+        if occ.symbol == 2 and occ.outcome != wanted:
+            errors.append(f"model: downlink group {occ.group} is {occ.outcome}, expected {wanted}")
+    await ce_drop_counts(env, errors, {"NO_SLOT": 8})
+    await registers(env, model, report, ["RETIRE_DL_CNT", "RETIRE_UL_CNT", "DL_MISSING_CNT",
+                                         "MISSING_CNT", "CE_DROP_INFO"], errors)
+    require(errors)
+
+
+# resets
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def dl_rst_n_mid_traffic(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    slot = 4000
+    up, down = await plan_slot(env, n_prb, slot, [7, 16], [0], seed=4001)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    down.data(slot, 1, t)
+    down.data(slot, 2, t + 300)
+
+    # rst_n in mid-symbol while layers keep coming, an APB read in the first cycle after it
+    low = t + 300 + 61
+    high = low + 6
+    env.reset.schedule(low, 0)
+    env.reset.schedule(high, 1)
+    read_at(env, high, "DL_DROP_CNT")
+    await env.until(t + 300 + 200)
+    errors = []
+    transfer = [item for item in env.apb_monitor.transfers if item["cycle"] > high][0]
+    if transfer["cycle"] != high + 3 or transfer["rdata"] != 0:
+        errors.append(f"APB read after rst_n: {transfer}, expected completion at {high + 3} with 0")
+
+    # beats from the first cycle after the reset are dropped, because ENABLE is 0
+    dropped = sum(1 for beat in env.dl.sent if beat.cycle >= high + 2)
+    drops = await env.regs.read("DL_DROP_CNT")
+    if drops != dropped:
+        errors.append(f"DL_DROP_CNT {drops} after rst_n, expected {dropped}")
+
+    await env.configure(n_prb=n_prb)
+    slot = 4002
+    up, down = await plan_slot(env, n_prb, slot, [16, 3], [0], seed=4003)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.data(slot, 0, base + 100)
+    down.ce(slot, 0, base + 400)
+    t = base + 400 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    down.data(slot, 1, t)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    require_dl(model, {(slot, 0)}, errors, "missing")
+    require_dl(model, {(slot, 1)}, errors, "weights", version=1)
+    await registers(env, model, report, DL_COUNTERS + ["RETIRE_DL_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def dl_soft_reset_mid_traffic(dut):
+    env = await start(dut)
+    n_prb = 8
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb)
+    slot = 4100
+    up, down = await plan_slot(env, n_prb, slot, [12, 16], [0, 6], seed=4101)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    down.data(slot, 1, t)
+    start_tick = t + 400
+    down.data(slot, 2, start_tick)
+    await env.until(start_tick - 100)
+    retired = await env.regs.read("RETIRE_DL_CNT")
+
+    # the soft reset ends so that a layer beat (subcarrier 41) and the access phase of an APB
+    # read both fall in the first cycle after it
+    done = await soft_reset_at(env, start_tick + 60)
+    first = done + SOFT_RST_CYCLES + 1
+    read_at(env, first - 2, "RETIRE_DL_CNT")
+    await env.until(first + 100)
+    errors = []
+    read = [item for item in env.apb_monitor.transfers if item["cycle"] > done
+            and not item["write"]][0]
+    if read["cycle"] != first + 1 or read["rdata"] != retired:
+        errors.append(f"APB read after the soft reset: {read}, expected completion at {first + 1} "
+                      f"with {retired}")
+    subc = (first - start_tick) // DL_SPACING
+    if (first - start_tick) % DL_SPACING:
+        errors.append("test setup: no layer beat in the first cycle after the soft reset")
+    if not any(beat.key[:3] == (slot, 2, subc) for beat in env.dl_monitor.beats):
+        errors.append(f"no m_dl_ant beat for subcarrier {subc}, presented in the first cycle after "
+                      "the soft reset")
+
+    # new weights after the soft reset start again at version 1
+    ce = down.ce(slot, 6, env.cycle + 100)
+    down.data(slot, 7, ce[-1].at + SYMBOL_GAP)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    for occ in model.dl_occurrences:
+        if occ.symbol == 2 and occ.first_cycle > done and occ.outcome != "missing":
+            errors.append(f"symbol 2 group {occ.group} after the soft reset is {occ.outcome}")
+    require_dl(model, {(slot, 1)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 7)}, errors, "weights", version=1)
+    await registers(env, model, report, DL_COUNTERS, errors)
+    require(errors)
+
+
+# full carrier
+
+async def full_carrier_slot(dut, interleave):
+    env = await start(dut, limit=120_000)
+    n_prb = 273
+    await env.configure(n_prb=n_prb)
+    slot = 4200
+    rng = random.Random(4201)
+    ul_layers = [rng.randint(1, 16) for _ in range(69)] if interleave else 0
+    up, down = await plan_slot(env, n_prb, slot, [rng.randint(1, 16) for _ in range(69)], [2],
+                               seed=4202, ul_layers=ul_layers, dmrs=(2,) if interleave else ())
+    symbol_cycles = 13_166
+    base = env.cycle + 20
+    if interleave:
+        up.data(slot, 2, base, spacing=2)
+        up.ce(slot, 2, base + 40)
+    else:
+        open_slot(up, slot, base)
+    # one downlink group per 190 cycles, between the uplink groups when there are any
+    down.ce(slot, 2, base + 40 + (95 if interleave else 0))
+    if interleave:
+        up.data(slot, 3, base + symbol_cycles, spacing=2)
+    down.data(slot, 3, base + symbol_cycles + 1)
+    model, report, errors = await finish(env, wait=200)
+    retired = await env.regs.read("RETIRE_DL_CNT")
+    dropped = await env.regs.read("CE_DROP_CNT", CE_CAUSES["NO_SLOT"])
+    dut._log.info(f"downlink jobs retired {retired}, NO_SLOT drops {dropped}")
+    return env, model, report, errors
+
+
+def require_seen(occurrences, resolved, errors, what):
+    """Every occurrence must have come out with weights, whatever the model left open."""
+    for occ in occurrences:
+        outcome = resolved.get(occ)
+        outcome = outcome[0] if isinstance(outcome, tuple) else outcome
+        if outcome != "weights":
+            errors.append(f"{what} symbol {occ.symbol} group {occ.group}: {outcome or 'not seen'}, "
+                          f"the model allows {occ.outcome} ({occ.reason})")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def dl_full_carrier(dut):
+    env, model, report, errors = await full_carrier_slot(dut, interleave=False)
+
+    # every group of the SRS symbol is accepted, so every group of the next symbol has weights
+    await ce_drop_counts(env, errors, {})
+    retired = await env.regs.read("RETIRE_DL_CNT")
+    if retired != 69:
+        errors.append(f"RETIRE_DL_CNT {retired}, expected 69")
+    require_seen([occ for occ in model.dl_occurrences if occ.symbol == 3],
+                 env.dl_report.resolved, errors, "downlink")
+    await registers(env, model, report, ["DL_MISSING_CNT", "DL_FRAMING_CNT", "DL_OVERFLOW_CNT"],
+                    errors)
+    await wlat_dl(env, errors, "dl_full_carrier_wlat_dl_max")
+    require(errors)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def mixed_full_carrier(dut):
+    env, model, report, errors = await full_carrier_slot(dut, interleave=True)
+
+    # no uplink group is dropped and none of the next symbol's groups misses its weights
+    retired = await env.regs.read("RETIRE_UL_CNT")
+    if retired != 69:
+        errors.append(f"RETIRE_UL_CNT {retired}, expected 69")
+    require_seen([occ for occ in model.occurrences if occ.symbol == 3], report.resolved, errors,
+                 "uplink")
+    latency = await env.regs.read("WLAT_MAX")
+    record("mixed_full_carrier_wlat_max_cycles", latency)
+    if not 0 < latency <= 2000:
+        errors.append(f"WLAT_MAX {latency} cycles with downlink jobs pending")
+    await wlat_dl(env, errors, "mixed_full_carrier_wlat_dl_max")
+    await registers(env, model, report, ["MISSING_CNT", "DL_MISSING_CNT"], errors)
+    require(errors)
+
+
+# random traffic in both directions
+
+async def random_mixed_run(dut, seed, n_prb, slots=3, soft_reset_slot=None):
+    rng = random.Random(seed)
+    env = await start(dut, ReadyPattern("random", seed=seed + 1, high=0.7),
+                      dl_pattern=ReadyPattern("random", seed=seed + 2, high=0.8))
+    await env.configure(n_prb=n_prb)
+    groups = -(-n_prb // 4)
+    symbol_cycles = groups * CE_GROUP_CYCLES * 2 + SYMBOL_GAP
+    base = env.cycle
+    for slot in range(4300, 4300 + slots):
+        ul_layers = [rng.choice([0, 1, 2, 4, 8, 11, 16]) for _ in range(groups)]
+        dl_layers = [rng.choice([0, 1, 3, 8, 12, 16]) for _ in range(groups)]
+        up = Uplink(env, n_prb, seed=seed + slot)
+        dmrs = [sorted(rng.sample([0, 1, 2], rng.choice([1, 2]))) for _ in range(groups)]
+        entries = up.plan(slot, layers=ul_layers, dmrs=dmrs)
+        down = Downlink(env, n_prb, seed=seed + slot + 7)
+        srs = [[rng.choice([0, 1, 2])] for _ in range(groups)]
+        down.plan(slot, dl_layers, srs, entries=entries)
+        await up.program(slot)
+        base = max(base, env.cycle + 20)
+        for symbol in range(4):
+            at = base + symbol * symbol_cycles
+            up.data(slot, symbol, at, spacing=rng.choice([1, 2]))
+            down.data(slot, symbol, at + 3, spacing=rng.choice([2, 3]),
+                      early=[rng.randrange(12 * n_prb)] if rng.random() < 0.3 else ())
+            # uplink and downlink CE groups of the symbol share s_ce, one every 190 cycles
+            order = [(0, g) for g in range(groups) if symbol in dmrs[g] and ul_layers[g]]
+            order += [(1, g) for g in range(groups) if symbol in srs[g] and dl_layers[g]]
+            rng.shuffle(order)
+            for index, (direction, group) in enumerate(order):
+                source = down if direction else up
+                source.ce(slot, symbol, at + 5 + index * CE_GROUP_CYCLES, groups=[group])
+        if slot == soft_reset_slot:
+            await soft_reset_at(env, base + rng.randrange(4 * symbol_cycles))
+        base += 4 * symbol_cycles
+        await env.until(base - 300)
+    model, report, errors = await finish(env, latency=False, dl_latency=False)
+    dl = env.dl_report
+    for outcome in ("weights", "missing", "zero"):
+        if not [occ for occ in model.dl_occurrences if occ.outcome == outcome]:
+            errors.append(f"cover: no downlink occurrence with outcome '{outcome}'")
+    if not env.dl_monitor.stall_cycles:
+        errors.append("cover: m_dl_ant tready never held an offered beat")
+    if not dl.matched:
+        errors.append("no m_dl_ant beat")
+    names = ["MISSING_CNT", "DL_MISSING_CNT", "DL_OVERFLOW_CNT", "DL_FRAMING_CNT", "DL_SAT_CNT",
+             "UL_SAT_CNT"]
+    if soft_reset_slot is None:
+        names += ["RETIRE_UL_CNT", "RETIRE_DL_CNT"]
+    await registers(env, model, report, names, errors)
+    await ce_drop_counts(env, errors, {cause: model.ce_drop_counts[code]
+                                       for cause, code in CE_CAUSES.items()})
+    require(errors)
+
+
+@cocotb.test(timeout_time=90, timeout_unit="ms")
+async def random_mixed(dut):
+    await random_mixed_run(dut, seed=4400, n_prb=16)
+
+
+@cocotb.test(timeout_time=90, timeout_unit="ms")
+async def random_mixed_soft_reset(dut):
+    await random_mixed_run(dut, seed=4500, n_prb=9, slots=3, soft_reset_slot=4301)
