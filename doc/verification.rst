@@ -32,21 +32,22 @@ random initial state. Its components are listed below.
      - ``dv/tb/apb.py``
      - the APB master of cocotbext-apb, with a bus monitor that logs the completion cycle of
        every transfer
-   * - output monitor
+   * - output monitors
      - ``dv/tb/monitor.py``
-     - ``m_ul_layer`` sink with a ``tready`` pattern generator (always high, random, bursts,
-       forced stalls); it fails the test when an offered beat changes or disappears before it
-       is accepted, and a second monitor fails the test on any ``m_dl_ant_tvalid``
+     - ``m_ul_layer`` and ``m_dl_ant`` sinks, each with its own ``tready`` pattern generator
+       (always high, random, bursts, forced stalls); they fail the test when an offered beat
+       changes or disappears before it is accepted, or when ``tvalid`` is high during ``rst_n``
    * - traffic
      - ``dv/tb/traffic.py``, ``dv/tb/scenario.py``
-     - allocation tables, channel-estimate groups and antenna data of a run, built from the
-       seeded channel classes of the reference model
+     - allocation tables for both directions, channel-estimate groups of DMRS and SRS symbols,
+       antenna data, and layer beats at one beat every two cycles or slower, with chosen beats
+       sent one cycle after the beat before them
    * - transaction-level model
      - ``dv/model/olm_model/top.py``
      - the block at its ports (next section)
-   * - scoreboard
+   * - scoreboards
      - ``dv/tb/scoreboard.py``
-     - matches output beats with the model's expected outputs
+     - match the beats of each output stream with the model's expected outputs
    * - environment
      - ``dv/tb/env.py``
      - clock, one falling-edge loop that steps every component, cycle watchdog, register
@@ -55,7 +56,8 @@ random initial state. Its components are listed below.
 All components are stepped once per cycle at the falling edge of ``clk``. An input driven in the
 tick of cycle ``c`` is sampled at the next rising edge, and an output accepted in the tick of
 cycle ``c'`` is transferred at the rising edge after it, so the two are ``c' - c`` cycles apart.
-The uplink latency is measured that way, from the half-1 beat of a subcarrier to its output beat.
+The uplink latency is measured that way, from the half-1 beat of a subcarrier to its output beat,
+and the downlink latency from the layer beat to each of its two output beats.
 
 A run is scored after it ends. The drivers, the reset driver and the APB monitor log every beat,
 reset edge and completed write with its cycle. The model replays this log in cycle order, with
@@ -91,6 +93,28 @@ either:
 Commits publish in issue order and only the oldest can be held, so the model chains the hold
 bounds from one job to the next.
 
+On the downlink the model keeps the acceptance, framing and overflow rules of ``s_dl_layer``, the
+group occurrences with their layer count, the awaited group of the precoder and the commits of
+each group with their versions. The numbers of a downlink job and of the precoded antennas come
+from ``olm_model.chain`` (``dl_weights_for_group`` and ``precode``). At the first beat of an
+occurrence the model lists the commits that can be loaded:
+
+* Zero: the layer count is 0.
+* Missing for certain: the group is not the awaited one, or no commit of the group can have been
+  published before the first beat.
+* Weights for certain: exactly one commit can be loaded, because it was published at least
+  64 cycles before the first beat, no later commit can have been published before that beat, and
+  the group became awaited at least 64 cycles before it.
+* Either: every other case. The output may use any listed commit whose version range holds the
+  output's ``ver``, or be missing where no commit was certain or the group became awaited late.
+
+The specification bounds neither end of a downlink job, so the model makes two assumptions of its
+own. A job retires no sooner than 300 cycles after its last CE beat, which decides the certain
+``NO_SLOT`` drops of a burst. A job publishes no later than 2,000 cycles after the later of its
+last CE beat and the last uplink CE group that arrives before then, chained in issue order. A
+downlink group that may have found no H slot makes the versions of the later commits of its group
+a range.
+
 Checks in every run
 -------------------
 
@@ -103,7 +127,13 @@ Checks in every run
   weights must carry the version that the model says its symbol requires.
 * With ``tready`` held high, every output follows its half-1 beat by the same number of cycles,
   which is at most 48 and equal to the specified 22.
-* An offered output beat stays unchanged until accepted, and ``m_dl_ant_tvalid`` stays low.
+* Each accepted ``s_dl_layer`` beat yields half 0 and then half 1 on ``m_dl_ant``, in input order,
+  with data, ``tlast``, flags and ``ver`` equal to the model's bit for bit. Beats of a missing or
+  zero-layer occurrence are all zero apart from the missing flag, and every beat of an
+  occurrence uses the same commit. A run dropped at a full FIFO holds whole subcarriers.
+* With ``m_dl_ant_tready`` held high, each half has one latency over the run, and half 1 follows
+  its layer beat by at most 48 cycles.
+* An offered output beat stays unchanged until accepted.
 * A cycle watchdog (400,000 cycles by default), a budget on every wait and a simulated-time
   limit on every test fail a run that hangs.
 
@@ -111,8 +141,10 @@ Tests
 -----
 
 Unless stated otherwise, tests run at reduced N_PRB with ``tready`` high and ``HOLD_TIMEOUT`` at
-its maximum, on fixed seeds. A symbol that follows a DMRS symbol is placed at least 2,600 cycles
-after the CE group, which is the weight latency target plus the CE of a reduced carrier.
+its maximum, on fixed seeds. A symbol that follows a DMRS or SRS symbol is placed at least 2,600
+cycles after the CE group, which is the weight latency target plus the CE of a reduced carrier.
+Downlink layer beats are sent at one beat every two cycles, and every downlink test opens its
+slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table active.
 
 .. list-table::
    :header-rows: 1
@@ -165,10 +197,11 @@ after the CE group, which is the weight latency target plus the CE of a reduced 
      - a symbol cut inside group 1, a jump from group 0 into group 2
      - group 0 of the next symbol and group 2 after the jump are missing, not detected with
        another group's weights; framing, length and lone counters
-   * - ``downlink_burst``
+   * - ``repeated_subcarrier``
      - stream
-     - 16 downlink CE groups back to back, then an uplink group; ``s_dl_layer`` beats
-     - 16 drops of cause ``DIR``, the uplink group is used, ``DL_DROP_CNT``
+     - a symbol that goes back to the first subcarrier of group 1 and later jumps inside group 2
+     - neither starts a new occurrence, both groups keep their weights, two framing errors, no
+       missing occurrence
    * - ``ce_drops``
      - stream
      - CE groups of wrong length, wrong symbol, group above N_PRB, an old slot, and one sent
@@ -188,6 +221,12 @@ after the CE group, which is the weight latency target plus the CE of a reduced 
      - stream
      - channel estimates 64 times weaker than the data's channel
      - saturated layers and flag bit 2 as in the model, ``UL_SAT_CNT``, ``STATUS.UL_SAT``
+   * - ``saturation_fifo_drop``
+     - stall
+     - the weak channel estimates of ``saturation``, then seven symbols into a stalled
+       ``m_ul_layer``
+     - ``UL_SAT_CNT`` counts the saturated layers of the accepted and of the dropped outputs,
+       dropped outputs with saturated layers, ``FIFO_DROP_CNT``
    * - ``output_stall``
      - stall
      - ``tready`` low for 8,000 cycles while seven symbols stream, then traffic again
@@ -275,11 +314,98 @@ after the CE group, which is the weight latency target plus the CE of a reduced 
      - 273 PRBs, random layer counts, CE at one group per 190 cycles, data at half load, the
        data symbol 13,166 cycles after the DMRS symbol
      - every group of the data symbol with weights, ``WLAT_MAX`` at most 2,000
+   * - ``dl_smoke``
+     - dl_basic
+     - 8 PRBs, 16 and 4 layers, a downlink symbol before the SRS CE and two after it
+     - the first symbol missing, the others with version 1, latency, downlink counters,
+       ``RETIRE_DL_CNT``, ``WLAT_DL_MAX``
+   * - ``dl_layer_counts``
+     - dl_basic
+     - 32 PRBs, two slots, downlink layer counts changing between adjacent groups, 0 included
+     - 14 layer counts with weights, zero occurrences, versions counted per group across the
+       slots, ``LENGTH`` drops of the zero-layer CE groups
+   * - ``dl_rank_deficient``
+     - dl_basic
+     - two rows on the same channel and colocated rows, pivot threshold at 1/100 of the
+       diagonal, then a second SRS symbol with ``PIVOT.SKIP``
+     - pivot flag on the outputs as in the model, ``PIVOT_CNT``, ``PIVOT_INFO`` with the
+       direction bit; with the skip policy the flagged groups keep version 1
+   * - ``dl_commit_in_group``
+     - dl_basic
+     - 4 PRBs, group 0 streamed over about 2,000 cycles while a new commit of it is published
+     - every beat of that occurrence uses version 1, the next symbol version 2; cover: the commit
+       retired before the occurrence ended
+   * - ``dl_after_reset_and_pause``
+     - dl_basic
+     - weights committed before the first downlink symbol after reset, again during a pause,
+       and again after a soft reset
+     - the first groups after reset and after the pause use the waiting commits (versions 1
+       and 2), the count starts again at 1 after the soft reset
+   * - ``dl_partial_273``
+     - dl_stream
+     - 273 PRBs, CE of groups 0, 66, 67 and 68, two downlink symbols without a gap
+     - 69 occurrences, 12 subcarriers in group 68, ``tlast`` on half 1 of subcarrier 3,275,
+       cover: group 0 awaited inside the fetch window after the partial group
+   * - ``dl_early_beats``
+     - dl_stream
+     - a beat inside group 0 and the first beat of group 1 sent one cycle early, then a symbol
+       at one beat per cycle
+     - 50 beats lost to overflow with no framing error, ``DL_OV_INFO`` on the last one, group 1
+       starts at subcarrier 49 with its weights
+   * - ``dl_jump_and_short_symbol``
+     - dl_stream
+     - a jump from group 0 into group 2, a symbol cut inside group 1
+     - group 2 after the jump and group 0 of the next symbol missing, ``DL_FRAMING_CNT`` of 2
+   * - ``dl_burst``
+     - dl_stream
+     - 64 PRBs, 16 downlink CE groups back to back, then an uplink DMRS group
+     - eight downlink groups accepted and eight ``NO_SLOT`` drops, the uplink group takes a
+       reserved slot and its weights are used, ``RETIRE_DL_CNT``, ``RETIRE_UL_CNT``
+   * - ``dl_output_stall``
+     - dl_stream
+     - ``m_dl_ant_tready`` low for 6,000 cycles while five symbols stream, then traffic again
+     - 512 beats kept, one run of whole dropped subcarriers, ``DL_FIFO_FIRST``,
+       ``DL_FIFO_LAST``, ``DL_FIFO_DROP_CNT``, ``DL_SAT_CNT``, ``STATUS.DL_FIFO_DROP``
+   * - ``dl_rst_n_mid_traffic``
+     - dl_reset
+     - ``rst_n`` for six cycles in mid-symbol while layers keep coming, an APB read in the first
+       cycle after it
+     - the read completes after one wait state with the reset value, the layer beats that
+       follow are counted in ``DL_DROP_CNT``, missing and then version 1 after reconfiguration
+   * - ``dl_soft_reset_mid_traffic``
+     - dl_reset
+     - soft reset in mid-symbol, an APB read and a layer beat in the first cycle after it
+     - the read returns the kept ``RETIRE_DL_CNT``, the beat gives its two outputs, groups after
+       the reset are missing, the next commit is version 1
+   * - ``random_mixed``
+     - dl_random
+     - 16 PRBs, three slots, random layer counts in both directions, DMRS and SRS symbols, CE
+       groups of both directions interleaved at one per 190 cycles, random early layer beats,
+       random ``tready`` on both outputs
+     - both streams against the model, every downlink outcome covered, counters of both
+       directions
+   * - ``random_mixed_soft_reset``
+     - dl_random
+     - as ``random_mixed`` at 9 PRBs with a soft reset at a random cycle of the second slot
+     - as ``random_mixed``, outputs in flight at the reset lost only as a tail
+   * - ``dl_full_carrier``
+     - dl_full
+     - 273 PRBs, random downlink layer counts, SRS CE at one group per 190 cycles, the next
+       downlink symbol 13,166 cycles later
+     - no CE group dropped, ``RETIRE_DL_CNT`` of 69, every group of the next symbol with
+       weights, ``WLAT_DL_MAX``
+   * - ``mixed_full_carrier``
+     - dl_full
+     - as ``dl_full_carrier`` with a DMRS symbol in the same slot, uplink and downlink CE
+       groups alternating so that each direction keeps one group per 190 cycles
+     - ``RETIRE_UL_CNT`` of 69, every uplink group of the next symbol with weights,
+       ``WLAT_MAX`` at most 2,000 with downlink jobs pending
 
-The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic`` and so on), one file
-each so that ``make test`` can spread them over its workers. They share one Verilator build in
+The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic``, ``test_top_dl_basic``
+and so on), one file each so that ``make test`` can spread them over its workers. The uplink tests
+are in ``top_cocotb.py`` and the downlink and mixed tests in ``top_dl_cocotb.py``. They share one Verilator build in
 ``build/top_build``, made once under a file lock, and keep their results in ``build/top_<entry>``.
-The full-carrier entry is marked ``slow`` and can be left out with ``-m "not slow"``. The basic
+The two full-carrier entries are marked ``slow`` and can be left out with ``-m "not slow"``. The basic
 entry is marked ``mutant`` and is the top-level subset of the mutant runs. A chosen set of tests
 runs with ``python dv/tests/top/top_run.py smoke,output_stall``. A failing test leaves its run in
 ``build/top_<entry>/<test>.run.pkl.gz`` for an offline replay of the model.
@@ -310,6 +436,18 @@ Measured targets
      - 512
      - 512
      - ``output_stall``
+   * - downlink latency, layer beat to half-1 output beat, ``tready`` high
+     - constant, at most 48 cycles
+     - not yet measured
+     - every downlink test except ``dl_output_stall`` and the random tests
+   * - downlink outputs kept during a stall
+     - 512 beats (256 subcarriers)
+     - not yet measured
+     - ``dl_output_stall``
+   * - uplink weight latency with downlink jobs pending
+     - at most 2,000 cycles
+     - not yet measured
+     - ``mixed_full_carrier``
    * - error vector against the float64 reference
      - -40 dB for 99% of groups
      - -67.6 to -67.1 dB for the eight groups of the spot check
@@ -334,7 +472,15 @@ Open points
 * The specification gives no lower bound on the time to retire a job, so the model cannot say
   which CE groups of a burst find no H slot. A group that starts while 16 jobs may still hold a
   slot is left open (accepted or ``NO_SLOT``), and its outputs may use weights or be missing.
-* The downlink path is not built in this release. The tests check only that downlink CE groups
-  are dropped with cause ``DIR``, that ``s_dl_layer`` beats are counted and that ``m_dl_ant``
-  stays idle.
+* The downlink tests were written before ``olm_top`` connected the downlink units and have not
+  been run against the RTL, so the downlink figures above are open. They store their figures in
+  ``measured.json`` under ``dl_latency``, ``dl_fifo_kept_during_stall``,
+  ``mixed_full_carrier_wlat_max_cycles`` and the ``*_wlat_dl_max`` keys.
+* The downlink job bounds of the model (300 cycles at the least, 2,000 cycles after the last
+  uplink CE group at the most) are assumptions of the testbench, not figures of the
+  specification.
+* With eight downlink groups holding H slots and uplink jobs allowed 2,000 cycles each, the
+  model cannot exclude a ``NO_SLOT`` drop of an uplink group at full rate. The mixed
+  full-carrier test therefore requires the outcome it needs from the outputs and the retire
+  count, not from the model.
 * Line and branch coverage of the RTL is not measured by these runs.

@@ -525,6 +525,7 @@ class TopModel:
         now = group["cycle_first"]
         holding = sum(1 for job in self.jobs_live if job.publish_by >= now)
         dl_certain, dl_possible = self._dl_holding(now)
+        dl_possible = min(dl_possible, DL_H_SLOTS)
         group["slot_uncertain"] = holding + dl_possible >= H_SLOTS
         group["no_slot"] = False
         if group["tags"]["dir"]:
