@@ -314,6 +314,12 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - 273 PRBs, random layer counts, CE at one group per 190 cycles, data at half load, the
        data symbol 13,166 cycles after the DMRS symbol
      - every group of the data symbol with weights, ``WLAT_MAX`` at most 2,000
+   * - ``dl_registers``
+     - dl_basic
+     - reads and writes of the downlink registers without traffic, one layer beat while
+       ``ENABLE`` is 0
+     - reset values, ``DL_INFLIGHT`` limit at 16, ``DL_POWER`` width, ``DL_DROP_CNT``,
+       ``STATUS.DL_DROP`` and ``irq``, their clearing
    * - ``dl_smoke``
      - dl_basic
      - 8 PRBs, 16 and 4 layers, a downlink symbol before the SRS CE and two after it
@@ -392,8 +398,8 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - dl_full
      - 273 PRBs, random downlink layer counts, SRS CE at one group per 190 cycles, the next
        downlink symbol 13,166 cycles later
-     - no CE group dropped, ``RETIRE_DL_CNT`` of 69, every group of the next symbol with
-       weights, ``WLAT_DL_MAX``
+     - with ``DL_INFLIGHT`` at 7, no CE group dropped, ``RETIRE_DL_CNT`` of 69, every group of
+       the next symbol with weights, ``WLAT_DL_MAX``
    * - ``mixed_full_carrier``
      - dl_full
      - as ``dl_full_carrier`` with a DMRS symbol in the same slot, uplink and downlink CE

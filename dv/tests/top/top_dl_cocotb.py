@@ -4,9 +4,10 @@ import cocotb
 
 from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
 
+from tb.drivers import Beat
 from tb.monitor import ReadyPattern
 from tb.scenario import Downlink, Uplink
-from tb.traffic import CE_GROUP_CYCLES
+from tb.traffic import CE_GROUP_CYCLES, dl_user
 from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, read_at, record, registers, require,
                         soft_reset_at, start)
 
@@ -57,6 +58,42 @@ async def wlat_dl(env, errors, name):
     if not latency:
         errors.append("WLAT_DL_MAX is 0 after retired downlink jobs")
     return latency
+
+
+# registers
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def dl_registers(dut):
+    env = await start(dut)
+    regs = env.regs
+    errors = []
+    for name in ("WLAT_DL_MAX", "DL_OV_INFO", "DL_FIFO_FIRST", "DL_FIFO_LAST", "DL_FRAMING_CNT",
+                 "DL_OVERFLOW_CNT", "DL_MISSING_CNT", "DL_SAT_CNT", "DL_FIFO_DROP_CNT",
+                 "DL_INFLIGHT", "DL_POWER", "RETIRE_DL_CNT"):
+        value = await regs.read(name)
+        if value != regs.map.reset(name):
+            errors.append(f"{name} resets to {value:#x}, expected {regs.map.reset(name):#x}")
+    for value, wanted in ((0, 0), (7, 7), (16, 16), (17, 16), (31, 16)):
+        await regs.write("DL_INFLIGHT", value)
+        read = await regs.read("DL_INFLIGHT")
+        if read != wanted:
+            errors.append(f"DL_INFLIGHT write {value} reads {read}, expected {wanted}")
+    await regs.write("DL_POWER", 0xFFFF7C00)
+    if await regs.read("DL_POWER") != 0x7C00:
+        errors.append("DL_POWER does not keep bits 15 to 0 alone")
+
+    # a layer beat while ENABLE is 0 sets STATUS.DL_DROP and its irq
+    await regs.write("IRQ_EN", 1 << 5)
+    env.dl.send(Beat(0, dl_user(1, 0, 0), False, env.cycle + 2))
+    await env.cycles(6)
+    if int(dut.irq.value) != 1 or await regs.read("DL_DROP_CNT") != 1:
+        errors.append("DL_DROP not counted or irq low")
+    await regs.write("STATUS", 1 << 5)
+    await regs.write("DL_DROP_CNT", 0)
+    await env.cycles(2)
+    if await regs.read("STATUS") or await regs.read("DL_DROP_CNT") or int(dut.irq.value):
+        errors.append("STATUS.DL_DROP, DL_DROP_CNT or irq not cleared")
+    require(errors + env.protocol_errors())
 
 
 # normal operation
@@ -159,7 +196,8 @@ async def dl_rank_deficient(dut):
     env = await start(dut)
     n_prb = 16
     threshold = (1 << 23) // 100
-    await env.configure(n_prb=n_prb, pivot=threshold)
+    # half the default antenna power, so the power scale differs from the other tests
+    await env.configure(n_prb=n_prb, pivot=threshold, dl_power=0x7C00)
     slot = 3300
     kinds = ["rank_deficient", "rayleigh", "rank_deficient", "colocated"]
     up, down = await plan_slot(env, n_prb, slot, [16, 16, 4, 8], [1, 5], seed=3301, kinds=kinds)
@@ -514,7 +552,8 @@ async def dl_soft_reset_mid_traffic(dut):
 async def full_carrier_slot(dut, interleave):
     env = await start(dut, limit=120_000)
     n_prb = 273
-    await env.configure(n_prb=n_prb)
+    # the smallest in-flight limit that the specification allows for a full-rate SRS symbol
+    await env.configure(n_prb=n_prb, dl_inflight=7)
     slot = 4200
     rng = random.Random(4201)
     ul_layers = [rng.randint(1, 16) for _ in range(69)] if interleave else 0
