@@ -309,7 +309,9 @@ async def dl_early_beats(dut):
     occ = next(o for o in model.dl_occurrences if (o.symbol, o.group) == (1, 1))
     if occ.outputs[0].subc != 49 or occ.outcome != "weights":
         errors.append(f"model: group 1 of symbol 1 starts at {occ.outputs[0].subc}, {occ.outcome}")
-    require_dl(model, {(slot, 1), (slot, 2), (slot, 3)}, errors, "weights", version=1)
+    # at one beat per cycle group 1 of symbol 2 starts 48 cycles after it became awaited, inside
+    # the fetch window, so it may come out missing
+    require_dl(model, {(slot, 1), (slot, 3)}, errors, "weights", version=1)
     await registers(env, model, report, DL_COUNTERS, errors)
     require(errors)
 
