@@ -4,7 +4,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import chain, detect, formats, structs
+from . import chain, detect, dl, formats, inv, structs
 
 HEADER = Path(__file__).resolve().parents[3] / "sw" / "olm_regs.h"
 
@@ -46,13 +46,13 @@ SPEC_OFFSETS = {
 
 def dl_weights(h_re, h_im, layers, dl_reg, dl_power, pivot_thr=0, pivot_skip=0, group=0):
     """Rows and flags of one downlink job from the bit-accurate model."""
-    return chain.dl_weights_for_group(h_re, h_im, layers, dl_reg, dl_power, pivot_thr=pivot_thr,
-                                      pivot_skip=pivot_skip, group=group)
+    return dl.dl_weights_for_group(h_re, h_im, layers, dl_reg, dl_power, pivot_thr=pivot_thr,
+                                   pivot_skip=pivot_skip, group=group)
 
 
 def dl_precode(s_re, s_im, rows):
     """Precoded antennas (n x 64 I and Q) and their saturation for n layer beats."""
-    return chain.precode(s_re, s_im, rows)
+    return dl.precode(s_re, s_im, rows)
 
 
 class RegisterMap:
@@ -316,7 +316,8 @@ class TopModel:
     def _system_reset(self, cycle):
         self.regs = {
             "CTRL": self.map.reset("CTRL") & ~0x3,
-            "PIVOT": self.map.reset("PIVOT"),
+            # reset value of the inversion document, which the register header may not carry yet
+            "PIVOT": inv.PIVOT_THR_RESET,
             "HOLD_TIMEOUT": self.map.reset("HOLD_TIMEOUT"),
             "DL_INFLIGHT": self.map.reset("DL_INFLIGHT"),
             "DL_POWER": self.map.reset("DL_POWER"),
