@@ -73,7 +73,10 @@ boundary rule, the ingress framing and pairing rules, the CE drop rules, the job
 weights, the required-version rule and the group occurrences of the detection unit with its
 prefetch order. It gives one expected output per complete input subcarrier, in input order, with
 its tags, ``tlast``, the occurrence it belongs to and, where weights are used, the detected
-layers, flags and sideband from ``olm_model.chain`` and ``olm_model.detect``.
+layers, flags and sideband from ``olm_model.chain`` and ``olm_model.detect``. An occurrence
+starts at the first beat after a reset and at a beat whose slot, symbol or group differs from the
+running occurrence, so a repeated or jumping subcarrier inside the group carries it on. The
+saturated layers that ``UL_SAT_CNT`` counts include those of outputs dropped at a full FIFO.
 
 Timing inside the block is not modelled. For each occurrence the model decides from the cycle
 log whether the weights of the required version must be loaded, cannot be loaded, or may be
@@ -96,7 +99,7 @@ bounds from one job to the next.
 On the downlink the model keeps the acceptance, framing and overflow rules of ``s_dl_layer``, the
 group occurrences with their layer count, the awaited group of the precoder and the commits of
 each group with their versions. The numbers of a downlink job and of the precoded antennas come
-from ``olm_model.chain`` (``dl_weights_for_group`` and ``precode``). At the first beat of an
+from ``olm_model.dl`` (``dl_weights_for_group`` and ``precode``). At the first beat of an
 occurrence the model lists the commits that can be loaded:
 
 * Zero: the layer count is 0.
