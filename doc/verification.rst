@@ -109,7 +109,8 @@ occurrence the model lists the commits that can be loaded:
   64 cycles before the first beat, no later commit can have been published before that beat, and
   the group became awaited at least 64 cycles before it.
 * Either: every other case. The output may use any listed commit whose version range holds the
-  output's ``ver``, or be missing where no commit was certain or the group became awaited late.
+  output's ``ver``, or be missing where no commit was certain, a publication fell inside the
+  64 cycles before the first beat, or the group became awaited late.
 
 The specification bounds neither end of a downlink job, so the model makes two assumptions of its
 own. A job retires no sooner than 300 cycles after its last CE beat, which decides the certain
@@ -134,8 +135,8 @@ Checks in every run
   with data, ``tlast``, flags and ``ver`` equal to the model's bit for bit. Beats of a missing or
   zero-layer occurrence are all zero apart from the missing flag, and every beat of an
   occurrence uses the same commit. A run dropped at a full FIFO holds whole subcarriers.
-* With ``m_dl_ant_tready`` held high, each half has one latency over the run, and half 1 follows
-  its layer beat by at most 48 cycles.
+* With ``m_dl_ant_tready`` held high, half 1 of every layer beat follows it by the specified
+  22 cycles and half 0 by 21, which keeps both within the 48 of the requirements.
 * An offered output beat stays unchanged until accepted.
 * A cycle watchdog (400,000 cycles by default), a budget on every wait and a simulated-time
   limit on every test fail a run that hangs.
@@ -446,7 +447,7 @@ Measured targets
      - 512
      - ``output_stall``
    * - downlink latency, layer beat to half-1 output beat, ``tready`` high
-     - constant, at most 48 cycles
+     - constant, at most 48 cycles (specified as 22)
      - not yet measured
      - every downlink test except ``dl_output_stall`` and the random tests
    * - downlink outputs kept during a stall

@@ -4,7 +4,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import chain, detect, dl, formats, inv, structs
+from . import chain, detect, dl, formats, structs
 
 HEADER = Path(__file__).resolve().parents[3] / "sw" / "olm_regs.h"
 
@@ -15,6 +15,7 @@ SOFT_RST_CYCLES = 18
 RST_SYNC_CYCLES = 2
 WEIGHT_LATENCY = 2000
 UL_LATENCY = 22
+DL_LATENCY = 22
 H_SLOTS = 16
 PREFETCH_MARGIN = 24
 CE_CAUSES = {"NO_SLOT": 0, "LENGTH": 1, "SYMBOL": 2, "LATE": 3, "DISABLED": 4, "GROUP": 5}
@@ -36,12 +37,6 @@ DL_FETCH_WINDOW = 64
 DL_MIN_JOB = 300
 DL_WEIGHT_LATENCY = 2000
 
-# downlink registers that an older header may not define yet, at the offsets of the register map
-SPEC_OFFSETS = {
-    "WLAT_DL_MAX": 0x06C, "DL_OV_INFO": 0x070, "DL_FIFO_FIRST": 0x074, "DL_FIFO_LAST": 0x078,
-    "DL_FRAMING_CNT": 0x180, "DL_OVERFLOW_CNT": 0x184, "DL_MISSING_CNT": 0x188,
-    "DL_SAT_CNT": 0x18C, "DL_FIFO_DROP_CNT": 0x190,
-}
 
 
 def dl_weights(h_re, h_im, layers, dl_reg, dl_power, pivot_thr=0, pivot_skip=0, group=0):
@@ -72,8 +67,6 @@ class RegisterMap:
         if name == "ALLOC_ENTRY":
             group, word = index
             return self.defines["ALLOC_WINDOW"] + 16 * group + 4 * word
-        if name not in self.defines and name in SPEC_OFFSETS:
-            return SPEC_OFFSETS[name]
         return self.defines[name]
 
     def counter(self, name):
@@ -316,8 +309,7 @@ class TopModel:
     def _system_reset(self, cycle):
         self.regs = {
             "CTRL": self.map.reset("CTRL") & ~0x3,
-            # reset value of the inversion document, which the register header may not carry yet
-            "PIVOT": inv.PIVOT_THR_RESET,
+            "PIVOT": self.map.reset("PIVOT"),
             "HOLD_TIMEOUT": self.map.reset("HOLD_TIMEOUT"),
             "DL_INFLIGHT": self.map.reset("DL_INFLIGHT"),
             "DL_POWER": self.map.reset("DL_POWER"),
@@ -750,8 +742,8 @@ class TopModel:
         """Checks the weights at the first beat of a downlink group occurrence.
 
         Publications and a change of the awaited group less than DL_FETCH_WINDOW cycles before
-        the first beat leave the outcome open: the previous version, a newer one, or missing
-        where there was no previous version or the group became awaited late.
+        the first beat leave the outcome open: the previous version, a newer one, or missing,
+        because a fetch of the new version can replace the loaded weights before it completes.
         """
         table = self.alloc.table(slot)
         layers = table.entries[group]["dl_layers"] if table is not None and group < NUM_GROUPS else 0
@@ -772,7 +764,7 @@ class TopModel:
                          and (latest is None or self.dl_live.index(job) > self.dl_live.index(latest))]
             late_await = awaited > horizon
             occ.candidates = ([latest] if latest else []) + open_jobs
-            occ.allow_missing = latest is None or late_await
+            occ.allow_missing = latest is None or late_await or bool(open_jobs)
             if not occ.candidates:
                 occ.outcome = "missing"
                 occ.reason = "no downlink weights published"

@@ -10,7 +10,7 @@ import numpy as np
 
 from olm_model import reference, structs
 from olm_model.formats import ufloat16_encode
-from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES, UL_LATENCY
+from olm_model.top import CE_CAUSES, DL_LATENCY, SOFT_RST_CYCLES, UL_LATENCY
 
 from tb.drivers import Beat
 from tb.env import TopEnv
@@ -74,19 +74,17 @@ async def finish(env, fifo_gaps=0, latency=True, quiet=150, wait=0, dl_fifo_gaps
 
 
 def dl_latency_errors(dl):
-    """Each half has one latency over the run, and half 1 follows its layer beat by at most 48
-    cycles."""
+    """Half 1 follows its layer beat by the specified 22 cycles and half 0 by one cycle less, at
+    every output, which also keeps both within 48."""
     errors = []
     if not dl.latencies[1]:
         return errors
     for half in (0, 1):
-        if len(dl.latencies[half]) != 1:
-            errors.append(f"m_dl_ant half {half} latency not constant: {dict(dl.latencies[half])}")
-    worst = max(dl.latencies[1])
-    if worst > MAX_LATENCY:
-        errors.append(f"m_dl_ant latency {worst} cycles, above {MAX_LATENCY}")
-    if not errors:
-        record("dl_latency", min(dl.latencies[1]))
+        wanted = DL_LATENCY - 1 + half
+        if set(dl.latencies[half]) != {wanted} or wanted > MAX_LATENCY:
+            errors.append(f"m_dl_ant half {half} latencies {dict(dl.latencies[half])}, specified "
+                          f"{wanted} at every beat")
+    record("dl_latency", sorted(dl.latencies[1]))
     return errors
 
 
