@@ -387,6 +387,11 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - soft reset in mid-symbol, an APB read and a layer beat in the first cycle after it
      - the read returns the kept ``RETIRE_DL_CNT``, the beat gives its two outputs, groups after
        the reset are missing, the next commit is version 1
+   * - ``dl_soft_reset_offered_beat``
+     - dl_reset
+     - soft reset while an ``m_dl_ant`` beat is offered and ``tready`` is low
+     - the beat stays offered, unchanged, and is the only beat before new input; a held half 0
+       loses its half 1, groups after the reset are missing
    * - ``random_mixed``
      - dl_random
      - 16 PRBs, three slots, random layer counts in both directions, DMRS and SRS symbols, CE

@@ -549,6 +549,40 @@ async def dl_soft_reset_mid_traffic(dut):
     require(errors)
 
 
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def dl_soft_reset_offered_beat(dut):
+    pattern = ReadyPattern()
+    env = await start(dut, dl_pattern=pattern)
+    n_prb = 8
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb)
+    slot = 4150
+    up, down = await plan_slot(env, n_prb, slot, [9, 16], [0], seed=4151)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    down.data(slot, 1, t)
+
+    # m_dl_ant stalls in mid-symbol and a soft reset follows; the offered beat must stay
+    stall_start = t + 101
+    pattern.stall(stall_start, stall_start + 400)
+    done = await soft_reset_at(env, stall_start + 20)
+    await env.until(stall_start + 400 + 100)
+    after = [beat for beat in env.dl_monitor.beats if beat.cycle >= stall_start]
+    errors = []
+    if len(after) != 1:
+        errors.append(f"{len(after)} m_dl_ant beats after the stall, expected only the offered one")
+    t = env.cycle + 20
+    down.data(slot, 2, t)
+    model, report, errors2 = await finish(env, dl_latency=False)
+    errors += errors2
+    dut._log.info(f"soft reset completed at {done}, offered beat {after[0].key if after else None}")
+    require_dl(model, {(slot, 1)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 2)}, errors, "missing")
+    require(errors)
+
+
 # full carrier
 
 async def full_carrier_slot(dut, interleave):
