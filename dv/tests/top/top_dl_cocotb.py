@@ -564,10 +564,11 @@ async def dl_soft_reset_offered_beat(dut):
     t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
     down.data(slot, 1, t)
 
-    # m_dl_ant stalls in mid-symbol and a soft reset follows; the offered beat must stay
+    # m_dl_ant stalls in mid-symbol and a soft reset follows the symbol's last beat, so the
+    # offered beat must stay and everything behind it is lost
     stall_start = t + 101
     pattern.stall(stall_start, stall_start + 400)
-    done = await soft_reset_at(env, stall_start + 20)
+    done = await soft_reset_at(env, t + 2 * 96 + 10)
     await env.until(stall_start + 400 + 100)
     after = [beat for beat in env.dl_monitor.beats if beat.cycle >= stall_start]
     errors = []
