@@ -416,14 +416,16 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - ``RETIRE_UL_CNT`` of 69, every uplink group of the next symbol with weights,
        ``WLAT_MAX`` at most 2,000 with downlink jobs pending
 
-The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic``, ``test_top_dl_basic``
-and so on), one file each so that ``make test`` can spread them over its workers. The uplink tests
-are in ``top_cocotb.py`` and the downlink and mixed tests in ``top_dl_cocotb.py``. They share one Verilator build in
-``build/top_build``, made once under a file lock, and keep their results in ``build/top_<entry>``.
-The two full-carrier entries are marked ``slow`` and can be left out with ``-m "not slow"``. The basic
-entry is marked ``mutant`` and is the top-level subset of the mutant runs. A chosen set of tests
-runs with ``python dv/tests/top/top_run.py smoke,output_stall``. A failing test leaves its run in
-``build/top_<entry>/<test>.run.pkl.gz`` for an offline replay of the model.
+The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic``,
+``test_top_dl_basic`` and so on), one file each so that ``make test`` can spread them over its
+workers. The uplink tests are in ``top_cocotb.py`` and the downlink and mixed tests in
+``top_dl_cocotb.py``. They share one Verilator build in ``build/top_build``, made once under a
+file lock, and keep their results in ``build/top_<entry>``. The two full-carrier entries are
+marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
+and is the top-level subset of the mutant runs. The downlink entries are selected with
+``-k dl``. A chosen set of tests runs with ``python dv/tests/top/top_run.py smoke,dl_smoke``. A
+failing test leaves its run in ``build/top_<entry>/<test>.run.pkl.gz`` for an offline replay of
+the model.
 
 Measured targets
 ----------------
@@ -454,7 +456,8 @@ Measured targets
    * - downlink latency, layer beat to half-1 output beat, ``tready`` high
      - constant, at most 48 cycles (specified as 22)
      - not yet measured
-     - every downlink test except ``dl_output_stall`` and the random tests
+     - every downlink test except ``dl_output_stall``, ``dl_soft_reset_offered_beat`` and the
+       random tests
    * - downlink outputs kept during a stall
      - 512 beats (256 subcarriers)
      - not yet measured
