@@ -37,7 +37,7 @@ def _locked(path):
 
 
 def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), parameters=None,
-        seed=None, testcase=None, extra_env=None, build_args=(), build_name=None):
+        seed=None, testcase=None, extra_env=None, build_args=(), build_name=None, test_filter=None):
     """Builds and runs in build/<name>.
 
     With build_name, several runs share one build in build/<build_name>, made under a file lock
@@ -72,6 +72,7 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
         test_dir=run_dir,
         seed=seed if seed is not None else 1,
         testcase=testcase,
+        test_filter=test_filter,
         extra_env=env,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed if seed is not None else 1}"],
     )

@@ -1,3 +1,4 @@
+import re
 import sys
 from pathlib import Path
 
@@ -21,8 +22,10 @@ def run_top(name, tests, seed=1):
     measured = run_dir / "measured.json"
     if measured.exists():
         measured.unlink()
+    # exact names, because the runner's own test list matches any test that ends with a name
+    exact = r"\.(" + "|".join(re.escape(test) for test in tests) + r")$"
     run(f"top_{name}", "olm_top", ["olm_top.f"], ["top_cocotb", "top_dl_cocotb"], HERE, seed=seed,
-        testcase=tests, build_name=BUILD, extra_env={"OLM_MEASURED": str(measured)})
+        test_filter=exact, build_name=BUILD, extra_env={"OLM_MEASURED": str(measured)})
 
 
 if __name__ == "__main__":
