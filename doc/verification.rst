@@ -366,6 +366,11 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - dl_stream
      - a jump from group 0 into group 2, a symbol cut inside group 1
      - group 2 after the jump and group 0 of the next symbol missing, ``DL_FRAMING_CNT`` of 2
+   * - ``dl_repeated_subcarrier``
+     - dl_stream
+     - a downlink symbol that goes back to the first subcarrier of group 1 and later jumps inside
+       group 2
+     - neither starts a new occurrence, both groups keep version 1, ``DL_FRAMING_CNT`` of 2
    * - ``dl_burst``
      - dl_stream
      - 64 PRBs, 16 downlink CE groups back to back, then an uplink DMRS group

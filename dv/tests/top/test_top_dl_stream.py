@@ -3,4 +3,4 @@ from top_run import run_top
 
 def test_top_dl_stream():
     run_top("dl_stream", ["dl_partial_273", "dl_early_beats", "dl_jump_and_short_symbol",
-                          "dl_burst", "dl_output_stall"])
+                          "dl_repeated_subcarrier", "dl_burst", "dl_output_stall"])

@@ -346,6 +346,36 @@ async def dl_jump_and_short_symbol(dut):
     require(errors)
 
 
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def dl_repeated_subcarrier(dut):
+    env = await start(dut)
+    n_prb = 12
+    await env.configure(n_prb=n_prb)
+    slot = 3650
+    up, down = await plan_slot(env, n_prb, slot, [3, 16, 7], [0], seed=3651)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + 3 * CE_GROUP_CYCLES + SYMBOL_GAP
+
+    # symbol 1 goes back to the first subcarrier of group 1 and later jumps inside group 2;
+    # neither starts a new occurrence, so both keep the weights checked at their first beat
+    order = list(range(0, 60)) + list(range(48, 110)) + list(range(124, 144))
+    down.data(slot, 1, t, subcarriers=order)
+    down.data(slot, 2, t + 2 * len(order) + 100)
+    model, report, errors = await finish(env)
+    occurrences = [(occ.group, len(occ.outputs) // 2) for occ in model.dl_occurrences
+                   if occ.symbol == 1]
+    if occurrences != [(0, 48), (1, 60), (2, 34)]:
+        errors.append(f"model: occurrences of symbol 1 {occurrences}")
+    require_dl(model, {(slot, 1), (slot, 2)}, errors, "weights", version=1)
+    framing = await env.regs.read("DL_FRAMING_CNT")
+    if framing != 2:
+        errors.append(f"DL_FRAMING_CNT {framing}, expected 2")
+    await registers(env, model, report, DL_COUNTERS, errors)
+    require(errors)
+
+
 # weight versions
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
