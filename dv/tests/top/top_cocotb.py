@@ -10,7 +10,7 @@ import numpy as np
 
 from olm_model import reference, structs
 from olm_model.formats import ufloat16_encode
-from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES, UL_LATENCY
+from olm_model.top import CE_CAUSES, DL_LATENCY, SOFT_RST_CYCLES, UL_LATENCY
 
 from tb.drivers import Beat
 from tb.env import TopEnv
@@ -31,8 +31,8 @@ def record(name, value):
     MEASURED.write_text(json.dumps(data, indent=1, sort_keys=True))
 
 
-async def start(dut, pattern=None, limit=400_000):
-    env = TopEnv(dut, pattern, limit)
+async def start(dut, pattern=None, limit=400_000, dl_pattern=None):
+    env = TopEnv(dut, pattern, limit, dl_pattern)
     env.name = inspect.stack()[1].function
     CURRENT["env"] = env
     await env.start()
@@ -40,18 +40,29 @@ async def start(dut, pattern=None, limit=400_000):
     return env
 
 
-async def finish(env, fifo_gaps=0, latency=True, quiet=150, wait=0):
-    """Settles, replays the run in the model and scores every output."""
+async def finish(env, fifo_gaps=0, latency=True, quiet=150, wait=0, dl_fifo_gaps=0,
+                 dl_latency=True):
+    """Settles, replays the run in the model and scores every output of both streams."""
     await env.settle(quiet)
     if wait:
         await env.cycles(wait)
-    model, report = env.score(fifo_gaps)
+    model, report = env.score(fifo_gaps, dl_fifo_gaps=dl_fifo_gaps)
+    dl = env.dl_report
     log = env.dut._log
     log.info(f"outputs {report.matched}, occurrences {dict(report.outcomes)}, "
              f"latencies {dict(report.latencies)}, gaps {[(g.start, g.size) for g in report.gaps]}")
-    errors = list(report.errors) + env.protocol_errors()
-    if report.error_count > len(report.errors):
-        errors.append(f"... {report.error_count - len(report.errors)} more scoreboard errors")
+    if model.dl_expected or dl.matched:
+        log.info(f"m_dl_ant beats {dl.matched} of {len(model.dl_expected)}, versions "
+                 f"{dict(dl.versions)}, latencies half 0 {dict(dl.latencies[0])} half 1 "
+                 f"{dict(dl.latencies[1])}, gaps {[(g.start, g.size) for g in dl.gaps]}")
+    errors = list(report.errors) + list(dl.errors) + env.protocol_errors()
+    for part in (report, dl):
+        if part.error_count > len(part.errors):
+            errors.append(f"... {part.error_count - len(part.errors)} more scoreboard errors")
+    if dl_latency:
+        errors += dl_latency_errors(dl)
+    if model.dl_expected and dl.matched == 0:
+        errors.append("no m_dl_ant beat seen")
     if latency and report.latencies:
         values = sorted(report.latencies)
         if len(values) != 1 or values[0] > MAX_LATENCY or values[0] != UL_LATENCY:
@@ -62,14 +73,55 @@ async def finish(env, fifo_gaps=0, latency=True, quiet=150, wait=0):
     return model, report, errors
 
 
+def dl_latency_errors(dl):
+    """Half 1 follows its layer beat by the specified 22 cycles and half 0 by one cycle less, at
+    every output, which also keeps both within 48."""
+    errors = []
+    if not dl.latencies[1]:
+        return errors
+    for half in (0, 1):
+        wanted = DL_LATENCY - 1 + half
+        if set(dl.latencies[half]) != {wanted} or wanted > MAX_LATENCY:
+            errors.append(f"m_dl_ant half {half} latencies {dict(dl.latencies[half])}, specified "
+                          f"{wanted} at every beat")
+    record("dl_latency", sorted(dl.latencies[1]))
+    return errors
+
+
 async def registers(env, model, report, names, errors):
     """Reads registers and compares them with the model."""
+    dl = env.dl_report
     for name in names:
         value = await env.regs.read(name)
-        if name == "MISSING_CNT":
+        if name == "DL_MISSING_CNT":
+            wanted = dl.missing_occurrences
+            if dl.outcomes["open and not seen"]:
+                low, high = wanted, wanted + dl.outcomes["open and not seen"]
+                if not low <= value <= high:
+                    errors.append(f"DL_MISSING_CNT reads {value}, model {low} to {high}")
+                continue
+        elif name == "DL_SAT_CNT":
+            wanted = dl.saturated_layers
+            if dl.dropped_open:
+                errors.append(f"DL_SAT_CNT: {dl.dropped_open} dropped beats of open occurrences")
+        elif name == "DL_FIFO_DROP_CNT":
+            wanted = sum(gap.size for gap in dl.gaps if gap.fifo) // 2
+        elif name == "MISSING_CNT":
             wanted = report.missing_occurrences
         elif name == "UL_SAT_CNT":
-            wanted = report.saturated_layers
+            # outputs dropped at a full FIFO count as well
+            wanted = report.saturated_layers + report.dropped_saturated
+            if report.dropped_open:
+                if not wanted <= value <= wanted + report.dropped_open:
+                    errors.append(f"UL_SAT_CNT reads {value}, model {wanted} to "
+                                  f"{wanted + report.dropped_open}")
+                continue
+        elif name == "RETIRE_DL_CNT" and model.uncertain_dl_jobs:
+            low = model.counters["RETIRE_DL"]
+            if not low <= value <= low + model.uncertain_dl_jobs:
+                errors.append(f"RETIRE_DL_CNT reads {value}, model {low} to "
+                              f"{low + model.uncertain_dl_jobs}")
+            continue
         elif name == "RETIRE_UL_CNT" and model.uncertain_jobs:
             low = model.counters["RETIRE_UL"]
             if not low <= value <= low + model.uncertain_jobs:
@@ -78,8 +130,11 @@ async def registers(env, model, report, names, errors):
             continue
         elif name == "STATUS":
             wanted = (model.register("STATUS") | int(report.missing_occurrences > 0) << 6
-                      | int(report.saturated_layers > 0) << 10
-                      | int(any(not gap.tail for gap in report.gaps)) << 9)
+                      | int(report.saturated_layers + report.dropped_saturated > 0) << 10
+                      | int(any(not gap.tail for gap in report.gaps)) << 9
+                      | int(dl.missing_occurrences > 0) << 15
+                      | int(any(gap.fifo for gap in dl.gaps)) << 16
+                      | int(dl.saturated_layers > 0) << 17)
         else:
             wanted = model.register(name)
         if wanted is None:
@@ -483,15 +538,7 @@ async def saturation(dut):
     await env.configure(n_prb=n_prb)
     up = Uplink(env, n_prb, seed=75)
     up.plan(850, layers=[4, 2], dmrs=[0])
-    # channel estimates 64 times weaker than the channel of the data drive the layers past full
-    # scale
-    weak = {}
-    for (symbol, group), chan in up.slots[850]["chans"].items():
-        weak[(symbol, group)] = dataclasses.replace(
-            chan, h_re=np.floor(chan.h_re / 64 + 0.5).astype(np.int64),
-            h_im=np.floor(chan.h_im / 64 + 0.5).astype(np.int64),
-            nvar=ufloat16_encode(chan.noise_var / 4096))
-        up.slots[850]["entries"][group]["ul_nvar"] = weak[(symbol, group)].nvar
+    weak = weak_estimates(up, 850)
     await up.program(850)
     base = env.cycle + 20
     up.data(850, 0, base)
@@ -504,6 +551,62 @@ async def saturation(dut):
     if not report.saturated_layers:
         errors.append("cover: no saturated layer")
     await registers(env, model, report, ["UL_SAT_CNT", "STATUS"], errors)
+    require(errors)
+
+
+def weak_estimates(up, slot, factor=64):
+    """Channel estimates weaker than the channel of the data, which drive the layers past full
+    scale."""
+    weak = {}
+    for (symbol, group), chan in up.slots[slot]["chans"].items():
+        weak[(symbol, group)] = dataclasses.replace(
+            chan, h_re=np.floor(chan.h_re / factor + 0.5).astype(np.int64),
+            h_im=np.floor(chan.h_im / factor + 0.5).astype(np.int64),
+            nvar=ufloat16_encode(chan.noise_var / factor ** 2))
+        up.slots[slot]["entries"][group]["ul_nvar"] = weak[(symbol, group)].nvar
+    return weak
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def saturation_fifo_drop(dut):
+    pattern = ReadyPattern()
+    env = await start(dut, pattern)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=76)
+    slot = 860
+    up.plan(slot, layers=[6, 3], dmrs=[0])
+    weak = weak_estimates(up, slot)
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 0, base)
+    for group in range(up.groups):
+        env.ce.extend(up.traffic.ce_group(slot, 0, group, weak[(0, group)], base + 10 + 190 * group))
+    t = base + up.groups * 190 + SYMBOL_GAP
+    await env.until(t - 10)
+
+    # saturating symbols stream into a stalled output until beats are dropped
+    stall_start = env.cycle + 1
+    pattern.stall(stall_start, stall_start + 6000)
+    for index, symbol in enumerate(range(1, 8)):
+        up.data(slot, symbol, t + index * 220)
+    up.data(slot, 8, stall_start + 6200)
+    await env.until(stall_start + 6000)
+    model, report, errors = await finish(env, fifo_gaps=1, latency=False)
+    require_weights(model, {(slot, s) for s in range(1, 9)}, errors)
+    dut._log.info(f"saturated layers: {report.saturated_layers} in accepted outputs, "
+                  f"{report.dropped_saturated} in dropped outputs")
+    if not [gap for gap in report.gaps if gap.fifo]:
+        errors.append("cover: no output dropped at a full FIFO")
+    if not report.dropped_saturated:
+        errors.append("cover: no saturated layer among the dropped outputs")
+    if report.dropped_open:
+        errors.append(f"test setup: {report.dropped_open} dropped layers with an open outcome")
+    dropped = sum(gap.size for gap in report.gaps if gap.fifo)
+    count = await env.regs.read("FIFO_DROP_CNT")
+    if count != dropped:
+        errors.append(f"FIFO_DROP_CNT {count}, expected {dropped}")
+    await registers(env, model, report, ["UL_SAT_CNT", "STATUS", "MISSING_CNT"], errors)
     require(errors)
 
 
@@ -1001,31 +1104,32 @@ async def short_symbol_and_jump(dut):
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
-async def downlink_burst(dut):
+async def repeated_subcarrier(dut):
     env = await start(dut)
-    n_prb = 8
+    n_prb = 12
     await env.configure(n_prb=n_prb)
-    up = Uplink(env, n_prb, seed=181)
-    entries = up.plan(1900, layers=[16, 16], dmrs=[1])
-    for entry in entries:
-        entry.update(dl_layers=2, srs_mask=mask_of([1]))
-    await up.program(1900)
-    base = env.cycle + 20
-    up.data(1900, 0, base)
-    up.data(1900, 1, base + 300)
-    # 16 downlink groups back to back, then an uplink group
-    at = base + 320
-    for index in range(16):
-        up.ce(1900, 1, at, groups=[index % 2], direction=1, layers=2)
-        at += 4
-    up.ce(1900, 1, at, groups=[0, 1], period=40)
-    up.data(1900, 2, at + 40 + SYMBOL_GAP)
-    for index in range(8):
-        env.dl.send(_dl_beat(1900, 2, index, at + 2 * index))
+    up = Uplink(env, n_prb, seed=173)
+    up.plan(1810, layers=[5, 16, 9], dmrs=[0])
+    await up.program(1810)
+    t = await run_slot(env, up, 1810, env.cycle + 20, symbols=(1,))
+
+    # symbol 2 goes back to the first subcarrier of group 1 and later jumps inside group 2;
+    # neither starts a new occurrence, so both groups keep the weights checked at their first
+    # beat and the prefetch order is unchanged
+    order = list(range(0, 60)) + list(range(48, 110)) + list(range(124, 144))
+    up.data(1810, 2, t + 100, subcarriers=order)
+    up.data(1810, 3, t + 500)
     model, report, errors = await finish(env)
-    require_weights(model, {(1900, 2)}, errors)
-    await ce_drop_counts(env, errors, {"DIR": 16})
-    await registers(env, model, report, ["DL_DROP_CNT", "RETIRE_UL_CNT", "CE_DROP_INFO"], errors)
+    occurrences = [(occ.group, len(occ.outputs)) for occ in model.occurrences
+                   if (occ.slot, occ.symbol) == (1810, 2)]
+    if occurrences != [(0, 48), (1, 60), (2, 34)]:
+        errors.append(f"model: occurrences of symbol 2 {occurrences}")
+    require_weights(model, {(1810, 1), (1810, 2), (1810, 3)}, errors)
+    framing = await env.regs.read("UL_FRAMING_CNT")
+    if framing != 2:
+        errors.append(f"UL_FRAMING_CNT {framing}, expected 2")
+    await registers(env, model, report, ["MISSING_CNT", "UL_FRAMING_CNT", "UL_LENGTH_CNT",
+                                         "UL_LONE_CNT", "STATUS"], errors)
     require(errors)
 
 
@@ -1035,11 +1139,6 @@ def retag(beats, **fields):
         user.update(fields)
         beat.user = structs.ce_user_t.pack(user)
     return beats
-
-
-def _dl_beat(slot, symbol, subc, at):
-    return Beat(0x1234 * (subc + 1), structs.dl_layer_user_t.pack(slot=slot, symbol=symbol, subc=subc),
-                False, at)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
