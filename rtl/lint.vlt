@@ -3,5 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*/olm_pkg.sv"
 // the synchronizer chain output is the asynchronous reset of the logic it feeds, by design
 lint_off -rule SYNCASYNCNET -file "*/olm_rst_sync.sv"
-// the downlink output is not built in this release, its tready is accepted and ignored
-lint_off -rule UNUSEDSIGNAL -file "*/olm_top.sv" -match "*m_dl_ant_tready*"
+// the downlink bank never holds a publication, so its hold timeout never fires
+lint_off -rule UNUSEDSIGNAL -file "*/olm_top.sv" -match "*dl_ws_timeout*"

@@ -89,6 +89,7 @@ module olm_top
   ing_evt_t     ing_evt;
   seq_evt_t     seq_evt;
   ulap_evt_t    ulap_evt;
+  dlap_evt_t    dlap_evt;
   logic         ws_ul_timeout;
   logic [GROUP_W-1:0] ws_ul_timeout_group;
 
@@ -121,6 +122,7 @@ module olm_top
     .ing_evt             (ing_evt),
     .seq_evt             (seq_evt),
     .ulap_evt            (ulap_evt),
+    .dlap_evt            (dlap_evt),
     .ws_ul_timeout       (ws_ul_timeout),
     .ws_ul_timeout_group (ws_ul_timeout_group),
     .irq                 (irq)
@@ -134,6 +136,9 @@ module olm_top
   logic               ul_alloc_req_valid;
   alloc_req_t         ul_alloc_req;
   alloc_rsp_t         ul_alloc_rsp;
+  logic               dl_alloc_req_valid;
+  alloc_req_t         dl_alloc_req;
+  alloc_rsp_t         dl_alloc_rsp;
 
   olm_alloc #(
     .CFG(CFG)
@@ -156,12 +161,17 @@ module olm_top
     .ce_rsp             (ce_alloc_rsp),
     .ul_req_valid       (ul_alloc_req_valid),
     .ul_req             (ul_alloc_req),
-    .ul_rsp             (ul_alloc_rsp)
+    .ul_rsp             (ul_alloc_rsp),
+    .dl_req_valid       (dl_alloc_req_valid),
+    .dl_req             (dl_alloc_req),
+    .dl_rsp             (dl_alloc_rsp)
   );
 
   // ingress and H buffer
   logic               ul_valid;
   ul_beat_t           ul_beat;
+  logic               dl_valid;
+  dl_beat_t           dl_beat;
   logic               hbuf_wr_valid;
   logic [HBUF_AW-1:0] hbuf_wr_addr;
   logic [ANT_BEAT_W-1:0] hbuf_wr_data;
@@ -199,6 +209,11 @@ module olm_top
     .ul_alloc_req_valid (ul_alloc_req_valid),
     .ul_alloc_req       (ul_alloc_req),
     .ul_alloc_rsp       (ul_alloc_rsp),
+    .dl_alloc_req_valid (dl_alloc_req_valid),
+    .dl_alloc_req       (dl_alloc_req),
+    .dl_alloc_rsp       (dl_alloc_rsp),
+    .dl_valid           (dl_valid),
+    .dl_beat            (dl_beat),
     .hbuf_wr_valid      (hbuf_wr_valid),
     .hbuf_wr_addr       (hbuf_wr_addr),
     .hbuf_wr_data       (hbuf_wr_data),
@@ -350,6 +365,14 @@ module olm_top
   commit_row_t    cm_row;
   logic           cm_done_valid;
   commit_status_e cm_done_status;
+  logic           dl_cm_hdr_valid;
+  logic           dl_cm_hdr_ready;
+  commit_hdr_t    dl_cm_hdr;
+  logic           dl_cm_row_valid;
+  logic           dl_cm_row_ready;
+  commit_row_t    dl_cm_row;
+  logic           dl_cm_done_valid;
+  commit_status_e dl_cm_done_status;
 
   olm_wform #(
     .CFG(CFG)
@@ -378,7 +401,15 @@ module olm_top
     .cm_row_ready   (cm_row_ready),
     .cm_row         (cm_row),
     .cm_done_valid  (cm_done_valid),
-    .cm_done_status (cm_done_status)
+    .cm_done_status (cm_done_status),
+    .dl_cm_hdr_valid   (dl_cm_hdr_valid),
+    .dl_cm_hdr_ready   (dl_cm_hdr_ready),
+    .dl_cm_hdr         (dl_cm_hdr),
+    .dl_cm_row_valid   (dl_cm_row_valid),
+    .dl_cm_row_ready   (dl_cm_row_ready),
+    .dl_cm_row         (dl_cm_row),
+    .dl_cm_done_valid  (dl_cm_done_valid),
+    .dl_cm_done_status (dl_cm_done_status)
   );
 
   // uplink weight store and detection
@@ -442,14 +473,71 @@ module olm_top
     .evt                (ulap_evt)
   );
 
-  // downlink precoding is not built in this release, the port never offers a beat
-  assign m_dl_ant_tvalid = 1'b0;
-  assign m_dl_ant_tdata  = '0;
-  assign m_dl_ant_tuser  = '0;
-  assign m_dl_ant_tlast  = 1'b0;
+  // downlink weight store and precoding
+  logic    dl_pf_req_valid;
+  logic    dl_pf_req_ready;
+  pf_req_t dl_pf_req;
+  logic    dl_pf_row_valid;
+  pf_row_t dl_pf_row;
+  logic    dl_pub_valid;
+  pub_t    dl_pub;
+  logic    dl_ws_timeout;
+  logic [GROUP_W-1:0] dl_ws_timeout_group;
+
+  olm_wstore #(
+    .CFG(CFG),
+    .DIR(DIR_DL)
+  ) u_wstore_dl (
+    .clk            (clk),
+    .rst_n          (dp_rst_n),
+    .hold_timeout   (ctrl.hold_timeout),
+    .cm_hdr_valid   (dl_cm_hdr_valid),
+    .cm_hdr_ready   (dl_cm_hdr_ready),
+    .cm_hdr         (dl_cm_hdr),
+    .cm_row_valid   (dl_cm_row_valid),
+    .cm_row_ready   (dl_cm_row_ready),
+    .cm_row         (dl_cm_row),
+    .cm_done_valid  (dl_cm_done_valid),
+    .cm_done_status (dl_cm_done_status),
+    .pf_req_valid   (dl_pf_req_valid),
+    .pf_req_ready   (dl_pf_req_ready),
+    .pf_req         (dl_pf_req),
+    .pf_row_valid   (dl_pf_row_valid),
+    .pf_row         (dl_pf_row),
+    .pub_valid      (dl_pub_valid),
+    .pub            (dl_pub),
+    .rd_valid       (1'b0),
+    .rd_tag         ('0),
+    .timeout_valid  (dl_ws_timeout),
+    .timeout_group  (dl_ws_timeout_group)
+  );
+
+  olm_dlapply #(
+    .CFG(CFG)
+  ) u_dlapply (
+    .clk             (clk),
+    .rst_n           (dp_rst_n),
+    .out_rst_n       (sys_rst_n),
+    .ctrl            (ctrl),
+    .dl_valid        (dl_valid),
+    .dl_beat         (dl_beat),
+    .pf_req_valid    (dl_pf_req_valid),
+    .pf_req_ready    (dl_pf_req_ready),
+    .pf_req          (dl_pf_req),
+    .pf_row_valid    (dl_pf_row_valid),
+    .pf_row          (dl_pf_row),
+    .pub_valid       (dl_pub_valid),
+    .pub             (dl_pub),
+    .m_dl_ant_tvalid (m_dl_ant_tvalid),
+    .m_dl_ant_tready (m_dl_ant_tready),
+    .m_dl_ant_tdata  (m_dl_ant_tdata),
+    .m_dl_ant_tuser  (m_dl_ant_tuser),
+    .m_dl_ant_tlast  (m_dl_ant_tlast),
+    .evt             (dlap_evt)
+  );
 
 `ifndef SYNTHESIS
-  a_dl_idle: assert property (@(posedge clk) disable iff (!sys_rst_n) !m_dl_ant_tvalid);
+  a_dl_no_timeout: assert property (@(posedge clk) disable iff (!dp_rst_n) !dl_ws_timeout);
 `endif
 
 endmodule
