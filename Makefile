@@ -22,6 +22,7 @@ test: venv
 	$(PY) -m pytest -n $(JOBS) --dist loadfile $(PYTEST_ARGS) dv/tests
 
 elab:
+	mkdir -p build
 	yosys -q -s syn/elab.ys
 
 mutants: venv
