@@ -49,9 +49,15 @@ module olm_dlapply
   localparam int unsigned PROD_W = 2 * SAMPLE_W + 1;
   localparam int unsigned SUM_W = PROD_W + $clog2(NL);
   localparam int unsigned GROUP_SHIFT = $clog2(CFG.prb_per_group);
-  localparam int unsigned SCALE_W = 16;
-  localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SAT_W = $clog2(NA + 1);
+
+  // only scale, shift and pivot flag of the downlink sideband row are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  dl_side_row_t side_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned SCALE_W = $bits(side_in.grp.scale);
+  localparam int unsigned SHIFT_W = $bits(side_in.grp.shift);
 
   // pipeline stages of half 0, counted from the cycle a beat is presented
   localparam int unsigned CMUL_LAT = 4;
@@ -61,15 +67,17 @@ module olm_dlapply
   localparam int unsigned STAGE_OUT = STAGE_ACC + SCALE_LAT;
   localparam int unsigned STAGE_WRITE = STAGE_OUT + NUM_HALF;
 
-  // scale instances per antenna beat, each takes NUM_LAYER values
+  // scale instances per antenna beat, and antennas per copy of the scale and shift
   localparam int unsigned SCALE_N = NUM_LAYER;
   localparam int unsigned NUM_SCALE = NA / SCALE_N;
+  localparam int unsigned COPY_ANT = 8;
+  localparam int unsigned NUM_COPY = NA / COPY_ANT;
 
   if (CFG.prb_per_group != (1 << GROUP_SHIFT)) begin : g_group_check
     $error("olm_dlapply: prb_per_group must be a power of two");
   end
 
-  if ((NA * CPLX_W != ANT_BEAT_W) || (NA % SCALE_N != 0)) begin : g_beat_check
+  if ((NA * CPLX_W != ANT_BEAT_W) || (NA % SCALE_N != 0) || (NA % COPY_ANT != 0)) begin : g_beat_check
     $error("olm_dlapply: ant_per_beat must fill an antenna beat");
   end
 
@@ -89,6 +97,13 @@ module olm_dlapply
     logic [SYM_W-1:0]  symbol;
     logic [SC_W-1:0]   subc;
   } lane_t;
+
+  typedef struct packed {
+    logic [SCALE_W-1:0] scale;
+    logic [SHIFT_W-1:0] shift;
+    logic               pivot;
+    logic [SLOT_W-1:0]  ver;
+  } side_t;
 
   typedef struct packed {
     logic                  last;
@@ -121,7 +136,7 @@ module olm_dlapply
   logic                     row_we;
   logic                     row_we_buf;
   logic  [WS_ROW_IDX_W-1:0] row_we_idx;
-  // only the valid bit of the next version is checked
+  // the version index bit is not used on the downlink
   /* verilator lint_off UNUSEDSIGNAL */
   ver_t                     nxt_ver;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -171,7 +186,7 @@ module olm_dlapply
   lane_t                                           lane_q       [1:STAGE_OUT];
   logic        [     NL-1:0][ANT_BEAT_W-1:0]       rd_weight;
 
-  // unused uplink sideband outputs of the shared buffers, and the version bits besides the count
+  // uplink sideband and versions of the shared buffers, not used here
   /* verilator lint_off UNUSEDSIGNAL */
   ver_t        [NUM_BUF-1:0]                       buf_ver;
   logic        [NUM_BUF-1:0][        NL-1:0][ 5:0] ul_shift;
@@ -217,26 +232,45 @@ module olm_dlapply
       .buf_ver       (buf_ver)
   );
 
-  // downlink sideband per buffer, only scale, shift and pivot flag are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  dl_side_row_t                            side_in;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [NUM_BUF-1:0][SCALE_W-1:0] side_scale;
-  logic         [NUM_BUF-1:0][SHIFT_W-1:0] side_shift;
-  logic         [NUM_BUF-1:0]              side_pivot;
+  // sideband of the next buffer, rows are only ever written there
+  logic  [SCALE_W-1:0] next_scale;
+  logic  [SHIFT_W-1:0] next_shift;
+  logic                next_pivot;
+  side_t               side_cur;
+  side_t               beat_side;
 
   assign side_in = dl_side_row_t'(pf_row.data);
 
   always_ff @(posedge clk) begin
     if (row_we && (32'(row_we_idx) == NL)) begin
-      side_scale[row_we_buf] <= side_in.grp.scale;
-      side_shift[row_we_buf] <= side_in.grp.shift;
-      side_pivot[row_we_buf] <= side_in.grp.pivot_flag;
+      next_scale <= side_in.grp.scale;
+      next_shift <= side_in.grp.shift;
+      next_pivot <= side_in.grp.pivot_flag;
+    end
+  end
+
+  // The sideband is taken at the first beat and travels with every beat of the occurrence,
+  // because the buffer given up at that beat is refilled while the beats before it are still in
+  // the pipeline.
+  always_comb begin
+    beat_side = side_cur;
+    if (swap) begin
+      beat_side.scale = next_scale;
+      beat_side.shift = next_shift;
+      beat_side.pivot = next_pivot;
+      beat_side.ver   = nxt_ver.slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (swap) begin
+      side_cur <= beat_side;
     end
   end
 
   // lane markers, half 0 then half 1 of each layer beat
   lane_t                 lane_in;
+  side_t                 side_q  [1:STAGE_OUT];
   logic  [NL*CPLX_W-1:0] layer_q;
 
   always_comb begin
@@ -270,7 +304,11 @@ module olm_dlapply
 
   always_ff @(posedge clk) begin
     if (dl_valid) begin
-      layer_q <= dl_beat.data[NL*CPLX_W-1:0];
+      layer_q   <= dl_beat.data[NL*CPLX_W-1:0];
+      side_q[1] <= beat_side;
+    end
+    for (int i = 2; i <= STAGE_OUT; i++) begin
+      side_q[i] <= side_q[i-1];
     end
   end
 
@@ -289,39 +327,55 @@ module olm_dlapply
   );
 
   // power scale, rounding and saturation
-  logic [ANT_BEAT_W-1:0] scaled;
-  logic [        NA-1:0] scaled_sat;
-  logic [   SCALE_W-1:0] acc_scale;
-  logic [   SHIFT_W-1:0] acc_shift;
+  logic [ANT_BEAT_W-1:0]              scaled;
+  logic [        NA-1:0]              scaled_sat;
 
-  assign acc_scale = side_scale[lane_q[STAGE_ACC].sel];
-  assign acc_shift = side_shift[lane_q[STAGE_ACC].sel];
+  // Scale and shift are registered one stage ahead in one copy per 8 antennas, so that each
+  // multiplier stage starts from a nearby flop. The copies carry keep so that synthesis does not
+  // merge them back into one.
+  (* keep *)logic [  NUM_COPY-1:0][SCALE_W-1:0] acc_scale;
+  (* keep *)logic [  NUM_COPY-1:0][SHIFT_W-1:0] acc_shift;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_COPY; c++) begin
+      acc_scale[c] <= side_q[STAGE_ACC-1].scale;
+      acc_shift[c] <= side_q[STAGE_ACC-1].shift;
+    end
+  end
 
   for (genvar s = 0; s < NUM_SCALE; s++) begin : g_scale
-    logic signed [SUM_W-1:0] part_re[SCALE_N];
-    logic signed [SUM_W-1:0] part_im[SCALE_N];
+    logic signed [  SUM_W-1:0]              part_re    [SCALE_N];
+    logic signed [  SUM_W-1:0]              part_im    [SCALE_N];
+    logic        [SCALE_N-1:0][SCALE_W-1:0] part_scale;
+    logic        [SCALE_N-1:0][SHIFT_W-1:0] part_shift;
 
     for (genvar i = 0; i < SCALE_N; i++) begin : g_part
-      assign part_re[i] = acc_re[s*SCALE_N+i];
-      assign part_im[i] = acc_im[s*SCALE_N+i];
+      assign part_re[i]    = acc_re[s*SCALE_N+i];
+      assign part_im[i]    = acc_im[s*SCALE_N+i];
+      assign part_scale[i] = acc_scale[(s*SCALE_N+i)/COPY_ANT];
+      assign part_shift[i] = acc_shift[(s*SCALE_N+i)/COPY_ANT];
     end
 
     olm_ulapply_scale #(
-        .CFG  (CFG_DEFAULT),
-        .DET_W(SUM_W)
+        .CFG  (CFG),
+        .DET_W(SUM_W),
+        .N    (SCALE_N)
     ) u_scale (
         .clk     (clk),
         .acc_re  (part_re),
         .acc_im  (part_im),
-        .scale   ({SCALE_N{acc_scale}}),
-        .shift   ({SCALE_N{acc_shift}}),
-        .out_data(scaled[s*LAYER_BEAT_W+:LAYER_BEAT_W]),
+        .scale   (part_scale),
+        .shift   (part_shift),
+        .out_data(scaled[s*SCALE_N*CPLX_W+:SCALE_N*CPLX_W]),
         .out_sat (scaled_sat[s*SCALE_N+:SCALE_N])
     );
   end
 
   // output beats
+  // the buffer select of a lane is used only at the weight read
+  /* verilator lint_off UNUSEDSIGNAL */
   lane_t                out_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                 out_use;
   logic  [      NA-1:0] sat_on;
   logic  [   SAT_W-1:0] sat_count;
@@ -350,9 +404,9 @@ module olm_dlapply
     out_beat.user.flags[FLAG_MISSING] = (out_lane.mode == MODE_MISSING);
     if (out_use) begin
       out_beat.data                   = scaled;
-      out_beat.user.flags[FLAG_PIVOT] = side_pivot[out_lane.sel];
+      out_beat.user.flags[FLAG_PIVOT] = side_q[STAGE_OUT].pivot;
       out_beat.user.flags[FLAG_SAT]   = |sat_on;
-      out_beat.user.ver               = buf_ver[out_lane.sel].slot;
+      out_beat.user.ver               = side_q[STAGE_OUT].ver;
     end
   end
 
@@ -394,12 +448,18 @@ module olm_dlapply
   assign m_dl_ant_tlast = m_beat.last;
 
   // events
+  localparam int unsigned SAT_COUNT_W = $bits(evt.sat_count);
+
+  if (SAT_COUNT_W < SAT_W) begin : g_sat_count_check
+    $error("olm_dlapply: evt.sat_count is too narrow for ant_per_beat");
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt <= '0;
     end else begin
       evt.missing     <= start && (start_mode == MODE_MISSING);
-      evt.sat_count   <= out_lane.valid ? 6'(sat_count) : '0;
+      evt.sat_count   <= out_lane.valid ? SAT_COUNT_W'(sat_count) : '0;
       evt.fifo_drop   <= fifo_drop;
       evt.drop_slot   <= fifo_drop ? entry_q[1].user.slot : '0;
       evt.drop_symbol <= fifo_drop ? entry_q[1].user.symbol : '0;
@@ -448,25 +508,53 @@ module olm_dlapply
     lane_q[1].valid && !lane_q[1].half |=> lane_q[1].valid && lane_q[1].half &&
       (lane_q[1].subc == lane_subc_q));
 
-  // weight rows are read in the two cycles after a beat, the sideband up to the output stage
+  // weight rows are read in the two cycles after a beat
   a_weight_row_hazard :
   assert property (@(posedge clk) disable iff (!rst_n)
     row_we && (32'(row_we_idx) < NL) |->
       !(dl_valid && (beat_sel == row_we_buf)) &&
       !(lane_q[1].valid && !lane_q[1].half && (lane_q[1].sel == row_we_buf)));
 
-  logic side_busy;
+  // halves at the output handshake
+  logic              m_accept;
+  logic              half1_due;
+  logic              offered_stale;
+  logic [SLOT_W-1:0] half0_slot;
+  logic [ SYM_W-1:0] half0_symbol;
+  logic [  SC_W-1:0] half0_subc;
 
-  always_comb begin
-    side_busy = dl_valid && (beat_mode == MODE_USE) && (beat_sel == row_we_buf);
-    for (int i = 1; i <= STAGE_OUT; i++) begin
-      side_busy |= lane_q[i].valid && (lane_q[i].mode == MODE_USE) && (lane_q[i].sel == row_we_buf);
+  assign m_accept = m_dl_ant_tvalid && m_dl_ant_tready;
+
+  // A beat offered through a datapath reset may be a half whose partner was lost with the FIFO,
+  // so it is exempt from the order check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half1_due     <= 1'b0;
+      offered_stale <= 1'b1;
+    end else begin
+      offered_stale <= offered_stale && m_dl_ant_tvalid && !m_accept;
+      if (m_accept) begin
+        half1_due <= !m_beat.user.half && !offered_stale;
+      end
     end
   end
 
-  a_side_row_hazard :
+  always_ff @(posedge clk) begin
+    if (m_accept) begin
+      half0_slot   <= m_beat.user.slot;
+      half0_symbol <= m_beat.user.symbol;
+      half0_subc   <= m_beat.user.subc;
+    end
+  end
+
+  a_half1_follows_half0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_we && (32'(row_we_idx) == NL) |-> !side_busy);
+    m_accept && half1_due |-> m_beat.user.half && (m_beat.user.slot == half0_slot) &&
+      (m_beat.user.symbol == half0_symbol) && (m_beat.user.subc == half0_subc));
+
+  a_half0_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_accept && !half1_due && !offered_stale |-> !m_beat.user.half);
 `endif
 
 endmodule

@@ -132,7 +132,6 @@ module olm_dlapply_fifo #(
 `ifndef SYNTHESIS
   logic m_stall;
   T     m_held;
-  logic load_half;
 
   always_ff @(posedge clk or negedge out_rst_n) begin
     if (!out_rst_n) begin
@@ -146,11 +145,36 @@ module olm_dlapply_fifo #(
     m_held <= m_data;
   end
 
+  // occupancy by address and by stage entry, kept apart from the pointers and counts
+  logic        [      DEPTH-1:0] ram_used;
+  logic        [STAGE_DEPTH-1:0] stage_used;
+  logic        [         AW-1:0] ram_addr;
+  int unsigned                   words;
+
+  assign ram_addr = write ? wr_ptr : rd_ptr;
+  assign words = $countones(
+      ram_used
+  ) + 32'(read_q) + $countones(
+      stage_used
+  ) + 32'(m_valid && m_half);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_half <= 1'b0;
-    end else if (load) begin
-      load_half <= !load_half;
+      ram_used   <= '0;
+      stage_used <= '0;
+    end else begin
+      if (write) begin
+        ram_used[ram_addr] <= 1'b1;
+      end else if (read) begin
+        ram_used[ram_addr] <= 1'b0;
+      end
+      for (int i = 0; i < STAGE_DEPTH; i++) begin
+        if (read_q && (stage_wr == 1'(i))) begin
+          stage_used[i] <= 1'b1;
+        end else if (pop && (stage_rd == 1'(i))) begin
+          stage_used[i] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -161,25 +185,27 @@ module olm_dlapply_fifo #(
   a_in_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid);
 
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    write |-> (ram_count < CW'(DEPTH)) && (held < CW'(DEPTH)));
+  a_word_count :
+  assert property (@(posedge clk) disable iff (!rst_n) words <= DEPTH);
 
-  a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) read |-> (ram_count != '0));
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> words < DEPTH);
+
+  a_write_free_word :
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> !ram_used[wr_ptr]);
+
+  a_read_held_word :
+  assert property (@(posedge clk) disable iff (!rst_n) read |-> ram_used[rd_ptr]);
+
+  a_stage_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) read_q |-> !stage_used[stage_wr]);
+
+  a_load_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> stage_used[stage_rd]);
 
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((held + CW'(m_valid && m_half)) <= CW'(DEPTH)) && (ram_count <= held));
-
-  a_stage_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    read_q |-> (32'(stage_count) < STAGE_DEPTH) || pop);
-
-  // half 0 then half 1 of every word before it is released
-  a_two_beats_per_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    load |-> (stage_half == load_half) && (pop == load_half));
 
   // fixed delay through an empty FIFO
   a_empty_latency :

@@ -1,5 +1,6 @@
 module olm_ingress_dl
   import olm_pkg::*;
+  import olm_ingress_pkg::*;
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type beat_t = olm_pkg::dl_beat_t,
@@ -34,37 +35,15 @@ module olm_ingress_dl
     output logic  [        SC_W-1:0] evt_ov_subc
 );
 
-  // group = floor(subc / GROUP_SC) by shift and reciprocal multiply, as on the uplink
+  // subcarrier to group
   localparam int unsigned GROUP_SC = CFG.prb_per_group * CFG.sc_per_prb;
+  localparam group_div_t GROUP_DIV = group_div(GROUP_SC);
+  localparam int unsigned GROUP_SHIFT = GROUP_DIV.shift;
+  localparam int unsigned RECIP_SHIFT = GROUP_DIV.recip_shift;
+  localparam int unsigned RECIP = GROUP_DIV.recip;
+  localparam int unsigned PROD_W = SC_W - GROUP_SHIFT + $clog2(RECIP + 1);
 
-  function automatic int unsigned trailing_zeros(int unsigned value);
-    int unsigned count;
-    count = 0;
-    while ((value & 1) == 0 && count < 31) begin
-      value = value >> 1;
-      count++;
-    end
-    return count;
-  endfunction
-
-  localparam int unsigned GROUP_SHIFT = trailing_zeros(GROUP_SC);
-  localparam int unsigned GROUP_ODD = GROUP_SC >> GROUP_SHIFT;
-  localparam int unsigned PART_W = SC_W - GROUP_SHIFT;
-  localparam int unsigned RECIP_SHIFT = PART_W + 1;
-  localparam int unsigned RECIP = ((1 << RECIP_SHIFT) + GROUP_ODD - 1) / GROUP_ODD;
-  localparam int unsigned RECIP_W = $clog2(RECIP + 1);
-  localparam int unsigned PROD_W = PART_W + RECIP_W;
-
-  function automatic bit recip_exact();
-    for (int unsigned c = 0; c < (1 << SC_W); c++) begin
-      if ((((c >> GROUP_SHIFT) * RECIP) >> RECIP_SHIFT) != c / GROUP_SC) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  if (!recip_exact()) begin : g_recip_check
+  if (!recip_exact(GROUP_SC)) begin : g_recip_check
     $error("group reciprocal is not exact for this group size");
   end
 
@@ -291,8 +270,10 @@ module olm_ingress_dl
 `ifndef SYNTHESIS
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) dl_valid |=> !dl_valid);
-  a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) !(send && overflow));
+  a_accept_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) send |=> !send);
+  a_overflow_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow |-> $past(send));
   a_group_range :
   assert property (@(posedge clk) disable iff (!rst_n) send |-> (32'(group_prod >> RECIP_SHIFT) <
                                                                MAX_GROUP));

@@ -64,4 +64,43 @@ package olm_ingress_pkg;
     return ver;
   endfunction
 
+  // group = floor(subc / size): the power-of-two factor of the size is shifted out, the odd
+  // factor is divided by a multiply with its rounded-up reciprocal
+  typedef struct packed {
+    int unsigned shift;
+    int unsigned recip_shift;
+    int unsigned recip;
+  } group_div_t;
+
+  function automatic int unsigned trailing_zeros(int unsigned value);
+    int unsigned count;
+    count = 0;
+    while ((value & 1) == 0 && count < 31) begin
+      value = value >> 1;
+      count++;
+    end
+    return count;
+  endfunction
+
+  function automatic group_div_t group_div(int unsigned size);
+    group_div_t  div;
+    int unsigned odd;
+    div.shift       = trailing_zeros(size);
+    odd             = size >> div.shift;
+    div.recip_shift = SC_W - div.shift + 1;
+    div.recip       = ((1 << div.recip_shift) + odd - 1) / odd;
+    return div;
+  endfunction
+
+  function automatic bit recip_exact(int unsigned size);
+    group_div_t div;
+    div = group_div(size);
+    for (int unsigned c = 0; c < (1 << SC_W); c++) begin
+      if ((((c >> div.shift) * div.recip) >> div.recip_shift) != c / size) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
 endpackage

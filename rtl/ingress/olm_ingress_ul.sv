@@ -34,38 +34,15 @@ module olm_ingress_ul
     output logic                   evt_lone
 );
 
-  // group = floor(subc / GROUP_SC): the power-of-two factor of GROUP_SC is shifted out, the odd
-  // factor is divided by a multiply with its rounded-up reciprocal
+  // subcarrier to group
   localparam int unsigned GROUP_SC = CFG.prb_per_group * CFG.sc_per_prb;
+  localparam group_div_t GROUP_DIV = group_div(GROUP_SC);
+  localparam int unsigned GROUP_SHIFT = GROUP_DIV.shift;
+  localparam int unsigned RECIP_SHIFT = GROUP_DIV.recip_shift;
+  localparam int unsigned RECIP = GROUP_DIV.recip;
+  localparam int unsigned PROD_W = SC_W - GROUP_SHIFT + $clog2(RECIP + 1);
 
-  function automatic int unsigned trailing_zeros(int unsigned value);
-    int unsigned count;
-    count = 0;
-    while ((value & 1) == 0 && count < 31) begin
-      value = value >> 1;
-      count++;
-    end
-    return count;
-  endfunction
-
-  localparam int unsigned GROUP_SHIFT = trailing_zeros(GROUP_SC);
-  localparam int unsigned GROUP_ODD = GROUP_SC >> GROUP_SHIFT;
-  localparam int unsigned PART_W = SC_W - GROUP_SHIFT;
-  localparam int unsigned RECIP_SHIFT = PART_W + 1;
-  localparam int unsigned RECIP = ((1 << RECIP_SHIFT) + GROUP_ODD - 1) / GROUP_ODD;
-  localparam int unsigned RECIP_W = $clog2(RECIP + 1);
-  localparam int unsigned PROD_W = PART_W + RECIP_W;
-
-  function automatic bit recip_exact();
-    for (int unsigned c = 0; c < (1 << SC_W); c++) begin
-      if ((((c >> GROUP_SHIFT) * RECIP) >> RECIP_SHIFT) != c / GROUP_SC) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  if (!recip_exact()) begin : g_recip_check
+  if (!recip_exact(GROUP_SC)) begin : g_recip_check
     $error("group reciprocal is not exact for this group size");
   end
 

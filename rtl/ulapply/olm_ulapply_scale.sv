@@ -3,19 +3,20 @@ module olm_ulapply_scale
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter int unsigned DET_W = 39,
+    parameter int unsigned N = CFG.num_layer,
     localparam int unsigned SCALE_W = 16,
     localparam int unsigned SHIFT_W = 6
 ) (
-    input  logic                                         clk,
-    input  logic signed [        DET_W-1:0]              acc_re  [CFG.num_layer],
-    input  logic signed [        DET_W-1:0]              acc_im  [CFG.num_layer],
-    input  logic        [CFG.num_layer-1:0][SCALE_W-1:0] scale,
-    input  logic        [CFG.num_layer-1:0][SHIFT_W-1:0] shift,
-    output logic        [ LAYER_BEAT_W-1:0]              out_data,
-    output logic        [CFG.num_layer-1:0]              out_sat
+    input  logic                                    clk,
+    input  logic signed [   DET_W-1:0]              acc_re  [N],
+    input  logic signed [   DET_W-1:0]              acc_im  [N],
+    input  logic        [       N-1:0][SCALE_W-1:0] scale,
+    input  logic        [       N-1:0][SHIFT_W-1:0] shift,
+    output logic        [N*CPLX_W-1:0]              out_data,
+    output logic        [       N-1:0]              out_sat
 );
 
-  localparam int unsigned NL = CFG.num_layer;
+  localparam int unsigned NL = N;
   localparam int unsigned HALF_W = SCALE_W / 2;
   localparam int unsigned PART_W = DET_W + HALF_W + 1;
   localparam int unsigned WIDE_W = 64;

@@ -19,7 +19,7 @@ module olm_ulapply_wbuf
     output logic [GROUP_W-1:0] nxt_group,
     output ver_t               nxt_ver,
 
-    // row writes, for the hazard checks
+    // row writes, also taken by the downlink sideband and hazard checks
     output logic                    row_we,
     output logic                    row_we_buf,
     output logic [WS_ROW_IDX_W-1:0] row_we_idx,

@@ -48,6 +48,7 @@ def unpack(fields, word):
 
 
 VER = [("valid", 1), ("slot", 16), ("idx", 1)]
+VER_COUNT = 1 << 16
 TAG = [("layers", 5), ("sym_last", 1), ("grp_first", 1), ("group", 7), ("subc", 12),
        ("symbol", 4), ("slot", 16)]
 CTRL = [("enable", 1), ("n_prb", 9), ("pivot_thr", 24), ("pivot_skip", 1), ("hold_timeout", 24),
@@ -67,7 +68,8 @@ def now_cycle():
 
 
 def ver_word(count):
-    return pack(VER, {"valid": 1, "slot": count, "idx": 0}) if count else 0
+    """The store's version of a commit count, which wraps to 0 with valid set."""
+    return pack(VER, {"valid": 1, "slot": count % VER_COUNT, "idx": 0}) if count else 0
 
 
 def pack_cplx(re, im):
@@ -204,9 +206,8 @@ class Store:
                 count, weights = self.published.get(req, (0, None))
                 rows = weights.rows() if weights else [self.rng.getrandbits(2048)] * ROWS
                 self.requests.append((req, count))
-                # rows follow the running prefetch without a gap at the earliest, and with fewer
-                # layers they start later so that the sideband row comes when it would in 17 rows
-                wait = max(0, self.rng.randint(*self.delay) + FULL_ROWS - ROWS - len(pending))
+                # rows follow the running prefetch without a gap at the earliest
+                wait = max(0, self.rng.randint(*self.delay) - len(pending))
                 pending += [None] * wait + [(req, count, r, rows[r]) for r in range(ROWS)]
             dut.pub_valid.value = 0
             if self.pub_queue and self.pub_queue[0][0] <= now_cycle() and int(dut.rst_n.value):
@@ -318,7 +319,7 @@ class Bench:
                 data = pack_cplx(x_re[lo:hi], x_im[lo:hi])
                 half_sat = int(np.count_nonzero(sat[lo:hi]))
                 flags = (FLAG_PIVOT if weights.pivot else 0) | (FLAG_SAT if half_sat else 0)
-                ver = weights.used_ver
+                ver = weights.used_ver % VER_COUNT
                 self.sat_expected.append(half_sat)
             else:
                 data, ver = 0, 0
@@ -494,24 +495,23 @@ async def republish_while_waiting(dut):
 async def publication_at_first_beat(dut):
     """A commit of group 1 published d cycles before its first beat, with the store idle: the loaded
     version is used up to d = 2 (the rows have not started), the group is missing while the new
-    rows arrive, and the new version is used from d = 20. A publication in the first-beat cycle or
+    rows arrive, and the new version is used from d = ROWS + 3. A publication in the first-beat cycle or
     inside the group takes effect at the next occurrence."""
     tb = Bench(dut, n_prb=8, seed=31)
     await tb.start()
     weights = {0: tb.weights(0, NUM_LAYER), 1: tb.weights(1, NUM_LAYER)}
     await publish_all(tb, weights)
     await tb.drain(30)
-    # with fewer rows the store starts them later, which moves only the first bound
-    extra = FULL_ROWS - ROWS
-    cases = [-5, 0, 1, 2 + extra, 3 + extra, 11, 19, 20, 40]
+    # the new rows arrive from d = 3 and are complete from d = ROWS + 3
+    cases = [-5, 0, 1, 2, 3, ROWS // 2 + 3, ROWS + 2, ROWS + 3, 40]
     layers = [NUM_LAYER, NUM_LAYER]
     missing = 0
     for symbol, d in enumerate(cases):
         old = weights[1]
         new = tb.weights(1, NUM_LAYER, pivot=symbol % 2)
-        if d <= 2 + extra:
+        if d <= 2:
             mode, used = "use", old
-        elif d < 20:
+        elif d < ROWS + 3:
             mode, used = "missing", old
             missing += 1
         else:
@@ -530,6 +530,53 @@ async def publication_at_first_beat(dut):
     tb.check()
     tb.check_latency()
     assert tb.missing_events == missing, f"{tb.missing_events} missing events, {missing} expected"
+
+
+@cocotb.test()
+async def sideband_through_prefetch(dut):
+    """The last beats of a group keep their own pivot flag and version while the prefetch of the
+    group after the next one refills their buffer at full rate."""
+    tb = Bench(dut, n_prb=12, seed=43)
+    await tb.start()
+    weights = {g: tb.weights(g, NUM_LAYER, pivot=int(g == 2)) for g in range(3)}
+    await publish_all(tb, weights)
+    weights[2] = tb.weights(2, NUM_LAYER, pivot=1)
+    await publish_all(tb, {2: weights[2]})
+    await tb.drain(30)
+    layers = [NUM_LAYER] * 3
+    await tb.symbol(11, 0, layers, ["use"] * 3, weights, gap=2)
+    await tb.drain(60)
+    tb.check()
+    tb.check_latency()
+    assert tb.missing_events == 0
+    assert [w.used_ver for w in weights.values()] == [1, 1, 2]
+
+
+@cocotb.test()
+async def version_wrap(dut):
+    """A commit count that wraps to 0 keeps its valid bit, so its weights are used and the beats
+    carry version 0 without the missing flag."""
+    tb = Bench(dut, n_prb=8, seed=47)
+    await tb.start()
+    await RisingEdge(dut.clk)
+    tb.store.commits[0] = VER_COUNT - 2
+    weights = {0: tb.weights(0, NUM_LAYER), 1: tb.weights(1, NUM_LAYER)}
+    await publish_all(tb, weights)
+    await tb.drain(30)
+    layers = [NUM_LAYER, NUM_LAYER]
+    await tb.symbol(13, 0, layers, ["use", "use"], weights)
+    for symbol in (1, 2):
+        weights[0] = tb.weights(0, NUM_LAYER, pivot=symbol % 2)
+        await publish_all(tb, {0: weights[0]})
+        await tb.drain(30)
+        await tb.symbol(13, symbol, layers, ["use", "use"], weights)
+    await tb.drain(60)
+    tb.check()
+    tb.check_latency()
+    assert tb.missing_events == 0
+    vers = [(u["symbol"], u["ver"], u["flags"] & FLAG_MISSING) for _, u, _ in tb.received
+            if u["subc"] == 0 and u["half"] == 0]
+    assert vers == [(0, VER_COUNT - 1, 0), (1, 0, 0), (2, 1, 0)], vers
 
 
 @cocotb.test()
