@@ -11,8 +11,9 @@ and a 512-beat elastic output FIFO in SRAM.
 .. code-block:: text
 
    dl_beat ─ layer register ─ 512 x olm_cmul3 ─ adder trees ─ scale ─ entry ─ FIFO ─ m_dl_ant
-                                   │              (half 0, then half 1)   │
-   pf_row ─ weight buffers (current, next) ────────── sideband ───────────┘
+                  │                │              (half 0, then half 1)
+                  │ sideband       │ weights
+   pf_row ─ weight buffers (current, next)
    pub ──── prefetch control ─ pf_req
 
 A layer beat arrives at most once every two cycles, so the array computes half 0 in the cycle
@@ -21,9 +22,10 @@ up to the FIFO write has a fixed length and never stalls. Its timing depends nei
 nor on the layer count, the weight state or the FIFO fill.
 
 The weight buffers and prefetch control, the adder tree and the scale stage are the uplink
-modules ``olm_ulapply_wbuf``, ``olm_ulapply_tree`` and ``olm_ulapply_scale``, instantiated
-unchanged. The array (``olm_dlapply_array``) reduces over layers instead of antennas, and the FIFO
-(``olm_dlapply_fifo``) stores one subcarrier per RAM word, so both are the unit's own.
+modules ``olm_ulapply_wbuf``, ``olm_ulapply_tree`` and ``olm_ulapply_scale``. The scale module
+takes its lane count as a parameter (``N``), which is 16 here. The array (``olm_dlapply_array``)
+reduces over layers instead of antennas, and the FIFO (``olm_dlapply_fifo``) stores one
+subcarrier per RAM word, so both are the unit's own.
 
 Ports
 -----
@@ -95,17 +97,19 @@ register.
      - step
    * - 0
      - 0
-     - group occurrence check, weight buffer selection
+     - group occurrence check, weight buffer selection, sideband of the occurrence
    * - 1
      - 2
-     - layer register and lane marker, weights of the half read from the selected buffer
+     - layer register, lane marker and sideband, weights of the half read from the selected
+       buffer
    * - 2 to 5
      - 3 to 6
      - 512 three-multiplier complex products (operand register, two multiplier stages, output
        adders)
    * - 6 to 7
      - 7 to 8
-     - adder tree over 16 layers, two levels per stage
+     - adder tree over 16 layers, two levels per stage, and in cycle 7 (8) scale and shift of
+       the beat in one register per 8 antennas
    * - 8 to 10
      - 9 to 11
      - power scale multiply, rounding term, shift and saturation
@@ -157,14 +161,19 @@ are treated alike and independently. An antenna is saturated when its I or Q val
 clamped. Each ``olm_ulapply_scale`` instance takes 16 values, so two instances cover the 32
 antennas of a half.
 
+Scale and shift are registered in four copies, one per 8 antennas, in the last adder tree stage.
+Each bit then drives 16 multipliers of the first scale stage instead of 64. The copies carry the
+``keep`` attribute, because synthesis would otherwise merge them into one register.
+
 Weight buffers and prefetch
 ---------------------------
 
 The unit keeps two buffers of 17 rows. The current buffer is used by the beats of the running
 group occurrence, and the prefetch fills the next buffer. Row ``k`` (0 to 15) holds ``P[a][k]`` for
-the 64 antennas, of which a half reads antennas 0 to 31 or 32 to 63. Of row 16, ``scale``,
-``shift`` and ``pivot_flag`` are kept per buffer, together with the group number and version of
-the run that filled it. The next buffer is complete when all 17 rows of one response have been
+the 64 antennas, of which a half reads antennas 0 to 31 or 32 to 63. The group number and
+version of the run that filled a buffer are kept per buffer. Of row 16, only ``scale``, ``shift``
+and ``pivot_flag`` are kept, in one register for the next buffer, because rows are never written
+into the current buffer. The next buffer is complete when all 17 rows of one response have been
 written.
 
 The prefetch protocol is that of the uplink unit. A request is offered on ``pf_req`` with the
@@ -187,9 +196,13 @@ The awaited group is set as follows:
   handshake. A pulse in the cycle of a first beat is ignored.
 
 The buffer that a first beat turns into the next buffer is still read by the last beat of the
-group before, for its weights up to the first-beat cycle and for its sideband up to cycle 9 after
-it. Rows are taken into that buffer only from the cycle after the first beat, and the 17 rows of a
-run are consecutive, so row 16 comes at least 17 cycles later and never overtakes that beat.
+group before, for its weights up to the first-beat cycle. Rows are taken into that buffer only
+from the cycle after the first beat, and row 0 comes at least three cycles after it, so the
+weights are never overwritten while they are read. The sideband of the buffer is read only at a
+first beat. Scale, shift, pivot flag and commit count are then copied into the occurrence
+register and travel with every beat of the occurrence through the pipeline to the entry
+register. The sideband row of the following prefetch can therefore be written at any time, at
+every layer count.
 
 Group occurrences
 -----------------
@@ -216,9 +229,11 @@ check is made once, at the first beat, and holds for every beat of the occurrenc
      - zeros with flag bit 0, one ``evt.missing`` pulse
 
 A group never published since reset is returned by the store with an invalid version, so it is
-missing. The group number is compared because after a short symbol or a jump the next buffer can
-hold another group. A missing or zero-layer occurrence leaves the current buffer unchanged. The
-prefetch of the group after ``g`` is made in every case.
+missing. Only the ``valid`` bit of the version is checked. The downlink commit count wraps from
+65,535 to 0 with ``valid`` set, and weights with a count of 0 are used like any other. The group
+number is compared because after a short symbol or a jump the next buffer can hold another
+group. A missing or zero-layer occurrence leaves the current buffer unchanged. The prefetch of
+the group after ``g`` is made in every case.
 
 Publications and the reader
 ---------------------------
@@ -299,6 +314,9 @@ whose ``sym_last`` tag is set. ``m_dl_ant_tuser`` is ``dl_ant_user_t``:
      - 0
      - 0
 
+After 65,536 commits of a group the count wraps, and beats that use those weights carry ``ver``
+0 with ``flags[0]`` clear. Missing weights are told apart from such beats by ``flags[0]`` only.
+
 Output FIFO
 -----------
 
@@ -364,10 +382,14 @@ The RTL checks in simulation that ``m_dl_ant`` and ``pf_req`` hold valid and pay
 that layer beats are at least two cycles apart, that every layer beat and no other reaches the
 FIFO write exactly 12 cycles after it was presented, with half 0 and half 1 of its own subcarrier
 (a delay line of input markers, independent of the pipeline's own), that the lane of half 1
-follows that of half 0 in the next cycle, that the FIFO neither overflows nor underflows, that
-every word leaves as half 0 and then half 1 before it is released, that a word written while
-nothing is held is offered four cycles later, that prefetch rows arrive contiguously from row 0
-to row 16, that the switch to the next buffer happens only when it is complete, and that no row is
+follows that of half 0 in the next cycle, and that a word written while nothing is held is
+offered four cycles later. The FIFO keeps its own record of occupied RAM addresses and read stage
+entries, apart from its pointers and counts, and checks that no word is written into an occupied
+address or entry, that none is read from an empty one, and that it never holds more than 256
+words. At the ``m_dl_ant`` handshake, a half-1 beat must follow the half-0 beat of the same slot,
+symbol and subcarrier, and a half-0 beat must follow a half-1 beat, except for a beat held through
+a datapath reset. The buffers check that prefetch rows arrive contiguously from row 0 to row 16,
+that the switch to the next buffer happens only when it is complete, and that no weight row is
 written into a buffer while a beat in the pipeline still has to read it.
 
 Unit testbench
@@ -377,9 +399,9 @@ The testbench in ``dv/tests/dlapply`` drives the unit through a harness that set
 of the configuration, and runs every case on the full array and on an array of 4 layers. Expected
 beats come from ``dl.precode`` of the reference model on the test's own weight rows, which the
 testbench also checks against a direct NumPy evaluation of the formula above. The store is a model
-with the timing of the weight store document. Every output beat is compared bit for
-bit. In the cases that keep ``tready`` high the latency of every beat is checked against 17 cycles
-(16 with 4 layers).
+with the timing of the weight store document at every layer count. Every output beat is compared
+bit for bit. In the cases that keep ``tready`` high the latency of every beat is checked against
+17 cycles (16 with 4 layers).
 
 .. list-table::
    :header-rows: 1
@@ -396,7 +418,15 @@ bit. In the cases that keep ``tready`` high the latency of every beat is checked
      - group 0 is awaited after reset, a publication while a group is awaited is fetched again, a
        publication inside a group takes effect at its next occurrence
    * - ``publication_at_first_beat``
-     - the outcomes of the table above for ``P`` from ``F + 5`` to ``F - 40``
+     - the outcomes of the table above for ``P`` from ``F + 5`` to ``F - 40``, where with 4 layers
+       the new version is used from ``F - 8`` because a run has 5 rows
+   * - ``sideband_through_prefetch``
+     - groups 0, 1 and 2 with pivot flags 0, 0 and 1, group 2 published twice, beats two cycles
+       apart, so that the prefetch of group 2 refills the buffer of group 0 while its last beats
+       are in the pipeline
+   * - ``version_wrap``
+     - commit counts 65,535, 0 (wrapped, valid) and 1 of group 0 are used, with ``ver`` of 0 and
+       no missing flag for the wrapped count
    * - ``group_mismatch``
      - a short symbol and a jump leave another group in the next buffer
    * - ``stall_while_streaming``
@@ -415,5 +445,3 @@ bit. In the cases that keep ``tready`` high the latency of every beat is checked
      - random publications, layer counts, gaps, store timing and ``tready`` over 10 PRBs (a
        partial last group), each beat checked against the version it carries, one outcome per
        occurrence
-
-With 4 layers the store starts its rows 12 cycles later, so that row 4 arrives when row 16 would.

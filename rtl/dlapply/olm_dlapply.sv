@@ -77,7 +77,8 @@ module olm_dlapply
     $error("olm_dlapply: prb_per_group must be a power of two");
   end
 
-  if ((NA * CPLX_W != ANT_BEAT_W) || (NA % SCALE_N != 0) || (NA % COPY_ANT != 0)) begin : g_beat_check
+  if ((NA * CPLX_W != ANT_BEAT_W) || (NA % SCALE_N != 0) ||
+      (NA % COPY_ANT != 0)) begin : g_beat_check
     $error("olm_dlapply: ant_per_beat must fill an antenna beat");
   end
 
@@ -331,13 +332,14 @@ module olm_dlapply
   logic [        NA-1:0]              scaled_sat;
 
   // Scale and shift are registered one stage ahead in one copy per 8 antennas, so that each
-  // multiplier stage starts from a nearby flop. The copies carry keep so that synthesis does not
-  // merge them back into one.
-  (* keep *)logic [  NUM_COPY-1:0][SCALE_W-1:0] acc_scale;
-  (* keep *)logic [  NUM_COPY-1:0][SHIFT_W-1:0] acc_shift;
+  // multiplier stage starts from a nearby flop. The keep attribute on each copy stops synthesis
+  // from merging the copies back into one.
+  logic [  NUM_COPY-1:0][SCALE_W-1:0] acc_scale;
+  logic [  NUM_COPY-1:0][SHIFT_W-1:0] acc_shift;
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_COPY; c++) begin
+  for (genvar c = 0; c < NUM_COPY; c++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
       acc_scale[c] <= side_q[STAGE_ACC-1].scale;
       acc_shift[c] <= side_q[STAGE_ACC-1].shift;
     end

@@ -495,8 +495,8 @@ async def republish_while_waiting(dut):
 async def publication_at_first_beat(dut):
     """A commit of group 1 published d cycles before its first beat, with the store idle: the loaded
     version is used up to d = 2 (the rows have not started), the group is missing while the new
-    rows arrive, and the new version is used from d = ROWS + 3. A publication in the first-beat cycle or
-    inside the group takes effect at the next occurrence."""
+    rows arrive, and the new version is used from d = ROWS + 3. A publication in the first-beat
+    cycle or inside the group takes effect at the next occurrence."""
     tb = Bench(dut, n_prb=8, seed=31)
     await tb.start()
     weights = {0: tb.weights(0, NUM_LAYER), 1: tb.weights(1, NUM_LAYER)}
