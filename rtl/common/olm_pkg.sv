@@ -150,7 +150,7 @@ package olm_pkg;
   } ul_layer_user_t;
 
   typedef struct packed {
-    logic [15:0]           ver;
+    logic [SLOT_W-1:0]     ver;
     logic [UL_FLAGS_W-1:0] flags;
     logic                  half;
     logic [SC_W-1:0]       subc;
@@ -451,9 +451,11 @@ package olm_pkg;
     logic [SC_W-1:0]       drop_subc;
   } ulap_evt_t;
 
+  localparam int unsigned DL_SAT_COUNT_W = $clog2(ANT_PER_BEAT + 1);
+
   typedef struct packed {
     logic                  missing;
-    logic [5:0]            sat_count;
+    logic [DL_SAT_COUNT_W-1:0] sat_count;
     logic                  fifo_drop;
     logic [SLOT_W-1:0]     drop_slot;
     logic [SYM_W-1:0]      drop_symbol;
