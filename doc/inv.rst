@@ -354,6 +354,16 @@ The storage is split by row so that one operation never meets a port conflict:
      - flops
      - ``t_j`` (numerator shifted to its top bit, with its exponent), ``r_j`` and the pivot
        flags of every context
+   * - operand delay lines (``a_pipe``, ``b_pipe``)
+     - packed registers, four stages of three rows
+     - the ``a`` rows and the ``b`` row wait there while the coefficients are formed
+
+The row stores and the pivot stores have at most 4,096 bits each, so the RAM wrapper keeps them
+in flops, and only the output pair store is mapped to macros. The operand delay lines are
+declared as packed arrays, because Yosys infers a memory from an unpacked array of rows, and
+``a_pipe`` alone would then be a memory of 7,296 bits. Elaborating olm_inv in Yosys
+(``read_slang`` with ``SYNTHESIS`` and ``OLM_ASAP7``, then ``proc`` and ``memory_collect``)
+finds no memory over 4,096 bits.
 
 Row 0 of ``X`` is constant, so it has no working RAM. A context is released when its last
 operation issues, and its next group may then start at once, because the last operations read
