@@ -96,7 +96,8 @@ number, ``last`` on row 15 and the row exponent ``rexp``.
 
 The latency does not depend on the data or the layer count. It varies by up to three cycles with
 the cycle on which row 0 arrives, because a context issues only on every fourth cycle. The
-figures are those measured by the testbench (see Verification).
+occupancy and latency were measured by ``test_inv_rate``, which ``make test`` runs (alone, with
+``python -m pytest dv/tests/inv``).
 
 Arithmetic
 ----------
@@ -298,8 +299,10 @@ The pipeline of one operation, counted from its issue cycle, is:
 
    * - cycle
      - work
+   * - -1
+     - program lookup for the context that issues next
    * - 0
-     - program lookup, stall check, RAM read addresses
+     - stall check, RAM read addresses
    * - 1
      - operand rows and coefficient sources selected, ``r`` read
    * - 2
@@ -307,7 +310,7 @@ The pipeline of one operation, counted from its issue cycle, is:
    * - 3
      - coefficient sign, length search
    * - 4
-     - coefficient shift, exponent limits
+     - coefficient shift, exponent limits, then ``c``, ``a`` and ``b`` registered in every lane
    * - 5
      - lane products of ``c`` with the upper and the lower 12 bits of each mantissa of ``b``
    * - 6
@@ -327,6 +330,12 @@ Column step ``j`` therefore takes five slots (20 cycles) on the path from one pi
 and the chain of 15 steps ends near slot 114. The elimination rows that are off that path, and
 the accumulation terms whose rows of ``X`` are already final, fill the remaining slots. The last
 term of every pair waits for ``r_15``, so the output pairs leave from slot 124 onwards.
+
+The program entry of a context is read in the cycle before its issue cycle. Its program counter
+changes only in that issue cycle or when a group starts, and a start in the lookup cycle selects
+slot 0. One coefficient feeds the 16 lanes of a row unit, so every lane registers its own copy
+(with its ``a`` and ``b`` elements) before the multiply, and the coefficient unit ends in its shift stage without an output
+register.
 
 The storage is split by row so that one operation never meets a port conflict:
 
@@ -355,7 +364,7 @@ The storage is split by row so that one operation never meets a port conflict:
      - ``t_j`` (numerator shifted to its top bit, with its exponent), ``r_j`` and the pivot
        flags of every context
    * - operand delay lines (``a_pipe``, ``b_pipe``)
-     - packed registers, four stages of three rows
+     - packed registers, three stages of three rows, then the input registers of each lane
      - the ``a`` rows and the ``b`` row wait there while the coefficients are formed
 
 The row stores and the pivot stores have at most 4,096 bits each, so the RAM wrapper keeps them

@@ -94,14 +94,15 @@ module olm_inv
 
   // contexts
   logic [  CTX-1:0] busy;
-  logic [ PC_W-1:0] pc        [CTX];
-  logic [ ROWS-1:0] present   [CTX];
+  logic [ PC_W-1:0] pc         [CTX];
+  logic [ ROWS-1:0] present    [CTX];
   logic [  CTX-1:0] r0_ready;
-  logic [JOB_W-1:0] row_rob   [CTX];
-  logic [JOB_W-1:0] out_rob   [CTX];
+  logic [JOB_W-1:0] row_rob    [CTX];
+  logic [JOB_W-1:0] out_rob    [CTX];
   logic [CTX_W-1:0] alloc_ptr;
   logic [CTX_W-1:0] gate_ptr;
   logic [CTX_W-1:0] phase;
+  logic [CTX_W-1:0] phase_next;
 
   // input rows
   logic             in_active;
@@ -139,7 +140,6 @@ module olm_inv
   logic     [  ROWS-1:0] layer_mask;
   logic     [   CTX-1:0] drained;
 
-  assign op = prog_op(pc[phase]);
   assign row_even = {op.pair, 1'b0};
   assign running = busy[phase];
   assign need_rows = op.kind == OP_ELIM && op.idx == '0;
@@ -164,6 +164,20 @@ module olm_inv
     rsp_word.rob        = cmd_head.rob;
     rsp_word.pivot_mask = flags[phase] & layer_mask;
     rsp_word.pivot_flag = (flags[phase] & layer_mask) != '0;
+  end
+
+  // The program is read one cycle ahead for the context that issues next, to keep the table
+  // out of the issue path. A start in that cycle resets its program counter, so slot 0 is read.
+  assign phase_next = phase + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op <= '{kind: OP_NOP, idx: '0, pair: '0};
+    end else if (start && alloc_ptr == phase_next) begin
+      op <= prog_op('0);
+    end else begin
+      op <= prog_op(pc[phase_next]);
+    end
   end
 
   // input and pivot 0 progress
@@ -293,6 +307,8 @@ module olm_inv
     rsp_valid && !rsp_ready |=> rsp_valid && $stable(
       rsp
   ));
+  a_op_current :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> op == prog_op(pc[phase]));
   a_a_ready_free :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy[alloc_ptr]);
 `endif

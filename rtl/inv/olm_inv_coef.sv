@@ -37,8 +37,7 @@ module olm_inv_coef
     );
   end
 
-  always_ff @(posedge clk) begin
-    c <= cf_apply(WIN_W'(p_re2), WIN_W'(p_im2), scale2);
-  end
+  // the lanes register c, one copy each
+  assign c = cf_apply(WIN_W'(p_re2), WIN_W'(p_im2), scale2);
 
 endmodule

@@ -225,8 +225,8 @@ module olm_inv_dp
   cf_row_t                     op_b;
   cf_t                         src    [       2];
   // the operand delay lines are packed, so that synthesis does not take them for RAMs
-  cf_row_t     [     1:0][3:0] a_pipe;
-  cf_row_t     [     3:0]      b_pipe;
+  cf_row_t     [     1:0][2:0] a_pipe;
+  cf_row_t     [     2:0]      b_pipe;
   cf_t                         src2   [       2];
   logic signed [ Q_W-1:0]      q2;
   recip_t                      recip1;
@@ -293,7 +293,7 @@ module olm_inv_dp
     a_pipe[0][0] <= op_a[0];
     a_pipe[1][0] <= op_a[1];
     b_pipe[0]    <= op_b;
-    for (int s = 1; s < 4; s++) begin
+    for (int s = 1; s < 3; s++) begin
       a_pipe[0][s] <= a_pipe[0][s-1];
       a_pipe[1][s] <= a_pipe[1][s-1];
       b_pipe[s]    <= b_pipe[s-1];
@@ -320,9 +320,9 @@ module olm_inv_dp
     for (genvar k = 0; k < ROWS; k++) begin : g_lane
       olm_inv_lane u_lane (
           .clk(clk),
-          .a  (a_pipe[u][3][k]),
+          .a  (a_pipe[u][2][k]),
           .c  (coef[u]),
-          .b  (b_pipe[3][k]),
+          .b  (b_pipe[2][k]),
           .y  (wb_rows[u][k])
       );
     end

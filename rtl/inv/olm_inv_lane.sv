@@ -16,6 +16,10 @@ module olm_inv_lane
   localparam int unsigned P_POS = WIN_W - 2 - P_W;
   localparam logic signed [D_W-1:0] LIMIT = D_W'(WIN_W);
 
+  cf_t                      a0;
+  cf_t                      c0;
+  cf_t                      b0;
+
   logic signed [  HALF_W:0] b_re_high;
   logic signed [  HALF_W:0] b_im_high;
   logic signed [  HALF_W:0] b_re_low;
@@ -56,25 +60,31 @@ module olm_inv_lane
   logic                     bypass5;
   cf_scale_t                scale5;
 
-  // Each product is formed in two halves of b and the halves are added in the next stage, to
-  // keep the multiplier stage short behind the fan-out of c, which drives 16 lanes.
-  assign b_re_high = (HALF_W + 1)'($signed(b.re[M_W-1:HALF_W]));
-  assign b_im_high = (HALF_W + 1)'($signed(b.im[M_W-1:HALF_W]));
-  assign b_re_low  = $signed({1'b0, b.re[HALF_W-1:0]});
-  assign b_im_low  = $signed({1'b0, b.im[HALF_W-1:0]});
+  // The coefficient of a row unit feeds 16 lanes, so every lane registers its own copy before
+  // the multiply. Each product is formed in two halves of b, added in the next stage.
+  always_ff @(posedge clk) begin
+    a0 <= a;
+    c0 <= c;
+    b0 <= b;
+  end
+
+  assign b_re_high = (HALF_W + 1)'($signed(b0.re[M_W-1:HALF_W]));
+  assign b_im_high = (HALF_W + 1)'($signed(b0.im[M_W-1:HALF_W]));
+  assign b_re_low  = $signed({1'b0, b0.re[HALF_W-1:0]});
+  assign b_im_low  = $signed({1'b0, b0.im[HALF_W-1:0]});
 
   always_ff @(posedge clk) begin
-    rr1[1]  <= HP_W'(c.re * b_re_high);
-    rr1[0]  <= HP_W'(c.re * b_re_low);
-    ii1[1]  <= HP_W'(c.im * b_im_high);
-    ii1[0]  <= HP_W'(c.im * b_im_low);
-    ri1[1]  <= HP_W'(c.re * b_im_high);
-    ri1[0]  <= HP_W'(c.re * b_im_low);
-    ir1[1]  <= HP_W'(c.im * b_re_high);
-    ir1[0]  <= HP_W'(c.im * b_re_low);
-    a1      <= a;
-    ep1     <= D_W'(c.e) + D_W'(b.e);
-    bypass1 <= (c.re == '0 && c.im == '0) || (b.re == '0 && b.im == '0);
+    rr1[1]  <= HP_W'(c0.re * b_re_high);
+    rr1[0]  <= HP_W'(c0.re * b_re_low);
+    ii1[1]  <= HP_W'(c0.im * b_im_high);
+    ii1[0]  <= HP_W'(c0.im * b_im_low);
+    ri1[1]  <= HP_W'(c0.re * b_im_high);
+    ri1[0]  <= HP_W'(c0.re * b_im_low);
+    ir1[1]  <= HP_W'(c0.im * b_re_high);
+    ir1[0]  <= HP_W'(c0.im * b_re_low);
+    a1      <= a0;
+    ep1     <= D_W'(c0.e) + D_W'(b0.e);
+    bypass1 <= (c0.re == '0 && c0.im == '0) || (b0.re == '0 && b0.im == '0);
   end
 
   always_ff @(posedge clk) begin
