@@ -323,7 +323,8 @@ The pipeline of one operation, counted from its issue cycle, is:
    * - 3
      - coefficient sign, length search
    * - 4
-     - coefficient shift, exponent limits, then ``c``, ``a`` and ``b`` registered in every lane
+     - coefficient shift, rounding, exponent limits, then ``c``, ``a`` and ``b`` registered in
+       every lane
    * - 5
      - lane products of ``c`` with the upper and the lower 12 bits of each mantissa of ``b``
    * - 6
@@ -335,7 +336,7 @@ The pipeline of one operation, counted from its issue cycle, is:
    * - 9
      - length search
    * - 10
-     - shift, exponent limits
+     - shift, rounding, exponent limits
    * - 11
      - RAM write, first pivot stage, output row stage
 
@@ -347,8 +348,8 @@ term of every pair waits for ``r_15``, so the output pairs leave from slot 124 o
 The program entry of a context is read in the cycle before its issue cycle. Its program counter
 changes only in that issue cycle or when a group starts, and a start in the lookup cycle selects
 slot 0. One coefficient feeds the 16 lanes of a row unit, so every lane registers its own copy
-(with its ``a`` and ``b`` elements) before the multiply, and the coefficient unit ends in its shift stage without an output
-register.
+(with its ``a`` and ``b`` elements) before the multiply, and the coefficient unit ends in its
+shift stage without an output register.
 
 The storage is split by row so that one operation never meets a port conflict:
 
@@ -416,8 +417,8 @@ new group produces them.
 Verification
 ------------
 
-The testbench in ``dv/tests/inv`` drives olm_inv, olm_recip and olm_rsqrt with cocotb on
-Verilator, with assertions on, and compares every output bit with the reference model
+The testbench in ``dv/tests/inv`` drives olm_inv, one lane, olm_recip and olm_rsqrt with cocotb
+on Verilator, with assertions on, and compares every output bit with the reference model
 (``olm_model.inv``), which was written from this document. Gram matrices are formed from seeded
 channels by the Gram model, so they have the rounding and identity block of olm_gram. It is run
 with ``python -m pytest dv/tests/inv``.
@@ -452,6 +453,11 @@ with ``python -m pytest dv/tests/inv``.
    * - ``test_inv_reset``
      - reset after 300 cycles of traffic, then rows and a command from the first cycle after it
      - no ready and no valid output in reset, the next groups as above
+   * - ``test_lane_fma``
+     - one lane alone, 3,842 operand triples: random values over the whole exponent range, and
+       sums whose rounding reaches 2^23 or leaves -2^22 as the largest part, at exponents up to
+       ``E_MAX``
+     - ``y`` against ``F`` of the model, at least 20 results with a carry into the exponent
    * - ``test_olm_recip``, ``test_olm_rsqrt``
      - about 4,800 operands, including both ends of every seed interval
      - mantissa and shift against the model, fixed latency, tag carried

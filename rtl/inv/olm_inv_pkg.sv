@@ -97,8 +97,8 @@ package olm_inv_pkg;
     return fits ? shifted[M_W-1:0] : (x[WIN_W-1] ? MANT_LOW : MANT_HIGH);
   endfunction
 
-  // floor normalization of (re + j im) * 2^w in three steps (length search, exponent and
-  // shift, shift), so that a pipeline can split it
+  // normalization of (re + j im) * 2^w in three steps (length search, exponent and shift,
+  // shift), so that a pipeline can split it
   typedef struct packed {
     logic                     zero;
     logic signed [WEXP_W-1:0] e;
@@ -131,8 +131,9 @@ package olm_inv_pkg;
     return scale;
   endfunction
 
-  function automatic cf_t cf_apply(input logic signed [WIN_W-1:0] re,
-                                   input logic signed [WIN_W-1:0] im, input cf_scale_t scale);
+  // floor shift, enough for the input conversion, whose values are exact in the format
+  function automatic cf_t cf_apply_exact(input logic signed [WIN_W-1:0] re,
+                                         input logic signed [WIN_W-1:0] im, input cf_scale_t scale);
     cf_t out;
     if (scale.zero) begin
       return CF_ZERO;
@@ -143,20 +144,79 @@ package olm_inv_pkg;
     return out;
   endfunction
 
-  function automatic cf_t cf_finish(
-      input logic signed [WIN_W-1:0] re, input logic signed [WIN_W-1:0] im,
-      input logic signed [WEXP_W-1:0] w, input logic [6:0] length, input logic zero);
-    return cf_apply(re, im, cf_scale(w, length, zero));
+  // round half up from v = floor(x / 2^(e - 1)), one bit below the mantissa
+  typedef struct packed {
+    logic                fits;
+    logic                neg;
+    logic signed [M_W:0] v;
+  } half_t;
+
+  localparam logic signed [M_W:0] HALF_TOP = {1'b0, {M_W{1'b1}}};
+
+  function automatic half_t half_shift(input logic signed [WIN_W-1:0] x, input logic [7:0] amount,
+                                       input logic low);
+    logic signed [WIN_W+M_W:0] wide;
+    logic signed [WIN_W+M_W:0] shifted;
+    half_t                     half;
+    half.neg = x[WIN_W-1];
+    if (low) begin
+      half.fits = x == '0;
+      half.v    = '0;
+      return half;
+    end
+    wide      = {x, {(M_W + 1) {1'b0}}};
+    shifted   = wide >>> amount;
+    half.fits = &shifted[WIN_W+M_W:M_W] || ~|shifted[WIN_W+M_W:M_W];
+    half.v    = shifted[M_W:0];
+    return half;
   endfunction
 
+  function automatic logic signed [M_W-1:0] half_round(input half_t half, input logic carry);
+    logic signed [M_W+1:0] sum;
+    if (!half.fits) begin
+      return half.neg ? MANT_LOW : MANT_HIGH;
+    end
+    if (carry) begin
+      sum = (M_W + 2)'(half.v) + (M_W + 2)'(2);
+      return M_W'(sum >>> 2);
+    end
+    sum = (M_W + 2)'(half.v) + (M_W + 2)'(1);
+    return (half.v == HALF_TOP) ? MANT_HIGH : M_W'(sum >>> 1);
+  endfunction
+
+  // A part that rounds up to 2^23 moves the exponent up by one, and both parts are rounded
+  // again from v, never from the first result. At E_MAX the part saturates instead.
+  function automatic cf_t cf_apply(input logic signed [WIN_W-1:0] re,
+                                   input logic signed [WIN_W-1:0] im, input cf_scale_t scale);
+    cf_t   out;
+    half_t half_re;
+    half_t half_im;
+    logic  carry;
+    if (scale.zero) begin
+      return CF_ZERO;
+    end
+    half_re = half_shift(re, scale.amount, scale.low);
+    half_im = half_shift(im, scale.amount, scale.low);
+    carry   = scale.e < WEXP_W'(E_MAX) &&
+              ((half_re.fits && half_re.v == HALF_TOP) || (half_im.fits && half_im.v == HALF_TOP));
+    out.e = E_W'(scale.e) + E_W'(carry);
+    out.re = half_round(half_re, carry);
+    out.im = half_round(half_im, carry);
+    return out;
+  endfunction
+
+  // rounding can leave -2^22 as the largest part, one exponent above the smallest
+  localparam logic signed [M_W-1:0] MANT_QUARTER_LOW = {2'b11, {(M_W - 2) {1'b0}}};
+
   function automatic logic cf_normalized(input cf_t x);
-    return x.e == E_W'(E_MIN) || x.re[M_W-1] != x.re[M_W-2] || x.im[M_W-1] != x.im[M_W-2];
+    return x.e == E_W'(E_MIN) || x.re[M_W-1] != x.re[M_W-2] || x.im[M_W-1] != x.im[M_W-2] ||
+        x.re == MANT_QUARTER_LOW || x.im == MANT_QUARTER_LOW;
   endfunction
 
   function automatic cf_t cf_norm(input logic signed [WIN_W-1:0] re,
                                   input logic signed [WIN_W-1:0] im,
                                   input logic signed [WEXP_W-1:0] w);
-    return cf_finish(re, im, w, cf_length(re, im), re == '0 && im == '0);
+    return cf_apply_exact(re, im, cf_scale(w, cf_length(re, im), re == '0 && im == '0));
   endfunction
 
 endpackage

@@ -9,6 +9,10 @@ def test_olm_inv():
     run("inv", "olm_inv", ["common/olm_common.f", "inv/olm_inv.f"], "inv_tb", HERE)
 
 
+def test_olm_inv_lane():
+    run("inv_lane", "olm_inv_lane", ["common/olm_common.f", "inv/olm_inv.f"], "lane_tb", HERE)
+
+
 def test_olm_recip():
     run("inv_recip", "olm_recip", ["common/olm_common.f"], "recip_tb", HERE,
         extra_env={"RECIP_UNIT": "recip"})
