@@ -65,20 +65,23 @@ Normal operation
 A group starts when its row 0 is accepted, which needs a free context. ``a_ready`` is low while
 four groups are in flight and in the first cycle after reset. The 16 rows are written into the
 context's input store as they arrive, one per cycle at most, already converted to the internal
-format, and the first column step reads them from there. Commands wait in an eight-entry queue
-and are paired with groups in order. A group needs its command only when it reaches the final
+format, and the first column step reads them from there. An operation of that step waits in place
+until its rows have been written, so the rows may arrive with gaps. Commands wait in an eight-entry
+queue and are paired with groups in order. A group needs its command only when it reaches the final
 part of its program, so a command may arrive before or after the rows. The ``rob`` of the rows is
-expected to equal that of the command (a simulation assertion checks it), and ``ainv`` carries
-the command's ``rob``.
+expected to equal that of the command (a simulation assertion checks it), and ``ainv`` carries the
+command's ``rob``.
 
 The last operation of each row pair writes the two finished rows, normalized, into the output
-store, which has one region of eight pairs per context and is read in group order. A context
-enters the final part of its program (slot 124 onwards) only when it holds the oldest group that
-has not entered it, every row of its region has been accepted on ``ainv``, its command is
-present and the four-entry response queue has room. It otherwise waits in place, which is the
-only stall of the program. The response is queued at that point, since every pivot is known by
-then, and the 16 ``ainv`` rows follow from about 15 cycles later. ``ainv`` carries the row
-number, ``last`` on row 15 and the row exponent ``rexp``.
+store, which has one region of eight pairs per context and is read in group order. A context enters
+the final part of its program (slot 124 onwards) only when it holds the oldest group that has not
+entered it, every row of its region has been accepted on ``ainv``, its command is present and the
+four-entry response queue has room. It otherwise waits in place. The response is queued when the
+context enters, since every pivot is known by then, and the 16 ``ainv`` rows follow from about 15
+cycles later. ``ainv`` carries the row number, ``last`` on row 15 and the row exponent ``rexp``.
+The wait for rows and this wait are the only stalls of the program. An operation that uses ``r_0``
+also checks that ``r_0`` has been written, but the check never holds it, as the formal proof below
+shows.
 
 .. list-table::
    :header-rows: 1
@@ -464,6 +467,32 @@ with ``python -m pytest dv/tests/inv``.
    * - ``test_olm_recip_normalized``
      - the 1,861 operands of that set with bit 23 set
      - as above, with ``NORMALIZED`` set
+
+The proof in ``formal/inv/inv.sby`` (run by ``make formal``) shows that the check of ``r_0``
+never stalls an operation. It reads olm_inv in a wrapper that leaves every output open, so only
+the control that the properties depend on is kept, and the datapath is left out. Its properties
+are immediate assertions in olm_inv under ``FORMAL``, and ``a_r0_wait`` states the same rule as a
+concurrent assertion for the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - method
+     - properties
+   * - ``prove``
+     - k-induction with smtbmc and yices, depth 20
+     - ``f_r0_wait``: an operation that needs ``r_0`` finds it written. Helpers ``f_in_row``
+       (no row is pending between groups) and ``f_r0_age`` (``r_0`` is written 12 cycles after
+       the group starts, counted by a formal-only age per context that saturates at 15)
+   * - ``cover``
+     - bounded, depth 32
+     - an elimination step with pivot 0 issues (reached at step 18)
+
+The induction depth must exceed the saturation age, so that the start of every group younger than
+15 cycles lies inside the induction window. The program table is read as logic (``proc -norom``),
+because a ROM would hold arbitrary contents in the induction step. With ``r_0`` delayed by two more
+cycles (tried on a copy of olm_inv) the proof fails.
 
 The unit is too large to be synthesized whole. Its lane, pivot unit and coefficient unit have
 been synthesized alone at the slow corner, and the results are in the synthesis and timing

@@ -286,7 +286,44 @@ module olm_inv
       .drained   (drained)
   );
 
+`ifdef FORMAL
+  // cycles since each context's group started, saturating
+  localparam int unsigned AGE_W = 4;
+  localparam logic [AGE_W-1:0] R0_AGE = 4'd12;
+
+  logic [AGE_W-1:0] f_age[CTX];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTX; c++) begin
+        f_age[c] <= '1;
+      end
+    end else begin
+      for (int c = 0; c < CTX; c++) begin
+        if (start && alloc_ptr == CTX_W'(c)) begin
+          f_age[c] <= '0;
+        end else if (f_age[c] != '1) begin
+          f_age[c] <= f_age[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  f_r0_wait :
+  assert property (@(posedge clk) !rst_n || !(running && need_r0) || r0_ready[phase]);
+  f_in_row :
+  assert property (@(posedge clk) !rst_n || in_active || in_row == '0);
+  for (genvar c = 0; c < CTX; c++) begin : g_f_age
+    f_r0_age :
+    assert property (@(posedge clk) !rst_n || !busy[c] || f_age[c] < R0_AGE || r0_ready[c]);
+  end
+  c_r0_issue :
+  cover property (@(posedge clk) rst_n && issue_valid && need_r0 && op.kind == OP_ELIM);
+`endif
+
 `ifndef SYNTHESIS
+  a_r0_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) running && need_r0 |-> r0_ready[phase]);
   a_row_order :
   assert property (@(posedge clk) disable iff (!rst_n) a_take |-> a.row == in_row);
   a_row_last :
