@@ -40,6 +40,8 @@ Modules
    * - ``chain``
      - ``weights_for_group(h_re, h_im, layers, nvar, pivot_thr, pivot_skip, group)`` chains
        ``gram``, ``invert`` and ``wform`` and returns every intermediate result
+   * - ``dl``
+     - the downlink weight formation, its chain and the precoding, listed below
    * - ``reference``
      - float64 MMSE weights, unbiasing gains and post-detection noise variance, the RZF precoder
        and the error-vector measure
@@ -53,8 +55,27 @@ Struct fields are given in declaration order, so the first field is the most sig
 reads ``olm_pkg`` and fails when a field list differs from the package in name or width. Signed
 fields (``bexp``, ``rexp``) are returned unsigned by ``unpack`` and read with ``to_signed``.
 
-The downlink Gram matrix is not yet specified. ``gram(..., direction="dl")`` forms ``H H^H`` of
-a layers x antennas channel given in the same column layout, with the uplink rounding rules.
+The downlink model follows the Gram engine and weight formation documents, sections Arithmetic
+and Downlink arithmetic, and the precoding formula of the microarchitecture document, section
+Downlink path. ``gram(..., direction="dl")`` forms ``S S^H + alpha I`` of the layers x antennas
+channel ``S``, whose row ``k`` is given as column ``k`` of ``h_re`` and ``h_im``. The ``pivot_thr``
+argument of both chains defaults to the reset value of ``PIVOT.THR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - function (module ``dl``)
+     - result
+   * - ``dl_weights_for_group(h_re, h_im, layers, dl_reg, dl_power, pivot_thr, pivot_skip, group)``
+     - the Gram, inversion and downlink weight results and the 17 stored rows, as
+       ``weights_for_group``
+   * - ``dl_wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, bexp, dl_power, group,
+       pivot_flag, pivot_mask)``
+     - ``DlWeights`` with the 16-bit precoder rows, group exponent, ``Pmax``, scale, shift and rows
+   * - ``precode(s_re, s_im, rows)``
+     - the 64 antenna samples and their saturation for n x 16 layer symbols
+   * - ``power_scale(pmax, dl_power)``
+     - scale and shift of the Power scale rule
 
 Accuracy reference
 ------------------
@@ -111,7 +132,7 @@ Accuracy measure
 ----------------
 
 A group is measured on 48 subcarriers. The model detects them with the weight rows of
-``weights_for_group`` at the reset values of the ``PIVOT`` register (threshold 0, no skip). The
+``weights_for_group`` at the reset values of the ``PIVOT`` register (threshold 2^16, no skip). The
 reference is the float64 unbiased MMSE estimate computed from the same 16-bit channel estimate,
 the decoded ``ul_nvar`` and the same 16-bit antenna samples. For each layer ``k`` below the group's
 layer count, the error of the layer is
@@ -127,6 +148,19 @@ saturated, so an output that saturates counts as error.
 
 A class holds 320 groups with layer counts 1 to 16 in turn (20 groups each). Groups 0 to 15 of
 every 32 use QPSK and groups 16 to 31 use 16QAM.
+
+The downlink is measured on the same groups, whose channel columns are taken as the rows of the
+downlink channel and whose ``ul_nvar`` code serves as ``dl_reg``. The layer symbols are unit-power
+QPSK or 16QAM at 2^10, rounded to integers, and ``DL_POWER`` is at its reset value (0x8400). The
+reference is ``P = S^H (S S^H + alpha I)^-1`` in float64 from the same 16-bit channel and the
+decoded ``alpha``, scaled so that its strongest antenna has the power ``DL_POWER``. The error of
+antenna ``a`` is the error vector of ``x_a`` over the subcarriers against the reference, and the
+group's error is the largest over the 64 antennas. The uplink target applies.
+
+The weight formation document leaves one point open for the model. It does not say whether
+``DL_POWER`` refers to the quantized weights or to the exact precoder. The model follows the code
+block, which uses ``Pmax`` of the stored 16-bit weights, and the reference uses its own exact
+row powers.
 
 Results
 -------
@@ -145,12 +179,14 @@ output. The worst group is given by its seed, layer count and SNR.
      - worst
      - worst group
      - groups with saturated outputs
+     - groups with a pivot flag
    * - ``rayleigh``
      - 100.0%
      - -67.4 dB
      - -66.5 dB
      - -65.9 dB
      - 477, 14 layers, 4.1 dB
+     - 0
      - 0
    * - ``los``
      - 99.9%
@@ -159,12 +195,14 @@ output. The worst group is given by its seed, layer count and SNR.
      - -22.9 dB
      - 206, 15 layers, 24.5 dB
      - 0
+     - 60
    * - ``rayleigh_spread``
      - 100.0%
      - -67.4 dB
      - -66.4 dB
      - -66.0 dB
      - 530, 3 layers, 28.0 dB
+     - 0
      - 0
    * - ``los_spread``
      - 99.0%
@@ -173,6 +211,7 @@ output. The worst group is given by its seed, layer count and SNR.
      - -20.1 dB
      - 94, 15 layers, 24.6 dB
      - 0
+     - 37
    * - ``colocated``
      - 98.8%
      - -67.2 dB
@@ -180,6 +219,7 @@ output. The worst group is given by its seed, layer count and SNR.
      - -28.6 dB
      - 108, 13 layers, 29.5 dB
      - 0
+     - 468
    * - ``colocated_spread``
      - 96.5%
      - -66.2 dB
@@ -187,6 +227,7 @@ output. The worst group is given by its seed, layer count and SNR.
      - -13.0 dB
      - 729, 10 layers, 24.6 dB
      - 0
+     - 195
    * - ``rank_deficient``
      - 93.9%
      - -66.9 dB
@@ -194,6 +235,7 @@ output. The worst group is given by its seed, layer count and SNR.
      - -28.5 dB
      - 684, 13 layers, 28.6 dB
      - 0
+     - 740
 
 The four target classes meet the target. The requirements ask that the inversion survive nearly
 colocated users, and they set no accuracy figure for them, so for ``colocated`` and
@@ -205,6 +247,62 @@ rounding of the outputs to 2^-10 of the unit amplitude.
 and colocated class with seed 0 (about 30 s on eight cores) and asserts the same targets, so it
 fails when a target class has more than three groups above -40 dB. The 1,000-group measurement
 above is run by ``make accuracy`` and is not part of ``make test``.
+
+The downlink, measured with ``python -m olm_model.accuracy --direction dl --groups 1000 --check``
+(seed 0), meets the target in the four target classes. No antenna output saturates in any class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - groups within -40 dB
+     - median
+     - worst
+     - worst group
+   * - ``rayleigh``
+     - 99.9%
+     - -70.1 dB
+     - -39.7 dB
+     - 528, 1 layer, 18.2 dB
+   * - ``los``
+     - 99.8%
+     - -70.5 dB
+     - -37.5 dB
+     - 206, 15 layers, 24.5 dB
+   * - ``rayleigh_spread``
+     - 99.8%
+     - -63.4 dB
+     - -38.6 dB
+     - 288, 1 layer, 3.0 dB
+   * - ``los_spread``
+     - 99.9%
+     - -66.8 dB
+     - -38.3 dB
+     - 671, 16 layers, 29.4 dB
+   * - ``colocated``
+     - 98.8%
+     - -55.3 dB
+     - -33.4 dB
+     - 300, 13 layers, 28.7 dB
+   * - ``colocated_spread``
+     - 99.0%
+     - -58.3 dB
+     - -33.6 dB
+     - 257, 2 layers, 18.5 dB
+   * - ``rank_deficient``
+     - 53.9%
+     - -41.3 dB
+     - 0.0 dB
+     - 833, 2 layers, 22.4 dB
+
+The downlink errors of the colocated and rank-deficient classes come from the group exponent.
+It is taken from the bound ``|P[a][k]|^2 <= [A^-1]_kk``, which is loose by about
+``|h|^2 / alpha`` when two users are nearly dependent, so the 16-bit weights keep few significant
+bits. A trial model that took the exponent from the largest exact precoder sum instead gave
+100.0% in ``los``, ``colocated`` and ``colocated_spread`` and 99.3% in ``rank_deficient``.
+
+``dv/tests/model/test_model_dl.py`` asserts the downlink target on the first 160 groups of each
+target class and no saturation in the colocated classes (about 35 s on eight cores).
 
 Error sources
 -------------
@@ -301,10 +399,11 @@ Model tests
        mantissa, ties and zero layers
    * - ``test_model_inv.py``
      - every reciprocal and reciprocal square root operand against the stated error bound,
-       normalization against a search over exponents, the fused multiply-add against its window
-       definition with fractions, A^-1 against the float64 inverse within a
-       bound scaled by the condition number, reciprocal-only diagonal inverses, pivot flags,
-       clamping and masking, non-positive inputs
+       normalization against a search over exponents and against the shifter form, the fused
+       multiply-add against its window definition with fractions, A^-1 against the float64 inverse
+       within a bound scaled by the condition number, reciprocal-only diagonal inverses, pivot
+       flags, clamping and masking, the reset threshold against ``olm_pkg`` and on duplicated users,
+       non-positive inputs
    * - ``test_model_wform.py``
      - weights, gains and noise variances against float64 MMSE, the row quantization rule
        element by element, exact weight sums, sideband bit positions, pivot fields and the skip
@@ -315,6 +414,10 @@ Model tests
    * - ``test_reference.py``, ``test_channels.py``
      - the float64 reference (unbiasedness and noise variance by simulation, RZF) and the
        generators (seeding, ranges, SNR, power spread, corner classes, beat layout)
+   * - ``test_model_dl.py``
+     - the downlink precoder against float64 RZF, the power scale against ``DL_POWER``, precoding
+       against the formula evaluated with Python integers, sideband bit positions, zero layers, the
+       conjugated row, the downlink Gram, and the downlink accuracy target on 160 groups per class
    * - ``test_accuracy.py``
      - the accuracy target for the four target classes and no saturation in the colocated classes,
        320 groups each
