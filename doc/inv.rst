@@ -383,14 +383,16 @@ The storage is split by row so that one operation never meets a port conflict:
        in the cycle after a read
    * - pivots
      - flops
-     - ``t_j`` (numerator shifted to its top bit, with its exponent), ``r_j`` and the pivot
-       flags of every context
+     - ``t_j`` and ``u_j`` (each numerator shifted to its top bit, with its exponent), ``r_j``
+       and the pivot flags of every context
    * - operand delay lines (``a_pipe``, ``b_pipe``)
      - packed registers, three stages of three rows, then the input registers of each lane
      - the ``a`` rows and the ``b`` row wait there while the coefficients are formed
 
-The row stores and the pivot stores have at most 4,096 bits each, so the RAM wrapper keeps them
-in flops, and only the output pair store is mapped to macros. The operand delay lines are
+The row stores have 3,648 bits each, so the RAM wrapper keeps them in flops, and only the output
+pair store is mapped to macros. The pivot stores are plain arrays, and ``t_j`` and ``u_j`` are kept
+in separate arrays of 3,840 bits, because one array of both would exceed the flow's memory limit
+of 4,096 bits. The operand delay lines are
 declared as packed arrays, because Yosys infers a memory from an unpacked array of rows, and
 ``a_pipe`` alone would then be a memory of 7,296 bits. Elaborating olm_inv in Yosys
 (``read_slang`` with ``SYNTHESIS`` and ``OLM_ASAP7``, then ``proc`` and ``memory_collect``)

@@ -91,6 +91,8 @@ module olm_inv_dp
   cf_row_t                  in2_row_cf;
   logic        [TNUM_W-1:0] in2_tnum;
   thr_t                     in2_thr;
+  logic        [   M_W-1:0] in2_diag_one;
+  thr_t                     in2_floor;
   logic        [   M_W-1:0] thr_one;
   logic signed [   M_W-1:0] diag;
   logic        [   M_W-1:0] in1_diag_one;
@@ -108,6 +110,7 @@ module olm_inv_dp
   assign thr_one = (pivot_thr == '0) ? M_W'(1) : pivot_thr;
   assign diag    = in_data[MCPLX_W*in_row+:M_W];
   assign in2_thr = thr_norm(in2_tnum);
+  assign in2_floor = thr_norm(TNUM_W'(in2_diag_one));
 
   always_ff @(posedge clk) begin
     in1_ctx      <= in_ctx;
@@ -117,6 +120,7 @@ module olm_inv_dp
     in2_ctx      <= in1_ctx;
     in2_row      <= in1_row;
     in2_tnum     <= TNUM_W'(thr_one) * TNUM_W'(in1_diag_one);
+    in2_diag_one <= in1_diag_one;
     for (int k = 0; k < ROWS; k++) begin
       in2_row_cf[k] <= cf_norm(
           WIN_W'($signed(
@@ -134,12 +138,14 @@ module olm_inv_dp
   assign in_written_ctx = in2_ctx;
   assign in_written_row = in2_row;
 
-  // pivot thresholds
-  thr_t thr[CTX][ROWS];
+  // pivot flag thresholds and clamp floors, in two arrays to stay under the memory limit
+  thr_t thr      [CTX][ROWS];
+  thr_t thr_floor[CTX][ROWS];
 
   always_ff @(posedge clk) begin
     if (in2_valid) begin
-      thr[in2_ctx][in2_row] <= in2_thr;
+      thr[in2_ctx][in2_row]       <= in2_thr;
+      thr_floor[in2_ctx][in2_row] <= in2_floor;
     end
   end
 
@@ -355,6 +361,7 @@ module olm_inv_dp
       .in_mant   (tap_d.re),
       .in_exp    (tap_d.e),
       .in_thr    (thr[wb.ctx][tap_row]),
+      .in_floor  (thr_floor[wb.ctx][tap_row]),
       .in_ctx    (wb.ctx),
       .in_row    (tap_row),
       .flag_valid(flag_valid[0]),
@@ -375,6 +382,7 @@ module olm_inv_dp
       .in_mant   (in2_row_cf[0].re),
       .in_exp    (in2_row_cf[0].e),
       .in_thr    (in2_thr),
+      .in_floor  (in2_floor),
       .in_ctx    (in2_ctx),
       .in_row    (in2_row),
       .flag_valid(flag_valid[1]),

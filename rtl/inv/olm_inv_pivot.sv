@@ -10,6 +10,7 @@ module olm_inv_pivot
     input  logic signed [  M_W-1:0] in_mant,
     input  logic signed [  E_W-1:0] in_exp,
     input  thr_t                    in_thr,
+    input  thr_t                    in_floor,
     input  logic        [CTX_W-1:0] in_ctx,
     input  logic        [ROW_W-1:0] in_row,
     output logic                    flag_valid,
@@ -37,6 +38,7 @@ module olm_inv_pivot
   logic signed [WEXP_W-1:0] a_p_top;
   logic        [TNUM_W-1:0] a_p_aligned;
   thr_t                     a_thr;
+  thr_t                     a_floor;
   logic        [ CTX_W-1:0] a_ctx;
   logic        [ ROW_W-1:0] a_row;
 
@@ -47,12 +49,14 @@ module olm_inv_pivot
     a_p_top     <= WEXP_W'(in_exp) + WEXP_W'(p_length);
     a_p_aligned <= TNUM_W'(unsigned'(in_mant)) << (7'(TNUM_W) - p_length);
     a_thr       <= in_thr;
+    a_floor     <= in_floor;
     a_ctx       <= in_ctx;
     a_row       <= in_row;
   end
 
-  // compare with t, both positive when the pivot is
+  // flag below t, clamp below the floor, both positive when the pivot is
   logic           below;
+  logic           clamp;
   logic           stage_valid;
   logic [M_W-1:0] stage_f;
   tag_t           stage_tag;
@@ -61,10 +65,12 @@ module olm_inv_pivot
 
   assign below = a_nonpos || (a_p_top < a_thr.top)
               || (a_p_top == a_thr.top && a_p_aligned < a_thr.aligned);
+  assign clamp = a_nonpos || (a_p_top < a_floor.top)
+              || (a_p_top == a_floor.top && a_p_aligned < a_floor.aligned);
 
   always_ff @(posedge clk) begin
-    stage_f       <= below ? a_thr.aligned[TNUM_W-1-:M_W] : a_p_aligned[TNUM_W-1-:M_W];
-    stage_tag.q   <= Q_W'(Q_BIAS - (below ? a_thr.top : a_p_top));
+    stage_f       <= clamp ? a_floor.aligned[TNUM_W-1-:M_W] : a_p_aligned[TNUM_W-1-:M_W];
+    stage_tag.q   <= Q_W'(Q_BIAS - (clamp ? a_floor.top : a_p_top));
     stage_tag.ctx <= a_ctx;
     stage_tag.row <= a_row;
     flag          <= below;
@@ -108,6 +114,8 @@ module olm_inv_pivot
 `ifndef SYNTHESIS
   a_thr_normalized :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_thr.aligned[TNUM_W-1]);
+  a_floor_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_floor.aligned[TNUM_W-1]);
   a_normalized :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> stage_f[M_W-1]);
   a_no_shift :
