@@ -481,10 +481,12 @@ with ``python -m pytest dv/tests/inv``.
      - as above, with ``NORMALIZED`` set
 
 The proof in ``formal/inv/inv.sby`` (run by ``make formal``) shows that the check of ``r_0``
-never stalls an operation. It reads olm_inv in a wrapper that leaves every output open, so only
-the control that the properties depend on is kept, and the datapath is left out. Its properties
-are immediate assertions in olm_inv under ``FORMAL``, and ``a_r0_wait`` states the same rule as a
-concurrent assertion for the testbench.
+never stalls an operation. ``r_0`` is written 12 cycles after row 0 is accepted, and the first
+operation that reads it issues 13 to 16 cycles after, at slot 3. The proof reads olm_inv in a
+wrapper that leaves every output open, so only the control that the properties depend on is kept
+and the datapath is dropped. Its properties are clocked assertions of one expression each, placed
+in olm_inv under ``FORMAL``, and ``a_r0_wait`` states the same rule as a concurrent assertion for
+the testbench.
 
 .. list-table::
    :header-rows: 1
