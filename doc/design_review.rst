@@ -105,9 +105,9 @@ Second review
      - Sixteen downlink CE groups back to back take every H slot, and the next uplink DMRS group
        is dropped.
      - high (missed target)
-     - Eight of the 16 H slots are reserved for uplink groups.
-     - ``top``: ``downlink_burst``. In this release a downlink group holds a slot only while it is
-       received, so the reservation is not reached at the ports.
+     - Eight of the 16 H slots are reserved for uplink groups. A downlink group takes a slot only
+       while fewer than eight downlink groups hold one.
+     - ``ingress``: ``dl_ce_reservation``; ``top``: ``dl_burst``
    * - S3
      - A limit of four downlink jobs in flight cannot keep up with a full SRS symbol, and about
        nine groups per SRS occasion are dropped.
@@ -125,13 +125,63 @@ Second review
      - The first downlink group after reset is output as zeros although its weights were
        committed, because a prefetch starts only when the preceding group starts.
      - medium
-     - Not built in this release. The rule (prefetch the awaited group again on every
-       publication, group 0 awaited after reset) is fixed in the microarchitecture document,
-       section Downlink path.
-     - test plan entry, no test until the downlink path is built
+     - While olm_dlapply waits for a group's first beat it prefetches that group again on every
+       publication of it, and group 0 is awaited after either reset.
+     - ``dlapply``: ``republish_while_waiting``; ``top``: ``dl_after_reset_and_pause``
    * - S6
      - A soft reset withdraws ``tvalid`` from an output beat that the receiver has not accepted.
      - high (protocol violation)
      - The final output register of each stream is under the system reset only and holds an
        offered beat until it is accepted.
      - ``ulapply``: ``soft_reset_holds_offered_beat``; ``top``: ``soft_reset_offered_beat``
+
+Downlink RTL read-through
+-------------------------
+
+The downlink RTL (olm_dlapply, the downlink framing in olm_ingress and the new register and
+allocation ports) was read against the interface specification before integration, with each
+case worked cycle by cycle or reproduced in a scratch testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - Downlink CE groups were posted as jobs before olm_top had a downlink bank, so they ran
+       through the uplink chain and replaced uplink weights.
+     - high (silent corruption)
+     - The downlink bank and olm_dlapply are wired in the same change that lets downlink groups
+       become jobs, and olm_wstore asserts the direction of every commit header.
+     - ``top``: ``dl_burst``, ``mixed_full_carrier``
+   * - D2
+     - With four layers, the last half-1 beat of a group read the pivot flag and version from a
+       weight buffer whose sideband row the next prefetch had already rewritten.
+     - medium (wrong flags in reduced builds)
+     - Scale, shift, pivot flag and version are captured at the group's first beat and travel
+       with every beat. The unit testbench's store follows the documented row timing at every
+       layer count.
+     - ``dlapply``: ``sideband_through_prefetch`` (4 and 16 layers)
+   * - D3
+     - The selected power scale drove 64 multipliers straight from a multiplexer.
+     - medium (timing risk)
+     - The scale and shift are registered one stage earlier in four copies, one per 8 antennas.
+     - ``make synth DESIGN_TOP=olm_dlapply`` (``doc/timing.rst``)
+   * - D4
+     - Five assertions of the downlink FIFO and framing restated their own definitions and could
+       not fail.
+     - low
+     - Replaced by checks of FIFO occupancy, half order at the ``m_dl_ant`` handshake and the
+       spacing of accepted layer beats, each shown to fire on a planted fault in a copy.
+     - ``dlapply`` and ``ingress`` testbenches with assertions on
+   * - D5
+     - A group's commit count wraps to 0 after 65,536 commits and could have been read as
+       missing weights.
+     - low
+     - Missing weights are decided from the version's valid bit and the buffer state only.
+     - ``dlapply``: ``version_wrap``
+
