@@ -1,9 +1,12 @@
 Gram engine
 ===========
 
-olm_gram forms the regularized Gram matrix of one group, ``A = H^H H + r I``, normalizes it to
-24-bit mantissas with one block exponent, and passes it to olm_inv as 16 full Hermitian rows. It
-has 64 complex multipliers. Every cycle of the compute phase they form one entry of the upper
+olm_gram forms the regularized Gram matrix of one group, normalizes it to 24-bit mantissas with
+one block exponent, and passes it to olm_inv as 16 full Hermitian rows. An uplink job forms
+``A = H^H H + r I`` from the 64 x L channel, and a downlink job forms ``A = S S^H + alpha I`` from
+the L x 64 downlink channel. Both use the same datapath, because in the stored layout the
+downlink matrix is the element-wise conjugate of the uplink one. The unit has 64 complex
+multipliers. Every cycle of the compute phase they form one entry of the upper
 triangle over all 64 antennas, and a pipelined adder tree reduces the 64 products exactly. The 136
 entries of a group therefore take 136 cycles, whatever the data and the layer count.
 
@@ -68,9 +71,9 @@ Normal operation
 A command is accepted when its group can enter the load stage, that is while one half of the
 local H copy is free and no other group is loading. The load stage requests rows
 ``hslot * 32 + 0`` to ``hslot * 32 + 31`` in order. Row ``2j + h`` holds antennas ``32h`` to
-``32h + 31`` of layer ``j``, which for the uplink is column ``j`` of the 64 x L channel. A refused
-request is repeated in the next cycle, so olm_ingress writes can delay the load but never reorder
-it.
+``32h + 31`` of layer ``j``, which for the uplink is column ``j`` of the 64 x L channel and for
+the downlink row ``j`` of the L x 64 channel. A refused request is repeated in the next cycle, so
+olm_ingress writes can delay the load but never reorder it.
 
 The compute stage starts a group when its H is loaded, the previous group has finished its 136
 compute cycles, and a result buffer is free. It then runs for 136 cycles without a stall. The
@@ -98,17 +101,21 @@ are exact integers.
 
 Let ``L`` be the command's ``layers`` (0 to 16) and ``h_c[a]`` the 16-bit complex sample of layer
 ``c`` at antenna ``a`` as read from the H buffer, for ``c < L``. Samples of layers ``c >= L`` are
-stale and are never used.
+stale and are never used. The rules are the same for both directions except for the sign of the
+imaginary part of the sums.
 
 Gram sums
-   For ``0 <= i <= j < L``, ``S[i][j] = sum over a = 0..63 of conj(h_i[a]) * h_j[a]``, formed
-   exactly. Each component of ``S`` is at most 2^37 in magnitude, and the diagonal is real and
-   non-negative.
+   For ``0 <= i <= j < L``, an uplink command (``dir`` 0) forms
+   ``S[i][j] = sum over a = 0..63 of conj(h_i[a]) * h_j[a]`` and a downlink command (``dir`` 1)
+   forms ``S[i][j] = sum over a = 0..63 of h_i[a] * conj(h_j[a])``, both exactly. The two differ
+   only in the sign of the imaginary part. Each component of ``S`` is at most 2^37 in magnitude,
+   and the diagonal is real and non-negative.
 
 Regularization
-   ``r = mant * 2^exp`` from ``reg_val`` (``ufloat16_t``), an integer below 2^42. It is added to
-   each diagonal entry ``S[k][k]`` with ``k < L``. The sums are held in 48-bit signed registers,
-   which never overflow.
+   ``r = mant * 2^exp`` from ``reg_val`` (``ufloat16_t``), an integer below 2^42. For the uplink
+   it is the noise variance, and for the downlink it is ``alpha`` (``dl_reg`` of the allocation).
+   It is added to each diagonal entry ``S[k][k]`` with ``k < L``. The sums are held in 48-bit
+   signed registers, which never overflow.
 
 Block exponent
    ``D`` is the largest regularized diagonal entry ``S[k][k] + r`` over ``k < L``, and 0 when ``L``
@@ -169,16 +176,9 @@ accepts no command while ``rst_n`` is asserted or in the first cycle after it is
 ``hb_req_valid``, ``rsp_valid`` and ``a_valid`` are low during reset. H read data that arrive after
 a reset for a request made before it are not allowed (olm_hbuf is reset with the unit).
 
-Downlink
---------
-
-The downlink Gram matrix ``H H^H + alpha I`` is not built in this release. The ``dir`` field of the
-command is carried for it, and an assertion checks that every command is an uplink command. A
-downlink command would be computed as an uplink one.
-
 Assertions
 ----------
 
-The module checks that ``cmd``, ``rsp`` and ``a`` are held while valid and not ready, that every
-command is an uplink command, that H read data arrive only for an outstanding request, and that
+The module checks that ``cmd``, ``rsp`` and ``a`` are held while valid and not ready, that the
+layer count is at most 16, that H read data arrive only for an outstanding request, and that
 the result buffers never overflow.

@@ -4,9 +4,13 @@ Weight formation
 olm_wform turns the inverse from olm_inv and the group's channel into the 17 weight rows that
 olm_wstore publishes. For the uplink it forms ``W = A^-1 H^H`` (16 x 64), gives each layer row its
 own exponent and packs it into 16-bit weights, and computes per layer the MMSE unbiasing gain, the
-post-detection noise variance and the scale and shift that olm_ulapply applies. It has 128
-complex multipliers, arranged as 64 antennas by two layers of H. A weight row takes eight cycles
-and a group 128 cycles, whatever the data and the layer count.
+post-detection noise variance and the scale and shift that olm_ulapply applies. For the downlink
+it forms the precoder ``P = S^H A^-1`` (64 x L) and stores it transposed, one row per layer over
+the 64 antennas, with one exponent for the group. It then finds the largest antenna power and
+computes the one real scale that brings that antenna to the programmed power limit. It has 128
+complex multipliers, arranged as 64 antennas by two layers of H, which both directions share. A
+weight row takes eight cycles and a group 128 cycles, whatever the direction, the data and the
+layer count.
 
 A group moves through four stages:
 
@@ -18,10 +22,13 @@ A group moves through four stages:
 #. Compute. In cycle ``p`` (0 to 7) of row ``k`` the multipliers form
    ``A^-1[k][c] * conj(H[a][c])`` for ``c = 2p`` and ``c = 2p + 1`` and all 64 antennas, and 64
    48-bit accumulators sum them.
-#. Packing. Each finished row is held in a row register for eight cycles. Its exponent is chosen
-   from the OR of all component magnitudes, and 16 weights per cycle are rounded into a row that
-   is written to the result buffer. A serial pipeline computes the row's gain, noise variance,
-   scale and shift with one olm_recip.
+#. Packing. Each finished row is held in a row register for eight cycles. An uplink row's
+   exponent is chosen from the OR of all component magnitudes. A downlink row's exponent is known
+   before the group starts, because it follows from the diagonal of ``A^-1``. 16 weights per cycle
+   are rounded into a row that is written to the result buffer. For the uplink a serial pipeline
+   computes the row's gain, noise variance, scale and shift with one olm_recip. For the downlink
+   the squares of the rounded weights are summed per antenna, and after the last row the largest
+   sum goes through one olm_rsqrt to give the group's power scale.
 #. Result. Two result buffers hold formed groups until COMMIT or DISCARD. The weight rows are in
    one 1R1W RAM of 32 x 2,048 bits, and the sideband entries and the FORM command in flops. A
    COMMIT streams one buffer to olm_wstore. A row that ``cm_row_ready`` holds back is read again
@@ -51,7 +58,7 @@ Ports
    * - ``ctrl``
      - in
      - ``ctrl_t``
-     - run-time control (not used by the uplink)
+     - run-time control, of which only ``dl_power`` is used
    * - ``cmd_valid``, ``cmd_ready``, ``cmd``
      - in, out, in
      - ``wform_cmd_t``
@@ -84,6 +91,18 @@ Ports
      - in, in
      - 1, ``commit_status_e``
      - end of a commit, published or timed out
+   * - ``dl_cm_hdr_valid``, ``dl_cm_hdr_ready``, ``dl_cm_hdr``
+     - out, in, out
+     - ``commit_hdr_t``
+     - downlink commit header
+   * - ``dl_cm_row_valid``, ``dl_cm_row_ready``, ``dl_cm_row``
+     - out, in, out
+     - ``commit_row_t``
+     - the 17 rows of a downlink commit
+   * - ``dl_cm_done_valid``, ``dl_cm_done_status``
+     - in, in
+     - 1, ``commit_status_e``
+     - end of a downlink commit
 
 The command and response types are the type parameters ``cmd_t`` and ``rsp_t`` (defaults
 ``wform_cmd_t`` and ``wform_rsp_t``).
@@ -100,14 +119,16 @@ Commands and responses
      - response time
    * - ``WF_FORM``
      - form the weights of the group from the next ``A^-1`` and the H slot ``hslot``, using
-       ``layers``, ``reg_val``, ``bexp``, ``group``, ``pivot_flag`` and ``pivot_mask``; keep the
-       header fields ``group``, ``ver``, ``prev_ver``, ``slot`` and ``symbol`` with the result
+       ``dir``, ``layers``, ``reg_val``, ``bexp``, ``group``, ``pivot_flag`` and ``pivot_mask``;
+       keep the header fields ``group``, ``ver``, ``prev_ver``, ``slot`` and ``symbol`` with the
+       result
      - ``WF_OK``
      - when the 17 rows are in a result buffer
    * - ``WF_COMMIT``
-     - write the oldest result buffer to olm_wstore and free it
-     - ``WF_PUBLISHED`` or ``WF_TIMEOUT`` (``cm_done_status`` ``CM_PUBLISHED`` or ``CM_TIMEOUT``)
-     - after ``cm_done_valid``
+     - write the oldest result buffer to olm_wstore and free it, through ``cm_*`` for an uplink
+       group and through ``dl_cm_*`` for a downlink group
+     - ``WF_PUBLISHED`` or ``WF_TIMEOUT`` (done status ``CM_PUBLISHED`` or ``CM_TIMEOUT``)
+     - after the done pulse of the port used
    * - ``WF_DISCARD``
      - free the oldest result buffer without writing it
      - ``WF_DROPPED``
@@ -137,7 +158,14 @@ queue has one entry per result buffer, so it never refuses a response.
 A COMMIT offers the header first. After the header handshake the 17 rows of the oldest result
 buffer are offered in order (``row`` 0 to 16, ``last`` on row 16), one per cycle while
 ``cm_row_ready`` is high. The unit then waits for ``cm_done_valid``, frees the buffer and queues
-the response. A DISCARD frees the oldest result buffer and queues its response in the next cycle.
+the response. A downlink group is committed in the same way through ``dl_cm_hdr_*``,
+``dl_cm_row_*`` and ``dl_cm_done_*``, and the uplink port stays idle. Only one commit is in
+progress at a time, and a done pulse on the port that is not in use is not allowed. A DISCARD
+frees the oldest result buffer and queues its response in the next cycle.
+
+The schedule of a group does not depend on its direction. A downlink row is packed at the same
+cycle as an uplink row, and the FORM response of every group is queued at the same fixed distance
+from its start.
 
 .. list-table::
    :header-rows: 1
@@ -153,8 +181,8 @@ the response. A DISCARD frees the oldest result buffer and queues its response i
    * - COMMIT, header handshake to the last row with ``cm_row_ready`` high
      - 17 cycles
 
-Arithmetic
-----------
+Uplink arithmetic
+-----------------
 
 Every rule below fixes output bits. All sums are exact integers, so the results do not depend on
 the schedule.
@@ -225,10 +253,93 @@ pfloat16 encoding
 Layers at or above ``L`` get zero weights and a zero sideband entry (scale, shift, gain and noise
 variance 0).
 
+Downlink arithmetic
+-------------------
+
+A downlink FORM (``dir`` 1) takes the same inputs. ``h_c[a]`` is now row ``c`` of the L x 64
+downlink channel ``S``, ``r`` is ``alpha`` and ``A = S S^H + alpha I``, so the true elements of
+``A^-1`` are again ``m_k[c] * 2^(rexp_k - 46 - bexp)``. The precoder is ``P = S^H A^-1``. Because
+``A^-1`` is Hermitian, ``P[a][k] = sum over c of conj(A^-1[k][c]) * conj(h_c[a])``, which is the
+uplink weight sum of row ``k`` with the conjugated row of ``A^-1``. Row ``k`` of the result holds
+``P[a][k]`` for the 64 antennas. Rows ``k >= L`` are zero, and the sideband row has one scale and
+shift for the group instead of the per-layer entries.
+
+Conjugated row
+   ``m'_k[c]`` has the real part of ``m_k[c]`` and the negated imaginary part. An imaginary part
+   of -2^23 becomes 2^23 - 1, because its negation does not fit 24 bits.
+
+Precoder sums
+   For ``k < L`` and every antenna ``a``,
+   ``p_k[a] = sum over c = 0..15 of m'_k[c] * conj(h_c[a])``, formed exactly with ``h_c`` taken as
+   zero for ``c >= L``. Each component is at most 2^43 in magnitude, and
+   ``P[a][k] = p_k[a] * 2^(rexp_k - 46 - bexp)``.
+
+Group exponent
+   The exponent is chosen from ``A^-1`` before any sum is formed, so that a single rounding gives
+   the stored weights. It rests on the bound ``|P[a][k]|^2 <= [A^-1]_kk``, which holds because
+   ``P^H P = A^-1 - alpha A^-2``. With ``c_k`` the bit length of ``max(Re m_k[k], 1)``, let
+   ``B`` be the largest ``c_k + rexp_k`` over ``k < L`` and ``T = floor((B - 45 - bexp) / 2)``
+   (the arithmetic shift ``(B - 45 - bexp) >>> 1``). Every component of ``P`` is then below
+   ``2^T`` in magnitude. The group exponent is ``E = T - 15``, and row ``k`` is shifted by
+   ``s_k = T + 31 + bexp - rexp_k``.
+
+Weights
+   Each component ``x`` of ``p_k[a]`` becomes ``q = sat16((x + 2^(s_k-1)) >> s_k)`` when
+   ``s_k > 0`` and ``q = sat16(x * 2^-s_k)`` when ``s_k <= 0``, with an arithmetic shift (round
+   half up). ``sat16`` clamps to -32768 to 32767. Then ``P[a][k]`` is ``q_k[a] * 2^E`` for every
+   ``k``, in units of the inverse H LSB. Row ``k`` holds ``q_k[a]`` for ``a`` = 0 to 63 in the
+   layout of the uplink rows. Because the bound leaves a margin, the largest weight usually lies
+   two to five bits below 2^15. Saturation acts only where the inverse from olm_inv breaks the
+   bound, as it can after a clamped pivot.
+
+Antenna power
+   ``pow[a]`` is the sum over ``k < L`` of ``(Re q_k[a])^2 + (Im q_k[a])^2``, exact and below
+   2^36, and ``Pmax`` is the largest ``pow[a]`` over the 64 antennas. It is the largest antenna
+   row power ``max_a sum_k |P[a][k]|^2`` in units of ``2^(2E)``.
+
+Power limit
+   ``DL_POWER`` (``ctrl.dl_power``, ``D = mant_D * 2^exp_D``) is the mean power of the strongest
+   antenna at ``m_dl_ant`` in output LSB squared, when every layer ``k < L`` carries independent
+   symbols of unit power. A unit-power layer symbol is 2^10 at ``s_dl_layer`` (power 2^20), as a
+   unit-power symbol is at the uplink output, so ``DL_POWER = 2^20`` puts the strongest antenna at
+   the power of a unit symbol. Since the mean power of ``acc_a`` is ``pow[a] * 2^20``, the wanted
+   factor is ``F = (D / Pmax)^(1/2) * 2^-10``.
+
+Power scale
+   When ``Pmax`` or ``mant_D`` is 0, ``scale`` and ``shift`` are 0. Otherwise they are:
+
+   .. code-block:: text
+
+      Q      = Pmax * mant_D * 2^(exp_D mod 2)           below 2^48
+      v      = max(0, ceil((bitlen(Q) - 24) / 2))
+      x      = floor(Q / 4^v)                           1 to 2^24 - 1
+      (g, u) = olm_rsqrt(x)                             x^(-1/2) ~ g * 2^(u - 35)
+      y      = mant_D * g                               2^23 to 2^35 - 1
+      n      = bitlen(y)
+      scale  = (y + 2^(n - 16)) >> (n - 15)             2^14 to 2^15
+      shift  = 60 + v - u - n - ceil(exp_D / 2)         limited to 0 to 63
+
+   ``bitlen`` is the bit length, and ``(g, u)`` are the mantissa and shift that olm_rsqrt returns
+   for ``x``, as defined in the inversion document, section Reciprocal and reciprocal square
+   root. Then ``scale * 2^-shift`` approximates ``F``, and the precoded antenna
+   ``x_a = sat16((acc_a * scale + 2^(shift - 1)) >> shift)`` with ``acc_a = sum over k of
+   q_k[a] * s_k`` has the power ``D`` at the strongest antenna. The limits on ``shift`` act only
+   when ``Pmax * D`` is below 2^4 or far above the normal range.
+
+``DL_POWER`` is read when the group's scale is formed and must not change while jobs run.
+
+Special cases
+   A group with ``L = 0`` has 16 zero weight rows, ``Pmax = 0`` and therefore a zero scale and
+   shift. A rank-deficient ``S`` with ``alpha > 0`` gives a regular ``A`` and is formed like any
+   other group. With ``alpha = 0`` olm_inv clamps the small pivots and sets the pivot flags. The
+   unit forms the group from the inverse it receives, the weights may then saturate, and the
+   sideband carries ``pivot_flag`` and ``pivot_mask`` so that olm_dlapply flags the outputs of
+   the group. The unit itself never acts on the pivot flags.
+
 Sideband row
 ------------
 
-Row 16 of a group is ``ul_side_row_t``. Bits not listed are zero.
+Row 16 of an uplink group is ``ul_side_row_t``. Bits not listed are zero.
 
 .. list-table::
    :header-rows: 1
@@ -261,29 +372,48 @@ Row 16 of a group is ``ul_side_row_t``. Bits not listed are zero.
      - ``grp.pivot_flag``
      - ``pivot_flag`` of the FORM command
 
+Row 16 of a downlink group is ``dl_side_row_t``. Bits not listed are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - value
+   * - ``15 : 0``
+     - ``grp.scale``
+     - ``scale``
+   * - ``21 : 16``
+     - ``grp.shift``
+     - ``shift``
+   * - ``37 : 22``
+     - ``grp.pivot_mask``
+     - ``pivot_mask`` of the FORM command
+   * - ``44 : 38``
+     - ``grp.group``
+     - ``group`` of the FORM command
+   * - ``49 : 45``
+     - ``grp.layers``
+     - ``L``
+   * - ``50``
+     - ``grp.pivot_flag``
+     - ``pivot_flag`` of the FORM command
+
 The commit header is ``dir``, ``group``, ``ver``, ``prev_ver``, ``slot`` and ``symbol`` of the FORM
-command.
+command, for both directions.
 
 Reset
 -----
 
 ``rst_n`` clears every queue, stage and result buffer, and groups in flight are lost. The unit
 accepts no command and no ``A^-1`` row while ``rst_n`` is asserted or in the first cycle after it
-is released. ``hb_req_valid``, ``rsp_valid``, ``cm_hdr_valid`` and ``cm_row_valid`` are low during
-reset. A commit cut by a reset leaves olm_wstore with a header and part of the rows, which is why
-olm_wstore is reset with the unit.
-
-Downlink
---------
-
-The downlink precoder ``P = H^H A^-1`` with its per-antenna power scale is not built in this
-release. An assertion checks that every FORM command is an uplink command, and ``ctrl`` is
-unused.
+is released. ``hb_req_valid``, ``rsp_valid`` and the header and row valids of both commit ports
+are low during reset. A commit cut by a reset leaves olm_wstore with a header and part of the
+rows, which is why olm_wstore is reset with the unit.
 
 Assertions
 ----------
 
-The module checks that its outputs are held while valid and not ready, that every FORM is an
-uplink command, that a COMMIT or DISCARD arrives only with a formed group and names the oldest
+The module checks that its outputs are held while valid and not ready, that a COMMIT or DISCARD arrives only with a formed group and names the oldest
 one, that ``A^-1`` rows arrive in row order with the ``rob`` of their FORM command, that
-``cm_done_valid`` comes only during a commit, and that no queue or buffer overflows.
+``cm_done_valid`` and ``dl_cm_done_valid`` come only during a commit through their own port, and that no queue or buffer overflows.
