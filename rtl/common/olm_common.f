@@ -6,5 +6,6 @@ olm_fifo.sv
 olm_skid.sv
 olm_cmul3.sv
 olm_seed_pkg.sv
+olm_normalize_seed.sv
 olm_recip.sv
 olm_rsqrt.sv

@@ -1,6 +1,4 @@
-module olm_recip
-  import olm_seed_pkg::*;
-#(
+module olm_recip #(
     parameter type tag_t = logic,
     // the operand has its top bit set, so the normalizing stage is left out
     parameter bit NORMALIZED = 1'b0,
@@ -23,22 +21,13 @@ module olm_recip
   localparam logic [39:0] TWO_E1 = 40'd1 << 39;
   localparam logic [50:0] TWO_E2 = 51'd1 << 50;
   localparam logic [25:0] MANT_MAX = 26'hff_ffff;
-
-  function automatic logic [4:0] lead_zeros(input logic [23:0] x);
-    logic [4:0] count;
-    count = 5'd24;
-    for (int b = 0; b < 24; b++) begin
-      if (x[b]) begin
-        count = 5'(23 - b);
-      end
-    end
-    return count;
-  endfunction
+  localparam int unsigned SEED_LAT = NORMALIZED ? 1 : 2;
+  localparam int unsigned SHIFT_LAT = LATENCY - SEED_LAT;
 
   logic [LATENCY-1:0] valid;
-  tag_t               tag   [LATENCY];
-  logic [        4:0] shift [LATENCY];
-  logic [       23:0] f1;
+  tag_t               tag        [  LATENCY];
+  logic [        4:0] shift      [SHIFT_LAT];
+  logic [        4:0] seed_shift;
   logic [       23:0] f2;
   logic [       23:0] f3;
   logic [       23:0] f4;
@@ -68,32 +57,33 @@ module olm_recip
   end
 
   always_ff @(posedge clk) begin
-    tag[0]   <= in_tag;
-    shift[0] <= NORMALIZED ? '0 : lead_zeros(in_x);
+    tag[0] <= in_tag;
     for (int s = 1; s < LATENCY; s++) begin
-      tag[s]   <= tag[s-1];
+      tag[s] <= tag[s-1];
+    end
+    shift[0] <= seed_shift;
+    for (int s = 1; s < SHIFT_LAT; s++) begin
       shift[s] <= shift[s-1];
     end
   end
 
-  // normalize
-  if (NORMALIZED) begin : g_normalized
-    assign f1 = in_x;
-  end else begin : g_normalize
-    always_ff @(posedge clk) begin
-      f1 <= in_x << lead_zeros(in_x);
-    end
-  end
+  // normalize and seed
+  olm_normalize_seed #(
+      .SQUARE_ROOT(1'b0),
+      .NORMALIZED (NORMALIZED)
+  ) u_seed (
+      .clk      (clk),
+      .in_x     (in_x),
+      .out_f    (f2),
+      .out_shift(seed_shift),
+      .out_seed (seed2)
+  );
 
   assign e1 = TWO_E1 - 40'(p3);
   assign e2 = TWO_E2 - p6;
   assign r2 = 26'(p8 >> 29);
 
   always_ff @(posedge clk) begin
-    // seed
-    f2    <= f1;
-    seed2 <= recip_seed(f1[22:16]);
-
     // first step
     f3    <= f2;
     seed3 <= seed2;
@@ -116,7 +106,7 @@ module olm_recip
   end
 
   assign out_valid = valid[LATENCY-1];
-  assign out_shift = shift[LATENCY-1];
+  assign out_shift = shift[SHIFT_LAT-1];
   assign out_tag   = tag[LATENCY-1];
 
 `ifndef SYNTHESIS

@@ -43,6 +43,7 @@ module olm_gram
   half_state_e                  half_state    [NUM_HALF];
   logic        [     JOB_W-1:0] half_rob      [NUM_HALF];
   logic        [  LAYERS_W-1:0] half_layers   [NUM_HALF];
+  logic                         half_dir      [NUM_HALF];
   ufloat16_t                    half_reg      [NUM_HALF];
   logic                         load_ptr;
   logic                         compute_ptr;
@@ -110,6 +111,7 @@ module olm_gram
         half_state[h]  <= HALF_FREE;
         half_rob[h]    <= '0;
         half_layers[h] <= '0;
+        half_dir[h]    <= 1'b0;
         half_reg[h]    <= '0;
       end
     end else begin
@@ -117,6 +119,7 @@ module olm_gram
         half_state[load_ptr]  <= HALF_LOADING;
         half_rob[load_ptr]    <= cmd.rob;
         half_layers[load_ptr] <= cmd.layers;
+        half_dir[load_ptr]    <= cmd.dir;
         half_reg[load_ptr]    <= cmd.reg_val;
       end
       if (load_done) begin
@@ -149,6 +152,7 @@ module olm_gram
       run_col         <= '0;
       run_tag.rob     <= half_rob[compute_ptr];
       run_tag.layers  <= half_layers[compute_ptr];
+      run_tag.dir     <= half_dir[compute_ptr];
       run_tag.reg_val <= half_reg[compute_ptr];
       run_tag.rbuf    <= alloc_rbuf;
     end else if (run) begin
@@ -239,19 +243,19 @@ module olm_gram
   logic                    sum_valid;
   entry_tag_t              sum_tag;
   logic signed [SUM_W-1:0] sum_re;
-  logic signed [SUM_W-1:0] sum_im;
+  logic signed [SUM_W-1:0] sum_im_negated;
 
   olm_gram_array u_array (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (op_valid),
-      .in_tag   (op_tag),
-      .row_vec  (op_row_vec),
-      .col_vec  (op_col_vec),
-      .out_valid(sum_valid),
-      .out_tag  (sum_tag),
-      .out_re   (sum_re),
-      .out_im   (sum_im)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (op_valid),
+      .in_tag        (op_tag),
+      .row_vec       (op_row_vec),
+      .col_vec       (op_col_vec),
+      .out_valid     (sum_valid),
+      .out_tag       (sum_tag),
+      .out_re        (sum_re),
+      .out_im_negated(sum_im_negated)
   );
 
   // block exponent and normalization
@@ -270,25 +274,25 @@ module olm_gram
   logic [  EXP_W-1:0] done_bexp;
 
   olm_gram_norm u_norm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (sum_valid),
-      .in_tag   (sum_tag),
-      .in_re    (sum_re),
-      .in_im    (sum_im),
-      .wr_valid (wr_valid),
-      .wr_rbuf  (wr_rbuf),
-      .wr_row   (wr_row),
-      .wr_col   (wr_col),
-      .wr_data  (wr_data),
-      .dg_valid (dg_valid),
-      .dg_rbuf  (dg_rbuf),
-      .dg_index (dg_index),
-      .dg_mant  (dg_mant),
-      .done     (done),
-      .done_rbuf(done_rbuf),
-      .done_rob (done_rob),
-      .done_bexp(done_bexp)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (sum_valid),
+      .in_tag       (sum_tag),
+      .in_re        (sum_re),
+      .in_im_negated(sum_im_negated),
+      .wr_valid     (wr_valid),
+      .wr_rbuf      (wr_rbuf),
+      .wr_row       (wr_row),
+      .wr_col       (wr_col),
+      .wr_data      (wr_data),
+      .dg_valid     (dg_valid),
+      .dg_rbuf      (dg_rbuf),
+      .dg_index     (dg_index),
+      .dg_mant      (dg_mant),
+      .done         (done),
+      .done_rbuf    (done_rbuf),
+      .done_rob     (done_rob),
+      .done_bexp    (done_bexp)
   );
 
   // result buffers, response and rows
@@ -328,8 +332,6 @@ module olm_gram
     cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd
   ));
-  a_uplink_only :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd.dir == DIR_UL);
   a_layers_range :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> 32'(cmd.layers) <= NUM_LAYER);
   a_load_target :

@@ -3,7 +3,7 @@ module olm_gram_array
   import olm_gram_pkg::*;
 #(
     parameter type tag_t = entry_tag_t,
-    localparam int unsigned LAT = 7
+    localparam int unsigned LAT = 8
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -14,7 +14,7 @@ module olm_gram_array
     output logic                     out_valid,
     output tag_t                     out_tag,
     output logic signed [ SUM_W-1:0] out_re,
-    output logic signed [ SUM_W-1:0] out_im
+    output logic signed [ SUM_W-1:0] out_im_negated
 );
 
   localparam int unsigned GROUP = 4;
@@ -22,6 +22,7 @@ module olm_gram_array
   localparam int unsigned N2 = N1 / GROUP;
   localparam int unsigned W1 = PROD_W + 2;
   localparam int unsigned W2 = PROD_W + 4;
+  localparam int unsigned W3 = PROD_W + 5;
 
   logic signed [PROD_W-1:0] prod_re    [NUM_ANT];
   logic signed [PROD_W-1:0] prod_im    [NUM_ANT];
@@ -29,12 +30,14 @@ module olm_gram_array
   logic signed [    W1-1:0] sum1_im    [     N1];
   logic signed [    W2-1:0] sum2_re    [     N2];
   logic signed [    W2-1:0] sum2_im    [     N2];
+  logic signed [    W3-1:0] sum3_re    [      2];
+  logic signed [    W3-1:0] sum3_im    [      2];
   logic        [   LAT-1:0] valid_pipe;
   tag_t                     tag_pipe   [    LAT];
 
   // conj(a) * b is formed as -j * (swap(a) * b), so no sample is negated (-32768 has no
-  // negative). The real part is then the imaginary sum, and the imaginary part the negated
-  // real sum.
+  // negative). The real part is then the imaginary sum, and the real sum is the imaginary part
+  // negated. The negation is left to the normalizer, which also serves the downlink.
   for (genvar a = 0; a < NUM_ANT; a++) begin : g_ant
     olm_cmul3 #(
         .AW(SAMPLE_W),
@@ -51,7 +54,7 @@ module olm_gram_array
     );
   end
 
-  // adder tree, two levels per stage
+  // adder tree: two levels per stage, then one
   always_ff @(posedge clk) begin
     for (int g = 0; g < N1; g++) begin
       sum1_re[g] <= W1'(prod_re[GROUP*g]) + W1'(prod_re[GROUP*g+1])
@@ -65,10 +68,12 @@ module olm_gram_array
       sum2_im[g] <= W2'(sum1_im[GROUP*g]) + W2'(sum1_im[GROUP*g+1])
                   + W2'(sum1_im[GROUP*g+2]) + W2'(sum1_im[GROUP*g+3]);
     end
-    out_re <= SUM_W'(sum2_im[0]) + SUM_W'(sum2_im[1]) + SUM_W'(sum2_im[2]) + SUM_W'(sum2_im[3]);
-    // -(a + b + c + d) as ~a + ~b + ~c + ~d + 4, one carry-save sum
-    out_im <= SUM_W'(~sum2_re[0]) + SUM_W'(~sum2_re[1]) + SUM_W'(~sum2_re[2])
-            + SUM_W'(~sum2_re[3]) + SUM_W'(4);
+    for (int g = 0; g < 2; g++) begin
+      sum3_re[g] <= W3'(sum2_re[2*g]) + W3'(sum2_re[2*g+1]);
+      sum3_im[g] <= W3'(sum2_im[2*g]) + W3'(sum2_im[2*g+1]);
+    end
+    out_re         <= SUM_W'(sum3_im[0]) + SUM_W'(sum3_im[1]);
+    out_im_negated <= SUM_W'(sum3_re[0]) + SUM_W'(sum3_re[1]);
   end
 
   // tags follow the data

@@ -7,7 +7,7 @@ module olm_gram_norm
     input logic                    in_valid,
     input entry_tag_t              in_tag,
     input logic signed [SUM_W-1:0] in_re,
-    input logic signed [SUM_W-1:0] in_im,
+    input logic signed [SUM_W-1:0] in_im_negated,
 
     // off-diagonal entries, written at (row, col) and conjugated at (col, row)
     output logic               wr_valid,
@@ -29,7 +29,9 @@ module olm_gram_norm
 );
 
   localparam int unsigned BITLEN_W = $clog2(ACC_W + 1);
-  localparam logic signed [ACC_W-1:0] MANT_MAX = ACC_W'((1 << (MANT_W - 1)) - 1);
+  localparam int unsigned PRE_W = MANT_W + 2;
+  localparam logic signed [ACC_W-1:0] PRE_MAX = ACC_W'((1 << (PRE_W - 1)) - 1);
+  localparam logic signed [PRE_W-1:0] MANT_MAX = PRE_W'((1 << (MANT_W - 1)) - 1);
 
   function automatic logic [BITLEN_W-1:0] bit_length(input logic [ACC_W-1:0] value);
     bit_length = '0;
@@ -40,20 +42,30 @@ module olm_gram_norm
     end
   endfunction
 
-  // first step of the rounding shift: x >>> (e - 1) for e > 0, x <<< -e otherwise
-  function automatic logic signed [ACC_W-1:0] pre_shift(input logic signed [ACC_W-1:0] value,
+  // First step of the rounding shift: x >>> (e - 1) for e > 0, x <<< -e otherwise. The result
+  // is clamped to 26 bits, which leaves every 24-bit outcome unchanged and keeps the rounding
+  // add of the second step short.
+  function automatic logic signed [PRE_W-1:0] pre_shift(input logic signed [ACC_W-1:0] value,
                                                         input logic signed [EXP_W-1:0] bexp);
+    logic signed [ACC_W-1:0] shifted;
     if (bexp > 0) begin
-      pre_shift = value >>> (bexp - 1);
+      shifted = value >>> (bexp - 1);
     end else begin
-      pre_shift = value <<< (-bexp);
+      shifted = value <<< (-bexp);
+    end
+    if (shifted > PRE_MAX) begin
+      pre_shift = PRE_MAX[PRE_W-1:0];
+    end else if (shifted < -PRE_MAX - 1) begin
+      pre_shift = {1'b1, {(PRE_W - 1) {1'b0}}};
+    end else begin
+      pre_shift = shifted[PRE_W-1:0];
     end
   endfunction
 
   // second step: (y + 1) >>> 1 for e > 0, then the symmetric 24-bit clamp
-  function automatic logic [MANT_W-1:0] post_shift(input logic signed [ACC_W-1:0] value,
+  function automatic logic [MANT_W-1:0] post_shift(input logic signed [PRE_W-1:0] value,
                                                    input logic signed [EXP_W-1:0] bexp);
-    logic signed [ACC_W-1:0] rounded;
+    logic signed [PRE_W-1:0] rounded;
     rounded = (bexp > 0) ? ((value + 1) >>> 1) : value;
     if (rounded > MANT_MAX) begin
       rounded = MANT_MAX;
@@ -154,8 +166,8 @@ module olm_gram_norm
   logic signed [ACC_W-1:0] delay_im    [2];
   logic                    shift_valid;
   back_tag_t               shift_tag;
-  logic signed [ACC_W-1:0] shift_re;
-  logic signed [ACC_W-1:0] shift_im;
+  logic signed [PRE_W-1:0] shift_re;
+  logic signed [PRE_W-1:0] shift_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,7 +191,8 @@ module olm_gram_norm
         col: in_tag.col
     };
     delay_re[0] <= ACC_W'(in_re);
-    delay_im[0] <= ACC_W'(in_im);
+    // the downlink entry h_i conj(h_j) is the conjugate of the uplink one
+    delay_im[0] <= in_tag.dir ? ACC_W'(in_im_negated) : -ACC_W'(in_im_negated);
     delay_tag[1] <= delay_tag[0];
     delay_re[1] <= delay_re[0];
     delay_im[1] <= delay_im[0];
@@ -217,7 +230,7 @@ module olm_gram_norm
   logic        [LAYER_W-1:0] dn_index;
   logic                      dn_shift_valid;
   logic        [LAYER_W-1:0] dn_shift_index;
-  logic signed [  ACC_W-1:0] dn_shift_value;
+  logic signed [  PRE_W-1:0] dn_shift_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

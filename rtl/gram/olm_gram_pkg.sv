@@ -12,6 +12,7 @@ package olm_gram_pkg;
 
   typedef struct packed {
     logic [JOB_W-1:0]    rob;
+    logic                dir;
     logic                rbuf;
     logic [LAYERS_W-1:0] layers;
     ufloat16_t           reg_val;

@@ -8,7 +8,7 @@ module olm_wform
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
-    // the downlink power limit is the only field used, and the downlink is not built
+    // the downlink power limit is the only field used
     // verilator lint_off UNUSEDSIGNAL
     input  ctrl_t                           ctrl,
     // verilator lint_on UNUSEDSIGNAL
@@ -33,10 +33,22 @@ module olm_wform
     input  logic                            cm_row_ready,
     output commit_row_t                     cm_row,
     input  logic                            cm_done_valid,
-    input  commit_status_e                  cm_done_status
+    input  commit_status_e                  cm_done_status,
+    output logic                            dl_cm_hdr_valid,
+    input  logic                            dl_cm_hdr_ready,
+    output commit_hdr_t                     dl_cm_hdr,
+    output logic                            dl_cm_row_valid,
+    input  logic                            dl_cm_row_ready,
+    output commit_row_t                     dl_cm_row,
+    input  logic                            dl_cm_done_valid,
+    input  commit_status_e                  dl_cm_done_status
 );
 
   localparam int unsigned NUM_HALF = 2;
+  localparam int unsigned DIAG_BITS_W = $clog2(MANT_W);
+  localparam int unsigned LANES = 4;
+  localparam logic signed [BOUND_W-1:0] BOUND_MIN = {1'b1, {(BOUND_W - 1) {1'b0}}};
+  localparam logic signed [MANT_W-1:0] MANT_MAX = {1'b0, {(MANT_W - 1) {1'b1}}};
   localparam int unsigned FORM_DEPTH = 4;
   localparam int unsigned END_DEPTH = 2;
   localparam int unsigned HROW_W = $clog2(H_ROWS_PER_JOB);
@@ -151,16 +163,35 @@ module olm_wform
   logic        [NUM_HALF-1:0] ainv_full;
   logic        [   JOB_W-1:0] ainv_rob  [NUM_HALF];
   logic signed [   EXP_W-1:0] ainv_rexp [NUM_HALF] [NUM_LAYER];
+  logic signed [ BOUND_W-1:0] ainv_bound[NUM_HALF] [NUM_LAYER];
   logic                       ainv_ptr;
   logic                       ainv_take;
 
   assign ainv_ready = alive && !ainv_full[ainv_ptr];
   assign ainv_take  = ainv_valid && ainv_ready;
 
+  // exponent bound of the row's diagonal, which sets the downlink group exponent
+  logic signed [     MANT_W-1:0] ainv_diag;
+  logic        [DIAG_BITS_W-1:0] diag_bits;
+
+  assign ainv_diag = ainv.data[MCPLX_W*ainv.row+:MANT_W];
+
+  always_comb begin
+    diag_bits = DIAG_BITS_W'(1);
+    if (ainv_diag > 0) begin
+      for (int b = 0; b < MANT_W - 1; b++) begin
+        if (ainv_diag[b]) begin
+          diag_bits = DIAG_BITS_W'(b + 1);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (ainv_take) begin
-      ainv_rexp[ainv_ptr][ainv.row] <= ainv.rexp;
-      ainv_rob[ainv_ptr]            <= ainv.rob;
+      ainv_rexp[ainv_ptr][ainv.row]  <= ainv.rexp;
+      ainv_bound[ainv_ptr][ainv.row] <= BOUND_W'(diag_bits) + BOUND_W'(ainv.rexp);
+      ainv_rob[ainv_ptr]             <= ainv.rob;
     end
   end
 
@@ -240,6 +271,7 @@ module olm_wform
       run_step        <= '0;
       run_layers      <= half_cmd[compute_ptr].layers;
       run_tag.rbuf    <= alloc_rbuf;
+      run_tag.dir     <= half_cmd[compute_ptr].dir;
       run_tag.reg_val <= half_cmd[compute_ptr].reg_val;
       run_tag.bexp    <= half_cmd[compute_ptr].bexp;
     end else if (run) begin
@@ -250,6 +282,60 @@ module olm_wform
       if (run_last) begin
         run <= 1'b0;
       end
+    end
+  end
+
+  // downlink shift base of the group: the largest bound over the active rows
+  logic                      base_valid[        2];
+  logic                      base_rbuf [        2];
+  logic signed [  EXP_W-1:0] base_bexp [        2];
+  logic signed [BOUND_W-1:0] base_bound[NUM_LAYER];
+  logic signed [BOUND_W-1:0] base_lane [    LANES];
+  logic signed [BOUND_W-1:0] base_max;
+  logic signed [ BASE_W-1:0] dl_base   [  NUM_BUF];
+
+  function automatic logic signed [BOUND_W-1:0] larger(input logic signed [BOUND_W-1:0] a,
+                                                       input logic signed [BOUND_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_valid[0] <= 1'b0;
+      base_valid[1] <= 1'b0;
+    end else begin
+      base_valid[0] <= start;
+      base_valid[1] <= base_valid[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_LAYER; k++) begin
+      base_bound[k] <= (LAYERS_W'(k) < half_cmd[compute_ptr].layers)
+                     ? ainv_bound[compute_abuf][k] : BOUND_MIN;
+    end
+    base_rbuf[0] <= alloc_rbuf;
+    base_bexp[0] <= half_cmd[compute_ptr].bexp;
+    for (int j = 0; j < LANES; j++) begin
+      base_lane[j] <= larger(
+          larger(
+              base_bound[LANES*j], base_bound[LANES*j+1]
+          ),
+          larger(
+              base_bound[LANES*j+2], base_bound[LANES*j+3])
+      );
+    end
+    base_rbuf[1] <= base_rbuf[0];
+    base_bexp[1] <= base_bexp[0];
+  end
+
+  assign base_max = larger(larger(base_lane[0], base_lane[1]), larger(base_lane[2], base_lane[3]));
+
+  // T = (B - 45 - bexp) >>> 1, and row k is shifted by T + 31 + bexp - rexp_k
+  always_ff @(posedge clk) begin
+    if (base_valid[1]) begin
+      dl_base[base_rbuf[1]] <= ((BASE_W'(base_max) - BASE_W'(45) - BASE_W'(base_bexp[1])) >>> 1)
+                             + BASE_W'(31) + BASE_W'(base_bexp[1]);
     end
   end
 
@@ -278,8 +364,15 @@ module olm_wform
     end
   end
 
-  // A^-1 rows
-  logic [MROW_W-1:0] aram_rdata;
+  // A^-1 rows, read one cycle ahead of the H rows so that the coefficients can be registered
+  logic               aram_re;
+  logic [  LAYER_W:0] aram_raddr;
+  logic [ MROW_W-1:0] aram_rdata;
+  logic [LAYER_W-1:0] next_row;
+
+  assign next_row   = (run_step == STEP_W'(STEPS_PER_ROW - 1)) ? run_row + 1'b1 : run_row;
+  assign aram_re    = start || (run && !run_last);
+  assign aram_raddr = start ? {compute_abuf, LAYER_W'(0)} : {run_abuf, next_row};
 
   olm_ram_1r1w #(
       .DEPTH(NUM_HALF * NUM_LAYER),
@@ -289,19 +382,19 @@ module olm_wform
       .we   (ainv_take),
       .waddr({ainv_ptr, ainv.row}),
       .wdata(ainv.data),
-      .re   (run),
-      .raddr({run_abuf, run_row}),
+      .re   (aram_re),
+      .raddr(aram_raddr),
       .rdata(aram_rdata)
   );
 
-  // operands, one cycle after the reads
+  // operands, one cycle after the reads. Columns at or above the layer count are stale.
   logic                    op_valid;
   mac_tag_t                op_tag;
-  logic     [  STEP_W-1:0] op_step;
-  logic     [LAYERS_W-1:0] op_layers;
-  logic     [ MCPLX_W-1:0] coef_even;
-  logic     [ MCPLX_W-1:0] coef_odd;
+  logic     [ MCPLX_W-1:0] coef_q   [2];
+  logic     [ MCPLX_W-1:0] coef     [2];
   logic     [LAYERS_W-1:0] col_even;
+
+  assign col_even = LAYERS_W'({run_step, 1'b0});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,27 +405,27 @@ module olm_wform
   end
 
   always_ff @(posedge clk) begin
-    op_tag.row        <= run_tag;
-    op_tag.row.row    <= run_row;
+    op_tag.row <= run_tag;
+    op_tag.row.row <= run_row;
     op_tag.row.active <= {1'b0, run_row} < run_layers;
-    op_tag.row.rexp   <= ainv_rexp[run_abuf][run_row];
-    op_tag.first      <= run_step == '0;
-    op_tag.last       <= run_step == STEP_W'(STEPS_PER_ROW - 1);
-    op_step           <= run_step;
-    op_layers         <= run_layers;
+    op_tag.row.rexp <= ainv_rexp[run_abuf][run_row];
+    op_tag.row.diag <= aram_rdata[MCPLX_W*run_row+:MANT_W];
+    op_tag.first <= run_step == '0;
+    op_tag.last <= run_step == STEP_W'(STEPS_PER_ROW - 1);
+    coef_q[0] <= (col_even < run_layers) ? aram_rdata[2*MCPLX_W*run_step+:MCPLX_W] : '0;
+    coef_q[1]         <= (col_even + 1'b1 < run_layers)
+                       ? aram_rdata[2*MCPLX_W*run_step+MCPLX_W+:MCPLX_W] : '0;
   end
 
-  // columns at or above the layer count are stale
-  assign col_even = LAYERS_W'({op_step, 1'b0});
-  assign coef_even = (col_even < op_layers) ? aram_rdata[2*MCPLX_W*op_step+:MCPLX_W] : '0;
-  assign coef_odd  = (col_even + 1'b1 < op_layers)
-                   ? aram_rdata[2*MCPLX_W*op_step+MCPLX_W+:MCPLX_W] : '0;
+  // The downlink uses the conjugated row of A^-1. -2^23 has no negative in 24 bits and becomes
+  // 2^23 - 1.
+  for (genvar l = 0; l < 2; l++) begin : g_coef
+    logic signed [MANT_W-1:0] coef_im;
 
-  mac_tag_t mac_tag;
-
-  always_comb begin
-    mac_tag          = op_tag;
-    mac_tag.row.diag = aram_rdata[MCPLX_W*op_tag.row.row+:MANT_W];
+    assign coef_im = coef_q[l][MCPLX_W-1:MANT_W];
+    assign coef[l] = !op_tag.row.dir ? coef_q[l]
+                   : (coef_im == {1'b1, {(MANT_W - 1) {1'b0}}}) ? {MANT_MAX, coef_q[l][MANT_W-1:0]}
+                   : {-coef_im, coef_q[l][MANT_W-1:0]};
   end
 
   // multipliers, row exponent and sideband
@@ -345,9 +438,9 @@ module olm_wform
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (op_valid),
-      .in_tag   (mac_tag),
-      .coef_even(coef_even),
-      .coef_odd (coef_odd),
+      .in_tag   (op_tag),
+      .coef_even(coef[0]),
+      .coef_odd (coef[1]),
       .h_even   ({hram_rdata[0][1], hram_rdata[0][0]}),
       .h_odd    ({hram_rdata[1][1], hram_rdata[1][0]}),
       .row_valid(row_valid),
@@ -363,6 +456,12 @@ module olm_wform
   logic                       pack_side_valid;
   row_tag_t                   pack_side_tag;
   logic signed [  TEXP_W-1:0] pack_side_texp;
+  logic                       q_valid;
+  logic                       q_first;
+  logic                       q_last;
+  logic        [  QUAD_W-1:0] q_quad;
+  logic signed [WEIGHT_W-1:0] q_re            [PER_QUAD];
+  logic signed [WEIGHT_W-1:0] q_im            [PER_QUAD];
 
   olm_wform_pack u_pack (
       .clk       (clk),
@@ -371,13 +470,20 @@ module olm_wform
       .row_tag   (row_tag),
       .row_re    (row_re),
       .row_im    (row_im),
+      .dl_base   (dl_base),
       .wr_valid  (wr_valid),
       .wr_rbuf   (wr_rbuf),
       .wr_row    (wr_row),
       .wr_data   (wr_data),
       .side_valid(pack_side_valid),
       .side_tag  (pack_side_tag),
-      .side_texp (pack_side_texp)
+      .side_texp (pack_side_texp),
+      .q_valid   (q_valid),
+      .q_first   (q_first),
+      .q_last    (q_last),
+      .q_quad    (q_quad),
+      .q_re      (q_re),
+      .q_im      (q_im)
   );
 
   logic                      side_valid;
@@ -397,39 +503,75 @@ module olm_wform
       .out_entry(side_entry)
   );
 
+  // downlink power scale, and the fixed end of every group
+  logic         form_done;
+  logic         form_done_rbuf;
+  logic         scale_valid;
+  power_scale_t scale;
+
+  olm_wform_power u_power (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dl_power      (ctrl.dl_power),
+      .q_valid       (q_valid),
+      .q_first       (q_first),
+      .q_last        (q_last),
+      .q_quad        (q_quad),
+      .q_re          (q_re),
+      .q_im          (q_im),
+      .row_end       (row_valid && row_tag.row == LAYER_W'(NUM_LAYER - 1)),
+      .row_end_rbuf  (row_tag.rbuf),
+      .form_done     (form_done),
+      .form_done_rbuf(form_done_rbuf),
+      .scale_valid   (scale_valid),
+      .scale         (scale)
+  );
+
   // result buffers, commit and responses
   olm_wform_result #(
       .cmd_t(cmd_t),
       .rsp_t(rsp_t)
   ) u_result (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .alloc_ready   (alloc_ready),
-      .alloc_rbuf    (alloc_rbuf),
-      .alloc         (start),
-      .alloc_cmd     (half_cmd[compute_ptr]),
-      .wr_valid      (wr_valid),
-      .wr_rbuf       (wr_rbuf),
-      .wr_row        (wr_row),
-      .wr_data       (wr_data),
-      .side_valid    (side_valid),
-      .side_rbuf     (side_rbuf),
-      .side_row      (side_row),
-      .side_entry    (side_entry),
-      .retire_valid  (end_valid),
-      .retire_ready  (end_ready),
-      .retire_cmd    (end_cmd),
-      .rsp_valid     (rsp_valid),
-      .rsp_ready     (rsp_ready),
-      .rsp           (rsp),
-      .cm_hdr_valid  (cm_hdr_valid),
-      .cm_hdr_ready  (cm_hdr_ready),
-      .cm_hdr        (cm_hdr),
-      .cm_row_valid  (cm_row_valid),
-      .cm_row_ready  (cm_row_ready),
-      .cm_row        (cm_row),
-      .cm_done_valid (cm_done_valid),
-      .cm_done_status(cm_done_status)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_ready      (alloc_ready),
+      .alloc_rbuf       (alloc_rbuf),
+      .alloc            (start),
+      .alloc_cmd        (half_cmd[compute_ptr]),
+      .wr_valid         (wr_valid),
+      .wr_rbuf          (wr_rbuf),
+      .wr_row           (wr_row),
+      .wr_data          (wr_data),
+      .side_valid       (side_valid),
+      .side_rbuf        (side_rbuf),
+      .side_row         (side_row),
+      .side_entry       (side_entry),
+      .form_done        (form_done),
+      .form_done_rbuf   (form_done_rbuf),
+      .scale_valid      (scale_valid),
+      .scale            (scale),
+      .retire_valid     (end_valid),
+      .retire_ready     (end_ready),
+      .retire_cmd       (end_cmd),
+      .rsp_valid        (rsp_valid),
+      .rsp_ready        (rsp_ready),
+      .rsp              (rsp),
+      .cm_hdr_valid     (cm_hdr_valid),
+      .cm_hdr_ready     (cm_hdr_ready),
+      .cm_hdr           (cm_hdr),
+      .cm_row_valid     (cm_row_valid),
+      .cm_row_ready     (cm_row_ready),
+      .cm_row           (cm_row),
+      .cm_done_valid    (cm_done_valid),
+      .cm_done_status   (cm_done_status),
+      .dl_cm_hdr_valid  (dl_cm_hdr_valid),
+      .dl_cm_hdr_ready  (dl_cm_hdr_ready),
+      .dl_cm_hdr        (dl_cm_hdr),
+      .dl_cm_row_valid  (dl_cm_row_valid),
+      .dl_cm_row_ready  (dl_cm_row_ready),
+      .dl_cm_row        (dl_cm_row),
+      .dl_cm_done_valid (dl_cm_done_valid),
+      .dl_cm_done_status(dl_cm_done_status)
   );
 
 `ifndef SYNTHESIS
@@ -455,9 +597,6 @@ module olm_wform
     form_in_valid |-> 32'(form_count) < FORM_DEPTH);
   a_end_room :
   assert property (@(posedge clk) disable iff (!rst_n) end_in_valid |-> 32'(end_count) < END_DEPTH);
-  a_uplink_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && cmd.op == WF_FORM |-> cmd.dir == DIR_UL);
   a_op_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid |-> cmd.op inside {WF_FORM, WF_COMMIT, WF_DISCARD});

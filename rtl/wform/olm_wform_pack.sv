@@ -11,6 +11,9 @@ module olm_wform_pack
     input logic signed [ACC_W-1:0] row_re   [NUM_ANT],
     input logic signed [ACC_W-1:0] row_im   [NUM_ANT],
 
+    // downlink row shift base of each result buffer
+    input logic signed [BASE_W-1:0] dl_base[NUM_BUF],
+
     output logic                wr_valid,
     output logic                wr_rbuf,
     output logic [ LAYER_W-1:0] wr_row,
@@ -18,15 +21,24 @@ module olm_wform_pack
 
     output logic                     side_valid,
     output row_tag_t                 side_tag,
-    output logic signed [TEXP_W-1:0] side_texp
+    output logic signed [TEXP_W-1:0] side_texp,
+
+    // rounded downlink weights, sixteen antennas per cycle
+    output logic                       q_valid,
+    output logic                       q_first,
+    output logic                       q_last,
+    output logic        [  QUAD_W-1:0] q_quad,
+    output logic signed [WEIGHT_W-1:0] q_re   [PER_QUAD],
+    output logic signed [WEIGHT_W-1:0] q_im   [PER_QUAD]
 );
 
-  localparam int unsigned QUADS = 4;
-  localparam int unsigned PER_QUAD = NUM_ANT / QUADS;
-  localparam int unsigned QUAD_W = $clog2(QUADS);
   localparam int unsigned BITLEN_W = $clog2(ACC_W + 1);
-  localparam logic signed [ACC_W-1:0] WEIGHT_MAX = ACC_W'((1 << (WEIGHT_W - 1)) - 1);
-  localparam logic signed [ACC_W-1:0] WEIGHT_MIN = -ACC_W'(1 << (WEIGHT_W - 1));
+  localparam int unsigned EXTEND_W = 16;
+  localparam int unsigned WIDE_W = ACC_W + EXTEND_W;
+  localparam int unsigned PRE_W = WEIGHT_W + 2;
+  localparam logic signed [WIDE_W-1:0] PRE_MAX = WIDE_W'((1 << (PRE_W - 1)) - 1);
+  localparam logic signed [PRE_W-1:0] WEIGHT_MAX = PRE_W'((1 << (WEIGHT_W - 1)) - 1);
+  localparam logic signed [PRE_W-1:0] WEIGHT_MIN = -PRE_W'(1 << (WEIGHT_W - 1));
 
   function automatic logic [BITLEN_W-1:0] bit_length(input logic [ACC_W-1:0] value);
     bit_length = '0;
@@ -37,25 +49,33 @@ module olm_wform_pack
     end
   endfunction
 
-  function automatic logic signed [ACC_W-1:0] pre_shift(input logic signed [ACC_W-1:0] value,
+  // First step of the rounding shift by t (-15 to 45): x * 2^16 >>> (t + 15), which is
+  // x >>> (t - 1) for t > 0 and 2x << -t otherwise, so the second step rounds in both cases.
+  // The result is clamped to 18 bits, which leaves every 16-bit outcome unchanged.
+  function automatic logic signed [PRE_W-1:0] pre_shift(input logic signed [ACC_W-1:0] value,
                                                         input logic signed [TEXP_W-1:0] texp);
-    if (texp > 0) begin
-      pre_shift = value >>> (texp - 1);
+    logic signed [WIDE_W-1:0] shifted;
+    shifted = $signed({value, EXTEND_W'(0)}) >>> (texp + TEXP_W'(EXTEND_W - 1));
+    if (shifted > PRE_MAX) begin
+      pre_shift = PRE_MAX[PRE_W-1:0];
+    end else if (shifted < -PRE_MAX - 1) begin
+      pre_shift = {1'b1, {(PRE_W - 1) {1'b0}}};
     end else begin
-      pre_shift = value <<< (-texp);
+      pre_shift = shifted[PRE_W-1:0];
     end
   endfunction
 
-  function automatic logic [WEIGHT_W-1:0] post_shift(input logic signed [ACC_W-1:0] value,
-                                                     input logic signed [TEXP_W-1:0] texp);
-    logic signed [ACC_W-1:0] rounded;
-    rounded = (texp > 0) ? ((value + 1) >>> 1) : value;
-    if (rounded > WEIGHT_MAX) begin
-      rounded = WEIGHT_MAX;
-    end else if (rounded < WEIGHT_MIN) begin
-      rounded = WEIGHT_MIN;
+  // second step: (y + 1) >>> 1 and the 16-bit clamp
+  function automatic logic [WEIGHT_W-1:0] post_shift(input logic signed [PRE_W-1:0] value);
+    logic signed [PRE_W:0] rounded;
+    rounded = ((PRE_W + 1)'(value) + 1) >>> 1;
+    if (rounded > (PRE_W + 1)'(WEIGHT_MAX)) begin
+      post_shift = WEIGHT_MAX[WEIGHT_W-1:0];
+    end else if (rounded < (PRE_W + 1)'(WEIGHT_MIN)) begin
+      post_shift = WEIGHT_MIN[WEIGHT_W-1:0];
+    end else begin
+      post_shift = rounded[WEIGHT_W-1:0];
     end
-    post_shift = rounded[WEIGHT_W-1:0];
   endfunction
 
   // largest magnitude, as the OR of all magnitudes
@@ -77,25 +97,39 @@ module olm_wform_pack
 
   assign top_bits = bit_length(mag_or_q);
 
+  // downlink shift from the group base, limited
+  logic signed [BASE_W-1:0] dl_shift;
+  logic signed [TEXP_W-1:0] dl_texp;
+
+  assign dl_shift = dl_base[row_tag.rbuf] - BASE_W'(row_tag.rexp);
+  assign dl_texp = (dl_shift < BASE_W'(DL_SHIFT_MIN)) ? TEXP_W'(DL_SHIFT_MIN)
+                 : (dl_shift > BASE_W'(DL_SHIFT_MAX)) ? TEXP_W'(DL_SHIFT_MAX) : TEXP_W'(dl_shift);
+
   always_ff @(posedge clk) begin
     if (row_valid) begin
       mag_or_q <= mag_or;
       tag_q    <= row_tag;
     end
-    if (or_valid) begin
+    if (row_valid && row_tag.dir) begin
+      texp <= dl_texp;
+    end else if (or_valid && !tag_q.dir) begin
       texp <= TEXP_W'((top_bits == '0) ? 1 : top_bits) - TEXP_W'(WEIGHT_W - 1);
     end
   end
 
-  // rounding, sixteen weights per cycle
+  // rounding, sixteen weights per cycle. A downlink row knows its shift at once and starts two
+  // cycles before an uplink row.
+  logic                       quad_go;
   logic                       quad_run;
   logic        [  QUAD_W-1:0] quad;
   logic                       quad_shift_valid;
   logic        [  QUAD_W-1:0] quad_shift;
   logic                       quad_last;
-  logic signed [   ACC_W-1:0] pre_re           [PER_QUAD];
-  logic signed [   ACC_W-1:0] pre_im           [PER_QUAD];
+  logic signed [   PRE_W-1:0] pre_re           [PER_QUAD];
+  logic signed [   PRE_W-1:0] pre_im           [PER_QUAD];
   logic        [WS_ROW_W-1:0] packed_row;
+
+  assign quad_go = (row_valid && row_tag.dir) || (texp_valid && !tag_q.dir);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,10 +142,11 @@ module olm_wform_pack
       quad_last        <= 1'b0;
       wr_valid         <= 1'b0;
       side_valid       <= 1'b0;
+      q_valid          <= 1'b0;
     end else begin
       or_valid   <= row_valid;
       texp_valid <= or_valid;
-      if (texp_valid) begin
+      if (quad_go) begin
         quad_run <= 1'b1;
         quad     <= '0;
       end else if (quad_run) begin
@@ -125,6 +160,7 @@ module olm_wform_pack
       quad_last        <= quad_run && quad == QUAD_W'(QUADS - 1);
       wr_valid         <= quad_last;
       side_valid       <= texp_valid;
+      q_valid          <= quad_shift_valid && tag_q.dir;
     end
   end
 
@@ -135,9 +171,17 @@ module olm_wform_pack
     end
     if (quad_shift_valid) begin
       for (int i = 0; i < PER_QUAD; i++) begin
-        packed_row[CPLX_W*(PER_QUAD*quad_shift+i)+:CPLX_W] <= tag_q.active ?
-            {post_shift(pre_im[i], texp), post_shift(pre_re[i], texp)} : '0;
+        q_re[i] <= tag_q.active ? post_shift(pre_re[i]) : '0;
+        q_im[i] <= tag_q.active ? post_shift(pre_im[i]) : '0;
+        packed_row[CPLX_W*(PER_QUAD*quad_shift+i)+:CPLX_W] <= tag_q.active ? {post_shift(
+            pre_im[i]
+        ), post_shift(
+            pre_re[i]
+        )} : '0;
       end
+      q_quad  <= quad_shift;
+      q_first <= tag_q.row == '0;
+      q_last  <= tag_q.row == LAYER_W'(NUM_LAYER - 1);
     end
   end
 
@@ -151,6 +195,9 @@ module olm_wform_pack
   a_row_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     row_valid |-> !or_valid && !texp_valid && !quad_run && !quad_shift_valid);
+  a_texp_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quad_run |-> texp >= TEXP_W'(DL_SHIFT_MIN) && texp <= TEXP_W'(DL_SHIFT_MAX));
 `endif
 
 endmodule

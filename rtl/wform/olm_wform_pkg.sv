@@ -10,9 +10,21 @@ package olm_wform_pkg;
   localparam int unsigned TEXP_W = 7;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SCALE_W = 16;
+  localparam int unsigned NUM_BUF = 2;
+  localparam int unsigned QUADS = 4;
+  localparam int unsigned PER_QUAD = NUM_ANT / QUADS;
+  localparam int unsigned QUAD_W = $clog2(QUADS);
+  localparam int unsigned BOUND_W = EXP_W + 1;
+  localparam int unsigned BASE_W = EXP_W + 3;
+  localparam int unsigned POWER_W = 2 * WEIGHT_W + 4;
+
+  // downlink row shifts are limited to this range, which leaves every weight unchanged
+  localparam int signed DL_SHIFT_MIN = -15;
+  localparam int signed DL_SHIFT_MAX = 45;
 
   // what a weight row carries from the multipliers to the sideband pipeline
   typedef struct packed {
+    logic                    dir;
     logic                    rbuf;
     logic [LAYER_W-1:0]      row;
     logic                    active;
@@ -40,5 +52,11 @@ package olm_wform_pkg;
     pfloat16_t          gain;
     pfloat16_t          nvar;
   } side_entry_t;
+
+  // the downlink power scale of a group
+  typedef struct packed {
+    logic [SHIFT_W-1:0] shift;
+    logic [SCALE_W-1:0] scale;
+  } power_scale_t;
 
 endpackage

@@ -23,6 +23,12 @@ module olm_wform_result
     input logic        [ LAYER_W-1:0] side_row,
     input side_entry_t                side_entry,
 
+    // end of a formed group, with the downlink power scale
+    input logic         form_done,
+    input logic         form_done_rbuf,
+    input logic         scale_valid,
+    input power_scale_t scale,
+
     // COMMIT and DISCARD, oldest formed group first
     input  logic    retire_valid,
     output logic    retire_ready,
@@ -39,10 +45,17 @@ module olm_wform_result
     input  logic           cm_row_ready,
     output commit_row_t    cm_row,
     input  logic           cm_done_valid,
-    input  commit_status_e cm_done_status
+    input  commit_status_e cm_done_status,
+    output logic           dl_cm_hdr_valid,
+    input  logic           dl_cm_hdr_ready,
+    output commit_hdr_t    dl_cm_hdr,
+    output logic           dl_cm_row_valid,
+    input  logic           dl_cm_row_ready,
+    output commit_row_t    dl_cm_row,
+    input  logic           dl_cm_done_valid,
+    input  commit_status_e dl_cm_done_status
 );
 
-  localparam int unsigned NUM_BUF = 2;
   localparam int unsigned RAM_AW = $clog2(NUM_BUF * NUM_LAYER);
   localparam int unsigned RSP_CW = $clog2(NUM_BUF + 1);
 
@@ -53,11 +66,12 @@ module olm_wform_result
     COMMIT_WAIT
   } commit_state_e;
 
-  logic        [NUM_BUF-1:0] busy;
-  logic        [NUM_BUF-1:0] formed;
-  cmd_t                      buf_cmd [NUM_BUF];
-  side_entry_t               side_mem[NUM_BUF] [NUM_LAYER];
-  logic                      head;
+  logic         [NUM_BUF-1:0] busy;
+  logic         [NUM_BUF-1:0] formed;
+  cmd_t                       buf_cmd [NUM_BUF];
+  side_entry_t                side_mem[NUM_BUF] [NUM_LAYER];
+  power_scale_t               dl_scale[NUM_BUF];
+  logic                       head;
 
   assign alloc_ready = !busy[alloc_rbuf];
 
@@ -83,6 +97,9 @@ module olm_wform_result
     if (side_valid) begin
       side_mem[side_rbuf][side_row] <= side_entry;
     end
+    if (scale_valid) begin
+      dl_scale[form_done_rbuf] <= scale;
+    end
     if (alloc) begin
       buf_cmd[alloc_rbuf] <= alloc_cmd;
     end
@@ -104,11 +121,11 @@ module olm_wform_result
   rsp_t              end_rsp;
   logic [RSP_CW-1:0] end_count;
 
-  assign form_push = side_valid && side_row == LAYER_W'(NUM_LAYER - 1);
+  assign form_push = form_done;
 
   always_comb begin
     form_push_rsp        = '0;
-    form_push_rsp.rob    = buf_cmd[side_rbuf].rob;
+    form_push_rsp.rob    = buf_cmd[form_done_rbuf].rob;
     form_push_rsp.op     = WF_FORM;
     form_push_rsp.status = WF_OK;
   end
@@ -164,19 +181,44 @@ module olm_wform_result
     end
   end
 
-  // retire engine
-  commit_state_e                    state;
-  logic          [WS_ROW_IDX_W-1:0] row_index;
-  logic                             free_head;
-  logic                             start_commit;
-  logic                             do_discard;
-  ul_side_row_t                     side_row_word;
+  // retire engine, on the commit port of the group's direction
+  commit_state_e                     state;
+  logic                              head_dir;
+  logic                              hdr_valid;
+  logic                              hdr_ready;
+  logic                              row_valid;
+  logic                              row_ready;
+  logic                              done_valid;
+  commit_status_e                    done_status;
+  commit_hdr_t                       hdr;
+  commit_row_t                       row;
+  logic           [WS_ROW_IDX_W-1:0] row_index;
+  logic                              free_head;
+  logic                              start_commit;
+  logic                              do_discard;
+  ul_side_row_t                      side_row_word;
+  dl_side_row_t                      dl_side_row_word;
+
+  assign head_dir = buf_cmd[head].dir;
+  assign hdr_ready = head_dir ? dl_cm_hdr_ready : cm_hdr_ready;
+  assign row_ready = head_dir ? dl_cm_row_ready : cm_row_ready;
+  assign done_valid = head_dir ? dl_cm_done_valid : cm_done_valid;
+  assign done_status = head_dir ? dl_cm_done_status : cm_done_status;
+
+  assign cm_hdr_valid = hdr_valid && !head_dir;
+  assign dl_cm_hdr_valid = hdr_valid && head_dir;
+  assign cm_row_valid = row_valid && !head_dir;
+  assign dl_cm_row_valid = row_valid && head_dir;
+  assign cm_hdr = hdr;
+  assign dl_cm_hdr = hdr;
+  assign cm_row = row;
+  assign dl_cm_row = row;
 
   assign start_commit = state == COMMIT_IDLE && retire_valid && retire_cmd.op == WF_COMMIT
                      && formed[head] && end_push_ready;
   assign do_discard   = state == COMMIT_IDLE && retire_valid && retire_cmd.op != WF_COMMIT
                      && formed[head] && end_push_ready;
-  assign free_head = do_discard || (state == COMMIT_WAIT && cm_done_valid);
+  assign free_head = do_discard || (state == COMMIT_WAIT && done_valid);
   assign retire_ready = free_head;
 
   always_comb begin
@@ -186,7 +228,7 @@ module olm_wform_result
     if (do_discard) begin
       end_push_rsp.status = WF_DROPPED;
     end else begin
-      end_push_rsp.status = (cm_done_status == CM_PUBLISHED) ? WF_PUBLISHED : WF_TIMEOUT;
+      end_push_rsp.status = (done_status == CM_PUBLISHED) ? WF_PUBLISHED : WF_TIMEOUT;
     end
   end
 
@@ -196,21 +238,20 @@ module olm_wform_result
   // not taken is read again, and the next one is read when it is taken.
   logic [WS_ROW_IDX_W-1:0] read_index;
 
-  assign cm_hdr_valid = state == COMMIT_HDR;
-  assign cm_row_valid = state == COMMIT_ROWS;
-  assign read_index = cm_hdr_valid ? '0 : (cm_row_ready ? row_index + 1'b1 : row_index);
-  assign ram_re       = (cm_hdr_valid && cm_hdr_ready)
-                     || (cm_row_valid && read_index < WS_ROW_IDX_W'(NUM_LAYER));
+  assign hdr_valid = state == COMMIT_HDR;
+  assign row_valid = state == COMMIT_ROWS;
+  assign read_index = hdr_valid ? '0 : (row_ready ? row_index + 1'b1 : row_index);
+  assign ram_re = (hdr_valid && hdr_ready) || (row_valid && read_index < WS_ROW_IDX_W'(NUM_LAYER));
   assign ram_raddr = {head, LAYER_W'(read_index)};
 
   always_comb begin
-    cm_hdr          = '0;
-    cm_hdr.dir      = buf_cmd[head].dir;
-    cm_hdr.group    = buf_cmd[head].group;
-    cm_hdr.ver      = buf_cmd[head].ver;
-    cm_hdr.prev_ver = buf_cmd[head].prev_ver;
-    cm_hdr.slot     = buf_cmd[head].slot;
-    cm_hdr.symbol   = buf_cmd[head].symbol;
+    hdr          = '0;
+    hdr.dir      = buf_cmd[head].dir;
+    hdr.group    = buf_cmd[head].group;
+    hdr.ver      = buf_cmd[head].ver;
+    hdr.prev_ver = buf_cmd[head].prev_ver;
+    hdr.slot     = buf_cmd[head].slot;
+    hdr.symbol   = buf_cmd[head].symbol;
   end
 
   always_comb begin
@@ -228,10 +269,26 @@ module olm_wform_result
   end
 
   always_comb begin
-    cm_row      = '0;
-    cm_row.row  = row_index;
-    cm_row.last = row_index == WS_ROW_IDX_W'(WS_SIDE_ROW);
-    cm_row.data = (row_index == WS_ROW_IDX_W'(WS_SIDE_ROW)) ? side_row_word : ram_rdata;
+    dl_side_row_word                = '0;
+    dl_side_row_word.grp.pivot_flag = buf_cmd[head].pivot_flag;
+    dl_side_row_word.grp.layers     = buf_cmd[head].layers;
+    dl_side_row_word.grp.group      = buf_cmd[head].group;
+    dl_side_row_word.grp.pivot_mask = buf_cmd[head].pivot_mask;
+    dl_side_row_word.grp.shift      = dl_scale[head].shift;
+    dl_side_row_word.grp.scale      = dl_scale[head].scale;
+  end
+
+  always_comb begin
+    row      = '0;
+    row.row  = row_index;
+    row.last = row_index == WS_ROW_IDX_W'(WS_SIDE_ROW);
+    if (row_index != WS_ROW_IDX_W'(WS_SIDE_ROW)) begin
+      row.data = ram_rdata;
+    end else if (head_dir) begin
+      row.data = dl_side_row_word;
+    end else begin
+      row.data = side_row_word;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -248,7 +305,7 @@ module olm_wform_result
         alloc_rbuf       <= !alloc_rbuf;
       end
       if (form_push) begin
-        formed[side_rbuf] <= 1'b1;
+        formed[form_done_rbuf] <= 1'b1;
       end
       if (free_head) begin
         busy[head]   <= 1'b0;
@@ -262,21 +319,21 @@ module olm_wform_result
           end
         end
         COMMIT_HDR: begin
-          if (cm_hdr_ready) begin
+          if (hdr_ready) begin
             state     <= COMMIT_ROWS;
             row_index <= '0;
           end
         end
         COMMIT_ROWS: begin
-          if (cm_row_ready) begin
+          if (row_ready) begin
             row_index <= row_index + 1'b1;
-            if (cm_row.last) begin
+            if (row.last) begin
               state <= COMMIT_WAIT;
             end
           end
         end
         COMMIT_WAIT: begin
-          if (cm_done_valid) begin
+          if (done_valid) begin
             state <= COMMIT_IDLE;
           end
         end
@@ -308,7 +365,14 @@ module olm_wform_result
   assert property (@(posedge clk) disable iff (!rst_n)
     state == COMMIT_WAIT |-> 32'(end_count) < NUM_BUF);
   a_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) cm_done_valid |-> state == COMMIT_WAIT);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cm_done_valid |-> state == COMMIT_WAIT && !head_dir);
+  a_dl_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dl_cm_done_valid |-> state == COMMIT_WAIT && head_dir);
+  a_form_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    form_done |-> busy[form_done_rbuf] && !formed[form_done_rbuf]);
   a_hdr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     cm_hdr_valid && !cm_hdr_ready |=> cm_hdr_valid && $stable(
@@ -318,6 +382,16 @@ module olm_wform_result
   assert property (@(posedge clk) disable iff (!rst_n)
     cm_row_valid && !cm_row_ready |=> cm_row_valid && $stable(
       cm_row
+  ));
+  a_dl_hdr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dl_cm_hdr_valid && !dl_cm_hdr_ready |=> dl_cm_hdr_valid && $stable(
+      dl_cm_hdr
+  ));
+  a_dl_row_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dl_cm_row_valid && !dl_cm_row_ready |=> dl_cm_row_valid && $stable(
+      dl_cm_row
   ));
   a_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

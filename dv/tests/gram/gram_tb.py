@@ -44,6 +44,28 @@ def random_channel(rng, kind):
     return h_re, h_im
 
 
+def downlink_gram(h_re, h_im, layers, reg_val):
+    """A = S S^H + alpha I of the stored rows S[k][a] = h_k[a], written from the Gram document."""
+    s_re = np.array(h_re[:, :layers].T, dtype=object)
+    s_im = np.array(h_im[:, :layers].T, dtype=object)
+    sum_re = s_re @ s_re.T + s_im @ s_im.T
+    sum_im = s_im @ s_re.T - s_re @ s_im.T
+    alpha = formats.ufloat16_decode(reg_val)
+    diagonal = [int(sum_re[k, k]) + alpha for k in range(layers)]
+    bexp = max(max(diagonal, default=0).bit_length(), 1) - 23
+    a_re = np.zeros((NUM_LAYER, NUM_LAYER), np.int64)
+    a_im = np.zeros((NUM_LAYER, NUM_LAYER), np.int64)
+    for i in range(layers):
+        for j in range(i, layers):
+            a_re[i, j] = gram.normalize(int(sum_re[i, j]) + (alpha if i == j else 0), bexp)
+            a_im[i, j] = gram.normalize(int(sum_im[i, j]), bexp)
+            a_re[j, i] = a_re[i, j]
+            a_im[j, i] = -a_im[i, j]
+    for k in range(layers, NUM_LAYER):
+        a_re[k, k] = 1 << 22
+    return a_re, a_im, bexp
+
+
 class Tb:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -63,6 +85,7 @@ class Tb:
         self.rsp_times = []
         self.rsp_cycles = []
         self.spacing = 0
+        self.directions = [0, 1]
 
     def write_slot(self, hslot, h_re, h_im):
         for layer in range(NUM_LAYER):
@@ -148,7 +171,8 @@ class Tb:
             bad = np.argwhere((a_re != command["a_re"]) | (a_im != command["a_im"]))
             i, j = bad[0]
             raise AssertionError(
-                f"rob {command['rob']} layers {command['layers']} kind {command['kind']}: "
+                f"rob {command['rob']} dir {command['direction']} layers {command['layers']} "
+                f"kind {command['kind']}: "
                 f"{len(bad)} entries differ, first ({i},{j}) dut {a_re[i, j]}+{a_im[i, j]}j "
                 f"model {command['a_re'][i, j]}+{command['a_im'][i, j]}j")
         self.rows = []
@@ -167,12 +191,16 @@ class Tb:
             h_re[:, layers:] = self.rng.integers(-32768, 32768, (NUM_ANT, NUM_LAYER - layers))
             h_im[:, layers:] = self.rng.integers(-32768, 32768, (NUM_ANT, NUM_LAYER - layers))
             self.write_slot(hslot, h_re, h_im)
-            a_re, a_im, bexp = gram.gram(h_re, h_im, layers, reg_val)
+            direction = self.directions[(serial // 2) % len(self.directions)]
+            if direction:
+                a_re, a_im, bexp = downlink_gram(h_re, h_im, layers, reg_val)
+            else:
+                a_re, a_im, bexp = gram.gram(h_re, h_im, layers, reg_val)
             rob = serial % 16
-            word = structs.gram_cmd_t.pack(rob=rob, hslot=hslot, dir=0, layers=layers,
+            word = structs.gram_cmd_t.pack(rob=rob, hslot=hslot, dir=direction, layers=layers,
                                            reg_val=reg_val)
             commands.append(dict(word=word, rob=rob, layers=layers, kind=kind, a_re=a_re,
-                                 a_im=a_im, bexp=bexp))
+                                 a_im=a_im, bexp=bexp, direction=direction))
         return commands
 
 

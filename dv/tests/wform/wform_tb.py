@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from olm_model import chain, channels, formats, inv, structs, wform  # noqa: E402
+from olm_model import chain, channels, formats, gram, inv, structs, wform  # noqa: E402
 from tb.streams import pack_samples  # noqa: E402
 
 HBUF_RD_LAT = 2
@@ -33,13 +33,73 @@ WFORM_CMD = structs.Struct("wform_cmd_t", [
     ("pivot_mask", NUM_LAYER)])
 
 
+DL_SIDE_GROUP = structs.Struct("dl_side_group_t", [
+    ("rsvd", 25), ("pivot_flag", 1), ("layers", structs.LAYERS_W), ("group", structs.GROUP_W),
+    ("pivot_mask", NUM_LAYER), ("shift", 6), ("scale", 16)])
+DL_SIDE_ROW = structs.Struct("dl_side_row_t", [
+    ("rsvd", structs.WS_ROW_W - DL_SIDE_GROUP.width), ("grp", DL_SIDE_GROUP)])
+
+
 def val(signal):
     return int(signal.value)
 
 
+def round_half_up(value, shift):
+    value = int(value)
+    return (value + (1 << (shift - 1))) >> shift if shift > 0 else value << -shift
+
+
+def sat16(value):
+    return max(-32768, min(32767, value))
+
+
+def downlink_weights(b_re, b_im, rexp, h_re, h_im, layers, bexp, dl_power, group, pivot_flag,
+                     pivot_mask):
+    """The 17 rows of a downlink group, written from the weight-formation document."""
+    q_re = np.zeros((NUM_LAYER, NUM_ANT), np.int64)
+    q_im = np.zeros((NUM_LAYER, NUM_ANT), np.int64)
+    if layers:
+        # conjugated rows of A^-1, -2^23 has no negative
+        m_re = np.array(b_re, dtype=object)[:layers, :layers]
+        m_im = np.array(-np.asarray(b_im, dtype=np.int64), dtype=object)[:layers, :layers]
+        m_im[m_im == 1 << 23] = (1 << 23) - 1
+        s_re = np.array(h_re, dtype=object)[:, :layers]
+        s_im = np.array(h_im, dtype=object)[:, :layers]
+        p_re = m_re @ s_re.T + m_im @ s_im.T
+        p_im = m_im @ s_re.T - m_re @ s_im.T
+        bound = max(max(int(b_re[k][k]), 1).bit_length() + rexp[k] for k in range(layers))
+        top = (bound - 45 - bexp) >> 1
+        for k in range(layers):
+            shift = top + 31 + bexp - rexp[k]
+            q_re[k] = [sat16(round_half_up(x, shift)) for x in p_re[k]]
+            q_im[k] = [sat16(round_half_up(x, shift)) for x in p_im[k]]
+
+    power = [sum(int(q_re[k, a]) ** 2 + int(q_im[k, a]) ** 2 for k in range(NUM_LAYER))
+             for a in range(NUM_ANT)]
+    largest = max(power)
+    exp_d, mant_d = formats.ufloat16_fields(dl_power)
+    if largest == 0 or mant_d == 0:
+        scale, shift = 0, 0
+    else:
+        product = largest * mant_d * (1 << (exp_d % 2))
+        even = max(0, -(-(product.bit_length() - 24) // 2))
+        g, u = inv.rsqrt(product >> (2 * even))
+        y = mant_d * g
+        n = y.bit_length()
+        scale = (y + (1 << (n - 16))) >> (n - 15)
+        shift = min(max(60 + even - u - n - (exp_d + 1) // 2, 0), 63)
+    side = DL_SIDE_ROW.pack(rsvd=0, grp=dict(
+        rsvd=0, pivot_flag=pivot_flag, layers=layers, group=group, pivot_mask=pivot_mask,
+        shift=shift, scale=scale))
+    rows = [formats.pack_cplx16(q_re[k], q_im[k]) for k in range(NUM_LAYER)] + [side]
+    return rows, scale, shift
+
+
 class Job:
-    def __init__(self, serial, rng, synthetic=False):
+    def __init__(self, serial, rng, synthetic=False, direction=0, dl_power=0):
         self.serial = serial
+        self.direction = direction
+        self.dl_power = dl_power
         self.rob = serial % 16
         self.hslot = (serial * 7) % 16
         kinds = ["rayleigh_spread", "los", "rank_deficient", "colocated", "rayleigh", "los_spread"]
@@ -59,6 +119,8 @@ class Job:
         self.group = int(rng.integers(0, 69))
         if synthetic:
             result = self.synthetic(rng, h_re, h_im)
+        elif direction:
+            result = self.downlink(h_re, h_im)
         else:
             result = chain.weights_for_group(h_re, h_im, self.layers, self.nvar,
                                              pivot_thr=1 << 10, group=self.group)
@@ -67,7 +129,7 @@ class Job:
                                        rob=self.rob)
         self.rows = result["rows"]
         self.fields = dict(
-            rob=self.rob, op=WF_FORM, hslot=self.hslot, dir=0, group=self.group,
+            rob=self.rob, op=WF_FORM, hslot=self.hslot, dir=direction, group=self.group,
             layers=self.layers, reg_val=self.nvar, bexp=formats.to_unsigned(self.bexp, 8),
             slot=int(rng.integers(0, 1 << 16)), symbol=int(rng.integers(0, 14)),
             ver=int(rng.integers(0, 1 << 18)), prev_ver=int(rng.integers(0, 1 << 18)),
@@ -75,6 +137,17 @@ class Job:
         self.discard = rng.random() < 0.25
         self.formed = False
         self.ended = False
+
+    def downlink(self, h_re, h_im):
+        """Rows of S stored as the uplink stores layers, alpha from the group's noise variance."""
+        a_re, a_im, bexp = gram.gram(h_re, h_im, self.layers, self.nvar, direction="dl")
+        b_re, b_im, rexp, pivot_mask = inv.invert(a_re, a_im, self.layers, 1 << 10)
+        pivot_flag = int(pivot_mask != 0)
+        rows, self.scale, self.shift = downlink_weights(
+            b_re, b_im, rexp, h_re, h_im, self.layers, bexp, self.dl_power, self.group,
+            pivot_flag, pivot_mask)
+        return dict(bexp=bexp, b_re=b_re, b_im=b_im, rexp=rexp, rows=rows,
+                    pivot_flag=pivot_flag, pivot_mask=pivot_mask)
 
     def synthetic(self, rng, h_re, h_im):
         """Random A^-1 mantissas and exponents that reach the clamps of the sideband rules."""
@@ -90,6 +163,15 @@ class Job:
         bexp = int(rng.integers(-22, 21))
         self.nvar = formats.ufloat16_pack(int(rng.integers(0, 32)), int(rng.integers(0, 2048)))
         pivot_mask = int(rng.integers(0, 1 << 16)) & ((1 << self.layers) - 1)
+        if self.direction:
+            # imaginary parts of -2^23, whose negation is clamped
+            for k in range(0, NUM_LAYER, 3):
+                b_im[k, (5 * k) % NUM_LAYER] = -(1 << 23)
+            rows, self.scale, self.shift = downlink_weights(
+                b_re, b_im, rexp, h_re, h_im, self.layers, bexp, self.dl_power, self.group,
+                int(pivot_mask != 0), pivot_mask)
+            return dict(bexp=bexp, b_re=b_re, b_im=b_im, rexp=rexp, rows=rows,
+                        pivot_flag=int(pivot_mask != 0), pivot_mask=pivot_mask)
         weights = wform.wform(b_re, b_im, rexp, h_re, h_im, self.layers, self.nvar, bexp,
                               group=self.group, pivot_flag=int(pivot_mask != 0),
                               pivot_mask=pivot_mask)
@@ -120,6 +202,9 @@ class Tb:
         self.form_latency = []
         self.form_done_cycles = []
         self.ainv_gap = 0
+        self.directions = [0]
+        self.dl_power = formats.ufloat16_pack(16, 1024)
+        self.one_at_a_time = False
 
     def write_slot(self, job):
         for layer in range(NUM_LAYER):
@@ -131,10 +216,11 @@ class Tb:
     async def reset(self):
         dut = self.dut
         dut.rst_n.value = 0
-        dut.ctrl.value = 0
+        dut.ctrl.value = structs.ctrl_t.pack(dl_power=self.dl_power)
         for name in ("cmd_valid", "cmd", "rsp_ready", "ainv_valid", "ainv", "hb_req_ready",
                      "hb_rsp_valid", "hb_rsp_data", "cm_hdr_ready", "cm_row_ready",
-                     "cm_done_valid", "cm_done_status"):
+                     "cm_done_valid", "cm_done_status", "dl_cm_hdr_ready", "dl_cm_row_ready",
+                     "dl_cm_done_valid", "dl_cm_done_status"):
             getattr(dut, name).value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
@@ -150,7 +236,8 @@ class Tb:
             self.cmds.append((job, dict(job.fields, op=op)))
             self.end_sent = True
         elif (self.form_sent < len(self.jobs)
-              and self.form_sent - self.formed < FORM_CREDIT and self.prng.random() < 0.5):
+              and self.form_sent - self.formed < (1 if self.one_at_a_time else FORM_CREDIT)
+              and (self.one_at_a_time or self.prng.random() < 0.5)):
             job = self.jobs[self.form_sent]
             self.write_slot(job)
             self.cmds.append((job, job.fields))
@@ -182,15 +269,16 @@ class Tb:
             dut.ainv.value = self.ainv[0] if offer_ainv else 0
 
             dut.rsp_ready.value = int(self.prng.random() < self.ready_p)
-            dut.cm_hdr_ready.value = int(self.prng.random() < self.ready_p)
-            dut.cm_row_ready.value = int(self.prng.random() < self.ready_p)
+            for prefix in ("cm", "dl_cm"):
+                getattr(dut, f"{prefix}_hdr_ready").value = int(self.prng.random() < self.ready_p)
+                getattr(dut, f"{prefix}_row_ready").value = int(self.prng.random() < self.ready_p)
+                getattr(dut, f"{prefix}_done_valid").value = 0
             if self.done_at is not None and self.cycle >= self.done_at:
-                dut.cm_done_valid.value = 1
-                dut.cm_done_status.value = self.commit["status"]
+                prefix = "dl_cm" if self.commit["job"].direction else "cm"
+                getattr(dut, f"{prefix}_done_valid").value = 1
+                getattr(dut, f"{prefix}_done_status").value = self.commit["status"]
                 self.done_at = None
                 self.commit["done"] = True
-            else:
-                dut.cm_done_valid.value = 0
 
             await ReadOnly()
             if val(dut.hb_req_valid) and val(dut.hb_req_ready):
@@ -202,10 +290,17 @@ class Tb:
                     self.form_cycles[job.rob] = self.cycle
             if val(dut.ainv_valid) and val(dut.ainv_ready):
                 self.ainv.popleft()
-            if val(dut.cm_hdr_valid) and val(dut.cm_hdr_ready):
-                self.check_header(val(dut.cm_hdr))
-            if val(dut.cm_row_valid) and val(dut.cm_row_ready):
-                self.check_row(structs.commit_row_t.unpack(val(dut.cm_row)))
+            for direction, prefix in ((0, "cm"), (1, "dl_cm")):
+                if val(getattr(dut, f"{prefix}_hdr_valid")):
+                    assert self.jobs[self.head].direction == direction, f"header on {prefix}"
+                    if val(getattr(dut, f"{prefix}_hdr_ready")):
+                        self.check_header(val(getattr(dut, f"{prefix}_hdr")))
+                if val(getattr(dut, f"{prefix}_row_valid")):
+                    assert self.commit and self.commit["job"].direction == direction, (
+                        f"row on {prefix}")
+                    if val(getattr(dut, f"{prefix}_row_ready")):
+                        self.check_row(structs.commit_row_t.unpack(
+                            val(getattr(dut, f"{prefix}_row"))))
             if val(dut.rsp_valid) and val(dut.rsp_ready):
                 self.check_rsp(structs.wform_rsp_t.unpack(val(dut.rsp)))
 
@@ -214,7 +309,7 @@ class Tb:
         assert self.commit is None, "second header before the commit ended"
         assert not job.discard
         expected = structs.commit_hdr_t.pack(
-            dir=0, group=job.fields["group"], ver=job.fields["ver"],
+            dir=job.direction, group=job.fields["group"], ver=job.fields["ver"],
             prev_ver=job.fields["prev_ver"], slot=job.fields["slot"],
             symbol=job.fields["symbol"])
         assert word == expected, (f"header {structs.commit_hdr_t.unpack(word)}, expected "
@@ -231,11 +326,15 @@ class Tb:
             if row < NUM_LAYER:
                 dut_re, dut_im = formats.unpack_cplx16(fields["data"], NUM_ANT)
                 ref_re, ref_im = formats.unpack_cplx16(job.rows[row], NUM_ANT)
+                bad = [a for a in range(NUM_ANT) if (dut_re[a], dut_im[a]) != (ref_re[a], ref_im[a])]
                 raise AssertionError(
-                    f"job {job.serial} ({job.kind}, {job.layers} layers) row {row}: "
-                    f"dut {dut_re[:4]} {dut_im[:4]} model {ref_re[:4]} {ref_im[:4]}")
-            dut_side = structs.ul_side_row_t.unpack(fields["data"])
-            ref_side = structs.ul_side_row_t.unpack(job.rows[row])
+                    f"job {job.serial} dir {job.direction} ({job.kind}, {job.layers} layers) "
+                    f"row {row}, {len(bad)} antennas differ, first {bad[0]}: "
+                    f"dut {dut_re[bad[0]]} {dut_im[bad[0]]} model {ref_re[bad[0]]} "
+                    f"{ref_im[bad[0]]}")
+            side_t = DL_SIDE_ROW if job.direction else structs.ul_side_row_t
+            dut_side = side_t.unpack(fields["data"])
+            ref_side = side_t.unpack(job.rows[row])
             raise AssertionError(f"job {job.serial} sideband: dut {dut_side} model {ref_side}")
         self.commit["row"] += 1
         if row == NUM_LAYER:
@@ -281,7 +380,9 @@ def clear(tb):
 
 async def run_jobs(tb, count, timeout, synthetic=False):
     clear(tb)
-    tb.jobs = [Job(serial, tb.rng, synthetic) for serial in range(count)]
+    tb.dut.ctrl.value = structs.ctrl_t.pack(dl_power=tb.dl_power)
+    tb.jobs = [Job(serial, tb.rng, synthetic, tb.directions[serial % len(tb.directions)],
+                   tb.dl_power) for serial in range(count)]
     task = cocotb.start_soon(tb.clock_loop())
     start = tb.cycle
     while tb.head < count:
@@ -310,18 +411,50 @@ async def test_wform_corners(dut):
 
 
 @cocotb.test()
+async def test_wform_downlink(dut):
+    """Downlink precoders of model chain groups between uplink groups, both commit ports."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=25)
+    tb.directions = [1, 1, 0]
+    await tb.reset()
+    tb.ainv_gap = 0.3
+    await run_jobs(tb, 12, timeout=24000)
+
+
+@cocotb.test()
+async def test_wform_downlink_corners(dut):
+    """Random A^-1 for the downlink: saturated weights, clamped conjugates, power limits."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=26)
+    tb.directions = [1]
+    await tb.reset()
+    for exp, mant in ((16, 1024), (3, 2047), (0, 0), (31, 1), (0, 1)):
+        tb.dl_power = formats.ufloat16_pack(exp, mant)
+        await run_jobs(tb, 6, timeout=12000, synthetic=True)
+
+
+@cocotb.test()
 async def test_wform_rate(dut):
-    """Inputs ready and consumers free: FORM occupancy and latency."""
+    """Inputs ready and consumers free: FORM occupancy, and latency of either direction."""
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     tb = Tb(dut, seed=22)
+    tb.directions = [0, 1]
     await tb.reset()
     tb.refuse = 0.0
     tb.ready_p = 1.0
     await run_jobs(tb, 6, timeout=10000)
     dut._log.info("FORM latency %s, response cycles %s", tb.form_latency, tb.form_done_cycles)
-    assert tb.form_latency[0] <= 200, f"latency {tb.form_latency[0]} cycles"
     intervals = [b - a for a, b in zip(tb.form_done_cycles, tb.form_done_cycles[1:])]
+    dut._log.info("FORM response intervals %s", intervals)
     assert max(intervals) <= 160, f"occupancy {max(intervals)} cycles"
+
+    # one FORM at a time, so that no group waits for another
+    tb.one_at_a_time = True
+    await run_jobs(tb, 4, timeout=10000)
+    dut._log.info("FORM latency, one at a time, directions %s: %s", tb.directions,
+                  tb.form_latency)
+    assert max(tb.form_latency) <= 200, f"latency {max(tb.form_latency)} cycles"
+    assert len(set(tb.form_latency)) == 1, f"latency varies: {tb.form_latency}"
 
 
 @cocotb.test()
@@ -329,10 +462,12 @@ async def test_wform_reset(dut):
     """Reset in mid-traffic and during a commit, then commands from the first cycle after."""
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     tb = Tb(dut, seed=23)
+    tb.directions = [0, 1]
     await tb.reset()
     for cycles in (90, 330):
         clear(tb)
-        tb.jobs = [Job(serial, tb.rng) for serial in range(4)]
+        tb.jobs = [Job(serial, tb.rng, direction=serial % 2, dl_power=tb.dl_power)
+                   for serial in range(4)]
         task = cocotb.start_soon(tb.clock_loop())
         for _ in range(cycles):
             await FallingEdge(dut.clk)
@@ -343,12 +478,14 @@ async def test_wform_reset(dut):
         dut.hb_rsp_valid.value = 0
         dut.ainv_valid.value = 0
         dut.cm_done_valid.value = 0
-        for name in ("rsp_ready", "cm_hdr_ready", "cm_row_ready", "hb_req_ready"):
+        dut.dl_cm_done_valid.value = 0
+        for name in ("rsp_ready", "cm_hdr_ready", "cm_row_ready", "dl_cm_hdr_ready",
+                     "dl_cm_row_ready", "hb_req_ready"):
             getattr(dut, name).value = 1
         for _ in range(4):
             await ReadOnly()
             for name in ("cmd_ready", "ainv_ready", "rsp_valid", "hb_req_valid", "cm_hdr_valid",
-                         "cm_row_valid"):
+                         "cm_row_valid", "dl_cm_hdr_valid", "dl_cm_row_valid"):
                 assert val(getattr(dut, name)) == 0, f"{name} high in reset"
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
