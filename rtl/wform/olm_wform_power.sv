@@ -27,7 +27,7 @@ module olm_wform_power
     output power_scale_t scale
 );
 
-  localparam int unsigned SQUARE_W = 2 * WEIGHT_W;
+  localparam int unsigned SQUARE_W = 2 * WEIGHT_W - 1;
   localparam int unsigned MANT_D_W = 11;
   localparam int unsigned PRODUCT_W = POWER_W + MANT_D_W + 1;
   localparam int unsigned PLEN_W = $clog2(PRODUCT_W + 1);
@@ -67,11 +67,14 @@ module olm_wform_power
   logic                p1_first;
   logic                p1_last;
   logic [  QUAD_W-1:0] p1_quad;
-  logic [SQUARE_W-1:0] square   [PER_QUAD];
+  logic [SQUARE_W-1:0] square_re[PER_QUAD];
+  logic [SQUARE_W-1:0] square_im[PER_QUAD];
 
+  // the two squares are added in the accumulating stage, a multiply and an add do not fit
   always_ff @(posedge clk) begin
     for (int i = 0; i < PER_QUAD; i++) begin
-      square[i] <= SQUARE_W'(q_re[i] * q_re[i]) + SQUARE_W'(q_im[i] * q_im[i]);
+      square_re[i] <= SQUARE_W'(q_re[i] * q_re[i]);
+      square_im[i] <= SQUARE_W'(q_im[i] * q_im[i]);
     end
     p1_first <= q_first;
     p1_last  <= q_last;
@@ -87,7 +90,7 @@ module olm_wform_power
     if (p1_valid) begin
       for (int i = 0; i < PER_QUAD; i++) begin
         power[PER_QUAD*p1_quad+i] <= (p1_first ? '0 : power[PER_QUAD*p1_quad+i])
-                                   + POWER_W'(square[i]);
+                                   + POWER_W'(square_re[i]) + POWER_W'(square_im[i]);
       end
     end
     p2_quad <= p1_quad;

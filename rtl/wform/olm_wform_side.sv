@@ -74,72 +74,105 @@ module olm_wform_side
     s1_wexp  <= wide_t'(in_texp) + wide_t'(in_tag.rexp) - 46 - wide_t'(in_tag.bexp);
   end
 
-  // stage 2: nu with 32 fraction bits, limited to 1
+  // stage 2: nu with 32 fraction bits, limited to 1. A right shift rounds in the next cycle,
+  // as ((p >> (r - 1)) + 1) >> 1.
   logic                      s2_valid;
   row_tag_t                  s2_tag;
   wide_t                     s2_wexp;
-  logic     [       U_W-1:0] s2_nu;
+  logic                      s2_left;
+  logic                      s2_zero;
+  logic     [       U_W-1:0] s2_nu_left;
+  logic     [      PROD_W:0] s2_pre;
   logic     [PROD_W+FIX_W:0] left_value;
-  logic     [    PROD_W+1:0] right_value;
-  logic     [       U_W-1:0] nu;
+  logic     [       U_W-1:0] nu_left;
   wide_t                     right_amount;
 
   assign right_amount = -s1_shift;
 
   always_comb begin
-    left_value  = '0;
-    right_value = '0;
-    nu          = '0;
-    if (s1_shift >= 0) begin
-      if (s1_shift > wide_t'(FIX_W)) begin
-        nu = (s1_prod != '0) ? U_W'(1) << FIX_W : '0;
-      end else begin
-        left_value = (PROD_W + FIX_W + 1)'(s1_prod) << s1_shift;
-        nu = (left_value > (PROD_W + FIX_W + 1)'(1) << FIX_W) ? U_W'(1) << FIX_W : U_W'(left_value);
-      end
-    end else if (right_amount <= wide_t'(PROD_W + 1)) begin
-      right_value = ((PROD_W + 2)'(s1_prod) + ((PROD_W + 2)'(1) << (right_amount - 1)))
-                    >> right_amount;
-      nu = (right_value > (PROD_W + 2)'(1) << FIX_W) ? U_W'(1) << FIX_W : U_W'(right_value);
+    left_value = (PROD_W + FIX_W + 1)'(s1_prod) << s1_shift;
+    if (s1_shift > wide_t'(FIX_W)) begin
+      nu_left = (s1_prod != '0) ? U_W'(1) << FIX_W : '0;
+    end else if (left_value > (PROD_W + FIX_W + 1)'(1) << FIX_W) begin
+      nu_left = U_W'(1) << FIX_W;
+    end else begin
+      nu_left = U_W'(left_value);
     end
   end
 
   always_ff @(posedge clk) begin
-    s2_tag  <= s1_tag;
-    s2_wexp <= s1_wexp;
-    s2_nu   <= nu;
+    s2_tag     <= s1_tag;
+    s2_wexp    <= s1_wexp;
+    s2_left    <= s1_shift >= 0;
+    s2_zero    <= right_amount > wide_t'(PROD_W + 1);
+    s2_nu_left <= nu_left;
+    s2_pre     <= (PROD_W + 1)'(s1_prod) >> (right_amount - 1);
   end
 
-  // stage 3: mu, limited below, and its normalized mantissa
+  logic                s2b_valid;
+  row_tag_t            s2b_tag;
+  wide_t               s2b_wexp;
+  logic     [ U_W-1:0] s2b_nu;
+  logic     [PROD_W:0] right_value;
+
+  assign right_value = (s2_pre + 1'b1) >> 1;
+
+  always_ff @(posedge clk) begin
+    s2b_tag  <= s2_tag;
+    s2b_wexp <= s2_wexp;
+    if (s2_left) begin
+      s2b_nu <= s2_nu_left;
+    end else if (s2_zero) begin
+      s2b_nu <= '0;
+    end else if (right_value > (PROD_W + 1)'(1) << FIX_W) begin
+      s2b_nu <= U_W'(1) << FIX_W;
+    end else begin
+      s2b_nu <= U_W'(right_value);
+    end
+  end
+
+  // stage 3: mu, limited below, and 1 - mu after that limit
+  localparam logic [U_W-1:0] ONE = U_W'(1) << FIX_W;
+  localparam logic [U_W-1:0] MU_MIN = U_W'(1) << MU_MIN_BITS;
+
   logic               s3_valid;
   row_tag_t           s3_tag;
   wide_t              s3_wexp;
   logic     [U_W-1:0] s3_mu;
   logic     [U_W-1:0] s3_rest;
-  logic     [U_W-1:0] mu;
-  logic     [Z_W-1:0] mu_top;
+
+  always_ff @(posedge clk) begin
+    s3_tag  <= s2b_tag;
+    s3_wexp <= s2b_wexp;
+    s3_mu   <= (s2b_nu > ONE - MU_MIN) ? MU_MIN : ONE - s2b_nu;
+    s3_rest <= (s2b_nu > ONE - MU_MIN) ? ONE - MU_MIN : s2b_nu;
+  end
+
+  // its normalized mantissa
+  logic                  s3b_valid;
+  row_tag_t              s3b_tag;
+  wide_t                 s3b_wexp;
+  logic     [   U_W-1:0] s3b_rest;
+  logic     [   Z_W-1:0] s3b_top;
+  logic     [MANT_W-1:0] s3b_mantissa;
+  logic     [   Z_W-1:0] mu_top;
 
   always_comb begin
-    mu = (U_W'(1) << FIX_W) - s2_nu;
-    if (mu < (U_W'(1) << MU_MIN_BITS)) begin
-      mu = U_W'(1) << MU_MIN_BITS;
-    end
     mu_top = '0;
     for (int b = 0; b < U_W; b++) begin
-      if (mu[b]) begin
+      if (s3_mu[b]) begin
         mu_top = Z_W'(b);
       end
     end
   end
 
-  logic [Z_W-1:0] s3_top;
-
   always_ff @(posedge clk) begin
-    s3_tag  <= s2_tag;
-    s3_wexp <= s2_wexp;
-    s3_mu   <= mu;
-    s3_rest <= (U_W'(1) << FIX_W) - mu;
-    s3_top  <= mu_top;
+    s3b_tag <= s3_tag;
+    s3b_wexp <= s3_wexp;
+    s3b_rest <= s3_rest;
+    s3b_top <= mu_top;
+    s3b_mantissa <= (mu_top >= Z_W'(MANT_W - 1)) ? MANT_W'(s3_mu >> (mu_top - Z_W'(MANT_W - 1)))
+                                                 : MANT_W'(s3_mu << (Z_W'(MANT_W - 1) - mu_top));
   end
 
   // stage 4: reciprocal of the mantissa
@@ -150,24 +183,22 @@ module olm_wform_side
     logic [Z_W-1:0] top;
   } recip_tag_t;
 
-  logic       [MANT_W-1:0] mantissa;
   recip_tag_t              recip_in_tag;
   logic                    recip_valid;
   recip_tag_t              recip_tag;
   logic       [MANT_W-1:0] recip_mant;
   logic       [       4:0] recip_shift;
 
-  assign mantissa = (s3_top >= Z_W'(MANT_W - 1)) ? MANT_W'(s3_mu >> (s3_top - Z_W'(MANT_W - 1)))
-                                                 : MANT_W'(s3_mu << (Z_W'(MANT_W - 1) - s3_top));
-  assign recip_in_tag = '{tag: s3_tag, wexp: s3_wexp, rest: s3_rest, top: s3_top};
+  assign recip_in_tag = '{tag: s3b_tag, wexp: s3b_wexp, rest: s3b_rest, top: s3b_top};
 
   olm_recip #(
-      .tag_t(recip_tag_t)
+      .tag_t     (recip_tag_t),
+      .NORMALIZED(1'b1)
   ) u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s3_valid),
-      .in_x     (mantissa),
+      .in_valid (s3b_valid),
+      .in_x     (s3b_mantissa),
       .in_tag   (recip_in_tag),
       .out_valid(recip_valid),
       .out_mant (recip_mant),
@@ -268,7 +299,9 @@ module olm_wform_side
     if (!rst_n) begin
       s1_valid  <= 1'b0;
       s2_valid  <= 1'b0;
+      s2b_valid <= 1'b0;
       s3_valid  <= 1'b0;
+      s3b_valid <= 1'b0;
       s5_valid  <= 1'b0;
       s6_valid  <= 1'b0;
       s7_valid  <= 1'b0;
@@ -276,7 +309,9 @@ module olm_wform_side
     end else begin
       s1_valid  <= in_valid;
       s2_valid  <= s1_valid;
-      s3_valid  <= s2_valid;
+      s2b_valid <= s2_valid;
+      s3_valid  <= s2b_valid;
+      s3b_valid <= s3_valid;
       s5_valid  <= recip_valid;
       s6_valid  <= s5_valid;
       s7_valid  <= s6_valid;
