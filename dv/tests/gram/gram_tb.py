@@ -45,7 +45,10 @@ def random_channel(rng, kind):
 
 
 def downlink_gram(h_re, h_im, layers, reg_val):
-    """A = S S^H + alpha I of the stored rows S[k][a] = h_k[a], written from the Gram document."""
+    """A = S S^H + alpha I of the stored rows S[k][a] = h_k[a], read again from the document.
+
+    The design is checked against the model, and this second reading against the model.
+    """
     s_re = np.array(h_re[:, :layers].T, dtype=object)
     s_im = np.array(h_im[:, :layers].T, dtype=object)
     sum_re = s_re @ s_re.T + s_im @ s_im.T
@@ -192,10 +195,12 @@ class Tb:
             h_im[:, layers:] = self.rng.integers(-32768, 32768, (NUM_ANT, NUM_LAYER - layers))
             self.write_slot(hslot, h_re, h_im)
             direction = self.directions[(serial // 2) % len(self.directions)]
+            a_re, a_im, bexp = gram.gram(h_re, h_im, layers, reg_val,
+                                         direction="dl" if direction else "ul")
             if direction:
-                a_re, a_im, bexp = downlink_gram(h_re, h_im, layers, reg_val)
-            else:
-                a_re, a_im, bexp = gram.gram(h_re, h_im, layers, reg_val)
+                mine = downlink_gram(h_re, h_im, layers, reg_val)
+                assert (np.array_equal(mine[0], a_re) and np.array_equal(mine[1], a_im)
+                        and mine[2] == bexp), "the document's downlink Gram differs from the model"
             rob = serial % 16
             word = structs.gram_cmd_t.pack(rob=rob, hslot=hslot, dir=direction, layers=layers,
                                            reg_val=reg_val)

@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from olm_model import chain, channels, formats, gram, inv, structs, wform  # noqa: E402
+from olm_model import chain, channels, dl, formats, inv, structs, wform  # noqa: E402
 from tb.streams import pack_samples  # noqa: E402
 
 HBUF_RD_LAT = 2
@@ -33,13 +33,6 @@ WFORM_CMD = structs.Struct("wform_cmd_t", [
     ("pivot_mask", NUM_LAYER)])
 
 
-DL_SIDE_GROUP = structs.Struct("dl_side_group_t", [
-    ("rsvd", 25), ("pivot_flag", 1), ("layers", structs.LAYERS_W), ("group", structs.GROUP_W),
-    ("pivot_mask", NUM_LAYER), ("shift", 6), ("scale", 16)])
-DL_SIDE_ROW = structs.Struct("dl_side_row_t", [
-    ("rsvd", structs.WS_ROW_W - DL_SIDE_GROUP.width), ("grp", DL_SIDE_GROUP)])
-
-
 def val(signal):
     return int(signal.value)
 
@@ -55,7 +48,11 @@ def sat16(value):
 
 def downlink_weights(b_re, b_im, rexp, h_re, h_im, layers, bexp, dl_power, group, pivot_flag,
                      pivot_mask):
-    """The 17 rows of a downlink group, written from the weight-formation document."""
+    """The 17 rows of a downlink group, written again from the weight-formation document.
+
+    The testbench checks the design against the model, and this second reading against the
+    model, so that a rule the two read differently shows up as a failure.
+    """
     q_re = np.zeros((NUM_LAYER, NUM_ANT), np.int64)
     q_im = np.zeros((NUM_LAYER, NUM_ANT), np.int64)
     if layers:
@@ -88,7 +85,7 @@ def downlink_weights(b_re, b_im, rexp, h_re, h_im, layers, bexp, dl_power, group
         n = y.bit_length()
         scale = (y + (1 << (n - 16))) >> (n - 15)
         shift = min(max(60 + even - u - n - (exp_d + 1) // 2, 0), 63)
-    side = DL_SIDE_ROW.pack(rsvd=0, grp=dict(
+    side = structs.dl_side_row_t.pack(rsvd=0, grp=dict(
         rsvd=0, pivot_flag=pivot_flag, layers=layers, group=group, pivot_mask=pivot_mask,
         shift=shift, scale=scale))
     rows = [formats.pack_cplx16(q_re[k], q_im[k]) for k in range(NUM_LAYER)] + [side]
@@ -140,14 +137,19 @@ class Job:
 
     def downlink(self, h_re, h_im):
         """Rows of S stored as the uplink stores layers, alpha from the group's noise variance."""
-        a_re, a_im, bexp = gram.gram(h_re, h_im, self.layers, self.nvar, direction="dl")
-        b_re, b_im, rexp, pivot_mask = inv.invert(a_re, a_im, self.layers, 1 << 10)
-        pivot_flag = int(pivot_mask != 0)
-        rows, self.scale, self.shift = downlink_weights(
-            b_re, b_im, rexp, h_re, h_im, self.layers, bexp, self.dl_power, self.group,
-            pivot_flag, pivot_mask)
-        return dict(bexp=bexp, b_re=b_re, b_im=b_im, rexp=rexp, rows=rows,
-                    pivot_flag=pivot_flag, pivot_mask=pivot_mask)
+        result = dl.dl_weights_for_group(h_re, h_im, self.layers, self.nvar, self.dl_power,
+                                         pivot_thr=1 << 10, group=self.group)
+        self.check_reading(result)
+        return result
+
+    def check_reading(self, result):
+        rows, _, _ = downlink_weights(
+            result["b_re"], result["b_im"], result["rexp"], self.h_re, self.h_im, self.layers,
+            result["bexp"], self.dl_power, self.group, result["pivot_flag"],
+            result["pivot_mask"])
+        for index, (mine, model) in enumerate(zip(rows, result["rows"])):
+            assert mine == model, (f"job {self.serial}: row {index} of the document's rules "
+                                   f"differs from olm_model.dl")
 
     def synthetic(self, rng, h_re, h_im):
         """Random A^-1 mantissas and exponents that reach the clamps of the sideband rules."""
@@ -167,11 +169,13 @@ class Job:
             # imaginary parts of -2^23, whose negation is clamped
             for k in range(0, NUM_LAYER, 3):
                 b_im[k, (5 * k) % NUM_LAYER] = -(1 << 23)
-            rows, self.scale, self.shift = downlink_weights(
-                b_re, b_im, rexp, h_re, h_im, self.layers, bexp, self.dl_power, self.group,
-                int(pivot_mask != 0), pivot_mask)
-            return dict(bexp=bexp, b_re=b_re, b_im=b_im, rexp=rexp, rows=rows,
-                        pivot_flag=int(pivot_mask != 0), pivot_mask=pivot_mask)
+            weights = dl.dl_wform(b_re, b_im, rexp, h_re, h_im, self.layers, bexp,
+                                  self.dl_power, group=self.group,
+                                  pivot_flag=int(pivot_mask != 0), pivot_mask=pivot_mask)
+            result = dict(bexp=bexp, b_re=b_re, b_im=b_im, rexp=rexp, rows=weights.rows,
+                          pivot_flag=int(pivot_mask != 0), pivot_mask=pivot_mask)
+            self.check_reading(result)
+            return result
         weights = wform.wform(b_re, b_im, rexp, h_re, h_im, self.layers, self.nvar, bexp,
                               group=self.group, pivot_flag=int(pivot_mask != 0),
                               pivot_mask=pivot_mask)
@@ -332,7 +336,7 @@ class Tb:
                     f"row {row}, {len(bad)} antennas differ, first {bad[0]}: "
                     f"dut {dut_re[bad[0]]} {dut_im[bad[0]]} model {ref_re[bad[0]]} "
                     f"{ref_im[bad[0]]}")
-            side_t = DL_SIDE_ROW if job.direction else structs.ul_side_row_t
+            side_t = structs.dl_side_row_t if job.direction else structs.ul_side_row_t
             dut_side = side_t.unpack(fields["data"])
             ref_side = side_t.unpack(job.rows[row])
             raise AssertionError(f"job {job.serial} sideband: dut {dut_side} model {ref_side}")
