@@ -6,9 +6,9 @@ one block exponent, and passes it to olm_inv as 16 full Hermitian rows. An uplin
 ``A = H^H H + r I`` from the 64 x L channel, and a downlink job forms ``A = S S^H + alpha I`` from
 the L x 64 downlink channel. Both use the same datapath, because in the stored layout the
 downlink matrix is the element-wise conjugate of the uplink one. The unit has 64 complex
-multipliers. Every cycle of the compute phase they form one entry of the upper
-triangle over all 64 antennas, and a pipelined adder tree reduces the 64 products exactly. The 136
-entries of a group therefore take 136 cycles, whatever the data and the layer count.
+multipliers. Every cycle of the compute phase they form one entry of the upper triangle over all
+64 antennas, and a pipelined adder tree reduces the 64 products exactly. The 136 entries of a
+group therefore take 136 cycles, whatever the direction, the data and the layer count.
 
 A group moves through three stages, each of which can hold a different group:
 
@@ -16,7 +16,10 @@ A group moves through three stages, each of which can hold a different group:
    copy of H (two 1R1W RAMs of 32 x 1,024 bits, one per antenna half).
 #. Compute. The 16 diagonal entries are formed first, then the off-diagonal entries row by row.
    The block exponent is chosen as soon as the last diagonal leaves the adder tree, and every
-   entry is normalized as it leaves the tree and written to a result buffer.
+   entry is normalized as it leaves the tree and written to a result buffer. The tree adds four
+   operands per stage in its first two stages and two in its last two. It delivers the imaginary
+   part negated, and the normalizer negates it back for an uplink entry only, which forms the
+   downlink conjugate at no cost.
 #. Output. Each of the two result buffers holds one group's A with its block exponent. The
    off-diagonal mantissas are kept in 16 column RAMs of 32 x 48 bits (1R1W), each entry written
    at its own position and at its conjugate position in the same cycle, and the diagonal in flops.
@@ -91,7 +94,7 @@ been accepted.
    * - occupancy (start to start, H loaded in time, both consumers ready)
      - 136 cycles
    * - latency, command handshake to response with no refused H request
-     - 184 cycles (load 34, compute and normalization 150)
+     - 185 cycles (load 34, compute and normalization 151)
 
 Arithmetic
 ----------

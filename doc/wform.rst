@@ -23,12 +23,15 @@ A group moves through four stages:
    ``A^-1[k][c] * conj(H[a][c])`` for ``c = 2p`` and ``c = 2p + 1`` and all 64 antennas, and 64
    48-bit accumulators sum them.
 #. Packing. Each finished row is held in a row register for eight cycles. An uplink row's
-   exponent is chosen from the OR of all component magnitudes. A downlink row's exponent is known
-   before the group starts, because it follows from the diagonal of ``A^-1``. 16 weights per cycle
-   are rounded into a row that is written to the result buffer. For the uplink a serial pipeline
-   computes the row's gain, noise variance, scale and shift with one olm_recip. For the downlink
-   the squares of the rounded weights are summed per antenna, and after the last row the largest
-   sum goes through one olm_rsqrt to give the group's power scale.
+   exponent is chosen from the OR of all component magnitudes. A downlink row's shift is known
+   when the row leaves the multipliers, because the group exponent follows from the diagonal of
+   ``A^-1`` and is formed in the first cycles of the group. 16 weights per cycle are rounded into
+   a row that is written to the result buffer. For the uplink a serial pipeline computes the
+   row's gain, noise variance, scale and shift with one olm_recip. For the downlink the squares
+   of the rounded weights are summed per antenna in 64 accumulators, and after the last row the
+   largest sum goes through one olm_rsqrt to give the group's power scale. The operand is
+   normalized by an even shift before olm_rsqrt, which is therefore built with ``NORMALIZED`` set
+   (latency 10), and the result is the one defined below.
 #. Result. Two result buffers hold formed groups until COMMIT or DISCARD. The weight rows are in
    one 1R1W RAM of 32 x 2,048 bits, and the sideband entries and the FORM command in flops. A
    COMMIT streams one buffer to olm_wstore. A row that ``cm_row_ready`` holds back is read again
@@ -152,8 +155,9 @@ in order, repeated while refused. Rows of ``A^-1`` are accepted whenever a half 
 is free, and are matched to FORM commands in order. The compute stage starts a group when its H
 and all 16 rows of its ``A^-1`` are present, the previous group has finished its 128 compute
 cycles and a result buffer is free. It then runs for 128 cycles without a stall. The FORM
-response is queued when the sideband entry of the last layer has been written. The FORM response
-queue has one entry per result buffer, so it never refuses a response.
+response is queued 25 cycles after the last row of the group leaves the multipliers, in the cycle
+in which a downlink group's power scale is written. The uplink sideband entries are written
+earlier. The FORM response queue has one entry per result buffer, so it never refuses a response.
 
 A COMMIT offers the header first. After the header handshake the 17 rows of the oldest result
 buffer are offered in order (``row`` 0 to 16, ``last`` on row 16), one per cycle while
@@ -163,9 +167,10 @@ the response. A downlink group is committed in the same way through ``dl_cm_hdr_
 progress at a time, and a done pulse on the port that is not in use is not allowed. A DISCARD
 frees the oldest result buffer and queues its response in the next cycle.
 
-The schedule of a group does not depend on its direction. A downlink row is packed at the same
-cycle as an uplink row, and the FORM response of every group is queued at the same fixed distance
-from its start.
+The schedule of a group does not depend on its direction, its data or its layer count, and the
+FORM response of every group is queued at the same distance from its start. A downlink row starts
+rounding in the cycle after it leaves the multipliers, two cycles before an uplink row, which
+waits for its exponent.
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +182,7 @@ from its start.
    * - occupancy (start to start, inputs present, a result buffer free)
      - 128 cycles
    * - latency, FORM handshake to FORM response, ``A^-1`` present and no refused H request
-     - 190 cycles (load 34, compute 128, packing and sideband 28)
+     - 196 cycles (load 34, compute 128, packing, sideband and power scale 34)
    * - COMMIT, header handshake to the last row with ``cm_row_ready`` high
      - 17 cycles
 
@@ -414,6 +419,8 @@ rows, which is why olm_wstore is reset with the unit.
 Assertions
 ----------
 
-The module checks that its outputs are held while valid and not ready, that a COMMIT or DISCARD arrives only with a formed group and names the oldest
-one, that ``A^-1`` rows arrive in row order with the ``rob`` of their FORM command, that
-``cm_done_valid`` and ``dl_cm_done_valid`` come only during a commit through their own port, and that no queue or buffer overflows.
+The module checks that its outputs are held while valid and not ready, that a COMMIT or DISCARD
+arrives only with a formed group and names the oldest one, that ``A^-1`` rows arrive in row order
+with the ``rob`` of their FORM command, that ``cm_done_valid`` and ``dl_cm_done_valid`` come only
+during a commit through their own port, that a downlink power scale is written exactly when its
+group ends, that every rounding shift lies in -15 to 45, and that no queue or buffer overflows.
