@@ -280,9 +280,9 @@ Precoder sums
    ``P[a][k] = p_k[a] * 2^(rexp_k - 46 - bexp)``.
 
 Group exponent
-   The exponent is chosen from ``A^-1`` before any sum is formed, so that a single rounding gives
-   the stored weights. It rests on the bound ``|P[a][k]|^2 <= [A^-1]_kk``, which holds because
-   ``P^H P = A^-1 - alpha A^-2``. With ``c_k`` the bit length of ``max(Re m_k[k], 1)``, let
+   The exponent does not depend on the sums. It is chosen from ``A^-1`` alone, so that a single
+   rounding gives the stored weights, and it rests on the bound ``|P[a][k]|^2 <= [A^-1]_kk``,
+   which holds because ``P^H P = A^-1 - alpha A^-2``. With ``c_k`` the bit length of ``max(Re m_k[k], 1)``, let
    ``B`` be the largest ``c_k + rexp_k`` over ``k < L`` and ``T = floor((B - 45 - bexp) / 2)``
    (the arithmetic shift ``(B - 45 - bexp) >>> 1``). Every component of ``P`` is then below
    ``2^T`` in magnitude. The group exponent is ``E = T - 15``, and row ``k`` is shifted by
@@ -328,8 +328,8 @@ Power scale
    for ``x``, as defined in the inversion document, section Reciprocal and reciprocal square
    root. Then ``scale * 2^-shift`` approximates ``F``, and the precoded antenna
    ``x_a = sat16((acc_a * scale + 2^(shift - 1)) >> shift)`` with ``acc_a = sum over k of
-   q_k[a] * s_k`` has the power ``D`` at the strongest antenna. The limits on ``shift`` act only
-   when ``Pmax * D`` is below 2^4 or far above the normal range.
+   q_k[a] * s_k`` has the power ``D`` at the strongest antenna. For every nonzero ``Pmax`` (at
+   most 2^35) and ``mant_D``, ``shift`` lies between 2 and 48, so its limits never act.
 
 ``DL_POWER`` is read when the group's scale is formed and must not change while jobs run.
 
