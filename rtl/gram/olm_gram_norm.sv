@@ -42,7 +42,7 @@ module olm_gram_norm
     end
   endfunction
 
-  // First step of the rounding shift: x >>> (e - 1) for e > 0, x <<< -e otherwise. The result
+  // first step of the rounding shift: x >>> (e - 1) for e > 0, x <<< -e otherwise. The result
   // is clamped to 26 bits, which leaves every 24-bit outcome unchanged and keeps the rounding
   // add of the second step short.
   function automatic logic signed [PRE_W-1:0] pre_shift(input logic signed [ACC_W-1:0] value,

@@ -417,7 +417,7 @@ module olm_wform
                        ? aram_rdata[2*MCPLX_W*run_step+MCPLX_W+:MCPLX_W] : '0;
   end
 
-  // The downlink uses the conjugated row of A^-1. -2^23 has no negative in 24 bits and becomes
+  // the downlink uses the conjugated row of A^-1. -2^23 has no negative in 24 bits and becomes
   // 2^23 - 1.
   for (genvar l = 0; l < 2; l++) begin : g_coef
     logic signed [MANT_W-1:0] coef_im;

@@ -49,7 +49,7 @@ module olm_wform_pack
     end
   endfunction
 
-  // First step of the rounding shift by t (-15 to 45): x * 2^16 >>> (t + 15), which is
+  // first step of the rounding shift by t (-15 to 45): x * 2^16 >>> (t + 15), which is
   // x >>> (t - 1) for t > 0 and 2x << -t otherwise, so the second step rounds in both cases.
   // The result is clamped to 18 bits, which leaves every 16-bit outcome unchanged.
   function automatic logic signed [PRE_W-1:0] pre_shift(input logic signed [ACC_W-1:0] value,
