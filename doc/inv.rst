@@ -251,7 +251,9 @@ truncates with an arithmetic right shift (floor). The seed tables are constant f
 
 olm_recip has a parameter ``NORMALIZED``. When it is set, every operand must have bit 23 set, the
 normalizing stage is left out, ``s`` is 0 and ``LATENCY`` is 8. The results are those of the
-default unit for the same operand. The pivot units of olm_inv use this form.
+default unit for the same operand. The pivot units of olm_inv use this form. olm_rsqrt has the
+same parameter. When it is set, every operand must lie in 2^22 to 2^24 - 1, the normalizing stage
+is left out, ``s`` is 0 and ``LATENCY`` is 10. The power scale of olm_wform uses this form.
 
 Reciprocal (olm_recip)
    ``s`` is the number of leading zeros of ``x`` in 24 bits, and ``f = x * 2^s`` lies in 2^23 to

@@ -386,11 +386,11 @@ Lower bound
    Let ``G``, ``F`` and ``C`` be the cycles from the handshake of the job's GRAM, FORM and COMMIT
    (or DISCARD) command to the handshake of its response. From the step rules of the table in
    `Timing of one job`_, which hold as minima under any stall, ``free_valid`` comes at least
-   ``13 + G + F + C`` cycles after the post handshake. With the fixed latencies of olm_gram (184
-   cycles) and olm_wform (190 cycles for a FORM) given in their own documents, and at least 19
+   ``13 + G + F + C`` cycles after the post handshake. With the fixed latencies of olm_gram (185
+   cycles) and olm_wform (196 cycles for a FORM) given in their own documents, and at least 19
    cycles from a commit's header to its publication in the weight store, a committed job frees
-   its H slot no earlier than 406 cycles after its post, which is 410 cycles after its group's
-   last CE beat (388 cycles after the post for a discarded job). The bound leaves out the
+   its H slot no earlier than 413 cycles after its post, which is 417 cycles after its group's
+   last CE beat (395 cycles after the post for a discarded job). The bound leaves out the
    inversion, so the real figure is larger.
 
 Upper bound
