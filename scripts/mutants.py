@@ -139,7 +139,7 @@ def draw(count, units=UNITS, since=None):
     control = [key for key, c in keyed.items() if c[3] == "control"]
     data = [key for key, c in keyed.items() if c[3] == "data"]
     picks = shuf(control, count // 2) + shuf(data, count - count // 2)
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for key in picks:
         unit, file, number, kind, pattern, replacement, text = keyed[key]
         old = text.strip()
