@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all venv lint test elab mutants formal model accuracy synth pnr clean
+.PHONY: all venv lint test elab coverage mutants formal model accuracy synth pnr clean
 
 all: lint test elab
 
@@ -24,6 +24,18 @@ test: venv
 elab:
 	mkdir -p build
 	yosys -q -s syn/elab.ys
+
+COVERAGE_TESTS ?= dv/tests/common dv/tests/gram dv/tests/ingress dv/tests/inv dv/tests/regs \
+                  dv/tests/seq dv/tests/ulapply dv/tests/wform dv/tests/wstore dv/tests/top
+
+# a failing test run still gets its summary, and either failure fails the target
+coverage: venv
+	rm -rf build/coverage
+	OLM_COVERAGE=$(CURDIR)/build/coverage/data $(PY) -m pytest -n $(JOBS) --dist loadfile \
+	  $(PYTEST_ARGS) $(COVERAGE_TESTS); tests=$$?; \
+	$(PY) scripts/coverage.py build/coverage/data build/coverage; summary=$$?; \
+	if [ $$tests -ne 0 ]; then echo "coverage: test runs failed"; fi; \
+	[ $$tests -eq 0 ] && [ $$summary -eq 0 ]
 
 mutants: venv
 	$(PY) scripts/mutants.py run

@@ -47,6 +47,11 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
     for f in filelists:
         sources += read_filelist(RTL / f)
     sources += [Path(s).resolve() for s in extra_sources]
+    # coverage builds sit apart from the plain ones, and every run writes its own data file
+    coverage = os.environ.get("OLM_COVERAGE")
+    if coverage:
+        build_name = f"{build_name or name}_cov"
+        build_args = ["--coverage-line", "--coverage-user", *build_args]
     build_dir = ROOT / "build" / (build_name or name)
     run_dir = ROOT / "build" / name if build_name else test_dir
     runner = get_runner("verilator")
@@ -65,6 +70,12 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
         )
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(test_dir)])}
     env.update(extra_env or {})
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed if seed is not None else 1}"]
+    if coverage:
+        coverage_file = Path(coverage).resolve() / f"{name}.dat"
+        coverage_file.parent.mkdir(parents=True, exist_ok=True)
+        coverage_file.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
@@ -74,5 +85,7 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
         testcase=testcase,
         test_filter=test_filter,
         extra_env=env,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed if seed is not None else 1}"],
+        plusargs=plusargs,
     )
+    if coverage and not coverage_file.is_file():
+        raise RuntimeError(f"no coverage data written to {coverage_file}")
