@@ -108,7 +108,7 @@ def parse_info(info):
 
 
 def parse_points(merged):
-    """Branch points {path: {(line, column, arm): count}} and cover point counts of the merged data.
+    """Branch points {path: {(line, column, arm): count}} and cover points {name: count}.
 
     Instances and parameter sets of one module are summed, so an arm is covered when any of them
     takes it.
@@ -123,16 +123,19 @@ def parse_points(merged):
         if match is None:
             raise CoverageError(f"{merged}:{number}: cannot parse the coverage point")
         fields = dict(pair.split("\x02", 1) for pair in match[1].split("\x01")[1:])
-        if not {"f", "l", "t", "o"} <= set(fields) or not fields["l"].isdigit():
+        if not {"f", "l", "t"} <= set(fields) or not fields["l"].isdigit():
             raise CoverageError(f"{merged}:{number}: coverage point without file, line or type")
-        key = (int(fields["l"]), int(fields.get("n", "0")), fields["o"])
-        if fields["t"] == "branch":
-            branches[Path(fields["f"]).resolve()][key] += int(match[2])
-        elif fields["t"] == "user":
-            user[(fields["f"], fields.get("h", ""), *key)] += int(match[2])
+        count = int(match[2])
+        if fields["t"] == "branch" and "o" in fields:
+            key = (int(fields["l"]), int(fields.get("n", "0")), fields["o"])
+            branches[Path(fields["f"]).resolve()][key] += count
+        elif fields["t"] == "user" and "o" in fields:
+            user[fields["o"]] += count
+        elif fields["t"] == "covergroup" and {"h", "bin"} <= set(fields):
+            user[fields["h"]] += count
         elif fields["t"] != "line":
-            raise CoverageError(f"{merged}:{number}: unexpected point type {fields['t']!r}")
-    return branches, list(user.values())
+            raise CoverageError(f"{merged}:{number}: cannot read a point of type {fields['t']!r}")
+    return branches, user
 
 
 def ifdef_regions(text, macro):
@@ -298,6 +301,8 @@ def main():
         totals = [sum(values) for values in zip(*per_file.values())] if per_file else [0] * 4
         if not totals[1] or not totals[3]:
             raise CoverageError("no line or branch of rtl/ was found in the coverage data")
+        if not user:
+            raise CoverageError("no cover point was found in the coverage data")
     except (CoverageError, OSError) as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 2
@@ -310,7 +315,9 @@ def main():
 
     line_percent = percent(totals[0], totals[1])
     branch_percent = percent(totals[2], totals[3])
-    verdict = "met" if min(line_percent, branch_percent) >= args.target else "below target"
+    missed = sorted(name for name, count in user.items() if count < MIN_COUNT)
+    met = min(line_percent, branch_percent) >= args.target and not missed
+    verdict = "met" if met else "below target"
     header = f"{'':<40} {'lines':>13} {'%':>6}   {'branches':>13} {'%':>6}"
     report = [f"line and branch coverage of rtl/ from {len(dat_files)} runs, "
               f"target {args.target:.1f}% of each", "", header]
@@ -324,16 +331,13 @@ def main():
         if not any(per_row[number]):
             excluded = "no coverage data"
         report.append(f"row {number} {pattern} {scope}: {excluded}")
-    if user:
-        report.append(f"cover points: {sum(1 for count in user if count >= MIN_COUNT)} "
-                      f"of {len(user)} hit")
-    else:
-        report.append("cover points: none in the coverage data")
+    report += ["", f"cover points: {len(user) - len(missed)} of {len(user)} hit"]
+    report += [f"{name:<40} {count:>8}" for name, count in sorted(user.items())]
     report += ["", "largest uncovered areas (uncovered lines and branch lines)"]
     report += [f"{relative}:{start}-{end} {count}" for count, relative, start, end
                in sorted(areas, key=lambda area: (-area[0], area[1], area[2]))[:LARGEST]]
     report += ["", f"lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
-               f"target {args.target:.1f}%: {verdict}"]
+               f"target {args.target:.1f}%, cover points missed {len(missed)}: {verdict}"]
     (args.out / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     return 0 if verdict == "met" else 1

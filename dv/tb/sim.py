@@ -51,7 +51,10 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
     coverage = os.environ.get("OLM_COVERAGE")
     if coverage:
         build_name = f"{build_name or name}_cov"
+        name = f"{name}_cov"
         build_args = ["--coverage-line", "--coverage-user", *build_args]
+        if toplevel == "olm_top":
+            sources.append(ROOT / "dv" / "coverage" / "olm_top_cover.sv")
     build_dir = ROOT / "build" / (build_name or name)
     run_dir = ROOT / "build" / name if build_name else test_dir
     runner = get_runner("verilator")
