@@ -25,8 +25,7 @@ elab:
 	mkdir -p build
 	yosys -q -s syn/elab.ys
 
-COVERAGE_TESTS ?= dv/tests/common dv/tests/gram dv/tests/ingress dv/tests/inv dv/tests/regs \
-                  dv/tests/seq dv/tests/ulapply dv/tests/wform dv/tests/wstore dv/tests/top
+COVERAGE_TESTS ?= dv/tests --ignore=dv/tests/model
 
 # a failing test run still gets its summary, and either failure fails the target
 coverage: venv

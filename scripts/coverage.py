@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the Verilator coverage data of the test runs and summarize line and branch coverage of rtl/."""
+"""Merge the Verilator coverage data of the test runs and summarize the coverage of rtl/."""
 
 import argparse
 import csv
@@ -72,7 +72,8 @@ def parse_info(info):
                                     or counts["BRH"] != sum(1 for b in branches if b >= MIN_COUNT)):
                 raise CoverageError(f"{info}:{number}: branch totals disagree with BRDA records")
             if "LF" in counts and (counts["LF"] != len(lines)
-                                   or counts["LH"] != sum(1 for c in lines.values() if c >= MIN_COUNT)):
+                                   or counts["LH"] != sum(1 for c in lines.values()
+                                                          if c >= MIN_COUNT)):
                 raise CoverageError(f"{info}:{number}: line totals disagree with DA records")
             files[path] = lines
             current = None
@@ -179,7 +180,7 @@ def read_exclusions(path):
             raise CoverageError(f"{path}: header must be file, scope, reason")
         for number, row in enumerate(reader, 2):
             if any(not (row[key] or "").strip() for key in ("file", "scope", "reason")):
-                raise CoverageError(f"{path}:{number}: every row needs a file, a scope and a reason")
+                raise CoverageError(f"{path}:{number}: a row needs a file, a scope and a reason")
             rows.append((number, row["file"].strip(), row["scope"].strip()))
     return rows
 
@@ -196,7 +197,8 @@ def excluded_by_row(rows, path, relative):
         if scope == "*":
             matches[number] = None
         elif range_match:
-            matches[number] = set(range(int(range_match[1]), int(range_match[2] or range_match[1]) + 1))
+            first = int(range_match[1])
+            matches[number] = set(range(first, int(range_match[2] or first) + 1))
         elif ifdef_match:
             regions = ifdef_regions(path.read_text(), ifdef_match[1])
             matches[number] = {line for first, last in regions for line in range(first, last + 1)}
@@ -277,7 +279,8 @@ def summarize(lines_by_file, branches_by_file, exclusion_rows):
                               sum(1 for count in kept_branches.values() if count >= MIN_COUNT),
                               len(kept_branches))
         areas += uncovered_areas(relative, kept_lines, kept_branches)
-    idle = [number for number, counts in per_row.items() if not any(counts) and number not in waived]
+    idle = [number for number, counts in per_row.items()
+            if not any(counts) and number not in waived]
     if idle:
         raise CoverageError(f"exclusion rows {idle} exclude no coverage point")
     return per_file, areas, per_row
