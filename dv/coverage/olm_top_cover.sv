@@ -21,6 +21,7 @@ module olm_top_cover
     input ing_evt_t                               ing_evt,
     input seq_evt_t                               seq_evt,
     input ulap_evt_t                              ulap_evt,
+    input dlap_evt_t                              dlap_evt,
     input logic                                   ws_ul_timeout
 );
 
@@ -113,6 +114,8 @@ module olm_top_cover
       dl_accepted && m_dl_ant_tlast && dl_user.half && (dl_user.subc == SC_W'(3275)));
   c_dl_out_held :
   cover property (@(posedge clk) m_dl_ant_tvalid && !m_dl_ant_tready);
+  c_dl_fifo_drop :
+  cover property (@(posedge clk) dlap_evt.fifo_drop);
 
   // downlink framing
   c_dl_drop :
@@ -157,5 +160,6 @@ bind olm_top olm_top_cover u_cover (
     .ing_evt          (ing_evt),
     .seq_evt          (seq_evt),
     .ulap_evt         (ulap_evt),
+    .dlap_evt         (dlap_evt),
     .ws_ul_timeout    (ws_ul_timeout)
 );
