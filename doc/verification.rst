@@ -448,7 +448,7 @@ Measured targets
      - every test except ``output_stall``, the random tests and ``soft_reset_offered_beat``
    * - uplink weight latency, ``WLAT_MAX`` (job posting to retirement)
      - at most 2,000 cycles
-     - 953 cycles at 48 PRBs, 962 cycles at 96 PRBs and at 273 PRBs
+     - 952 cycles at 48 PRBs, 969 cycles at 273 PRBs
      - ``weight_latency``, ``review_r4_first_slot``, ``full_carrier``
    * - missing weights with data one symbol after DMRS
      - none
@@ -460,20 +460,24 @@ Measured targets
      - ``output_stall``
    * - downlink latency, layer beat to half-1 output beat, ``tready`` high
      - constant, at most 48 cycles (specified as 22)
-     - not yet measured
+     - 22 cycles on every output, half 0 one cycle earlier
      - every downlink test except ``dl_output_stall``, ``dl_soft_reset_offered_beat`` and the
        random tests
    * - downlink outputs kept during a stall
      - 512 beats (256 subcarriers)
-     - not yet measured
+     - 512
      - ``dl_output_stall``
    * - uplink weight latency with downlink jobs pending
      - at most 2,000 cycles
-     - not yet measured
+     - 1,443 cycles at 273 PRBs with a full SRS symbol interleaved
      - ``mixed_full_carrier``
+   * - downlink weight latency, ``WLAT_DL_MAX``
+     - none specified
+     - 967 cycles for a full SRS symbol alone, 4,052 cycles with uplink DMRS groups interleaved
+     - ``dl_full_carrier``, ``mixed_full_carrier``
    * - error vector against the float64 reference
      - -40 dB for 99% of groups
-     - -67.6 to -67.1 dB for the eight groups of the spot check
+     - -67.4 to -67.1 dB for the eight groups of the spot check
      - ``accuracy_spot``
 
 The figures were measured by the top-level entries of ``make test``, run as
@@ -495,10 +499,6 @@ Open points
 * The specification gives no lower bound on the time to retire a job, so the model cannot say
   which CE groups of a burst find no H slot. A group that starts while 16 jobs may still hold a
   slot is left open (accepted or ``NO_SLOT``), and its outputs may use weights or be missing.
-* The downlink tests were written before ``olm_top`` connected the downlink units and have not
-  been run against the RTL, so the downlink figures above are open. They store their figures in
-  ``measured.json`` under ``dl_latency``, ``dl_fifo_kept_during_stall``,
-  ``mixed_full_carrier_wlat_max_cycles`` and the ``*_wlat_dl_max`` keys.
 * The downlink job bounds of the model (300 cycles at the least, 2,000 cycles after the last
   uplink CE group at the most) are assumptions of the testbench, not figures of the
   specification.
@@ -506,4 +506,43 @@ Open points
   model cannot exclude a ``NO_SLOT`` drop of an uplink group at full rate. The mixed
   full-carrier test therefore requires the outcome it needs from the outputs and the retire
   count, not from the model.
-* Line and branch coverage of the RTL is not measured by these runs.
+* Layer counts, partial-group sizes and the internal timing windows of olm_dlapply have no
+  cover point at the ports. The tests that drive them require them with their own checks.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench again with Verilator line and user coverage, runs the
+unit and top-level tests (``dv/tests`` without the model tests), merges the data with
+``verilator_coverage`` and writes ``build/coverage/summary.txt``: line and branch figures per
+file, per unit and in total, the count of every cover point and the largest uncovered areas. The
+target fails below 90% of lines or branches, when a cover point is never hit, and when the data
+cannot be read or parsed. Verilator puts no coverage point on a continuous assignment, case items
+count as lines, and the instances of one module are summed.
+
+The test plan's cover points that can be seen at the ports and unit events are cover properties
+in ``dv/coverage/olm_top_cover.sv``, bound into ``olm_top`` in the coverage build only. The
+exclusions in ``dv/coverage/exclusions.tsv`` each carry their reason: the assertion and checker
+logic under ``ifndef SYNTHESIS`` and the constant functions of the ingress package that run only
+at elaboration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - target
+     - measured
+   * - lines of ``rtl/``
+     - 90%
+     - 99.4% (3,108 of 3,128)
+   * - branches of ``rtl/``
+     - 90%
+     - 98.6% (915 of 928)
+   * - cover points
+     - every point hit
+     - 40 of 40
+
+The figures were measured by ``make coverage`` on the RTL with the downlink wired. The largest
+gaps are arithmetic corner cases of olm_inv (the saturation and carry of ``half_round``, the
+early returns of ``align``), the saturating returns of ``sat16`` in ``olm_ulapply_scale`` and
+the ``END_BRANCH`` arm of the sequencer's end-state case.
