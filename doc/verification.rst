@@ -448,7 +448,7 @@ Measured targets
      - every test except ``output_stall``, the random tests and ``soft_reset_offered_beat``
    * - uplink weight latency, ``WLAT_MAX`` (job posting to retirement)
      - at most 2,000 cycles
-     - 952 cycles at 48 PRBs, 969 cycles at 273 PRBs
+     - 953 cycles at 48 PRBs, 969 cycles at 273 PRBs
      - ``weight_latency``, ``review_r4_first_slot``, ``full_carrier``
    * - missing weights with data one symbol after DMRS
      - none
