@@ -31,34 +31,7 @@ module olm_ram_1r1w #(
 
 `else
 
-  localparam int unsigned FLOP_BITS = 4096;
-
-  // register file macros: 32x46, 64x64, 128x64
-  localparam int unsigned NUM_KIND = 3;
-  localparam int unsigned KIND_DEPTH[NUM_KIND] = '{32, 64, 128};
-  localparam int unsigned KIND_WIDTH[NUM_KIND] = '{46, 64, 64};
-
-  // placement footprint of one macro with its 2 um halo, in um^2
-  localparam int unsigned KIND_AREA[NUM_KIND] = '{210, 396, 465};
-
-  function automatic int unsigned footprint(int unsigned depth, int unsigned width,
-                                            int unsigned area);
-    return ((DEPTH + depth - 1) / depth) * ((WIDTH + width - 1) / width) * area;
-  endfunction
-
-  function automatic int unsigned pick_kind();
-    int unsigned best = 0;
-    int unsigned best_area = footprint(KIND_DEPTH[0], KIND_WIDTH[0], KIND_AREA[0]);
-    for (int unsigned kind = 1; kind < NUM_KIND; kind++) begin
-      if (footprint(KIND_DEPTH[kind], KIND_WIDTH[kind], KIND_AREA[kind]) < best_area) begin
-        best      = kind;
-        best_area = footprint(KIND_DEPTH[kind], KIND_WIDTH[kind], KIND_AREA[kind]);
-      end
-    end
-    return best;
-  endfunction
-
-  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flop
+  if (DEPTH * WIDTH <= olm_ram_pkg::FLOP_BITS) begin : g_flop
 
     logic [WIDTH-1:0] mem[DEPTH];
 
@@ -75,9 +48,9 @@ module olm_ram_1r1w #(
 
     // rdata is valid in the cycle after a read only, and a read of the address written in
     // the same cycle is taken to return the old word, which the library does not state
-    localparam int unsigned KIND = pick_kind();
-    localparam int unsigned MACRO_DEPTH = KIND_DEPTH[KIND];
-    localparam int unsigned MACRO_WIDTH = KIND_WIDTH[KIND];
+    localparam int unsigned KIND = olm_ram_pkg::pick_macro(DEPTH, WIDTH, 1'b0);
+    localparam int unsigned MACRO_DEPTH = olm_ram_pkg::MACRO[KIND].depth;
+    localparam int unsigned MACRO_WIDTH = olm_ram_pkg::MACRO[KIND].width;
     localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -123,7 +96,7 @@ module olm_ram_1r1w #(
       assign row_re = re && (read_row == ROW_W'(r));
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (KIND == 0) begin : g_32x46
+        if (KIND == olm_ram_pkg::RF_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
               .wclk     (clk),
               .wen_in   (row_we),
@@ -135,7 +108,7 @@ module olm_ram_1r1w #(
               .raddr_in (macro_raddr),
               .rdata_out(tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (KIND == 1) begin : g_64x64
+        end else if (KIND == olm_ram_pkg::RF_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .wclk     (clk),
               .wen_in   (row_we),

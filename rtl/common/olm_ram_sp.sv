@@ -30,34 +30,7 @@ module olm_ram_sp #(
 
 `else
 
-  localparam int unsigned FLOP_BITS = 4096;
-
-  // one-port macros: 256x256, 64x256, 2048x39, 256x32
-  localparam int unsigned NUM_KIND = 4;
-  localparam int unsigned KIND_DEPTH[NUM_KIND] = '{256, 64, 2048, 256};
-  localparam int unsigned KIND_WIDTH[NUM_KIND] = '{256, 256, 39, 32};
-
-  // placement footprint of one macro with its 2 um halo, in um^2
-  localparam int unsigned KIND_AREA[NUM_KIND] = '{3278, 1892, 4151, 569};
-
-  function automatic int unsigned footprint(int unsigned depth, int unsigned width,
-                                            int unsigned area);
-    return ((DEPTH + depth - 1) / depth) * ((WIDTH + width - 1) / width) * area;
-  endfunction
-
-  function automatic int unsigned pick_kind();
-    int unsigned best = 0;
-    int unsigned best_area = footprint(KIND_DEPTH[0], KIND_WIDTH[0], KIND_AREA[0]);
-    for (int unsigned kind = 1; kind < NUM_KIND; kind++) begin
-      if (footprint(KIND_DEPTH[kind], KIND_WIDTH[kind], KIND_AREA[kind]) < best_area) begin
-        best      = kind;
-        best_area = footprint(KIND_DEPTH[kind], KIND_WIDTH[kind], KIND_AREA[kind]);
-      end
-    end
-    return best;
-  endfunction
-
-  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flop
+  if (DEPTH * WIDTH <= olm_ram_pkg::FLOP_BITS) begin : g_flop
 
     logic [WIDTH-1:0] mem[DEPTH];
 
@@ -75,9 +48,9 @@ module olm_ram_sp #(
 
     // rdata is valid in the cycle after a read only, because a macro does not hold it
     // through a write or an idle cycle as the model does
-    localparam int unsigned KIND = pick_kind();
-    localparam int unsigned MACRO_DEPTH = KIND_DEPTH[KIND];
-    localparam int unsigned MACRO_WIDTH = KIND_WIDTH[KIND];
+    localparam int unsigned KIND = olm_ram_pkg::pick_macro(DEPTH, WIDTH, 1'b1);
+    localparam int unsigned MACRO_DEPTH = olm_ram_pkg::MACRO[KIND].depth;
+    localparam int unsigned MACRO_WIDTH = olm_ram_pkg::MACRO[KIND].width;
     localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -117,7 +90,7 @@ module olm_ram_sp #(
       assign row_en = en && (row == ROW_W'(r));
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (KIND == 0) begin : g_256x256
+        if (KIND == olm_ram_pkg::RAM_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
@@ -126,7 +99,7 @@ module olm_ram_sp #(
               .wd_in  (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (KIND == 1) begin : g_64x256
+        end else if (KIND == olm_ram_pkg::RAM_64X256) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk    (clk),
               .ce_in  (row_en),
@@ -135,7 +108,7 @@ module olm_ram_sp #(
               .wd_in  (tile_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (KIND == 2) begin : g_2048x39
+        end else if (KIND == olm_ram_pkg::RAM_2048X39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
               .clk    (clk),
               .ce_in  (row_en),

@@ -103,5 +103,4 @@ Timing results per unit are in `doc/timing.rst`.
 - Two of the 30 mutants survive and are waived in `dv/mutants/table.tsv` with their reasons
   (a reset value that is never observed, and an interlock that the fixed inversion program does
   not appear to need). Neither is proved equivalent by eqy or mcy.
-- `olm_skid` is a library module with no user in the block and no test beyond lint.
 - Line and branch coverage have not been measured.
