@@ -38,7 +38,7 @@ ORFS        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/confi
               NUM_CORES=$(NUM_CORES) TMPDIR=/tmp
 
 synth:
-	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(CURDIR)/build/syn/$(DESIGN_TOP) synth synth-report
+	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(CURDIR)/build/syn/$(DESIGN_TOP) synth
 	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(CURDIR)/build/syn/$(DESIGN_TOP) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=olm_timing_wc
 

@@ -16,6 +16,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# One module per parameter set, synthesized once and instantiated. Slang otherwise
+# copies a module body for every instance, which does not fit memory at full size.
+export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
+export SYNTH_HIERARCHICAL = 1
+
 # macros reached by the RAM wrappers
 OLM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
              fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
