@@ -37,9 +37,15 @@ FLOW_HOME  ?= /opt/orfs/flow
 ORFS        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
               NUM_CORES=$(NUM_CORES) TMPDIR=/tmp
 
+FLOW_VARIANT ?= base
+SYN_WORK      = $(CURDIR)/build/syn/$(DESIGN_TOP)
+
+# The flow's synth target is stopped at the netlist and the report runs in OpenSTA alone,
+# because OpenROAD builds a flat database of the whole block, which does not fit in memory.
 synth:
-	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(CURDIR)/build/syn/$(DESIGN_TOP) synth
-	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(CURDIR)/build/syn/$(DESIGN_TOP) run \
+	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(SYN_WORK) \
+	  $(SYN_WORK)/results/asap7/$(DESIGN_TOP)/$(FLOW_VARIANT)/1_2_yosys.v
+	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(SYN_WORK) run OPENROAD_EXE=$(shell command -v sta) \
 	  RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=olm_timing_wc
 
 pnr:

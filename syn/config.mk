@@ -18,8 +18,12 @@ export ADDER_MAP_FILE     =
 
 # One module per parameter set, synthesized once and instantiated. Slang otherwise
 # copies a module body for every instance, which does not fit memory at full size.
-export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_SLANG_ARGS     = --disable-instance-caching=false
+export SYNTH_HIERARCHICAL   = 1
+export SYNTH_CANONICALIZE_TCL = $(OLM_ROOT)/syn/module_names.tcl
+
+# repeated modules timed alone and replaced by timing models in the top
+export OLM_TIMING_MODELS = olm_cmul3 olm_ulapply_tree olm_inv_lane
 
 # macros reached by the RAM wrappers
 OLM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
