@@ -13,13 +13,13 @@ foreach corner $::env(CORNERS) {
 }
 
 proc bus_name {pin} {
-  regsub {(\[[0-9]+\])*(\$[^/]*)?(/[^/]*)?$} [get_full_name $pin] {} name
+  regsub -all {\[[0-9]+\]|\$[^/]*} [get_full_name $pin] {} name
   return $name
 }
 
 # Worst setup slack at the slow corner, worst hold slack at the fast one, and the worst path
-# to each register bus or port with its logic depth. The start and end registers are not
-# counted in the depth.
+# to each register bus or port with its logic depth and its longest stage. The start and end
+# registers are not counted in the depth.
 proc report_design {title args} {
   set file [open $::report a]
   puts $file "\n$title"
@@ -37,11 +37,15 @@ proc report_design {title args} {
       continue
     }
     set cells {}
+    set arrival 0.0
+    set stage 0.0
     foreach point [get_property $path_end points] {
       set pin [get_property $point pin]
       if {![get_property $pin is_port]} {
         lappend cells [get_full_name [$pin instance]]
       }
+      set stage [expr {max($stage, [get_property $point arrival] - $arrival)}]
+      set arrival [get_property $point arrival]
     }
     set depth [llength [lsort -unique $cells]]
     foreach pin [list $start $end] {
@@ -49,11 +53,11 @@ proc report_design {title args} {
         incr depth -1
       }
     }
-    dict set worst [bus_name $end] [format "%8.1f %4d  %s -> %s" \
-      [get_property $path_end slack] $depth [get_full_name $start] [get_full_name $end]]
+    dict set worst [bus_name $end] [format "%8.1f %5d %8.1f  %s -> %s" \
+      [get_property $path_end slack] $depth $stage [get_full_name $start] [get_full_name $end]]
   }
   set file [open $::report a]
-  puts $file "\n   slack depth  start -> end"
+  puts $file "\n   slack depth  longest  start -> end"
   puts $file [join [dict values $worst] "\n"]
   close $file
 
