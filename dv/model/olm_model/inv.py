@@ -12,6 +12,7 @@ M_LOW = -(1 << (MANT_W - 1))
 M_HIGH = (1 << (MANT_W - 1)) - 1
 ZERO = (0, 0, E_MIN)
 WINDOW = 76
+PIVOT_THR_RESET = 1 << 16
 
 
 # reciprocal and reciprocal square root units
@@ -96,22 +97,22 @@ def _signed_length(value):
 
 
 def normalize(re, im, exp):
-    """N((re + j im) * 2^exp) for integers re, im."""
+    """N((re + j im) * 2^exp) for integers re, im, rounded half up."""
     if re == 0 and im == 0:
         return ZERO
     e = exp + max(_signed_length(re), _signed_length(im)) - (MANT_W - 1)
     e = max(e, E_MIN)
-    clamp = e > E_MAX
-    if clamp:
+    m_re, m_im = formats.round_shift(re, e - exp), formats.round_shift(im, e - exp)
+
+    # a carry out of the top bit moves the point once, rounding again from the exact value
+    if m_re > M_HIGH or m_im > M_HIGH:
+        e += 1
+        m_re, m_im = formats.round_shift(re, e - exp), formats.round_shift(im, e - exp)
+
+    if e > E_MAX:
         e = E_MAX
-    shift = e - exp
-    if shift >= 0:
-        m_re, m_im = re >> shift, im >> shift
-    else:
-        m_re, m_im = re << -shift, im << -shift
-    if clamp:
-        m_re = max(M_LOW, min(M_HIGH, m_re))
-        m_im = max(M_LOW, min(M_HIGH, m_im))
+        m_re = max(M_LOW, min(M_HIGH, formats.round_shift(re, e - exp)))
+        m_im = max(M_LOW, min(M_HIGH, formats.round_shift(im, e - exp)))
     return m_re, m_im, e
 
 
@@ -163,14 +164,15 @@ def invert(a_re, a_im, layers, pivot_thr):
     flags = 0
     recips = []
     for j in range(NUM_LAYER):
-        # pivot check: m_re * 2^e < thr * c_j * 2^-46
+        # flag below thr * c_j * 2^-46, clamp below c_j * 2^-46
         m_re, _, e = s[j][j]
         c_j = max(a_re[j][j], 1)
-        t_mant, t_exp = thr * c_j, -46
-        low = min(e, t_exp)
-        if (m_re << (e - low)) < (t_mant << (t_exp - low)):
+        low = min(e, -46)
+        pivot = m_re << (e - low)
+        if pivot < (thr * c_j) << (-46 - low):
             flags |= 1 << j
-            recips.append(pivot_reciprocal(t_mant, t_exp))
+        if pivot < c_j << (-46 - low):
+            recips.append(pivot_reciprocal(c_j, -46))
         else:
             recips.append(pivot_reciprocal(m_re, e))
         if j == NUM_LAYER - 1:

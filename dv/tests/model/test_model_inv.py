@@ -1,4 +1,6 @@
+import re
 from fractions import Fraction
+from pathlib import Path
 
 import numpy as np
 import pytest
@@ -48,7 +50,7 @@ def test_recip_and_rsqrt_units_normalize():
 
 
 def _normalize_by_search(re, im, exp):
-    # the definition: smallest e with both floors in range, then the limits
+    # the definition: smallest e with both floors in range, round half up, one carry, the limits
     if re == 0 and im == 0:
         return (0, 0, inv.E_MIN)
     value_re = Fraction(re) * Fraction(2) ** exp
@@ -58,14 +60,20 @@ def _normalize_by_search(re, im, exp):
         scale = Fraction(2) ** e
         return value_re / scale // 1, value_im / scale // 1
 
+    def rounded(e):
+        scale = Fraction(2) ** e
+        return (value_re / scale + Fraction(1, 2)) // 1, (value_im / scale + Fraction(1, 2)) // 1
+
     e = exp + max(abs(re).bit_length(), abs(im).bit_length()) + 2
     while all(-2 ** 23 <= m <= 2 ** 23 - 1 for m in floors(e - 1)):
         e -= 1
     e = max(e, inv.E_MIN)
+    if max(rounded(e)) == 2 ** 23:
+        e += 1
     if e <= inv.E_MAX:
-        m_re, m_im = floors(e)
+        m_re, m_im = rounded(e)
         return int(m_re), int(m_im), e
-    m_re, m_im = floors(inv.E_MAX)
+    m_re, m_im = rounded(inv.E_MAX)
     return (int(max(-2 ** 23, min(2 ** 23 - 1, m_re))),
             int(max(-2 ** 23, min(2 ** 23 - 1, m_im))), inv.E_MAX)
 
@@ -74,7 +82,9 @@ def test_normalize_definition():
     rng = np.random.default_rng(8)
     cases = [(0, 0, 5), (-1, 0, 0), (1, 0, 0), (-(2 ** 23), 0, 0), (2 ** 23, 0, 0),
              (2 ** 23 - 1, -(2 ** 23), 3), (-(2 ** 24), 1, -10), (3, -7, -200), (5, 5, 150),
-             (-(2 ** 60), 2 ** 59, 60)]
+             (-(2 ** 60), 2 ** 59, 60), (2 ** 24 - 1, 0, 0), (2 ** 24 - 1, -(2 ** 24), -1),
+             (2 ** 25 - 2, 2 ** 25 - 3, 7), (-(2 ** 24) - 1, 1, 0), (2 ** 24 - 1, 0, 81),
+             (5, -3, -153), (2 ** 23 - 1, 1, inv.E_MIN)]
     for _ in range(300):
         bits = int(rng.integers(1, 80))
         cases.append((int(rng.integers(-2 ** 62, 2 ** 62)) >> (62 - min(bits, 62)),
@@ -83,7 +93,42 @@ def test_normalize_definition():
     for re, im, exp in cases:
         assert inv.normalize(re, im, exp) == _normalize_by_search(re, im, exp), (re, im, exp)
         once = inv.normalize(re, im, exp)
-        assert inv.normalize(*once) == once
+        twice = inv.normalize(*once)
+        if twice != once:
+            # a rounded -2^22 moves one exponent down, same value
+            assert -2 ** 22 in once[:2] and twice[2] == once[2] - 1
+            assert (twice[0], twice[1]) == (2 * once[0], 2 * once[1])
+
+
+def _normalize_by_shifter(re, im, exp):
+    # the hardware form: one shift to e - 1, two adders and the all-ones carry test
+    if re == 0 and im == 0:
+        return inv.ZERO
+    length = max((v if v >= 0 else ~v).bit_length() for v in (re, im))
+    e = max(exp + length - 23, inv.E_MIN)
+    if e > inv.E_MAX:
+        return None
+    v = [x >> (e - 1 - exp) if e - 1 >= exp else x << (exp - e + 1) for x in (re, im)]
+    if (1 << 24) - 1 in v:
+        return (v[0] + 2) >> 2, (v[1] + 2) >> 2, e + 1
+    return (v[0] + 1) >> 1, (v[1] + 1) >> 1, e
+
+
+def test_normalize_shifter_form():
+    rng = np.random.default_rng(5)
+    cases = [(2 ** 24 - 1, 5, 0), (2 ** 25 - 1, -(2 ** 25), 0), (-(2 ** 24) - 1, 2 ** 24 - 1, 3)]
+    for _ in range(3000):
+        bits = int(rng.integers(1, 60))
+        value = int(rng.integers(0, 2 ** bits))
+        if rng.random() < 0.3:
+            value |= (1 << bits) - (1 << max(bits - 26, 0))
+        other = int(rng.integers(-(2 ** bits), 2 ** bits))
+        sign = 1 if rng.random() < 0.5 else -1
+        cases.append((sign * value, other, int(rng.integers(-160, 60))))
+    for re, im, exp in cases:
+        expected = inv.normalize(re, im, exp)
+        if expected[2] < inv.E_MAX:
+            assert _normalize_by_shifter(re, im, exp) == expected, (re, im, exp)
 
 
 def _fused_by_definition(a, c, b):
@@ -194,17 +239,50 @@ def test_pivot_flags_and_clamp():
 
 
 def test_clamped_pivot_value():
-    # a 2 x 2 singular block: the second pivot is 0 and is replaced by thr * c * 2^-46
+    # a 2 x 2 singular block: the second pivot is 0, flagged at thr, clamped to c * 2^-46
     a_re = np.eye(16, dtype=np.int64) * 2 ** 22
     a_im = np.zeros((16, 16), dtype=np.int64)
     a_re[:2, :2] = 2 ** 22
-    thr = 1000
-    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 2, thr)
-    assert mask == 2
-    d1 = Fraction(thr * 2 ** 22, 2 ** 46)
-    b = inv.to_float(b_re, b_im, rexp)
-    assert np.isclose(b[1, 1], 1 / float(d1), rtol=1e-6)
-    assert np.isclose(b[0, 1], -1 / float(d1), rtol=1e-6)
+    for thr in (1000, inv.PIVOT_THR_RESET):
+        b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 2, thr)
+        assert mask == 2
+        d1 = Fraction(2 ** 22, 2 ** 46)
+        b = inv.to_float(b_re, b_im, rexp)
+        assert np.isclose(b[1, 1], 1 / float(d1), rtol=1e-6)
+        assert np.isclose(b[0, 1], -1 / float(d1), rtol=1e-6)
+
+
+def test_threshold_changes_flags_only():
+    # a pivot of 2^-10 of its diagonal: flagged at 2^16, never clamped
+    a_re = np.eye(16, dtype=np.int64) * 2 ** 22
+    a_im = np.zeros((16, 16), dtype=np.int64)
+    a_re[0, 1] = a_re[1, 0] = 2 ** 22 - 2 ** 12
+    low = inv.invert(a_re, a_im, 2, 0)
+    high = inv.invert(a_re, a_im, 2, inv.PIVOT_THR_RESET)
+    assert low[3] == 0 and high[3] == 2
+    for x, y in zip(low[:3], high[:3]):
+        assert np.array_equal(x, y)
+
+
+def test_pivot_reset_value_matches_package():
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "common" / "olm_pkg.sv").read_text()
+    value = re.search(r"PIVOT_THR_RESET\s*=\s*24'h([0-9a-fA-F_]+)\s*;", text).group(1)
+    assert int(value.replace("_", ""), 16) == inv.PIVOT_THR_RESET
+
+
+@pytest.mark.parametrize("layers", [2, 9, 16])
+def test_reset_threshold_flags_duplicate_user(layers):
+    # two users on one channel at 10 dB and above are flagged, Rayleigh groups are not
+    for seed in range(12):
+        for snr_db in (10.0, 20.0, 30.0):
+            group = channels.make_group("rank_deficient", layers, 900 + seed, snr_db=snr_db)
+            a_re, a_im, _ = gram.gram(group.h_re, group.h_im, layers, group.nvar)
+            mask = inv.invert(a_re, a_im, layers, inv.PIVOT_THR_RESET)[3]
+            assert mask.bit_length() - 1 == max(group.extra["pair"]), (seed, snr_db)
+        for kind in ("rayleigh", "rayleigh_spread"):
+            group = channels.make_group(kind, layers, 900 + seed)
+            a_re, a_im, _ = gram.gram(group.h_re, group.h_im, layers, group.nvar)
+            assert inv.invert(a_re, a_im, layers, inv.PIVOT_THR_RESET)[3] == 0
 
 
 def test_defined_on_bad_input():
