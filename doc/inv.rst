@@ -65,20 +65,23 @@ Normal operation
 A group starts when its row 0 is accepted, which needs a free context. ``a_ready`` is low while
 four groups are in flight and in the first cycle after reset. The 16 rows are written into the
 context's input store as they arrive, one per cycle at most, already converted to the internal
-format, and the first column step reads them from there. Commands wait in an eight-entry queue
-and are paired with groups in order. A group needs its command only when it reaches the final
+format, and the first column step reads them from there. An operation of that step waits in place
+until its rows have been written, so the rows may arrive with gaps. Commands wait in an eight-entry
+queue and are paired with groups in order. A group needs its command only when it reaches the final
 part of its program, so a command may arrive before or after the rows. The ``rob`` of the rows is
-expected to equal that of the command (a simulation assertion checks it), and ``ainv`` carries
-the command's ``rob``.
+expected to equal that of the command (a simulation assertion checks it), and ``ainv`` carries the
+command's ``rob``.
 
 The last operation of each row pair writes the two finished rows, normalized, into the output
-store, which has one region of eight pairs per context and is read in group order. A context
-enters the final part of its program (slot 124 onwards) only when it holds the oldest group that
-has not entered it, every row of its region has been accepted on ``ainv``, its command is
-present and the four-entry response queue has room. It otherwise waits in place, which is the
-only stall of the program. The response is queued at that point, since every pivot is known by
-then, and the 16 ``ainv`` rows follow from about 15 cycles later. ``ainv`` carries the row
-number, ``last`` on row 15 and the row exponent ``rexp``.
+store, which has one region of eight pairs per context and is read in group order. A context enters
+the final part of its program (slot 124 onwards) only when it holds the oldest group that has not
+entered it, every row of its region has been accepted on ``ainv``, its command is present and the
+four-entry response queue has room. It otherwise waits in place. The response is queued when the
+context enters, since every pivot is known by then, and the 16 ``ainv`` rows follow from about 15
+cycles later. ``ainv`` carries the row number, ``last`` on row 15 and the row exponent ``rexp``.
+The wait for rows and this wait are the only stalls of the program. An operation that uses ``r_0``
+also checks that ``r_0`` has been written, but the check never holds it, as the formal proof below
+shows.
 
 .. list-table::
    :header-rows: 1
@@ -96,7 +99,8 @@ number, ``last`` on row 15 and the row exponent ``rexp``.
 
 The latency does not depend on the data or the layer count. It varies by up to three cycles with
 the cycle on which row 0 arrives, because a context issues only on every fourth cycle. The
-figures are those measured by the testbench (see Verification).
+occupancy and latency were measured by ``test_inv_rate``, which ``make test`` runs (alone, with
+``python -m pytest dv/tests/inv``).
 
 Arithmetic
 ----------
@@ -316,8 +320,10 @@ The pipeline of one operation, counted from its issue cycle, is:
 
    * - cycle
      - work
+   * - -1
+     - program lookup for the context that issues next
    * - 0
-     - program lookup, stall check, RAM read addresses
+     - stall check, RAM read addresses
    * - 1
      - operand rows and coefficient sources selected, ``r`` read
    * - 2
@@ -325,7 +331,8 @@ The pipeline of one operation, counted from its issue cycle, is:
    * - 3
      - coefficient sign, length search
    * - 4
-     - coefficient shift, exponent limits
+     - coefficient shift, rounding, exponent limits, then ``c``, ``a`` and ``b`` registered in
+       every lane
    * - 5
      - lane products of ``c`` with the upper and the lower 12 bits of each mantissa of ``b``
    * - 6
@@ -337,7 +344,7 @@ The pipeline of one operation, counted from its issue cycle, is:
    * - 9
      - length search
    * - 10
-     - shift, exponent limits
+     - shift, rounding, exponent limits
    * - 11
      - RAM write, first pivot stage, output row stage
 
@@ -345,6 +352,12 @@ Column step ``j`` therefore takes five slots (20 cycles) on the path from one pi
 and the chain of 15 steps ends near slot 114. The elimination rows that are off that path, and
 the accumulation terms whose rows of ``X`` are already final, fill the remaining slots. The last
 term of every pair waits for ``r_15``, so the output pairs leave from slot 124 onwards.
+
+The program entry of a context is read in the cycle before its issue cycle. Its program counter
+changes only in that issue cycle or when a group starts, and a start in the lookup cycle selects
+slot 0. One coefficient feeds the 16 lanes of a row unit, so every lane registers its own copy
+(with its ``a`` and ``b`` elements) before the multiply, and the coefficient unit ends in its
+shift stage without an output register.
 
 The storage is split by row so that one operation never meets a port conflict:
 
@@ -370,14 +383,16 @@ The storage is split by row so that one operation never meets a port conflict:
        in the cycle after a read
    * - pivots
      - flops
-     - ``t_j`` (numerator shifted to its top bit, with its exponent), ``r_j`` and the pivot
-       flags of every context
+     - ``t_j`` and ``u_j`` (each numerator shifted to its top bit, with its exponent), ``r_j``
+       and the pivot flags of every context
    * - operand delay lines (``a_pipe``, ``b_pipe``)
-     - packed registers, four stages of three rows
+     - packed registers, three stages of three rows, then the input registers of each lane
      - the ``a`` rows and the ``b`` row wait there while the coefficients are formed
 
-The row stores and the pivot stores have at most 4,096 bits each, so the RAM wrapper keeps them
-in flops, and only the output pair store is mapped to macros. The operand delay lines are
+The row stores have 3,648 bits each, so the RAM wrapper keeps them in flops, and only the output
+pair store is mapped to macros. The pivot stores are plain arrays, and ``t_j`` and ``u_j`` are kept
+in separate arrays of 3,840 bits, because one array of both would exceed the flow's memory limit
+of 4,096 bits. The operand delay lines are
 declared as packed arrays, because Yosys infers a memory from an unpacked array of rows, and
 ``a_pipe`` alone would then be a memory of 7,296 bits. Elaborating olm_inv in Yosys
 (``read_slang`` with ``SYNTHESIS`` and ``OLM_ASAP7``, then ``proc`` and ``memory_collect``)
@@ -417,8 +432,8 @@ new group produces them.
 Verification
 ------------
 
-The testbench in ``dv/tests/inv`` drives olm_inv, olm_recip and olm_rsqrt with cocotb on
-Verilator, with assertions on, and compares every output bit with the reference model
+The testbench in ``dv/tests/inv`` drives olm_inv, one lane, olm_recip and olm_rsqrt with cocotb
+on Verilator, with assertions on, and compares every output bit with the reference model
 (``olm_model.inv``), which was written from this document. Gram matrices are formed from seeded
 channels by the Gram model, so they have the rounding and identity block of olm_gram. It is run
 with ``python -m pytest dv/tests/inv``.
@@ -453,12 +468,45 @@ with ``python -m pytest dv/tests/inv``.
    * - ``test_inv_reset``
      - reset after 300 cycles of traffic, then rows and a command from the first cycle after it
      - no ready and no valid output in reset, the next groups as above
+   * - ``test_lane_fma``
+     - one lane alone, 3,842 operand triples: random values over the whole exponent range, and
+       sums whose rounding reaches 2^23 or leaves -2^22 as the largest part, at exponents up to
+       ``E_MAX``
+     - ``y`` against ``F`` of the model, at least 20 results with a carry into the exponent
    * - ``test_olm_recip``, ``test_olm_rsqrt``
      - about 4,800 operands, including both ends of every seed interval
      - mantissa and shift against the model, fixed latency, tag carried
    * - ``test_olm_recip_normalized``
      - the 1,861 operands of that set with bit 23 set
      - as above, with ``NORMALIZED`` set
+
+The proof in ``formal/inv/inv.sby`` (run by ``make formal``) shows that the check of ``r_0``
+never stalls an operation. ``r_0`` is written 12 cycles after row 0 is accepted, and the first
+operation that reads it issues 13 to 16 cycles after, at slot 3. The proof reads olm_inv in a
+wrapper that leaves every output open, so only the control that the properties depend on is kept
+and the datapath is dropped. Its properties are clocked assertions of one expression each, placed
+in olm_inv under ``FORMAL``, and ``a_r0_wait`` states the same rule as a concurrent assertion for
+the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - method
+     - properties
+   * - ``prove``
+     - k-induction with smtbmc and yices, depth 20
+     - ``f_r0_wait``: an operation that needs ``r_0`` finds it written. Helpers ``f_in_row``
+       (no row is pending between groups) and ``f_r0_age`` (``r_0`` is written 12 cycles after
+       the group starts, counted by a formal-only age per context that saturates at 15)
+   * - ``cover``
+     - bounded, depth 32
+     - an elimination step with pivot 0 issues (reached at step 18)
+
+The induction depth must exceed the saturation age, so that the start of every group younger than
+15 cycles lies inside the induction window. The program table is read as logic (``proc -norom``),
+because a ROM would hold arbitrary contents in the induction step. With ``r_0`` delayed by two more
+cycles (tried on a copy of olm_inv) the proof fails.
 
 The unit is too large to be synthesized whole. Its lane, pivot unit and coefficient unit have
 been synthesized alone at the slow corner, and the results are in the synthesis and timing

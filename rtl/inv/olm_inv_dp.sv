@@ -91,6 +91,8 @@ module olm_inv_dp
   cf_row_t                  in2_row_cf;
   logic        [TNUM_W-1:0] in2_tnum;
   thr_t                     in2_thr;
+  logic        [   M_W-1:0] in2_diag_one;
+  thr_t                     in2_floor;
   logic        [   M_W-1:0] thr_one;
   logic signed [   M_W-1:0] diag;
   logic        [   M_W-1:0] in1_diag_one;
@@ -108,6 +110,7 @@ module olm_inv_dp
   assign thr_one = (pivot_thr == '0) ? M_W'(1) : pivot_thr;
   assign diag    = in_data[MCPLX_W*in_row+:M_W];
   assign in2_thr = thr_norm(in2_tnum);
+  assign in2_floor = thr_norm(TNUM_W'(in2_diag_one));
 
   always_ff @(posedge clk) begin
     in1_ctx      <= in_ctx;
@@ -117,6 +120,7 @@ module olm_inv_dp
     in2_ctx      <= in1_ctx;
     in2_row      <= in1_row;
     in2_tnum     <= TNUM_W'(thr_one) * TNUM_W'(in1_diag_one);
+    in2_diag_one <= in1_diag_one;
     for (int k = 0; k < ROWS; k++) begin
       in2_row_cf[k] <= cf_norm(
           WIN_W'($signed(
@@ -134,12 +138,14 @@ module olm_inv_dp
   assign in_written_ctx = in2_ctx;
   assign in_written_row = in2_row;
 
-  // pivot thresholds
-  thr_t thr[CTX][ROWS];
+  // pivot flag thresholds and clamp floors, in two arrays to stay under the memory limit
+  thr_t thr      [CTX][ROWS];
+  thr_t thr_floor[CTX][ROWS];
 
   always_ff @(posedge clk) begin
     if (in2_valid) begin
-      thr[in2_ctx][in2_row] <= in2_thr;
+      thr[in2_ctx][in2_row]       <= in2_thr;
+      thr_floor[in2_ctx][in2_row] <= in2_floor;
     end
   end
 
@@ -225,8 +231,8 @@ module olm_inv_dp
   cf_row_t                     op_b;
   cf_t                         src    [       2];
   // the operand delay lines are packed, so that synthesis does not take them for RAMs
-  cf_row_t     [     1:0][3:0] a_pipe;
-  cf_row_t     [     3:0]      b_pipe;
+  cf_row_t     [     1:0][2:0] a_pipe;
+  cf_row_t     [     2:0]      b_pipe;
   cf_t                         src2   [       2];
   logic signed [ Q_W-1:0]      q2;
   recip_t                      recip1;
@@ -293,7 +299,7 @@ module olm_inv_dp
     a_pipe[0][0] <= op_a[0];
     a_pipe[1][0] <= op_a[1];
     b_pipe[0]    <= op_b;
-    for (int s = 1; s < 4; s++) begin
+    for (int s = 1; s < 3; s++) begin
       a_pipe[0][s] <= a_pipe[0][s-1];
       a_pipe[1][s] <= a_pipe[1][s-1];
       b_pipe[s]    <= b_pipe[s-1];
@@ -320,9 +326,9 @@ module olm_inv_dp
     for (genvar k = 0; k < ROWS; k++) begin : g_lane
       olm_inv_lane u_lane (
           .clk(clk),
-          .a  (a_pipe[u][3][k]),
+          .a  (a_pipe[u][2][k]),
           .c  (coef[u]),
-          .b  (b_pipe[3][k]),
+          .b  (b_pipe[2][k]),
           .y  (wb_rows[u][k])
       );
     end
@@ -355,6 +361,7 @@ module olm_inv_dp
       .in_mant   (tap_d.re),
       .in_exp    (tap_d.e),
       .in_thr    (thr[wb.ctx][tap_row]),
+      .in_floor  (thr_floor[wb.ctx][tap_row]),
       .in_ctx    (wb.ctx),
       .in_row    (tap_row),
       .flag_valid(flag_valid[0]),
@@ -375,6 +382,7 @@ module olm_inv_dp
       .in_mant   (in2_row_cf[0].re),
       .in_exp    (in2_row_cf[0].e),
       .in_thr    (in2_thr),
+      .in_floor  (in2_floor),
       .in_ctx    (in2_ctx),
       .in_row    (in2_row),
       .flag_valid(flag_valid[1]),
