@@ -18,8 +18,8 @@ proc bus_name {pin} {
 }
 
 # Worst setup slack at the slow corner, worst hold slack at the fast one, and the worst path
-# to each register bus or port with its logic depth and its longest stage. The start and end
-# registers are not counted in the depth.
+# to each register bus or port with its logic depth and its longest stage, for every bus that
+# fails and at least 20. The start and end registers are not counted in the depth.
 proc report_design {title args} {
   set file [open $::report a]
   puts $file "\n$title"
@@ -30,11 +30,14 @@ proc report_design {title args} {
 
   set worst {}
   foreach path_end [find_timing_paths -path_delay max -scenes WC {*}$args \
-                      -group_path_count 2000 -endpoint_path_count 1] {
+                      -group_path_count 50000 -endpoint_path_count 1] {
     set start [get_property $path_end startpoint]
     set end [get_property $path_end endpoint]
-    if {[dict exists $worst [bus_name $end]] || [dict size $worst] >= 20} {
+    if {[dict exists $worst [bus_name $end]]} {
       continue
+    }
+    if {[dict size $worst] >= 20 && [get_property $path_end slack] >= 0} {
+      break
     }
     set cells {}
     set arrival 0.0
@@ -63,6 +66,7 @@ proc report_design {title args} {
 
   report_checks -path_delay max -scenes WC {*}$args -group_path_count 3 \
     -endpoint_path_count 1 -fields {fanout} -digits 1 >> $::report
+  report_checks -path_delay min -scenes BC {*}$args -fields {fanout} -digits 1 >> $::report
 }
 
 # Modules named in OLM_TIMING_MODELS are timed alone, register to register, and each is then
