@@ -15,14 +15,34 @@ netlist. The top is chosen with ``DESIGN_TOP`` (default ``olm_top``), and every 
 the full file list ``rtl/olm_top.f``, so a unit or one of its submodules can be synthesized alone.
 The flow is configured by ``syn/config.mk`` and constrained by ``syn/constraint.sdc``.
 
-The RTL is read by the slang frontend with ``SYNTHESIS`` and ``OLM_ASAP7`` defined. Yosys runs its
-generic synthesis with ``-noabc`` and no adder map, and ABC then maps the logic to the RVT cells
-with the flow's speed script and the clock period as its delay target. Optimization uses the
-slow corner libraries (``CORNER = WC``), and both corners are loaded for timing.
+The RTL is read by the slang frontend with ``SYNTHESIS`` and ``OLM_ASAP7`` defined. Instance
+caching is enabled in slang (``SYNTH_SLANG_ARGS``), so a module is elaborated once for each set of
+parameters and not once for each instance. The flow then synthesizes hierarchically
+(``SYNTH_HIERARCHICAL``). Yosys keeps every module whose estimated size is over 1,000 NAND2
+equivalents, the flow's ASAP7 default of ``SYNTH_MINIMUM_KEEP_SIZE``, and flattens smaller ones
+into their parent. A kept module is mapped once and instantiated wherever it is used. The 512
+complex multipliers of the detection array, for example, are one ``olm_cmul3`` module.
+``syn/module_names.tcl`` gives every module its source name, with a number when a source module
+has more than one set of parameters (``olm_ram_1r1w``, ``olm_ram_1r1w_1``).
+
+Yosys runs its generic synthesis with ``-noabc`` and no adder map, and ABC then maps the logic to
+the RVT cells with the flow's speed script and the clock period as its delay target. ABC maps each
+kept module alone, so it sees each output port of a module as one load of 3.9 fF and never sizes
+or buffers a net for the loads it reaches in other modules. Such a net is driven by the smallest
+cell until placement, and this accounts for most of the long stages in the results below.
+
+The netlist is timed by OpenSTA alone, because OpenROAD builds a flat database of the design and
+the full block does not fit in memory that way. The modules named in ``OLM_TIMING_MODELS``
+(``olm_cmul3``, ``olm_ulapply_tree`` and ``olm_inv_lane``) are first timed alone, register to
+register. A timing model of each is then written for both corners, and the models stand in for
+the modules when the top is timed. A model holds the setup and hold constraint of every input and
+the clock-to-output delay of every output, so every path that crosses the boundary of a modelled
+module is timed in the top.
 
 Timing after ``make synth`` is measured on the synthesized netlist, before floorplan and
 placement. Clocks are ideal and nets carry no wire load, so the slack reported here is an upper
-bound. Placement adds wire and buffer delay, and high-fanout nets are only buffered there.
+bound for logic depth. Placement adds wire and buffer delay, and it also buffers the high-fanout
+nets that synthesis leaves with small drivers.
 
 .. list-table::
    :header-rows: 1
@@ -33,12 +53,21 @@ bound. Placement adds wire and buffer delay, and high-fanout nets are only buffe
      - ``results/asap7/<top>/<variant>/1_2_yosys.v``
    * - cell and area statistics
      - ``reports/asap7/<top>/<variant>/synth_stat.txt``
-   * - the flow's post-synthesis report (both corners)
-     - ``reports/asap7/<top>/<variant>/1_Post_synthesis.rpt``
-   * - worst setup slack at ``WC``, worst hold slack at ``BC``, 20 worst endpoints, 3 worst paths
+   * - timing report
      - ``reports/asap7/<top>/<variant>/olm_timing_wc.rpt``
+   * - timing models of the modelled modules
+     - ``objects/asap7/<top>/<variant>/models/``
+   * - synthesis log, with wall time and peak memory on its last line
+     - ``logs/asap7/<top>/<variant>/1_2_yosys.log``
 
 ``<variant>`` is ``base`` unless ``FLOW_VARIANT`` is given.
+
+The timing report has one section for each modelled module and one for the top. Each section
+gives the worst setup slack at ``WC``, the worst hold slack at ``BC`` and the total negative
+slack. It then lists the worst path to each register bus, macro pin or output port, for every bus
+that fails and for at least 20 buses. Each line gives the slack, the logic depth (the cells
+between the start and end registers or ports) and the longest stage (the largest delay of one
+cell into its load). The three worst setup paths and the worst hold path follow in full.
 
 .. list-table::
    :header-rows: 1
@@ -61,10 +90,12 @@ bound. Placement adds wire and buffer delay, and high-fanout nets are only buffe
    * - ``PNR_TOP``
      - ``olm_wstore``
      - top module of ``make pnr``
+   * - ``OLM_TIMING_MODELS``
+     - set in ``syn/config.mk``
+     - modules timed alone and replaced by timing models in the top
 
 Reduced configurations for unit runs are kept in ``syn/olm_syn_pkg.sv``. ``CFG_ONE_LAYER`` is the
-default configuration with one layer, which keeps every per-layer path of the detection array and
-removes 15 of its 16 copies. It is selected with
+default configuration with one layer. It is selected with
 ``VERILOG_TOP_PARAMS="CFG olm_syn_pkg::CFG_ONE_LAYER"``.
 
 ``make pnr`` runs the whole flow, to ``finish``, on ``PNR_TOP`` in ``build/pnr/<top>/``. It runs
@@ -81,7 +112,8 @@ the read data of the row read in the previous cycle is selected by a registered 
 bits above ``WIDTH`` are written as zero and not read.
 
 For each array the wrapper picks the macro with the smallest total footprint, counting a 2 um
-halo around every macro.
+halo around every macro. The macros, their footprints and the choice are in
+``rtl/common/olm_ram_pkg.sv``, which both wrappers use.
 
 .. list-table::
    :header-rows: 1
@@ -120,6 +152,9 @@ The arrays of the current RTL map as follows.
    * - ``olm_ulapply_fifo`` (two banks)
      - 256 x 1,083 each
      - 1 x 5 ``fakeram7_256x256`` each
+   * - ``olm_dlapply_fifo``
+     - 256 words of two output beats
+     - 1 x 9 ``fakeram7_256x256``
    * - ``olm_gram`` (H copy, two)
      - 32 x 1,024 each
      - 23 ``fakeregfile_32x46`` each
@@ -138,9 +173,11 @@ The arrays of the current RTL map as follows.
    * - ``olm_gram_out`` (16 columns)
      - 32 x 48 each
      - flops
-   * - ``olm_inv_dp`` (48 row stores)
+   * - ``olm_inv_dp`` (47 row stores)
      - 4 x 912 each
      - flops
+
+``olm_top`` contains 292 macros: 58 ``fakeram7_256x256`` and 234 ``fakeregfile_32x46``.
 
 A macro's read data leave 218 ps after the clock edge, and its inputs need 50 ps of setup and
 hold, at both corners.
@@ -169,116 +206,84 @@ the block (``olm_rst_sync``). The exception stays in force through ``make pnr``,
 writes the constraints once after synthesis, so recovery and removal are not signed off by the
 flow.
 
-Unit results
-------------
+A modelled module is timed alone with the same constraints, and only its register-to-register
+paths are reported there. Its port paths are timed in the top through its model.
 
-A unit whose netlist is too large to synthesize in about ten minutes is measured through its
-submodules, each synthesized alone as its own top. A submodule's ports then carry the constraint
-budgets above in place of the registers or logic that drive them in the unit. ``olm_inv`` is
-measured through one lane (``olm_inv_lane``), the pivot step with its reciprocal
-(``olm_inv_pivot``) and the output stage (``olm_inv_out``). ``olm_gram`` is measured through its
-normalization (``olm_gram_norm``) and output buffers (``olm_gram_out``), and ``olm_wform``
-through its sideband (``olm_wform_side``) and packing (``olm_wform_pack``) stages.
-``olm_ulapply`` is measured whole with one layer, and ``olm_seq`` and ``olm_wstore`` whole at
-full size.
+Results
+-------
+
+Every run below used the default configuration, 16 layers and 64 antennas, and read the RTL of
+this branch. Cells and area are those of ``synth_stat.txt`` for the whole hierarchy and include
+the macros. Wall times and Yosys memory are those of the flow's logs. The peak memory of a whole
+run was sampled every 5 s over all its processes. The runs of ``olm_top``, ``olm_inv``,
+``olm_ulapply`` and ``olm_dlapply`` overlapped, two at a time, on the 8 cores of the machine.
 
 .. list-table::
    :header-rows: 1
 
    * - top
-     - configuration
      - cells
      - area (um^2)
+     - macros
      - setup slack at ``WC``
+     - total negative slack at ``WC``
      - hold slack at ``BC``
-     - synthesis wall time
-   * - ``olm_ulapply``
-     - ``CFG_ONE_LAYER``
-     - 254,922
-     - 62,169
-     - 540.4
-     - 1.4
-     - 24 min
-   * - ``olm_seq``
-     - default
-     - 15,291
-     - 2,126
-     - 1,421.1
-     - 36.1
-     - 2 min
-   * - ``olm_wstore``
-     - default
-     - 30,900
-     - 113,487
-     - 902.3
+     - Yosys wall time
+     - Yosys peak memory
+     - timing wall time
+     - timing peak memory
+   * - ``olm_gram``
+     - 676,811
+     - 91,233
+     - 46 ``fakeregfile_32x46``
+     - 60.4
+     - 0.0
      - 4.3
-     - 2 min
-   * - ``olm_inv_lane``
-     - default
-     - 22,911
-     - 2,920
-     - 189.6
-     - 36.7
-     - 3 min
-   * - ``olm_inv_pivot``
-     - default
-     - 14,084
-     - 1,789
-     - 1,180.6
-     - 30.8
-     - 2 min
-   * - ``olm_gram_norm``
-     - default
-     - 9,336
-     - 1,228
-     - 1,199.3
-     - 30.8
-     - 1 min
-   * - ``olm_wform_side``
-     - default
-     - 23,325
-     - 3,020
-     - 592.2
-     - 30.8
-     - 3 min
-   * - ``olm_wform_pack``
-     - default
-     - 80,235
-     - 8,795
-     - 1,408.5
-     - 30.8
-     - 18 min
-   * - ``olm_inv_out``
-     - default
-     - 41,498
-     - 7,956
-     - 596.0
+     - 4 min 0 s
+     - 0.31 GB
+     - 31 s
+     - 0.96 GB
+   * - ``olm_wform``
+     - 1,606,805
+     - 211,571
+     - 154 ``fakeregfile_32x46``
+     - -1,407.1
+     - -302,880.4
+     - -2.0
+     - 25 min 41 s
+     - 2.32 GB
+     - 59 s
+     - 1.22 GB
+   * - ``olm_inv``
+     - 1,923,855
+     - 274,719
+     - 34 ``fakeregfile_32x46``
+     - 783.2
+     - 0.0
      - -2.3
-     - 6 min
-   * - ``olm_gram_out``
-     - default
-     - 143,787
-     - 20,154
-     - 1,643.6
-     - 49.8
-     - 9 min
+     - 18 min 19 s
+     - 0.98 GB
+     - 2 min 40 s
+     - 4.83 GB
+@@ULAPPLY_ROW@@@@DLAPPLY_ROW@@
 
-Cells and area are those of ``synth_stat.txt`` and include the macros (40 ``fakeram7_256x256``
-in ``olm_wstore``, 10 in ``olm_ulapply``, 34 ``fakeregfile_32x46`` in ``olm_inv_out``). The
-hold figure of ``olm_inv_out`` is a register driving the write data of a register file macro
-directly, 50 ps of macro hold time against an ideal clock. The flow repairs hold after clock tree
-synthesis, so it is not a case for the RTL. The wall times were taken with ``NUM_CORES=4``.
+Each row was measured by ``make synth DESIGN_TOP=<top>``. The netlists of ``olm_gram`` and
+``olm_wform`` were made before ``syn/module_names.tcl`` and the OpenSTA report were added to the
+flow, with the same synthesis settings otherwise. Their modules were then renamed by the same
+script and the netlists timed by the current ``syn/report.tcl``, and their rows give that timing.
+A run of ``make synth`` today repeats them exactly but for module names and run times.
 
-Each row was measured by ``make synth DESIGN_TOP=<top>``, and the ``olm_ulapply`` row by
-``make synth DESIGN_TOP=olm_ulapply FLOW_VARIANT=one_layer
-VERILOG_TOP_PARAMS="CFG olm_syn_pkg::CFG_ONE_LAYER"``. The figures are those of the RTL as it
-was read by each run. The units are still changing, so the same commands must be run again
-before the figures are quoted for a release.
+The worst setup slack of ``olm_wform`` is the same with and without the model of
+``olm_cmul3``, but its total negative slack is -340,653.8 when the netlist is timed flat. The
+model's input constraints do not depend on the input slew, and a few multiplier inputs of
+``olm_wform_mac`` are driven with a slew of over 1 ns in this netlist.
 
-Critical paths
---------------
+Worst paths
+-----------
 
-Logic depth counts the cells between the start and end registers or ports.
+Logic depth counts the cells between the start and end registers or ports. The longest stage is
+the largest delay of one cell into its load, and a stage over about 300 ps is a net that
+synthesis left with a small driver (see Flow).
 
 .. list-table::
    :header-rows: 1
@@ -287,100 +292,218 @@ Logic depth counts the cells between the start and end registers or ports.
      - start
      - end
      - depth
+     - longest stage
      - slack at ``WC``
-   * - ``olm_ulapply``
-     - ``stage_q[188]`` (pipeline control register)
-     - ``u_scale.g_layer[0].part_hi_re[45]``
-     - 41
-     - 540.4
-   * - ``olm_ulapply``
-     - ``u_array.g_layer[0].g_ant[30].u_cmul.p_im[1]``
-     - ``u_array.g_layer[0].u_tree_im.g_level[1].g_node[7].sum[33]``
-     - 42
-     - 542.5
-   * - ``olm_seq``
-     - input ``wf_cmd_ready``
-     - ``wf_cmd[101]``
-     - 19
-     - 1,421.1
-   * - ``olm_wstore``
-     - input ``cm_row_valid``
-     - ``u_ram`` macro enables (row 1)
-     - 5
-     - 902.3
-   * - ``olm_inv_lane``
-     - input ``b[25]``
-     - ``ii1[47]`` (24 x 24 product)
-     - 46
-     - 189.6
-   * - ``olm_inv_pivot``
-     - ``u_recip.seed4[0]``
-     - ``u_recip.r1_5[25]``
-     - 32
-     - 1,180.6
-   * - ``olm_gram_norm``
-     - input ``in_tag[22]``
-     - ``cand_value[39]``
-     - 21
-     - 1,199.3
-   * - ``olm_wform_side``
-     - input ``in_tag[2]``
-     - ``s1_prod[32]``
-     - 37
-     - 592.2
-   * - ``olm_wform_pack``
-     - input ``row_im[1300]``
-     - ``mag_or_q[43]``
-     - 14
-     - 1,408.5
-   * - ``olm_inv_out``
-     - input ``in_rows[1461]``
-     - ``s1_exp[0][1]``
+   * - ``olm_gram``
+     - ``load_ptr``
+     - output ``cmd_ready``
+     - 4
+     - 1,516.3
+     - 60.4
+   * - ``olm_gram``
+     - ``run``
+     - ``run_tag[10]``
+     - 7
+     - 1,505.6
+     - 383.3
+   * - ``olm_gram``
+     - ``u_array.g_ant[46].u_cmul`` (``p_re``)
+     - ``u_array.sum1_re[5][68]`` (first adder tree stage)
+     - 24
+     - 66.0
+     - 1,384.2
+   * - ``olm_gram``, ``olm_cmul3`` alone
+     - ``b_dif[16]``
+     - ``k2_hi[22]``
+     - 23
+     - 89.0
+     - 1,561.8
+   * - ``olm_wform``
+     - ``run_half``
+     - ``half_state[2]``
+     - 4
+     - 2,960.8
+     - -1,407.1
+   * - ``olm_wform``
+     - ``run``
+     - ``u_result.buf_cmd[0][104]``
+     - 11
+     - 1,767.5
+     - -218.2
+   * - ``olm_wform``
+     - input ``cm_row_ready``
+     - ``u_result.u_rows`` macro ``ren_in``
+     - 4
+     - 1,460.9
+     - 499.9
+   * - ``olm_inv``
+     - ``phase[0]``
+     - ``u_dp.g_row[10].g_work.u_work_ram.rdata[231]``
+     - 18
+     - 857.5
+     - 783.2
+   * - ``olm_inv``
+     - input ``pivot_thr[16]``
+     - ``u_dp.in2_tnum[43]``
      - 29
-     - 596.0
-   * - ``olm_gram_out``
-     - input ``wr_data[24]``
-     - ``g_col[13].u_col.g_flop.mem[1][31]`` (column store in flops)
-     - 12
-     - 1,643.6
+     - 542.6
+     - 860.0
+   * - ``olm_inv``
+     - ``u_dp.g_re2[2]``
+     - ``u_dp.g_coef[0].u_coef.p_re1[47]``
+     - 35
+     - 113.8
+     - 992.3
+   * - ``olm_inv``, ``olm_inv_lane`` alone
+     - ``x_re4[77]``
+     - ``scale5[4]``
+     - 37
+     - 100.8
+     - 802.9
+@@ULAPPLY_PATHS@@@@DLAPPLY_PATHS@@
 
-No path fails at synthesis. The two paths of ``olm_ulapply`` are the scale multiply and the
-4-input adder tree stage over 33-bit products, about 2,150 ps each. The flow does not retime
-(``SYNTH_RETIME_MODULES`` is not set), so every stage is timed as written. No register of
-``olm_cmul3`` is among the 20 worst endpoints of the ``olm_ulapply`` run, and the 20th has a
-slack of 596.6.
+The first paths of ``olm_gram`` and ``olm_wform`` are control registers whose nets reach the RAM
+wrappers and other modules (``load_ptr`` and ``run`` of ``olm_gram`` drive about 50 loads from an
+``INVx1``). The adder tree of ``olm_gram_array`` and the multipliers have over 1,300 ps of slack.
+In ``olm_inv`` the worst paths are the program counter phase into the row store read registers and
+the coefficient multiply, both with over 780 ps of slack.
 
-Cases for the unit designers
-----------------------------
+Failing paths
+-------------
 
-No measured path fails. These items need a change in the RTL or a check before the units are
-synthesized whole.
+These paths have negative setup slack at ``WC``. Each is the worst path to its register bus or
+macro pin, and every failing bus of every run is listed. They are cases for the designer of the
+unit named. The clock is not relaxed and no exception covers them.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - finding
-     - suggested change
-   * - ``olm_inv``
-     - ``a_pipe`` in ``olm_inv_dp`` (``cf_row_t`` of 2 x 4 entries) is inferred as a memory of
-       2 words of 3,648 bits, which is over the flow's 4,096-bit memory limit, so the flow will
-       refuse ``olm_inv`` and ``olm_top``. This was found by elaborating ``olm_top`` in Yosys with
-       ``memory_collect``, not by a synthesis run.
-     - declare it as a packed array so that it stays in flops, as ``stage_q`` of
-       ``olm_ulapply_fifo`` does
-   * - ``olm_inv``
-     - ``olm_inv_lane`` has the smallest margin, 189.6 at ``WC`` over 46 cells. Its first stage
-       multiplies the 24-bit mantissas of ``c`` and ``b`` straight from the lane inputs, 1,962 ps
-       after the input budget. In ``olm_inv_dp`` the coefficient ``c`` of a row unit drives 16
-       lanes, so each of its bits reaches about 768 partial-product gates, and the buffer tree
-       that placement builds there is not in this figure.
-     - register ``c`` in each lane, or let the first stage form only the partial products
-   * - ``olm_gram``
-     - the 64-input adder tree in ``olm_gram_array`` (three stages of 4-input sums, the last over
-       39-bit sums with a fifth operand for the negation) was not measured
-     - none yet. The 4-input stage of ``olm_ulapply`` over 33-bit inputs takes about 2,150 ps,
-       so the wider last stage should be checked when ``olm_gram_array`` is synthesized
+     - start
+     - end
+     - depth
+     - longest stage
+     - slack at ``WC``
+   * - ``olm_wform``
+     - ``run_half``
+     - ``half_state[2]``
+     - 4
+     - 2,960.8
+     - -1,407.1
+   * - ``olm_wform``
+     - ``u_load.wr_row[2]``
+     - ``u_load.wr_row[2]``
+     - 2
+     - 2,964.3
+     - -1,247.2
+   * - ``olm_wform``
+     - ``run_step[2]``
+     - ``run_step[2]``
+     - 3
+     - 2,965.1
+     - -1,191.6
+   * - ``olm_wform``
+     - ``run_step[0]``
+     - ``op_step[0]``
+     - 1
+     - 2,968.4
+     - -954.8
+   * - ``olm_wform``
+     - ``run_step[0]``
+     - H copy macros ``raddr_in`` (``g_parity[0].g_half[0].u_hram``)
+     - 1
+     - 2,968.4
+     - -408.1
+   * - ``olm_wform``
+     - ``u_load.wr_row[2]``
+     - H copy macros ``waddr_in`` (``g_parity[0].g_half[0].u_hram``)
+     - 1
+     - 2,964.3
+     - -391.1
+   * - ``olm_wform``
+     - ``run``
+     - ``u_result.buf_cmd[0][104]``
+     - 11
+     - 1,767.5
+     - -218.2
+   * - ``olm_wform``
+     - ``run``
+     - ``u_result.busy[0]``
+     - 11
+     - 1,767.5
+     - -196.3
+   * - ``olm_wform``
+     - ``run``
+     - ``u_result.alloc_rbuf``
+     - 10
+     - 1,767.5
+     - -180.3
+   * - ``olm_wform``
+     - ``run``
+     - ``run_tag[48]``
+     - 7
+     - 1,767.5
+     - -67.5
+   * - ``olm_wform``
+     - ``run``
+     - ``run_abuf``
+     - 8
+     - 1,767.5
+     - -66.4
+   * - ``olm_wform``
+     - ``run``
+     - ``run_layers[0]``
+     - 7
+     - 1,767.5
+     - -64.7
+   * - ``olm_wform``
+     - ``run``
+     - ``run_row[3]``
+     - 8
+     - 1,767.5
+     - -63.6
+   * - ``olm_wform``
+     - ``run``
+     - ``compute_abuf``
+     - 7
+     - 1,767.5
+     - -53.5
+   * - ``olm_wform``
+     - ``run``
+     - ``compute_ptr``
+     - 7
+     - 1,767.5
+     - -53.2
+   * - ``olm_wform``
+     - ``run``
+     - ``run_half``
+     - 7
+     - 1,767.5
+     - -30.3
+@@ULAPPLY_FAIL@@@@DLAPPLY_FAIL@@
+
+Every failing path of ``olm_wform`` has a short depth and one long stage. ``run_half``,
+``run_step`` and ``u_load.wr_row`` each drive the addresses of the four H copies, 92 macro pins,
+from an ``INVx1``, and ``run`` drives 115 loads in ``olm_wform`` and ``olm_wform_result`` from
+an ``INVx2``.
+A buffer tree at placement would remove most of this delay. It was tried on the same netlist with
+OpenROAD's ``repair_design`` before placement, outside ``make synth``. That sized 54 cells and
+added no buffers, and the worst setup slack became -114.0 (total -16,695.0). The path left is
+``op_step[0]`` through one ``AOI21x1`` that drives 384 loads, the coefficient fanned out to the
+64 multipliers of ``olm_wform_mac``, into ``u_mac.g_layer[1].g_ant[*].u_cmul.a_sum[24]``. The
+designer should either register the address and coefficient fanout in copies near their loads or
+accept that the paths depend on buffering at placement.
+
+The ``olm_wform`` RTL timed here is that of this branch. The weight formation branch has since
+changed ``olm_wform``, ``olm_wform_pack``, ``olm_wform_result`` and ``olm_wform_side`` and
+added ``olm_wform_power``, and that RTL has not been synthesized.
+
+Hold
+----
+
+The negative hold slack of ``olm_inv`` (-2.3) and ``olm_wform`` (-2.0) is a register driving the
+write data of a register file macro directly, with 50 ps of macro hold time against an ideal
+clock. The flow repairs hold after clock tree synthesis, so it is not a case for the RTL.
 
 Not measured
 ------------
@@ -390,20 +513,19 @@ Not measured
 
    * - item
      - reason
-   * - ``olm_top``, and ``olm_ulapply``, ``olm_inv``, ``olm_gram`` and ``olm_wform`` at full size
-     - ``olm_ulapply`` with 16 layers was stopped after 8 minutes in Yosys at 12 GB, and with one
-       layer it already takes 24 minutes, so the others were measured through their submodules
-   * - ``olm_gram_array`` (64 products and the 64-input adder tree over 39-bit sums)
-     - its 192 multipliers would take about an hour, judged from the ``olm_ulapply`` run with 96,
-       and the tree is not a module of its own. The tree stage of ``olm_ulapply`` has the same
-       form over 33-bit inputs.
-   * - ``olm_wform_mac`` (128 products and the 48-bit accumulators) and ``olm_inv_dp`` (32 lanes
-       and the row stores)
-     - size, for the same reason
-   * - ``make synth`` on ``olm_top``
-     - not run, for the size reasons above
+   * - ``make synth`` on ``olm_top`` at full size
+     - @@TOP_STATE@@
+   * - ``olm_wform`` and ``olm_gram`` with the downlink changes of the weight formation branch
+     - that branch was not merged, because ``olm_top`` does not yet connect the new downlink
+       commit port of ``olm_wform`` and ``make elab`` fails on the undriven port
    * - ``make pnr``, and timing after placement, clock tree synthesis and routing
-     - not run for any unit. A ``make pnr`` on ``olm_wstore`` was stopped during its synthesis
-       step to leave the machine to the ``olm_ulapply`` run, so ``syn/config.mk`` has not been
-       tried beyond synthesis (floorplan utilization, macro placement and the power grid around
-       the macros are untested)
+     - not run for any unit, so ``syn/config.mk`` has not been tried beyond synthesis
+       (floorplan utilization, macro placement and the power grid around the macros are
+       untested)
+
+``olm_ulapply_tree`` is named in ``OLM_TIMING_MODELS`` but is below the size at which Yosys keeps
+a module, so it is flattened into ``olm_ulapply_array`` and ``olm_dlapply_array`` and mapped once
+for each of its instances there. ABC spends about 15 minutes on ``olm_ulapply_array`` for that
+reason. Keeping it (``SYNTH_KEEP_MODULES``) would map it once, but that setting has not been
+tried.
+
