@@ -28,11 +28,12 @@ has more than one set of parameters (``olm_ram_1r1w``, ``olm_ram_1r1w_1``).
 Yosys runs its generic synthesis with ``-noabc`` and no adder map, and ABC then maps the logic to
 the RVT cells with the flow's speed script and the clock period as its delay target. ABC maps each
 kept module alone, so it sees each output port of a module as one load of 3.9 fF and never sizes
-or buffers a net for the loads it reaches in other modules. Such a net is driven by the smallest
-cell until placement, and this accounts for most of the long stages in the results below.
+or buffers a net for the loads it reaches in other modules. Such a net keeps a small driver until
+placement, and this accounts for most of the long stages in the results below.
 
-The netlist is timed by OpenSTA alone, because OpenROAD builds a flat database of the design and
-the full block does not fit in memory that way. The modules named in ``OLM_TIMING_MODELS``
+The netlist is timed by OpenSTA alone. OpenROAD builds a flat database of the design, which took
+5.2 GB for ``olm_wform`` alone (1.6 million cells), and the flat block would not fit in memory
+that way. The modules named in ``OLM_TIMING_MODELS``
 (``olm_cmul3``, ``olm_ulapply_tree`` and ``olm_inv_lane``) are first timed alone, register to
 register. A timing model of each is then written for both corners, and the models stand in for
 the modules when the top is timed. A model holds the setup and hold constraint of every input and
@@ -216,7 +217,8 @@ Every run below used the default configuration, 16 layers and 64 antennas, and r
 this branch. Cells and area are those of ``synth_stat.txt`` for the whole hierarchy and include
 the macros. Wall times and Yosys memory are those of the flow's logs. The peak memory of a whole
 run was sampled every 5 s over all its processes. The runs of ``olm_top``, ``olm_inv``,
-``olm_ulapply`` and ``olm_dlapply`` overlapped, two at a time, on the 8 cores of the machine.
+``olm_ulapply`` and ``olm_dlapply`` overlapped, two or three at a time, on the 8 cores of the
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -265,7 +267,17 @@ run was sampled every 5 s over all its processes. The runs of ``olm_top``, ``olm
      - 0.98 GB
      - 2 min 40 s
      - 4.83 GB
-@@ULAPPLY_ROW@@@@DLAPPLY_ROW@@
+   * - ``olm_ulapply``
+     - 4,484,187
+     - 601,161
+     - 10 ``fakeram7_256x256``
+     - 903.9
+     - 0.0
+     - 1.3
+     - 40 min 2 s
+     - 2.04 GB
+     - 2 min
+     - 2.77 GB
 
 Each row was measured by ``make synth DESIGN_TOP=<top>``. The netlists of ``olm_gram`` and
 ``olm_wform`` were made before ``syn/module_names.tcl`` and the OpenSTA report were added to the
@@ -360,19 +372,38 @@ synthesis left with a small driver (see Flow).
      - 37
      - 100.8
      - 802.9
-@@ULAPPLY_PATHS@@@@DLAPPLY_PATHS@@
+   * - ``olm_ulapply``
+     - ``stage_q[188]``
+     - ``u_scale.g_layer[11].part_hi_im[45]`` (scale multiply)
+     - 38
+     - 83.2
+     - 903.9
+   * - ``olm_ulapply``
+     - ``u_array.g_layer[3].u_tree_im.g_level[1].g_node[5].sum[1]``
+     - ``u_array.g_layer[3].u_tree_im.g_level[3].g_node[1].sum[35]``
+     - 31
+     - 106.3
+     - 1,143.0
+   * - ``olm_ulapply``, ``olm_cmul3`` alone
+     - ``b_dif[16]``
+     - ``k2_hi[22]``
+     - 23
+     - 89.0
+     - 1,561.8
 
 The first paths of ``olm_gram`` and ``olm_wform`` are control registers whose nets reach the RAM
 wrappers and other modules (``load_ptr`` and ``run`` of ``olm_gram`` drive about 50 loads from an
 ``INVx1``). The adder tree of ``olm_gram_array`` and the multipliers have over 1,300 ps of slack.
 In ``olm_inv`` the worst paths are the program counter phase into the row store read registers and
-the coefficient multiply, both with over 780 ps of slack.
+the coefficient multiply, both with over 780 ps of slack. In ``olm_ulapply`` at 16 layers the
+scale multiply is the worst path, and the adder tree stages have over 1,100 ps of slack.
 
 Failing paths
 -------------
 
 These paths have negative setup slack at ``WC``. Each is the worst path to its register bus or
-macro pin, and every failing bus of every run is listed. They are cases for the designer of the
+macro pin, and every failing bus of every run is listed. ``olm_gram``, ``olm_inv`` and
+``olm_ulapply`` have none. They are cases for the designer of the
 unit named. The clock is not relaxed and no exception covers them.
 
 .. list-table::
@@ -480,7 +511,7 @@ unit named. The clock is not relaxed and no exception covers them.
      - 7
      - 1,767.5
      - -30.3
-@@ULAPPLY_FAIL@@@@DLAPPLY_FAIL@@
+
 
 Every failing path of ``olm_wform`` has a short depth and one long stage. ``run_half``,
 ``run_step`` and ``u_load.wr_row`` each drive the addresses of the four H copies, 92 macro pins,
@@ -514,7 +545,17 @@ Not measured
    * - item
      - reason
    * - ``make synth`` on ``olm_top`` at full size
-     - @@TOP_STATE@@
+     - started once (``make synth``, default ``DESIGN_TOP``) and still in Yosys when this
+       document was written, stopped by time and not by memory. After an hour ABC had mapped 39
+       kept modules in name order and was on the 40th, ``olm_ulapply_scale``, and the peak memory
+       was 4.9 GB. The modules after it are ``olm_ulapply_wbuf`` and the ``olm_wform`` and
+       ``olm_wstore`` modules. The ``olm_wform`` run spent 26 minutes in Yosys, so the whole run
+       is expected to need over 100 minutes of Yosys. The largest designs synthesized and timed
+       at full size are the units in the table above.
+   * - ``olm_dlapply``
+     - started (``make synth DESIGN_TOP=olm_dlapply``) and still in Yosys when this document was
+       written, stopped by time. After 30 minutes ABC was mapping ``olm_ulapply_wbuf``, its
+       seventh module, and the peak memory was 2.0 GB.
    * - ``olm_wform`` and ``olm_gram`` with the downlink changes of the weight formation branch
      - that branch was not merged, because ``olm_top`` does not yet connect the new downlink
        commit port of ``olm_wform`` and ``make elab`` fails on the undriven port
