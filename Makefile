@@ -43,8 +43,9 @@ accuracy: venv
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --groups 1000 --check
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --direction dl --groups 1000 --check
 
-formal:
+formal: venv
 	set -e; for f in formal/*/*.sby; do sby -f $$f; done
+	$(PY) scripts/mutants.py prove
 
 DESIGN_TOP ?= olm_top
 PNR_TOP    ?= olm_wstore

@@ -18,6 +18,7 @@ UNITS = ["ingress", "alloc", "seq", "gram", "inv", "wform", "wstore", "ulapply",
 TOTAL = 30
 SEED_TEXT = "olinda-mimo mutant draw"
 TIMEOUT_S = 900
+PROVED = "proved equivalent by eqy"
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -165,22 +166,81 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_one(row):
-    work = ROOT / "build" / "mutants" / row["id"]
+def apply(row, work, parts=("rtl", "dv", "scripts", "sw", "formal")):
+    """Copies the tree into work and writes the mutant's line; False when the line is gone."""
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for part in ("rtl", "dv", "scripts", "sw", "formal"):
+    for part in parts:
         shutil.copytree(ROOT / part, work / part, ignore=shutil.ignore_patterns("__pycache__", "*.result.xml"))
-    shutil.copy(ROOT / "pytest.ini", work / "pytest.ini")
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = locate(lines, row)
     if index is None:
-        return row["id"], "line gone"
+        return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return True
+
+
+EQY_CONFIG = """[gold]
+read_slang -F {gold}/rtl/olm_top.f --top {top} -D SYNTHESIS
+hierarchy -top {top}
+proc -norom
+prep -top {top}
+memory_map
+opt_clean
+
+[gate]
+read_slang -F {gate}/rtl/olm_top.f --top {top} -D SYNTHESIS
+hierarchy -top {top}
+proc -norom
+prep -top {top}
+memory_map
+opt_clean
+
+[strategy sby]
+use sby
+depth 5
+engine smtbmc bitwuzla
+"""
+
+
+def proved(row):
+    return row["waiver"].startswith(PROVED)
+
+
+def prove(jobs):
+    """Runs eqy on the module of every row whose equivalence the table says eqy proves."""
+    rows = [row for row in read_table() if proved(row)]
+    if not rows:
+        print("no mutant rows to prove")
+        return 0
+    failures = 0
+    for row in rows:
+        work = ROOT / "build" / "eqy" / row["id"]
+        if not apply(row, work / "gate", parts=("rtl",)):
+            print(f"{row['id']}\tline gone")
+            failures += 1
+            continue
+        top = Path(row["file"]).stem
+        config = work / f"{row['id']}.eqy"
+        config.write_text(EQY_CONFIG.format(gold=ROOT, gate=work / "gate", top=top))
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), config.name], cwd=work,
+                                capture_output=True, text=True)
+        (work / "eqy.log").write_text(result.stdout + result.stderr)
+        status = "proved equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not proved"
+        failures += status != "proved equivalent"
+        print(f"{row['id']}\t{top}\t{status}")
+    return 1 if failures else 0
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / row["id"]
+    if not apply(row, work):
+        return row["id"], "line gone"
+    shutil.copy(ROOT / "pytest.ini", work / "pytest.ini")
 
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                            "-F", str(work / "rtl" / "olm_top.f"), "--top-module", "olm_top"],
@@ -218,7 +278,9 @@ def run(jobs, only=None):
     waived = 0
     for row in rows:
         status = results[row["id"]]
-        if status.startswith("survived") and row["waiver"]:
+        if status.startswith("survived") and proved(row):
+            status += " (equivalent, proved by eqy in make formal)"
+        elif status.startswith("survived") and row["waiver"]:
             status += f" (waived: {row['waiver']})"
             waived += 1
         elif status in ("no build", "line gone"):
@@ -236,7 +298,7 @@ def run(jobs, only=None):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "run", "list"])
+    parser.add_argument("action", choices=["draw", "run", "list", "prove"])
     parser.add_argument("--count", type=int, default=TOTAL)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
@@ -250,6 +312,8 @@ def main():
         for c in candidates():
             print(c[0], c[1], c[2], c[3], c[6].strip())
         return 0
+    if args.action == "prove":
+        return prove(os.cpu_count() or 2)
     return run(args.jobs, args.only)
 
 
