@@ -48,7 +48,6 @@ module olm_wform
   localparam int unsigned DIAG_BITS_W = $clog2(MANT_W);
   localparam int unsigned LANES = 4;
   localparam logic signed [BOUND_W-1:0] BOUND_MIN = {1'b1, {(BOUND_W - 1) {1'b0}}};
-  localparam logic signed [MANT_W-1:0] MANT_MAX = {1'b0, {(MANT_W - 1) {1'b1}}};
   localparam int unsigned FORM_DEPTH = 4;
   localparam int unsigned END_DEPTH = 2;
   localparam int unsigned HROW_W = $clog2(H_ROWS_PER_JOB);
@@ -209,10 +208,59 @@ module olm_wform
   logic                    alloc_ready;
   logic                    alloc_rbuf;
 
-  assign run_last = run && run_row == LAYER_W'(NUM_LAYER - 1)
-                 && run_step == STEP_W'(STEPS_PER_ROW - 1);
-  assign start    = half_state[compute_ptr] == HALF_LOADED && ainv_full[compute_abuf]
-                 && alloc_ready && (!run || run_last);
+  assign start = half_state[compute_ptr] == HALF_LOADED && ainv_full[compute_abuf]
+              && alloc_ready && (!run || run_last);
+
+  // next state of the sequence, shared by the state registers and their copies at the RAMs
+  // and multipliers
+  logic                run_next;
+  logic                run_half_next;
+  logic                run_abuf_next;
+  logic                run_dir_next;
+  logic                run_last_next;
+  logic [ LAYER_W-1:0] run_row_next;
+  logic [  STEP_W-1:0] run_step_next;
+  logic [LAYERS_W-1:0] run_layers_next;
+  logic                compute_abuf_next;
+  logic [NUM_HALF-1:0] ainv_full_next;
+
+  always_comb begin
+    run_next        = run && !run_last;
+    run_half_next   = run_half;
+    run_abuf_next   = run_abuf;
+    run_dir_next    = run_tag.dir;
+    run_row_next    = run_row;
+    run_step_next   = run_step;
+    run_layers_next = run_layers;
+    if (start) begin
+      run_next        = 1'b1;
+      run_half_next   = compute_ptr;
+      run_abuf_next   = compute_abuf;
+      run_dir_next    = half_cmd[compute_ptr].dir;
+      run_row_next    = '0;
+      run_step_next   = '0;
+      run_layers_next = half_cmd[compute_ptr].layers;
+    end else if (run) begin
+      run_step_next = run_step + 1'b1;
+      if (run_step == STEP_W'(STEPS_PER_ROW - 1)) begin
+        run_row_next = run_row + 1'b1;
+      end
+    end
+  end
+
+  assign run_last_next = run_next && run_row_next == LAYER_W'(NUM_LAYER - 1)
+                      && run_step_next == STEP_W'(STEPS_PER_ROW - 1);
+  assign compute_abuf_next = start ? !compute_abuf : compute_abuf;
+
+  always_comb begin
+    ainv_full_next = ainv_full;
+    if (ainv_take && ainv.last) begin
+      ainv_full_next[ainv_ptr] = 1'b1;
+    end
+    if (run_last) begin
+      ainv_full_next[run_abuf] = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,18 +281,17 @@ module olm_wform
         load_ptr             <= !load_ptr;
       end
       if (ainv_take && ainv.last) begin
-        ainv_full[ainv_ptr] <= 1'b1;
-        ainv_ptr            <= !ainv_ptr;
+        ainv_ptr <= !ainv_ptr;
       end
+      ainv_full <= ainv_full_next;
       if (run_last) begin
         half_state[run_half] <= HALF_FREE;
-        ainv_full[run_abuf]  <= 1'b0;
       end
       if (start) begin
         half_state[compute_ptr] <= HALF_COMPUTE;
         compute_ptr             <= !compute_ptr;
-        compute_abuf            <= !compute_abuf;
       end
+      compute_abuf <= compute_abuf_next;
     end
   end
 
@@ -257,30 +304,26 @@ module olm_wform
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run        <= 1'b0;
+      run_last   <= 1'b0;
       run_half   <= 1'b0;
       run_abuf   <= 1'b0;
       run_row    <= '0;
       run_step   <= '0;
       run_layers <= '0;
       run_tag    <= '0;
-    end else if (start) begin
-      run             <= 1'b1;
-      run_half        <= compute_ptr;
-      run_abuf        <= compute_abuf;
-      run_row         <= '0;
-      run_step        <= '0;
-      run_layers      <= half_cmd[compute_ptr].layers;
-      run_tag.rbuf    <= alloc_rbuf;
-      run_tag.dir     <= half_cmd[compute_ptr].dir;
-      run_tag.reg_val <= half_cmd[compute_ptr].reg_val;
-      run_tag.bexp    <= half_cmd[compute_ptr].bexp;
-    end else if (run) begin
-      run_step <= run_step + 1'b1;
-      if (run_step == STEP_W'(STEPS_PER_ROW - 1)) begin
-        run_row <= run_row + 1'b1;
-      end
-      if (run_last) begin
-        run <= 1'b0;
+    end else begin
+      run        <= run_next;
+      run_last   <= run_last_next;
+      run_half   <= run_half_next;
+      run_abuf   <= run_abuf_next;
+      run_row    <= run_row_next;
+      run_step   <= run_step_next;
+      run_layers <= run_layers_next;
+      if (start) begin
+        run_tag.rbuf    <= alloc_rbuf;
+        run_tag.dir     <= half_cmd[compute_ptr].dir;
+        run_tag.reg_val <= half_cmd[compute_ptr].reg_val;
+        run_tag.bexp    <= half_cmd[compute_ptr].bexp;
       end
     end
   end
@@ -340,24 +383,53 @@ module olm_wform
   end
 
   // local copy of H, split by layer parity and antenna half
-  logic [HRAM_AW-1:0]    hram_waddr;
-  logic [HRAM_AW-1:0]    hram_raddr;
+  logic [ANT_BEAT_W-1:0] hram_wdata;
   logic [ANT_BEAT_W-1:0] hram_rdata [2][BEATS_PER_SC];
 
-  assign hram_waddr = {load_ptr, load_wr_row[HROW_W-1:2]};
-  assign hram_raddr = {run_half, run_step};
+  // The H writes land one cycle after the loader offers them. The last one still lands before
+  // the first read of its half, which comes two cycles after load_done at the earliest.
+  always_ff @(posedge clk) begin
+    if (load_wr_valid) begin
+      hram_wdata <= load_wr_data;
+    end
+  end
 
   for (genvar l = 0; l < 2; l++) begin : g_parity
     for (genvar h = 0; h < BEATS_PER_SC; h++) begin : g_half
+      logic               hram_we;
+      logic               hram_re;
+      logic [HRAM_AW-1:0] hram_waddr;
+      logic [HRAM_AW-1:0] hram_raddr;
+
+      // Every copy has its own address registers, kept apart from the sequence state, because
+      // one net would reach the address pins of all 92 macros. The keep attribute stops the
+      // synthesis from merging the copies.
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hram_we <= 1'b0;
+          hram_re <= 1'b0;
+        end else begin
+          hram_we <= load_wr_valid && load_wr_row[1:0] == {1'(l), 1'(h)};
+          hram_re <= run_next;
+        end
+      end
+
+      (* keep *)
+      always_ff @(posedge clk) begin
+        hram_waddr <= {load_ptr, load_wr_row[HROW_W-1:2]};
+        hram_raddr <= {run_half_next, run_step_next};
+      end
+
       olm_ram_1r1w #(
           .DEPTH(NUM_HALF * STEPS_PER_ROW),
           .WIDTH(ANT_BEAT_W)
       ) u_hram (
           .clk  (clk),
-          .we   (load_wr_valid && load_wr_row[1:0] == {1'(l), 1'(h)}),
+          .we   (hram_we),
           .waddr(hram_waddr),
-          .wdata(load_wr_data),
-          .re   (run),
+          .wdata(hram_wdata),
+          .re   (hram_re),
           .raddr(hram_raddr),
           .rdata(hram_rdata[l][h])
       );
@@ -370,9 +442,23 @@ module olm_wform
   logic [ MROW_W-1:0] aram_rdata;
   logic [LAYER_W-1:0] next_row;
 
-  assign next_row   = (run_step == STEP_W'(STEPS_PER_ROW - 1)) ? run_row + 1'b1 : run_row;
-  assign aram_re    = start || (run && !run_last);
-  assign aram_raddr = start ? {compute_abuf, LAYER_W'(0)} : {run_abuf, next_row};
+  assign next_row = (run_step_next == STEP_W'(STEPS_PER_ROW - 1)) ? run_row_next + 1'b1
+                  : run_row_next;
+
+  // Between groups row 0 of the next full A^-1 half is read in every cycle, so that the read
+  // address is registered and still ready in the cycle in which the group starts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aram_re    <= 1'b0;
+      aram_raddr <= '0;
+    end else if (run_next && !run_last_next) begin
+      aram_re    <= 1'b1;
+      aram_raddr <= {run_abuf_next, next_row};
+    end else begin
+      aram_re    <= ainv_full_next[compute_abuf_next];
+      aram_raddr <= {compute_abuf_next, LAYER_W'(0)};
+    end
+  end
 
   olm_ram_1r1w #(
       .DEPTH(NUM_HALF * NUM_LAYER),
@@ -387,14 +473,27 @@ module olm_wform
       .rdata(aram_rdata)
   );
 
-  // operands, one cycle after the reads. Columns at or above the layer count are stale.
-  logic                    op_valid;
-  mac_tag_t                op_tag;
-  logic     [ MCPLX_W-1:0] coef_q   [2];
-  logic     [ MCPLX_W-1:0] coef     [2];
-  logic     [LAYERS_W-1:0] col_even;
+  // coefficient selection, one copy per multiplier group. A column at or above the layer count
+  // selects nothing, because its stored entry is stale.
+  logic [STEPS_PER_ROW-1:0] coef_pick[2][COEF_GROUPS];
+  logic                     coef_conj[2][COEF_GROUPS];
 
-  assign col_even = LAYERS_W'({run_step, 1'b0});
+  for (genvar l = 0; l < 2; l++) begin : g_pick
+    for (genvar g = 0; g < COEF_GROUPS; g++) begin : g_group
+      (* keep *)
+      always_ff @(posedge clk) begin
+        for (int s = 0; s < STEPS_PER_ROW; s++) begin
+          coef_pick[l][g][s] <= run_step_next == STEP_W'(s)
+                              && LAYERS_W'(2 * s + l) < run_layers_next;
+        end
+        coef_conj[l][g] <= run_dir_next;
+      end
+    end
+  end
+
+  // operands, one cycle after the reads
+  logic     op_valid;
+  mac_tag_t op_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,20 +511,6 @@ module olm_wform
     op_tag.row.diag <= aram_rdata[MCPLX_W*run_row+:MANT_W];
     op_tag.first <= run_step == '0;
     op_tag.last <= run_step == STEP_W'(STEPS_PER_ROW - 1);
-    coef_q[0] <= (col_even < run_layers) ? aram_rdata[2*MCPLX_W*run_step+:MCPLX_W] : '0;
-    coef_q[1]         <= (col_even + 1'b1 < run_layers)
-                       ? aram_rdata[2*MCPLX_W*run_step+MCPLX_W+:MCPLX_W] : '0;
-  end
-
-  // the downlink uses the conjugated row of A^-1. -2^23 has no negative in 24 bits and becomes
-  // 2^23 - 1.
-  for (genvar l = 0; l < 2; l++) begin : g_coef
-    logic signed [MANT_W-1:0] coef_im;
-
-    assign coef_im = coef_q[l][MCPLX_W-1:MANT_W];
-    assign coef[l] = !op_tag.row.dir ? coef_q[l]
-                   : (coef_im == {1'b1, {(MANT_W - 1) {1'b0}}}) ? {MANT_MAX, coef_q[l][MANT_W-1:0]}
-                   : {-coef_im, coef_q[l][MANT_W-1:0]};
   end
 
   // multipliers, row exponent and sideband
@@ -439,8 +524,9 @@ module olm_wform
       .rst_n    (rst_n),
       .in_valid (op_valid),
       .in_tag   (op_tag),
-      .coef_even(coef[0]),
-      .coef_odd (coef[1]),
+      .coef_row (aram_rdata),
+      .coef_pick(coef_pick),
+      .coef_conj(coef_conj),
       .h_even   ({hram_rdata[0][1], hram_rdata[0][0]}),
       .h_odd    ({hram_rdata[1][1], hram_rdata[1][0]}),
       .row_valid(row_valid),
@@ -608,9 +694,26 @@ module olm_wform
   a_ainv_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
     start |-> ainv_rob[compute_abuf] == half_cmd[compute_ptr].rob);
+  a_run_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_last == (run && run_row == LAYER_W'(NUM_LAYER - 1)
+              && run_step == STEP_W'(STEPS_PER_ROW - 1)));
+  a_aram_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start |-> aram_re && aram_raddr == {compute_abuf, LAYER_W'(0)});
   a_load_target :
   assert property (@(posedge clk) disable iff (!rst_n)
     load_wr_valid |-> half_state[load_ptr] == HALF_LOADING);
+
+  for (genvar l = 0; l < 2; l++) begin : g_hram_check
+    for (genvar h = 0; h < BEATS_PER_SC; h++) begin : g_half
+      a_hram_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        g_parity[l].g_half[h].hram_we && g_parity[l].g_half[h].hram_re
+        |-> g_parity[l].g_half[h].hram_waddr[HRAM_AW-1]
+            != g_parity[l].g_half[h].hram_raddr[HRAM_AW-1]);
+    end
+  end
 `endif
 
 endmodule

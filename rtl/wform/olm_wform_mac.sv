@@ -4,29 +4,30 @@ module olm_wform_mac
 #(
     localparam int unsigned CMUL_LAT = 4
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      in_valid,
-    input  mac_tag_t                  in_tag,
-    input  logic        [MCPLX_W-1:0] coef_even,
-    input  logic        [MCPLX_W-1:0] coef_odd,
-    input  logic        [ HVEC_W-1:0] h_even,
-    input  logic        [ HVEC_W-1:0] h_odd,
-    output logic                      row_valid,
-    output row_tag_t                  row_tag,
-    output logic signed [  ACC_W-1:0] row_re   [NUM_ANT],
-    output logic signed [  ACC_W-1:0] row_im   [NUM_ANT]
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            in_valid,
+    input  mac_tag_t                        in_tag,
+    // A^-1 row and its selection arrive one cycle ahead of in_valid
+    input  logic        [       MROW_W-1:0] coef_row,
+    input  logic        [STEPS_PER_ROW-1:0] coef_pick[      2][COEF_GROUPS],
+    input  logic                            coef_conj[      2][COEF_GROUPS],
+    input  logic        [       HVEC_W-1:0] h_even,
+    input  logic        [       HVEC_W-1:0] h_odd,
+    output logic                            row_valid,
+    output row_tag_t                        row_tag,
+    output logic signed [        ACC_W-1:0] row_re   [NUM_ANT],
+    output logic signed [        ACC_W-1:0] row_im   [NUM_ANT]
 );
+
+  localparam logic signed [MANT_W-1:0] MANT_MAX = {1'b0, {(MANT_W - 1) {1'b1}}};
 
   logic signed [ WPROD_W-1:0] prod_re    [       2] [NUM_ANT];
   logic signed [ WPROD_W-1:0] prod_im    [       2] [NUM_ANT];
   logic        [CMUL_LAT-1:0] valid_pipe;
   mac_tag_t                   tag_pipe   [CMUL_LAT];
-  logic        [ MCPLX_W-1:0] coef       [       2];
   logic        [  HVEC_W-1:0] h_vec      [       2];
 
-  assign coef[0]  = coef_even;
-  assign coef[1]  = coef_odd;
   assign h_vec[0] = h_even;
   assign h_vec[1] = h_odd;
 
@@ -34,20 +35,52 @@ module olm_wform_mac
   // the imaginary products into the real part and subtract the real products from the
   // imaginary part.
   for (genvar l = 0; l < 2; l++) begin : g_layer
-    for (genvar a = 0; a < NUM_ANT; a++) begin : g_ant
-      olm_cmul3 #(
-          .AW(MANT_W),
-          .BW(SAMPLE_W)
-      ) u_cmul (
-          .clk (clk),
-          .en  (1'b1),
-          .a_re(coef[l][MANT_W-1:0]),
-          .a_im(coef[l][MCPLX_W-1:MANT_W]),
-          .b_re(h_vec[l][CPLX_W*a+SAMPLE_W+:SAMPLE_W]),
-          .b_im(h_vec[l][CPLX_W*a+:SAMPLE_W]),
-          .p_re(prod_re[l][a]),
-          .p_im(prod_im[l][a])
-      );
+    for (genvar g = 0; g < COEF_GROUPS; g++) begin : g_group
+      logic        [MCPLX_W-1:0] picked;
+      logic signed [ MANT_W-1:0] picked_im;
+      logic        [MCPLX_W-1:0] coef;
+
+      // coefficient select
+      always_comb begin
+        picked = '0;
+        for (int s = 0; s < STEPS_PER_ROW; s++) begin
+          if (coef_pick[l][g][s]) begin
+            picked = picked | coef_row[MCPLX_W*(2*s+l)+:MCPLX_W];
+          end
+        end
+      end
+
+      assign picked_im = picked[MCPLX_W-1:MANT_W];
+
+      // The downlink uses the conjugated row of A^-1. -2^23 has no negative in 24 bits and
+      // becomes 2^23 - 1. Every group has its own register, so that no coefficient net reaches
+      // more than 16 multipliers.
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (!coef_conj[l][g]) begin
+          coef <= picked;
+        end else if (picked_im == {1'b1, {(MANT_W - 1) {1'b0}}}) begin
+          coef <= {MANT_MAX, picked[MANT_W-1:0]};
+        end else begin
+          coef <= {-picked_im, picked[MANT_W-1:0]};
+        end
+      end
+
+      for (genvar a = GROUP_ANT * g; a < GROUP_ANT * (g + 1); a++) begin : g_ant
+        olm_cmul3 #(
+            .AW(MANT_W),
+            .BW(SAMPLE_W)
+        ) u_cmul (
+            .clk (clk),
+            .en  (1'b1),
+            .a_re(coef[MANT_W-1:0]),
+            .a_im(coef[MCPLX_W-1:MANT_W]),
+            .b_re(h_vec[l][CPLX_W*a+SAMPLE_W+:SAMPLE_W]),
+            .b_im(h_vec[l][CPLX_W*a+:SAMPLE_W]),
+            .p_re(prod_re[l][a]),
+            .p_im(prod_im[l][a])
+        );
+      end
     end
   end
 

@@ -14,6 +14,8 @@ package olm_wform_pkg;
   localparam int unsigned QUADS = 4;
   localparam int unsigned PER_QUAD = NUM_ANT / QUADS;
   localparam int unsigned QUAD_W = $clog2(QUADS);
+  localparam int unsigned COEF_GROUPS = 4;
+  localparam int unsigned GROUP_ANT = NUM_ANT / COEF_GROUPS;
   localparam int unsigned BOUND_W = EXP_W + 1;
   localparam int unsigned BASE_W = EXP_W + 3;
   localparam int unsigned POWER_W = 2 * WEIGHT_W + 4;

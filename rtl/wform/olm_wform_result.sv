@@ -75,6 +75,26 @@ module olm_wform_result
 
   assign alloc_ready = !busy[alloc_rbuf];
 
+  // The allocation is registered here and the buffer is marked busy one cycle late, because the
+  // start decision would otherwise fan out to every command bit. The next allocation is at least
+  // 128 cycles away.
+  logic [NUM_BUF-1:0] alloc_write;
+  cmd_t               alloc_cmd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_write <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BUF; b++) begin
+        alloc_write[b] <= alloc && alloc_rbuf == 1'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_cmd_q <= alloc_cmd;
+  end
+
   // weight rows
   logic                ram_re;
   logic [  RAM_AW-1:0] ram_raddr;
@@ -100,8 +120,10 @@ module olm_wform_result
     if (scale_valid) begin
       dl_scale[form_done_rbuf] <= scale;
     end
-    if (alloc) begin
-      buf_cmd[alloc_rbuf] <= alloc_cmd;
+    for (int b = 0; b < NUM_BUF; b++) begin
+      if (alloc_write[b]) begin
+        buf_cmd[b] <= alloc_cmd_q;
+      end
     end
   end
 
@@ -301,8 +323,12 @@ module olm_wform_result
       alloc_rbuf <= 1'b0;
     end else begin
       if (alloc) begin
-        busy[alloc_rbuf] <= 1'b1;
-        alloc_rbuf       <= !alloc_rbuf;
+        alloc_rbuf <= !alloc_rbuf;
+      end
+      for (int b = 0; b < NUM_BUF; b++) begin
+        if (alloc_write[b]) begin
+          busy[b] <= 1'b1;
+        end
       end
       if (form_push) begin
         formed[form_done_rbuf] <= 1'b1;
@@ -345,6 +371,8 @@ module olm_wform_result
 `ifndef SYNTHESIS
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_ready);
+  a_alloc_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |=> !alloc);
   a_write_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_valid |-> busy[wr_rbuf] && !formed[wr_rbuf]);
