@@ -99,6 +99,28 @@ module olm_wform_mac
     end
   end
 
+  // accumulator controls, one copy per multiplier group
+  logic group_valid[COEF_GROUPS];
+  logic group_first[COEF_GROUPS];
+  logic group_last [COEF_GROUPS];
+
+  for (genvar g = 0; g < COEF_GROUPS; g++) begin : g_control
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_valid[g] <= 1'b0;
+      end else begin
+        group_valid[g] <= valid_pipe[CMUL_LAT-2];
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      group_first[g] <= tag_pipe[CMUL_LAT-2].first;
+      group_last[g]  <= tag_pipe[CMUL_LAT-2].last;
+    end
+  end
+
   // accumulate eight steps, the last one goes straight to the row register
   logic                    prod_valid;
   mac_tag_t                prod_tag;
@@ -112,23 +134,27 @@ module olm_wform_mac
 
   always_comb begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      next_re[a] = (prod_tag.first ? '0 : acc_re[a]) + ACC_W'(prod_im[0][a])
+      next_re[a] = (group_first[a/GROUP_ANT] ? '0 : acc_re[a]) + ACC_W'(prod_im[0][a])
                  + ACC_W'(prod_im[1][a]);
-      next_im[a] = (prod_tag.first ? '0 : acc_im[a]) - ACC_W'(prod_re[0][a])
+      next_im[a] = (group_first[a/GROUP_ANT] ? '0 : acc_im[a]) - ACC_W'(prod_re[0][a])
                  - ACC_W'(prod_re[1][a]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (prod_valid) begin
-      if (prod_tag.last) begin
-        row_re  <= next_re;
-        row_im  <= next_im;
-        row_tag <= prod_tag.row;
-      end else begin
-        acc_re <= next_re;
-        acc_im <= next_im;
+    for (int a = 0; a < NUM_ANT; a++) begin
+      if (group_valid[a/GROUP_ANT]) begin
+        if (group_last[a/GROUP_ANT]) begin
+          row_re[a] <= next_re[a];
+          row_im[a] <= next_im[a];
+        end else begin
+          acc_re[a] <= next_re[a];
+          acc_im[a] <= next_im[a];
+        end
       end
+    end
+    if (prod_valid && prod_tag.last) begin
+      row_tag <= prod_tag.row;
     end
   end
 
@@ -139,5 +165,14 @@ module olm_wform_mac
       row_valid <= prod_valid && prod_tag.last;
     end
   end
+
+`ifndef SYNTHESIS
+  for (genvar g = 0; g < COEF_GROUPS; g++) begin : g_control_check
+    a_group_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      group_valid[g] == prod_valid && (!prod_valid || group_first[g] == prod_tag.first
+                                       && group_last[g] == prod_tag.last));
+  end
+`endif
 
 endmodule
