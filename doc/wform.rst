@@ -186,6 +186,62 @@ waits for its exponent.
    * - COMMIT, header handshake to the last row with ``cm_row_ready`` high
      - 17 cycles
 
+Register copies
+---------------
+
+The sequence state (``run``, ``run_half``, ``run_step``, ``run_row`` and the loader's row count)
+never drives a RAM macro or the multipliers directly. Its next state is computed once and loaded
+both into the state registers and into local copies placed with their loads. The copies are
+identical flops, and their blocks carry ``(* keep *)`` because Yosys would otherwise merge them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - copies
+     - drives
+     - timing
+   * - ``hram_we``, ``hram_waddr``
+     - one per H RAM (4)
+     - write port of that RAM
+     - one cycle after the loader's write, with ``hram_wdata`` (one shared copy)
+   * - ``hram_re``, ``hram_raddr``
+     - one per H RAM (4)
+     - read port of that RAM
+     - loaded with the state registers
+   * - ``aram_re``, ``aram_raddr``
+     - 1
+     - read port of the ``A^-1`` row store
+     - loaded with the state registers
+   * - ``coef_pick``, ``coef_conj``
+     - one per layer and group of 16 antennas (8)
+     - coefficient select of the group
+     - one cycle before the operands
+   * - ``coef``
+     - one per layer and group of 16 antennas (8)
+     - 16 multipliers
+     - with the operands
+   * - ``group_valid``, ``group_first``, ``group_last``
+     - one per group of 16 antennas (4)
+     - 16 accumulators and row registers
+     - with the products
+   * - ``alloc_write``, ``alloc_cmd_q``
+     - one per result buffer
+     - busy flag and stored FORM command of the buffer
+     - one cycle after the group starts
+
+The H writes land one cycle after the loader presents them. The first read of a half comes at
+least two cycles after ``load_done``, so the last row of a group is in the RAM before it is read.
+Between groups the ``A^-1`` row store reads row 0 of the next full half in every cycle. The read
+address is then registered and still correct in the cycle in which the next group starts, which
+the schedule requires because the coefficients are taken one cycle ahead of the H rows. Each
+coefficient register holds the selected entry, already conjugated for a downlink group, and
+drives its 16 multipliers with no logic in between. The result buffer is marked busy one cycle after
+its group starts. This is hidden because the next allocation comes at least 128 cycles later.
+
+None of the copies changes a cycle count. The occupancy and latency in the table above include
+them, and ``test_wform_rate`` measures both.
+
 Uplink arithmetic
 -----------------
 
@@ -424,3 +480,7 @@ arrives only with a formed group and names the oldest one, that ``A^-1`` rows ar
 with the ``rob`` of their FORM command, that ``cm_done_valid`` and ``dl_cm_done_valid`` come only
 during a commit through their own port, that a downlink power scale is written exactly when its
 group ends, that every rounding shift lies in -15 to 45, and that no queue or buffer overflows.
+It also checks the register copies: the registered ``run_last`` matches the sequence state, the
+``A^-1`` row 0 read is issued whenever a group starts, no H RAM writes the half it reads in the
+same cycle, the accumulator controls of every group match the shared ones, and two allocations
+are never in consecutive cycles.
