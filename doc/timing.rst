@@ -278,8 +278,37 @@ machine.
      - 2.04 GB
      - 2 min
      - 2.77 GB
+   * - ``olm_top`` (uplink units only, see below)
+     - 8,842,599
+     - 1,332,350
+     - 58 ``fakeram7_256x256``, 234 ``fakeregfile_32x46``
+     - -1,403.8
+     - -309,848.1
+     - -2.3
+     - 1 h 31 min 3 s
+     - 4.66 GB
+     - about 6 min
+     - 6.7 GB
+   * - ``olm_dlapply``
+     - 4,639,561
+     - 615,392
+     - 9 ``fakeram7_256x256``
+     - 63.6
+     - 0.0
+     - -1.9
+     - 38 min 8 s
+     - 1.96 GB
+     - not recorded
+     - not recorded
 
-Each row was measured by ``make synth DESIGN_TOP=<top>``. The netlists of ``olm_gram`` and
+Each row was measured by ``make synth DESIGN_TOP=<top>``, and the ``olm_top`` row by ``make
+synth``. Every run read the RTL of the moment it started, and the units changed later in the
+same round of work. The ``olm_top`` run read a top that did not yet instantiate the downlink
+bank and ``olm_dlapply``, with ``olm_gram`` and ``olm_wform`` before their downlink programs.
+The ``olm_dlapply`` run read the unit before its power scale was registered in copies (see
+below). The ``olm_wform`` and ``olm_top`` runs read ``olm_wform`` before its control and
+coefficient registers were copied near their loads. None of the runs has been repeated on the
+final RTL. The netlists of ``olm_gram`` and
 ``olm_wform`` were made before ``syn/module_names.tcl`` and the OpenSTA report were added to the
 flow, with the same synthesis settings otherwise. Their modules were then renamed by the same
 script and the netlists timed by the current ``syn/report.tcl``, and their rows give that timing.
@@ -397,6 +426,15 @@ wrappers and other modules (``load_ptr`` and ``run`` of ``olm_gram`` drive about
 In ``olm_inv`` the worst paths are the program counter phase into the row store read registers and
 the coefficient multiply, both with over 780 ps of slack. In ``olm_ulapply`` at 16 layers the
 scale multiply is the worst path, and the adder tree stages have over 1,100 ps of slack.
+
+In ``olm_top`` every path with negative setup slack lies in ``olm_wform`` and is one of the
+``olm_wform`` paths listed below, with the same depth and long stage. The worst path outside
+``olm_wform`` starts at ``load_ptr`` of ``olm_gram`` and ends in the Gram dispatch lane of
+``olm_seq`` (``gram_fetch_ptr``), depth 9, slack 286.6, again a small driver on a net that leaves
+its module. The worst path of ``olm_dlapply`` starts at the lane register that selects the
+group's power scale and ends in the scale multiply of ``olm_ulapply_scale``, depth 37, longest
+stage 655.4, slack 63.6. The scale and shift are now registered one stage earlier in four copies
+of 8 antennas each, which removes that long stage, but the new RTL has not been synthesized.
 
 Failing paths
 -------------
@@ -521,13 +559,14 @@ A buffer tree at placement would remove most of this delay. It was tried on the 
 OpenROAD's ``repair_design`` before placement, outside ``make synth``. That sized 54 cells and
 added no buffers, and the worst setup slack became -114.0 (total -16,695.0). The path left is
 ``op_step[0]`` through one ``AOI21x1`` that drives 384 loads, the coefficient fanned out to the
-64 multipliers of ``olm_wform_mac``, into ``u_mac.g_layer[1].g_ant[*].u_cmul.a_sum[24]``. The
-designer should either register the address and coefficient fanout in copies near their loads or
-accept that the paths depend on buffering at placement.
+64 multipliers of ``olm_wform_mac``, into ``u_mac.g_layer[1].g_ant[*].u_cmul.a_sum[24]``.
 
-The ``olm_wform`` RTL timed here is that of this branch. The weight formation branch has since
-changed ``olm_wform``, ``olm_wform_pack``, ``olm_wform_result`` and ``olm_wform_side`` and
-added ``olm_wform_power``, and that RTL has not been synthesized.
+The RTL of ``olm_wform`` was changed after these runs. The H copy read and write addresses, the
+``A^-1`` read address and the coefficients are registered in local copies near their loads, each
+multiplier group has its own accumulator control registers, and the result buffer allocation is
+registered in ``olm_wform_result``. The unit and top-level tests pass on it with the occupancy and
+latency unchanged, but it has not been synthesized, so these paths stay open until ``make synth
+DESIGN_TOP=olm_wform`` is run on it.
 
 Hold
 ----
@@ -544,21 +583,14 @@ Not measured
 
    * - item
      - reason
-   * - ``make synth`` on ``olm_top`` at full size
-     - started once (``make synth``, default ``DESIGN_TOP``) and still in Yosys when this
-       document was written, stopped by time and not by memory. After an hour ABC had mapped 39
-       kept modules in name order and was on the 40th, ``olm_ulapply_scale``, and the peak memory
-       was 4.9 GB. The modules after it are ``olm_ulapply_wbuf`` and the ``olm_wform`` and
-       ``olm_wstore`` modules. The ``olm_wform`` run spent 26 minutes in Yosys, so the whole run
-       is expected to need over 100 minutes of Yosys. The largest designs synthesized and timed
-       at full size are the units in the table above.
-   * - ``olm_dlapply``
-     - started (``make synth DESIGN_TOP=olm_dlapply``) and still in Yosys when this document was
-       written, stopped by time. After 30 minutes ABC was mapping ``olm_ulapply_wbuf``, its
-       seventh module, and the peak memory was 2.0 GB.
-   * - ``olm_wform`` and ``olm_gram`` with the downlink changes of the weight formation branch
-     - that branch was not merged, because ``olm_top`` does not yet connect the new downlink
-       commit port of ``olm_wform`` and ``make elab`` fails on the undriven port
+   * - ``make synth`` on the final ``olm_top`` with the downlink bank and ``olm_dlapply``
+     - not run. The one full-size ``olm_top`` run took 1 h 31 min in Yosys (peak 4.66 GB) on a
+       top without the downlink units, and the downlink units add about 4.6 million cells
+       (``olm_dlapply``) and a second weight bank. The final top is expected to need over two
+       hours of Yosys, which did not fit the time left after the RTL changes.
+   * - ``olm_gram``, ``olm_wform``, ``olm_dlapply`` and ``olm_inv`` in their final RTL
+     - not run again after their last changes (downlink programs, register copies, power scale
+       copies, rounding)
    * - ``make pnr``, and timing after placement, clock tree synthesis and routing
      - not run for any unit, so ``syn/config.mk`` has not been tried beyond synthesis
        (floorplan utilization, macro placement and the power grid around the macros are
