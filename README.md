@@ -103,7 +103,19 @@ spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit a
 - At the reset value of `PIVOT.THR` (2^16), 6.0% of line-of-sight groups and 3.7% of
   line-of-sight groups with spread are flagged, all with condition numbers of 500 or more. No
   Rayleigh group is flagged, and the flag does not change the weights.
-- Full-size synthesis: see `doc/timing.rst`. No placement, routing, gate-level test or
-  start-from-X check (`make pnr`) has been run.
+- Timing at the slow corner before placement (`make synth`, `doc/timing.rst`): `olm_gram`,
+  `olm_inv`, `olm_ulapply` and `olm_dlapply` meet 2,713 ps whole at full size. `olm_wform` fails
+  by up to -1,407 ps on control registers and a coefficient that drive the H copy macros and the
+  multipliers from small cells. Its RTL now registers those in local copies, but that RTL has not
+  been synthesized. The full-size `olm_top` was synthesized once without the downlink units (8.8
+  million cells, 1 h 31 min, 4.66 GB) and fails only on those `olm_wform` paths. The final
+  `olm_top` and the final RTL of `olm_gram`, `olm_wform`, `olm_inv` and `olm_dlapply` have not
+  been synthesized again. No placement, routing, gate-level test or start-from-X check
+  (`make pnr`) has been run.
+- Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value that is never
+  observed (M02, M31). Neither is proved equivalent by eqy or mcy. M36 is proved equivalent by
+  eqy in `make formal`.
+- `make test` and `make coverage` each run the full test set, so CI takes about 45 minutes on 8
+  cores and more than the half hour aimed at on 2 cores.
 - The test plan's downlink publication and retirement bounds are testbench assumptions (300 and
   2,000 cycles), because the interface specification gives no bound for downlink jobs.
