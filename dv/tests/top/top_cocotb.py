@@ -10,7 +10,7 @@ import numpy as np
 
 from olm_model import reference, structs
 from olm_model.formats import ufloat16_encode
-from olm_model.top import CE_CAUSES, DL_LATENCY, SOFT_RST_CYCLES, UL_LATENCY
+from olm_model.top import CE_CAUSES, DL_LATENCY, SOFT_RST_CYCLES, STATUS_BITS, UL_LATENCY
 
 from tb.drivers import Beat
 from tb.env import TopEnv
@@ -233,8 +233,9 @@ async def layer_counts(dut):
 async def rank_deficient(dut):
     env = await start(dut)
     n_prb = 16
-    threshold = (1 << 23) // 100
-    await env.configure(n_prb=n_prb, pivot=threshold)
+    # the first slot runs at the reset threshold, which must flag a duplicated user
+    await env.configure(n_prb=n_prb)
+    threshold = await env.regs.read("PIVOT")
     up = Uplink(env, n_prb, seed=31)
     kinds = ["rank_deficient", "rayleigh", "rank_deficient", "colocated"]
     up.plan(300, layers=[16, 16, 4, 8], dmrs=[1], kinds=kinds)
@@ -262,6 +263,15 @@ async def rank_deficient(dut):
     if any(job.group == 1 for job in flagged):
         errors.append("the full-rank group 1 raised a pivot flag in the model")
     require_weights(model, {(300, 2)}, errors)
+    if threshold != 1 << 16:
+        errors.append(f"PIVOT reads {threshold:#x} after reset, expected 0x10000")
+    if not any(job.group == 0 and job.version.slot == 300 for job in flagged):
+        errors.append("group 0 was not flagged at the reset threshold")
+    status = await env.regs.read("STATUS")
+    if not status >> STATUS_BITS.index("PIVOT") & 1:
+        errors.append(f"STATUS {status:#x} has no pivot bit")
+    if await env.regs.read("PIVOT_CNT") < 1:
+        errors.append("PIVOT_CNT did not count the flagged jobs")
     await registers(env, model, report, ["PIVOT_CNT", "MISSING_CNT", "STATUS"], errors)
     info = await env.regs.read("PIVOT_INFO")
     if info & 0x7F not in {job.group for job in flagged}:
