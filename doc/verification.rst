@@ -257,10 +257,11 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - as ``random_traffic``
    * - ``rank_deficient``
      - stall
-     - two users on the same channel, colocated users, pivot threshold at 1/100 of the
-       diagonal, then ``PIVOT.SKIP``
-     - pivot flag on the outputs as in the model, ``PIVOT_CNT``, ``PIVOT_INFO``; with the skip
-       policy the flagged groups keep no new version and go missing
+     - two users on the same channel, colocated users, pivot threshold at its reset value,
+       then ``PIVOT.SKIP``
+     - the duplicated-user group is flagged at the reset threshold, with the ``STATUS`` pivot
+       bit and ``PIVOT_CNT``; pivot flag on the outputs as in the model, ``PIVOT_INFO``; with the
+       skip policy the flagged groups keep no new version and go missing
    * - ``accuracy_spot``
      - stall
      - eight groups of the four target channel classes
