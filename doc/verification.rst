@@ -535,15 +535,15 @@ at elaboration.
      - measured
    * - lines of ``rtl/``
      - 90%
-     - 99.4% (3,108 of 3,128)
+     - 99.0% (3,188 of 3,221)
    * - branches of ``rtl/``
      - 90%
-     - 98.6% (915 of 928)
+     - 98.4% (927 of 942)
    * - cover points
      - every point hit
      - 40 of 40
 
-The figures were measured by ``make coverage`` on the RTL with the downlink wired. The largest
+The figures were measured by ``make coverage`` in a run of ``.ci/run`` on a clean clone. The largest
 gaps are arithmetic corner cases of olm_inv (the saturation and carry of ``half_round``, the
 early returns of ``align``), the saturating returns of ``sat16`` in ``olm_ulapply_scale`` and
 the ``END_BRANCH`` arm of the sequencer's end-state case.

@@ -87,6 +87,7 @@ cocotbext-apb, NumPy, SciPy and pytest into `.venv`.
 | top-level spot check of the uplink error vector on RTL outputs | -40 dB | -67.4 to -67.1 dB on 8 groups | `make test` (`accuracy_spot`) |
 | olm_inv occupancy and latency | 160 and 640 cycles | 139 and at most 572 cycles | `make test` (`test_inv_rate`) |
 | olm_gram and olm_wform latency | 200 cycles each | 185 and 196 cycles | `make test` (unit tests) |
+| line and branch coverage of `rtl/`, test plan cover points | 90%, every point hit | 99.0% of lines, 98.4% of branches, 40 of 40 points | `make coverage` |
 
 Worst groups and the classes outside the target (nearly colocated users, colocated with 20 dB
 spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit are in
