@@ -116,7 +116,7 @@ spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit a
 - Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value that is never
   observed (M02, M31). Neither is proved equivalent by eqy or mcy. M36 is proved equivalent by
   eqy in `make formal`.
-- `make test` and `make coverage` each run the full test set, so CI takes about 45 minutes on 8
-  cores and more than the half hour aimed at on 2 cores.
+- `make test` and `make coverage` each run the full test set. A run of `.ci/run` on a clean clone
+  took 30 minutes on 8 cores, and a machine of 2 cores will take well over the half hour aimed at.
 - The test plan's downlink publication and retirement bounds are testbench assumptions (300 and
   2,000 cycles), because the interface specification gives no bound for downlink jobs.
