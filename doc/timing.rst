@@ -256,6 +256,17 @@ machine.
      - 2.32 GB
      - 59 s
      - 1.22 GB
+   * - ``olm_wform`` (register copies)
+     - 1,685,317
+     - 221,902
+     - 154 ``fakeregfile_32x46``
+     - 484.3
+     - 0.0
+     - -2.0
+     - 25 min 1 s
+     - 2.61 GB
+     - not recorded
+     - not recorded
    * - ``olm_inv``
      - 1,923,855
      - 274,719
@@ -306,8 +317,9 @@ synth``. Every run read the RTL of the moment it started, and the units changed 
 same round of work. The ``olm_top`` run read a top that did not yet instantiate the downlink
 bank and ``olm_dlapply``, with ``olm_gram`` and ``olm_wform`` before their downlink programs.
 The ``olm_dlapply`` run read the unit before its power scale was registered in copies (see
-below). The ``olm_wform`` and ``olm_top`` runs read ``olm_wform`` before its control and
-coefficient registers were copied near their loads. None of the runs has been repeated on the
+below). The first ``olm_wform`` run and the ``olm_top`` run read ``olm_wform`` before its control
+and coefficient registers were copied near their loads, and the row ``olm_wform`` (register
+copies) reads the final RTL. None of the runs has been repeated on the
 final RTL. The netlists of ``olm_gram`` and
 ``olm_wform`` were made before ``syn/module_names.tcl`` and the OpenSTA report were added to the
 flow, with the same synthesis settings otherwise. Their modules were then renamed by the same
@@ -565,8 +577,10 @@ The RTL of ``olm_wform`` was changed after these runs. The H copy read and write
 ``A^-1`` read address and the coefficients are registered in local copies near their loads, each
 multiplier group has its own accumulator control registers, and the result buffer allocation is
 registered in ``olm_wform_result``. The unit and top-level tests pass on it with the occupancy and
-latency unchanged, but it has not been synthesized, so these paths stay open until ``make synth
-DESIGN_TOP=olm_wform`` is run on it.
+latency unchanged. Synthesized again (the row ``olm_wform`` (register copies) above, by ``make
+synth DESIGN_TOP=olm_wform NUM_CORES=2``), it has no failing path. Its worst path runs from the
+input ``cm_row_ready`` to the read enable of the weight row macros in ``olm_wform_result``, depth
+5, slack 484.3, a net that placement must buffer because it reaches about 45 macros.
 
 Hold
 ----
@@ -588,9 +602,8 @@ Not measured
        top without the downlink units, and the downlink units add about 4.6 million cells
        (``olm_dlapply``) and a second weight bank. The final top is expected to need over two
        hours of Yosys, which did not fit the time left after the RTL changes.
-   * - ``olm_gram``, ``olm_wform``, ``olm_dlapply`` and ``olm_inv`` in their final RTL
-     - not run again after their last changes (downlink programs, register copies, power scale
-       copies, rounding)
+   * - ``olm_gram``, ``olm_dlapply`` and ``olm_inv`` in their final RTL
+     - not run again after their last changes (downlink program, power scale copies, rounding)
    * - ``make pnr``, and timing after placement, clock tree synthesis and routing
      - not run for any unit, so ``syn/config.mk`` has not been tried beyond synthesis
        (floorplan utilization, macro placement and the power grid around the macros are

@@ -105,13 +105,12 @@ spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit a
   line-of-sight groups with spread are flagged, all with condition numbers of 500 or more. No
   Rayleigh group is flagged, and the flag does not change the weights.
 - Timing at the slow corner before placement (`make synth`, `doc/timing.rst`): `olm_gram`,
-  `olm_inv`, `olm_ulapply` and `olm_dlapply` meet 2,713 ps whole at full size. `olm_wform` fails
-  by up to -1,407 ps on control registers and a coefficient that drive the H copy macros and the
-  multipliers from small cells. Its RTL now registers those in local copies, but that RTL has not
-  been synthesized. The full-size `olm_top` was synthesized once without the downlink units (8.8
-  million cells, 1 h 31 min, 4.66 GB) and fails only on those `olm_wform` paths. The final
-  `olm_top` and the final RTL of `olm_gram`, `olm_wform`, `olm_inv` and `olm_dlapply` have not
-  been synthesized again. No placement, routing, gate-level test or start-from-X check
+  `olm_inv`, `olm_ulapply`, `olm_dlapply` and `olm_wform` meet 2,713 ps whole at full size
+  (worst +60.4 ps in `olm_gram`). The full-size `olm_top` was synthesized once without the
+  downlink units (8.8 million cells, 1 h 31 min, 4.66 GB) and failed by -1,403.8 ps, only on
+  high-fanout paths of the earlier `olm_wform`, which its final RTL removes (+484.3 ps alone). The
+  final `olm_top` and the final RTL of `olm_gram`, `olm_inv` and `olm_dlapply` have not been
+  synthesized again. No placement, routing, gate-level test or start-from-X check
   (`make pnr`) has been run.
 - Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value that is never
   observed (M02, M31). Neither is proved equivalent by eqy or mcy. M36 is proved equivalent by
