@@ -377,31 +377,31 @@ module olm_top
   olm_wform #(
     .CFG(CFG)
   ) u_wform (
-    .clk            (clk),
-    .rst_n          (dp_rst_n),
-    .ctrl           (ctrl),
-    .cmd_valid      (wf_cmd_valid),
-    .cmd_ready      (wf_cmd_ready),
-    .cmd            (wf_cmd),
-    .rsp_valid      (wf_rsp_valid),
-    .rsp_ready      (wf_rsp_ready),
-    .rsp            (wf_rsp),
-    .ainv_valid     (ainv_valid),
-    .ainv_ready     (ainv_ready),
-    .ainv           (ainv_row),
-    .hb_req_valid   (wf_hb_req_valid),
-    .hb_req_ready   (wf_hb_req_ready),
-    .hb_req_addr    (wf_hb_req_addr),
-    .hb_rsp_valid   (wf_hb_rsp_valid),
-    .hb_rsp_data    (wf_hb_rsp_data),
-    .cm_hdr_valid   (cm_hdr_valid),
-    .cm_hdr_ready   (cm_hdr_ready),
-    .cm_hdr         (cm_hdr),
-    .cm_row_valid   (cm_row_valid),
-    .cm_row_ready   (cm_row_ready),
-    .cm_row         (cm_row),
-    .cm_done_valid  (cm_done_valid),
-    .cm_done_status (cm_done_status),
+    .clk               (clk),
+    .rst_n             (dp_rst_n),
+    .ctrl              (ctrl),
+    .cmd_valid         (wf_cmd_valid),
+    .cmd_ready         (wf_cmd_ready),
+    .cmd               (wf_cmd),
+    .rsp_valid         (wf_rsp_valid),
+    .rsp_ready         (wf_rsp_ready),
+    .rsp               (wf_rsp),
+    .ainv_valid        (ainv_valid),
+    .ainv_ready        (ainv_ready),
+    .ainv              (ainv_row),
+    .hb_req_valid      (wf_hb_req_valid),
+    .hb_req_ready      (wf_hb_req_ready),
+    .hb_req_addr       (wf_hb_req_addr),
+    .hb_rsp_valid      (wf_hb_rsp_valid),
+    .hb_rsp_data       (wf_hb_rsp_data),
+    .cm_hdr_valid      (cm_hdr_valid),
+    .cm_hdr_ready      (cm_hdr_ready),
+    .cm_hdr            (cm_hdr),
+    .cm_row_valid      (cm_row_valid),
+    .cm_row_ready      (cm_row_ready),
+    .cm_row            (cm_row),
+    .cm_done_valid     (cm_done_valid),
+    .cm_done_status    (cm_done_status),
     .dl_cm_hdr_valid   (dl_cm_hdr_valid),
     .dl_cm_hdr_ready   (dl_cm_hdr_ready),
     .dl_cm_hdr         (dl_cm_hdr),
@@ -481,7 +481,8 @@ module olm_top
   pf_row_t dl_pf_row;
   logic    dl_pub_valid;
   pub_t    dl_pub;
-  logic    dl_ws_timeout;
+
+  logic               dl_ws_timeout;
   logic [GROUP_W-1:0] dl_ws_timeout_group;
 
   olm_wstore #(
