@@ -1,3 +1,4 @@
+-F ../apply/olm_apply.f
 olm_ulapply_tree.sv
 olm_ulapply_array.sv
 olm_ulapply_scale.sv

@@ -1,5 +1,6 @@
 module olm_ulapply
   import olm_pkg::*;
+  import olm_apply_pkg::*;
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type ul_beat_t = olm_pkg::ul_beat_t,
@@ -47,7 +48,7 @@ module olm_ulapply
   localparam int unsigned PROD_W = 2 * SAMPLE_W + 1;
   localparam int unsigned SUM_W = PROD_W + $clog2(CFG.ant_per_beat);
   localparam int unsigned DET_W = SUM_W + $clog2(CFG.num_ant / CFG.ant_per_beat);
-  localparam int unsigned GROUP_SHIFT = $clog2(CFG.prb_per_group);
+  localparam int unsigned SAT_W = $clog2(NL + 1);
 
   // pipeline stages, counted from the cycle in which a beat is presented
   localparam int unsigned CMUL_LAT = 4;
@@ -56,16 +57,6 @@ module olm_ulapply
   localparam int unsigned STAGE_ACC = 1 + CMUL_LAT + TREE_LAT + 1;
   localparam int unsigned STAGE_OUT = STAGE_ACC + SCALE_LAT;
   localparam int unsigned STAGE_WRITE = STAGE_OUT + 1;
-
-  if (CFG.prb_per_group != (1 << GROUP_SHIFT)) begin : g_group_check
-    $error("olm_ulapply: prb_per_group must be a power of two");
-  end
-
-  typedef enum logic [1:0] {
-    MODE_USE     = 2'd0,
-    MODE_MISSING = 2'd1,
-    MODE_ZERO    = 2'd2
-  } mode_e;
 
   typedef struct packed {
     logic              valid;
@@ -89,19 +80,12 @@ module olm_ulapply
   assign tag = ul_beat.tag;
 
   // group occurrence
-  logic                     cur_valid;
-  mode_e                    cur_mode;
-  logic  [      SLOT_W-1:0] cur_slot;
-  logic  [       SYM_W-1:0] cur_symbol;
-  logic  [     GROUP_W-1:0] cur_group;
   logic                     start;
   logic                     weights_ok;
-  mode_e                    start_mode;
-  mode_e                    beat_mode;
   logic                     swap;
+  mode_e                    beat_mode;
   logic                     beat_sel;
-  logic  [       PRB_W-1:0] last_prb;
-  logic  [     GROUP_W-1:0] last_group;
+  logic                     start_missing;
   logic  [     GROUP_W-1:0] next_group;
 
   logic                     cur_sel;
@@ -112,47 +96,28 @@ module olm_ulapply
   logic                     row_we_buf;
   logic  [WS_ROW_IDX_W-1:0] row_we_idx;
 
-  assign start = ul_valid && (!cur_valid || tag.grp_first || (tag.group != cur_group) ||
-                              (tag.symbol != cur_symbol) || (tag.slot != cur_slot));
-
   // a row written in this cycle still lands in the next buffer, so it blocks the swap
   assign weights_ok = nxt_complete && !row_we && (nxt_group == tag.group) &&
                       tag.req_ver.valid && (nxt_ver == tag.req_ver);
 
-  always_comb begin
-    if (tag.layers == '0) begin
-      start_mode = MODE_ZERO;
-    end else if (weights_ok) begin
-      start_mode = MODE_USE;
-    end else begin
-      start_mode = MODE_MISSING;
-    end
-  end
-
-  assign swap = start && (start_mode == MODE_USE);
-  assign beat_mode = start ? start_mode : cur_mode;
-  assign beat_sel = swap ? !cur_sel : cur_sel;
-
-  // group after the running one, wrapping after the partial last group
-  assign last_prb = (ctrl.n_prb == '0) ? '0 : ctrl.n_prb - 1'b1;
-  assign last_group = GROUP_W'(last_prb >> GROUP_SHIFT);
-  assign next_group = (tag.group >= last_group) ? '0 : tag.group + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_valid  <= 1'b0;
-      cur_mode   <= MODE_MISSING;
-      cur_slot   <= '0;
-      cur_symbol <= '0;
-      cur_group  <= '0;
-    end else if (start) begin
-      cur_valid  <= 1'b1;
-      cur_mode   <= start_mode;
-      cur_slot   <= tag.slot;
-      cur_symbol <= tag.symbol;
-      cur_group  <= tag.group;
-    end
-  end
+  olm_apply_track #(
+      .CFG  (CFG),
+      .tag_t(ul_tag_t)
+  ) u_track (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .n_prb     (ctrl.n_prb),
+      .in_valid  (ul_valid),
+      .tag       (tag),
+      .weights_ok(weights_ok),
+      .cur_sel   (cur_sel),
+      .start     (start),
+      .next_group(next_group),
+      .swap      (swap),
+      .beat_mode (beat_mode),
+      .beat_sel  (beat_sel),
+      .missing   (start_missing)
+  );
 
   // weight buffers and prefetch
   logic        [        NL-1:0][ANT_BEAT_W-1:0]       rd_weight;
@@ -272,15 +237,15 @@ module olm_ulapply
   );
 
   // output beat and sideband
-  mode_e           out_mode;
-  logic            out_sel;
-  logic   [NL-1:0] layer_on;
-  logic   [NL-1:0] sat_on;
-  entry_t          entry;
-  entry_t          entry_q;
-  logic            entry_valid_q;
-  logic   [   4:0] sat_count;
-  logic   [   4:0] sat_count_q;
+  mode_e                      out_mode;
+  logic                       out_sel;
+  logic           [   NL-1:0] layer_on;
+  ul_layer_user_t             out_user;
+  entry_t                     entry;
+  entry_t                     entry_q;
+  logic                       entry_valid_q;
+  logic           [SAT_W-1:0] sat_count;
+  logic           [SAT_W-1:0] sat_count_q;
 
   assign out_mode = stage_q[STAGE_OUT].mode;
   assign out_sel  = stage_q[STAGE_OUT].sel;
@@ -291,27 +256,26 @@ module olm_ulapply
     end
   end
 
-  assign sat_on = scaled_sat & layer_on;
+  olm_apply_tag #(
+      .user_t   (ul_layer_user_t),
+      .version_t(ver_t),
+      .N        (NL)
+  ) u_tag (
+      .mode     (out_mode),
+      .slot     (stage_q[STAGE_OUT].slot),
+      .symbol   (stage_q[STAGE_OUT].symbol),
+      .subc     (stage_q[STAGE_OUT].subc),
+      .pivot    (side_pivot[out_sel]),
+      .ver      (buf_ver[out_sel]),
+      .sat      (scaled_sat & layer_on),
+      .user     (out_user),
+      .sat_count(sat_count)
+  );
 
   always_comb begin
-    sat_count = '0;
-    for (int k = 0; k < NL; k++) begin
-      sat_count = sat_count + 5'(sat_on[k]);
-    end
-  end
-
-  always_comb begin
-    entry                          = '0;
-    entry.last                     = stage_q[STAGE_OUT].last;
-    entry.user.slot                = stage_q[STAGE_OUT].slot;
-    entry.user.symbol              = stage_q[STAGE_OUT].symbol;
-    entry.user.subc                = stage_q[STAGE_OUT].subc;
-    entry.user.flags[FLAG_MISSING] = (out_mode == MODE_MISSING);
-    if (out_mode == MODE_USE) begin
-      entry.user.flags[FLAG_PIVOT] = side_pivot[out_sel];
-      entry.user.flags[FLAG_SAT]   = |sat_on;
-      entry.user.ver               = buf_ver[out_sel];
-    end
+    entry      = '0;
+    entry.last = stage_q[STAGE_OUT].last;
+    entry.user = out_user;
     for (int k = 0; k < NL; k++) begin
       if (layer_on[k]) begin
         entry.data[k*CPLX_W+:CPLX_W] = scaled[k*CPLX_W+:CPLX_W];
@@ -360,12 +324,18 @@ module olm_ulapply
   assign m_ul_layer_tlast = m_entry.last;
 
   // events
+  localparam int unsigned SAT_COUNT_W = $bits(evt.sat_count);
+
+  if (SAT_COUNT_W < SAT_W) begin : g_sat_count_check
+    $error("olm_ulapply: evt.sat_count is too narrow for num_layer");
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt <= '0;
     end else begin
-      evt.missing     <= start && (start_mode == MODE_MISSING);
-      evt.sat_count   <= sat_count_q;
+      evt.missing     <= start_missing;
+      evt.sat_count   <= SAT_COUNT_W'(sat_count_q);
       evt.fifo_drop   <= fifo_drop;
       evt.drop_slot   <= entry_q.user.slot;
       evt.drop_symbol <= entry_q.user.symbol;

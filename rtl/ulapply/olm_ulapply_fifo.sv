@@ -22,7 +22,6 @@ module olm_ulapply_fifo #(
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned WIDTH = $bits(T);
   localparam int unsigned STAGE_DEPTH = 3;
-  localparam int unsigned STAGE_PW = $clog2(STAGE_DEPTH);
   localparam int unsigned STAGE_CW = $clog2(STAGE_DEPTH + 1);
 
   logic [   PTR_W-1:0] wr_ptr;
@@ -36,15 +35,14 @@ module olm_ulapply_fifo #(
   logic                read_bank_q;
   logic                wr_bank;
   logic                rd_bank;
+  logic                m_last;
 
-  logic                stage_valid;
   logic                stage_pop;
-  T                    stage_data;
   logic [STAGE_CW-1:0] stage_count;
   logic [   WIDTH-1:0] bank_rdata  [NUM_BANK];
 
   // occupancy, counting the beat offered at the output
-  assign full = (held + CW'(m_valid)) >= CW'(DEPTH);
+  assign full = (held + CW'(m_valid && m_last)) >= CW'(DEPTH);
   assign write = in_valid && !full;
   assign in_drop = in_valid && full;
 
@@ -100,88 +98,94 @@ module olm_ulapply_fifo #(
     );
   end
 
-  // read register stage, a packed array so that it stays in flops
-  T     [STAGE_DEPTH-1:0] stage_q;
-  logic [   STAGE_PW-1:0] stage_wr;
-  logic [   STAGE_PW-1:0] stage_rd;
+  // read register stage and output register
+  olm_apply_fifo_out #(
+      .T       (T),
+      .NUM_PART(1),
+      .DEPTH   (STAGE_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .out_rst_n(out_rst_n),
+      .in_valid (read_q),
+      .in_data  (bank_rdata[read_bank_q]),
+      .count    (stage_count),
+      .pop      (stage_pop),
+      .m_valid  (m_valid),
+      .m_ready  (m_ready),
+      .m_data   (m_data),
+      .m_last   (m_last)
+  );
 
-  assign stage_valid = (stage_count != '0);
-  assign stage_data  = stage_q[stage_rd];
+`ifndef SYNTHESIS
+  // occupancy by address, kept apart from the pointers and counts
+  logic        [DEPTH-1:0] ram_used;
+  int unsigned             words;
+
+  assign words = $countones(ram_used) + 32'(read_q) + 32'(stage_count) + 32'(m_valid && m_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_wr    <= '0;
-      stage_rd    <= '0;
-      stage_count <= '0;
+      ram_used <= '0;
     end else begin
-      if (read_q) begin
-        stage_wr <= (32'(stage_wr) == STAGE_DEPTH - 1) ? '0 : stage_wr + 1'b1;
+      if (write) begin
+        ram_used[wr_ptr] <= 1'b1;
       end
-      if (stage_pop) begin
-        stage_rd <= (32'(stage_rd) == STAGE_DEPTH - 1) ? '0 : stage_rd + 1'b1;
-      end
-      stage_count <= stage_count + STAGE_CW'(read_q) - STAGE_CW'(stage_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_q) begin
-      stage_q[stage_wr] <= T'(bank_rdata[read_bank_q]);
-    end
-  end
-
-  assign stage_pop = stage_valid && (!m_valid || m_ready);
-
-  // output register, kept through a datapath reset so that an offered beat is never withdrawn
-  always_ff @(posedge clk or negedge out_rst_n) begin
-    if (!out_rst_n) begin
-      m_valid <= 1'b0;
-      m_data  <= '0;
-    end else if (!m_valid || m_ready) begin
-      m_valid <= stage_valid;
-      if (stage_valid) begin
-        m_data <= stage_data;
+      if (read) begin
+        ram_used[rd_ptr] <= 1'b0;
       end
     end
   end
 
-`ifndef SYNTHESIS
-  logic m_stall;
-  T     m_held;
+  // Every written beat is queued here and must leave in its turn with its own payload. A beat
+  // held on the output through a datapath reset was queued before the reset, so it is exempt.
+  T     written       [$];
+  T     written_head;
+  int   written_size;
+  logic offered_stale;
+  logic m_accept;
 
-  always_ff @(posedge clk or negedge out_rst_n) begin
-    if (!out_rst_n) begin
-      m_stall <= 1'b0;
+  assign m_accept = m_valid && m_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written.delete();
+      offered_stale <= 1'b1;
     end else begin
-      m_stall <= m_valid && !m_ready;
+      offered_stale <= offered_stale && m_valid && !m_accept;
+      if (m_accept && !offered_stale && (written.size() != 0)) begin
+        void'(written.pop_front());
+      end
+      if (write) begin
+        written.push_back(in_data);
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    m_held <= m_data;
+  always_comb begin
+    written_size = written.size();
+    written_head = (written_size != 0) ? written[0] : '0;
   end
 
-  a_out_hold :
-  assert property (@(posedge clk) disable iff (!out_rst_n)
-    m_stall |-> m_valid && (m_data == m_held));
+  a_word_count :
+  assert property (@(posedge clk) disable iff (!rst_n) words <= DEPTH);
 
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    write |-> (ram_count < CW'(DEPTH)) && (held < CW'(DEPTH)));
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> words < DEPTH);
 
-  a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) read |-> (ram_count != '0));
+  a_write_free_word :
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> !ram_used[wr_ptr]);
+
+  a_read_held_word :
+  assert property (@(posedge clk) disable iff (!rst_n) read |-> ram_used[rd_ptr]);
 
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (held + CW'(m_valid)) <= CW'(DEPTH) && ram_count <= held);
+    ((held + CW'(m_valid && m_last)) <= CW'(DEPTH)) && (ram_count <= held));
 
-  a_stage_room :
+  a_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_q |-> (32'(stage_count) < STAGE_DEPTH) || stage_pop);
-
-  a_stage_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> (held != '0));
+    m_accept && !offered_stale |-> (written_size != 0) && (m_data == written_head));
 `endif
 
 endmodule

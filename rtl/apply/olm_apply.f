@@ -1,0 +1,4 @@
+olm_apply_pkg.sv
+olm_apply_track.sv
+olm_apply_tag.sv
+olm_apply_fifo_out.sv

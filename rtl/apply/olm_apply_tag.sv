@@ -1,0 +1,49 @@
+module olm_apply_tag
+  import olm_pkg::*;
+  import olm_apply_pkg::*;
+#(
+    parameter type user_t = olm_pkg::ul_layer_user_t,
+    parameter type version_t = olm_pkg::ver_t,
+    parameter int unsigned N = NUM_LAYER,
+    localparam int unsigned SAT_W = $clog2(N + 1)
+) (
+    input mode_e                 mode,
+    input logic     [SLOT_W-1:0] slot,
+    input logic     [ SYM_W-1:0] symbol,
+    input logic     [  SC_W-1:0] subc,
+    input logic                  pivot,
+    input version_t              ver,
+    input logic     [     N-1:0] sat,
+
+    output user_t             user,
+    output logic  [SAT_W-1:0] sat_count
+);
+
+  logic         use_weights;
+  logic [N-1:0] sat_on;
+
+  assign use_weights = (mode == MODE_USE);
+  assign sat_on = use_weights ? sat : '0;
+
+  always_comb begin
+    sat_count = '0;
+    for (int i = 0; i < N; i++) begin
+      sat_count = sat_count + SAT_W'(sat_on[i]);
+    end
+  end
+
+  // fields not set here stay zero for the unit to fill
+  always_comb begin
+    user                     = '0;
+    user.slot                = slot;
+    user.symbol              = symbol;
+    user.subc                = subc;
+    user.flags[FLAG_MISSING] = (mode == MODE_MISSING);
+    if (use_weights) begin
+      user.flags[FLAG_PIVOT] = pivot;
+      user.flags[FLAG_SAT]   = |sat_on;
+      user.ver               = ver;
+    end
+  end
+
+endmodule

@@ -1,0 +1,83 @@
+module olm_apply_track
+  import olm_pkg::*;
+  import olm_apply_pkg::*;
+#(
+    parameter cfg_t CFG   = CFG_DEFAULT,
+    parameter type  tag_t = olm_pkg::ul_tag_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [PRB_W-1:0] n_prb,
+
+    input logic in_valid,
+    // only position, first flag and layer count of the tag are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tag_t tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic weights_ok,
+    input logic cur_sel,
+
+    output logic                start,
+    output logic  [GROUP_W-1:0] next_group,
+    output logic                swap,
+    output mode_e               beat_mode,
+    output logic                beat_sel,
+    output logic                missing
+);
+
+  localparam int unsigned GROUP_SHIFT = $clog2(CFG.prb_per_group);
+
+  if (CFG.prb_per_group != (1 << GROUP_SHIFT)) begin : g_group_check
+    $error("olm_apply_track: prb_per_group must be a power of two");
+  end
+
+  logic                cur_valid;
+  mode_e               cur_mode;
+  logic  [ SLOT_W-1:0] cur_slot;
+  logic  [  SYM_W-1:0] cur_symbol;
+  logic  [GROUP_W-1:0] cur_group;
+  mode_e               start_mode;
+  logic  [  PRB_W-1:0] last_prb;
+  logic  [GROUP_W-1:0] last_group;
+
+  // first beat of an occurrence
+  assign start = in_valid && (!cur_valid || tag.grp_first || (tag.group != cur_group) ||
+                              (tag.symbol != cur_symbol) || (tag.slot != cur_slot));
+
+  always_comb begin
+    if (tag.layers == '0) begin
+      start_mode = MODE_ZERO;
+    end else if (weights_ok) begin
+      start_mode = MODE_USE;
+    end else begin
+      start_mode = MODE_MISSING;
+    end
+  end
+
+  assign swap = start && (start_mode == MODE_USE);
+  assign beat_mode = start ? start_mode : cur_mode;
+  assign beat_sel = swap ? !cur_sel : cur_sel;
+  assign missing = start && (start_mode == MODE_MISSING);
+
+  // group after the running one, wrapping after the partial last group
+  assign last_prb = (n_prb == '0) ? '0 : n_prb - 1'b1;
+  assign last_group = GROUP_W'(last_prb >> GROUP_SHIFT);
+  assign next_group = (tag.group >= last_group) ? '0 : tag.group + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid  <= 1'b0;
+      cur_mode   <= MODE_MISSING;
+      cur_slot   <= '0;
+      cur_symbol <= '0;
+      cur_group  <= '0;
+    end else if (start) begin
+      cur_valid  <= 1'b1;
+      cur_mode   <= start_mode;
+      cur_slot   <= tag.slot;
+      cur_symbol <= tag.symbol;
+      cur_group  <= tag.group;
+    end
+  end
+
+endmodule
