@@ -1,5 +1,6 @@
 module olm_dlapply
   import olm_pkg::*;
+  import olm_apply_pkg::*;
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type dl_beat_t = olm_pkg::dl_beat_t,
@@ -48,7 +49,6 @@ module olm_dlapply
   localparam int unsigned NUM_HALF = 2;
   localparam int unsigned PROD_W = 2 * SAMPLE_W + 1;
   localparam int unsigned SUM_W = PROD_W + $clog2(NL);
-  localparam int unsigned GROUP_SHIFT = $clog2(CFG.prb_per_group);
   localparam int unsigned SAT_W = $clog2(NA + 1);
 
   // only scale, shift and pivot flag of the downlink sideband row are kept
@@ -73,20 +73,10 @@ module olm_dlapply
   localparam int unsigned COPY_ANT = 8;
   localparam int unsigned NUM_COPY = NA / COPY_ANT;
 
-  if (CFG.prb_per_group != (1 << GROUP_SHIFT)) begin : g_group_check
-    $error("olm_dlapply: prb_per_group must be a power of two");
-  end
-
   if ((NA * CPLX_W != ANT_BEAT_W) || (NA % SCALE_N != 0) ||
       (NA % COPY_ANT != 0)) begin : g_beat_check
     $error("olm_dlapply: ant_per_beat must fill an antenna beat");
   end
-
-  typedef enum logic [1:0] {
-    MODE_USE     = 2'd0,
-    MODE_MISSING = 2'd1,
-    MODE_ZERO    = 2'd2
-  } mode_e;
 
   typedef struct packed {
     logic              valid;
@@ -116,19 +106,12 @@ module olm_dlapply
   assign tag = dl_beat.tag;
 
   // group occurrence
-  logic                     cur_valid;
-  mode_e                    cur_mode;
-  logic  [      SLOT_W-1:0] cur_slot;
-  logic  [       SYM_W-1:0] cur_symbol;
-  logic  [     GROUP_W-1:0] cur_group;
   logic                     start;
   logic                     weights_ok;
-  mode_e                    start_mode;
-  mode_e                    beat_mode;
   logic                     swap;
+  mode_e                    beat_mode;
   logic                     beat_sel;
-  logic  [       PRB_W-1:0] last_prb;
-  logic  [     GROUP_W-1:0] last_group;
+  logic                     start_missing;
   logic  [     GROUP_W-1:0] next_group;
 
   logic                     cur_sel;
@@ -142,46 +125,27 @@ module olm_dlapply
   ver_t                     nxt_ver;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign start = dl_valid && (!cur_valid || tag.grp_first || (tag.group != cur_group) ||
-                              (tag.symbol != cur_symbol) || (tag.slot != cur_slot));
-
   // a row written in this cycle still lands in the next buffer and blocks the swap
   assign weights_ok = nxt_complete && !row_we && (nxt_group == tag.group) && nxt_ver.valid;
 
-  always_comb begin
-    if (tag.layers == '0) begin
-      start_mode = MODE_ZERO;
-    end else if (weights_ok) begin
-      start_mode = MODE_USE;
-    end else begin
-      start_mode = MODE_MISSING;
-    end
-  end
-
-  assign swap = start && (start_mode == MODE_USE);
-  assign beat_mode = start ? start_mode : cur_mode;
-  assign beat_sel = swap ? !cur_sel : cur_sel;
-
-  // group after the running one, wrapping after the partial last group
-  assign last_prb = (ctrl.n_prb == '0) ? '0 : ctrl.n_prb - 1'b1;
-  assign last_group = GROUP_W'(last_prb >> GROUP_SHIFT);
-  assign next_group = (tag.group >= last_group) ? '0 : tag.group + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_valid  <= 1'b0;
-      cur_mode   <= MODE_MISSING;
-      cur_slot   <= '0;
-      cur_symbol <= '0;
-      cur_group  <= '0;
-    end else if (start) begin
-      cur_valid  <= 1'b1;
-      cur_mode   <= start_mode;
-      cur_slot   <= tag.slot;
-      cur_symbol <= tag.symbol;
-      cur_group  <= tag.group;
-    end
-  end
+  olm_apply_track #(
+      .CFG  (CFG),
+      .tag_t(dl_tag_t)
+  ) u_track (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .n_prb     (ctrl.n_prb),
+      .in_valid  (dl_valid),
+      .tag       (tag),
+      .weights_ok(weights_ok),
+      .cur_sel   (cur_sel),
+      .start     (start),
+      .next_group(next_group),
+      .swap      (swap),
+      .beat_mode (beat_mode),
+      .beat_sel  (beat_sel),
+      .missing   (start_missing)
+  );
 
   // weight buffers and prefetch
   lane_t                                           lane_q       [1:STAGE_OUT];
@@ -376,39 +340,39 @@ module olm_dlapply
   // output beats
   // the buffer select of a lane is used only at the weight read
   /* verilator lint_off UNUSEDSIGNAL */
-  lane_t                out_lane;
+  lane_t                       out_lane;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 out_use;
-  logic  [      NA-1:0] sat_on;
-  logic  [   SAT_W-1:0] sat_count;
-  beat_t                out_beat;
-  beat_t [NUM_HALF-1:0] entry_q;
-  logic                 entry_valid_q;
+  dl_ant_user_t                out_user;
+  logic         [   SAT_W-1:0] sat_count;
+  beat_t                       out_beat;
+  beat_t        [NUM_HALF-1:0] entry_q;
+  logic                        entry_valid_q;
 
   assign out_lane = lane_q[STAGE_OUT];
-  assign out_use  = (out_lane.mode == MODE_USE);
-  assign sat_on   = out_use ? scaled_sat : '0;
+
+  olm_apply_tag #(
+      .user_t   (dl_ant_user_t),
+      .version_t(logic [SLOT_W-1:0]),
+      .N        (NA)
+  ) u_tag (
+      .mode     (out_lane.mode),
+      .slot     (out_lane.slot),
+      .symbol   (out_lane.symbol),
+      .subc     (out_lane.subc),
+      .pivot    (side_q[STAGE_OUT].pivot),
+      .ver      (side_q[STAGE_OUT].ver),
+      .sat      (scaled_sat),
+      .user     (out_user),
+      .sat_count(sat_count)
+  );
 
   always_comb begin
-    sat_count = '0;
-    for (int a = 0; a < NA; a++) begin
-      sat_count = sat_count + SAT_W'(sat_on[a]);
-    end
-  end
-
-  always_comb begin
-    out_beat                          = '0;
-    out_beat.last                     = out_lane.last && out_lane.half;
-    out_beat.user.slot                = out_lane.slot;
-    out_beat.user.symbol              = out_lane.symbol;
-    out_beat.user.subc                = out_lane.subc;
-    out_beat.user.half                = out_lane.half;
-    out_beat.user.flags[FLAG_MISSING] = (out_lane.mode == MODE_MISSING);
-    if (out_use) begin
-      out_beat.data                   = scaled;
-      out_beat.user.flags[FLAG_PIVOT] = side_q[STAGE_OUT].pivot;
-      out_beat.user.flags[FLAG_SAT]   = |sat_on;
-      out_beat.user.ver               = side_q[STAGE_OUT].ver;
+    out_beat           = '0;
+    out_beat.last      = out_lane.last && out_lane.half;
+    out_beat.user      = out_user;
+    out_beat.user.half = out_lane.half;
+    if (out_lane.mode == MODE_USE) begin
+      out_beat.data = scaled;
     end
   end
 
@@ -460,7 +424,7 @@ module olm_dlapply
     if (!rst_n) begin
       evt <= '0;
     end else begin
-      evt.missing     <= start && (start_mode == MODE_MISSING);
+      evt.missing     <= start_missing;
       evt.sat_count   <= out_lane.valid ? SAT_COUNT_W'(sat_count) : '0;
       evt.fifo_drop   <= fifo_drop;
       evt.drop_slot   <= fifo_drop ? entry_q[1].user.slot : '0;

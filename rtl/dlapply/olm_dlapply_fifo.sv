@@ -33,8 +33,6 @@ module olm_dlapply_fifo #(
   logic                read_q;
   logic [   WIDTH-1:0] ram_rdata;
 
-  logic                stage_valid;
-  logic                load;
   logic                pop;
   logic [STAGE_CW-1:0] stage_count;
 
@@ -78,109 +76,43 @@ module olm_dlapply_fifo #(
       .rdata(ram_rdata)
   );
 
-  // read register stage, a packed array so that it stays in flops
-  T     [STAGE_DEPTH-1:0][NUM_HALF-1:0] stage_q;
-  logic                                 stage_wr;
-  logic                                 stage_rd;
-  logic                                 stage_half;
-
-  assign stage_valid = (stage_count != '0);
-  assign load = stage_valid && (!m_valid || m_ready);
-  assign pop = load && stage_half;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_wr    <= 1'b0;
-      stage_rd    <= 1'b0;
-      stage_half  <= 1'b0;
-      stage_count <= '0;
-    end else begin
-      if (read_q) begin
-        stage_wr <= !stage_wr;
-      end
-      if (load) begin
-        stage_half <= !stage_half;
-      end
-      if (pop) begin
-        stage_rd <= !stage_rd;
-      end
-      stage_count <= stage_count + STAGE_CW'(read_q) - STAGE_CW'(pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_q) begin
-      stage_q[stage_wr] <= ram_rdata;
-    end
-  end
-
-  // output register, kept through a datapath reset so that an offered beat is never withdrawn
-  always_ff @(posedge clk or negedge out_rst_n) begin
-    if (!out_rst_n) begin
-      m_valid <= 1'b0;
-      m_half  <= 1'b0;
-      m_data  <= '0;
-    end else if (!m_valid || m_ready) begin
-      m_valid <= stage_valid;
-      if (stage_valid) begin
-        m_half <= stage_half;
-        m_data <= stage_q[stage_rd][stage_half];
-      end
-    end
-  end
+  // read register stage and output register
+  olm_apply_fifo_out #(
+      .T       (T),
+      .NUM_PART(NUM_HALF),
+      .DEPTH   (STAGE_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .out_rst_n(out_rst_n),
+      .in_valid (read_q),
+      .in_data  (ram_rdata),
+      .count    (stage_count),
+      .pop      (pop),
+      .m_valid  (m_valid),
+      .m_ready  (m_ready),
+      .m_data   (m_data),
+      .m_last   (m_half)
+  );
 
 `ifndef SYNTHESIS
-  logic m_stall;
-  T     m_held;
-
-  always_ff @(posedge clk or negedge out_rst_n) begin
-    if (!out_rst_n) begin
-      m_stall <= 1'b0;
-    end else begin
-      m_stall <= m_valid && !m_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    m_held <= m_data;
-  end
-
-  // occupancy by address and by stage entry, kept apart from the pointers and counts
-  logic        [      DEPTH-1:0] ram_used;
-  logic        [STAGE_DEPTH-1:0] stage_used;
-  logic        [         AW-1:0] ram_addr;
-  int unsigned                   words;
+  // occupancy by address, kept apart from the pointers and counts
+  logic        [DEPTH-1:0] ram_used;
+  logic        [   AW-1:0] ram_addr;
+  int unsigned             words;
 
   assign ram_addr = write ? wr_ptr : rd_ptr;
-  assign words = $countones(
-      ram_used
-  ) + 32'(read_q) + $countones(
-      stage_used
-  ) + 32'(m_valid && m_half);
+  assign words = $countones(ram_used) + 32'(read_q) + 32'(stage_count) + 32'(m_valid && m_half);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_used   <= '0;
-      stage_used <= '0;
-    end else begin
-      if (write) begin
-        ram_used[ram_addr] <= 1'b1;
-      end else if (read) begin
-        ram_used[ram_addr] <= 1'b0;
-      end
-      for (int i = 0; i < STAGE_DEPTH; i++) begin
-        if (read_q && (stage_wr == 1'(i))) begin
-          stage_used[i] <= 1'b1;
-        end else if (pop && (stage_rd == 1'(i))) begin
-          stage_used[i] <= 1'b0;
-        end
-      end
+      ram_used <= '0;
+    end else if (write) begin
+      ram_used[ram_addr] <= 1'b1;
+    end else if (read) begin
+      ram_used[ram_addr] <= 1'b0;
     end
   end
-
-  a_out_hold :
-  assert property (@(posedge clk) disable iff (!out_rst_n)
-    m_stall |-> m_valid && (m_data == m_held));
 
   a_in_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid);
@@ -196,12 +128,6 @@ module olm_dlapply_fifo #(
 
   a_read_held_word :
   assert property (@(posedge clk) disable iff (!rst_n) read |-> ram_used[rd_ptr]);
-
-  a_stage_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) read_q |-> !stage_used[stage_wr]);
-
-  a_load_held_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> stage_used[stage_rd]);
 
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n)
