@@ -38,16 +38,12 @@ module olm_apply_fifo_out #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_wr   <= '0;
-      stage_rd   <= '0;
-      stage_part <= '0;
-      count      <= '0;
+      stage_wr <= '0;
+      stage_rd <= '0;
+      count    <= '0;
     end else begin
       if (in_valid) begin
         stage_wr <= (32'(stage_wr) == DEPTH - 1) ? '0 : stage_wr + 1'b1;
-      end
-      if (load) begin
-        stage_part <= (32'(stage_part) == NUM_PART - 1) ? '0 : stage_part + 1'b1;
       end
       if (pop) begin
         stage_rd <= (32'(stage_rd) == DEPTH - 1) ? '0 : stage_rd + 1'b1;
@@ -62,16 +58,36 @@ module olm_apply_fifo_out #(
     end
   end
 
+  // part of the oldest entry to load next, and part on the output
+  if (NUM_PART > 1) begin : g_part
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_part <= '0;
+      end else if (load) begin
+        stage_part <= (32'(stage_part) == NUM_PART - 1) ? '0 : stage_part + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge out_rst_n) begin
+      if (!out_rst_n) begin
+        m_part <= '0;
+      end else if (load) begin
+        m_part <= stage_part;
+      end
+    end
+  end else begin : g_whole
+    assign stage_part = '0;
+    assign m_part     = '0;
+  end
+
   // output register, kept through a datapath reset so that an offered beat is never withdrawn
   always_ff @(posedge clk or negedge out_rst_n) begin
     if (!out_rst_n) begin
       m_valid <= 1'b0;
-      m_part  <= '0;
       m_data  <= '0;
     end else if (!m_valid || m_ready) begin
       m_valid <= stage_valid;
       if (stage_valid) begin
-        m_part <= stage_part;
         m_data <= stage_q[stage_rd][stage_part];
       end
     end
