@@ -23,9 +23,11 @@ nor on the layer count, the weight state or the FIFO fill.
 
 The weight buffers and prefetch control, the adder tree and the scale stage are the uplink
 modules ``olm_ulapply_wbuf``, ``olm_ulapply_tree`` and ``olm_ulapply_scale``. The scale module
-takes its lane count as a parameter (``N``), which is 16 here. The array (``olm_dlapply_array``)
-reduces over layers instead of antennas, and the FIFO (``olm_dlapply_fifo``) stores one
-subcarrier per RAM word, so both are the unit's own.
+takes its lane count as a parameter (``N``), which is 16 here. The group-occurrence tracker
+(``olm_apply_track``), the output tag (``olm_apply_tag``) and the FIFO read register stage with
+the output register (``olm_apply_fifo_out``) are shared with olm_ulapply and sit in
+``rtl/apply``. The array (``olm_dlapply_array``) reduces over layers instead of antennas, and the
+FIFO (``olm_dlapply_fifo``) stores one subcarrier per RAM word, so both are the unit's own.
 
 Ports
 -----
@@ -321,10 +323,11 @@ Output FIFO
 -----------
 
 The FIFO holds 256 subcarriers, one per word of a one-port RAM (``olm_ram_sp``, 256 words of two
-beats with their ``tuser`` and ``tlast``, 2,164 bits). A write has priority and a read takes a
-cycle without a write. Writes are at least two cycles apart, so reads are never starved. Read data
-pass through a two-word register stage to the output register, which takes half 0 and then half 1
-of the oldest word, so the FIFO can be drained at one beat per cycle.
+beats with their ``tuser`` and ``tlast``, 2,164 bits). A write has priority and a read takes a cycle
+without a write. Writes are at least two cycles apart, so reads are never starved. Read data pass
+through a two-word register stage to the output register (``olm_apply_fifo_out`` with two parts per
+entry), which takes half 0 and then half 1 of the oldest word, so the FIFO can be drained at one
+beat per cycle.
 
 A subcarrier is written when fewer than 256 are held, counting every subcarrier from its FIFO
 write to the handshake of its half-1 beat. Otherwise both of its beats are dropped and

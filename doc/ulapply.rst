@@ -17,6 +17,13 @@ saturation stage, and a 512-entry elastic output FIFO in SRAM.
 The pipeline up to the FIFO write has a fixed length and never stalls. Its timing depends neither
 on the data, nor on the layer count, the weight state or the FIFO fill.
 
+Three pieces are shared with olm_dlapply and sit in ``rtl/apply``. ``olm_apply_track`` finds the
+first beat of a group occurrence, chooses its outcome and names the group to prefetch next.
+``olm_apply_tag`` forms the position, flags and version of an output beat and counts its
+saturated lanes. ``olm_apply_fifo_out`` is the read register stage and output register of the
+FIFO. Each unit decides whether the loaded weights can be used at the first beat and passes the
+result to the tracker, because only the uplink compares the version that the symbol requires.
+
 Ports
 -----
 
@@ -258,8 +265,8 @@ Output FIFO
 The FIFO holds 512 beats. It is built from two one-port RAMs of 256 entries (``olm_ram_sp``),
 written alternately, because a one-port RAM cannot be written and read in the same cycle. A write
 has priority, and a read of the other bank goes ahead in the same cycle. Read data pass through a
-three-entry register stage to the output register, so the FIFO can be drained at one beat per
-cycle.
+three-entry register stage (``olm_apply_fifo_out``) to the output register, so the FIFO can be
+drained at one beat per cycle.
 
 A beat is written when fewer than 512 beats are held, counting every beat between the FIFO write
 and the output handshake, including the beat offered on ``m_ul_layer``. Otherwise the beat is
@@ -310,10 +317,16 @@ datapath reset ends. Beats in the pipeline or the FIFO are lost without an event
 Assertions
 ----------
 
-The RTL checks in simulation that ``m_ul_layer`` and ``pf_req`` hold valid and payload until
-ready, that the FIFO neither overflows nor underflows, that every half-1 beat with ``pair_ok``
-and no other beat reaches the FIFO write exactly 13 cycles after it was presented (a delay line
-of input markers, independent of the pipeline's own), that prefetch rows arrive contiguously from
-row 0 to row 16 with ``last`` on row 16 only, that the switch to the next buffer happens only when
-it is complete, and that no row is written into a buffer while a beat in the pipeline still has
-to read it.
+The RTL checks in simulation that ``m_ul_layer`` and ``pf_req`` hold valid and payload until ready,
+that every half-1 beat with ``pair_ok`` and no other beat reaches the FIFO write exactly 13 cycles
+after it was presented (a delay line of input markers, independent of the pipeline's own), that
+prefetch rows arrive contiguously from row 0 to row 16 with ``last`` on row 16 only, that the switch
+to the next buffer happens only when it is complete, and that no row is written into a buffer while
+a beat in the pipeline still has to read it.
+
+The FIFO keeps its own record of occupied RAM addresses, apart from its pointers and counts, and
+checks that no beat is written into an occupied address, that none is read from a free one, and
+that it never holds more than 512 beats. It also queues a copy of every written beat, and each
+beat accepted on ``m_ul_layer`` must be the oldest copy, with the same payload. A beat held on
+the output through a datapath reset is exempt from this check. The read register stage checks its
+count against its own record of entries, and that no entry is overwritten or loaded while empty.
