@@ -230,6 +230,7 @@ class DlJob:
     uncertain: bool = False
     publish_low: int = 0
     publish_high: int = 0
+    issue_from: int = 0
     versions: tuple = (0, 0)
 
     @property
@@ -321,6 +322,7 @@ class TopModel:
         self.uncertain_dl_jobs = 0
         self.dl_ov_info = 0
         self.dl_cause_open = 0
+        self.dl_inflight_log = [(cycle, self.regs["DL_INFLIGHT"])]
         self.status = 0
         self.ce_drop_info = 0
         self.pivot_info = 0
@@ -413,6 +415,7 @@ class TopModel:
         elif addr == m.address("DL_INFLIGHT"):
             value = ((self.regs["DL_INFLIGHT"] & ~mask) | (data & mask)) & 0x1F
             self.regs["DL_INFLIGHT"] = min(value, 16)
+            self.dl_inflight_log.append((cycle, self.regs["DL_INFLIGHT"]))
         elif addr == m.address("DL_POWER"):
             self.regs["DL_POWER"] = ((self.regs["DL_POWER"] & ~mask) | (data & mask)) & 0xFFFF
         elif addr == m.address("ALLOC_CTRL"):
@@ -537,7 +540,7 @@ class TopModel:
             if holder["first"] > cycle:
                 continue
             job = holder["job"]
-            low = holder["free_low"] if job is None else job.cycle_last + DL_MIN_JOB
+            low = holder["free_low"] if job is None else job.issue_from + DL_MIN_JOB
             high = holder["free_high"] if job is None else job.publish_high
             if low is None or low >= cycle:
                 certain += 1
@@ -672,10 +675,11 @@ class TopModel:
         previous_high = 0
         counts = {}
         for job in self.dl_live:
-            job.publish_low = job.cycle_last + 4
-            high = job.cycle_last + DL_WEIGHT_LATENCY
+            job.issue_from = self._dl_issue_from(job.cycle_last)
+            job.publish_low = max(job.cycle_last + 4, job.issue_from)
+            high = job.issue_from + DL_WEIGHT_LATENCY
             for posted in uplink:
-                if job.cycle_last <= posted < high:
+                if job.issue_from <= posted < high:
                     high = max(high, posted + DL_WEIGHT_LATENCY)
             job.publish_high = max(high, previous_high)
             previous_high = job.publish_high
@@ -683,6 +687,22 @@ class TopModel:
             if job.published:
                 job.versions = (low + 1, high + 1)
                 counts[job.group] = (low + (0 if job.uncertain else 1), high + 1)
+
+    def _dl_issue_from(self, cycle):
+        """First cycle from the given one on in which DL_INFLIGHT lets a downlink job issue.
+
+        A job posted while DL_INFLIGHT is 0 stays posted and keeps its H slot until a non-zero
+        value is written, and never issues when none is.
+        """
+        value = 0
+        for changed, new_value in self.dl_inflight_log:
+            if changed > cycle:
+                if value:
+                    return cycle
+                if new_value:
+                    return changed
+            value = new_value
+        return cycle if value else 1 << 60
 
     # downlink layer stream
 

@@ -24,7 +24,7 @@ def run_top(name, tests, seed=1):
         measured.unlink()
     # exact names, because the runner's own test list matches any test that ends with a name
     exact = r"\.(" + "|".join(re.escape(test) for test in tests) + r")$"
-    run(f"top_{name}", "olm_top", ["olm_top.f"], ["top_cocotb", "top_dl_cocotb"], HERE, seed=seed,
+    run(f"top_{name}", "olm_top", ["olm_top.f"], ["top_cocotb", "top_dl_cocotb", "top_spec_cocotb"], HERE, seed=seed,
         test_filter=exact, build_name=BUILD, extra_env={"OLM_MEASURED": str(measured)})
 
 
