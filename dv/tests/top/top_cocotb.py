@@ -131,7 +131,7 @@ async def registers(env, model, report, names, errors):
         elif name == "STATUS":
             wanted = (model.register("STATUS") | int(report.missing_occurrences > 0) << 6
                       | int(report.saturated_layers + report.dropped_saturated > 0) << 10
-                      | int(any(not gap.tail for gap in report.gaps)) << 9
+                      | int(any(gap.fifo for gap in report.gaps)) << 9
                       | int(dl.missing_occurrences > 0) << 15
                       | int(any(gap.fifo for gap in dl.gaps)) << 16
                       | int(dl.saturated_layers > 0) << 17)

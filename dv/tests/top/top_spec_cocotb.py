@@ -4,9 +4,10 @@ from olm_model import structs
 from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
 
 from tb.drivers import Beat
+from tb.monitor import ReadyPattern
 from tb.probe import ApbTiming, SignalLog
 from tb.traffic import CE_GROUP_CYCLES, dl_user, ul_user
-from top_cocotb import (SYMBOL_GAP, finish, read_at, registers, require, require_weights,
+from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, registers, require, require_weights,
                         retag, start)
 from top_dl_cocotb import open_slot, plan_slot, require_dl
 
@@ -70,16 +71,19 @@ def transfer_at(env, cycle):
     return next((t for t in env.apb_monitor.transfers if t["cycle"] == cycle), None)
 
 
-async def read_all(env, errors, when):
-    """Every register and counter against its reset value."""
+async def read_all(env, errors, when, overrides=None):
+    """Every register and counter against its reset value, or the value given for its offset."""
+    overrides = overrides or {}
     for name, (offset, reset) in REGISTERS.items():
+        wanted = overrides.get(offset, reset)
         value = await env.regs.read_addr(offset)
-        if value != reset:
-            errors.append(f"{when}: {name} reads {value:#010x}, reset value {reset:#010x}")
+        if value != wanted:
+            errors.append(f"{when}: {name} reads {value:#010x}, expected {wanted:#010x}")
     for offset in COUNTER_OFFSETS:
+        wanted = overrides.get(offset, 0)
         value = await env.regs.read_addr(offset)
-        if value:
-            errors.append(f"{when}: counter at {offset:#05x} reads {value:#x}, reset value 0")
+        if value != wanted:
+            errors.append(f"{when}: counter at {offset:#05x} reads {value:#x}, expected {wanted:#x}")
     for group in (0, 1, 34, 68):
         for word in range(4):
             value = await env.regs.read_addr(alloc_address(group, word))
@@ -250,3 +254,171 @@ async def spec_register_map(dut):
         errors.append(f"wait states per transfer: { {k: len(v) for k, v in waits.items()} }")
     dut._log.info(f"{len(timing.transfers)} APB transfers checked")
     require(errors + env.protocol_errors())
+
+
+# resets
+
+OUTPUTS = ["m_ul_layer_tvalid", "m_ul_layer_tdata", "m_ul_layer_tuser", "m_ul_layer_tlast",
+           "m_dl_ant_tvalid", "m_dl_ant_tdata", "m_dl_ant_tuser", "m_dl_ant_tlast",
+           "s_apb_pready", "irq"]
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_rst_n_quiet(dut):
+    ul_ready = ReadyPattern()
+    dl_ready = ReadyPattern()
+    env = await start(dut, ul_ready, dl_pattern=dl_ready)
+    n_prb = 4
+    await env.configure(n_prb=n_prb)
+    slot = 5000
+    up, down = await plan_slot(env, n_prb, slot, [4], [0], seed=5001, ul_layers=[6], dmrs=(0,))
+    base = env.cycle + 20
+    up.data(slot, 0, base)
+    up.ce(slot, 0, base + 10)
+    down.ce(slot, 0, base + 10 + CE_GROUP_CYCLES)
+    t = base + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up.data(slot, 1, t)
+    down.data(slot, 1, t + 1)
+
+    # both outputs stall so that beats are offered when rst_n falls, STATUS.SLOT keeps irq
+    # high, and the next slot's table is armed
+    stall = t + 40
+    ul_ready.stall(stall, stall + 400)
+    dl_ready.stall(stall, stall + 400)
+    await env.regs.write("IRQ_EN", 1 << 12)
+    await env.regs.write("ALLOC_CTRL", 1)
+    low = stall + 30
+    high = low + 6
+
+    # a CE group cut by rst_n, whose tail arrives with ENABLE at 0
+    cut = up.ce(slot, 0, low - 4, spacing=2, send=False)
+    env.ce.extend(cut)
+    probe = SignalLog(dut, OUTPUTS, start=low - 1, stop=high + 4)
+    env.components.append(probe)
+    env.reset.schedule(low, 0)
+    env.reset.schedule(high, 1)
+    await env.until(high + 10)
+    errors = []
+    before = probe.values[low - 1]
+    if not before["m_ul_layer_tvalid"] or not before["m_dl_ant_tvalid"] or not before["irq"]:
+        errors.append(f"test setup: outputs or irq not high before rst_n: {before}")
+    for cycle in range(low + 1, high + 2):
+        busy = {name: value for name, value in probe.values[cycle].items() if value}
+        if busy:
+            errors.append(f"cycle {cycle} (rst_n low at {low}, released at the edge after cycle "
+                          f"{high + 1}): {sorted(busy)} not 0")
+            break
+
+    # every register holds its reset value once the streams have stopped, apart from the
+    # events that the beats after the reset cause while ENABLE is 0
+    await env.settle()
+    model = env.model()
+    tail = [beat for beat in cut if beat.cycle >= high + 2]
+    if model.ce_drop_counts[CE_CAUSES["DISABLED"]] != 1 or not tail:
+        errors.append(f"test setup: the model gives {model.ce_drop_counts} CE drops after rst_n")
+    overrides = {REGISTERS["STATUS"][0]: model.register("STATUS"),
+                 REGISTERS["CE_DROP_INFO"][0]: model.register("CE_DROP_INFO"),
+                 env.regs.map.counter("UL_DROP"): model.register("UL_DROP_CNT"),
+                 env.regs.map.counter("DL_DROP"): model.register("DL_DROP_CNT"),
+                 0x140 + 4 * CE_CAUSES["DISABLED"]: 1}
+    await read_all(env, errors, "after rst_n", overrides)
+
+    # the block runs again after reconfiguration
+    await env.configure(n_prb=n_prb)
+    slot = 5002
+    up, down = await plan_slot(env, n_prb, slot, [8], [0], seed=5003, ul_layers=[5], dmrs=(0,))
+    base = env.cycle + 20
+    up.data(slot, 0, base)
+    up.ce(slot, 0, base + 10)
+    down.ce(slot, 0, base + 10 + CE_GROUP_CYCLES)
+    t = base + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up.data(slot, 1, t)
+    down.data(slot, 1, t + 1)
+    model, report, errors2 = await finish(env, latency=False, dl_latency=False)
+    errors += errors2
+    require_weights(model, {(slot, 1)}, errors)
+    require_dl(model, {(slot, 1)}, errors, "weights", version=1)
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_soft_reset_window(dut):
+    env = await start(dut)
+    n_prb = 4
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb, enable=False)
+    ctrl = REGISTERS["CTRL"][0]
+    errors = []
+
+    # beats on both streams in every cycle while ENABLE is 0, across two soft resets, the
+    # second written while the first still runs
+    t = env.cycle + 10
+    env.ul.extend(ul_beats(9, 0, t, 100))
+    env.dl.extend(dl_beats(9, 0, t, 100, spacing=1))
+    first = write_at(env, t + 20, ctrl, n_prb << 16 | 2)
+    second = write_at(env, t + 30, ctrl, n_prb << 16 | 2)
+    await env.until(t + 110)
+    done = [w["cycle"] for w in env.apb_monitor.writes if w["addr"] == ctrl][-2:]
+    if done != [first, second]:
+        errors.append(f"test setup: soft resets completed at {done}, planned {[first, second]}")
+    ignored = range(first, second + SOFT_RST_CYCLES + 1)
+    for name, driver in (("UL_DROP_CNT", env.ul), ("DL_DROP_CNT", env.dl)):
+        wanted = sum(1 for beat in driver.sent if beat.cycle not in ignored)
+        value = await env.regs.read(name)
+        if value != wanted:
+            errors.append(f"{name} {value}, expected {wanted}: beats of cycles {first} to "
+                          f"{second + SOFT_RST_CYCLES} are ignored")
+    status = await env.regs.read("STATUS")
+    if status != ST_UL_DROP | ST_DL_DROP:
+        errors.append(f"STATUS {status:#x} after the soft resets")
+
+    # one beat on each stream at the edges of the ignored window
+    for offset, counted in ((-2, 1), (-1, 1), (0, 0), (SOFT_RST_CYCLES, 0),
+                            (SOFT_RST_CYCLES + 1, 1)):
+        await env.regs.write("UL_DROP_CNT", 0)
+        await env.regs.write("DL_DROP_CNT", 0)
+        tick = env.cycle + 5
+        done = write_at(env, tick, ctrl, n_prb << 16 | 2)
+        env.ul.extend(ul_beats(9, 1, done + offset, 1))
+        env.dl.extend(dl_beats(9, 1, done + offset, 1))
+        await env.until(done + SOFT_RST_CYCLES + 10)
+        for name in ("UL_DROP_CNT", "DL_DROP_CNT"):
+            value = await env.regs.read(name)
+            if value != counted:
+                errors.append(f"{name} {value} for a beat {offset} cycles after the completion "
+                              f"cycle of a soft reset write, expected {counted}")
+
+    # CTRL.SOFT_RST reads 1 from the cycle after the write for 18 cycles
+    for offset, wanted in ((2, 1), (SOFT_RST_CYCLES, 1), (SOFT_RST_CYCLES + 1, 0)):
+        tick = env.cycle + 5
+        done = write_at(env, tick, ctrl, n_prb << 16 | 2)
+        read = read_addr_at(env, done + offset - 2, ctrl)
+        await env.until(read + 2)
+        transfer = transfer_at(env, read)
+        value = None if transfer is None else transfer["rdata"] >> 1 & 1
+        if value != wanted:
+            errors.append(f"CTRL.SOFT_RST sampled {offset} cycles after the soft reset write: "
+                          f"{value}, expected {wanted}")
+    await env.regs.write("UL_DROP_CNT", 0)
+    await env.regs.write("DL_DROP_CNT", 0)
+    await env.regs.write("STATUS", 0x3FFFF)
+
+    # a CE group cut by a soft reset is lost without an event, and the next beat starts a group
+    await env.configure(n_prb=n_prb)
+    slot = 5100
+    up, down = await plan_slot(env, n_prb, slot, [0], [0], seed=5101, ul_layers=[4], dmrs=(0,))
+    base = env.cycle + 20
+    up.data(slot, 0, base)
+    cut = up.ce(slot, 0, base + 10, send=False)
+    env.ce.extend(cut[:3])
+    done = write_at(env, base + 20, ctrl, n_prb << 16 | 3)
+    await env.until(done + SOFT_RST_CYCLES + 5)
+    up.ce(slot, 0, env.cycle + 5)
+    up.data(slot, 1, env.cycle + 5 + CE_GROUP_CYCLES + SYMBOL_GAP)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    require_weights(model, {(slot, 1)}, errors)
+    await registers(env, model, report, ["RETIRE_UL_CNT", "STATUS", "CE_DROP_INFO",
+                                         "UL_DROP_CNT", "MISSING_CNT"], errors)
+    await ce_drop_counts(env, errors, {})
+    require(errors)
