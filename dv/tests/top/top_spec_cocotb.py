@@ -6,6 +6,7 @@ from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
 from tb.drivers import Beat
 from tb.monitor import ReadyPattern
 from tb.probe import ApbTiming, SignalLog
+from tb.scenario import Downlink, Uplink
 from tb.traffic import CE_GROUP_CYCLES, dl_user, ul_user
 from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, registers, require, require_weights,
                         retag, start)
@@ -422,3 +423,385 @@ async def spec_soft_reset_window(dut):
                                          "UL_DROP_CNT", "MISSING_CNT"], errors)
     await ce_drop_counts(env, errors, {})
     require(errors)
+
+
+# requests that meet at a slot boundary
+
+def first_cycle(beats):
+    return beats[0].cycle if beats and beats[0].cycle is not None else None
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_ce_at_slot_boundary(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=5201)
+    up.plan(500, layers=[4, 6], dmrs=[0])
+    await up.program(500)
+    base = env.cycle + 20
+    up.data(500, 0, base)
+    up.ce(500, 0, base + 10)
+    up.data(500, 1, base + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
+    await env.settle()
+
+    # the next slot's table has downlink layers in group 0 and no SRS sent, so a layer beat
+    # that finds it is missing, and one that finds no table is a zero-layer beat
+    entries = up.plan(501, layers=[4, 6], dmrs=[0])
+    down = Downlink(env, n_prb, seed=5202)
+    down.plan(501, [3, 0], [5], entries=entries)
+    await up.program(501)
+
+    # boundary beat, the first beat of a CE group of the new slot and a layer beat of the new
+    # slot in one cycle, and a second CE group one cycle after the first one ends
+    boundary = env.cycle + 20
+    data = up.data(501, 0, boundary)
+    late = up.ce(501, 0, boundary, groups=[0])
+    kept = up.ce(501, 0, boundary + 8, groups=[1])
+    layer = down.data(501, 0, boundary, subcarriers=list(range(48)), last_on_end=False)
+    up.data(501, 1, boundary + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
+    model, report, errors = await finish(env)
+    starts = [first_cycle(beats) for beats in (data, late, layer)] + [first_cycle(kept)]
+    if starts != [boundary] * 3 + [boundary + 8]:
+        errors.append(f"test setup: first beats at {starts}")
+    causes = [(ce["tags"]["group"], ce["cause"]) for ce in model.ce_groups
+              if ce["tags"]["slot"] == 501]
+    if causes != [(0, "LATE"), (1, None)]:
+        errors.append(f"model: CE groups of slot 501 {causes}")
+    for occ in model.occurrences:
+        if (occ.slot, occ.symbol) == (501, 1):
+            wanted = "missing" if occ.group == 0 else "weights"
+            if occ.outcome != wanted:
+                errors.append(f"model: symbol 1 group {occ.group} is {occ.outcome}")
+    require_weights(model, {(501, 0)}, errors)
+    require_dl(model, {(501, 0)}, errors, "missing")
+    await ce_drop_counts(env, errors, {"LATE": 1})
+    await registers(env, model, report, ["CE_DROP_INFO", "RETIRE_UL_CNT", "MISSING_CNT",
+                                         "DL_MISSING_CNT", "SWAP_CNT", "CARRY_CNT"], errors)
+    require(errors)
+
+
+async def dmrs_slot(env, up, slot, dmrs, first_write=None):
+    """Data of symbols 0 to dmrs, the CE of symbol dmrs and data one symbol later; returns the
+    boundary cycle and whether first_write (tick offset, address, value) completed in it."""
+    boundary = env.cycle + 20
+    written = None
+    if first_write is not None:
+        offset, addr, value = first_write
+        written = write_at(env, boundary + offset - 3, addr, value)
+    first = up.data(slot, 0, boundary)
+    for symbol in range(1, dmrs + 1):
+        up.data(slot, symbol, boundary + 300 * symbol)
+    up.ce(slot, dmrs, boundary + 300 * dmrs + 10)
+    up.data(slot, dmrs + 1, boundary + 300 * dmrs + 10 + CE_GROUP_CYCLES + SYMBOL_GAP)
+    await env.settle()
+    placed = first_cycle(first) == boundary and (
+        written is None or transfer_at(env, written) is not None)
+    return placed
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def spec_alloc_at_slot_boundary(dut):
+    env = await start(dut)
+    n_prb = 4
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=5301)
+    arm = REGISTERS["ALLOC_CTRL"][0]
+    length = env.regs.address("CE_DROP_CNT", CE_CAUSES["LENGTH"])
+    symbol = env.regs.address("CE_DROP_CNT", CE_CAUSES["SYMBOL"])
+    errors = []
+    up.plan(600, layers=[4], dmrs=[0])
+    await up.program(600)
+    await dmrs_slot(env, up, 600, 0)
+
+    # an arm in the cycle of the boundary beat applies to it, one a cycle later does not
+    up.plan(601, layers=[4], dmrs=[2])
+    await up.program(601, arm=False)
+    placed = await dmrs_slot(env, up, 601, 2, (0, arm, 1))
+    armed_after = await env.regs.read_addr(arm)
+    up.plan(602, layers=[5], dmrs=[1])
+    await up.program(602, arm=False)
+    up.slots[602] = dict(up.slots[601])
+    placed &= await dmrs_slot(env, up, 602, 2, (1, arm, 1))
+    armed_late = await env.regs.read_addr(arm)
+    up.plan(603, layers=[5], dmrs=[1])
+    placed &= await dmrs_slot(env, up, 603, 1)
+    if not placed:
+        errors.append("test setup: an arm did not complete at its planned cycle")
+    if (armed_after, armed_late) != (0, 1):
+        errors.append(f"ALLOC_CTRL reads {armed_after} after a boundary that met the arm and "
+                      f"{armed_late} after an arm one cycle after the boundary, expected 0 and 1")
+
+    # a window write that sets the layer count of group 0 to 0 lands in the shadow only when
+    # it completes in the cycle of the boundary beat or later
+    for slot, offset in ((604, 0), (605, 1), (606, 2), (607, 3), (608, 5)):
+        await env.regs.write_addr(length, 0)
+        await env.regs.write_addr(symbol, 0)
+        up.plan(slot, layers=[5], dmrs=[1])
+        await up.program(slot)
+        placed = await dmrs_slot(env, up, slot, 1, (offset, alloc_address(0, 0), 0))
+        shadow = await env.regs.read_addr(alloc_address(0, 0))
+        drops = await env.regs.read_addr(length), await env.regs.read_addr(symbol)
+        if not placed:
+            errors.append(f"test setup: the window write of slot {slot} is not at its cycle")
+        if shadow or drops != (0, 0):
+            errors.append(f"window write {offset} cycles after the boundary beat of slot {slot}: "
+                          f"shadow word 0 reads {shadow:#x}, CE drops for LENGTH and SYMBOL "
+                          f"{drops}, expected 0 and no drop")
+
+    # slot 609 carries the active table, which must still have five layers
+    up.slots[609] = dict(up.slots[608])
+    await dmrs_slot(env, up, 609, 1)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    require_weights(model, {(601, 1), (601, 3), (602, 3), (603, 2), (609, 0), (609, 1),
+                            (609, 2)}, errors)
+    await registers(env, model, report, ["SWAP_CNT", "CARRY_CNT", "MISSING_CNT", "ALLOC_CTRL"],
+                    errors)
+    require(errors)
+
+
+# weight versions
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def spec_version_rules(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=5401)
+
+    # three DMRS bits, of which only symbols 1 and 4 count
+    up.plan(700, layers=[4, 7], dmrs=[1, 4, 9])
+    await up.program(700)
+    at = env.cycle + 20
+    for symbol in (0, 1, 2, 4, 5, 9, 10):
+        up.data(700, symbol, at)
+        if symbol in (1, 4, 9):
+            up.ce(700, symbol, at + 10)
+            at += 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+        else:
+            at += 300
+    await env.settle()
+
+    # slot 702 follows slot 700, so the weights of slot 700 are too old for it
+    up.plan(702, layers=[4, 7], dmrs=[6])
+    await up.program(702)
+    at = env.cycle + 20
+    up.data(702, 0, at)
+    up.data(702, 3, at + 300)
+    up.data(702, 6, at + 600)
+    up.ce(702, 6, at + 610)
+    up.data(702, 7, at + 610 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
+    await env.settle()
+    up.plan(703, layers=[4, 7], dmrs=[5])
+    await up.program(703)
+    up.data(703, 0, env.cycle + 20)
+    model, report, errors = await finish(env)
+
+    wanted = {(700, 2): (700, 0), (700, 4): (700, 0), (700, 5): (700, 1), (700, 9): (700, 1),
+              (700, 10): (700, 1), (702, 7): (702, 0), (703, 0): (702, 0)}
+    require_weights(model, set(wanted), errors)
+    for occ in model.occurrences:
+        position = (occ.slot, occ.symbol)
+        if position in wanted and occ.version.key() != wanted[position]:
+            errors.append(f"model: {position} requires {occ.version}, expected {wanted[position]}")
+        if position in ((700, 0), (700, 1), (702, 0), (702, 3), (702, 6)) \
+                and occ.outcome != "missing":
+            errors.append(f"model: {position} group {occ.group} is {occ.outcome}, not missing")
+    await ce_drop_counts(env, errors, {"SYMBOL": 2})
+    await registers(env, model, report, ["MISSING_CNT", "RETIRE_UL_CNT", "CE_DROP_INFO"], errors)
+    require(errors)
+
+
+# H slots
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_inflight_zero_slots(dut):
+    env = await start(dut)
+    n_prb = 64
+    await env.configure(n_prb=n_prb, dl_inflight=0)
+    slot = 710
+    up, down = await plan_slot(env, n_prb, slot, [2] * 10 + [0] * 6, [1], seed=5501,
+                               ul_layers=[0] * 10 + [3] + [0] * 5, dmrs=(1,))
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    up.data(slot, 1, base + 300)
+
+    # seven downlink groups hold slots, and group 7 is dropped for its length and frees the
+    # eighth slot four cycles after its last beat; a one-beat group 8 that starts 1 to 4 cycles
+    # after that last beat must find eight slots held, and one that starts 5 cycles after it
+    # must find one free
+    at = base + 400
+    down.ce(slot, 1, at, groups=range(7), period=4)
+    await env.until(at + 40)
+    errors = []
+    for offset, wanted in ((1, "NO_SLOT"), (2, "NO_SLOT"), (3, "NO_SLOT"), (4, "NO_SLOT"),
+                           (5, "LENGTH")):
+        start_cycle = env.cycle + 10
+        short = down.ce(slot, 1, start_cycle, groups=[7], layers=1)
+        single = down.ce(slot, 1, short[-1].at + offset, groups=[8], send=False)[:1]
+        single[0].last = True
+        env.ce.extend(single)
+        await env.until(single[0].at + 20)
+        if single[0].cycle != short[-1].cycle + offset:
+            errors.append(f"test setup: one-beat group at {single[0].cycle}")
+        info = await env.regs.read("CE_DROP_INFO")
+        if info & 0x7FFF != CE_CAUSES[wanted] | 8 << 8:
+            errors.append(f"one-beat downlink group starting {offset} cycles after the last beat "
+                          f"of a dropped group that held the eighth slot: CE_DROP_INFO {info:#x}, "
+                          f"expected {wanted} for group 8")
+
+    # group 8 takes the eighth slot, group 9 finds eight held, and an uplink group takes a
+    # reserved slot
+    at = env.cycle + 10
+    taken = down.ce(slot, 1, at, groups=[8])
+    refused = down.ce(slot, 1, at + 4, groups=[9])
+    uplink = up.ce(slot, 1, at + 8, groups=[10])
+    await env.until(at + 3000)
+    cycles = [first_cycle(beats) for beats in (taken, refused, uplink)]
+    if cycles != [at, at + 4, at + 8]:
+        errors.append(f"test setup: CE groups start at {cycles}")
+    retired = await env.regs.read("RETIRE_DL_CNT")
+    if retired:
+        errors.append(f"RETIRE_DL_CNT {retired} while DL_INFLIGHT is 0")
+
+    # the posted downlink jobs run once issue is allowed again
+    await env.regs.write("DL_INFLIGHT", 8)
+    t = env.cycle + 3000
+    up.data(slot, 2, t)
+    down.data(slot, 2, t + 1)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    for occ in model.dl_occurrences:
+        if occ.symbol != 2 or occ.outcome == "zero":
+            continue
+        wanted = "missing" if occ.group in (7, 9) else "weights"
+        if occ.outcome != wanted:
+            errors.append(f"model: downlink group {occ.group} is {occ.outcome}, expected {wanted}")
+    require_weights(model, {(slot, 2)}, errors)
+    await ce_drop_counts(env, errors, {"NO_SLOT": 5, "LENGTH": 6})
+    await registers(env, model, report, ["RETIRE_DL_CNT", "RETIRE_UL_CNT", "DL_MISSING_CNT",
+                                         "MISSING_CNT", "CE_DROP_INFO"], errors)
+    require(errors)
+
+
+# CE drops
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_ce_drop_priority(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=5601)
+    slot = 800
+    up.plan(slot, layers=[4, 6], dmrs=[3])
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 2, base)
+    ctrl = REGISTERS["CTRL"][0]
+    errors = []
+
+    # groups that meet two or more causes, each followed by a read of CE_DROP_INFO
+    cases = [
+        ("GROUP", 5, dict(group=5, slot=790, symbol=2), 1, None),
+        ("LATE", 1, dict(slot=790, symbol=2), 1, 2),
+        ("SYMBOL", 1, dict(symbol=2), 1, 4),
+        ("GROUP", 6, dict(group=6), 0, None),
+        ("DISABLED", 7, dict(group=7, slot=790), 1, None),
+    ]
+    at = base + 400
+    for cause, group, tags, source, layers in cases:
+        beats = up.ce(slot, 3, at, groups=[source], layers=layers, send=False, spacing=2)
+        retag(beats, **tags)
+        env.ce.extend(beats)
+        if cause == "DISABLED":
+            write_at(env, at - 3, ctrl, n_prb << 16)
+            write_at(env, at + 3, ctrl, n_prb << 16 | 1)
+        await env.until(beats[-1].at + 20)
+        info = await env.regs.read("CE_DROP_INFO")
+        wanted = CE_CAUSES[cause] | group << 8
+        if info & 0x7FFF != wanted:
+            errors.append(f"CE_DROP_INFO {info:#x} after a group of {sorted(tags.items())}, "
+                          f"expected {cause} for group {group} ({wanted:#x})")
+        at = env.cycle + 20
+
+    # a group takes its tags from its first beat, whatever the later beats carry
+    beats = up.ce(slot, 3, at, groups=[0], send=False)
+    retag(beats[1:], group=1, symbol=2, slot=790)
+    wrong_first = up.ce(slot, 3, at + 20, groups=[1], send=False)
+    retag(wrong_first[:1], group=6)
+    env.ce.extend(beats + wrong_first)
+    up.data(slot, 3, at + 100)
+    up.data(slot, 4, at + 100 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    for occ in model.occurrences:
+        if occ.symbol == 4:
+            wanted = "weights" if occ.group == 0 else "missing"
+            if occ.outcome != wanted:
+                errors.append(f"model: symbol 4 group {occ.group} is {occ.outcome}")
+    await ce_drop_counts(env, errors, {"GROUP": 3, "LATE": 1, "SYMBOL": 1, "DISABLED": 1})
+    await registers(env, model, report, ["CE_DROP_INFO", "RETIRE_UL_CNT", "MISSING_CNT",
+                                         "STATUS"], errors)
+    require(errors)
+
+
+# events that meet register accesses
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_drop_report_collisions(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=5701)
+    slot = 720
+    up.plan(slot, layers=[4, 6], dmrs=[3])
+    await up.program(slot)
+    up.data(slot, 2, env.cycle + 20)
+    await env.settle()
+    counter = env.regs.address("CE_DROP_CNT", CE_CAUSES["GROUP"])
+    info = REGISTERS["CE_DROP_INFO"][0]
+    status = REGISTERS["STATUS"][0]
+    errors = []
+
+    def dropped_group(at, group):
+        beats = up.ce(slot, 3, at, groups=[0], layers=1, send=False)
+        retag(beats, group=group)
+        env.ce.extend(beats)
+        return beats[-1].at
+
+    # a group dropped as GROUP is reported 4 cycles after its last beat; each case first leaves
+    # a drop of group 5 in the registers, then drops group 6 and meets its report with an access
+    cases = [("clear counter", 3, 1), ("clear counter", 4, 1), ("clear counter", 5, 0),
+             ("read counter", 4, 1), ("read counter", 5, 2),
+             ("read info", 4, 5), ("read info", 5, 6),
+             ("clear status", 3, 1), ("clear status", 4, 1), ("clear status", 5, 0)]
+    for action, offset, wanted in cases:
+        await env.regs.write_addr(counter, 0)
+        last = dropped_group(env.cycle + 5, 5)
+        await env.until(last + 20)
+        last = dropped_group(env.cycle + 10, 6)
+        if action == "clear counter":
+            write_at(env, last + offset - 3, counter, 0)
+        elif action == "clear status":
+            write_at(env, last + offset - 3, status, ST_CE_DROP)
+        else:
+            read_addr_at(env, last + offset - 2, counter if action == "read counter" else info)
+        await env.until(last + 20)
+        transfer = transfer_at(env, last + offset) if action.startswith("clear") else \
+            transfer_at(env, last + offset + 1)
+        if transfer is None or env.ce.sent[-1].cycle != last:
+            errors.append(f"test setup: {action} not at {offset} cycles after the last beat")
+            continue
+        if action == "clear counter":
+            seen = await env.regs.read_addr(counter)
+        elif action == "clear status":
+            seen = (await env.regs.read_addr(status)) >> 4 & 1
+        elif action == "read counter":
+            seen = transfer["rdata"]
+        else:
+            seen = transfer["rdata"] >> 8 & 0x7F
+        if seen != wanted:
+            errors.append(f"{action} in cycle {offset} after the last beat of a dropped group: "
+                          f"{seen}, expected {wanted}")
+    require(errors + env.protocol_errors())
