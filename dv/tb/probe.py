@@ -33,15 +33,3 @@ class ApbTiming:
         else:
             self.waits += 1
 
-
-class PulseLog:
-    """Cycles of a valid pulse and its payload, for a signal that the unit boundaries name."""
-
-    def __init__(self, valid, payload):
-        self.valid = valid
-        self.payload = payload
-        self.pulses = []
-
-    def tick(self, cycle):
-        if int(self.valid.value):
-            self.pulses.append((cycle, int(self.payload.value)))

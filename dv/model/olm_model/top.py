@@ -19,6 +19,7 @@ DL_LATENCY = 22
 H_SLOTS = 16
 PREFETCH_MARGIN = 24
 CE_CAUSES = {"NO_SLOT": 0, "LENGTH": 1, "SYMBOL": 2, "LATE": 3, "DISABLED": 4, "GROUP": 5}
+DL_CE_DROP_CNT = 0x160
 COUNTERS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "DL_DROP", "MISSING", "UL_SAT",
             "FIFO_DROP", "PIVOT", "TIMEOUT", "SWAP", "CARRY", "RETIRE_UL", "RETIRE_DL"]
 DL_COUNTERS = ["DL_FRAMING", "DL_OVERFLOW", "DL_MISSING", "DL_SAT", "DL_FIFO_DROP"]
@@ -64,6 +65,8 @@ class RegisterMap:
     def address(self, name, index=0):
         if name == "CE_DROP_CNT":
             return self.ce_drop_cnt + 4 * index
+        if name == "DL_CE_DROP_CNT":
+            return DL_CE_DROP_CNT + 4 * index
         if name == "ALLOC_ENTRY":
             group, word = index
             return self.defines["ALLOC_WINDOW"] + 16 * group + 4 * word
@@ -286,6 +289,7 @@ class TopModel:
         self.regs = {}
         self.counters = {name: 0 for name in COUNTERS}
         self.ce_drop_counts = [0] * len(CE_CAUSES)
+        self.dl_ce_drop_counts = [0] * len(CE_CAUSES)
         self.status = 0
         self.ce_drop_info = 0
         self.pivot_info = 0
@@ -318,6 +322,7 @@ class TopModel:
         }
         self.counters = {name: 0 for name in COUNTERS + DL_COUNTERS}
         self.ce_drop_counts = [0] * len(CE_CAUSES)
+        self.dl_ce_drop_counts = [0] * len(CE_CAUSES)
         self.uncertain_jobs = 0
         self.uncertain_dl_jobs = 0
         self.dl_ov_info = 0
@@ -433,6 +438,9 @@ class TopModel:
         elif m.address("CE_DROP_CNT", 0) <= addr < m.address("CE_DROP_CNT", len(CE_CAUSES)):
             if strb:
                 self.ce_drop_counts[(addr - m.address("CE_DROP_CNT", 0)) // 4] = 0
+        elif m.address("DL_CE_DROP_CNT", 0) <= addr < m.address("DL_CE_DROP_CNT", len(CE_CAUSES)):
+            if strb:
+                self.dl_ce_drop_counts[(addr - m.address("DL_CE_DROP_CNT", 0)) // 4] = 0
         elif addr in [m.counter(name) for name in DL_COUNTERS]:
             if strb:
                 self.counters[DL_COUNTERS[[m.counter(n) for n in DL_COUNTERS].index(addr)]] = 0
@@ -577,8 +585,9 @@ class TopModel:
         holder = ce.get("holder")
         if cause is not None:
             code = CE_CAUSES[cause]
-            self.ce_drop_counts[code] = min(MASK32, self.ce_drop_counts[code] + 1)
-            self.ce_drop_info = code | (tags["group"] & 0x7F) << 8
+            counts = self.dl_ce_drop_counts if tags["dir"] else self.ce_drop_counts
+            counts[code] = min(MASK32, counts[code] + 1)
+            self.ce_drop_info = code | (tags["group"] & 0x7F) << 8 | tags["dir"] << 15
             self._event("CE_DROP")
             self.log.append((ce["cycle_last"], f"CE dropped {cause} {tags}"))
             if holder is not None:

@@ -143,11 +143,19 @@ async def registers(env, model, report, names, errors):
             errors.append(f"{name} reads {value:#x}, model {wanted:#x}")
 
 
-async def ce_drop_counts(env, errors, wanted):
-    for cause, code in CE_CAUSES.items():
-        value = await env.regs.read("CE_DROP_CNT", code)
-        if value != wanted.get(cause, 0):
-            errors.append(f"CE_DROP_CNT[{cause}] reads {value}, expected {wanted.get(cause, 0)}")
+async def ce_drop_counts(env, errors, wanted, dl_wanted=None):
+    """Uplink drops in CE_DROP_CNT and downlink drops in DL_CE_DROP_CNT, per cause."""
+    for name, counts in (("CE_DROP_CNT", wanted), ("DL_CE_DROP_CNT", dl_wanted or {})):
+        for cause, code in CE_CAUSES.items():
+            value = await env.regs.read(name, code)
+            if value != counts.get(cause, 0):
+                errors.append(f"{name}[{cause}] reads {value}, expected {counts.get(cause, 0)}")
+
+
+def model_drops(model):
+    """The model's drop counts of both directions, as ce_drop_counts takes them."""
+    return ({cause: model.ce_drop_counts[code] for cause, code in CE_CAUSES.items()},
+            {cause: model.dl_ce_drop_counts[code] for cause, code in CE_CAUSES.items()})
 
 
 def require(errors):
@@ -475,8 +483,7 @@ async def random_run(dut, seed, n_prb, pattern, slots=3, soft_reset_slot=None):
     if soft_reset_slot is None:
         names.append("RETIRE_UL_CNT")
     await registers(env, model, report, names, errors)
-    await ce_drop_counts(env, errors, {cause: model.ce_drop_counts[code]
-                                       for cause, code in CE_CAUSES.items()})
+    await ce_drop_counts(env, errors, *model_drops(model))
     require(errors)
 
 

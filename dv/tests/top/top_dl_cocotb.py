@@ -8,8 +8,8 @@ from tb.drivers import Beat
 from tb.monitor import ReadyPattern
 from tb.scenario import Downlink, Uplink
 from tb.traffic import CE_GROUP_CYCLES, dl_user
-from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, read_at, record, registers, require,
-                        soft_reset_at, start)
+from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, model_drops, read_at, record,
+                        registers, require, soft_reset_at, start)
 
 DL_SPACING = 2
 DL_COUNTERS = ["DL_MISSING_CNT", "DL_FRAMING_CNT", "DL_OVERFLOW_CNT", "DL_DROP_CNT", "DL_SAT_CNT",
@@ -152,7 +152,7 @@ async def dl_layer_counts(dut):
     if seen != set(range(1, 17)) - {8, 10} or len(zero) != 4:
         errors.append(f"cover: layer counts with weights {sorted(seen)}, {len(zero)} zero occurrences")
     await registers(env, model, report, DL_COUNTERS + ["RETIRE_DL_CNT"], errors)
-    await ce_drop_counts(env, errors, {"LENGTH": 2})
+    await ce_drop_counts(env, errors, {}, {"LENGTH": 2})
     require(errors)
 
 
@@ -471,7 +471,7 @@ async def dl_burst(dut):
         wanted = "weights" if occ.group < 8 else "missing"
         if occ.symbol == 2 and occ.outcome != wanted:
             errors.append(f"model: downlink group {occ.group} is {occ.outcome}, expected {wanted}")
-    await ce_drop_counts(env, errors, {"NO_SLOT": 8})
+    await ce_drop_counts(env, errors, {}, {"NO_SLOT": 8})
     await registers(env, model, report, ["RETIRE_DL_CNT", "RETIRE_UL_CNT", "DL_MISSING_CNT",
                                          "MISSING_CNT", "CE_DROP_INFO"], errors)
     require(errors)
@@ -640,8 +640,9 @@ async def full_carrier_slot(dut, interleave):
     down.data(slot, 3, base + symbol_cycles + 1)
     model, report, errors = await finish(env, wait=200)
     retired = await env.regs.read("RETIRE_DL_CNT")
-    dropped = await env.regs.read("CE_DROP_CNT", CE_CAUSES["NO_SLOT"])
-    dut._log.info(f"downlink jobs retired {retired}, NO_SLOT drops {dropped}")
+    dropped = [await env.regs.read(name, CE_CAUSES["NO_SLOT"])
+               for name in ("CE_DROP_CNT", "DL_CE_DROP_CNT")]
+    dut._log.info(f"downlink jobs retired {retired}, NO_SLOT drops uplink and downlink {dropped}")
     return env, model, report, errors
 
 
@@ -742,8 +743,7 @@ async def random_mixed_run(dut, seed, n_prb, slots=3, soft_reset_slot=None):
     if soft_reset_slot is None:
         names += ["RETIRE_UL_CNT", "RETIRE_DL_CNT"]
     await registers(env, model, report, names, errors)
-    await ce_drop_counts(env, errors, {cause: model.ce_drop_counts[code]
-                                       for cause, code in CE_CAUSES.items()})
+    await ce_drop_counts(env, errors, *model_drops(model))
     require(errors)
 
 

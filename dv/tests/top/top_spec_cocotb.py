@@ -1,3 +1,5 @@
+import random
+
 import cocotb
 
 from olm_model import structs
@@ -8,8 +10,8 @@ from tb.monitor import ReadyPattern
 from tb.probe import ApbTiming, SignalLog
 from tb.scenario import Downlink, Uplink
 from tb.traffic import CE_GROUP_CYCLES, dl_user, ul_user
-from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, registers, require, require_weights,
-                        retag, start)
+from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, model_drops, record, registers,
+                        require, require_weights, retag, start)
 from top_dl_cocotb import open_slot, plan_slot, require_dl
 
 # register map of the interface specification: offset, reset value
@@ -39,11 +41,12 @@ REGISTERS = {
 }
 COUNTER_OFFSETS = ([0x100 + 4 * index for index in range(14)]
                    + [0x140 + 4 * code for code in range(6)]
+                   + [0x160 + 4 * code for code in range(6)]
                    + [0x180 + 4 * index for index in range(5)])
 READ_ONLY = ["ID", "VERSION", "HWCFG", "IRQ_PENDING", "CE_DROP_INFO", "PIVOT_INFO",
              "TIMEOUT_INFO", "FIFO_FIRST", "FIFO_LAST", "DL_OV_INFO", "DL_FIFO_FIRST",
              "DL_FIFO_LAST"]
-# offsets that no register decodes in either layout of the CE drop counters
+# offsets that no register decodes
 UNMAPPED = [0x00C, 0x024, 0x028, 0x02C, 0x03C, 0x044, 0x048, 0x04C, 0x05C, 0x07C, 0x080, 0x0FC,
             0x138, 0x13C, 0x158, 0x15C, 0x178, 0x17C, 0x194, 0x200, 0x3FC, 0x850, 0x854, 0xFFC]
 ALLOC_WINDOW = 0x400
@@ -646,7 +649,7 @@ async def spec_inflight_zero_slots(dut):
         if single[0].cycle != short[-1].cycle + offset:
             errors.append(f"test setup: one-beat group at {single[0].cycle}")
         info = await env.regs.read("CE_DROP_INFO")
-        if info & 0x7FFF != CE_CAUSES[wanted] | 8 << 8:
+        if info != CE_CAUSES[wanted] | 8 << 8 | 1 << 15:
             errors.append(f"one-beat downlink group starting {offset} cycles after the last beat "
                           f"of a dropped group that held the eighth slot: CE_DROP_INFO {info:#x}, "
                           f"expected {wanted} for group 8")
@@ -679,7 +682,7 @@ async def spec_inflight_zero_slots(dut):
         if occ.outcome != wanted:
             errors.append(f"model: downlink group {occ.group} is {occ.outcome}, expected {wanted}")
     require_weights(model, {(slot, 2)}, errors)
-    await ce_drop_counts(env, errors, {"NO_SLOT": 5, "LENGTH": 6})
+    await ce_drop_counts(env, errors, {}, {"NO_SLOT": 5, "LENGTH": 6})
     await registers(env, model, report, ["RETIRE_DL_CNT", "RETIRE_UL_CNT", "DL_MISSING_CNT",
                                          "MISSING_CNT", "CE_DROP_INFO"], errors)
     require(errors)
@@ -720,7 +723,7 @@ async def spec_ce_drop_priority(dut):
         await env.until(beats[-1].at + 20)
         info = await env.regs.read("CE_DROP_INFO")
         wanted = CE_CAUSES[cause] | group << 8
-        if info & 0x7FFF != wanted:
+        if info != wanted:
             errors.append(f"CE_DROP_INFO {info:#x} after a group of {sorted(tags.items())}, "
                           f"expected {cause} for group {group} ({wanted:#x})")
         at = env.cycle + 20
@@ -743,6 +746,80 @@ async def spec_ce_drop_priority(dut):
     await ce_drop_counts(env, errors, {"GROUP": 3, "LATE": 1, "SYMBOL": 1, "DISABLED": 1})
     await registers(env, model, report, ["CE_DROP_INFO", "RETIRE_UL_CNT", "MISSING_CNT",
                                          "STATUS"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_ce_drop_direction(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb, dl_inflight=0)
+    slot = 900
+    up, down = await plan_slot(env, n_prb, slot, [2, 3], [5], seed=5801, ul_layers=[4, 6],
+                               dmrs=(3,))
+    up.data(slot, 2, env.cycle + 20)
+    await env.settle()
+    ctrl = REGISTERS["CTRL"][0]
+    errors = []
+
+    # drops of every cause in both directions, each followed by a read of CE_DROP_INFO
+    ul_source = lambda at, **options: up.ce(slot, 3, at, send=False, spacing=2, **options)
+    dl_source = lambda at, **options: down.ce(slot, 5, at, send=False, spacing=2, **options)
+    cases = [
+        (0, "LENGTH", 0, ul_source, dict(groups=[0], layers=3), {}),
+        (1, "LENGTH", 1, dl_source, dict(groups=[1], layers=2), {}),
+        (0, "SYMBOL", 1, ul_source, dict(groups=[1]), dict(symbol=2)),
+        (1, "SYMBOL", 0, dl_source, dict(groups=[0]), dict(symbol=3)),
+        (0, "GROUP", 5, ul_source, dict(groups=[0]), dict(group=5)),
+        (1, "GROUP", 6, dl_source, dict(groups=[1]), dict(group=6)),
+        (0, "LATE", 0, ul_source, dict(groups=[0]), dict(slot=890)),
+        (1, "LATE", 1, dl_source, dict(groups=[1]), dict(slot=890)),
+        (0, "DISABLED", 1, ul_source, dict(groups=[1]), {}),
+        (1, "DISABLED", 0, dl_source, dict(groups=[0]), {}),
+    ]
+    for direction, cause, group, source, options, tags in cases:
+        at = env.cycle + 20
+        beats = source(at, **options)
+        if tags:
+            retag(beats, **tags)
+        env.ce.extend(beats)
+        if cause == "DISABLED":
+            write_at(env, at - 3, ctrl, n_prb << 16)
+            write_at(env, at + 3, ctrl, n_prb << 16 | 1)
+        await env.until(beats[-1].at + 20)
+        info = await env.regs.read("CE_DROP_INFO")
+        wanted = CE_CAUSES[cause] | group << 8 | direction << 15
+        if info != wanted:
+            errors.append(f"CE_DROP_INFO {info:#x} after a {('uplink', 'downlink')[direction]} "
+                          f"{cause} drop of group {group}, expected {wanted:#x}")
+
+    # eight downlink groups hold H slots while DL_INFLIGHT is 0, so the ninth is dropped as
+    # NO_SLOT and counted as a downlink drop, and an uplink group after it is accepted
+    at = env.cycle + 20
+    down.ce(slot, 5, at, groups=[0, 1] * 4, period=8)
+    refused = down.ce(slot, 5, at + 64, groups=[1])
+    up.ce(slot, 3, at + 80)
+    await env.until(at + 300)
+    info = await env.regs.read("CE_DROP_INFO")
+    if first_cycle(refused) != at + 64 or info != 1 << 8 | 1 << 15:
+        errors.append(f"CE_DROP_INFO {info:#x} after the ninth downlink group, expected NO_SLOT "
+                      "for downlink group 1 (0x8100)")
+    await env.regs.write("DL_INFLIGHT", 8)
+    t = env.cycle + 3000
+    up.data(slot, 4, t)
+    down.data(slot, 6, t + 1)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    require_weights(model, {(slot, 4)}, errors)
+    require_dl(model, {(slot, 6)}, errors, "weights", version=4)
+    wanted = {"LENGTH": 1, "SYMBOL": 1, "GROUP": 1, "LATE": 1, "DISABLED": 1}
+    dl_wanted = dict(wanted, NO_SLOT=1)
+    if model_drops(model) != ({c: wanted.get(c, 0) for c in CE_CAUSES},
+                              {c: dl_wanted.get(c, 0) for c in CE_CAUSES}):
+        errors.append(f"model: drops {model_drops(model)}")
+    await ce_drop_counts(env, errors, wanted, dl_wanted)
+    await registers(env, model, report, ["CE_DROP_INFO", "STATUS", "RETIRE_UL_CNT",
+                                         "RETIRE_DL_CNT", "MISSING_CNT", "DL_MISSING_CNT"], errors)
     require(errors)
 
 
@@ -805,3 +882,129 @@ async def spec_drop_report_collisions(dut):
             errors.append(f"{action} in cycle {offset} after the last beat of a dropped group: "
                           f"{seen}, expected {wanted}")
     require(errors + env.protocol_errors())
+
+
+# weight latency in the mixed full-carrier slot
+
+async def poll_retirements(env, names, running):
+    """Reads the retire counters back to back while running() holds."""
+    while running():
+        for name in names:
+            await env.regs.read(name)
+
+
+def retirements(env, name):
+    """Upper bound of the retire cycle of every job counted by one retire counter.
+
+    A read returns the counter of its wait cycle, one cycle before completion, so a job counted
+    first by a read retired between the wait cycle of the read before it and its own.
+    """
+    address = env.regs.address(name)
+    cycles = []
+    previous = 0
+    for transfer in env.apb_monitor.transfers:
+        if transfer["write"] or transfer["addr"] != address:
+            continue
+        value = transfer["rdata"]
+        cycles += [transfer["cycle"] - 2] * (value - previous)
+        previous = value
+    return cycles
+
+
+async def mixed_latency_run(dut, spacing, name):
+    """A DMRS and an SRS symbol at 273 PRBs with their CE groups alternating, one group every
+    spacing cycles, and the next symbol of both directions after them.
+
+    Jobs of one direction retire in the order of their accepted CE groups, so the retirements
+    seen by polling the retire counters give the latency of every job, to within the polling
+    period. A downlink group is taken as accepted when its next occurrence used weights.
+    """
+    env = await start(dut, limit=160_000)
+    n_prb = 273
+    await env.configure(n_prb=n_prb, dl_inflight=7)
+    slot = 4200
+    rng = random.Random(4201)
+    ul_layers = [rng.randint(1, 16) for _ in range(69)]
+    up, down = await plan_slot(env, n_prb, slot, [rng.randint(1, 16) for _ in range(69)], [2],
+                               seed=4202, ul_layers=ul_layers, dmrs=(2,))
+    symbol_cycles = 13_166
+    base = env.cycle + 20
+    up.data(slot, 2, base, spacing=2)
+    ul_ce = up.ce(slot, 2, base + 40, period=2 * spacing)
+    dl_ce = down.ce(slot, 2, base + 40 + spacing, period=2 * spacing)
+    next_symbol = base + symbol_cycles * (1 if spacing < CE_GROUP_CYCLES else 2)
+    up.data(slot, 3, next_symbol, spacing=2)
+    down.data(slot, 3, next_symbol + 1)
+
+    # the retire counters are read back to back until the next symbol has passed
+    names = ["RETIRE_UL_CNT", "RETIRE_DL_CNT"]
+    stop = next_symbol + symbol_cycles
+    poller = cocotb.start_soon(poll_retirements(env, names, lambda: env.cycle < stop))
+    await env.until(stop)
+    await poller
+    model, report, errors = await finish(env, wait=200)
+
+    accepted = {"uplink": set(range(69)),
+                "downlink": {occ.group for occ in model.dl_occurrences if occ.symbol == 3
+                             and env.dl_report.resolved.get(occ, (None,))[0] == "weights"}}
+    measured = {}
+    for direction, beats, counter in (("uplink", ul_ce, "RETIRE_UL_CNT"),
+                                      ("downlink", dl_ce, "RETIRE_DL_CNT")):
+        lasts = [beat.cycle for beat in beats if beat.last
+                 and beat.info["group"] in accepted[direction]]
+        retired = retirements(env, counter)
+        if len(retired) != len(lasts):
+            errors.append(f"{direction}: {len(retired)} retirements seen for {len(lasts)} "
+                          "accepted CE groups")
+            continue
+        measured[direction] = [retire - last for retire, last in zip(retired, lasts)]
+    period = {}
+    for counter in names:
+        address = env.regs.address(counter)
+        reads = [t["cycle"] for t in env.apb_monitor.transfers if t["addr"] == address]
+        period[counter] = max(b - a for a, b in zip(reads, reads[1:]))
+    wlat = await env.regs.read("WLAT_MAX")
+    wlat_dl = await env.regs.read("WLAT_DL_MAX")
+    drops = [await env.regs.read("CE_DROP_CNT", code) for code in range(6)]
+    for direction, values in measured.items():
+        ordered = sorted(values)
+        dut._log.info(f"{direction}: {len(values)} jobs, last CE beat to retirement at most "
+                      f"{ordered[-1]} cycles, median {ordered[len(ordered) // 2]}")
+        record(f"{name}_{direction}_retire_cycles", values)
+    dut._log.info(f"WLAT_MAX {wlat}, WLAT_DL_MAX {wlat_dl}, CE drops per cause {drops}, "
+                  f"downlink groups accepted {len(accepted['downlink'])}, retire counters read "
+                  f"every {period} cycles at most")
+    record(f"{name}_wlat_max", wlat)
+    record(f"{name}_wlat_dl_max", wlat_dl)
+    record(f"{name}_dl_accepted", len(accepted["downlink"]))
+    if not 0 < wlat <= 2000:
+        errors.append(f"WLAT_MAX {wlat} cycles with downlink jobs pending")
+
+    # the sequencer counts from the posting, 4 cycles after the last beat, to the retirement
+    for direction, value, counter in (("uplink", wlat, "RETIRE_UL_CNT"),
+                                      ("downlink", wlat_dl, "RETIRE_DL_CNT")):
+        if direction in measured and not 0 <= max(measured[direction]) - (value + 3) \
+                <= period[counter]:
+            errors.append(f"{direction}: worst retirement {max(measured[direction])} cycles after "
+                          f"the last CE beat, the latency register gives {value + 3}")
+    missing = [occ.group for occ in model.occurrences if occ.symbol == 3
+               and report.resolved.get(occ) != "weights"]
+    if missing:
+        errors.append(f"uplink groups of symbol 3 without weights: {missing}")
+    return env, model, report, errors, accepted
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def spec_mixed_weight_latency(dut):
+    env, model, report, errors, accepted = await mixed_latency_run(dut, 95, "mixed_95")
+    require(errors)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def spec_mixed_weight_latency_190(dut):
+    env, model, report, errors, accepted = await mixed_latency_run(dut, CE_GROUP_CYCLES, "mixed_190")
+    await ce_drop_counts(env, errors, {})
+    if len(accepted["downlink"]) != 69:
+        errors.append(f"{69 - len(accepted['downlink'])} downlink groups of the next symbol "
+                      "without weights at one CE group per 190 cycles")
+    require(errors)
