@@ -574,8 +574,13 @@ that applies in the order of the table is reported.
      - the group's beat count is not 2L, with L the uplink (or downlink) layer count in that
        table, and L = 0 always counts as wrong
 
-Cause codes 6 and 7 are not used. A dropped group that held an H slot frees it when the drop is
-reported, 4 cycles after the group's last beat.
+Cause codes 6 and 7 are not used. Every dropped group is reported once, 4 cycles after its last
+beat, and a dropped group that held an H slot frees it when the drop is reported. The report sets
+``STATUS.CE_DROP`` and loads ``CE_DROP_INFO`` with the cause, the group and the direction, which
+is ``dir`` of the group's first beat (0 uplink, 1 downlink) whatever the cause. It also increments
+exactly one counter, ``CE_DROP_CNT[c]`` for an uplink group or ``DL_CE_DROP_CNT[c]`` for a
+downlink group, with ``c`` the reported cause. A downlink group dropped as ``NO_SLOT`` because
+eight downlink groups hold slots is therefore counted in ``DL_CE_DROP_CNT[0]``.
 
 The block holds 16 H slots. A group takes one at its first beat and frees it when its job retires
 or when it is dropped. Eight slots are kept for uplink groups, so a downlink group can take a slot
@@ -690,7 +695,7 @@ Register map
      - ``CE_DROP_INFO``
      - RO
      - 0x00000000
-     - last dropped CE group: [2:0] cause code, [14:8] group
+     - last dropped CE group: [2:0] cause code, [14:8] group, [15] direction
    * - 0x054
      - ``PIVOT_INFO``
      - RO
@@ -745,7 +750,12 @@ Register map
      - ``CE_DROP_CNT[c]``
      - WC
      - 0x00000000
-     - dropped CE groups of cause code ``c`` at 0x140 + 4c
+     - dropped uplink CE groups of cause code ``c`` at 0x140 + 4c
+   * - 0x160 to 0x174
+     - ``DL_CE_DROP_CNT[c]``
+     - WC
+     - 0x00000000
+     - dropped downlink CE groups of cause code ``c`` at 0x160 + 4c
    * - 0x180 to 0x190
      - downlink event counters
      - WC
@@ -925,7 +935,10 @@ Counters are 32 bits wide and stop at 0xFFFFFFFF.
      - retired downlink jobs
    * - 0x140 + 4c
      - ``CE_DROP_CNT[c]``
-     - CE groups of either direction dropped with cause code ``c`` (0 to 5)
+     - uplink CE groups dropped with cause code ``c`` (0 to 5)
+   * - 0x160 + 4c
+     - ``DL_CE_DROP_CNT[c]``
+     - downlink CE groups dropped with cause code ``c`` (0 to 5)
    * - 0x180
      - ``DL_FRAMING_CNT``
      - ``s_dl_layer`` beats with a framing error, one count per beat
@@ -1036,7 +1049,8 @@ Errors and events
      - ``UL_LONE``, ``UL_LONE_CNT``
    * - CE group dropped
      - beats discarded, H slot freed
-     - ``CE_DROP``, ``CE_DROP_INFO``, ``CE_DROP_CNT[c]``
+     - ``CE_DROP``, ``CE_DROP_INFO``, ``CE_DROP_CNT[c]`` (uplink) or ``DL_CE_DROP_CNT[c]``
+       (downlink)
    * - ``s_dl_layer`` beat while ``ENABLE`` is 0
      - dropped, framing restarts as after a reset, and the group occurrence carries on
      - ``DL_DROP``, ``DL_DROP_CNT``
