@@ -1,6 +1,5 @@
 module olm_ingress_dl
   import olm_pkg::*;
-  import olm_ingress_pkg::*;
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type beat_t = olm_pkg::dl_beat_t,
@@ -35,42 +34,50 @@ module olm_ingress_dl
     output logic  [        SC_W-1:0] evt_ov_subc
 );
 
-  // subcarrier to group
-  localparam int unsigned GROUP_SC = CFG.prb_per_group * CFG.sc_per_prb;
-  localparam group_div_t GROUP_DIV = group_div(GROUP_SC);
-  localparam int unsigned GROUP_SHIFT = GROUP_DIV.shift;
-  localparam int unsigned RECIP_SHIFT = GROUP_DIV.recip_shift;
-  localparam int unsigned RECIP = GROUP_DIV.recip;
-  localparam int unsigned PROD_W = SC_W - GROUP_SHIFT + $clog2(RECIP + 1);
+  // input register, group and tag stage
+  logic                       in_valid;
+  logic                       in_enable;
+  user_t                      in_user;
+  logic                       in_last;
+  logic    [     GROUP_W-1:0] group;
+  logic                       send;
+  dl_tag_t                    send_tag;
+  logic                       tag_valid;
+  logic    [      SLOT_W-1:0] tag_slot;
+  logic    [     GROUP_W-1:0] tag_group;
+  logic                       grp_first;
+  logic                       wait_valid;
+  dl_tag_t                    wait_tag;
+  logic    [LAYER_BEAT_W-1:0] wait_data;
 
-  if (!recip_exact(GROUP_SC)) begin : g_recip_check
-    $error("group reciprocal is not exact for this group size");
-  end
-
-  // input register
-  logic                     in_valid;
-  logic                     in_enable;
-  user_t                    in_user;
-  logic                     in_last;
-  logic  [LAYER_BEAT_W-1:0] in_data;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid  <= 1'b0;
-      in_enable <= 1'b0;
-    end else begin
-      in_valid  <= s_tvalid;
-      in_enable <= enable;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_tvalid) begin
-      in_user <= s_tuser;
-      in_last <= s_tlast;
-      in_data <= s_tdata;
-    end
-  end
+  olm_ingress_stream #(
+      .CFG   (CFG),
+      .user_t(user_t),
+      .tag_t (dl_tag_t),
+      .DATA_W(LAYER_BEAT_W)
+  ) u_stream (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (enable),
+      .s_tvalid  (s_tvalid),
+      .s_tdata   (s_tdata),
+      .s_tuser   (s_tuser),
+      .s_tlast   (s_tlast),
+      .in_valid  (in_valid),
+      .in_enable (in_enable),
+      .in_user   (in_user),
+      .in_last   (in_last),
+      .in_group  (group),
+      .send      (send),
+      .send_tag  (send_tag),
+      .tag_valid (tag_valid),
+      .tag_slot  (tag_slot),
+      .tag_group (tag_group),
+      .grp_first (grp_first),
+      .wait_valid(wait_valid),
+      .wait_tag  (wait_tag),
+      .wait_data (wait_data)
+  );
 
   // framing state, updated by every enabled beat in range
   logic              unchecked;
@@ -86,8 +93,6 @@ module olm_ingress_dl
   logic              expect_ok;
   logic              last_bad;
   logic              overflow;
-  logic              send;
-  logic              tag_valid;
 
   assign beat_on  = in_valid && in_enable;
   assign beat_off = in_valid && !in_enable;
@@ -147,53 +152,14 @@ module olm_ingress_dl
     end
   end
 
-  // tag stage
-  logic                       grp_first;
-  logic                       last_valid;
-  logic    [      SLOT_W-1:0] last_slot;
-  logic    [       SYM_W-1:0] last_symbol;
-  logic    [     GROUP_W-1:0] last_group;
-  logic    [      PROD_W-1:0] group_prod;
-  dl_tag_t                    tag;
-  logic    [LAYER_BEAT_W-1:0] tag_data;
-
-  assign group_prod = PROD_W'(in_user.subc[SC_W-1:GROUP_SHIFT]) * PROD_W'(RECIP);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_valid <= 1'b0;
-    end else begin
-      tag_valid <= send;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (send) begin
-      tag          <= '0;
-      tag.slot     <= in_user.slot;
-      tag.symbol   <= in_user.symbol;
-      tag.subc     <= in_user.subc;
-      tag.group    <= GROUP_W'(group_prod >> RECIP_SHIFT);
-      tag.sym_last <= in_last;
-      tag_data     <= in_data;
-    end
-  end
-
-  assign grp_first = !last_valid || (tag.slot != last_slot) || (tag.symbol != last_symbol) ||
-                     (tag.group != last_group);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_valid  <= 1'b0;
-      last_slot   <= '0;
-      last_symbol <= '0;
-      last_group  <= '0;
-    end else if (tag_valid) begin
-      last_valid  <= 1'b1;
-      last_slot   <= tag.slot;
-      last_symbol <= tag.symbol;
-      last_group  <= tag.group;
-    end
+  // tag of an accepted beat
+  always_comb begin
+    send_tag          = '0;
+    send_tag.slot     = in_user.slot;
+    send_tag.symbol   = in_user.symbol;
+    send_tag.subc     = in_user.subc;
+    send_tag.group    = group;
+    send_tag.sym_last = in_last;
   end
 
   // layer count lookup at the first beat of each occurrence
@@ -201,35 +167,8 @@ module olm_ingress_dl
 
   always_comb begin
     req       = '0;
-    req.slot  = tag.slot;
-    req.group = tag.group;
-  end
-
-  // wait for the lookup, two cycles
-  logic                       wait_valid[2];
-  dl_tag_t                    wait_tag  [2];
-  logic    [LAYER_BEAT_W-1:0] wait_data [2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_valid[0] <= 1'b0;
-      wait_valid[1] <= 1'b0;
-    end else begin
-      wait_valid[0] <= tag_valid;
-      wait_valid[1] <= wait_valid[0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tag_valid) begin
-      wait_tag[0]           <= tag;
-      wait_tag[0].grp_first <= grp_first;
-      wait_data[0]          <= tag_data;
-    end
-    if (wait_valid[0]) begin
-      wait_tag[1]  <= wait_tag[0];
-      wait_data[1] <= wait_data[0];
-    end
+    req.slot  = tag_slot;
+    req.group = tag_group;
   end
 
   // the first beat's layer count holds for the occurrence
@@ -240,14 +179,14 @@ module olm_ingress_dl
   assign new_layers = rsp.cur_hit ? rsp.cur.dl_layers : '0;
 
   always_comb begin
-    out_tag        = wait_tag[1];
-    out_tag.layers = wait_tag[1].grp_first ? new_layers : held_layers;
+    out_tag        = wait_tag;
+    out_tag.layers = wait_tag.grp_first ? new_layers : held_layers;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_layers <= '0;
-    end else if (wait_valid[1] && wait_tag[1].grp_first) begin
+    end else if (wait_valid && wait_tag.grp_first) begin
       held_layers <= new_layers;
     end
   end
@@ -256,14 +195,14 @@ module olm_ingress_dl
     if (!rst_n) begin
       dl_valid <= 1'b0;
     end else begin
-      dl_valid <= wait_valid[1];
+      dl_valid <= wait_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wait_valid[1]) begin
+    if (wait_valid) begin
       dl_beat.tag  <= out_tag;
-      dl_beat.data <= wait_data[1];
+      dl_beat.data <= wait_data;
     end
   end
 
@@ -274,15 +213,11 @@ module olm_ingress_dl
   assert property (@(posedge clk) disable iff (!rst_n) send |=> !send);
   a_overflow_cause :
   assert property (@(posedge clk) disable iff (!rst_n) overflow |-> $past(send));
-  a_group_range :
-  assert property (@(posedge clk) disable iff (!rst_n) send |-> (32'(group_prod >> RECIP_SHIFT) <
-                                                               MAX_GROUP));
   a_layers_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     dl_valid |-> (32'(dl_beat.tag.layers) <= NUM_LAYER));
   a_lookup_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wait_valid[1] && wait_tag[1].grp_first |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) wait_valid && wait_tag.grp_first |-> $past(
       req_valid, 2
   ));
 `endif

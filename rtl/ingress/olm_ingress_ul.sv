@@ -34,42 +34,53 @@ module olm_ingress_ul
     output logic                   evt_lone
 );
 
-  // subcarrier to group
-  localparam int unsigned GROUP_SC = CFG.prb_per_group * CFG.sc_per_prb;
-  localparam group_div_t GROUP_DIV = group_div(GROUP_SC);
-  localparam int unsigned GROUP_SHIFT = GROUP_DIV.shift;
-  localparam int unsigned RECIP_SHIFT = GROUP_DIV.recip_shift;
-  localparam int unsigned RECIP = GROUP_DIV.recip;
-  localparam int unsigned PROD_W = SC_W - GROUP_SHIFT + $clog2(RECIP + 1);
+  // input register, group and tag stage
+  logic                     in_valid;
+  logic                     in_enable;
+  user_t                    in_user;
+  logic                     in_last;
+  logic    [   GROUP_W-1:0] group;
+  logic                     send;
+  ul_tag_t                  send_tag;
+  logic                     tag_valid;
+  logic    [    SLOT_W-1:0] tag_slot;
+  logic    [   GROUP_W-1:0] tag_group;
+  // verilator lint_off UNUSEDSIGNAL
+  // every uplink beat looks up its group, the flag only travels with the tag
+  logic                     grp_first;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                     wait_valid;
+  ul_tag_t                  wait_tag;
+  logic    [ANT_BEAT_W-1:0] wait_data;
 
-  if (!recip_exact(GROUP_SC)) begin : g_recip_check
-    $error("group reciprocal is not exact for this group size");
-  end
-
-  // input register
-  logic                   in_valid;
-  logic                   in_enable;
-  user_t                  in_user;
-  logic                   in_last;
-  logic  [ANT_BEAT_W-1:0] in_data;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid  <= 1'b0;
-      in_enable <= 1'b0;
-    end else begin
-      in_valid  <= s_tvalid;
-      in_enable <= enable;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_tvalid) begin
-      in_user <= s_tuser;
-      in_last <= s_tlast;
-      in_data <= s_tdata;
-    end
-  end
+  olm_ingress_stream #(
+      .CFG   (CFG),
+      .user_t(user_t),
+      .tag_t (ul_tag_t),
+      .DATA_W(ANT_BEAT_W)
+  ) u_stream (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (enable),
+      .s_tvalid  (s_tvalid),
+      .s_tdata   (s_tdata),
+      .s_tuser   (s_tuser),
+      .s_tlast   (s_tlast),
+      .in_valid  (in_valid),
+      .in_enable (in_enable),
+      .in_user   (in_user),
+      .in_last   (in_last),
+      .in_group  (group),
+      .send      (send),
+      .send_tag  (send_tag),
+      .tag_valid (tag_valid),
+      .tag_slot  (tag_slot),
+      .tag_group (tag_group),
+      .grp_first (grp_first),
+      .wait_valid(wait_valid),
+      .wait_tag  (wait_tag),
+      .wait_data (wait_data)
+  );
 
   // framing state, updated by accepted beats only
   logic               waiting;
@@ -91,12 +102,9 @@ module olm_ingress_ul
   logic               pair;
   logic               lone_second;
   logic               lone_first;
-  logic               send;
   logic               sym_start;
   logic [COUNT_W-1:0] count_now;
   logic               length_bad;
-  logic [ PROD_W-1:0] group_prod;
-  logic [GROUP_W-1:0] group;
 
   assign beat_on     = in_valid && in_enable;
   assign beat_off    = in_valid && !in_enable;
@@ -122,9 +130,6 @@ module olm_ingress_ul
 
   assign count_now   = sym_start ? COUNT_W'(1) : len_count + COUNT_W'(len_count != '1);
   assign length_bad  = in_last && (sym_start || len_started) && (count_now != beat_limit);
-
-  assign group_prod  = PROD_W'(in_user.subc[SC_W-1:GROUP_SHIFT]) * PROD_W'(RECIP);
-  assign group       = GROUP_W'(group_prod >> RECIP_SHIFT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,103 +189,38 @@ module olm_ingress_ul
     end
   end
 
-  // tag stage
-  logic                     tag_valid;
-  ul_tag_t                  tag;
-  logic    [ANT_BEAT_W-1:0] tag_data;
-  logic                     last_valid;
-  logic    [    SLOT_W-1:0] last_slot;
-  logic    [     SYM_W-1:0] last_symbol;
-  logic    [   GROUP_W-1:0] last_group;
-  logic                     grp_first;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_valid <= 1'b0;
-    end else begin
-      tag_valid <= send;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (send) begin
-      tag          <= '0;
-      tag.slot     <= in_user.slot;
-      tag.symbol   <= in_user.symbol;
-      tag.subc     <= in_user.subc;
-      tag.half     <= in_user.half;
-      tag.group    <= group;
-      tag.sym_last <= in_last;
-      tag.pair_ok  <= pair;
-      tag_data     <= in_data;
-    end
-  end
-
-  // the group's first beat is where slot, symbol or group change
-  assign grp_first = !last_valid || (tag.slot != last_slot) || (tag.symbol != last_symbol) ||
-                     (tag.group != last_group);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_valid  <= 1'b0;
-      last_slot   <= '0;
-      last_symbol <= '0;
-      last_group  <= '0;
-    end else if (tag_valid) begin
-      last_valid  <= 1'b1;
-      last_slot   <= tag.slot;
-      last_symbol <= tag.symbol;
-      last_group  <= tag.group;
-    end
+  // tag of a beat in range
+  always_comb begin
+    send_tag          = '0;
+    send_tag.slot     = in_user.slot;
+    send_tag.symbol   = in_user.symbol;
+    send_tag.subc     = in_user.subc;
+    send_tag.half     = in_user.half;
+    send_tag.group    = group;
+    send_tag.sym_last = in_last;
+    send_tag.pair_ok  = pair;
   end
 
   // every tagged beat drives the slot boundary and looks up its group
   assign slot_valid = tag_valid;
-  assign slot       = tag.slot;
+  assign slot       = tag_slot;
   assign req_valid  = tag_valid;
 
   always_comb begin
     req       = '0;
-    req.slot  = tag.slot;
-    req.group = tag.group;
-  end
-
-  // wait for the lookup, two cycles
-  logic                     wait_valid[2];
-  ul_tag_t                  wait_tag  [2];
-  logic    [ANT_BEAT_W-1:0] wait_data [2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_valid[0] <= 1'b0;
-      wait_valid[1] <= 1'b0;
-    end else begin
-      wait_valid[0] <= tag_valid;
-      wait_valid[1] <= wait_valid[0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tag_valid) begin
-      wait_tag[0]           <= tag;
-      wait_tag[0].grp_first <= grp_first;
-      wait_data[0]          <= tag_data;
-    end
-    if (wait_valid[0]) begin
-      wait_tag[1]  <= wait_tag[0];
-      wait_data[1] <= wait_data[0];
-    end
+    req.slot  = tag_slot;
+    req.group = tag_group;
   end
 
   // required version and layer count
   ul_tag_t out_tag;
 
   always_comb begin
-    out_tag = wait_tag[1];
+    out_tag = wait_tag;
     out_tag.layers = rsp.cur_hit ? rsp.cur.ul_layers : '0;
     out_tag.req_ver = required_version(
-      wait_tag[1].slot,
-      wait_tag[1].symbol,
+      wait_tag.slot,
+      wait_tag.symbol,
       rsp.cur_hit,
       rsp.cur.dmrs_mask,
       rsp.prev_hit,
@@ -292,22 +232,20 @@ module olm_ingress_ul
     if (!rst_n) begin
       ul_valid <= 1'b0;
     end else begin
-      ul_valid <= wait_valid[1];
+      ul_valid <= wait_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wait_valid[1]) begin
+    if (wait_valid) begin
       ul_beat.tag  <= out_tag;
-      ul_beat.data <= wait_data[1];
+      ul_beat.data <= wait_data;
     end
   end
 
 `ifndef SYNTHESIS
-  a_group_range :
-  assert property (@(posedge clk) disable iff (!rst_n) send |-> (32'(group) < MAX_GROUP));
   a_pair_half :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_valid && tag.pair_ok |-> tag.half);
+  assert property (@(posedge clk) disable iff (!rst_n) wait_valid && wait_tag.pair_ok |-> wait_tag.half);
   a_open_not_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) open_half |-> !waiting);
   a_layers_range :
