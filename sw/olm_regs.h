@@ -44,6 +44,7 @@
 #define OLM_RETIRE_UL_CNT      0x130u
 #define OLM_RETIRE_DL_CNT      0x134u
 #define OLM_CE_DROP_CNT(cause) (0x140u + 4u * (uint32_t)(cause))
+#define OLM_DL_CE_DROP_CNT(cause) (0x160u + 4u * (uint32_t)(cause))
 #define OLM_DL_FRAMING_CNT     0x180u
 #define OLM_DL_OVERFLOW_CNT    0x184u
 #define OLM_DL_MISSING_CNT     0x188u
@@ -140,11 +141,13 @@
 #define OLM_ALLOC_CTRL_ARM_SHIFT 0u
 #define OLM_ALLOC_CTRL_ARM_MASK  0x00000001u
 
-/* CE_DROP_INFO and the cause codes of OLM_CE_DROP_CNT */
+/* CE_DROP_INFO and the cause codes of OLM_CE_DROP_CNT and OLM_DL_CE_DROP_CNT */
 #define OLM_CE_DROP_INFO_CAUSE_SHIFT 0u
 #define OLM_CE_DROP_INFO_CAUSE_MASK  0x00000007u
 #define OLM_CE_DROP_INFO_GROUP_SHIFT 8u
 #define OLM_CE_DROP_INFO_GROUP_MASK  0x00007F00u
+#define OLM_CE_DROP_INFO_DIR_SHIFT   15u
+#define OLM_CE_DROP_INFO_DIR_MASK    0x00008000u
 
 #define OLM_CE_NO_SLOT         0u
 #define OLM_CE_LENGTH          1u

@@ -415,6 +415,7 @@ package olm_pkg;
     logic               ce_drop;
     logic [2:0]         ce_cause;
     logic [GROUP_W-1:0] ce_group;
+    logic               ce_dir;
     logic               dl_drop;
     logic               dl_framing;
     logic               dl_overflow;

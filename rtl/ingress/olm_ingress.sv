@@ -108,6 +108,7 @@ module olm_ingress
   logic                    ce_drop;
   ce_cause_e               ce_cause;
   logic      [GROUP_W-1:0] ce_group;
+  logic                    ce_dir;
 
   olm_ingress_ce #(
       .CFG(CFG),
@@ -136,7 +137,8 @@ module olm_ingress
       .free_hslot   (free_hslot),
       .evt_drop     (ce_drop),
       .evt_cause    (ce_cause),
-      .evt_group    (ce_group)
+      .evt_group    (ce_group),
+      .evt_dir      (ce_dir)
   );
 
   // downlink layers
@@ -183,6 +185,7 @@ module olm_ingress
     evt.ce_drop      = ce_drop;
     evt.ce_cause     = ce_cause;
     evt.ce_group     = ce_group;
+    evt.ce_dir       = ce_dir;
     evt.dl_drop      = dl_drop;
     evt.dl_framing   = dl_framing;
     evt.dl_overflow  = dl_overflow;

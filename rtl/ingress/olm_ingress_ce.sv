@@ -32,7 +32,8 @@ module olm_ingress_ce
     input  logic      [     JOB_W-1:0] free_hslot,
     output logic                       evt_drop,
     output ce_cause_e                  evt_cause,
-    output logic      [   GROUP_W-1:0] evt_group
+    output logic      [   GROUP_W-1:0] evt_group,
+    output logic                       evt_dir
 );
 
   localparam int unsigned ROW_W = $clog2(H_ROWS_PER_JOB);
@@ -321,10 +322,12 @@ module olm_ingress_ce
       evt_drop  <= 1'b0;
       evt_cause <= CE_NO_SLOT;
       evt_group <= '0;
+      evt_dir   <= 1'b0;
     end else begin
       evt_drop  <= pipe_done[1] && !fin_post;
       evt_cause <= fin_cause;
       evt_group <= fin.group;
+      evt_dir   <= fin.dir;
     end
   end
 

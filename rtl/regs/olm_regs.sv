@@ -77,6 +77,7 @@ module olm_regs
   localparam logic [11:0] ADDR_DL_FIFO_LAST = 12'h078;
   localparam logic [11:0] ADDR_COUNT_BASE = 12'h100;
   localparam logic [11:0] ADDR_CE_COUNT_BASE = 12'h140;
+  localparam logic [11:0] ADDR_DL_CE_COUNT_BASE = 12'h160;
   localparam logic [11:0] ADDR_DL_COUNT_BASE = 12'h180;
   localparam logic [11:0] ADDR_WINDOW = 12'h400;
 
@@ -131,15 +132,16 @@ module olm_regs
     CNT_RETIRE_UL    = 12,
     CNT_RETIRE_DL    = 13,
     CNT_CE_BASE      = 14,
-    CNT_DL_FRAMING   = 20,
-    CNT_DL_OVERFLOW  = 21,
-    CNT_DL_MISSING   = 22,
-    CNT_DL_SAT       = 23,
-    CNT_DL_FIFO_DROP = 24,
-    NUM_COUNT        = 25
+    CNT_DL_CE_BASE   = 20,
+    CNT_DL_FRAMING   = 26,
+    CNT_DL_OVERFLOW  = 27,
+    CNT_DL_MISSING   = 28,
+    CNT_DL_SAT       = 29,
+    CNT_DL_FIFO_DROP = 30,
+    NUM_COUNT        = 31
   } count_e;
 
-  localparam int unsigned NUM_CE_CAUSE = CNT_DL_FRAMING - CNT_CE_BASE;
+  localparam int unsigned NUM_CE_CAUSE = CNT_DL_CE_BASE - CNT_CE_BASE;
   localparam int unsigned NUM_DL_COUNT = NUM_COUNT - CNT_DL_FRAMING;
   localparam int unsigned INC_W = 6;
 
@@ -166,10 +168,12 @@ module olm_regs
   logic        in_window;
   logic        in_counters;
   logic        in_ce_counters;
+  logic        in_dl_ce_counters;
   logic        in_dl_counters;
   logic        in_any_counter;
   logic [11:0] count_offset;
   logic [11:0] ce_count_offset;
+  logic [11:0] dl_ce_count_offset;
   logic [11:0] dl_count_offset;
   logic [ 4:0] count_index;
   logic        mapped;
@@ -181,13 +185,18 @@ module olm_regs
   assign ce_count_offset = addr - ADDR_CE_COUNT_BASE;
   assign in_counters = (addr >= ADDR_COUNT_BASE) && (32'(count_offset) < 4 * CNT_CE_BASE);
   assign in_ce_counters = (addr >= ADDR_CE_COUNT_BASE) && (32'(ce_count_offset) < 4 * NUM_CE_CAUSE);
+  assign dl_ce_count_offset = addr - ADDR_DL_CE_COUNT_BASE;
+  assign in_dl_ce_counters = (addr >= ADDR_DL_CE_COUNT_BASE) &&
+                             (32'(dl_ce_count_offset) < 4 * NUM_CE_CAUSE);
   assign dl_count_offset = addr - ADDR_DL_COUNT_BASE;
   assign in_dl_counters = (addr >= ADDR_DL_COUNT_BASE) && (32'(dl_count_offset) < 4 * NUM_DL_COUNT);
-  assign in_any_counter = in_counters || in_ce_counters || in_dl_counters;
+  assign in_any_counter = in_counters || in_ce_counters || in_dl_ce_counters || in_dl_counters;
 
   always_comb begin
     if (in_ce_counters) begin
       count_index = 5'(CNT_CE_BASE + 32'(ce_count_offset[11:2]));
+    end else if (in_dl_ce_counters) begin
+      count_index = 5'(CNT_DL_CE_BASE + 32'(dl_ce_count_offset[11:2]));
     end else if (in_dl_counters) begin
       count_index = 5'(CNT_DL_FRAMING + 32'(dl_count_offset[11:2]));
     end else begin
@@ -220,6 +229,7 @@ module olm_regs
   logic [NUM_STATUS-1:0] irq_en;
   logic [           2:0] ce_info_cause;
   logic [   GROUP_W-1:0] ce_info_group;
+  logic                  ce_info_dir;
   logic [   GROUP_W-1:0] pivot_info_group;
   logic                  pivot_info_dir;
   logic [   GROUP_W-1:0] timeout_info_group;
@@ -260,6 +270,7 @@ module olm_regs
       ADDR_CE_DROP_INFO: begin
         rd_value[2:0]  = ce_info_cause;
         rd_value[14:8] = ce_info_group;
+        rd_value[15]   = ce_info_dir;
       end
       ADDR_PIVOT_INFO: begin
         rd_value[6:0] = pivot_info_group;
@@ -391,6 +402,8 @@ module olm_regs
   logic                  retire_ul;
   logic                  retire_dl;
   logic                  pivot_evt;
+  logic                  ce_drop_ul;
+  logic                  ce_drop_dl;
   logic [NUM_STATUS-1:0] status_set;
   logic [NUM_STATUS-1:0] status_clear;
   logic [          31:0] fifo_pos;
@@ -400,6 +413,8 @@ module olm_regs
   assign retire_ul = seq_evt.retire && (seq_evt.dir == DIR_UL);
   assign retire_dl = seq_evt.retire && (seq_evt.dir == DIR_DL);
   assign pivot_evt = seq_evt.retire && seq_evt.pivot;
+  assign ce_drop_ul = ing_evt.ce_drop && (ing_evt.ce_dir == DIR_UL);
+  assign ce_drop_dl = ing_evt.ce_drop && (ing_evt.ce_dir == DIR_DL);
   assign fifo_pos = {ulap_evt.drop_subc, ulap_evt.drop_symbol, ulap_evt.drop_slot};
   assign dl_fifo_pos = {dlap_evt.drop_subc, dlap_evt.drop_symbol, dlap_evt.drop_slot};
   assign dl_ov_pos = {ing_evt.dl_ov_subc, ing_evt.dl_ov_symbol, ing_evt.dl_ov_slot};
@@ -435,6 +450,7 @@ module olm_regs
       irq                <= 1'b0;
       ce_info_cause      <= '0;
       ce_info_group      <= '0;
+      ce_info_dir        <= 1'b0;
       pivot_info_group   <= '0;
       pivot_info_dir     <= 1'b0;
       timeout_info_group <= '0;
@@ -449,6 +465,7 @@ module olm_regs
       if (ing_evt.ce_drop) begin
         ce_info_cause <= ing_evt.ce_cause;
         ce_info_group <= ing_evt.ce_group;
+        ce_info_dir   <= ing_evt.ce_dir;
       end
       if (pivot_evt) begin
         pivot_info_group <= seq_evt.group;
@@ -499,7 +516,8 @@ module olm_regs
     count_inc[CNT_RETIRE_UL]  = INC_W'(retire_ul);
     count_inc[CNT_RETIRE_DL]  = INC_W'(retire_dl);
     for (int unsigned c = 0; c < NUM_CE_CAUSE; c++) begin
-      count_inc[CNT_CE_BASE+c] = INC_W'(ing_evt.ce_drop && (32'(ing_evt.ce_cause) == c));
+      count_inc[CNT_CE_BASE+c] = INC_W'(ce_drop_ul && (32'(ing_evt.ce_cause) == c));
+      count_inc[CNT_DL_CE_BASE+c] = INC_W'(ce_drop_dl && (32'(ing_evt.ce_cause) == c));
     end
     count_inc[CNT_DL_FRAMING]   = INC_W'(ing_evt.dl_framing);
     count_inc[CNT_DL_OVERFLOW]  = INC_W'(ing_evt.dl_overflow);

@@ -19,7 +19,8 @@ from olm_model.structs import (Struct, alloc_entry_t, ce_user_t, ctrl_t, dl_laye
 alloc_wr_t = Struct("alloc_wr_t", [("group", 7), ("word", 2), ("data", 32)])
 ing_evt_t = Struct("ing_evt_t", [
     ("ul_drop", 1), ("ul_framing", 1), ("ul_length", 1), ("ul_lone", 1), ("ce_drop", 1),
-    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1), ("dl_framing", 1), ("dl_overflow", 1),
+    ("ce_cause", 3), ("ce_group", 7), ("ce_dir", 1), ("dl_drop", 1), ("dl_framing", 1),
+    ("dl_overflow", 1),
     ("dl_ov_slot", 16), ("dl_ov_symbol", 4), ("dl_ov_subc", 12)])
 dl_tag_t = Struct("dl_tag_t", [
     ("layers", 5), ("sym_last", 1), ("grp_first", 1), ("group", 7), ("subc", 12), ("symbol", 4),
@@ -511,6 +512,11 @@ async def ul_framing_errors(dut):
         assert sum(e[kind] for _, e in tb.events) > 0, kind
 
 
+def ce_drops(tb):
+    """Reported CE drops as (cause, group, direction)."""
+    return [(e["ce_cause"], e["ce_group"], e["ce_dir"]) for _, e in tb.events if e["ce_drop"]]
+
+
 def ce_group(tb, slot, symbol, group, beats, direction=0):
     rows = []
     for b in range(beats):
@@ -571,8 +577,9 @@ async def ce_jobs_and_drops(dut):
     await tb.run(20)
     cases.append((late_ok, None))
 
-    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
-    exp_drops = [(cause, beats[0][0]["group"]) for beats, cause in cases if cause is not None]
+    drops = ce_drops(tb)
+    exp_drops = [(cause, beats[0][0]["group"], beats[0][0]["dir"]) for beats, cause in cases
+                 if cause is not None]
     assert drops == exp_drops, "\n".join(map(str, [drops, exp_drops]))
 
     good = [beats for beats, cause in cases if cause is None]
@@ -622,8 +629,8 @@ async def ce_slot_exhaustion(dut):
     for g in range(18):
         tb.ce_in += ce_group(tb, 3, 4, g, 2)
     await tb.run(60)
-    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
-    assert drops == [(CE_NO_SLOT, 16), (CE_NO_SLOT, 17)], drops
+    drops = ce_drops(tb)
+    assert drops == [(CE_NO_SLOT, 16, 0), (CE_NO_SLOT, 17, 0)], drops
 
     tb.job_ready_p = 1.0
     await tb.run(40)
@@ -636,8 +643,8 @@ async def ce_slot_exhaustion(dut):
     tb.ce_in += ce_group(tb, 3, 4, 40, 2) + ce_group(tb, 3, 4, 41, 2)
     await tb.run(30)
     assert tb.jobs[-1][1]["group"] == 40 and tb.jobs[-1][1]["hslot"] == 5
-    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
-    assert drops[-1] == (CE_NO_SLOT, 41), drops
+    drops = ce_drops(tb)
+    assert drops[-1] == (CE_NO_SLOT, 41, 0), drops
 
 
 @cocotb.test()
@@ -707,8 +714,8 @@ async def ce_disabled_group(dut):
     tb.set_ctrl()
     tb.ce_in += ce_group(tb, 2, 3, 0, 4)
     await tb.run(20)
-    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
-    assert drops == [(CE_DISABLED, 0)], drops
+    drops = ce_drops(tb)
+    assert drops == [(CE_DISABLED, 0, 0)], drops
     assert len(tb.jobs) == 1 and tb.jobs[0][1]["hslot"] == 0
 
     # the same for a downlink group of an SRS symbol
@@ -726,9 +733,21 @@ async def ce_disabled_group(dut):
     tb.set_ctrl()
     tb.ce_in += ce_group(tb, 3, 5, 0, 6, direction=1)
     await tb.run(20)
-    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
-    assert drops == [(CE_DISABLED, 0)] * 2, drops
+    drops = ce_drops(tb)
+    assert drops == [(CE_DISABLED, 0, 0), (CE_DISABLED, 0, 1)], drops
     assert len(tb.jobs) == 2 and tb.jobs[1][1]["dir"] == 1 and tb.jobs[1][1]["layers"] == 3
+
+    # a downlink group received wholly while disabled is still reported as downlink
+    tb.enable = 0
+    tb.set_ctrl()
+    tb.ce_in += ce_group(tb, 3, 5, 0, 6, direction=1)
+    await tb.run(8)
+    tb.enable = 1
+    tb.set_ctrl()
+    await tb.run(8)
+    drops = ce_drops(tb)
+    assert drops[2:] == [(CE_DISABLED, 0, 1)], drops
+    assert len(tb.jobs) == 2
 
 
 @cocotb.test()
@@ -1174,8 +1193,8 @@ async def dl_ce_reservation(dut):
         tb.ce_in += ce_group(tb, 4, 12, g, 4, direction=1)
     tb.ce_in += ce_group(tb, 4, 3, 50, 2)
     await tb.run(len(tb.ce_in) + 20)
-    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
-    assert drops == [(CE_NO_SLOT, g) for g in range(8, 16)], drops
+    drops = ce_drops(tb)
+    assert drops == [(CE_NO_SLOT, g, 1) for g in range(8, 16)], drops
     assert [(j["dir"], j["group"]) for _, j in tb.jobs] == [(1, g) for g in range(8)] + [(0, 50)]
     dl_slots = [j["hslot"] for _, j in tb.jobs if j["dir"] == 1]
     assert len(set(dl_slots + [tb.jobs[-1][1]["hslot"]])) == 9
@@ -1183,8 +1202,8 @@ async def dl_ce_reservation(dut):
     # with eight downlink slots held, a downlink group is refused even though slots are free
     tb.ce_in += ce_group(tb, 4, 12, 20, 4, direction=1) + ce_group(tb, 4, 3, 51, 2)
     await tb.run(30)
-    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
-    assert drops[-1] == (CE_NO_SLOT, 20), drops
+    drops = ce_drops(tb)
+    assert drops[-1] == (CE_NO_SLOT, 20, 1), drops
     assert tb.jobs[-1][1]["group"] == 51
 
     # freeing one downlink slot admits exactly one more downlink group
@@ -1193,5 +1212,5 @@ async def dl_ce_reservation(dut):
     tb.ce_in += ce_group(tb, 4, 12, 21, 4, direction=1) + ce_group(tb, 4, 12, 22, 4, direction=1)
     await tb.run(30)
     assert tb.jobs[-1][1]["group"] == 21 and tb.jobs[-1][1]["hslot"] == dl_slots[3]
-    drops = [(e["ce_cause"], e["ce_group"]) for _, e in tb.events if e["ce_drop"]]
-    assert drops[-1] == (CE_NO_SLOT, 22), drops
+    drops = ce_drops(tb)
+    assert drops[-1] == (CE_NO_SLOT, 22, 1), drops

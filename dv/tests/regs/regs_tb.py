@@ -17,7 +17,8 @@ from olm_model.structs import Struct, alloc_entry_t, ctrl_t  # noqa: E402
 
 ing_evt_t = Struct("ing_evt_t", [
     ("ul_drop", 1), ("ul_framing", 1), ("ul_length", 1), ("ul_lone", 1), ("ce_drop", 1),
-    ("ce_cause", 3), ("ce_group", 7), ("dl_drop", 1), ("dl_framing", 1), ("dl_overflow", 1),
+    ("ce_cause", 3), ("ce_group", 7), ("ce_dir", 1), ("dl_drop", 1), ("dl_framing", 1),
+    ("dl_overflow", 1),
     ("dl_ov_slot", 16), ("dl_ov_symbol", 4), ("dl_ov_subc", 12)])
 seq_evt_t = Struct("seq_evt_t", [
     ("retire", 1), ("dir", 1), ("group", 7), ("latency", 16), ("pivot", 1), ("timeout", 1)])
@@ -44,12 +45,13 @@ COUNTERS = {
 }
 COUNTERS_INDEX = {name: i for i, name in enumerate(COUNTERS)}
 # storage index of DL_SAT_CNT inside olm_regs, used only to preload it
-DL_SAT_INDEX = 23
+DL_SAT_INDEX = 29
 DL_COUNTERS = {
     "DL_FRAMING": 0x180, "DL_OVERFLOW": 0x184, "DL_MISSING": 0x188, "DL_SAT": 0x18C,
     "DL_FIFO_DROP": 0x190,
 }
 CE_COUNT = 0x140
+DL_CE_COUNT = 0x160
 NUM_CAUSES = 6
 STATUS_BITS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "CE_DROP", "DL_DROP", "MISSING",
                "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT", "DL_FRAMING",
@@ -60,7 +62,7 @@ WINDOW = 0x400
 RW_MASKS = {0x010: 0x01FF0001, 0x014: 0x80FFFFFF, 0x018: 0x00FFFFFF, 0x01C: 0x1F,
             0x020: 0xFFFF, 0x034: ST_ALL}
 UNMAPPED = [0x00C, 0x024, 0x02C, 0x03C, 0x044, 0x04C, 0x05C, 0x07C, 0x0FC, 0x138, 0x13C,
-            0x158, 0x15C, 0x160, 0x17C, 0x194, 0x1FC, 0x3FC, 0x850, 0x854, 0xA00, 0xFFC]
+            0x158, 0x15C, 0x178, 0x17C, 0x194, 0x1FC, 0x3FC, 0x850, 0x854, 0xA00, 0xFFC]
 SOFT_RST_CYCLES = 16
 SOFT_RST_READ = 18
 
@@ -174,7 +176,7 @@ async def reset_values_and_first_access(dut):
     for addr, value in RESET.items():
         assert await tb.read(addr) == value, hex(addr)
     for addr in (list(COUNTERS.values()) + list(DL_COUNTERS.values()) +
-                 [CE_COUNT + 4 * c for c in range(NUM_CAUSES)]):
+                 [base + 4 * c for base in (CE_COUNT, DL_CE_COUNT) for c in range(NUM_CAUSES)]):
         assert await tb.read(addr) == 0, hex(addr)
     for g in [0, 37, 68]:
         for w in range(4):
@@ -262,6 +264,7 @@ async def status_and_interrupt(dut):
         ("UL_DROP", dict(ing=dict(ul_drop=1))), ("UL_FRAMING", dict(ing=dict(ul_framing=1))),
         ("UL_LENGTH", dict(ing=dict(ul_length=1))), ("UL_LONE", dict(ing=dict(ul_lone=1))),
         ("CE_DROP", dict(ing=dict(ce_drop=1, ce_cause=3, ce_group=9))),
+        ("CE_DROP", dict(ing=dict(ce_drop=1, ce_cause=1, ce_group=68, ce_dir=1))),
         ("DL_DROP", dict(ing=dict(dl_drop=1))), ("MISSING", dict(ulap=dict(missing=1))),
         ("PIVOT", dict(seq=dict(retire=1, pivot=1, group=5))), ("TIMEOUT", dict(timeout=7)),
         ("FIFO_DROP", dict(ulap=dict(fifo_drop=1))), ("UL_SAT", dict(ulap=dict(sat_count=3))),
@@ -361,17 +364,20 @@ async def counters(dut):
     ]
     all_counters = dict(COUNTERS, **DL_COUNTERS)
     expect = {name: 0 for name in all_counters}
-    ce_expect = [0] * NUM_CAUSES
+    ce_expect = {base: [0] * NUM_CAUSES for base in (CE_COUNT, DL_CE_COUNT)}
     rng = random.Random(5)
-    for _ in range(40):
+    # every cause of both directions, then random ones
+    drops = [(c, d) for d in range(2) for c in range(NUM_CAUSES)]
+    drops += [(rng.randrange(NUM_CAUSES), rng.randrange(2)) for _ in range(40 - len(drops))]
+    rng.shuffle(drops)
+    for cause, direction in drops:
         name, inputs, amount = rng.choice(plan)
         await tb.idle(1, **inputs)
         expect[name] += amount
         if name == "PIVOT":
             expect["RETIRE_UL"] += 1
-        cause = rng.randrange(NUM_CAUSES)
-        await tb.idle(1, ing=dict(ce_drop=1, ce_cause=cause))
-        ce_expect[cause] += 1
+        await tb.idle(1, ing=dict(ce_drop=1, ce_cause=cause, ce_dir=direction))
+        ce_expect[(CE_COUNT, DL_CE_COUNT)[direction]][cause] += 1
     # slot boundaries: the first has no armed shadow
     await tb.idle(1, slot=1)
     expect["CARRY"] += 1
@@ -381,8 +387,9 @@ async def counters(dut):
     await tb.idle(2)
     for name, addr in all_counters.items():
         assert await tb.read(addr) == expect[name], name
-    for c in range(NUM_CAUSES):
-        assert await tb.read(CE_COUNT + 4 * c) == ce_expect[c], c
+    for base, counts in ce_expect.items():
+        for c in range(NUM_CAUSES):
+            assert await tb.read(base + 4 * c) == counts[c], (hex(base), c)
 
     # an event in the wait cycle of a read is not in the value read, but is counted
     value = await tb.read(COUNTERS["UL_DROP"], during={1: dict(ing=dict(ul_drop=1))})
@@ -396,7 +403,12 @@ async def counters(dut):
     assert await tb.read(COUNTERS["UL_SAT"]) == 4
     await tb.write(CE_COUNT + 8, 0)
     assert await tb.read(CE_COUNT + 8) == 0
-    assert await tb.read(CE_COUNT + 4) == ce_expect[1]
+    assert await tb.read(CE_COUNT + 4) == ce_expect[CE_COUNT][1]
+    assert await tb.read(DL_CE_COUNT + 8) == ce_expect[DL_CE_COUNT][2]
+    await tb.write(DL_CE_COUNT + 20, 0, during={2: dict(ing=dict(ce_drop=1, ce_cause=5,
+                                                                 ce_dir=1))})
+    assert await tb.read(DL_CE_COUNT + 20) == 1
+    assert await tb.read(CE_COUNT + 20) == ce_expect[CE_COUNT][5]
     # a write with no strobe leaves the counter
     await tb.write(COUNTERS["MISSING"], 0, strb=0)
     assert await tb.read(COUNTERS["MISSING"]) == expect["MISSING"]
@@ -413,8 +425,11 @@ async def counters(dut):
 async def capture_registers(dut):
     """CE drop, pivot and timeout details, the FIFO drop range and the latency maximum."""
     tb = await setup(dut)
-    await tb.idle(1, ing=dict(ce_drop=1, ce_cause=5, ce_group=44))
+    await tb.idle(1, ing=dict(ce_drop=1, ce_cause=5, ce_group=44, ce_dir=1))
+    await tb.idle(2)
+    assert await tb.read(0x050) == 5 | 44 << 8 | 1 << 15
     await tb.idle(1, ing=dict(ce_drop=1, ce_cause=2, ce_group=61))
+    await tb.idle(1, ing=dict(ce_dir=1))
     await tb.idle(1, seq=dict(retire=1, pivot=1, dir=1, group=12))
     await tb.idle(1, timeout=33)
     await tb.idle(2)
