@@ -117,7 +117,8 @@ own. A job retires no sooner than 300 cycles after its last CE beat, which decid
 ``NO_SLOT`` drops of a burst. A job publishes no later than 2,000 cycles after the later of its
 last CE beat and the last uplink CE group that arrives before then, chained in issue order. A
 downlink group that may have found no H slot makes the versions of the later commits of its group
-a range.
+a range. A job posted while ``DL_INFLIGHT`` is 0 cannot issue, so both bounds count from the
+write that makes ``DL_INFLIGHT`` non-zero, and the job holds its H slot until then.
 
 Checks in every run
 -------------------
@@ -421,13 +422,117 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        groups alternating so that each direction keeps one group per 190 cycles
      - ``RETIRE_UL_CNT`` of 69, every uplink group of the next symbol with weights,
        ``WLAT_MAX`` at most 2,000 with downlink jobs pending
+   * - ``spec_register_map``
+     - spec
+     - every offset without traffic: writes of all ones, byte strobes on ``CTRL``, counters and
+       ``STATUS``, byte address bits [1:0] and ``pprot`` set, the allocation window,
+       ``ALLOC_CTRL``, beats while ``ENABLE`` is 0
+     - ``pslverr`` and a read of 0 on unmapped offsets, with no effect; reset values of every
+       register and counter; field widths; ``N_PRB`` kept when strobes would make it 0; WC only
+       with a strobe set; W1C per bit and per byte; ``ARM`` cleared by no write; ``irq`` two
+       cycles after the ``IRQ_EN`` or ``STATUS`` write; one wait state on every transfer
+   * - ``spec_rst_n_quiet``
+     - spec
+     - ``rst_n`` for six cycles while both outputs hold offered beats, with an enabled
+       ``STATUS`` bit, an armed shadow and a CE group in progress
+     - ``tvalid``, ``tdata``, ``tuser`` and ``tlast`` of both outputs, ``pready`` and ``irq`` at 0
+       until the release; every register, counter and window word at its reset value apart from
+       the drops of the beats after the reset; the tail of the CE group dropped as ``DISABLED``
+   * - ``spec_soft_reset_window``
+     - spec
+     - beats on ``s_ul_ant`` and ``s_dl_layer`` in every cycle with ``ENABLE`` at 0 across two
+       soft resets 10 cycles apart, single beats from 2 cycles before to 19 cycles after the
+       completion cycle, reads of ``CTRL``, a CE group cut by a soft reset
+     - beats of the completion cycle and the 18 cycles after it ignored and every other beat
+       counted; ``CTRL.SOFT_RST`` read as 1 up to 18 cycles after the write and 0 at 19; the cut
+       group lost without an event and the next one used
+   * - ``spec_ce_at_slot_boundary``
+     - spec_traffic
+     - the beat that starts a new slot, the first beat of a CE group of that slot and a layer
+       beat of that slot in one cycle, a second CE group one cycle after the first
+     - the first group dropped as ``LATE``, the second accepted and used; the layer beat looked
+       up in the new table, so missing and not zero
+   * - ``spec_alloc_at_slot_boundary``
+     - spec_traffic
+     - writes of ``ALLOC_CTRL.ARM`` completing in the cycle of a boundary beat and one cycle
+       later; window writes setting a layer count to 0 that complete 0, 1, 2, 3 and 5 cycles
+       after a boundary beat
+     - the arm in the boundary cycle swaps and the later one carries and stays armed; every
+       window write lands in the shadow only, so no CE group is dropped; ``SWAP_CNT``,
+       ``CARRY_CNT``
+   * - ``spec_version_rules``
+     - spec_traffic
+     - a DMRS mask of three bits, then a slot whose number skips one, then the next slot
+     - the CE of the third DMRS symbol dropped as ``SYMBOL`` and its data on index 1; the slot
+       after the gap missing although older weights are stored; the previous slot's version
+       across adjacent slots
+   * - ``spec_unaccepted_beats_no_boundary``
+     - spec_traffic
+     - beats of the next slot that are not accepted (a subcarrier out of range, a beat while
+       ``ENABLE`` is 0) and a layer beat of that slot, with its table armed
+     - no boundary, the shadow still armed and ``SWAP_CNT`` unchanged, the layer beat a
+       zero-layer beat; the real boundary later swaps
+   * - ``spec_fifo_capture_ranges``
+     - spec_traffic
+     - both outputs stalled while twelve symbols stream, the status bits cleared, one more
+       symbol, then the stall released
+     - ``FIFO_FIRST``, ``FIFO_LAST``, ``DL_FIFO_FIRST`` and ``DL_FIFO_LAST`` keep the first range
+       through the clear and then hold the second; both drop counters
+   * - ``spec_dl_enable_pause``
+     - spec_traffic
+     - ``ENABLE`` at 0 for ten layer beats inside group 0 of a downlink symbol
+     - ``DL_DROP_CNT``, no framing error, the occurrence keeps its weights and the next group is
+       still awaited
+   * - ``spec_hold_timeout_zero``
+     - spec_traffic
+     - ``HOLD_TIMEOUT`` at 0, the CE of a second DMRS symbol 6,000 cycles before the reader
+       reaches it
+     - no discard, ``TIMEOUT_CNT`` 0, the held commit published and used after the release
+   * - ``spec_inflight_zero_slots``
+     - spec
+     - ``DL_INFLIGHT`` at 0 with seven downlink groups holding H slots, a downlink group dropped
+       for its length, one-beat downlink groups 1 to 5 cycles after its last beat, then
+       ``DL_INFLIGHT`` at 8
+     - ``NO_SLOT`` for the groups that start 1 to 4 cycles after the last beat and a slot for
+       the one at 5; no downlink retirement while ``DL_INFLIGHT`` is 0; the posted jobs used
+       after the write; an uplink group in a reserved slot
+   * - ``spec_ce_drop_priority``
+     - spec
+     - CE groups that meet two or three drop causes, a group whose later beats carry other tags
+     - the first cause in table order in ``CE_DROP_INFO`` after each group, tags from the first
+       beat
+   * - ``spec_ce_drop_direction``
+     - spec
+     - uplink and downlink CE groups dropped for every cause, a ninth downlink group while eight
+       hold H slots
+     - ``CE_DROP_INFO`` with the direction after each drop, ``CE_DROP_CNT`` and
+       ``DL_CE_DROP_CNT`` per cause, the uplink group after the downlink ``NO_SLOT`` accepted
+   * - ``spec_drop_report_collisions``
+     - spec
+     - a ``GROUP`` drop whose report, 4 cycles after its last beat, meets a clear of its
+       counter, a clear of ``STATUS.CE_DROP`` or a read, 3 to 5 cycles after the last beat
+     - the counter keeps the increment of its clear's cycle, the status bit stays set, and a
+       read whose wait cycle is the report cycle returns the value before the report
+   * - ``spec_mixed_weight_latency``
+     - spec_full
+     - the slot of ``mixed_full_carrier``, whose CE groups alternate every 95 cycles (two groups
+       per 190 cycles), with ``RETIRE_UL_CNT`` and ``RETIRE_DL_CNT`` read back to back
+     - the latency from the last CE beat to the retirement of every job, within the 6-cycle
+       read period; ``WLAT_MAX`` at most 2,000 and both latency registers equal to the worst job
+   * - ``spec_mixed_weight_latency_190``
+     - spec_full
+     - as ``spec_mixed_weight_latency`` with one CE group every 190 cycles and the next symbol
+       two symbols after the DMRS symbol
+     - as ``spec_mixed_weight_latency``, no CE group dropped, every downlink group of the next
+       symbol with weights
 
 The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic``,
 ``test_top_dl_basic`` and so on), one file each so that ``make test`` can spread them over its
 workers. The uplink tests are in ``top_cocotb.py`` and the downlink and mixed tests in
-``top_dl_cocotb.py``. They share one Verilator build in ``build/top_build``, made once under a
-file lock, and keep their results in ``build/top_<entry>``. The two full-carrier entries are
-marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
+``top_dl_cocotb.py``, and the tests written from the interface specification alone in
+``top_spec_cocotb.py``. They share one Verilator build in ``build/top_build``, made once under a
+file lock, and keep their results in ``build/top_<entry>``. The two full-carrier entries and
+``spec_full`` are marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
 and is the top-level subset of the mutant runs. The downlink entries are selected with
 ``-k dl``. A chosen set of tests runs with ``python dv/tests/top/top_run.py smoke,dl_smoke``. A
 failing test leaves its run in ``build/top_<entry>/<test>.run.pkl.gz`` for an offline replay of
@@ -476,6 +581,14 @@ Measured targets
      - none specified
      - 967 cycles for a full SRS symbol alone, 4,052 cycles with uplink DMRS groups interleaved
      - ``dl_full_carrier``, ``mixed_full_carrier``
+   * - weight latency per job, last CE beat to retirement, at 273 PRBs with a DMRS and an SRS
+       symbol
+     - uplink at most 2,000 cycles to publication, downlink none specified
+     - with CE groups every 95 cycles, uplink 1,448 cycles at most (median 1,346) and downlink
+       4,058 cycles at most (median 3,732) for the 33 downlink groups accepted, the other 36
+       dropped as ``NO_SLOT``; with one CE group every 190 cycles, uplink 976 cycles (median
+       958) and downlink 971 cycles (median 957), no group dropped
+     - ``spec_mixed_weight_latency``, ``spec_mixed_weight_latency_190``
    * - error vector against the float64 reference
      - -40 dB for 99% of groups
      - -67.4 to -67.1 dB for the eight groups of the spot check

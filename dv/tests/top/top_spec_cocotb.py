@@ -564,6 +564,46 @@ async def spec_alloc_at_slot_boundary(dut):
     require(errors)
 
 
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_unaccepted_beats_no_boundary(dut):
+    env = await start(dut)
+    n_prb = 4
+    await env.configure(n_prb=n_prb)
+    slot = 650
+    up, down = await plan_slot(env, n_prb, slot, [6], [0], seed=5351, ul_layers=[3], dmrs=(0,))
+    await dmrs_slot(env, up, slot, 0)
+    up2, down2 = await plan_slot(env, n_prb, slot + 1, [6], [0], seed=5352, ul_layers=[5],
+                                 dmrs=(1,))
+    swaps = await env.regs.read("SWAP_CNT")
+    ctrl = REGISTERS["CTRL"][0]
+    errors = []
+
+    # beats of the next slot that are not accepted cause no boundary: a subcarrier out of
+    # range, a beat while ENABLE is 0, and a layer beat, which is looked up with no table
+    t = env.cycle + 10
+    env.ul.extend([Beat(0, ul_user(slot + 1, 0, 12 * n_prb + 5, 0), False, t)])
+    write_at(env, t + 2, ctrl, n_prb << 16)
+    env.ul.extend(ul_beats(slot + 1, 0, t + 8, 2))
+    write_at(env, t + 8, ctrl, n_prb << 16 | 1)
+    down2.data(slot + 1, 0, t + 20, subcarriers=[0])
+    await env.until(t + 100)
+    armed = await env.regs.read("ALLOC_CTRL")
+    after = await env.regs.read("SWAP_CNT")
+    if (armed, after) != (1, swaps):
+        errors.append(f"ALLOC_CTRL {armed} and SWAP_CNT {after} (was {swaps}) after beats that "
+                      "were not accepted, expected the shadow still armed and no swap")
+
+    # the slot then starts with its own table and its data use the previous slot's version
+    await dmrs_slot(env, up2, slot + 1, 1)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    require_weights(model, {(slot + 1, 0), (slot + 1, 1), (slot + 1, 2)}, errors)
+    await ce_drop_counts(env, errors, {})
+    await registers(env, model, report, ["SWAP_CNT", "CARRY_CNT", "UL_FRAMING_CNT",
+                                         "UL_DROP_CNT", "DL_MISSING_CNT", "MISSING_CNT"], errors)
+    require(errors)
+
+
 # weight versions
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -882,6 +922,138 @@ async def spec_drop_report_collisions(dut):
             errors.append(f"{action} in cycle {offset} after the last beat of a dropped group: "
                           f"{seen}, expected {wanted}")
     require(errors + env.protocol_errors())
+
+
+# output overflow capture
+
+def position(expected):
+    return expected.slot | expected.symbol << 16 | expected.subc << 20
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_fifo_capture_ranges(dut):
+    ul_ready = ReadyPattern()
+    dl_ready = ReadyPattern()
+    env = await start(dut, ul_ready, dl_pattern=dl_ready)
+    n_prb = 4
+    await env.configure(n_prb=n_prb)
+    slot = 960
+    up, down = await plan_slot(env, n_prb, slot, [5], [13], seed=5901, ul_layers=[4],
+                               dmrs=(13,))
+    errors = []
+
+    # both outputs stall while twelve symbols stream, so each FIFO overflows once
+    t = env.cycle + 20
+    ul_ready.stall(t, t + 20_000)
+    dl_ready.stall(t, t + 20_000)
+    for symbol in range(12):
+        up.data(slot, symbol, t + 200 * symbol)
+        down.data(slot, symbol, t + 200 * symbol + 1, subcarriers=list(range(24)))
+    await env.until(t + 2600)
+    first = {name: await env.regs.read(name) for name in
+             ("FIFO_FIRST", "FIFO_LAST", "DL_FIFO_FIRST", "DL_FIFO_LAST")}
+
+    # clearing the status bits starts new ranges, and the registers keep the old ones until then
+    await env.regs.write("STATUS", 1 << 9 | 1 << 16)
+    kept = {name: await env.regs.read(name) for name in first}
+    if kept != first:
+        errors.append(f"capture registers changed when the status bits were cleared: {first} "
+                      f"then {kept}")
+    t = env.cycle + 20
+    up.data(slot, 12, t)
+    down.data(slot, 12, t + 1, subcarriers=list(range(24)))
+    await env.until(t + 600)
+    second = {name: await env.regs.read(name) for name in first}
+    ul_ready.stalls.clear()
+    dl_ready.stalls.clear()
+    t = env.cycle + 20
+    up.data(slot, 13, t)
+    down.data(slot, 13, t + 1, subcarriers=list(range(24)))
+    model, report, errors2 = await finish(env, fifo_gaps=1, dl_fifo_gaps=1, latency=False,
+                                          dl_latency=False)
+    errors += errors2
+
+    # expected positions from the outputs the model gives and the monitors did not see
+    kept_ul, kept_dl = 512, 256
+    ul_first = [e for e in model.expected if e.symbol < 12][kept_ul:]
+    ul_second = [e for e in model.expected if e.symbol == 12]
+    dl_first = [e for e in model.dl_expected if e.symbol < 12 and e.half][kept_dl:]
+    dl_second = [e for e in model.dl_expected if e.symbol == 12 and e.half]
+    wanted = {"FIFO_FIRST": (ul_first[0], ul_second[0]), "FIFO_LAST": (ul_first[-1], ul_second[-1]),
+              "DL_FIFO_FIRST": (dl_first[0], dl_second[0]),
+              "DL_FIFO_LAST": (dl_first[-1], dl_second[-1])}
+    for name, (before, after) in wanted.items():
+        if first[name] != position(before) or second[name] != position(after):
+            errors.append(f"{name} {first[name]:#010x} then {second[name]:#010x}, expected "
+                          f"{position(before):#010x} {before.key[:3]} then "
+                          f"{position(after):#010x} {after.key[:3]}")
+    dropped = await env.regs.read("FIFO_DROP_CNT"), await env.regs.read("DL_FIFO_DROP_CNT")
+    if dropped != (len(ul_first) + len(ul_second), len(dl_first) + len(dl_second)):
+        errors.append(f"FIFO_DROP_CNT and DL_FIFO_DROP_CNT {dropped}, expected "
+                      f"{len(ul_first) + len(ul_second)} and {len(dl_first) + len(dl_second)}")
+    require(errors)
+
+
+# downlink pauses and the hold timeout switched off
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_dl_enable_pause(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    slot = 970
+    up, down = await plan_slot(env, n_prb, slot, [7, 12], [0], seed=5951)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+
+    # ENABLE at 0 for ten layer beats inside group 0; the occurrence carries on with its
+    # weights, framing restarts without an error, and group 1 is still the awaited group
+    ctrl = REGISTERS["CTRL"][0]
+    down.data(slot, 1, t)
+    write_at(env, t + 37, ctrl, n_prb << 16)
+    write_at(env, t + 57, ctrl, n_prb << 16 | 1)
+    down.data(slot, 2, t + 600)
+    model, report, errors = await finish(env)
+    writes = [w["cycle"] for w in env.apb_monitor.writes if w["addr"] == ctrl][-2:]
+    if writes != [t + 40, t + 60]:
+        errors.append(f"test setup: ENABLE writes completed at {writes}")
+    dropped = sum(1 for beat in env.dl.sent if t + 41 <= beat.cycle <= t + 60)
+    if model.counters["DL_DROP"] != dropped or dropped != 10:
+        errors.append(f"model: {model.counters['DL_DROP']} layer beats dropped, {dropped} sent")
+    require_dl(model, {(slot, 1), (slot, 2)}, errors, "weights", version=1)
+    await registers(env, model, report, ["DL_DROP_CNT", "DL_FRAMING_CNT", "DL_MISSING_CNT",
+                                         "DL_OVERFLOW_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def spec_hold_timeout_zero(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb, hold_timeout=0)
+    up = Uplink(env, n_prb, seed=5971)
+    slot = 980
+    up.plan(slot, layers=[8, 5], dmrs=[0, 3])
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 0, base)
+    up.ce(slot, 0, base + 10)
+    t = base + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up.data(slot, 1, t)
+
+    # the CE of symbol 3 comes early and the reader stays before symbol 3 for 6,000 cycles, so
+    # with the timeout off the commit waits and is then published
+    up.ce(slot, 3, t + 400)
+    quiet = t + 400 + 6000
+    up.data(slot, 3, quiet)
+    up.data(slot, 4, quiet + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
+    model, report, errors = await finish(env)
+    require_weights(model, {(slot, 1), (slot, 3), (slot, 4)}, errors)
+    await registers(env, model, report, ["TIMEOUT_CNT", "STATUS", "MISSING_CNT",
+                                         "RETIRE_UL_CNT"], errors)
+    require(errors)
 
 
 # weight latency in the mixed full-carrier slot
