@@ -441,11 +441,12 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
    * - ``spec_soft_reset_window``
      - spec
      - beats on ``s_ul_ant`` and ``s_dl_layer`` in every cycle with ``ENABLE`` at 0 across two
-       soft resets 10 cycles apart, single beats from 2 cycles before to 19 cycles after the
-       completion cycle, reads of ``CTRL``, a CE group cut by a soft reset
+       soft resets 10 cycles apart, single beats and one-beat CE groups from before the
+       completion cycle to 19 cycles after it, reads of ``CTRL``, a window write, a CE group cut
+       by a soft reset
      - beats of the completion cycle and the 18 cycles after it ignored and every other beat
-       counted; ``CTRL.SOFT_RST`` read as 1 up to 18 cycles after the write and 0 at 19; the cut
-       group lost without an event and the next one used
+       counted; ``CTRL.SOFT_RST`` read as 1 up to 18 cycles after the write and 0 at 19; the
+       window writable; the cut group lost without an event and the next one used
    * - ``spec_ce_at_slot_boundary``
      - spec_traffic
      - the beat that starts a new slot, the first beat of a CE group of that slot and a layer
@@ -469,9 +470,10 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
    * - ``spec_unaccepted_beats_no_boundary``
      - spec_traffic
      - beats of the next slot that are not accepted (a subcarrier out of range, a beat while
-       ``ENABLE`` is 0) and a layer beat of that slot, with its table armed
-     - no boundary, the shadow still armed and ``SWAP_CNT`` unchanged, the layer beat a
-       zero-layer beat; the real boundary later swaps
+       ``ENABLE`` is 0) and a layer beat of that slot, with its table armed, then a layer beat
+       one cycle before the boundary beat
+     - no boundary, the shadow still armed and ``SWAP_CNT`` unchanged; both layer beats are
+       zero-layer beats; the real boundary swaps
    * - ``spec_fifo_capture_ranges``
      - spec_traffic
      - both outputs stalled while twelve symbols stream, the status bits cleared, one more
@@ -483,6 +485,12 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - ``ENABLE`` at 0 for ten layer beats inside group 0 of a downlink symbol
      - ``DL_DROP_CNT``, no framing error, the occurrence keeps its weights and the next group is
        still awaited
+   * - ``spec_dl_tlast_framing``
+     - spec_traffic
+     - a downlink symbol with ``tlast`` on subcarrier 50 that goes on to its end, then a
+       symbol without ``tlast``
+     - ``m_dl_ant_tlast`` on half 1 of subcarrier 50, three framing errors, every beat
+       processed with the weights of its occurrence
    * - ``spec_hold_timeout_zero``
      - spec_traffic
      - ``HOLD_TIMEOUT`` at 0, the CE of a second DMRS symbol 6,000 cycles before the reader

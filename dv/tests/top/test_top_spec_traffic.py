@@ -5,4 +5,4 @@ def test_top_spec_traffic():
     run_top("spec_traffic", ["spec_ce_at_slot_boundary", "spec_alloc_at_slot_boundary",
                              "spec_unaccepted_beats_no_boundary", "spec_version_rules",
                              "spec_fifo_capture_ranges", "spec_dl_enable_pause",
-                             "spec_hold_timeout_zero"])
+                             "spec_dl_tlast_framing", "spec_hold_timeout_zero"])

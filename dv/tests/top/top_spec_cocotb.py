@@ -392,6 +392,31 @@ async def spec_soft_reset_window(dut):
                 errors.append(f"{name} {value} for a beat {offset} cycles after the completion "
                               f"cycle of a soft reset write, expected {counted}")
 
+    # a one-beat CE group while ENABLE is 0, reported as DISABLED unless the soft reset ignores
+    # it; a group whose report falls inside the soft reset is left out, because it is lost
+    disabled = env.regs.address("CE_DROP_CNT", CE_CAUSES["DISABLED"])
+    for offset, counted in ((-6, 1), (0, 0), (SOFT_RST_CYCLES, 0), (SOFT_RST_CYCLES + 1, 1)):
+        await env.regs.write_addr(disabled, 0)
+        tick = env.cycle + 10
+        done = write_at(env, tick, ctrl, n_prb << 16 | 2)
+        env.ce.send(Beat(0, structs.ce_user_t.pack(dir=0, slot=9, symbol=0, group=0), True,
+                         done + offset))
+        await env.until(done + SOFT_RST_CYCLES + 12)
+        value = await env.regs.read_addr(disabled)
+        if value != counted:
+            errors.append(f"CE_DROP_CNT[DISABLED] {value} for a one-beat group {offset} cycles "
+                          f"after the completion cycle of a soft reset write, expected {counted}")
+
+    # the allocation window stays writable during the soft reset
+    done = write_at(env, env.cycle + 5, ctrl, n_prb << 16 | 2)
+    written = write_at(env, done + 2, alloc_address(9, 1), 0x13572468)
+    await env.until(written + 2)
+    value = await env.regs.read_addr(alloc_address(9, 1))
+    if written > done + SOFT_RST_CYCLES or value != 0x13572468:
+        errors.append(f"allocation word written {written - done} cycles into the soft reset reads "
+                      f"{value:#x}")
+    await env.regs.write_addr(alloc_address(9, 1), 0)
+
     # CTRL.SOFT_RST reads 1 from the cycle after the write for 18 cycles
     for offset, wanted in ((2, 1), (SOFT_RST_CYCLES, 1), (SOFT_RST_CYCLES + 1, 0)):
         tick = env.cycle + 5
@@ -405,6 +430,7 @@ async def spec_soft_reset_window(dut):
                           f"{value}, expected {wanted}")
     await env.regs.write("UL_DROP_CNT", 0)
     await env.regs.write("DL_DROP_CNT", 0)
+    await env.regs.write_addr(disabled, 0)
     await env.regs.write("STATUS", 0x3FFFF)
 
     # a CE group cut by a soft reset is lost without an event, and the next beat starts a group
@@ -484,10 +510,13 @@ async def spec_ce_at_slot_boundary(dut):
     require(errors)
 
 
-async def dmrs_slot(env, up, slot, dmrs, first_write=None):
-    """Data of symbols 0 to dmrs, the CE of symbol dmrs and data one symbol later; returns the
-    boundary cycle and whether first_write (tick offset, address, value) completed in it."""
+async def dmrs_slot(env, up, slot, dmrs, first_write=None, at_boundary=None):
+    """Data of symbols 0 to dmrs, the CE of symbol dmrs and data one symbol later; returns
+    whether the first beat and first_write (tick offset, address, value) came at their cycles.
+    at_boundary(cycle) can queue more beats around the boundary beat."""
     boundary = env.cycle + 20
+    if at_boundary is not None:
+        at_boundary(boundary)
     written = None
     if first_write is not None:
         offset, addr, value = first_write
@@ -593,10 +622,18 @@ async def spec_unaccepted_beats_no_boundary(dut):
         errors.append(f"ALLOC_CTRL {armed} and SWAP_CNT {after} (was {swaps}) after beats that "
                       "were not accepted, expected the shadow still armed and no swap")
 
-    # the slot then starts with its own table and its data use the previous slot's version
-    await dmrs_slot(env, up2, slot + 1, 1)
+    # the slot then starts with its own table and its data use the previous slot's version; a
+    # layer beat one cycle before the boundary beat still finds no table
+    early = []
+    placed = await dmrs_slot(env, up2, slot + 1, 1, at_boundary=lambda cycle: early.extend(
+        down2.data(slot + 1, 2, cycle - 1, subcarriers=[0, 1, 2], last_on_end=False)))
     model, report, errors2 = await finish(env)
     errors += errors2
+    if not placed or first_cycle(early) is None:
+        errors.append("test setup: the boundary beat or the layer beat before it is not at its cycle")
+    for occ in model.dl_occurrences:
+        if (occ.slot, occ.symbol) == (slot + 1, 2) and occ.outcome != "zero":
+            errors.append(f"model: the layer beat before the boundary is {occ.outcome}")
     require_weights(model, {(slot + 1, 0), (slot + 1, 1), (slot + 1, 2)}, errors)
     await ce_drop_counts(env, errors, {})
     await registers(env, model, report, ["SWAP_CNT", "CARRY_CNT", "UL_FRAMING_CNT",
@@ -1025,6 +1062,39 @@ async def spec_dl_enable_pause(dut):
     require_dl(model, {(slot, 1), (slot, 2)}, errors, "weights", version=1)
     await registers(env, model, report, ["DL_DROP_CNT", "DL_FRAMING_CNT", "DL_MISSING_CNT",
                                          "DL_OVERFLOW_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_dl_tlast_framing(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    slot = 975
+    up, down = await plan_slot(env, n_prb, slot, [9, 4], [0], seed=5961)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+
+    # tlast on subcarrier 50 of a symbol that goes on to 95, then a symbol without tlast
+    beats = down.data(slot, 1, t, send=False)
+    beats[50].last = True
+    env.dl.extend(beats)
+    down.data(slot, 2, t + 400, last_on_end=False)
+    down.data(slot, 3, t + 800)
+    model, report, errors = await finish(env)
+    last = [beat.key for beat in env.dl_monitor.beats if beat.last]
+    wanted = [(slot, 1, 50, 1), (slot, 1, 95, 1), (slot, 3, 95, 1)]
+    if last != wanted:
+        errors.append(f"m_dl_ant tlast on {last}, expected {wanted}")
+    framing = await env.regs.read("DL_FRAMING_CNT")
+    if framing != 3:
+        errors.append(f"DL_FRAMING_CNT {framing}, expected 3 (tlast at 50, subcarrier 51 after "
+                      "it, the first beat after a symbol without tlast)")
+    require_dl(model, {(slot, 1), (slot, 2), (slot, 3)}, errors, "weights", version=1)
+    await registers(env, model, report, ["DL_FRAMING_CNT", "DL_MISSING_CNT", "DL_OVERFLOW_CNT"],
+                    errors)
     require(errors)
 
 
