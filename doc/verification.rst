@@ -431,6 +431,11 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        register and counter; field widths; ``N_PRB`` kept when strobes would make it 0; WC only
        with a strobe set; W1C per bit and per byte; ``ARM`` cleared by no write; ``irq`` two
        cycles after the ``IRQ_EN`` or ``STATUS`` write; one wait state on every transfer
+   * - ``spec_register_random``
+     - spec
+     - 600 random reads and writes over the register map and the allocation window, with random
+       strobes and byte address bits, seed 6001, without traffic
+     - every read equal to the model, ``pslverr`` exactly on unmapped offsets
    * - ``spec_rst_n_quiet``
      - spec
      - ``rst_n`` for six cycles while both outputs hold offered beats, with an enabled

@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from olm_model import structs
-from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
+from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES, TopModel
 
 from tb.drivers import Beat
 from tb.monitor import ReadyPattern
@@ -257,6 +257,65 @@ async def spec_register_map(dut):
     if set(waits) != {1}:
         errors.append(f"wait states per transfer: { {k: len(v) for k, v in waits.items()} }")
     dut._log.info(f"{len(timing.transfers)} APB transfers checked")
+    require(errors + env.protocol_errors())
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_register_random(dut):
+    env = await start(dut)
+    master = env.regs.master
+    model = TopModel(env.regs.map)
+    rng = random.Random(6001)
+    names = {offset: name for name, (offset, _) in REGISTERS.items()}
+    counters = set(COUNTER_OFFSETS)
+    reads = 0
+    errors = []
+
+    # random writes with random strobes and reads over the whole map, every read against the
+    # model; SOFT_RST is never written, so the registers change only by these writes
+    for _ in range(600):
+        kind = rng.random()
+        if kind < 0.35:
+            offset = rng.choice(list(names))
+        elif kind < 0.45:
+            offset = rng.choice(sorted(counters))
+        elif kind < 0.85:
+            offset = alloc_address(rng.randrange(69), rng.randrange(4))
+        else:
+            offset = rng.choice(UNMAPPED)
+        mapped = offset not in UNMAPPED
+        if rng.random() < 0.5:
+            data = rng.getrandbits(32)
+            if offset == REGISTERS["CTRL"][0]:
+                data &= ~0x2
+                if rng.random() < 0.3:
+                    data = (data & 0xFFFF) | rng.choice([0, 1, 272, 273, 274, 511]) << 16
+            strb = rng.getrandbits(4)
+            await master.write(offset | rng.randrange(4), data, strb=strb,
+                               error_expected=not mapped)
+            if mapped:
+                model.apb_write(env.cycle, offset, data, strb)
+            continue
+        value = await master.read(offset, error_expected=not mapped)
+        value = int.from_bytes(value, "little") if isinstance(value, bytes) else int(value)
+        reads += 1
+        if not mapped:
+            wanted = 0
+        elif offset >= ALLOC_WINDOW:
+            group, word = divmod(offset - ALLOC_WINDOW, 16)
+            wanted = model.alloc.read(group, word // 4)
+        elif offset in counters:
+            wanted = 0
+        else:
+            wanted = model.register(names[offset])
+            if wanted is None:
+                wanted = REGISTERS[names[offset]][1]
+        if value != wanted:
+            errors.append(f"read of {names.get(offset, hex(offset))} at {offset:#05x} returns "
+                          f"{value:#010x}, model {wanted:#010x}")
+            if len(errors) > 10:
+                break
+    dut._log.info(f"{reads} reads compared with the model")
     require(errors + env.protocol_errors())
 
 
