@@ -436,6 +436,12 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - 600 random reads and writes over the register map and the allocation window, with random
        strobes and byte address bits, seed 6001, without traffic
      - every read equal to the model, ``pslverr`` exactly on unmapped offsets
+   * - ``spec_irq_per_bit``
+     - spec
+     - events that set twelve ``STATUS`` bits, then ``IRQ_EN`` with one bit and with all bits
+       but one, then each bit cleared alone
+     - ``STATUS`` as in the model, ``IRQ_PENDING`` and ``irq`` for every enable pattern, each
+       W1C clear removing its own bit and ``irq`` falling with the last one
    * - ``spec_rst_n_quiet``
      - spec
      - ``rst_n`` for six cycles while both outputs hold offered beats, with an enabled

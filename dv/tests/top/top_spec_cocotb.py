@@ -319,6 +319,69 @@ async def spec_register_random(dut):
     require(errors + env.protocol_errors())
 
 
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_irq_per_bit(dut):
+    env = await start(dut)
+    n_prb = 4
+    await env.configure(n_prb=n_prb, enable=False)
+    slot = 990
+    up, down = await plan_slot(env, n_prb, slot, [3], [0], seed=6101, ul_layers=[2], dmrs=(0,))
+    ctrl = REGISTERS["CTRL"][0]
+
+    # events of twelve kinds: drops while ENABLE is 0, then a slot with framing, length and
+    # lone errors, a CE drop, missing groups in both directions, a layer beat too early, and a
+    # second slot without an armed table
+    t = env.cycle + 10
+    env.ul.extend(ul_beats(slot, 0, t, 1))
+    env.dl.extend(dl_beats(slot, 0, t, 1))
+    write_at(env, t + 10, ctrl, n_prb << 16 | 1)
+    t += 30
+    beats = up.data(slot, 0, t, send=False)
+    beats[59].last = True
+    env.ul.extend(beats[:41] + beats[42:60])
+    down.data(slot, 0, t + 100, subcarriers=[0, 1, 2, 5, 6], early=(2,))
+    up.ce(slot, 0, t + 200, layers=1)
+    up.data(slot + 1, 1, t + 400)
+    await env.settle()
+    model = env.model()
+    wanted = model.status
+    wanted |= int(any(occ.outcome == "missing" for occ in model.occurrences)) << 6
+    wanted |= int(any(occ.outcome == "missing" for occ in model.dl_occurrences)) << 15
+    status = await env.regs.read("STATUS")
+    errors = []
+    if status != wanted:
+        errors.append(f"STATUS {status:#x}, model {wanted:#x}")
+    kinds = bin(wanted).count("1")
+    if kinds < 12:
+        errors.append(f"test setup: {kinds} STATUS bits set")
+
+    # each enable bit alone, then every bit but one
+    irq_en = REGISTERS["IRQ_EN"][0]
+    for bit in range(18):
+        for enable in (1 << bit, 0x3FFFF & ~(1 << bit)):
+            await env.regs.write_addr(irq_en, enable)
+            await env.cycles(3)
+            pending = await env.regs.read("IRQ_PENDING")
+            irq = int(dut.irq.value)
+            if pending != status & enable or irq != int(bool(status & enable)):
+                errors.append(f"IRQ_EN {enable:#07x}: IRQ_PENDING {pending:#x}, irq {irq}, STATUS "
+                              f"{status:#x}")
+
+    # each bit cleared alone
+    await env.regs.write_addr(irq_en, 0x3FFFF)
+    for bit in range(18):
+        if not status >> bit & 1:
+            continue
+        await env.regs.write("STATUS", 1 << bit)
+        status &= ~(1 << bit)
+        value = await env.regs.read("STATUS")
+        await env.cycles(2)
+        if value != status or int(dut.irq.value) != int(bool(status)):
+            errors.append(f"STATUS {value:#x} and irq {int(dut.irq.value)} after clearing bit "
+                          f"{bit}, expected {status:#x}")
+    require(errors + env.protocol_errors())
+
+
 # resets
 
 OUTPUTS = ["m_ul_layer_tvalid", "m_ul_layer_tdata", "m_ul_layer_tuser", "m_ul_layer_tlast",
