@@ -507,6 +507,18 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - ``HOLD_TIMEOUT`` at 0, the CE of a second DMRS symbol 6,000 cycles before the reader
        reaches it
      - no discard, ``TIMEOUT_CNT`` 0, the held commit published and used after the release
+   * - ``spec_skipped_dmrs_symbol``
+     - spec_traffic
+     - two DMRS symbols, the CE of the second sent and its antenna symbol never sent
+     - the reader moving past the skipped symbol releases the held commit, so the symbols after
+       it use index 1 with no discard
+   * - ``spec_dl_layers_across_boundary``
+     - spec_traffic
+     - the first antenna beat of the next slot, whose table has no downlink layers in group 0,
+       in the middle of group 0 of a downlink symbol
+     - the occurrence keeps the layer count of its first beat and its weights, group 1 after
+       the boundary finds the previous table, and group 0 of the new slot is a zero-layer
+       occurrence
    * - ``spec_inflight_zero_slots``
      - spec
      - ``DL_INFLIGHT`` at 0 with seven downlink groups holding H slots, a downlink group dropped

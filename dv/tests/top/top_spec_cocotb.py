@@ -815,6 +815,72 @@ async def spec_version_rules(dut):
     require(errors)
 
 
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_skipped_dmrs_symbol(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=5451)
+    slot = 1000
+    up.plan(slot, layers=[6, 3], dmrs=[1, 3])
+    await up.program(slot)
+
+    # the second DMRS symbol never arrives on s_ul_ant, so the reader moving past it releases
+    # the held commit and the symbols after it use index 1
+    t = env.cycle + 20
+    up.data(slot, 0, t)
+    up.data(slot, 1, t + 300)
+    up.ce(slot, 1, t + 310)
+    t += 310 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up.data(slot, 2, t)
+    up.ce(slot, 3, t + 300)
+    t += 300 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up.data(slot, 4, t)
+    up.data(slot, 5, t + SYMBOL_GAP)
+    model, report, errors = await finish(env)
+    require_weights(model, {(slot, 2), (slot, 5)}, errors)
+    for occ in model.occurrences:
+        wanted = {2: (slot, 0), 4: (slot, 1), 5: (slot, 1)}.get(occ.symbol)
+        if wanted and occ.version.key() != wanted:
+            errors.append(f"model: symbol {occ.symbol} requires {occ.version}, expected {wanted}")
+    await registers(env, model, report, ["MISSING_CNT", "TIMEOUT_CNT", "RETIRE_UL_CNT"], errors)
+    await ce_drop_counts(env, errors, {})
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_dl_layers_across_boundary(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    slot = 1100
+    up, down = await plan_slot(env, n_prb, slot, [6, 6], [0], seed=5461)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    await env.until(base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
+
+    # the next slot's table has no downlink layers in group 0; its first antenna beat comes in
+    # the middle of group 0 of a downlink symbol of this slot, which keeps the layer count of
+    # its first beat, and group 1 after it still finds this slot's table as the previous one
+    up2, down2 = await plan_slot(env, n_prb, slot + 1, [0, 6], [0], seed=5462)
+    t = env.cycle + 20
+    layers = down.data(slot, 13, t)
+    open_slot(up2, slot + 1, t + 41)
+    down2.data(slot + 1, 0, t + 400)
+    model, report, errors = await finish(env)
+    if layers[20].cycle >= t + 41 or layers[21].cycle <= t + 41:
+        errors.append("test setup: the boundary beat is not inside group 0")
+    require_dl(model, {(slot, 13)}, errors, "weights", version=1)
+    for occ in model.dl_occurrences:
+        if occ.slot == slot + 1:
+            wanted = "zero" if occ.group == 0 else "weights"
+            if occ.outcome != wanted:
+                errors.append(f"model: slot {slot + 1} group {occ.group} is {occ.outcome}")
+    await registers(env, model, report, ["DL_MISSING_CNT", "DL_FRAMING_CNT", "SWAP_CNT"], errors)
+    require(errors)
+
+
 # H slots
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
