@@ -564,11 +564,13 @@ async def spec_soft_reset_window(dut):
     cut = up.ce(slot, 0, base + 10, send=False)
     env.ce.extend(cut[:3])
     done = write_at(env, base + 20, ctrl, n_prb << 16 | 3)
-    await env.until(done + SOFT_RST_CYCLES + 5)
-    up.ce(slot, 0, env.cycle + 5)
+    await env.until(done + 2)
+    whole = up.ce(slot, 0, done + SOFT_RST_CYCLES + 1)
     up.data(slot, 1, env.cycle + 5 + CE_GROUP_CYCLES + SYMBOL_GAP)
     model, report, errors2 = await finish(env)
     errors += errors2
+    if whole[0].cycle != done + SOFT_RST_CYCLES + 1:
+        errors.append("test setup: the CE group does not start in the first cycle after the reset")
     require_weights(model, {(slot, 1)}, errors)
     await registers(env, model, report, ["RETIRE_UL_CNT", "STATUS", "CE_DROP_INFO",
                                          "UL_DROP_CNT", "MISSING_CNT"], errors)
