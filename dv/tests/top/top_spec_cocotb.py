@@ -87,7 +87,8 @@ async def read_all(env, errors, when, overrides=None):
         wanted = overrides.get(offset, 0)
         value = await env.regs.read_addr(offset)
         if value != wanted:
-            errors.append(f"{when}: counter at {offset:#05x} reads {value:#x}, expected {wanted:#x}")
+            errors.append(f"{when}: counter at {offset:#05x} reads {value:#x}, "
+                          f"expected {wanted:#x}")
     for group in (0, 1, 34, 68):
         for word in range(4):
             value = await env.regs.read_addr(alloc_address(group, word))
@@ -145,14 +146,16 @@ async def spec_register_map(dut):
         await regs.write_addr(REGISTERS[name][0], 0xFFFFFFFF)
         value = await regs.read_addr(REGISTERS[name][0])
         if value != wanted:
-            errors.append(f"{name} reads {value:#010x} after writing all ones, expected {wanted:#010x}")
+            errors.append(f"{name} reads {value:#010x} after writing all ones, "
+                          f"expected {wanted:#010x}")
     if int(dut.irq.value):
         errors.append("irq high with every interrupt enabled and STATUS at 0")
     await regs.write_addr(REGISTERS["IRQ_EN"][0], 0)
     await regs.write_addr(REGISTERS["CTRL"][0], 0xFE00FFFC | 273 << 16)
     value = await regs.read_addr(REGISTERS["CTRL"][0])
     if value != 0x01110000:
-        errors.append(f"CTRL reads {value:#010x} after writing its unused bits, expected 0x01110000")
+        errors.append(f"CTRL reads {value:#010x} after writing its unused bits, "
+                      "expected 0x01110000")
 
     # N_PRB through byte strobes, including a result of 0 that leaves the field unchanged
     ctrl = REGISTERS["CTRL"][0]
@@ -185,8 +188,9 @@ async def spec_register_map(dut):
     value = await regs.read_addr(alloc_address(5, 0))
     if value != 0x0F0F:
         errors.append(f"allocation word 0 reads {value:#x} after writing 0x0fef, expected 0x0f0f")
-    neighbour = await regs.read_addr(alloc_address(4, 0)) | await regs.read_addr(alloc_address(6, 0))
-    if neighbour:
+    below = await regs.read_addr(alloc_address(4, 0))
+    above = await regs.read_addr(alloc_address(6, 0))
+    if below or above:
         errors.append("a window write reached a neighbouring group")
 
     # ARM: a write of 0 does nothing, a write of 1 arms, and nothing but rst_n disarms
@@ -204,7 +208,8 @@ async def spec_register_map(dut):
     await env.cycles(20)
     status = await regs.read("STATUS")
     if status != ST_UL_DROP | ST_DL_DROP:
-        errors.append(f"STATUS {status:#x} after dropped beats, expected {ST_UL_DROP | ST_DL_DROP:#x}")
+        errors.append(f"STATUS {status:#x} after dropped beats, "
+                      f"expected {ST_UL_DROP | ST_DL_DROP:#x}")
 
     # WC: a write with every strobe low keeps the counter, any strobe clears all of it
     ul_drop = regs.map.counter("UL_DROP")
@@ -754,7 +759,8 @@ async def spec_unaccepted_beats_no_boundary(dut):
     model, report, errors2 = await finish(env)
     errors += errors2
     if not placed or first_cycle(early) is None:
-        errors.append("test setup: the boundary beat or the layer beat before it is not at its cycle")
+        errors.append("test setup: the boundary beat or the layer beat before it is not at its "
+                      "cycle")
     for occ in model.dl_occurrences:
         if (occ.slot, occ.symbol) == (slot + 1, 2) and occ.outcome != "zero":
             errors.append(f"model: the layer beat before the boundary is {occ.outcome}")
@@ -1030,23 +1036,21 @@ async def spec_ce_drop_direction(dut):
     errors = []
 
     # drops of every cause in both directions, each followed by a read of CE_DROP_INFO
-    ul_source = lambda at, **options: up.ce(slot, 3, at, send=False, spacing=2, **options)
-    dl_source = lambda at, **options: down.ce(slot, 5, at, send=False, spacing=2, **options)
     cases = [
-        (0, "LENGTH", 0, ul_source, dict(groups=[0], layers=3), {}),
-        (1, "LENGTH", 1, dl_source, dict(groups=[1], layers=2), {}),
-        (0, "SYMBOL", 1, ul_source, dict(groups=[1]), dict(symbol=2)),
-        (1, "SYMBOL", 0, dl_source, dict(groups=[0]), dict(symbol=3)),
-        (0, "GROUP", 5, ul_source, dict(groups=[0]), dict(group=5)),
-        (1, "GROUP", 6, dl_source, dict(groups=[1]), dict(group=6)),
-        (0, "LATE", 0, ul_source, dict(groups=[0]), dict(slot=890)),
-        (1, "LATE", 1, dl_source, dict(groups=[1]), dict(slot=890)),
-        (0, "DISABLED", 1, ul_source, dict(groups=[1]), {}),
-        (1, "DISABLED", 0, dl_source, dict(groups=[0]), {}),
+        (0, "LENGTH", 0, up, 3, dict(groups=[0], layers=3), {}),
+        (1, "LENGTH", 1, down, 5, dict(groups=[1], layers=2), {}),
+        (0, "SYMBOL", 1, up, 3, dict(groups=[1]), dict(symbol=2)),
+        (1, "SYMBOL", 0, down, 5, dict(groups=[0]), dict(symbol=3)),
+        (0, "GROUP", 5, up, 3, dict(groups=[0]), dict(group=5)),
+        (1, "GROUP", 6, down, 5, dict(groups=[1]), dict(group=6)),
+        (0, "LATE", 0, up, 3, dict(groups=[0]), dict(slot=890)),
+        (1, "LATE", 1, down, 5, dict(groups=[1]), dict(slot=890)),
+        (0, "DISABLED", 1, up, 3, dict(groups=[1]), {}),
+        (1, "DISABLED", 0, down, 5, dict(groups=[0]), {}),
     ]
-    for direction, cause, group, source, options, tags in cases:
+    for direction, cause, group, source, symbol, options, tags in cases:
         at = env.cycle + 20
-        beats = source(at, **options)
+        beats = source.ce(slot, symbol, at, send=False, spacing=2, **options)
         if tags:
             retag(beats, **tags)
         env.ce.extend(beats)
@@ -1434,7 +1438,8 @@ async def spec_mixed_weight_latency(dut):
 
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def spec_mixed_weight_latency_190(dut):
-    env, model, report, errors, accepted = await mixed_latency_run(dut, CE_GROUP_CYCLES, "mixed_190")
+    env, model, report, errors, accepted = await mixed_latency_run(dut, CE_GROUP_CYCLES,
+                                                                   "mixed_190")
     await ce_drop_counts(env, errors, {})
     if len(accepted["downlink"]) != 69:
         errors.append(f"{69 - len(accepted['downlink'])} downlink groups of the next symbol "
