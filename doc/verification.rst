@@ -527,6 +527,12 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - ``NO_SLOT`` for the groups that start 1 to 4 cycles after the last beat and a slot for
        the one at 5; no downlink retirement while ``DL_INFLIGHT`` is 0; the posted jobs used
        after the write; an uplink group in a reserved slot
+   * - ``spec_soft_reset_frees_slots``
+     - spec
+     - eight downlink jobs posted and holding H slots while ``DL_INFLIGHT`` is 0, a soft reset,
+       nine downlink groups and an uplink group, then ``DL_INFLIGHT`` at 8
+     - the soft reset frees the slots, so eight groups are accepted and the ninth is
+       ``NO_SLOT``; ``RETIRE_DL_CNT`` of 8 and versions counted from 1 after the reset
    * - ``spec_ce_drop_priority``
      - spec
      - CE groups that meet two or three drop causes, a group whose later beats carry other tags

@@ -961,6 +961,57 @@ async def spec_inflight_zero_slots(dut):
     require(errors)
 
 
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_soft_reset_frees_slots(dut):
+    env = await start(dut)
+    n_prb = 8
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb, dl_inflight=0)
+    slot = 720
+    up, down = await plan_slot(env, n_prb, slot, [2, 3], [1, 5], seed=5521, ul_layers=[4, 0],
+                               dmrs=(1,))
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+
+    # eight posted downlink jobs hold their H slots while DL_INFLIGHT is 0, and a soft reset
+    # loses them without an event and frees the slots
+    down.ce(slot, 1, base + 100, groups=[0, 1] * 4, period=8)
+    await env.until(base + 300)
+    ctrl = REGISTERS["CTRL"][0]
+    done = write_at(env, env.cycle + 5, ctrl, n_prb << 16 | 3)
+    await env.until(done + SOFT_RST_CYCLES + 5)
+
+    # after it eight downlink groups take slots again, the ninth finds eight held, and the
+    # jobs issue and publish from version 1 once DL_INFLIGHT allows
+    at = env.cycle + 10
+    down.ce(slot, 5, at, groups=[0, 1] * 4, period=8)
+    down.ce(slot, 5, at + 64, groups=[1])
+    up.ce(slot, 1, at + 80, groups=[0])
+    await env.until(at + 300)
+    errors = []
+    retired = await env.regs.read("RETIRE_DL_CNT")
+    if retired:
+        errors.append(f"RETIRE_DL_CNT {retired} while DL_INFLIGHT is 0")
+    await env.regs.write("DL_INFLIGHT", 8)
+    t = env.cycle + 3000
+    up.data(slot, 2, t)
+    down.data(slot, 6, t + 1)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    require_dl(model, {(slot, 6)}, errors, "weights", version=4)
+    for occ in model.occurrences:
+        if occ.symbol == 2 and occ.outcome != ("weights" if occ.group == 0 else "zero"):
+            errors.append(f"model: uplink group {occ.group} of symbol 2 is {occ.outcome}")
+    retired = await env.regs.read("RETIRE_DL_CNT")
+    if retired != 8:
+        errors.append(f"RETIRE_DL_CNT {retired}, expected 8: the jobs posted before the soft "
+                      "reset are lost")
+    await ce_drop_counts(env, errors, {}, {"NO_SLOT": 1})
+    await registers(env, model, report, ["CE_DROP_INFO", "DL_MISSING_CNT", "MISSING_CNT"],
+                    errors)
+    require(errors)
+
+
 # CE drops
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
