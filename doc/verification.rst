@@ -438,10 +438,11 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - every read equal to the model, ``pslverr`` exactly on unmapped offsets
    * - ``spec_irq_per_bit``
      - spec
-     - events that set twelve ``STATUS`` bits, then ``IRQ_EN`` with one bit and with all bits
-       but one, then each bit cleared alone
-     - ``STATUS`` as in the model, ``IRQ_PENDING`` and ``irq`` for every enable pattern, each
-       W1C clear removing its own bit and ``irq`` falling with the last one
+     - events that set twelve ``STATUS`` bits, among them two lone beats found at one beat,
+       then ``IRQ_EN`` with one bit and with all bits but one, then each bit cleared alone
+     - ``STATUS`` and the event counters as in the model (the two lone beats count once),
+       ``IRQ_PENDING`` and ``irq`` for every enable pattern, each W1C clear removing its own
+       bit and ``irq`` falling with the last one
    * - ``spec_rst_n_quiet``
      - spec
      - ``rst_n`` for six cycles while both outputs hold offered beats, with an enabled

@@ -341,9 +341,11 @@ async def spec_irq_per_bit(dut):
     env.dl.extend(dl_beats(slot, 0, t, 1))
     write_at(env, t + 10, ctrl, n_prb << 16 | 1)
     t += 30
+    # half 1 of subcarrier 20 is missing, and later the half 0 of subcarrier 25 meets the half
+    # 1 of subcarrier 26, two lone beats found at one beat
     beats = up.data(slot, 0, t, send=False)
     beats[59].last = True
-    env.ul.extend(beats[:41] + beats[42:60])
+    env.ul.extend(beats[:41] + beats[42:51] + beats[53:60])
     down.data(slot, 0, t + 100, subcarriers=[0, 1, 2, 5, 6], early=(2,))
     up.ce(slot, 0, t + 200, layers=1)
     up.data(slot + 1, 1, t + 400)
@@ -359,6 +361,13 @@ async def spec_irq_per_bit(dut):
     kinds = bin(wanted).count("1")
     if kinds < 12:
         errors.append(f"test setup: {kinds} STATUS bits set")
+    if model.counters["UL_LONE"] != 2:
+        errors.append(f"model: UL_LONE_CNT {model.counters['UL_LONE']}")
+    for name in ("UL_LONE_CNT", "UL_FRAMING_CNT", "UL_LENGTH_CNT", "UL_DROP_CNT", "DL_DROP_CNT",
+                 "DL_FRAMING_CNT", "DL_OVERFLOW_CNT", "CARRY_CNT", "SWAP_CNT"):
+        value = await env.regs.read(name)
+        if value != model.register(name):
+            errors.append(f"{name} {value}, model {model.register(name)}")
 
     # each enable bit alone, then every bit but one
     irq_en = REGISTERS["IRQ_EN"][0]
