@@ -462,9 +462,10 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
    * - ``spec_ce_at_slot_boundary``
      - spec_traffic
      - the beat that starts a new slot, the first beat of a CE group of that slot and a layer
-       beat of that slot in one cycle, a second CE group one cycle after the first
-     - the first group dropped as ``LATE``, the second accepted and used; the layer beat looked
-       up in the new table, so missing and not zero
+       beat of that slot in one cycle, a second CE group after the first; in two later slots, CE
+       groups that start one and two cycles after the boundary beat
+     - the first group dropped as ``LATE`` and every later one accepted and used; the layer beat
+       looked up in the new table, so missing and not zero
    * - ``spec_alloc_at_slot_boundary``
      - spec_traffic
      - writes of ``ALLOC_CTRL.ARM`` completing in the cycle of a boundary beat and one cycle

@@ -627,20 +627,35 @@ async def spec_ce_at_slot_boundary(dut):
     kept = up.ce(501, 0, boundary + 8, groups=[1])
     layer = down.data(501, 0, boundary, subcarriers=list(range(48)), last_on_end=False)
     up.data(501, 1, boundary + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
-    model, report, errors = await finish(env)
+    await env.settle()
     starts = [first_cycle(beats) for beats in (data, late, layer)] + [first_cycle(kept)]
-    if starts != [boundary] * 3 + [boundary + 8]:
-        errors.append(f"test setup: first beats at {starts}")
-    causes = [(ce["tags"]["group"], ce["cause"]) for ce in model.ce_groups
-              if ce["tags"]["slot"] == 501]
-    if causes != [(0, "LATE"), (1, None)]:
-        errors.append(f"model: CE groups of slot 501 {causes}")
+    wanted_starts = [boundary] * 3 + [boundary + 8]
+
+    # CE groups of a new slot that start one and two cycles after its boundary beat
+    for slot, offset in ((502, 1), (503, 2)):
+        up.plan(slot, layers=[4, 6], dmrs=[0])
+        await up.program(slot)
+        boundary = env.cycle + 20
+        data = up.data(slot, 0, boundary)
+        ce = up.ce(slot, 0, boundary + offset, groups=[0, 1])
+        up.data(slot, 1, boundary + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
+        await env.settle()
+        starts += [first_cycle(data), first_cycle(ce)]
+        wanted_starts += [boundary, boundary + offset]
+    model, report, errors = await finish(env)
+    if starts != wanted_starts:
+        errors.append(f"test setup: first beats at {starts}, planned {wanted_starts}")
+    causes = [(ce["tags"]["slot"], ce["tags"]["group"], ce["cause"]) for ce in model.ce_groups
+              if ce["tags"]["slot"] > 500]
+    if causes != [(501, 0, "LATE"), (501, 1, None), (502, 0, None), (502, 1, None),
+                  (503, 0, None), (503, 1, None)]:
+        errors.append(f"model: CE groups {causes}")
     for occ in model.occurrences:
         if (occ.slot, occ.symbol) == (501, 1):
             wanted = "missing" if occ.group == 0 else "weights"
             if occ.outcome != wanted:
                 errors.append(f"model: symbol 1 group {occ.group} is {occ.outcome}")
-    require_weights(model, {(501, 0)}, errors)
+    require_weights(model, {(501, 0), (502, 1), (503, 1)}, errors)
     require_dl(model, {(501, 0)}, errors, "missing")
     await ce_drop_counts(env, errors, {"LATE": 1})
     await registers(env, model, report, ["CE_DROP_INFO", "RETIRE_UL_CNT", "MISSING_CNT",
