@@ -552,6 +552,12 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        counter, a clear of ``STATUS.CE_DROP`` or a read, 3 to 5 cycles after the last beat
      - the counter keeps the increment of its clear's cycle, the status bit stays set, and a
        read whose wait cycle is the report cycle returns the value before the report
+   * - ``spec_random_rst_n``
+     - spec_random
+     - as ``random_mixed`` at 9 PRBs over three slots, with ``rst_n`` at a random cycle of the
+       second slot for a random number of cycles and the block configured again before the third
+     - both streams against the model, outputs in flight at the reset lost only as a tail,
+       occurrences with weights in both directions after the reset, counters of both directions
    * - ``spec_mixed_weight_latency``
      - spec_full
      - the slot of ``mixed_full_carrier``, whose CE groups alternate every 95 cycles (two groups

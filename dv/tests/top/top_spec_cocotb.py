@@ -1230,6 +1230,66 @@ async def spec_drop_report_collisions(dut):
     require(errors + env.protocol_errors())
 
 
+# random traffic with rst_n
+
+@cocotb.test(timeout_time=90, timeout_unit="ms")
+async def spec_random_rst_n(dut):
+    seed = 6200
+    rng = random.Random(seed)
+    env = await start(dut, ReadyPattern("random", seed=seed + 1, high=0.7),
+                      dl_pattern=ReadyPattern("random", seed=seed + 2, high=0.8))
+    n_prb = 9
+    await env.configure(n_prb=n_prb)
+    groups = -(-n_prb // 4)
+    symbol_cycles = groups * CE_GROUP_CYCLES * 2 + SYMBOL_GAP
+    base = env.cycle
+    reset_at = None
+
+    # three slots of random traffic in both directions, rst_n at a random cycle of the second
+    # for a random number of cycles, and the block configured again before the third
+    for slot in range(6300, 6303):
+        ul_layers = [rng.choice([0, 1, 3, 8, 16]) for _ in range(groups)]
+        dl_layers = [rng.choice([0, 2, 5, 16]) for _ in range(groups)]
+        up = Uplink(env, n_prb, seed=seed + slot)
+        dmrs = [sorted(rng.sample([0, 1, 2], rng.choice([1, 2]))) for _ in range(groups)]
+        entries = up.plan(slot, layers=ul_layers, dmrs=dmrs)
+        down = Downlink(env, n_prb, seed=seed + slot + 7)
+        srs = [[rng.choice([0, 1, 2])] for _ in range(groups)]
+        down.plan(slot, dl_layers, srs, entries=entries)
+        if slot == 6302:
+            await env.configure(n_prb=n_prb)
+        await up.program(slot)
+        base = max(base, env.cycle + 20)
+        for symbol in range(4):
+            at = base + symbol * symbol_cycles
+            up.data(slot, symbol, at, spacing=rng.choice([1, 2]))
+            down.data(slot, symbol, at + 3, spacing=rng.choice([2, 3]))
+            order = [(0, g) for g in range(groups) if symbol in dmrs[g] and ul_layers[g]]
+            order += [(1, g) for g in range(groups) if symbol in srs[g] and dl_layers[g]]
+            rng.shuffle(order)
+            for index, (direction, group) in enumerate(order):
+                source = down if direction else up
+                source.ce(slot, symbol, at + 5 + index * CE_GROUP_CYCLES, groups=[group])
+        if slot == 6301:
+            reset_at = base + rng.randrange(4 * symbol_cycles)
+            env.reset.schedule(reset_at, 0)
+            env.reset.schedule(reset_at + rng.randrange(1, 12), 1)
+        base += 4 * symbol_cycles
+        await env.until(base - 300)
+    model, report, errors = await finish(env, latency=False, dl_latency=False)
+    dut._log.info(f"rst_n at cycle {reset_at}")
+    if not [occ for occ in model.occurrences if occ.slot == 6302 and occ.outcome == "weights"]:
+        errors.append("no uplink occurrence with weights after rst_n")
+    if not [occ for occ in model.dl_occurrences if occ.slot == 6302 and occ.outcome == "weights"]:
+        errors.append("no downlink occurrence with weights after rst_n")
+    await registers(env, model, report, ["MISSING_CNT", "DL_MISSING_CNT", "DL_OVERFLOW_CNT",
+                                         "DL_FRAMING_CNT", "UL_DROP_CNT", "DL_DROP_CNT",
+                                         "SWAP_CNT", "CARRY_CNT", "RETIRE_UL_CNT",
+                                         "RETIRE_DL_CNT", "CE_DROP_INFO"], errors)
+    await ce_drop_counts(env, errors, *model_drops(model))
+    require(errors)
+
+
 # output overflow capture
 
 def position(expected):
