@@ -14,7 +14,7 @@ from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, model_drops, record,
                         require, require_weights, retag, start)
 from top_dl_cocotb import open_slot, plan_slot, require_dl
 
-# register map of the interface specification: offset, reset value
+# offset and reset value of every register
 REGISTERS = {
     "ID": (0x000, 0x4F4C4D49),
     "VERSION": (0x004, 0x00000100),
@@ -121,7 +121,7 @@ async def spec_register_map(dut):
     master = regs.master
     errors = []
 
-    # unmapped offsets answer pslverr, read 0 and change nothing
+    # unmapped offsets
     for offset in UNMAPPED:
         await master.write(offset, 0xFFFFFFFF, error_expected=True)
         value = await master.read(offset, error_expected=True)
@@ -130,7 +130,7 @@ async def spec_register_map(dut):
             errors.append(f"unmapped offset {offset:#05x} reads {value:#x}")
     await read_all(env, errors, "after writes to unmapped offsets")
 
-    # read-only registers ignore writes without an error
+    # writes to read-only registers
     for name in READ_ONLY:
         await regs.write_addr(REGISTERS[name][0], 0xFFFFFFFF)
     for name in READ_ONLY:
@@ -157,7 +157,7 @@ async def spec_register_map(dut):
         errors.append(f"CTRL reads {value:#010x} after writing its unused bits, "
                       "expected 0x01110000")
 
-    # N_PRB through byte strobes, including a result of 0 that leaves the field unchanged
+    # N_PRB through byte strobes
     ctrl = REGISTERS["CTRL"][0]
     for data, strb, wanted in ((0x00080000, 0b0100, 264), (0x00000000, 0b1000, 8),
                                (0x01000000, 0b1000, 264), (0x01000000, 0b1111, 256),
@@ -169,14 +169,14 @@ async def spec_register_map(dut):
             errors.append(f"CTRL write {data:#010x} with strobes {strb:04b}: N_PRB {value}, "
                           f"expected {wanted}")
 
-    # byte address bits [1:0] and pprot are ignored
+    # address bits [1:0] and pprot
     await master.write(REGISTERS["IRQ_EN"][0] | 2, 0x5, prot=7)
     value = await regs.read_addr(REGISTERS["IRQ_EN"][0] | 1)
     if value != 0x5:
         errors.append(f"IRQ_EN written at offset 0x036 with pprot 7 reads {value:#x}, expected 0x5")
     await regs.write_addr(REGISTERS["IRQ_EN"][0], 0)
 
-    # allocation window masks, word 3 and the reset contents
+    # allocation window fields
     for word, wanted in ((0, 0x1010), (1, 0xFFFFFFFF), (2, 0x3FFF3FFF), (3, 0)):
         for group in (0, 68):
             await regs.write_addr(alloc_address(group, word), 0xFFFFFFFF)
@@ -193,7 +193,7 @@ async def spec_register_map(dut):
     if below or above:
         errors.append("a window write reached a neighbouring group")
 
-    # ARM: a write of 0 does nothing, a write of 1 arms, and nothing but rst_n disarms
+    # arming the shadow
     arm = REGISTERS["ALLOC_CTRL"][0]
     for data, wanted in ((0, 0), (0xFFFFFFFE, 0), (1, 1), (0, 1), (0xFFFFFFFE, 1)):
         await regs.write_addr(arm, data)
@@ -201,7 +201,7 @@ async def spec_register_map(dut):
         if value != wanted:
             errors.append(f"ALLOC_CTRL reads {value:#x} after writing {data:#x}, expected {wanted}")
 
-    # events while ENABLE is 0: three s_ul_ant beats and two s_dl_layer beats
+    # drops while disabled
     at = env.cycle + 4
     env.ul.extend(ul_beats(7, 0, at, 3))
     env.dl.extend(dl_beats(7, 0, at, 2))
@@ -211,7 +211,7 @@ async def spec_register_map(dut):
         errors.append(f"STATUS {status:#x} after dropped beats, "
                       f"expected {ST_UL_DROP | ST_DL_DROP:#x}")
 
-    # WC: a write with every strobe low keeps the counter, any strobe clears all of it
+    # clearing counters
     ul_drop = regs.map.counter("UL_DROP")
     dl_drop = regs.map.counter("DL_DROP")
     await master.write(ul_drop, 0, strb=0)
@@ -225,7 +225,7 @@ async def spec_register_map(dut):
         if value:
             errors.append(f"{name} {value} after a write with one strobe, expected 0")
 
-    # W1C: zeros and unselected bytes keep the bits, each 1 clears its own bit
+    # clearing status bits
     status_addr = REGISTERS["STATUS"][0]
     for data, strb, wanted in ((0, 0b1111, ST_UL_DROP | ST_DL_DROP),
                                (ST_DL_DROP, 0b0010, ST_UL_DROP | ST_DL_DROP),
@@ -236,7 +236,7 @@ async def spec_register_map(dut):
             errors.append(f"STATUS {value:#x} after writing {data:#x} with strobes {strb:04b}, "
                           f"expected {wanted:#x}")
 
-    # irq follows IRQ_PENDING one cycle after the IRQ_EN or STATUS change
+    # irq timing
     irq = SignalLog(dut, ["irq"], start=env.cycle)
     env.components.append(irq)
     tick = env.cycle + 2
@@ -255,7 +255,7 @@ async def spec_register_map(dut):
     if pending:
         errors.append(f"IRQ_PENDING {pending:#x} with STATUS clear")
 
-    # every transfer has exactly one wait state
+    # wait states
     waits = {}
     for cycle, addr, count in timing.transfers:
         waits.setdefault(count, []).append(addr)
@@ -276,8 +276,7 @@ async def spec_register_random(dut):
     reads = 0
     errors = []
 
-    # random writes with random strobes and reads over the whole map, every read against the
-    # model; SOFT_RST is never written, so the registers change only by these writes
+    # SOFT_RST is never written, so only these writes change the registers
     for _ in range(600):
         kind = rng.random()
         if kind < 0.35:
@@ -333,16 +332,13 @@ async def spec_irq_per_bit(dut):
     up, down = await plan_slot(env, n_prb, slot, [3], [0], seed=6101, ul_layers=[2], dmrs=(0,))
     ctrl = REGISTERS["CTRL"][0]
 
-    # events of twelve kinds: drops while ENABLE is 0, then a slot with framing, length and
-    # lone errors, a CE drop, missing groups in both directions, a layer beat too early, and a
-    # second slot without an armed table
+    # events of twelve kinds
     t = env.cycle + 10
     env.ul.extend(ul_beats(slot, 0, t, 1))
     env.dl.extend(dl_beats(slot, 0, t, 1))
     write_at(env, t + 10, ctrl, n_prb << 16 | 1)
     t += 30
-    # half 1 of subcarrier 20 is missing, and later the half 0 of subcarrier 25 meets the half
-    # 1 of subcarrier 26, two lone beats found at one beat
+    # half 0 of subcarrier 25 meets half 1 of 26, two lone beats at once
     beats = up.data(slot, 0, t, send=False)
     beats[59].last = True
     env.ul.extend(beats[:41] + beats[42:51] + beats[53:60])
@@ -369,7 +365,7 @@ async def spec_irq_per_bit(dut):
         if value != model.register(name):
             errors.append(f"{name} {value}, model {model.register(name)}")
 
-    # each enable bit alone, then every bit but one
+    # enable patterns
     irq_en = REGISTERS["IRQ_EN"][0]
     for bit in range(18):
         for enable in (1 << bit, 0x3FFFF & ~(1 << bit)):
@@ -381,7 +377,7 @@ async def spec_irq_per_bit(dut):
                 errors.append(f"IRQ_EN {enable:#07x}: IRQ_PENDING {pending:#x}, irq {irq}, STATUS "
                               f"{status:#x}")
 
-    # each bit cleared alone
+    # clearing one bit at a time
     await env.regs.write_addr(irq_en, 0x3FFFF)
     for bit in range(18):
         if not status >> bit & 1:
@@ -420,8 +416,7 @@ async def spec_rst_n_quiet(dut):
     up.data(slot, 1, t)
     down.data(slot, 1, t + 1)
 
-    # both outputs stall so that beats are offered when rst_n falls, STATUS.SLOT keeps irq
-    # high, and the next slot's table is armed
+    # offered beats, irq and an armed shadow before the reset
     stall = t + 40
     ul_ready.stall(stall, stall + 400)
     dl_ready.stall(stall, stall + 400)
@@ -430,7 +425,7 @@ async def spec_rst_n_quiet(dut):
     low = stall + 30
     high = low + 6
 
-    # a CE group cut by rst_n, whose tail arrives with ENABLE at 0
+    # CE group cut by rst_n
     cut = up.ce(slot, 0, low - 4, spacing=2, send=False)
     env.ce.extend(cut)
     probe = SignalLog(dut, OUTPUTS, start=low - 1, stop=high + 4)
@@ -449,8 +444,7 @@ async def spec_rst_n_quiet(dut):
                           f"{high + 1}): {sorted(busy)} not 0")
             break
 
-    # every register holds its reset value once the streams have stopped, apart from the
-    # events that the beats after the reset cause while ENABLE is 0
+    # reset values, apart from the drops after the reset
     await env.settle()
     model = env.model()
     tail = [beat for beat in cut if beat.cycle >= high + 2]
@@ -463,7 +457,7 @@ async def spec_rst_n_quiet(dut):
                  0x140 + 4 * CE_CAUSES["DISABLED"]: 1}
     await read_all(env, errors, "after rst_n", overrides)
 
-    # the block runs again after reconfiguration
+    # traffic after reconfiguration
     await env.configure(n_prb=n_prb)
     slot = 5002
     up, down = await plan_slot(env, n_prb, slot, [8], [0], seed=5003, ul_layers=[5], dmrs=(0,))
@@ -490,8 +484,7 @@ async def spec_soft_reset_window(dut):
     ctrl = REGISTERS["CTRL"][0]
     errors = []
 
-    # beats on both streams in every cycle while ENABLE is 0, across two soft resets, the
-    # second written while the first still runs
+    # two overlapping soft resets under beats in every cycle
     t = env.cycle + 10
     env.ul.extend(ul_beats(9, 0, t, 100))
     env.dl.extend(dl_beats(9, 0, t, 100, spacing=1))
@@ -512,7 +505,7 @@ async def spec_soft_reset_window(dut):
     if status != ST_UL_DROP | ST_DL_DROP:
         errors.append(f"STATUS {status:#x} after the soft resets")
 
-    # one beat on each stream at the edges of the ignored window
+    # single beats at the window edges
     for offset, counted in ((-2, 1), (-1, 1), (0, 0), (SOFT_RST_CYCLES, 0),
                             (SOFT_RST_CYCLES + 1, 1)):
         await env.regs.write("UL_DROP_CNT", 0)
@@ -528,8 +521,9 @@ async def spec_soft_reset_window(dut):
                 errors.append(f"{name} {value} for a beat {offset} cycles after the completion "
                               f"cycle of a soft reset write, expected {counted}")
 
-    # a one-beat CE group while ENABLE is 0, reported as DISABLED unless the soft reset ignores
-    # it; a group whose report falls inside the soft reset is left out, because it is lost
+    # one-beat CE groups at the window edges
+    # a group whose drop report would fall inside the reset is left out, because the reset
+    # loses that report
     disabled = env.regs.address("CE_DROP_CNT", CE_CAUSES["DISABLED"])
     for offset, counted in ((-6, 1), (0, 0), (SOFT_RST_CYCLES, 0), (SOFT_RST_CYCLES + 1, 1)):
         await env.regs.write_addr(disabled, 0)
@@ -543,7 +537,7 @@ async def spec_soft_reset_window(dut):
             errors.append(f"CE_DROP_CNT[DISABLED] {value} for a one-beat group {offset} cycles "
                           f"after the completion cycle of a soft reset write, expected {counted}")
 
-    # the allocation window stays writable during the soft reset
+    # window write during the reset
     done = write_at(env, env.cycle + 5, ctrl, n_prb << 16 | 2)
     written = write_at(env, done + 2, alloc_address(9, 1), 0x13572468)
     await env.until(written + 2)
@@ -553,7 +547,7 @@ async def spec_soft_reset_window(dut):
                       f"{value:#x}")
     await env.regs.write_addr(alloc_address(9, 1), 0)
 
-    # CTRL.SOFT_RST reads 1 from the cycle after the write for 18 cycles
+    # CTRL.SOFT_RST readback
     for offset, wanted in ((2, 1), (SOFT_RST_CYCLES, 1), (SOFT_RST_CYCLES + 1, 0)):
         tick = env.cycle + 5
         done = write_at(env, tick, ctrl, n_prb << 16 | 2)
@@ -569,7 +563,7 @@ async def spec_soft_reset_window(dut):
     await env.regs.write_addr(disabled, 0)
     await env.regs.write("STATUS", 0x3FFFF)
 
-    # a CE group cut by a soft reset is lost without an event, and the next beat starts a group
+    # CE group cut by a soft reset
     await env.configure(n_prb=n_prb)
     slot = 5100
     up, down = await plan_slot(env, n_prb, slot, [0], [0], seed=5101, ul_layers=[4], dmrs=(0,))
@@ -612,15 +606,13 @@ async def spec_ce_at_slot_boundary(dut):
     up.data(500, 1, base + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
     await env.settle()
 
-    # the next slot's table has downlink layers in group 0 and no SRS sent, so a layer beat
-    # that finds it is missing, and one that finds no table is a zero-layer beat
+    # next slot with downlink layers and no SRS
     entries = up.plan(501, layers=[4, 6], dmrs=[0])
     down = Downlink(env, n_prb, seed=5202)
     down.plan(501, [3, 0], [5], entries=entries)
     await up.program(501)
 
-    # boundary beat, the first beat of a CE group of the new slot and a layer beat of the new
-    # slot in one cycle, and a second CE group one cycle after the first one ends
+    # boundary, CE and layer beat in one cycle
     boundary = env.cycle + 20
     data = up.data(501, 0, boundary)
     late = up.ce(501, 0, boundary, groups=[0])
@@ -631,7 +623,7 @@ async def spec_ce_at_slot_boundary(dut):
     starts = [first_cycle(beats) for beats in (data, late, layer)] + [first_cycle(kept)]
     wanted_starts = [boundary] * 3 + [boundary + 8]
 
-    # CE groups of a new slot that start one and two cycles after its boundary beat
+    # CE groups just after the boundary
     for slot, offset in ((502, 1), (503, 2)):
         up.plan(slot, layers=[4, 6], dmrs=[0])
         await up.program(slot)
@@ -699,7 +691,7 @@ async def spec_alloc_at_slot_boundary(dut):
     await up.program(600)
     await dmrs_slot(env, up, 600, 0)
 
-    # an arm in the cycle of the boundary beat applies to it, one a cycle later does not
+    # arm at and after the boundary
     up.plan(601, layers=[4], dmrs=[2])
     await up.program(601, arm=False)
     placed = await dmrs_slot(env, up, 601, 2, (0, arm, 1))
@@ -717,8 +709,7 @@ async def spec_alloc_at_slot_boundary(dut):
         errors.append(f"ALLOC_CTRL reads {armed_after} after a boundary that met the arm and "
                       f"{armed_late} after an arm one cycle after the boundary, expected 0 and 1")
 
-    # a window write that sets the layer count of group 0 to 0 lands in the shadow only when
-    # it completes in the cycle of the boundary beat or later
+    # window writes at and after the boundary
     for slot, offset in ((604, 0), (605, 1), (606, 2), (607, 3), (608, 5)):
         await env.regs.write_addr(length, 0)
         await env.regs.write_addr(symbol, 0)
@@ -734,7 +725,7 @@ async def spec_alloc_at_slot_boundary(dut):
                           f"shadow word 0 reads {shadow:#x}, CE drops for LENGTH and SYMBOL "
                           f"{drops}, expected 0 and no drop")
 
-    # slot 609 carries the active table, which must still have five layers
+    # carried table
     up.slots[609] = dict(up.slots[608])
     await dmrs_slot(env, up, 609, 1)
     model, report, errors2 = await finish(env)
@@ -760,8 +751,7 @@ async def spec_unaccepted_beats_no_boundary(dut):
     ctrl = REGISTERS["CTRL"][0]
     errors = []
 
-    # beats of the next slot that are not accepted cause no boundary: a subcarrier out of
-    # range, a beat while ENABLE is 0, and a layer beat, which is looked up with no table
+    # beats of the next slot that are not accepted
     t = env.cycle + 10
     env.ul.extend([Beat(0, ul_user(slot + 1, 0, 12 * n_prb + 5, 0), False, t)])
     write_at(env, t + 2, ctrl, n_prb << 16)
@@ -775,8 +765,7 @@ async def spec_unaccepted_beats_no_boundary(dut):
         errors.append(f"ALLOC_CTRL {armed} and SWAP_CNT {after} (was {swaps}) after beats that "
                       "were not accepted, expected the shadow still armed and no swap")
 
-    # the slot then starts with its own table and its data use the previous slot's version; a
-    # layer beat one cycle before the boundary beat still finds no table
+    # real boundary, with a layer beat one cycle before it
     early = []
     placed = await dmrs_slot(env, up2, slot + 1, 1, at_boundary=lambda cycle: early.extend(
         down2.data(slot + 1, 2, cycle - 1, subcarriers=[0, 1, 2], last_on_end=False)))
@@ -804,7 +793,7 @@ async def spec_version_rules(dut):
     await env.configure(n_prb=n_prb)
     up = Uplink(env, n_prb, seed=5401)
 
-    # three DMRS bits, of which only symbols 1 and 4 count
+    # three DMRS bits
     up.plan(700, layers=[4, 7], dmrs=[1, 4, 9])
     await up.program(700)
     at = env.cycle + 20
@@ -817,7 +806,7 @@ async def spec_version_rules(dut):
             at += 300
     await env.settle()
 
-    # slot 702 follows slot 700, so the weights of slot 700 are too old for it
+    # slot number gap
     up.plan(702, layers=[4, 7], dmrs=[6])
     await up.program(702)
     at = env.cycle + 20
@@ -857,8 +846,7 @@ async def spec_skipped_dmrs_symbol(dut):
     up.plan(slot, layers=[6, 3], dmrs=[1, 3])
     await up.program(slot)
 
-    # the second DMRS symbol never arrives on s_ul_ant, so the reader moving past it releases
-    # the held commit and the symbols after it use index 1
+    # second DMRS symbol not sent
     t = env.cycle + 20
     up.data(slot, 0, t)
     up.data(slot, 1, t + 300)
@@ -892,9 +880,7 @@ async def spec_dl_layers_across_boundary(dut):
     down.ce(slot, 0, base + 60)
     await env.until(base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
 
-    # the next slot's table has no downlink layers in group 0; its first antenna beat comes in
-    # the middle of group 0 of a downlink symbol of this slot, which keeps the layer count of
-    # its first beat, and group 1 after it still finds this slot's table as the previous one
+    # boundary inside a downlink occurrence
     up2, down2 = await plan_slot(env, n_prb, slot + 1, [0, 6], [0], seed=5462)
     t = env.cycle + 20
     layers = down.data(slot, 13, t)
@@ -927,10 +913,7 @@ async def spec_inflight_zero_slots(dut):
     open_slot(up, slot, base)
     up.data(slot, 1, base + 300)
 
-    # seven downlink groups hold slots, and group 7 is dropped for its length and frees the
-    # eighth slot four cycles after its last beat; a one-beat group 8 that starts 1 to 4 cycles
-    # after that last beat must find eight slots held, and one that starts 5 cycles after it
-    # must find one free
+    # freed slot against a new downlink group
     at = base + 400
     down.ce(slot, 1, at, groups=range(7), period=4)
     await env.until(at + 40)
@@ -951,8 +934,7 @@ async def spec_inflight_zero_slots(dut):
                           f"of a dropped group that held the eighth slot: CE_DROP_INFO {info:#x}, "
                           f"expected {wanted} for group 8")
 
-    # group 8 takes the eighth slot, group 9 finds eight held, and an uplink group takes a
-    # reserved slot
+    # eighth slot, ninth group and an uplink group
     at = env.cycle + 10
     taken = down.ce(slot, 1, at, groups=[8])
     refused = down.ce(slot, 1, at + 4, groups=[9])
@@ -965,7 +947,7 @@ async def spec_inflight_zero_slots(dut):
     if retired:
         errors.append(f"RETIRE_DL_CNT {retired} while DL_INFLIGHT is 0")
 
-    # the posted downlink jobs run once issue is allowed again
+    # issue allowed again
     await env.regs.write("DL_INFLIGHT", 8)
     t = env.cycle + 3000
     up.data(slot, 2, t)
@@ -997,16 +979,14 @@ async def spec_soft_reset_frees_slots(dut):
     base = env.cycle + 20
     open_slot(up, slot, base)
 
-    # eight posted downlink jobs hold their H slots while DL_INFLIGHT is 0, and a soft reset
-    # loses them without an event and frees the slots
+    # posted jobs lost at a soft reset
     down.ce(slot, 1, base + 100, groups=[0, 1] * 4, period=8)
     await env.until(base + 300)
     ctrl = REGISTERS["CTRL"][0]
     done = write_at(env, env.cycle + 5, ctrl, n_prb << 16 | 3)
     await env.until(done + SOFT_RST_CYCLES + 5)
 
-    # after it eight downlink groups take slots again, the ninth finds eight held, and the
-    # jobs issue and publish from version 1 once DL_INFLIGHT allows
+    # slots after the reset
     at = env.cycle + 10
     down.ce(slot, 5, at, groups=[0, 1] * 4, period=8)
     down.ce(slot, 5, at + 64, groups=[1])
@@ -1052,7 +1032,7 @@ async def spec_ce_drop_priority(dut):
     ctrl = REGISTERS["CTRL"][0]
     errors = []
 
-    # groups that meet two or more causes, each followed by a read of CE_DROP_INFO
+    # groups with several causes
     cases = [
         ("GROUP", 5, dict(group=5, slot=790, symbol=2), 1, None),
         ("LATE", 1, dict(slot=790, symbol=2), 1, 2),
@@ -1076,7 +1056,7 @@ async def spec_ce_drop_priority(dut):
                           f"expected {cause} for group {group} ({wanted:#x})")
         at = env.cycle + 20
 
-    # a group takes its tags from its first beat, whatever the later beats carry
+    # tags from the first beat
     beats = up.ce(slot, 3, at, groups=[0], send=False)
     retag(beats[1:], group=1, symbol=2, slot=790)
     wrong_first = up.ce(slot, 3, at + 20, groups=[1], send=False)
@@ -1110,7 +1090,7 @@ async def spec_ce_drop_direction(dut):
     ctrl = REGISTERS["CTRL"][0]
     errors = []
 
-    # drops of every cause in both directions, each followed by a read of CE_DROP_INFO
+    # every cause in both directions
     cases = [
         (0, "LENGTH", 0, up, 3, dict(groups=[0], layers=3), {}),
         (1, "LENGTH", 1, down, 5, dict(groups=[1], layers=2), {}),
@@ -1139,8 +1119,7 @@ async def spec_ce_drop_direction(dut):
             errors.append(f"CE_DROP_INFO {info:#x} after a {('uplink', 'downlink')[direction]} "
                           f"{cause} drop of group {group}, expected {wanted:#x}")
 
-    # eight downlink groups hold H slots while DL_INFLIGHT is 0, so the ninth is dropped as
-    # NO_SLOT and counted as a downlink drop, and an uplink group after it is accepted
+    # downlink NO_SLOT
     at = env.cycle + 20
     down.ce(slot, 5, at, groups=[0, 1] * 4, period=8)
     refused = down.ce(slot, 5, at + 64, groups=[1])
@@ -1193,8 +1172,8 @@ async def spec_drop_report_collisions(dut):
         env.ce.extend(beats)
         return beats[-1].at
 
-    # a group dropped as GROUP is reported 4 cycles after its last beat; each case first leaves
-    # a drop of group 5 in the registers, then drops group 6 and meets its report with an access
+    # each case leaves a drop of group 5 in the registers, then meets the report of a drop of
+    # group 6, 4 cycles after its last beat, with an access
     cases = [("clear counter", 3, 1), ("clear counter", 4, 1), ("clear counter", 5, 0),
              ("read counter", 4, 1), ("read counter", 5, 2),
              ("read info", 4, 5), ("read info", 5, 6),
@@ -1245,8 +1224,7 @@ async def spec_random_rst_n(dut):
     base = env.cycle
     reset_at = None
 
-    # three slots of random traffic in both directions, rst_n at a random cycle of the second
-    # for a random number of cycles, and the block configured again before the third
+    # three slots, rst_n in the second
     for slot in range(6300, 6303):
         ul_layers = [rng.choice([0, 1, 3, 8, 16]) for _ in range(groups)]
         dl_layers = [rng.choice([0, 2, 5, 16]) for _ in range(groups)]
@@ -1308,7 +1286,7 @@ async def spec_fifo_capture_ranges(dut):
                                dmrs=(13,))
     errors = []
 
-    # both outputs stall while twelve symbols stream, so each FIFO overflows once
+    # first overflow
     t = env.cycle + 20
     ul_ready.stall(t, t + 20_000)
     dl_ready.stall(t, t + 20_000)
@@ -1319,7 +1297,7 @@ async def spec_fifo_capture_ranges(dut):
     first = {name: await env.regs.read(name) for name in
              ("FIFO_FIRST", "FIFO_LAST", "DL_FIFO_FIRST", "DL_FIFO_LAST")}
 
-    # clearing the status bits starts new ranges, and the registers keep the old ones until then
+    # second range after the clear
     await env.regs.write("STATUS", 1 << 9 | 1 << 16)
     kept = {name: await env.regs.read(name) for name in first}
     if kept != first:
@@ -1339,7 +1317,7 @@ async def spec_fifo_capture_ranges(dut):
                                           dl_latency=False)
     errors += errors2
 
-    # expected positions from the outputs the model gives and the monitors did not see
+    # expected positions
     kept_ul, kept_dl = 512, 256
     ul_first = [e for e in model.expected if e.symbol < 12][kept_ul:]
     ul_second = [e for e in model.expected if e.symbol == 12]
@@ -1374,8 +1352,7 @@ async def spec_dl_enable_pause(dut):
     down.ce(slot, 0, base + 60)
     t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
 
-    # ENABLE at 0 for ten layer beats inside group 0; the occurrence carries on with its
-    # weights, framing restarts without an error, and group 1 is still the awaited group
+    # ten beats disabled inside group 0
     ctrl = REGISTERS["CTRL"][0]
     down.data(slot, 1, t)
     write_at(env, t + 37, ctrl, n_prb << 16)
@@ -1406,7 +1383,7 @@ async def spec_dl_tlast_framing(dut):
     down.ce(slot, 0, base + 60)
     t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
 
-    # tlast on subcarrier 50 of a symbol that goes on to 95, then a symbol without tlast
+    # early tlast, then none
     beats = down.data(slot, 1, t, send=False)
     beats[50].last = True
     env.dl.extend(beats)
@@ -1442,8 +1419,7 @@ async def spec_hold_timeout_zero(dut):
     t = base + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
     up.data(slot, 1, t)
 
-    # the CE of symbol 3 comes early and the reader stays before symbol 3 for 6,000 cycles, so
-    # with the timeout off the commit waits and is then published
+    # commit held for 6,000 cycles
     up.ce(slot, 3, t + 400)
     quiet = t + 400 + 6000
     up.data(slot, 3, quiet)
@@ -1507,7 +1483,7 @@ async def mixed_latency_run(dut, spacing, name):
     up.data(slot, 3, next_symbol, spacing=2)
     down.data(slot, 3, next_symbol + 1)
 
-    # the retire counters are read back to back until the next symbol has passed
+    # retire counter polling
     names = ["RETIRE_UL_CNT", "RETIRE_DL_CNT"]
     stop = next_symbol + symbol_cycles
     poller = cocotb.start_soon(poll_retirements(env, names, lambda: env.cycle < stop))
