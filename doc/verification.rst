@@ -493,6 +493,12 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        symbol, then the stall released
      - ``FIFO_FIRST``, ``FIFO_LAST``, ``DL_FIFO_FIRST`` and ``DL_FIFO_LAST`` keep the first range
        through the clear and then hold the second; both drop counters
+   * - ``spec_ul_enable_after_half0``
+     - spec_traffic
+     - ``ENABLE`` at 0 from the beat after the half 0 of subcarrier 20 to the half 0 of
+       subcarrier 26
+     - the waiting half 0 discarded without a lone report, no output for subcarrier 20, pairing
+       again from subcarrier 26, no length error, the occurrence keeps its weights
    * - ``spec_dl_enable_pause``
      - spec_traffic
      - ``ENABLE`` at 0 for ten layer beats inside group 0 of a downlink symbol

@@ -1341,6 +1341,39 @@ async def spec_fifo_capture_ranges(dut):
 # downlink pauses and the hold timeout switched off
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_ul_enable_after_half0(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=5941)
+    slot = 965
+    up.plan(slot, layers=[9, 14], dmrs=[0])
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 0, base)
+    up.ce(slot, 0, base + 10)
+    t = base + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+
+    # ENABLE falls after the half 0 of subcarrier 20 and returns at the half 0 of 26
+    ctrl = REGISTERS["CTRL"][0]
+    up.data(slot, 1, t)
+    write_at(env, t + 37, ctrl, n_prb << 16)
+    write_at(env, t + 48, ctrl, n_prb << 16 | 1)
+    up.data(slot, 2, t + 400)
+    model, report, errors = await finish(env)
+    writes = [w["cycle"] for w in env.apb_monitor.writes if w["addr"] == ctrl][-2:]
+    if writes != [t + 40, t + 51]:
+        errors.append(f"test setup: ENABLE writes completed at {writes}")
+    subcarriers = [e.subc for e in model.expected if e.symbol == 1]
+    if 20 in subcarriers or 26 not in subcarriers or model.counters["UL_LONE"]:
+        errors.append(f"model: {len(subcarriers)} outputs, UL_LONE {model.counters['UL_LONE']}")
+    require_weights(model, {(slot, 1), (slot, 2)}, errors)
+    await registers(env, model, report, ["UL_DROP_CNT", "UL_LONE_CNT", "UL_FRAMING_CNT",
+                                         "UL_LENGTH_CNT", "MISSING_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
 async def spec_dl_enable_pause(dut):
     env = await start(dut)
     n_prb = 8
