@@ -549,9 +549,10 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
    * - ``spec_ce_drop_direction``
      - spec
      - uplink and downlink CE groups dropped for every cause, a ninth downlink group while eight
-       hold H slots
-     - ``CE_DROP_INFO`` with the direction after each drop, ``CE_DROP_CNT`` and
-       ``DL_CE_DROP_CNT`` per cause, the uplink group after the downlink ``NO_SLOT`` accepted
+       hold H slots, then one sent while ``ENABLE`` is 0
+     - ``CE_DROP_INFO`` with the direction after each drop, ``DISABLED`` reported before
+       ``NO_SLOT``, ``CE_DROP_CNT`` and ``DL_CE_DROP_CNT`` per cause, the uplink group after the
+       downlink ``NO_SLOT`` accepted
    * - ``spec_drop_report_collisions``
      - spec
      - a ``GROUP`` drop whose report, 4 cycles after its last beat, meets a clear of its

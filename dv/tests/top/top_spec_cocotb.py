@@ -1129,6 +1129,18 @@ async def spec_ce_drop_direction(dut):
     if first_cycle(refused) != at + 64 or info != 1 << 8 | 1 << 15:
         errors.append(f"CE_DROP_INFO {info:#x} after the ninth downlink group, expected NO_SLOT "
                       "for downlink group 1 (0x8100)")
+
+    # DISABLED before NO_SLOT
+    at = env.cycle + 20
+    disabled = down.ce(slot, 5, at, groups=[0], spacing=2)
+    write_at(env, at - 3, ctrl, n_prb << 16)
+    write_at(env, at + 3, ctrl, n_prb << 16 | 1)
+    await env.until(disabled[-1].at + 20)
+    info = await env.regs.read("CE_DROP_INFO")
+    if info != CE_CAUSES["DISABLED"] | 1 << 15:
+        errors.append(f"CE_DROP_INFO {info:#x} after a disabled downlink group that also found "
+                      f"eight slots held, expected DISABLED for group 0 "
+                      f"({CE_CAUSES['DISABLED'] | 1 << 15:#x})")
     await env.regs.write("DL_INFLIGHT", 8)
     t = env.cycle + 3000
     up.data(slot, 4, t)
@@ -1138,7 +1150,7 @@ async def spec_ce_drop_direction(dut):
     require_weights(model, {(slot, 4)}, errors)
     require_dl(model, {(slot, 6)}, errors, "weights", version=4)
     wanted = {"LENGTH": 1, "SYMBOL": 1, "GROUP": 1, "LATE": 1, "DISABLED": 1}
-    dl_wanted = dict(wanted, NO_SLOT=1)
+    dl_wanted = dict(wanted, NO_SLOT=1, DISABLED=2)
     if model_drops(model) != ({c: wanted.get(c, 0) for c in CE_CAUSES},
                               {c: dl_wanted.get(c, 0) for c in CE_CAUSES}):
         errors.append(f"model: drops {model_drops(model)}")
