@@ -504,6 +504,12 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - ``ENABLE`` at 0 for ten layer beats inside group 0 of a downlink symbol
      - ``DL_DROP_CNT``, no framing error, the occurrence keeps its weights and the next group is
        still awaited
+   * - ``spec_dl_out_of_range``
+     - spec_traffic
+     - layer beats of subcarrier 200 one cycle after accepted beats, inside a group and between
+       two groups
+     - two framing errors and no overflow, the beats after them accepted, both occurrences with
+       their weights
    * - ``spec_dl_tlast_framing``
      - spec_traffic
      - a downlink symbol with ``tlast`` on subcarrier 50 that goes on to its end, then a

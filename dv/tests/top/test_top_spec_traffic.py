@@ -6,5 +6,5 @@ def test_top_spec_traffic():
                              "spec_unaccepted_beats_no_boundary", "spec_version_rules",
                              "spec_skipped_dmrs_symbol", "spec_dl_layers_across_boundary",
                              "spec_fifo_capture_ranges", "spec_ul_enable_after_half0",
-                             "spec_dl_enable_pause", "spec_dl_tlast_framing",
-                             "spec_hold_timeout_zero"])
+                             "spec_dl_enable_pause", "spec_dl_out_of_range",
+                             "spec_dl_tlast_framing", "spec_hold_timeout_zero"])

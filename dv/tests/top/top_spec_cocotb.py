@@ -1417,6 +1417,39 @@ async def spec_dl_enable_pause(dut):
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_dl_out_of_range(dut):
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    slot = 972
+    up, down = await plan_slot(env, n_prb, slot, [5, 11], [0], seed=5955)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 0, base + 60)
+    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+
+    # beats of subcarrier 200 one cycle after accepted beats, inside group 0 and between the
+    # groups, which change neither the expected position nor the spacing
+    beats = down.data(slot, 1, t, send=False)
+    extra = down.data(slot, 1, t, subcarriers=[200, 200], send=False)
+    extra[0].at = beats[10].at + 1
+    extra[1].at = beats[47].at + 1
+    env.dl.extend(beats + extra)
+    down.data(slot, 2, t + 400)
+    model, report, errors = await finish(env)
+    if [beat.cycle for beat in extra] != [beats[10].cycle + 1, beats[47].cycle + 1]:
+        errors.append("test setup: the out-of-range beats are not one cycle after their neighbours")
+    framing = await env.regs.read("DL_FRAMING_CNT")
+    overflow = await env.regs.read("DL_OVERFLOW_CNT")
+    if (framing, overflow) != (2, 0):
+        errors.append(f"DL_FRAMING_CNT {framing} and DL_OVERFLOW_CNT {overflow}, expected 2 and 0")
+    require_dl(model, {(slot, 1), (slot, 2)}, errors, "weights", version=1)
+    await registers(env, model, report, ["DL_FRAMING_CNT", "DL_OVERFLOW_CNT", "DL_MISSING_CNT",
+                                         "STATUS"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
 async def spec_dl_tlast_framing(dut):
     env = await start(dut)
     n_prb = 8
