@@ -488,36 +488,36 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - no boundary, the shadow still armed and ``SWAP_CNT`` unchanged; both layer beats are
        zero-layer beats; the real boundary swaps
    * - ``spec_fifo_capture_ranges``
-     - spec_traffic
+     - spec_stream
      - both outputs stalled while twelve symbols stream, the status bits cleared, one more
        symbol, then the stall released
      - ``FIFO_FIRST``, ``FIFO_LAST``, ``DL_FIFO_FIRST`` and ``DL_FIFO_LAST`` keep the first range
        through the clear and then hold the second; both drop counters
    * - ``spec_ul_enable_after_half0``
-     - spec_traffic
+     - spec_stream
      - ``ENABLE`` at 0 from the beat after the half 0 of subcarrier 20 to the half 0 of
        subcarrier 26
      - the waiting half 0 discarded without a lone report, no output for subcarrier 20, pairing
        again from subcarrier 26, no length error, the occurrence keeps its weights
    * - ``spec_dl_enable_pause``
-     - spec_traffic
+     - spec_stream
      - ``ENABLE`` at 0 for ten layer beats inside group 0 of a downlink symbol
      - ``DL_DROP_CNT``, no framing error, the occurrence keeps its weights and the next group is
        still awaited
    * - ``spec_dl_out_of_range``
-     - spec_traffic
+     - spec_stream
      - layer beats of subcarrier 200 one cycle after accepted beats, inside a group and between
        two groups
      - two framing errors and no overflow, the beats after them accepted, both occurrences with
        their weights
    * - ``spec_dl_tlast_framing``
-     - spec_traffic
+     - spec_stream
      - a downlink symbol with ``tlast`` on subcarrier 50 that goes on to its end, then a
        symbol without ``tlast``
      - ``m_dl_ant_tlast`` on half 1 of subcarrier 50, three framing errors, every beat
        processed with the weights of its occurrence
    * - ``spec_hold_timeout_zero``
-     - spec_traffic
+     - spec_stream
      - ``HOLD_TIMEOUT`` at 0, the CE of a second DMRS symbol 6,000 cycles before the reader
        reaches it
      - no discard, ``TIMEOUT_CNT`` 0, the held commit published and used after the release
@@ -527,7 +527,7 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - the reader moving past the skipped symbol releases the held commit, so the symbols after
        it use index 1 with no discard
    * - ``spec_dl_layers_across_boundary``
-     - spec_traffic
+     - spec_stream
      - the first antenna beat of the next slot, whose table has no downlink layers in group 0,
        in the middle of group 0 of a downlink symbol
      - the occurrence keeps the layer count of its first beat and its weights, group 1 after
