@@ -19,6 +19,7 @@ DL_LATENCY = 22
 H_SLOTS = 16
 PREFETCH_MARGIN = 24
 CE_CAUSES = {"NO_SLOT": 0, "LENGTH": 1, "SYMBOL": 2, "LATE": 3, "DISABLED": 4, "GROUP": 5}
+DL_CE_DROP_CNT = 0x160
 COUNTERS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "DL_DROP", "MISSING", "UL_SAT",
             "FIFO_DROP", "PIVOT", "TIMEOUT", "SWAP", "CARRY", "RETIRE_UL", "RETIRE_DL"]
 DL_COUNTERS = ["DL_FRAMING", "DL_OVERFLOW", "DL_MISSING", "DL_SAT", "DL_FIFO_DROP"]
@@ -64,6 +65,8 @@ class RegisterMap:
     def address(self, name, index=0):
         if name == "CE_DROP_CNT":
             return self.ce_drop_cnt + 4 * index
+        if name == "DL_CE_DROP_CNT":
+            return DL_CE_DROP_CNT + 4 * index
         if name == "ALLOC_ENTRY":
             group, word = index
             return self.defines["ALLOC_WINDOW"] + 16 * group + 4 * word
@@ -230,6 +233,7 @@ class DlJob:
     uncertain: bool = False
     publish_low: int = 0
     publish_high: int = 0
+    issue_from: int = 0
     versions: tuple = (0, 0)
 
     @property
@@ -285,6 +289,7 @@ class TopModel:
         self.regs = {}
         self.counters = {name: 0 for name in COUNTERS}
         self.ce_drop_counts = [0] * len(CE_CAUSES)
+        self.dl_ce_drop_counts = [0] * len(CE_CAUSES)
         self.status = 0
         self.ce_drop_info = 0
         self.pivot_info = 0
@@ -317,10 +322,12 @@ class TopModel:
         }
         self.counters = {name: 0 for name in COUNTERS + DL_COUNTERS}
         self.ce_drop_counts = [0] * len(CE_CAUSES)
+        self.dl_ce_drop_counts = [0] * len(CE_CAUSES)
         self.uncertain_jobs = 0
         self.uncertain_dl_jobs = 0
         self.dl_ov_info = 0
         self.dl_cause_open = 0
+        self.dl_inflight_log = [(cycle, self.regs["DL_INFLIGHT"])]
         self.status = 0
         self.ce_drop_info = 0
         self.pivot_info = 0
@@ -413,6 +420,7 @@ class TopModel:
         elif addr == m.address("DL_INFLIGHT"):
             value = ((self.regs["DL_INFLIGHT"] & ~mask) | (data & mask)) & 0x1F
             self.regs["DL_INFLIGHT"] = min(value, 16)
+            self.dl_inflight_log.append((cycle, self.regs["DL_INFLIGHT"]))
         elif addr == m.address("DL_POWER"):
             self.regs["DL_POWER"] = ((self.regs["DL_POWER"] & ~mask) | (data & mask)) & 0xFFFF
         elif addr == m.address("ALLOC_CTRL"):
@@ -430,6 +438,9 @@ class TopModel:
         elif m.address("CE_DROP_CNT", 0) <= addr < m.address("CE_DROP_CNT", len(CE_CAUSES)):
             if strb:
                 self.ce_drop_counts[(addr - m.address("CE_DROP_CNT", 0)) // 4] = 0
+        elif m.address("DL_CE_DROP_CNT", 0) <= addr < m.address("DL_CE_DROP_CNT", len(CE_CAUSES)):
+            if strb:
+                self.dl_ce_drop_counts[(addr - m.address("DL_CE_DROP_CNT", 0)) // 4] = 0
         elif addr in [m.counter(name) for name in DL_COUNTERS]:
             if strb:
                 self.counters[DL_COUNTERS[[m.counter(n) for n in DL_COUNTERS].index(addr)]] = 0
@@ -537,7 +548,7 @@ class TopModel:
             if holder["first"] > cycle:
                 continue
             job = holder["job"]
-            low = holder["free_low"] if job is None else job.cycle_last + DL_MIN_JOB
+            low = holder["free_low"] if job is None else job.issue_from + DL_MIN_JOB
             high = holder["free_high"] if job is None else job.publish_high
             if low is None or low >= cycle:
                 certain += 1
@@ -574,8 +585,9 @@ class TopModel:
         holder = ce.get("holder")
         if cause is not None:
             code = CE_CAUSES[cause]
-            self.ce_drop_counts[code] = min(MASK32, self.ce_drop_counts[code] + 1)
-            self.ce_drop_info = code | (tags["group"] & 0x7F) << 8
+            counts = self.dl_ce_drop_counts if tags["dir"] else self.ce_drop_counts
+            counts[code] = min(MASK32, counts[code] + 1)
+            self.ce_drop_info = code | (tags["group"] & 0x7F) << 8 | tags["dir"] << 15
             self._event("CE_DROP")
             self.log.append((ce["cycle_last"], f"CE dropped {cause} {tags}"))
             if holder is not None:
@@ -672,10 +684,11 @@ class TopModel:
         previous_high = 0
         counts = {}
         for job in self.dl_live:
-            job.publish_low = job.cycle_last + 4
-            high = job.cycle_last + DL_WEIGHT_LATENCY
+            job.issue_from = self._dl_issue_from(job.cycle_last)
+            job.publish_low = max(job.cycle_last + 4, job.issue_from)
+            high = job.issue_from + DL_WEIGHT_LATENCY
             for posted in uplink:
-                if job.cycle_last <= posted < high:
+                if job.issue_from <= posted < high:
                     high = max(high, posted + DL_WEIGHT_LATENCY)
             job.publish_high = max(high, previous_high)
             previous_high = job.publish_high
@@ -683,6 +696,22 @@ class TopModel:
             if job.published:
                 job.versions = (low + 1, high + 1)
                 counts[job.group] = (low + (0 if job.uncertain else 1), high + 1)
+
+    def _dl_issue_from(self, cycle):
+        """First cycle from the given one on in which DL_INFLIGHT lets a downlink job issue.
+
+        A job posted while DL_INFLIGHT is 0 stays posted and keeps its H slot until a non-zero
+        value is written, and never issues when none is.
+        """
+        value = 0
+        for changed, new_value in self.dl_inflight_log:
+            if changed > cycle:
+                if value:
+                    return cycle
+                if new_value:
+                    return changed
+            value = new_value
+        return cycle if value else 1 << 60
 
     # downlink layer stream
 
