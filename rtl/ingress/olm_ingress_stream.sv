@@ -66,6 +66,7 @@ module olm_ingress_stream
     end
   end
 
+  // group of the registered beat
   logic [PROD_W-1:0] group_prod;
 
   assign group_prod = PROD_W'(in_user.subc[SC_W-1:GROUP_SHIFT]) * PROD_W'(RECIP);
