@@ -81,18 +81,83 @@ module olm_alloc
     return entry;
   endfunction
 
-  // slot boundary
-  logic boundary;
-  logic use_shadow;
-  logic wr_ok;
+  // Window writes and arms are delayed by two cycles to line up with the slot boundary, which
+  // arrives two cycles after its s_ul_ant beat. Readback forwards the pending ones.
+  localparam int unsigned LAG = 2;
 
-  assign boundary   = ul_slot_valid && (!active_valid || (ul_slot != active_slot));
-  assign use_shadow = armed || arm;
-  assign wr_ok      = wr_valid && (32'(wr.group) < GROUPS);
+  function automatic logic [31:0] stored_word(logic [1:0] word, logic [31:0] data);
+    logic [31:0] value;
+    value = '0;
+    case (word)
+      2'd0: begin
+        value[LAYERS_W-1:0] = clamp_layers(data[LAYERS_W-1:0]);
+        value[8+:LAYERS_W]  = clamp_layers(data[8+:LAYERS_W]);
+      end
+      2'd1: value = data;
+      2'd2: begin
+        value[SYM_PER_SLOT-1:0] = data[SYM_PER_SLOT-1:0];
+        value[16+:SYM_PER_SLOT] = data[16+:SYM_PER_SLOT];
+      end
+      default: begin
+      end
+    endcase
+    return value;
+  endfunction
+
+  logic wr_lag_valid[LAG];
+  wr_t  wr_lag      [LAG];
+  logic arm_lag     [LAG];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed        <= 1'b0;
+      for (int unsigned i = 0; i < LAG; i++) begin
+        wr_lag_valid[i] <= 1'b0;
+        arm_lag[i]      <= 1'b0;
+      end
+    end else begin
+      wr_lag_valid[0] <= wr_valid && (32'(wr.group) < GROUPS);
+      arm_lag[0]      <= arm;
+      for (int unsigned i = 1; i < LAG; i++) begin
+        wr_lag_valid[i] <= wr_lag_valid[i-1];
+        arm_lag[i]      <= arm_lag[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      wr_lag[0]      <= wr;
+      wr_lag[0].data <= stored_word(wr.word, wr.data);
+    end
+    for (int unsigned i = 1; i < LAG; i++) begin
+      if (wr_lag_valid[i-1]) begin
+        wr_lag[i] <= wr_lag[i-1];
+      end
+    end
+  end
+
+  // slot boundary
+  logic shadow_armed;
+  logic boundary;
+  logic use_shadow;
+  logic wr_ok;
+  wr_t  wr_apply;
+
+  assign boundary   = ul_slot_valid && (!active_valid || (ul_slot != active_slot));
+  assign use_shadow = shadow_armed || arm_lag[LAG-1];
+  assign wr_ok      = wr_lag_valid[LAG-1];
+  assign wr_apply   = wr_lag[LAG-1];
+
+  always_comb begin
+    armed = shadow_armed;
+    for (int unsigned i = 0; i < LAG; i++) begin
+      armed = armed || arm_lag[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_armed <= 1'b0;
       active_valid <= 1'b0;
       active_slot  <= '0;
       prev_valid   <= 1'b0;
@@ -103,13 +168,13 @@ module olm_alloc
       swap  <= boundary && use_shadow;
       carry <= boundary && !use_shadow;
       if (boundary) begin
-        armed        <= 1'b0;
+        shadow_armed <= 1'b0;
         active_valid <= 1'b1;
         active_slot  <= ul_slot;
         prev_valid   <= active_valid;
         prev_slot    <= active_slot;
-      end else if (arm) begin
-        armed <= 1'b1;
+      end else if (arm_lag[LAG-1]) begin
+        shadow_armed <= 1'b1;
       end
     end
   end
@@ -148,18 +213,18 @@ module olm_alloc
       end
 
       if (wr_ok) begin
-        case (wr.word)
+        case (wr_apply.word)
           2'd0: begin
-            ul_layers[SHADOW][wr.group] <= clamp_layers(wr.data[LAYERS_W-1:0]);
-            dl_layers[SHADOW][wr.group] <= clamp_layers(wr.data[8+:LAYERS_W]);
+            ul_layers[SHADOW][wr_apply.group] <= wr_apply.data[LAYERS_W-1:0];
+            dl_layers[SHADOW][wr_apply.group] <= wr_apply.data[8+:LAYERS_W];
           end
           2'd1: begin
-            ul_nvar[SHADOW][wr.group] <= wr.data[15:0];
-            dl_reg[SHADOW][wr.group]  <= wr.data[31:16];
+            ul_nvar[SHADOW][wr_apply.group] <= wr_apply.data[15:0];
+            dl_reg[SHADOW][wr_apply.group]  <= wr_apply.data[31:16];
           end
           2'd2: begin
-            dmrs_mask[SHADOW][wr.group] <= wr.data[SYM_PER_SLOT-1:0];
-            srs_mask[SHADOW][wr.group]  <= wr.data[16+:SYM_PER_SLOT];
+            dmrs_mask[SHADOW][wr_apply.group] <= wr_apply.data[SYM_PER_SLOT-1:0];
+            srs_mask[SHADOW][wr_apply.group]  <= wr_apply.data[16+:SYM_PER_SLOT];
           end
           default: begin
           end
@@ -168,32 +233,42 @@ module olm_alloc
     end
   end
 
-  // shadow readback, one cycle
-  entry_t rd_entry;
+  // shadow readback, one cycle, the newest pending write of the word wins
+  entry_t        rd_entry;
+  logic   [31:0] rd_word;
 
   assign rd_entry = read_entry(SHADOW, rd.group);
+
+  always_comb begin
+    rd_word = '0;
+    case (rd.word)
+      2'd0: begin
+        rd_word[LAYERS_W-1:0] = rd_entry.ul_layers;
+        rd_word[8+:LAYERS_W]  = rd_entry.dl_layers;
+      end
+      2'd1: begin
+        rd_word[15:0]  = rd_entry.ul_nvar;
+        rd_word[31:16] = rd_entry.dl_reg;
+      end
+      2'd2: begin
+        rd_word[SYM_PER_SLOT-1:0] = rd_entry.dmrs_mask;
+        rd_word[16+:SYM_PER_SLOT] = rd_entry.srs_mask;
+      end
+      default: begin
+      end
+    endcase
+    for (int i = LAG - 1; i >= 0; i--) begin
+      if (wr_lag_valid[i] && (wr_lag[i].group == rd.group) && (wr_lag[i].word == rd.word)) begin
+        rd_word = wr_lag[i].data;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_data <= '0;
     end else if (rd_valid) begin
-      rd_data <= '0;
-      case (rd.word)
-        2'd0: begin
-          rd_data[LAYERS_W-1:0] <= rd_entry.ul_layers;
-          rd_data[8+:LAYERS_W]  <= rd_entry.dl_layers;
-        end
-        2'd1: begin
-          rd_data[15:0]  <= rd_entry.ul_nvar;
-          rd_data[31:16] <= rd_entry.dl_reg;
-        end
-        2'd2: begin
-          rd_data[SYM_PER_SLOT-1:0] <= rd_entry.dmrs_mask;
-          rd_data[16+:SYM_PER_SLOT] <= rd_entry.srs_mask;
-        end
-        default: begin
-        end
-      endcase
+      rd_data <= rd_word;
     end
   end
 
@@ -281,7 +356,7 @@ module olm_alloc
   assert property (@(posedge clk) disable iff (!rst_n)
     boundary |=> active_valid && (active_slot == $past(
       ul_slot
-  )) && !armed);
+  )) && !shadow_armed);
   a_layers_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ul_layers[ACTIVE][0]) <= NUM_LAYER);
 `endif

@@ -382,6 +382,7 @@ async def counters(dut):
     await tb.idle(1, slot=1)
     expect["CARRY"] += 1
     await tb.write(0x040, 1)
+    await tb.idle(1)
     await tb.idle(1, slot=2)
     expect["SWAP"] += 1
     await tb.idle(2)
@@ -570,25 +571,50 @@ async def allocation_window(dut):
     assert rsp["cur_hit"] == 1 and rsp["cur"] == shadow[35]
     assert rsp["prev_hit"] == 0
 
-    # a boundary in the completion cycle of a window write copies the shadow before the write
+    # ul_slot_valid comes two cycles after the s_ul_ant beat that causes the boundary, so a
+    # boundary two cycles after the completion of a window write copies the shadow before it
     await tb.write(0x040, 1)
     before = dict(shadow[68])
-    await tb.write(WINDOW + 16 * 68, 5, during={2: dict(slot=101)})
+    await tb.write(WINDOW + 16 * 68, 5)
+    await tb.idle(1)
+    await tb.idle(1, slot=101)
     shadow[68]["ul_layers"] = 5
     shadow[68]["dl_layers"] = 0
     rsp = await lookup(tb, 101, 68)
     assert rsp["cur"] == before
     assert rsp["prev_hit"] == 1 and rsp["prev"] == before
     assert await tb.read(WINDOW + 16 * 68) == 5
+    # and a boundary one cycle later takes the write
+    await tb.write(0x040, 1)
+    await tb.write(WINDOW + 16 * 68, 6 | 2 << 8)
+    await tb.idle(2)
+    await tb.idle(1, slot=201)
+    shadow[68]["ul_layers"] = 6
+    shadow[68]["dl_layers"] = 2
+    rsp = await lookup(tb, 201, 68)
+    assert rsp["cur"] == shadow[68]
 
-    # an arm in the cycle of a boundary applies to that boundary
+    # an arm two cycles before a boundary applies to it, and leaves the shadow disarmed
     swaps = len(tb.swaps)
-    await tb.write(0x040, 1, during={2: dict(slot=102)})
+    await tb.write(0x040, 1)
+    await tb.idle(1)
+    await tb.idle(1, slot=102)
     await tb.idle(1)
     assert len(tb.swaps) == swaps + 1
     assert await tb.read(0x040) == 0
     rsp = await lookup(tb, 102, 68)
     assert rsp["cur"] == shadow[68]
+    # an arm one cycle later is kept for the next boundary
+    carries = len(tb.carries)
+    await tb.write(0x040, 1)
+    await tb.idle(1, slot=202)
+    await tb.idle(1)
+    assert len(tb.carries) == carries + 1
+    assert await tb.read(0x040) == 1
+    await tb.idle(1, slot=102)
+    await tb.idle(1)
+    assert len(tb.swaps) == swaps + 2
+    assert await tb.read(0x040) == 0
 
     # no armed shadow: the contents carry over, and the previous slot is reachable
     carries = len(tb.carries)
