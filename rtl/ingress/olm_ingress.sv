@@ -15,6 +15,7 @@ module olm_ingress
     // verilator lint_off SYNCASYNCNET
     input  logic                                   rst_n,
     // verilator lint_on SYNCASYNCNET
+    input  logic                                   sys_rst_n,
     // only enable and the PRB count are used here
     // verilator lint_off UNUSEDSIGNAL
     input  control_t                               ctrl,
@@ -84,6 +85,7 @@ module olm_ingress
   ) u_ul (
       .clk        (clk),
       .rst_n      (rst_n),
+      .sys_rst_n  (sys_rst_n),
       .enable     (ctrl.enable),
       .sc_limit   (sc_limit),
       .beat_limit (beat_limit),
@@ -157,6 +159,7 @@ module olm_ingress
   ) u_dl (
       .clk          (clk),
       .rst_n        (rst_n),
+      .sys_rst_n    (sys_rst_n),
       .enable       (ctrl.enable),
       .sc_limit     (sc_limit),
       .s_tvalid     (s_dl_layer_tvalid),

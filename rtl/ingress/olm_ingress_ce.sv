@@ -274,8 +274,29 @@ module olm_ingress_ce
     fin_job.reg_val = fin.dir ? grp_rsp.cur.dl_reg : grp_rsp.cur.ul_nvar;
   end
 
-  assign drop_free  = pipe_done[1] && !fin_post && fin.has_slot;
-  assign drop_hslot = fin.hslot;
+  // Free a dropped group's slot one cycle after its drop report. A first beat waits a cycle in
+  // the input register, so the slot then goes to a group whose first beat follows the report.
+  logic             drop_wait_valid;
+  logic [JOB_W-1:0] drop_wait_hslot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_wait_valid <= 1'b0;
+      drop_free       <= 1'b0;
+    end else begin
+      drop_wait_valid <= pipe_done[1] && !fin_post && fin.has_slot;
+      drop_free       <= drop_wait_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_done[1]) begin
+      drop_wait_hslot <= fin.hslot;
+    end
+    if (drop_wait_valid) begin
+      drop_hslot <= drop_wait_hslot;
+    end
+  end
 
   // the queue never fills, every entry holds an H slot
   logic                         post_ready;

@@ -12,6 +12,7 @@ module olm_ingress_dl
     // verilator lint_off SYNCASYNCNET
     input  logic                     rst_n,
     // verilator lint_on SYNCASYNCNET
+    input  logic                     sys_rst_n,
     input  logic                     enable,
     input  logic  [        SC_W-1:0] sc_limit,
     input  logic                     s_tvalid,
@@ -131,9 +132,9 @@ module olm_ingress_dl
     end
   end
 
-  // events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // events are kept through the soft reset, as on the uplink
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
       evt_drop     <= 1'b0;
       evt_framing  <= 1'b0;
       evt_overflow <= 1'b0;

@@ -14,6 +14,7 @@ module olm_ingress_ul
     // verilator lint_off SYNCASYNCNET
     input  logic                   rst_n,
     // verilator lint_on SYNCASYNCNET
+    input  logic                   sys_rst_n,
     input  logic                   enable,
     input  logic  [      SC_W-1:0] sc_limit,
     input  logic  [   COUNT_W-1:0] beat_limit,
@@ -174,9 +175,10 @@ module olm_ingress_ul
     end
   end
 
-  // events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Events and the boundary strobe are kept through the soft reset, so that a beat presented
+  // in the cycle before the reset is still reported and still makes its slot boundary.
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
       evt_drop    <= 1'b0;
       evt_framing <= 1'b0;
       evt_length  <= 1'b0;
@@ -202,9 +204,16 @@ module olm_ingress_ul
   end
 
   // every tagged beat drives the slot boundary and looks up its group
-  assign slot_valid = tag_valid;
-  assign slot       = tag_slot;
-  assign req_valid  = tag_valid;
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      slot_valid <= 1'b0;
+    end else begin
+      slot_valid <= send;
+    end
+  end
+
+  assign slot      = tag_slot;
+  assign req_valid = tag_valid;
 
   always_comb begin
     req       = '0;

@@ -186,6 +186,7 @@ module olm_top
   ) u_ingress (
     .clk                (clk),
     .rst_n              (dp_rst_n),
+    .sys_rst_n          (sys_rst_n),
     .ctrl               (ctrl),
     .s_ul_ant_tvalid    (s_ul_ant_tvalid),
     .s_ul_ant_tdata     (s_ul_ant_tdata),

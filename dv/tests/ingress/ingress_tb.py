@@ -697,6 +697,66 @@ async def reset_in_mid_symbol(dut):
 
 
 @cocotb.test()
+async def ce_drop_frees_slot_after_report(dut):
+    """A dropped group's H slot goes to a first beat 5 cycles after its last beat, not 4."""
+    tb = await setup(dut, n_prb=4, seed=19)
+    await tb.write_entry(0, entry(ul_layers=2, dmrs_mask=1 << 3))
+    await tb.arm()
+    tb.ul_in += tb.ul_symbol(2, 0, n_sc=1)
+    await tb.run(8)
+    hslots = []
+    for gap in (4, 5):
+        tb.ce_in += ce_group(tb, 2, 3, 0, 3) + [None] * (gap - 1) + ce_group(tb, 2, 3, 0, 4)
+        await tb.run(30)
+        last = [cycle for cycle, _, _, last in tb.ce_sent if last]
+        first = [cycle for cycle, _, _, _ in tb.ce_sent if cycle > last[-2]][0]
+        assert first - last[-2] == gap, (first, last)
+        hslots.append(tb.jobs[-1][1]["hslot"])
+    assert ce_drops(tb) == [(CE_LENGTH, 0, 0)] * 2
+    # slot 0 is still held at 4 cycles, and free again at 5
+    assert hslots == [1, 0], hslots
+
+
+@cocotb.test()
+async def beats_before_datapath_reset(dut):
+    """A beat one cycle ahead of the datapath reset is reported and makes its slot boundary, a
+    beat in the cycle the reset is asserted does neither."""
+    tb = await setup(dut, n_prb=4, seed=23)
+    tb.enable = 0
+    tb.set_ctrl()
+
+    def reported():
+        return [(cycle, [k for k in ("ul_drop", "dl_drop") if e[k]]) for cycle, e in tb.events]
+
+    # the reset is asserted two cycles after the beat, as the soft reset is after its write
+    for lead, wanted in ((2, ["ul_drop", "dl_drop"]), (1, [])):
+        tb.events = []
+        tb.ul_in += tb.ul_symbol(5, 0, n_sc=1)[:1]
+        tb.dl_in += tb.dl_symbol(5, 0, stop=1, gap=0)
+        presented = tb.cycle
+        await tb.run(lead)
+        dut.dp_rst_n.value = 0
+        await tb.run(4)
+        dut.dp_rst_n.value = 1
+        await tb.run(4)
+        wanted_events = [(presented + 2, wanted)] if wanted else []
+        assert reported() == wanted_events, (lead, reported())
+
+    # with the block enabled, the same beat of a new slot makes a boundary or none
+    tb.enable = 1
+    tb.set_ctrl()
+    for slot, lead, boundaries in ((6, 2, 1), (7, 1, 0)):
+        before = len(tb.carry_cycles) + len(tb.swap_cycles)
+        tb.ul_in += tb.ul_symbol(slot, 0, n_sc=1)[:1]
+        await tb.run(lead)
+        dut.dp_rst_n.value = 0
+        await tb.run(4)
+        dut.dp_rst_n.value = 1
+        await tb.run(4)
+        assert len(tb.carry_cycles) + len(tb.swap_cycles) - before == boundaries, (slot, lead)
+
+
+@cocotb.test()
 async def ce_disabled_group(dut):
     """A group with a beat received while disabled is dropped as such, the next one is not."""
     tb = await setup(dut, n_prb=4, seed=17)
@@ -712,7 +772,8 @@ async def ce_disabled_group(dut):
     await tb.run(4)
     tb.enable = 1
     tb.set_ctrl()
-    tb.ce_in += ce_group(tb, 2, 3, 0, 4)
+    # the dropped group's slot is free for a first beat 5 cycles after its last beat
+    tb.ce_in += [None] * 2 + ce_group(tb, 2, 3, 0, 4)
     await tb.run(20)
     drops = ce_drops(tb)
     assert drops == [(CE_DISABLED, 0, 0)], drops

@@ -88,6 +88,7 @@ module olm_ingress_tb
   olm_ingress u_ingress (
       .clk               (clk),
       .rst_n             (rst_n && dp_rst_n),
+      .sys_rst_n         (rst_n),
       .ctrl              (ctrl_t'(ctrl)),
       .s_ul_ant_tvalid   (s_ul_ant_tvalid),
       .s_ul_ant_tdata    (s_ul_ant_tdata),
