@@ -1209,10 +1209,13 @@ weight banks, the detection and precoding units and their output FIFOs. The regi
 that ends the write and released 18 cycles later (a 16-cycle pulse, then the two-stage
 synchronizer), and ``CTRL.SOFT_RST`` reads 1 for those 18 cycles. Input beats presented in the
 completion cycle of the write or in the 18 cycles after it are ignored and not counted, and no
-event is reported from the datapath. Beats from the 19th cycle on are accepted. After the soft
-reset every group is missing until new weights are published. Writing 1 to ``CTRL.SOFT_RST``
-while it reads 1 starts the 18 cycles again. APB transfers complete normally during the soft
-reset, and the allocation window stays writable.
+event is reported from the datapath. Beats from the 19th cycle on are accepted. A beat presented
+before the completion cycle, even in the cycle just before it, is still checked at the input. Its
+``UL_DROP``, ``UL_FRAMING``, ``UL_LENGTH``, ``UL_LONE``, ``DL_DROP``, ``DL_FRAMING`` or
+``DL_OVERFLOW`` report is counted, and an ``s_ul_ant`` beat that causes a slot boundary causes
+it. After the soft reset every group is missing until new weights are published. Writing 1 to
+``CTRL.SOFT_RST`` while it reads 1 starts the 18 cycles again. APB transfers complete normally
+during the soft reset, and the allocation window stays writable.
 
 Each output stream ends in an output register that only ``rst_n`` resets. A beat that it offers
 when the soft reset starts stays offered, unchanged, until ``tready`` accepts it, and no further
