@@ -30,7 +30,8 @@ Ports marked "no ready" accept every beat.
 
 ``rst_n`` of a unit is active low and asynchronous. The top derives two resets from its own
 ``rst_n`` through ``olm_rst_sync``: the system reset (``olm_regs`` and ``olm_alloc``, the output
-register of each output stream) and the datapath reset, which is also asserted while the soft
+register of each output stream, and the event registers and slot boundary strobe of
+``olm_ingress``) and the datapath reset, which is also asserted while the soft
 reset of the control register is active.
 
 Unit boundaries
@@ -51,7 +52,8 @@ Unit boundaries
    * - olm_ingress
      - olm_alloc
      - ``ul_slot_valid``, ``ul_slot``
-     - slot of every accepted ``s_ul_ant`` beat, drives the table swap
+     - slot of every accepted ``s_ul_ant`` beat, two cycles after the beat, drives the table
+       swap (``olm_alloc`` delays window writes and arms by the same two cycles)
    * - olm_ingress
      - olm_alloc
      - ``ce_alloc_req_valid``, ``ce_alloc_req``, ``ce_alloc_rsp``;

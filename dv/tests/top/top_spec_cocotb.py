@@ -960,7 +960,12 @@ async def spec_inflight_zero_slots(dut):
         wanted = "missing" if occ.group in (7, 9) else "weights"
         if occ.outcome != wanted:
             errors.append(f"model: downlink group {occ.group} is {occ.outcome}, expected {wanted}")
-    require_weights(model, {(slot, 2)}, errors)
+    for occ in model.occurrences:
+        if (occ.slot, occ.symbol) != (slot, 2):
+            continue
+        wanted = "weights" if occ.group == 10 else "zero"
+        if occ.outcome != wanted:
+            errors.append(f"model: uplink group {occ.group} is {occ.outcome}, expected {wanted}")
     await ce_drop_counts(env, errors, {}, {"NO_SLOT": 5, "LENGTH": 6})
     await registers(env, model, report, ["RETIRE_DL_CNT", "RETIRE_UL_CNT", "DL_MISSING_CNT",
                                          "MISSING_CNT", "CE_DROP_INFO"], errors)
