@@ -1253,5 +1253,8 @@ Latency
      - 4
    * - last beat of an uplink CE group to its weights' publication
      - at most 2,000 at one group per 190 cycles
+   * - last beat of a downlink CE group to its weights' publication, with ``DL_INFLIGHT`` at 7
+       or more
+     - at most 2,000 at one group per 190 cycles over both directions
    * - write to ``CTRL.ENABLE`` to the first beat it applies to
      - 1 (the cycle after the completion cycle)

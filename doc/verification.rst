@@ -112,8 +112,8 @@ occurrence the model lists the commits that can be loaded:
   output's ``ver``, or be missing where no commit was certain, a publication fell inside the
   64 cycles before the first beat, or the group became awaited late.
 
-The specification bounds neither end of a downlink job, so the model makes two assumptions of its
-own. A job retires no sooner than 300 cycles after its last CE beat, which decides the certain
+The specification bounds the downlink publication only at the sustained CE rate, so the model
+makes two assumptions of its own. A job retires no sooner than 300 cycles after its last CE beat, which decides the certain
 ``NO_SLOT`` drops of a burst. A job publishes no later than 2,000 cycles after the later of its
 last CE beat and the last uplink CE group that arrives before then, chained in issue order. A
 downlink group that may have found no H slot makes the versions of the later commits of its group
@@ -671,9 +671,9 @@ Open points
 * The specification gives no lower bound on the time to retire a job, so the model cannot say
   which CE groups of a burst find no H slot. A group that starts while 16 jobs may still hold a
   slot is left open (accepted or ``NO_SLOT``), and its outputs may use weights or be missing.
-* The downlink job bounds of the model (300 cycles at the least, 2,000 cycles after the last
-  uplink CE group at the most) are assumptions of the testbench, not figures of the
-  specification.
+* The specification bounds the downlink publication at 2,000 cycles only at the sustained CE
+  rate, which ``spec_mixed_weight_latency_190`` checks. The model's lower bound of 300 cycles and
+  its chained upper bound for faster bursts remain assumptions of the testbench.
 * With eight downlink groups holding H slots and uplink jobs allowed 2,000 cycles each, the
   model cannot exclude a ``NO_SLOT`` drop of an uplink group at full rate. The mixed
   full-carrier test therefore requires the outcome it needs from the outputs and the retire

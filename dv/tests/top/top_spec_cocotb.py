@@ -1621,20 +1621,27 @@ async def mixed_latency_run(dut, spacing, name):
                and report.resolved.get(occ) != "weights"]
     if missing:
         errors.append(f"uplink groups of symbol 3 without weights: {missing}")
-    return env, model, report, errors, accepted
+    return env, model, report, errors, accepted, measured
 
 
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def spec_mixed_weight_latency(dut):
-    env, model, report, errors, accepted = await mixed_latency_run(dut, 95, "mixed_95")
+    env, model, report, errors, accepted, measured = await mixed_latency_run(dut, 95, "mixed_95")
     require(errors)
 
 
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def spec_mixed_weight_latency_190(dut):
-    env, model, report, errors, accepted = await mixed_latency_run(dut, CE_GROUP_CYCLES,
-                                                                   "mixed_190")
+    env, model, report, errors, accepted, measured = await mixed_latency_run(
+        dut, CE_GROUP_CYCLES, "mixed_190")
     await ce_drop_counts(env, errors, {})
+    wlat_dl = await env.regs.read("WLAT_DL_MAX")
+    if not 0 < wlat_dl <= 2000:
+        errors.append(f"WLAT_DL_MAX {wlat_dl} cycles at one CE group per 190 cycles")
+    worst = max(measured.get("downlink", []), default=None)
+    if worst is None or worst > 2000:
+        errors.append(f"downlink retirement {worst} cycles after the last CE beat, at most 2,000 "
+                      "allowed")
     if len(accepted["downlink"]) != 69:
         errors.append(f"{69 - len(accepted['downlink'])} downlink groups of the next symbol "
                       "without weights at one CE group per 190 cycles")
