@@ -34,8 +34,8 @@ A group moves through four stages:
    (latency 10), and the result is the one defined below.
 #. Result. Two result buffers hold formed groups until COMMIT or DISCARD. The weight rows are in
    one 1R1W RAM of 32 x 2,048 bits, and the sideband entries and the FORM command in flops. A
-   COMMIT streams one buffer to olm_wstore. A row that ``cm_row_ready`` holds back is read again
-   in every cycle, because the macro output is valid only in the cycle after a read.
+   COMMIT streams one buffer to olm_wstore. The weight row RAM is read one row ahead of the
+   commit port, and a row that the port refuses is held in a skid register.
 
 The H loader is the one of olm_gram (``olm_gram_load``), so the file list of olm_gram must be
 read before that of olm_wform.
@@ -229,6 +229,10 @@ identical flops, and their blocks carry ``(* keep *)`` because Yosys would other
      - one per result buffer
      - busy flag and stored FORM command of the buffer
      - one cycle after the group starts
+   * - ``ram_re``, ``read_row``
+     - 1
+     - read port of the weight row RAM
+     - one row ahead of the commit port
 
 The H writes land one cycle after the loader presents them. The first read of a half comes at
 least two cycles after ``load_done``, so the last row of a group is in the RAM before it is read.
@@ -238,6 +242,13 @@ the schedule requires because the coefficients are taken one cycle ahead of the 
 coefficient register holds the selected entry, already conjugated for a downlink group, and
 drives its 16 multipliers with no logic in between. The result buffer is marked busy one cycle after
 its group starts. This is hidden because the next allocation comes at least 128 cycles later.
+
+The weight row RAM of olm_wform_result is read from registers, so the ready inputs of the two
+commit ports reach none of its 45 macros. Row 0 is read in every cycle of the header. While row
+``i`` is offered, row ``i + 1`` is read, and the handshake of row ``i`` moves the read address to
+row ``i + 2``. A refused row is held in a skid register of 2,048 bits, which is loaded in every
+cycle in which it is empty, and row ``i + 1`` is read again until the held row is taken. The port
+still offers one row per cycle while its ready is high.
 
 None of the copies changes a cycle count. The occupancy and latency in the table above include
 them, and ``test_wform_rate`` measures both.
@@ -482,5 +493,6 @@ during a commit through their own port, that a downlink power scale is written e
 group ends, that every rounding shift lies in -15 to 45, and that no queue or buffer overflows.
 It also checks the register copies: the registered ``run_last`` matches the sequence state, the
 ``A^-1`` row 0 read is issued whenever a group starts, no H RAM writes the half it reads in the
-same cycle, the accumulator controls of every group match the shared ones, and two allocations
-are never in consecutive cycles.
+same cycle, the accumulator controls of every group match the shared ones, two allocations
+are never in consecutive cycles, and the weight row RAM was read at the offered row whenever the
+skid register is empty.

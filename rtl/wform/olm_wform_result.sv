@@ -96,9 +96,12 @@ module olm_wform_result
   end
 
   // weight rows
-  logic                ram_re;
-  logic [  RAM_AW-1:0] ram_raddr;
-  logic [WS_ROW_W-1:0] ram_rdata;
+  logic                    ram_re;
+  logic [WS_ROW_IDX_W-1:0] read_row;
+  logic [      RAM_AW-1:0] ram_raddr;
+  logic [    WS_ROW_W-1:0] ram_rdata;
+
+  assign ram_raddr = {head, LAYER_W'(read_row)};
 
   olm_ram_1r1w #(
       .DEPTH(NUM_BUF * NUM_LAYER),
@@ -254,17 +257,11 @@ module olm_wform_result
     end
   end
 
-  assign end_push = free_head;
+  assign end_push  = free_head;
 
-  // header and rows. The macro output is valid only in the cycle after a read, so a row that is
-  // not taken is read again, and the next one is read when it is taken.
-  logic [WS_ROW_IDX_W-1:0] read_index;
-
+  // header and rows
   assign hdr_valid = state == COMMIT_HDR;
   assign row_valid = state == COMMIT_ROWS;
-  assign read_index = hdr_valid ? '0 : (row_ready ? row_index + 1'b1 : row_index);
-  assign ram_re = (hdr_valid && hdr_ready) || (row_valid && read_index < WS_ROW_IDX_W'(NUM_LAYER));
-  assign ram_raddr = {head, LAYER_W'(read_index)};
 
   always_comb begin
     hdr          = '0;
@@ -300,12 +297,51 @@ module olm_wform_result
     dl_side_row_word.grp.scale      = dl_scale[head].scale;
   end
 
+  // The row read runs one row ahead of the port, so that the macro address and read enable come
+  // from registers and not from cm_row_ready. A row that is refused is held in the skid register,
+  // and the read address stays on the next row until the held one is taken.
+  logic                    skid_valid;
+  logic [    WS_ROW_W-1:0] skid_data;
+  logic [WS_ROW_IDX_W-1:0] read_row_next;
+  logic                    read_next;
+
+  always_comb begin
+    read_row_next = read_row;
+    if (start_commit || (hdr_valid && !hdr_ready)) begin
+      read_row_next = '0;
+    end else if (hdr_valid || (row_valid && row_ready)) begin
+      read_row_next = read_row + 1'b1;
+    end
+  end
+
+  assign read_next = (start_commit || hdr_valid || row_valid)
+                  && read_row_next < WS_ROW_IDX_W'(NUM_LAYER);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_re     <= 1'b0;
+      read_row   <= '0;
+      skid_valid <= 1'b0;
+    end else begin
+      ram_re     <= read_next;
+      read_row   <= read_row_next;
+      skid_valid <= row_valid && !row_ready;
+    end
+  end
+
+  // loaded whenever it is not in use, so its enable does not depend on the port
+  always_ff @(posedge clk) begin
+    if (row_valid && !skid_valid) begin
+      skid_data <= ram_rdata;
+    end
+  end
+
   always_comb begin
     row      = '0;
     row.row  = row_index;
     row.last = row_index == WS_ROW_IDX_W'(WS_SIDE_ROW);
     if (row_index != WS_ROW_IDX_W'(WS_SIDE_ROW)) begin
-      row.data = ram_rdata;
+      row.data = skid_valid ? skid_data : ram_rdata;
     end else if (head_dir) begin
       row.data = dl_side_row_word;
     end else begin
@@ -421,6 +457,16 @@ module olm_wform_result
     dl_cm_row_valid && !dl_cm_row_ready |=> dl_cm_row_valid && $stable(
       dl_cm_row
   ));
+  a_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid && !row.last |-> read_row == row_index + 1'b1);
+  a_read_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid && !row.last && !skid_valid |-> $past(
+      ram_re
+  ) && $past(
+      ram_raddr
+  ) == {head, LAYER_W'(row_index)});
   a_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     rsp_valid && !rsp_ready |=> rsp_valid && $stable(
