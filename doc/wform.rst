@@ -24,14 +24,14 @@ A group moves through four stages:
    48-bit accumulators sum them.
 #. Packing. Each finished row is held in a row register for eight cycles. An uplink row's
    exponent is chosen from the OR of all component magnitudes. A downlink row's shift is known
-   when the row leaves the multipliers, because the group exponent follows from the diagonal of
-   ``A^-1`` and is formed in the first cycles of the group. 16 weights per cycle are rounded into
-   a row that is written to the result buffer. For the uplink a serial pipeline computes the
-   row's gain, noise variance, scale and shift with one olm_recip. For the downlink the squares
-   of the rounded weights are summed per antenna in 64 accumulators, and after the last row the
-   largest sum goes through one olm_rsqrt to give the group's power scale. The operand is
-   normalized by an even shift before olm_rsqrt, which is therefore built with ``NORMALIZED`` set
-   (latency 10), and the result is the one defined below.
+   when the row leaves the multipliers, because the group exponent depends only on ``A^-1``,
+   ``alpha`` and the layer count, and is formed before the first row is rounded. 16 weights per
+   cycle are rounded into a row that is written to the result buffer. For the uplink a serial
+   pipeline computes the row's gain, noise variance, scale and shift with one olm_recip. For the
+   downlink the squares of the rounded weights are summed per antenna in 64 accumulators, and
+   after the last row the largest sum goes through one olm_rsqrt to give the group's power scale.
+   The operand is normalized by an even shift before olm_rsqrt, which is therefore built with
+   ``NORMALIZED`` set (latency 10), and the result is the one defined below.
 #. Result. Two result buffers hold formed groups until COMMIT or DISCARD. The weight rows are in
    one 1R1W RAM of 32 x 2,048 bits, and the sideband entries and the FORM command in flops. A
    COMMIT streams one buffer to olm_wstore. A row that ``cm_row_ready`` holds back is read again
@@ -336,22 +336,50 @@ Precoder sums
    ``P[a][k] = p_k[a] * 2^(rexp_k - 46 - bexp)``.
 
 Group exponent
-   The exponent does not depend on the sums. It is chosen from ``A^-1`` alone, so that a single
-   rounding gives the stored weights, and it rests on the bound ``|P[a][k]|^2 <= [A^-1]_kk``,
-   which holds because ``P^H P = A^-1 - alpha A^-2``. With ``c_k`` the bit length of ``max(Re m_k[k], 1)``, let
-   ``B`` be the largest ``c_k + rexp_k`` over ``k < L`` and ``T = floor((B - 45 - bexp) / 2)``
-   (the arithmetic shift ``(B - 45 - bexp) >>> 1``). Every component of ``P`` is then below
-   ``2^T`` in magnitude. The group exponent is ``E = T - 15``, and row ``k`` is shifted by
-   ``s_k = T + 31 + bexp - rexp_k``.
+   The exponent does not depend on the sums. It is chosen from ``A^-1`` and ``alpha``, so that a
+   single rounding gives the stored weights. It rests on the column power of the precoder,
+   ``sum over a of |P[a][k]|^2 = [A^-1]_kk - alpha * sum over c of |A^-1[k][c]|^2``, which follows
+   from ``P^H P = A^-1 - alpha A^-2`` and bounds every ``|P[a][k]|^2``. Let ``e_k`` be this
+   difference formed from the stored rows. Its two terms nearly cancel when users are nearly
+   dependent, so the bound used is ``min([A^-1]_kk, 2 max(e_k, 0)) + 2^-7 [A^-1]_kk``. For every
+   ``k < L``:
+
+   .. code-block:: text
+
+      D_k = max(Re m_k[k], 1)
+      N_k = sum over c < L of (Re m_k[c])^2 + (Im m_k[c])^2           at most 2^51
+      R_k = min(floor(mant * N_k * 2^(exp + rexp_k - 38 - bexp)), 2^8 * D_k)
+      Y_k = min(2^8 * D_k, 2 * (2^8 * D_k - R_k)) + 2 * D_k           below 2^32
+      B   = largest bitlen(Y_k) + rexp_k over k < L
+      T   = (B - 53 - bexp) >>> 1
+
+   All terms are exact integers, and ``>>>`` is the arithmetic shift, so ``T`` is
+   ``floor((B - 53 - bexp) / 2)``. The product ``mant * N_k`` is below 2^62, and ``R_k`` takes its
+   limit whenever the product is not zero and ``exp + rexp_k - 38 - bexp`` is 31 or more. ``R_k`` is ``alpha * sum over c of |A^-1[k][c]|^2`` in units of
+   ``2^(rexp_k - 54 - bexp)``, truncated, so ``Y_k * 2^(rexp_k - 54 - bexp)`` is at or above
+   ``min([A^-1]_kk, 2 max(e_k, 0)) + 2^-7 [A^-1]_kk``. ``T`` is the smallest integer
+   with ``2^(2T)`` at or above every ``Y_k * 2^(rexp_k - 54 - bexp)``. The group exponent is
+   ``E = T - 15``, and row ``k`` is shifted by ``s_k = T + 31 + bexp - rexp_k``. With
+   ``alpha = 0`` the rule keeps the diagonal bound ``[A^-1]_kk``, plus the margin.
+
+Margin
+   The column power of the formed row ``k`` is ``e_k + delta_k`` with
+   ``delta_k = (b_k A - 1_k) b_k^H``, where ``b_k`` is the stored row ``k`` of ``A^-1``, ``A`` is
+   the exact ``S S^H + alpha I`` and ``1_k`` is the unit row, so ``delta_k`` vanishes for the exact
+   inverse. Whenever ``delta_k`` is at most
+   ``min(alpha * sum over c of |A^-1[k][c]|^2, max(e_k, 0)) + (2^-7 - 2^-13) [A^-1]_kk``, the bound
+   exceeds that power by at least ``2^-13 [A^-1]_kk``, which is more than ``2^-14`` of the bound.
+   Every component of row ``k`` is then below ``(1 - 2^-15) * 2^T``, so no weight rounds up to
+   2^15 and ``sat16`` never acts.
 
 Weights
    Each component ``x`` of ``p_k[a]`` becomes ``q = sat16((x + 2^(s_k-1)) >> s_k)`` when
    ``s_k > 0`` and ``q = sat16(x * 2^-s_k)`` when ``s_k <= 0``, with an arithmetic shift (round
    half up). ``sat16`` clamps to -32768 to 32767. Then ``P[a][k]`` is ``q_k[a] * 2^E`` for every
    ``k``, in units of the inverse H LSB. Row ``k`` holds ``q_k[a]`` for ``a`` = 0 to 63 in the
-   layout of the uplink rows. Because the bound leaves a margin, the largest weight usually lies
-   two to five bits below 2^15. Saturation acts only where the inverse from olm_inv breaks the
-   bound, as it can after a clamped pivot.
+   layout of the uplink rows. The largest weight of a group usually lies two to four bits below
+   2^15, because a column's power is spread over the 64 antennas. Saturation can act only where
+   the stored inverse breaks the margin condition, as it can after a clamped pivot.
 
 Antenna power
    ``pow[a]`` is the sum over ``k < L`` of ``(Re q_k[a])^2 + (Im q_k[a])^2``, exact and below
