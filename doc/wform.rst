@@ -367,9 +367,9 @@ Margin
    ``delta_k = (b_k A - 1_k) b_k^H``, where ``b_k`` is the stored row ``k`` of ``A^-1``, ``A`` is
    the exact ``S S^H + alpha I`` and ``1_k`` is the unit row, so ``delta_k`` vanishes for the exact
    inverse. Whenever ``delta_k`` is at most
-   ``min(alpha * sum over c of |A^-1[k][c]|^2, max(e_k, 0)) + (2^-7 - 2^-13) [A^-1]_kk``, the bound
+   ``min(alpha * sum over c of |A^-1[k][c]|^2, |e_k|) + (2^-7 - 2^-13) [A^-1]_kk``, the bound
    exceeds that power by at least ``2^-13 [A^-1]_kk``, which is more than ``2^-14`` of the bound.
-   Every component of row ``k`` is then below ``(1 - 2^-15) * 2^T``, so no weight rounds up to
+   Every component of row ``k`` is then at most ``(1 - 2^-15) * 2^T``, so no weight rounds up to
    2^15 and ``sat16`` never acts.
 
 Weights
