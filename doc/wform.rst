@@ -358,7 +358,7 @@ Group exponent
    limit whenever the product is not zero and ``exp + rexp_k - 38 - bexp`` is 31 or more. ``R_k`` is ``alpha * sum over c of |A^-1[k][c]|^2`` in units of
    ``2^(rexp_k - 54 - bexp)``, truncated, so ``Y_k * 2^(rexp_k - 54 - bexp)`` is at or above
    ``min([A^-1]_kk, 2 max(e_k, 0)) + 2^-7 [A^-1]_kk``. ``T`` is the smallest integer
-   with ``2^(2T)`` at or above every ``Y_k * 2^(rexp_k - 54 - bexp)``. The group exponent is
+   with ``2^(2T)`` above every ``Y_k * 2^(rexp_k - 54 - bexp)``. The group exponent is
    ``E = T - 15``, and row ``k`` is shifted by ``s_k = T + 31 + bexp - rexp_k``. With
    ``alpha = 0`` the rule keeps the diagonal bound ``[A^-1]_kk``, plus the margin.
 
