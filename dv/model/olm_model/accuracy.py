@@ -69,6 +69,7 @@ class DlGroupResult:
     error_db: float
     worst_antenna: int
     saturated: int
+    clipped_weights: int
     pivot_mask: int
 
     @property
@@ -107,6 +108,7 @@ def run_dl_group(group, subcarriers=SUBCARRIERS, modulation="qpsk", dl_power=DL_
                          error_db=float(np.max(antenna_error)),
                          worst_antenna=int(np.argmax(antenna_error)),
                          saturated=int(np.count_nonzero(sat)),
+                         clipped_weights=result["weights"].clipped,
                          pivot_mask=int(result["pivot_mask"]))
 
 
@@ -177,6 +179,7 @@ def summary(results):
         "worst_db": float(np.max(errors)),
         "saturated_groups": int(sum(r.saturated > 0 for r in results)),
         "pivot_groups": int(sum(r.pivot_mask != 0 for r in results)),
+        "clipped_groups": int(sum(getattr(r, "clipped_weights", 0) > 0 for r in results)),
     }
 
 
@@ -201,8 +204,9 @@ def main(argv=None):
             print(f"{item:20} {group.layers:6d} {errors['condition']:8.1e} {errors['gram']:7.1f} "
                   f"{errors['inverse']:8.1f} {errors['full']:7.1f}")
         return 0
+    clip_head = f" {'clip':>4}" if args.direction == "dl" else ""
     print(f"{'class':16} {'groups':>6} {'pass':>7} {'median':>8} {'p99':>8} {'worst':>8} "
-          f"{'seed':>6} {'layers':>6} {'snr':>5} {'sat':>4} {'pivot':>5}")
+          f"{'seed':>6} {'layers':>6} {'snr':>5} {'sat':>4} {'pivot':>5}{clip_head}")
     failed = []
     for kind in args.kinds:
         stats = summary(measure_parallel(kind, args.groups, args.seed, direction=args.direction))
@@ -210,10 +214,13 @@ def main(argv=None):
         print(f"{kind:16} {stats['groups']:6d} {100 * stats['pass_fraction']:6.1f}% "
               f"{stats['median_db']:8.1f} {stats['p99_db']:8.1f} {stats['worst_db']:8.1f} "
               f"{seed:6d} {layers:6d} {snr_db:5.1f} {stats['saturated_groups']:4d} "
-              f"{stats['pivot_groups']:5d}", flush=True)
+              f"{stats['pivot_groups']:5d}"
+              + (f" {stats['clipped_groups']:4d}" if args.direction == "dl" else ""), flush=True)
         if kind in channels.TARGET_KINDS and stats["pass_fraction"] < TARGET_FRACTION:
             failed.append(kind)
         if kind in channels.COLOCATED_KINDS and stats["saturated_groups"]:
+            failed.append(kind)
+        if stats["clipped_groups"] and kind not in failed:
             failed.append(kind)
     if args.check and failed:
         print(f"target missed: {' '.join(failed)}")

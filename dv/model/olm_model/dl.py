@@ -9,6 +9,8 @@ NUM_LAYER = structs.NUM_LAYER
 ROWS = NUM_LAYER + 1
 WEIGHT_W = 16
 SHIFT_MAX = 63
+GUARD_W = 8
+MARGIN_W = 7
 
 
 @dataclass
@@ -16,6 +18,7 @@ class DlWeights:
     p_re: np.ndarray
     p_im: np.ndarray
     exponent: int
+    clipped: int
     pmax: int
     scale: int
     shift: int
@@ -30,10 +33,22 @@ def conjugate_rows(ainv_re, ainv_im):
             np.minimum(-np.asarray(ainv_im, dtype=np.int64), top))
 
 
-def group_exponent(ainv_re, rexp, layers, bexp):
+def column_bound(m_re, m_im, k, rexp, layers, reg_val, bexp):
+    """Y_k, the column power bound of row k in units of 2^(rexp - 54 - bexp)."""
+    exp, mant = formats.ufloat16_fields(reg_val)
+    d = max(int(m_re[k]), 1) << GUARD_W
+    n = sum(int(m_re[c]) ** 2 + int(m_im[c]) ** 2 for c in range(layers))
+    shift = exp + rexp - 38 - bexp
+    r = mant * n << shift if shift >= 0 else mant * n >> -shift
+    r = min(r, d)
+    return min(d, 2 * (d - r)) + (d >> MARGIN_W)
+
+
+def group_exponent(ainv_re, ainv_im, rexp, layers, reg_val, bexp):
     """T of the group: every component of P lies below 2^T."""
-    top = max(max(int(ainv_re[k][k]), 1).bit_length() + rexp[k] for k in range(layers))
-    return (top - 45 - bexp) >> 1
+    top = max(column_bound(ainv_re[k], ainv_im[k], k, rexp[k], layers, reg_val, bexp).bit_length()
+              + rexp[k] for k in range(layers))
+    return (top - 53 - bexp) >> 1
 
 
 def power_scale(pmax, dl_power):
@@ -51,7 +66,7 @@ def power_scale(pmax, dl_power):
     return scale, min(max(shift, 0), SHIFT_MAX)
 
 
-def dl_wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, bexp, dl_power, group=0,
+def dl_wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, dl_reg, bexp, dl_power, group=0,
              pivot_flag=0, pivot_mask=0):
     """Downlink precoder rows of one group from olm_inv's A^-1 (Weight formation, Downlink)."""
     if not 0 <= layers <= NUM_LAYER:
@@ -61,15 +76,18 @@ def dl_wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, bexp, dl_power, group=0
     p_re = np.zeros((NUM_LAYER, NUM_ANT), dtype=np.int64)
     p_im = np.zeros((NUM_LAYER, NUM_ANT), dtype=np.int64)
     exponent = 0
+    clipped = 0
     if layers:
         m_re, m_im = conjugate_rows(ainv_re, ainv_im)
         sum_re, sum_im = wform.weight_sums(m_re, m_im, h_re, h_im, layers)
-        t = group_exponent(ainv_re, rexp, layers, bexp)
+        t = group_exponent(ainv_re, ainv_im, rexp, layers, dl_reg, bexp)
         exponent = t - 15
         for k in range(layers):
             shift = t + 31 + bexp - rexp[k]
-            p_re[k] = [_quantize(int(x), shift) for x in sum_re[k]]
-            p_im[k] = [_quantize(int(x), shift) for x in sum_im[k]]
+            for sums, weights in ((sum_re, p_re), (sum_im, p_im)):
+                rounded = [formats.round_shift(int(x), shift) for x in sums[k]]
+                clipped += sum(not -32768 <= x <= 32767 for x in rounded)
+                weights[k] = [formats.sat_signed(x, WEIGHT_W) for x in rounded]
 
     power = np.sum(p_re * p_re + p_im * p_im, axis=0)
     pmax = int(np.max(power))
@@ -78,16 +96,8 @@ def dl_wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, bexp, dl_power, group=0
                                "group": int(group), "pivot_mask": int(pivot_mask),
                                "shift": shift, "scale": scale}}
     rows = pack_rows(p_re, p_im, side)
-    return DlWeights(p_re=p_re, p_im=p_im, exponent=exponent, pmax=pmax, scale=scale,
-                     shift=shift, side=side, rows=rows)
-
-
-def _quantize(value, shift):
-    if shift > 0:
-        value = formats.round_shift(value, shift)
-    else:
-        value <<= -shift
-    return formats.sat_signed(value, WEIGHT_W)
+    return DlWeights(p_re=p_re, p_im=p_im, exponent=exponent, clipped=clipped, pmax=pmax,
+                     scale=scale, shift=shift, side=side, rows=rows)
 
 
 def dl_weights_for_group(h_re, h_im, layers, dl_reg, dl_power, pivot_thr=inv.PIVOT_THR_RESET,
@@ -101,7 +111,7 @@ def dl_weights_for_group(h_re, h_im, layers, dl_reg, dl_power, pivot_thr=inv.PIV
     a_re, a_im, bexp = gram.gram(h_re, h_im, layers, dl_reg, direction="dl")
     b_re, b_im, rexp, pivot_mask = inv.invert(a_re, a_im, layers, pivot_thr)
     pivot_flag = int(pivot_mask != 0)
-    weights = dl_wform(b_re, b_im, rexp, h_re, h_im, layers, bexp, dl_power, group=group,
+    weights = dl_wform(b_re, b_im, rexp, h_re, h_im, layers, dl_reg, bexp, dl_power, group=group,
                        pivot_flag=pivot_flag, pivot_mask=pivot_mask)
     return {
         "a_re": a_re, "a_im": a_im, "bexp": bexp,

@@ -1,7 +1,9 @@
+from fractions import Fraction
+
 import numpy as np
 import pytest
 
-from olm_model import accuracy, channels, dl, formats, gram, inv, reference, structs
+from olm_model import accuracy, channels, dl, formats, gram, inv, reference, structs, wform
 
 
 def _group(kind, layers, seed):
@@ -20,6 +22,96 @@ def test_precoder_against_float(kind, layers, seed):
     assert reference.error_db(p, expected) < -50
     assert not np.any(weights.p_re[layers:]) and not np.any(weights.p_im[layers:])
     assert np.max(np.abs(np.concatenate([weights.p_re, weights.p_im]))) < 2 ** 15
+
+
+def _column_bound(m_re, m_im, k, rexp, layers, reg, bexp):
+    unit = Fraction(2) ** (rexp - 46 - bexp)
+    diag = max(int(m_re[k][k]), 1) * unit
+    norm = sum(int(m_re[k][c]) ** 2 + int(m_im[k][c]) ** 2 for c in range(layers)) * unit ** 2
+    excess = diag - formats.ufloat16_decode(reg) * norm
+    return diag, excess, min(diag, 2 * max(excess, 0)) + diag / 128
+
+
+def _check_exponent(m_re, m_im, rexp, layers, reg, bexp):
+    t = dl.group_exponent(m_re, m_im, rexp, layers, reg, bexp)
+    largest = 0
+    for k in range(layers):
+        _, _, exact = _column_bound(m_re, m_im, k, rexp[k], layers, reg, bexp)
+        unit = Fraction(2) ** (rexp[k] - 54 - bexp)
+        bound = dl.column_bound(m_re[k], m_im[k], k, rexp[k], layers, reg, bexp) * unit
+        assert exact <= bound < exact + 2 * unit
+        largest = max(largest, bound)
+    assert Fraction(4) ** (t - 1) <= largest < Fraction(4) ** t
+    return t
+
+
+def test_group_exponent_against_fractions():
+    rng = np.random.default_rng(40)
+    for trial in range(300):
+        layers = int(rng.integers(1, 17))
+        m_re = rng.integers(-(1 << 23), 1 << 23, (16, 16)) >> rng.integers(0, 24, (16, 1))
+        m_im = rng.integers(-(1 << 23), 1 << 23, (16, 16)) >> rng.integers(0, 24, (16, 1))
+        for k in range(16):
+            m_re[k, k] = abs(int(m_re[k, k])) if trial % 5 else -abs(int(m_re[k, k]))
+        # alpha so that the difference lands near zero in some rows
+        rexp = [int(x) for x in rng.integers(-40, 40, 16)]
+        bexp = int(rng.integers(-22, 21))
+        reg = formats.ufloat16_pack(int(rng.integers(0, 32)), int(rng.integers(0, 2048)))
+        _check_exponent(m_re, m_im, rexp, layers, reg, bexp)
+    for kind, layers, seed in (("rank_deficient", 2, 833), ("colocated", 13, 300), ("los", 9, 7)):
+        group, result = _group(kind, layers, seed)
+        _check_exponent(result["b_re"], result["b_im"], result["rexp"], layers, group.nvar,
+                        result["bexp"])
+        assert result["weights"].exponent == _check_exponent(
+            result["b_re"], result["b_im"], result["rexp"], layers, group.nvar,
+            result["bexp"]) - 15
+
+
+def test_group_exponent_without_alpha():
+    group, result = _group("colocated", 6, 21)
+    b_re, b_im, rexp, bexp = result["b_re"], result["b_im"], result["rexp"], result["bexp"]
+    for k in range(6):
+        d = max(int(b_re[k, k]), 1)
+        assert dl.column_bound(b_re[k], b_im[k], k, rexp[k], 6, 0, bexp) == 258 * d
+    top = max(max(int(b_re[k, k]), 1).bit_length() + rexp[k] for k in range(6))
+    assert dl.group_exponent(b_re, b_im, rexp, 6, 0, bexp) - ((top - 45 - bexp) >> 1) in (0, 1)
+
+
+@pytest.mark.parametrize("kind,layers,seed", [("colocated_spread", 16, 783), ("colocated", 15, 654),
+                                              ("rank_deficient", 5, 436), ("rank_deficient", 2, 833),
+                                              ("los", 8, 519)])
+def test_margin_on_close_users(kind, layers, seed):
+    group, result = _group(kind, layers, seed)
+    b_re, b_im, rexp, bexp = result["b_re"], result["b_im"], result["rexp"], result["bexp"]
+    assert np.all(b_im[:layers, :layers] > -(1 << 23))
+    h = [[complex(int(group.h_re[a, c]), int(group.h_im[a, c])) for c in range(layers)]
+         for a in range(64)]
+    alpha = formats.ufloat16_decode(group.nvar)
+    gram_exact = [[sum(h[a][i].conjugate() * h[a][j] for a in range(64)).conjugate()
+                   + (alpha if i == j else 0) for j in range(layers)] for i in range(layers)]
+    m_re, m_im = dl.conjugate_rows(b_re, b_im)
+    sum_re, sum_im = wform.weight_sums(m_re, m_im, group.h_re, group.h_im, layers)
+    for k in range(layers):
+        unit = Fraction(2) ** (rexp[k] - 46 - bexp)
+        diag, excess, exact = _column_bound(b_re, b_im, k, rexp[k], layers, group.nvar, bexp)
+        power = (sum(int(x) ** 2 for x in sum_re[k]) + sum(int(x) ** 2 for x in sum_im[k])) * unit ** 2
+
+        # power of the formed row is b_k A b_k^H - alpha |b_k|^2
+        row = [(int(b_re[k, c]), int(b_im[k, c])) for c in range(layers)]
+        quadratic = 0
+        for j in range(layers):
+            acc_re = sum(row[i][0] * int(gram_exact[i][j].real) - row[i][1] * int(gram_exact[i][j].imag)
+                         for i in range(layers))
+            acc_im = sum(row[i][0] * int(gram_exact[i][j].imag) + row[i][1] * int(gram_exact[i][j].real)
+                         for i in range(layers))
+            quadratic += acc_re * row[j][0] + acc_im * row[j][1]
+        assert power == quadratic * unit ** 2 - (diag - excess)
+
+        assert exact - power >= diag / 2 ** 13, (k, float((exact - power) / diag))
+    weights = result["weights"]
+    assert weights.clipped == 0
+    top = max(np.max(np.abs(weights.p_re)), np.max(np.abs(weights.p_im)))
+    assert top < 2 ** 15 - 1
 
 
 def test_power_scale_meets_dl_power():
@@ -97,13 +189,17 @@ def test_dl_accuracy_target(kind):
     print(f"{kind}: {100 * stats['pass_fraction']:.1f}% of {stats['groups']} groups within "
           f"-40 dB, worst {stats['worst_db']:.1f} dB {misses}")
     assert stats["pass_fraction"] >= accuracy.TARGET_FRACTION, misses
+    assert stats["clipped_groups"] == 0
 
 
-@pytest.mark.parametrize("kind", channels.COLOCATED_KINDS)
-def test_dl_accuracy_colocated(kind):
+@pytest.mark.parametrize("kind", channels.COLOCATED_KINDS + ("rank_deficient",))
+def test_dl_accuracy_close_users(kind):
     results = accuracy.measure_parallel(kind, accuracy.DL_GROUPS_CI, direction="dl")
     stats = accuracy.summary(results)
     print(f"{kind}: {100 * stats['pass_fraction']:.1f}% of {stats['groups']} groups within "
           f"-40 dB, worst {stats['worst_db']:.1f} dB")
+    assert len(results) == accuracy.DL_GROUPS_CI
     assert all(np.isfinite(r.error_db) for r in results)
-    assert stats["saturated_groups"] == 0
+    assert stats["clipped_groups"] == 0
+    if kind in channels.COLOCATED_KINDS:
+        assert stats["saturated_groups"] == 0
