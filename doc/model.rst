@@ -69,9 +69,13 @@ argument of both chains defaults to the reset value of ``PIVOT.THR``.
    * - ``dl_weights_for_group(h_re, h_im, layers, dl_reg, dl_power, pivot_thr, pivot_skip, group)``
      - the Gram, inversion and downlink weight results and the 17 stored rows, as
        ``weights_for_group``
-   * - ``dl_wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, bexp, dl_power, group,
+   * - ``dl_wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, dl_reg, bexp, dl_power, group,
        pivot_flag, pivot_mask)``
-     - ``DlWeights`` with the 16-bit precoder rows, group exponent, ``Pmax``, scale, shift and rows
+     - ``DlWeights`` with the 16-bit precoder rows, group exponent, the number of components that
+       ``sat16`` clamped, ``Pmax``, scale, shift and rows
+   * - ``group_exponent(ainv_re, ainv_im, rexp, layers, dl_reg, bexp)``,
+       ``column_bound(m_re, m_im, k, rexp, layers, dl_reg, bexp)``
+     - ``T`` and ``Y_k`` of the Group exponent rule
    * - ``precode(s_re, s_im, rows)``
      - the 64 antenna samples and their saturation for n x 16 layer symbols
    * - ``power_scale(pmax, dl_power)``
@@ -249,7 +253,8 @@ fails when a target class has more than three groups above -40 dB. The 1,000-gro
 above is run by ``make accuracy`` and is not part of ``make test``.
 
 The downlink, measured with ``python -m olm_model.accuracy --direction dl --groups 1000 --check``
-(seed 0), meets the target in the four target classes. No antenna output saturates in any class.
+(seed 0), meets the target in the four target classes. No weight is clamped by ``sat16`` and no
+antenna output saturates in any class. The check fails when a weight is clamped in any class.
 
 .. list-table::
    :header-rows: 1
@@ -265,44 +270,98 @@ The downlink, measured with ``python -m olm_model.accuracy --direction dl --grou
      - -39.7 dB
      - 528, 1 layer, 18.2 dB
    * - ``los``
-     - 99.8%
-     - -70.5 dB
-     - -37.5 dB
+     - 100.0%
+     - -70.4 dB
+     - -42.9 dB
      - 206, 15 layers, 24.5 dB
    * - ``rayleigh_spread``
      - 99.8%
-     - -63.4 dB
+     - -63.5 dB
      - -38.6 dB
      - 288, 1 layer, 3.0 dB
    * - ``los_spread``
-     - 99.9%
-     - -66.8 dB
-     - -38.3 dB
+     - 100.0%
+     - -67.2 dB
+     - -41.3 dB
      - 671, 16 layers, 29.4 dB
    * - ``colocated``
-     - 98.8%
-     - -55.3 dB
-     - -33.4 dB
+     - 99.7%
+     - -56.8 dB
+     - -37.2 dB
      - 300, 13 layers, 28.7 dB
    * - ``colocated_spread``
+     - 99.9%
+     - -62.9 dB
+     - -39.9 dB
+     - 527, 16 layers, 29.1 dB
+   * - ``rank_deficient``
+     - 94.1%
+     - -59.0 dB
+     - 0.0 dB
+     - 993, 2 layers, 22.8 dB
+
+The remaining downlink errors come from the group exponent, which sets how many bits the 16-bit
+weights keep. The table gives the share of groups within -40 dB for the exponent of the
+specification (the column power bound) and for two other choices, each measured on the same
+groups with a copy of the model changed in that rule only:
+the diagonal bound ``|P[a][k]|^2 <= [A^-1]_kk`` alone, and the bit length of the largest exact
+precoder sum, which the unit cannot use because it would have to hold every sum of a group before
+the first row is rounded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - diagonal bound
+     - column power bound
+     - largest exact sum
+   * - ``rayleigh``
+     - 99.9%
+     - 99.9%
+     - 100.0%
+   * - ``los``
+     - 99.8%
+     - 100.0%
+     - 100.0%
+   * - ``rayleigh_spread``
+     - 99.8%
+     - 99.8%
+     - 100.0%
+   * - ``los_spread``
+     - 99.9%
+     - 100.0%
+     - 100.0%
+   * - ``colocated``
+     - 98.8%
+     - 99.7%
+     - 100.0%
+   * - ``colocated_spread``
      - 99.0%
-     - -58.3 dB
-     - -33.6 dB
-     - 257, 2 layers, 18.5 dB
+     - 99.9%
+     - 100.0%
    * - ``rank_deficient``
      - 53.9%
-     - -41.3 dB
-     - 0.0 dB
-     - 833, 2 layers, 22.4 dB
+     - 94.1%
+     - 99.3%
 
-The downlink errors of the colocated and rank-deficient classes come from the group exponent.
-It is taken from the bound ``|P[a][k]|^2 <= [A^-1]_kk``, which is loose by about
-``|h|^2 / alpha`` when two users are nearly dependent, so the 16-bit weights keep few significant
-bits. A trial model that took the exponent from the largest exact precoder sum instead gave
-100.0% in ``los``, ``colocated`` and ``colocated_spread`` and 99.3% in ``rank_deficient``.
+The diagonal bound is loose by about ``|h|^2 / alpha`` when two users are nearly dependent. The
+column power bound removes most of that, and every group within -40 dB with the diagonal bound
+stays within it. Its largest weight still lies two to four bits below 2^15, because a column's
+power is spread over the 64 antennas, and the error of the weakest antenna of a Rayleigh group
+shows this first (``rayleigh`` 528 and ``rayleigh_spread`` 288, both single-user groups). Of the
+59 ``rank_deficient`` groups above -40 dB, 56 carry a pivot flag and 37 have two layers. In these
+the formed precoder is more accurate than the stored inverse, because ``S^H`` removes the
+inverse's error along the common direction of the two users, but ``e_k`` is formed from the
+inverse alone and keeps that error. The weights then keep about seven bits, and in group 993 the
+weights of the weakest antenna round to zero, which gives 0.0 dB.
+
+The margin condition of the Group exponent rule holds on every row of the 7,000 groups. The
+bound exceeds the power of the formed row by at least ``2^-7.96 [A^-1]_kk`` (``colocated_spread``
+783) where ``2^-13 [A^-1]_kk`` is required, and the largest weight of any group is 2^13.7.
 
 ``dv/tests/model/test_model_dl.py`` asserts the downlink target on the first 160 groups of each
-target class and no saturation in the colocated classes (about 35 s on eight cores).
+target class, no clamped weight there and in the colocated and rank-deficient classes, and no
+saturated output in the colocated classes (about 20 s on eight cores).
 
 Error sources
 -------------
@@ -415,9 +474,12 @@ Model tests
      - the float64 reference (unbiasedness and noise variance by simulation, RZF) and the
        generators (seeding, ranges, SNR, power spread, corner classes, beat layout)
    * - ``test_model_dl.py``
-     - the downlink precoder against float64 RZF, the power scale against ``DL_POWER``, precoding
-       against the formula evaluated with Python integers, sideband bit positions, zero layers, the
-       conjugated row, the downlink Gram, and the downlink accuracy target on 160 groups per class
+     - the downlink precoder against float64 RZF, the group exponent against the bound evaluated
+       with fractions (random inverses and channel groups, ``alpha = 0``), the margin condition
+       and the formed row power on groups with close users, the power scale against
+       ``DL_POWER``, precoding against the formula evaluated with Python integers, sideband bit
+       positions, zero layers, the conjugated row, the downlink Gram, and the downlink accuracy
+       target and clamped weights on 160 groups per class
    * - ``test_accuracy.py``
      - the accuracy target for the four target classes and no saturation in the colocated classes,
        320 groups each

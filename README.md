@@ -83,7 +83,7 @@ cocotbext-apb, NumPy, SciPy and pytest into `.venv`.
 | missing-weights events when data follow DMRS by one symbol | none | none at 48 and 273 PRBs, also with downlink jobs interleaved | `make test` |
 | full SRS symbol at 273 PRBs, 69 downlink groups | none dropped | none dropped, downlink weight latency at most 967 cycles | `make test` (`dl_full_carrier`) |
 | uplink groups within -40 dB of the float64 MMSE, 1,000 groups per class | at least 99% per class | Rayleigh 100.0%, line of sight 99.9%, Rayleigh with 20 dB spread 100.0%, line of sight with spread 99.0% | `make accuracy` |
-| downlink groups within -40 dB of the float64 RZF, 1,000 groups per class | at least 99% per class | Rayleigh 99.9%, line of sight 99.8%, Rayleigh with spread 99.8%, line of sight with spread 99.9% | `make accuracy` |
+| downlink groups within -40 dB of the float64 RZF, 1,000 groups per class | at least 99% per class | Rayleigh 99.9%, line of sight 100.0%, Rayleigh with spread 99.8%, line of sight with spread 100.0% | `make accuracy` |
 | top-level spot check of the uplink error vector on RTL outputs | -40 dB | -67.4 to -67.1 dB on 8 groups | `make test` (`accuracy_spot`) |
 | olm_inv occupancy and latency | 160 and 640 cycles | 139 and at most 572 cycles | `make test` (`test_inv_rate`) |
 | olm_gram and olm_wform latency | 200 cycles each | 185 and 196 cycles | `make test` (unit tests) |
@@ -98,9 +98,12 @@ spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit a
 - The accuracy margin is thin on line-of-sight channels with a 20 dB spread: 99.0% of 1,000
   groups (worst -20.1 dB), and the CI subset of 320 groups allows no further miss. The limit is
   the 24-bit Gram with one block exponent. Outside the target's classes, nearly colocated users
-  reach 98.8% (uplink and downlink), colocated users with 20 dB spread 96.5% (uplink) and 99.0%
-  (downlink), and rank-deficient groups 93.9% (uplink) and 53.9% (downlink). The downlink group
-  exponent comes from a bound that is loose for nearly dependent users.
+  reach 98.8% (uplink) and 99.7% (downlink), colocated users with 20 dB spread 96.5% (uplink) and
+  99.9% (downlink), and rank-deficient groups 93.9% (uplink) and 94.1% (downlink). The downlink
+  group exponent is formed from `A^-1` alone, so where the inverse carries a pivot flag its bound
+  keeps the inverse's error, and a rank-deficient group's weights can keep as few as seven bits
+  (worst 0.0 dB). Taking the exponent from the exact precoder sums would give 99.3%, but the unit
+  cannot hold a group's sums before rounding them.
 - At the reset value of `PIVOT.THR` (2^16), 6.0% of line-of-sight groups and 3.7% of
   line-of-sight groups with spread are flagged, all with condition numbers of 500 or more. No
   Rayleigh group is flagged, and the flag does not change the weights.
