@@ -28,43 +28,54 @@ def _column_bound(m_re, m_im, k, rexp, layers, reg, bexp):
     unit = Fraction(2) ** (rexp - 46 - bexp)
     diag = max(int(m_re[k][k]), 1) * unit
     norm = sum(int(m_re[k][c]) ** 2 + int(m_im[k][c]) ** 2 for c in range(layers)) * unit ** 2
-    excess = diag - formats.ufloat16_decode(reg) * norm
-    return diag, excess, min(diag, 2 * max(excess, 0)) + diag / 128
+    difference = diag - formats.ufloat16_decode(reg) * norm
+    return diag, difference, min(diag, 2 * max(difference, 0)) + diag / 128
 
 
-def _check_exponent(m_re, m_im, rexp, layers, reg, bexp):
+def _check_exponent(m_re, m_im, rexp, layers, reg, bexp, cases=None):
     t = dl.group_exponent(m_re, m_im, rexp, layers, reg, bexp)
     largest = 0
     for k in range(layers):
-        _, _, exact = _column_bound(m_re, m_im, k, rexp[k], layers, reg, bexp)
+        diag, difference, exact = _column_bound(m_re, m_im, k, rexp[k], layers, reg, bexp)
         unit = Fraction(2) ** (rexp[k] - 54 - bexp)
         bound = dl.column_bound(m_re[k], m_im[k], k, rexp[k], layers, reg, bexp) * unit
         assert exact <= bound < exact + 2 * unit
         largest = max(largest, bound)
+        if cases is not None:
+            cases["negative" if difference <= 0 else "limited" if 2 * difference >= diag else "doubled"] += 1
     assert Fraction(4) ** (t - 1) <= largest < Fraction(4) ** t
     return t
 
 
 def test_group_exponent_against_fractions():
     rng = np.random.default_rng(40)
+    cases = {"negative": 0, "doubled": 0, "limited": 0}
     for trial in range(300):
         layers = int(rng.integers(1, 17))
         m_re = rng.integers(-(1 << 23), 1 << 23, (16, 16)) >> rng.integers(0, 24, (16, 1))
         m_im = rng.integers(-(1 << 23), 1 << 23, (16, 16)) >> rng.integers(0, 24, (16, 1))
         for k in range(16):
             m_re[k, k] = abs(int(m_re[k, k])) if trial % 5 else -abs(int(m_re[k, k]))
-        # alpha so that the difference lands near zero in some rows
         rexp = [int(x) for x in rng.integers(-40, 40, 16)]
         bexp = int(rng.integers(-22, 21))
+
+        # alpha near the cancelling value of one row
+        k = int(rng.integers(0, layers))
+        unit = Fraction(2) ** (rexp[k] - 46 - bexp)
+        norm = sum(int(m_re[k][c]) ** 2 + int(m_im[k][c]) ** 2 for c in range(layers))
         reg = formats.ufloat16_pack(int(rng.integers(0, 32)), int(rng.integers(0, 2048)))
-        _check_exponent(m_re, m_im, rexp, layers, reg, bexp)
+        if trial % 3 and norm:
+            alpha = max(int(m_re[k][k]), 1) / (norm * unit)
+            alpha *= 1 - Fraction(1, 2 ** int(rng.integers(0, 12)))
+            reg = formats.ufloat16_encode(min(alpha, 2047 * 2 ** 31))
+        _check_exponent(m_re, m_im, rexp, layers, reg, bexp, cases)
+    assert min(cases.values()) > 50, cases
+
     for kind, layers, seed in (("rank_deficient", 2, 833), ("colocated", 13, 300), ("los", 9, 7)):
         group, result = _group(kind, layers, seed)
-        _check_exponent(result["b_re"], result["b_im"], result["rexp"], layers, group.nvar,
-                        result["bexp"])
-        assert result["weights"].exponent == _check_exponent(
-            result["b_re"], result["b_im"], result["rexp"], layers, group.nvar,
-            result["bexp"]) - 15
+        t = _check_exponent(result["b_re"], result["b_im"], result["rexp"], layers, group.nvar,
+                            result["bexp"])
+        assert result["weights"].exponent == t - 15
 
 
 def test_group_exponent_without_alpha():
@@ -84,34 +95,32 @@ def test_margin_on_close_users(kind, layers, seed):
     group, result = _group(kind, layers, seed)
     b_re, b_im, rexp, bexp = result["b_re"], result["b_im"], result["rexp"], result["bexp"]
     assert np.all(b_im[:layers, :layers] > -(1 << 23))
-    h = [[complex(int(group.h_re[a, c]), int(group.h_im[a, c])) for c in range(layers)]
-         for a in range(64)]
+
+    # exact S S^H + alpha I
+    h_re, h_im = group.h_re[:, :layers], group.h_im[:, :layers]
     alpha = formats.ufloat16_decode(group.nvar)
-    gram_exact = [[sum(h[a][i].conjugate() * h[a][j] for a in range(64)).conjugate()
-                   + (alpha if i == j else 0) for j in range(layers)] for i in range(layers)]
+    a_re = h_re.T @ h_re + h_im.T @ h_im + alpha * np.eye(layers, dtype=np.int64)
+    a_im = h_im.T @ h_re - h_re.T @ h_im
+
     m_re, m_im = dl.conjugate_rows(b_re, b_im)
     sum_re, sum_im = wform.weight_sums(m_re, m_im, group.h_re, group.h_im, layers)
     for k in range(layers):
         unit = Fraction(2) ** (rexp[k] - 46 - bexp)
-        diag, excess, exact = _column_bound(b_re, b_im, k, rexp[k], layers, group.nvar, bexp)
+        diag, difference, exact = _column_bound(b_re, b_im, k, rexp[k], layers, group.nvar, bexp)
         power = (sum(int(x) ** 2 for x in sum_re[k]) + sum(int(x) ** 2 for x in sum_im[k])) * unit ** 2
 
-        # power of the formed row is b_k A b_k^H - alpha |b_k|^2
+        # formed row power is b_k A b_k^H - alpha |b_k|^2
         row = [(int(b_re[k, c]), int(b_im[k, c])) for c in range(layers)]
         quadratic = 0
-        for j in range(layers):
-            acc_re = sum(row[i][0] * int(gram_exact[i][j].real) - row[i][1] * int(gram_exact[i][j].imag)
-                         for i in range(layers))
-            acc_im = sum(row[i][0] * int(gram_exact[i][j].imag) + row[i][1] * int(gram_exact[i][j].real)
-                         for i in range(layers))
-            quadratic += acc_re * row[j][0] + acc_im * row[j][1]
-        assert power == quadratic * unit ** 2 - (diag - excess)
+        for i, (x_re, x_im) in enumerate(row):
+            for j, (y_re, y_im) in enumerate(row):
+                t_re = x_re * int(a_re[i, j]) - x_im * int(a_im[i, j])
+                t_im = x_re * int(a_im[i, j]) + x_im * int(a_re[i, j])
+                quadratic += t_re * y_re + t_im * y_im
+        assert power == quadratic * unit ** 2 - (diag - difference)
 
         assert exact - power >= diag / 2 ** 13, (k, float((exact - power) / diag))
-    weights = result["weights"]
-    assert weights.clipped == 0
-    top = max(np.max(np.abs(weights.p_re)), np.max(np.abs(weights.p_im)))
-    assert top < 2 ** 15 - 1
+    assert result["weights"].clipped == 0
 
 
 def test_power_scale_meets_dl_power():
