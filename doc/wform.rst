@@ -353,14 +353,14 @@ Group exponent
       B   = largest bitlen(Y_k) + rexp_k over k < L
       T   = (B - 53 - bexp) >>> 1
 
-   All terms are exact integers, and ``>>>`` is the arithmetic shift, so ``T`` is
-   ``floor((B - 53 - bexp) / 2)``. The product ``mant * N_k`` is below 2^62, and ``R_k`` takes its
-   limit whenever the product is not zero and ``exp + rexp_k - 38 - bexp`` is 31 or more. ``R_k`` is ``alpha * sum over c of |A^-1[k][c]|^2`` in units of
-   ``2^(rexp_k - 54 - bexp)``, truncated, so ``Y_k * 2^(rexp_k - 54 - bexp)`` is at or above
-   ``min([A^-1]_kk, 2 max(e_k, 0)) + 2^-7 [A^-1]_kk``. ``T`` is the smallest integer
-   with ``2^(2T)`` above every ``Y_k * 2^(rexp_k - 54 - bexp)``. The group exponent is
-   ``E = T - 15``, and row ``k`` is shifted by ``s_k = T + 31 + bexp - rexp_k``. With
-   ``alpha = 0`` the rule keeps the diagonal bound ``[A^-1]_kk``, plus the margin.
+   All terms are exact integers, and ``>>>`` is the arithmetic shift. ``R_k`` is
+   ``alpha * sum over c of |A^-1[k][c]|^2`` in units of ``2^(rexp_k - 54 - bexp)``, truncated and
+   limited, so ``Y_k * 2^(rexp_k - 54 - bexp)`` is at or above the bound. ``T`` is the smallest
+   integer with ``2^(2T)`` above every ``Y_k * 2^(rexp_k - 54 - bexp)``. The product
+   ``mant * N_k`` is below 2^62, and ``R_k`` takes its limit whenever the product is not zero and
+   ``exp + rexp_k - 38 - bexp`` is 31 or more. The group exponent is ``E = T - 15``, and row ``k``
+   is shifted by ``s_k = T + 31 + bexp - rexp_k``. With ``alpha = 0`` the rule keeps the diagonal
+   bound ``[A^-1]_kk``, plus the margin.
 
 Margin
    The column power of the formed row ``k`` is ``e_k + delta_k`` with
