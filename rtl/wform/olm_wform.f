@@ -4,4 +4,5 @@ olm_wform_pack.sv
 olm_wform_side.sv
 olm_wform_power.sv
 olm_wform_result.sv
+olm_wform_bound.sv
 olm_wform.sv

@@ -45,10 +45,10 @@ module olm_wform
 );
 
   localparam int unsigned NUM_HALF = 2;
-  localparam int unsigned DIAG_BITS_W = $clog2(MANT_W);
   localparam int unsigned LANES = 4;
   localparam logic signed [BOUND_W-1:0] BOUND_MIN = {1'b1, {(BOUND_W - 1) {1'b0}}};
   localparam int unsigned FORM_DEPTH = 4;
+  localparam int unsigned FORM_CW = $clog2(FORM_DEPTH + 1);
   localparam int unsigned END_DEPTH = 2;
   localparam int unsigned HROW_W = $clog2(H_ROWS_PER_JOB);
   localparam int unsigned HRAM_AW = $clog2(NUM_HALF * STEPS_PER_ROW);
@@ -160,37 +160,71 @@ module olm_wform
 
   // A^-1 halves
   logic        [NUM_HALF-1:0] ainv_full;
-  logic        [   JOB_W-1:0] ainv_rob  [NUM_HALF];
-  logic signed [   EXP_W-1:0] ainv_rexp [NUM_HALF] [NUM_LAYER];
-  logic signed [ BOUND_W-1:0] ainv_bound[NUM_HALF] [NUM_LAYER];
+  logic        [   JOB_W-1:0] ainv_rob       [NUM_HALF];
+  logic signed [   EXP_W-1:0] ainv_rexp      [NUM_HALF] [NUM_LAYER];
+  logic signed [ BOUND_W-1:0] ainv_bound     [NUM_HALF] [NUM_LAYER];
   logic                       ainv_ptr;
   logic                       ainv_take;
 
-  assign ainv_ready = alive && !ainv_full[ainv_ptr];
+  // FORM fields for the A^-1 rows, which are taken only once their FORM has arrived
+  logic                       param_in_ready;
+  logic                       param_valid;
+  logic        [ FORM_CW-1:0] param_count;
+  form_param_t                param;
+  form_param_t                param_in;
+
+  assign param_in   = '{layers: cmd.layers, reg_val: cmd.reg_val, bexp: cmd.bexp};
+
+  assign ainv_ready = alive && !ainv_full[ainv_ptr] && param_valid;
   assign ainv_take  = ainv_valid && ainv_ready;
 
-  // exponent bound of the row's diagonal, which sets the downlink group exponent
-  logic signed [     MANT_W-1:0] ainv_diag;
-  logic        [DIAG_BITS_W-1:0] diag_bits;
+  olm_fifo #(
+      .T    (form_param_t),
+      .DEPTH(FORM_DEPTH)
+  ) u_param_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (form_in_valid && form_in_ready),
+      .in_ready (param_in_ready),
+      .in_data  (param_in),
+      .out_valid(param_valid),
+      .out_ready(ainv_take && ainv.last),
+      .out_data (param),
+      .count    (param_count)
+  );
 
-  assign ainv_diag = ainv.data[MCPLX_W*ainv.row+:MANT_W];
+  // exponent bound of each row, which sets the downlink group exponent. A half counts as full
+  // once the bound of its last row is written.
+  logic                      bound_valid;
+  logic                      bound_half;
+  logic        [LAYER_W-1:0] bound_row;
+  logic                      bound_last;
+  logic signed [BOUND_W-1:0] bound;
 
-  always_comb begin
-    diag_bits = DIAG_BITS_W'(1);
-    if (ainv_diag > 0) begin
-      for (int b = 0; b < MANT_W - 1; b++) begin
-        if (ainv_diag[b]) begin
-          diag_bits = DIAG_BITS_W'(b + 1);
-        end
-      end
-    end
-  end
+  olm_wform_bound u_bound (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ainv_take),
+      .in_half  (ainv_ptr),
+      .in_row   (ainv.row),
+      .in_last  (ainv.last),
+      .in_rexp  (ainv.rexp),
+      .in_data  (ainv.data),
+      .in_param (param),
+      .out_valid(bound_valid),
+      .out_half (bound_half),
+      .out_row  (bound_row),
+      .out_last (bound_last),
+      .out_bound(bound)
+  );
 
   always_ff @(posedge clk) begin
     if (ainv_take) begin
-      ainv_rexp[ainv_ptr][ainv.row]  <= ainv.rexp;
-      ainv_bound[ainv_ptr][ainv.row] <= BOUND_W'(diag_bits) + BOUND_W'(ainv.rexp);
-      ainv_rob[ainv_ptr]             <= ainv.rob;
+      ainv_rexp[ainv_ptr][ainv.row] <= ainv.rexp;
+      ainv_rob[ainv_ptr]            <= ainv.rob;
+    end
+    if (bound_valid) begin
+      ainv_bound[bound_half][bound_row] <= bound;
     end
   end
 
@@ -254,8 +288,8 @@ module olm_wform
 
   always_comb begin
     ainv_full_next = ainv_full;
-    if (ainv_take && ainv.last) begin
-      ainv_full_next[ainv_ptr] = 1'b1;
+    if (bound_valid && bound_last) begin
+      ainv_full_next[bound_half] = 1'b1;
     end
     if (run_last) begin
       ainv_full_next[run_abuf] = 1'b0;
@@ -374,10 +408,10 @@ module olm_wform
 
   assign base_max = larger(larger(base_lane[0], base_lane[1]), larger(base_lane[2], base_lane[3]));
 
-  // T = (B - 45 - bexp) >>> 1, and row k is shifted by T + 31 + bexp - rexp_k
+  // T = (B - 53 - bexp) >>> 1, and row k is shifted by T + 31 + bexp - rexp_k
   always_ff @(posedge clk) begin
     if (base_valid[1]) begin
-      dl_base[base_rbuf[1]] <= ((BASE_W'(base_max) - BASE_W'(45) - BASE_W'(base_bexp[1])) >>> 1)
+      dl_base[base_rbuf[1]] <= ((BASE_W'(base_max) - BASE_W'(53) - BASE_W'(base_bexp[1])) >>> 1)
                              + BASE_W'(31) + BASE_W'(base_bexp[1]);
     end
   end
@@ -661,13 +695,27 @@ module olm_wform
   );
 
 `ifndef SYNTHESIS
-  logic [LAYER_W-1:0] ainv_count;
+  logic [ LAYER_W-1:0] ainv_count;
+  logic [NUM_HALF-1:0] bound_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ainv_count <= '0;
     end else if (ainv_take) begin
       ainv_count <= ainv.last ? '0 : ainv_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_pending <= '0;
+    end else begin
+      if (ainv_take && ainv.last) begin
+        bound_pending[ainv_ptr] <= 1'b1;
+      end
+      if (bound_valid && bound_last) begin
+        bound_pending[bound_half] <= 1'b0;
+      end
     end
   end
 
@@ -681,6 +729,11 @@ module olm_wform
   a_form_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
     form_in_valid |-> 32'(form_count) < FORM_DEPTH);
+  a_param_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    form_in_valid && form_in_ready |-> param_in_ready && 32'(param_count) < FORM_DEPTH);
+  a_bound_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) ainv_take |-> !bound_pending[ainv_ptr]);
   a_end_room :
   assert property (@(posedge clk) disable iff (!rst_n) end_in_valid |-> 32'(end_count) < END_DEPTH);
   a_op_known :

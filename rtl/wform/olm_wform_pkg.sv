@@ -47,6 +47,13 @@ package olm_wform_pkg;
     wf_op_e           op;
   } retire_t;
 
+  // FORM fields that the A^-1 rows of the group need on arrival
+  typedef struct packed {
+    logic [LAYERS_W-1:0]     layers;
+    ufloat16_t               reg_val;
+    logic signed [EXP_W-1:0] bexp;
+  } form_param_t;
+
   // one layer of the sideband row
   typedef struct packed {
     logic [SHIFT_W-1:0] shift;

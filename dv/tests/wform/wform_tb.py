@@ -46,8 +46,8 @@ def sat16(value):
     return max(-32768, min(32767, value))
 
 
-def downlink_weights(b_re, b_im, rexp, h_re, h_im, layers, bexp, dl_power, group, pivot_flag,
-                     pivot_mask):
+def downlink_weights(b_re, b_im, rexp, h_re, h_im, layers, reg_val, bexp, dl_power, group,
+                     pivot_flag, pivot_mask):
     """The 17 rows of a downlink group, written again from the weight-formation document.
 
     The testbench checks the design against the model, and this second reading against the
@@ -64,8 +64,19 @@ def downlink_weights(b_re, b_im, rexp, h_re, h_im, layers, bexp, dl_power, group
         s_im = np.array(h_im, dtype=object)[:, :layers]
         p_re = m_re @ s_re.T + m_im @ s_im.T
         p_im = m_im @ s_re.T - m_re @ s_im.T
-        bound = max(max(int(b_re[k][k]), 1).bit_length() + rexp[k] for k in range(layers))
-        top = (bound - 45 - bexp) >> 1
+        # column power bound with its margin, in units of 2^(rexp_k - 54 - bexp)
+        exp_r, mant_r = formats.ufloat16_fields(reg_val)
+        bound = None
+        for k in range(layers):
+            diag = max(int(b_re[k][k]), 1)
+            norm = sum(int(b_re[k][c]) ** 2 + int(b_im[k][c]) ** 2 for c in range(layers))
+            shift = exp_r + rexp[k] - 38 - bexp
+            product = mant_r * norm
+            reduced = min(product << shift if shift >= 0 else product >> -shift, diag << 8)
+            y = min(diag << 8, 2 * ((diag << 8) - reduced)) + 2 * diag
+            length = y.bit_length() + rexp[k]
+            bound = length if bound is None else max(bound, length)
+        top = (bound - 53 - bexp) >> 1
         for k in range(layers):
             shift = top + 31 + bexp - rexp[k]
             q_re[k] = [sat16(round_half_up(x, shift)) for x in p_re[k]]
@@ -145,7 +156,7 @@ class Job:
     def check_reading(self, result):
         rows, _, _ = downlink_weights(
             result["b_re"], result["b_im"], result["rexp"], self.h_re, self.h_im, self.layers,
-            result["bexp"], self.dl_power, self.group, result["pivot_flag"],
+            self.nvar, result["bexp"], self.dl_power, self.group, result["pivot_flag"],
             result["pivot_mask"])
         for index, (mine, model) in enumerate(zip(rows, result["rows"])):
             assert mine == model, (f"job {self.serial}: row {index} of the document's rules "
@@ -169,7 +180,7 @@ class Job:
             # imaginary parts of -2^23, whose negation is clamped
             for k in range(0, NUM_LAYER, 3):
                 b_im[k, (5 * k) % NUM_LAYER] = -(1 << 23)
-            weights = dl.dl_wform(b_re, b_im, rexp, h_re, h_im, self.layers, bexp,
+            weights = dl.dl_wform(b_re, b_im, rexp, h_re, h_im, self.layers, self.nvar, bexp,
                                   self.dl_power, group=self.group,
                                   pivot_flag=int(pivot_mask != 0), pivot_mask=pivot_mask)
             result = dict(bexp=bexp, b_re=b_re, b_im=b_im, rexp=rexp, rows=weights.rows,
