@@ -18,7 +18,8 @@ A group moves through four stages:
    copy of H is free, and the group's 32 H rows are then read from olm_hbuf into it (four 1R1W
    RAMs of 16 x 1,024 bits, split by layer parity and antenna half). The 16 rows of ``A^-1`` are
    taken from olm_inv into one half of a double-buffered row store (a 1R1W RAM of 32 x 768 bits,
-   with the row exponents in flops). Both halves are filled in issue order.
+   with the row exponents in flops) once the group's FORM command has arrived, and the exponent
+   bound of each row is formed as the row arrives. Both halves are filled in issue order.
 #. Compute. In cycle ``p`` (0 to 7) of row ``k`` the multipliers form
    ``A^-1[k][c] * conj(H[a][c])`` for ``c = 2p`` and ``c = 2p + 1`` and all 64 antennas, and 64
    48-bit accumulators sum them.
@@ -152,9 +153,10 @@ Normal operation
 
 A FORM leaves its queue when a half of the local H copy is free, and its 32 H rows are requested
 in order, repeated while refused. Rows of ``A^-1`` are accepted whenever a half of the row store
-is free, and are matched to FORM commands in order. The compute stage starts a group when its H
-and all 16 rows of its ``A^-1`` are present, the previous group has finished its 128 compute
-cycles and a result buffer is free. It then runs for 128 cycles without a stall. The FORM
+is free and the FORM command of their group has arrived, and are matched to FORM commands in
+order. The compute stage starts a group when its H and all 16 rows of its ``A^-1`` are present
+with their exponent bounds, the previous group has finished its 128 compute cycles and a result
+buffer is free. It then runs for 128 cycles without a stall. The FORM
 response is queued 25 cycles after the last row of the group leaves the multipliers, in the cycle
 in which a downlink group's power scale is written. The uplink sideband entries are written
 earlier. The FORM response queue has one entry per result buffer, so it never refuses a response.
@@ -181,10 +183,50 @@ waits for its exponent.
      - 128
    * - occupancy (start to start, inputs present, a result buffer free)
      - 128 cycles
-   * - latency, FORM handshake to FORM response, ``A^-1`` present and no refused H request
+   * - latency, FORM handshake to FORM response, ``A^-1`` rows offered from the FORM handshake
+       on and no refused H request
      - 196 cycles (load 34, compute 128, packing, sideband and power scale 34)
+   * - last ``A^-1`` row accepted to the earliest start of its group
+     - 10 cycles
    * - COMMIT, header handshake to the last row with ``cm_row_ready`` high
      - 17 cycles
+
+Exponent bounds
+---------------
+
+The downlink group exponent needs the layer count, ``reg_val`` and ``bexp`` of the group's FORM
+command, so each FORM command's fields enter a four-entry queue at its handshake and leave it when
+the last ``A^-1`` row of the group is taken. ``ainv_ready`` is low while that queue is empty. This
+cannot stall olm_inv for long, because olm_seq sends a FORM once the inversion response has
+arrived, and olm_inv queues that response before it offers the rows. The wait is also hidden in
+the H load of the group, which takes 34 cycles from the FORM handshake.
+
+Each accepted row enters ``olm_wform_bound``, a pipeline of nine stages that forms the bound
+``bitlen(Y_k) + rexp_k`` of the section Downlink arithmetic and writes it for row ``k`` of its
+half. It takes one row per cycle. The half counts as full, and its group can start, when the bound
+of row 15 is written. The bounds are formed for uplink groups as well, and not used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - columns ``c >= L`` cleared, ``D_k`` and the shift ``exp + rexp_k - 38 - bexp`` registered
+   * - 2
+     - two partial products of each of the 32 squares (24 by 12 and 24 by 13 bits)
+   * - 3
+     - ``(Re m_k[c])^2 + (Im m_k[c])^2`` for each column
+   * - 4, 5
+     - ``N_k``, four columns per adder in each stage
+   * - 6
+     - ``mant * N_k``
+   * - 7
+     - ``R_k``, the product shifted into a 32-bit window and limited
+   * - 8
+     - ``Y_k``
+   * - 9
+     - ``bitlen(Y_k) + rexp_k``
 
 Register copies
 ---------------
@@ -518,7 +560,8 @@ The module checks that its outputs are held while valid and not ready, that a CO
 arrives only with a formed group and names the oldest one, that ``A^-1`` rows arrive in row order
 with the ``rob`` of their FORM command, that ``cm_done_valid`` and ``dl_cm_done_valid`` come only
 during a commit through their own port, that a downlink power scale is written exactly when its
-group ends, that every rounding shift lies in -15 to 45, and that no queue or buffer overflows.
+group ends, that every rounding shift lies in -15 to 45, that no ``A^-1`` row enters a half whose
+bounds are still being formed, and that no queue or buffer overflows.
 It also checks the register copies: the registered ``run_last`` matches the sequence state, the
 ``A^-1`` row 0 read is issued whenever a group starts, no H RAM writes the half it reads in the
 same cycle, the accumulator controls of every group match the shared ones, two allocations
