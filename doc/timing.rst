@@ -213,12 +213,17 @@ paths are reported there. Its port paths are timed in the top through its model.
 Results
 -------
 
-Every run below used the default configuration, 16 layers and 64 antennas, and read the RTL of
-this branch. Cells and area are those of ``synth_stat.txt`` for the whole hierarchy and include
-the macros. Wall times and Yosys memory are those of the flow's logs. The peak memory of a whole
-run was sampled every 5 s over all its processes. The runs of ``olm_top``, ``olm_inv``,
-``olm_ulapply`` and ``olm_dlapply`` overlapped, two or three at a time, on the 8 cores of the
-machine.
+Every run below used the default configuration, 16 layers and 64 antennas. Cells and area are
+those of ``synth_stat.txt`` for the whole hierarchy and include the macros. Wall times and Yosys
+memory are those of the flow's logs.
+
+The rows of ``olm_gram``, ``olm_inv``, ``olm_dlapply`` and ``olm_wform`` read the final RTL of this
+branch. Each was run by ``make synth DESIGN_TOP=<top> NUM_CORES=2``, one top at a time, while a
+full-size run of ``olm_top`` shared the 8 cores, so their wall times are longer than on an idle
+machine. Their timing peak memory is the largest resident size of one process, as
+``/usr/bin/time`` reports it. The other rows are earlier runs, whose peak memory was sampled every
+5 s over all processes of the run. The runs of ``olm_top`` and ``olm_ulapply`` overlapped with
+other runs, two or three at a time.
 
 .. list-table::
    :header-rows: 1
@@ -235,17 +240,50 @@ machine.
      - timing wall time
      - timing peak memory
    * - ``olm_gram``
-     - 676,811
-     - 91,233
+     - 676,274
+     - 91,238
      - 46 ``fakeregfile_32x46``
-     - 60.4
+     - 33.4
      - 0.0
      - 4.3
-     - 4 min 0 s
-     - 0.31 GB
-     - 31 s
-     - 0.96 GB
+     - 4 min 20 s
+     - 0.32 GB
+     - 52 s
+     - 0.97 GB
+   * - ``olm_inv``
+     - 1,922,348
+     - 274,635
+     - 34 ``fakeregfile_32x46``
+     - 730.5
+     - 0.0
+     - -2.3
+     - 29 min 2 s
+     - 0.99 GB
+     - 2 min 33 s
+     - 4.81 GB
+   * - ``olm_dlapply``
+     - 4,637,524
+     - 615,579
+     - 9 ``fakeram7_256x256``
+     - 878.9
+     - 0.0
+     - -1.9
+     - 40 min 18 s
+     - 1.92 GB
+     - 2 min 28 s
+     - 3.28 GB
    * - ``olm_wform``
+     - not finished
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - ``olm_wform`` (before register copies)
      - 1,606,805
      - 211,571
      - 154 ``fakeregfile_32x46``
@@ -256,28 +294,6 @@ machine.
      - 2.32 GB
      - 59 s
      - 1.22 GB
-   * - ``olm_wform`` (register copies)
-     - 1,685,317
-     - 221,902
-     - 154 ``fakeregfile_32x46``
-     - 484.3
-     - 0.0
-     - -2.0
-     - 25 min 1 s
-     - 2.61 GB
-     - not recorded
-     - not recorded
-   * - ``olm_inv``
-     - 1,923,855
-     - 274,719
-     - 34 ``fakeregfile_32x46``
-     - 783.2
-     - 0.0
-     - -2.3
-     - 18 min 19 s
-     - 0.98 GB
-     - 2 min 40 s
-     - 4.83 GB
    * - ``olm_ulapply``
      - 4,484,187
      - 601,161
@@ -300,36 +316,20 @@ machine.
      - 4.66 GB
      - about 6 min
      - 6.7 GB
-   * - ``olm_dlapply``
-     - 4,639,561
-     - 615,392
-     - 9 ``fakeram7_256x256``
-     - 63.6
-     - 0.0
-     - -1.9
-     - 38 min 8 s
-     - 1.96 GB
-     - not recorded
-     - not recorded
 
-Each row was measured by ``make synth DESIGN_TOP=<top>``, and the ``olm_top`` row by ``make
-synth``. Every run read the RTL of the moment it started, and the units changed later in the
-same round of work. The ``olm_top`` run read a top that did not yet instantiate the downlink
-bank and ``olm_dlapply``, with ``olm_gram`` and ``olm_wform`` before their downlink programs.
-The ``olm_dlapply`` run read the unit before its power scale was registered in copies (see
-below). The first ``olm_wform`` run and the ``olm_top`` run read ``olm_wform`` before its control
-and coefficient registers were copied near their loads, and the row ``olm_wform`` (register
-copies) reads the final RTL. None of the runs has been repeated on the
-final RTL. The netlists of ``olm_gram`` and
-``olm_wform`` were made before ``syn/module_names.tcl`` and the OpenSTA report were added to the
-flow, with the same synthesis settings otherwise. Their modules were then renamed by the same
-script and the netlists timed by the current ``syn/report.tcl``, and their rows give that timing.
-A run of ``make synth`` today repeats them exactly but for module names and run times.
+The ``olm_top`` row was measured by ``make synth`` on a top that did not yet instantiate the
+downlink bank and ``olm_dlapply``, with ``olm_gram`` and ``olm_wform`` before their downlink
+programs. That run and the row ``olm_wform`` (before register copies) read ``olm_wform`` before
+its control and coefficient registers were copied near their loads. The netlist of that
+``olm_wform`` run was made before ``syn/module_names.tcl`` and the OpenSTA report were added to
+the flow, with the same synthesis settings otherwise. Its modules were then renamed by the same
+script and the netlist timed by the current ``syn/report.tcl``, and its row gives that timing. The
+``olm_ulapply`` row has not been repeated on the final RTL.
 
-The worst setup slack of ``olm_wform`` is the same with and without the model of
-``olm_cmul3``, but its total negative slack is -340,653.8 when the netlist is timed flat. The
-model's input constraints do not depend on the input slew, and a few multiplier inputs of
-``olm_wform_mac`` are driven with a slew of over 1 ns in this netlist.
+The worst setup slack of ``olm_wform`` before register copies is the same with and without the
+model of ``olm_cmul3``, but its total negative slack is -340,653.8 when the netlist is timed flat.
+The model's input constraints do not depend on the input slew, and a few multiplier inputs of
+``olm_wform_mac`` are driven with a slew of over 1 ns in that netlist.
 
 Worst paths
 -----------
@@ -351,50 +351,38 @@ synthesis left with a small driver (see Flow).
      - ``load_ptr``
      - output ``cmd_ready``
      - 4
-     - 1,516.3
-     - 60.4
+     - 1,499.4
+     - 33.4
    * - ``olm_gram``
      - ``run``
      - ``run_tag[10]``
      - 7
-     - 1,505.6
-     - 383.3
-   * - ``olm_gram``
-     - ``u_array.g_ant[46].u_cmul`` (``p_re``)
-     - ``u_array.sum1_re[5][68]`` (first adder tree stage)
-     - 24
-     - 66.0
-     - 1,384.2
+     - 1,497.0
+     - 226.5
    * - ``olm_gram``, ``olm_cmul3`` alone
      - ``b_dif[16]``
      - ``k2_hi[22]``
      - 23
      - 89.0
      - 1,561.8
-   * - ``olm_wform``
-     - ``run_half``
-     - ``half_state[2]``
+   * - ``olm_inv``
+     - input ``ainv_ready``
+     - ``u_out.head_pair[2]``
      - 4
-     - 2,960.8
-     - -1,407.1
-   * - ``olm_wform``
-     - ``run``
-     - ``u_result.buf_cmd[0][104]``
-     - 11
-     - 1,767.5
-     - -218.2
-   * - ``olm_wform``
-     - input ``cm_row_ready``
-     - ``u_result.u_rows`` macro ``ren_in``
-     - 4
-     - 1,460.9
-     - 499.9
+     - 1,095.9
+     - 730.5
    * - ``olm_inv``
      - ``phase[0]``
      - ``u_dp.g_row[10].g_work.u_work_ram.rdata[231]``
      - 18
      - 857.5
      - 783.2
+   * - ``olm_inv``
+     - input ``ainv_ready``
+     - ``u_out.u_pair_ram`` macro ``ren_in``
+     - 5
+     - 1,109.3
+     - 842.4
    * - ``olm_inv``
      - input ``pivot_thr[16]``
      - ``u_dp.in2_tnum[43]``
@@ -413,6 +401,24 @@ synthesis left with a small driver (see Flow).
      - 37
      - 100.8
      - 802.9
+   * - ``olm_dlapply``
+     - ``acc_scale[10]``
+     - ``g_scale[0].u_scale.g_layer[2].part_hi_re[43]`` (scale multiply)
+     - 35
+     - 130.4
+     - 878.9
+   * - ``olm_dlapply``
+     - ``u_array.g_ant[31].u_tree_re.g_level[1].g_node[2].sum[1]``
+     - ``u_array.g_ant[31].u_tree_re.out_data[35]``
+     - 29
+     - 102.9
+     - 1,283.5
+   * - ``olm_dlapply``, ``olm_cmul3`` alone
+     - ``b_dif[16]``
+     - ``k2_hi[22]``
+     - 23
+     - 89.0
+     - 1,561.8
    * - ``olm_ulapply``
      - ``stage_q[188]``
      - ``u_scale.g_layer[11].part_hi_im[45]`` (scale multiply)
@@ -432,29 +438,32 @@ synthesis left with a small driver (see Flow).
      - 89.0
      - 1,561.8
 
-The first paths of ``olm_gram`` and ``olm_wform`` are control registers whose nets reach the RAM
-wrappers and other modules (``load_ptr`` and ``run`` of ``olm_gram`` drive about 50 loads from an
-``INVx1``). The adder tree of ``olm_gram_array`` and the multipliers have over 1,300 ps of slack.
-In ``olm_inv`` the worst paths are the program counter phase into the row store read registers and
-the coefficient multiply, both with over 780 ps of slack. In ``olm_ulapply`` at 16 layers the
-scale multiply is the worst path, and the adder tree stages have over 1,100 ps of slack.
+The first paths of ``olm_gram`` are control registers whose nets reach the RAM wrappers and
+other modules (``load_ptr`` drives 48 loads from an ``INVx1``). In ``olm_inv`` the worst paths
+start at the input ``ainv_ready``, which selects the next row pair of ``olm_inv_out`` and the read
+of its macros. The input delay of 542.6 ps stands in for ``olm_wform``, which drives
+``ainv_ready`` from registers. The program counter phase into the row store read registers and the
+coefficient multiply follow, all with over 730 ps of slack. In ``olm_dlapply`` the scale multiply
+of ``olm_ulapply_scale`` is the worst path, now without a long stage, and the adder trees have over
+1,280 ps of slack. An earlier run of ``olm_dlapply``, before its power scale and shift were
+registered in four copies of 8 antennas each, had its worst path from the lane register that
+selects the group's power scale into the scale multiply, depth 37, longest stage 655.4, slack
+63.6. In ``olm_ulapply`` at 16 layers the scale multiply is the worst path, and the adder tree
+stages have over 1,100 ps of slack.
 
 In ``olm_top`` every path with negative setup slack lies in ``olm_wform`` and is one of the
 ``olm_wform`` paths listed below, with the same depth and long stage. The worst path outside
 ``olm_wform`` starts at ``load_ptr`` of ``olm_gram`` and ends in the Gram dispatch lane of
 ``olm_seq`` (``gram_fetch_ptr``), depth 9, slack 286.6, again a small driver on a net that leaves
-its module. The worst path of ``olm_dlapply`` starts at the lane register that selects the
-group's power scale and ends in the scale multiply of ``olm_ulapply_scale``, depth 37, longest
-stage 655.4, slack 63.6. The scale and shift are now registered one stage earlier in four copies
-of 8 antennas each, which removes that long stage, but the new RTL has not been synthesized.
+its module.
 
 Failing paths
 -------------
 
-These paths have negative setup slack at ``WC``. Each is the worst path to its register bus or
-macro pin, and every failing bus of every run is listed. ``olm_gram``, ``olm_inv`` and
-``olm_ulapply`` have none. They are cases for the designer of the
-unit named. The clock is not relaxed and no exception covers them.
+These paths had negative setup slack at ``WC`` in the run of ``olm_wform`` before register
+copies, and the same paths fail in the ``olm_top`` row. Each is the worst path to its register bus
+or macro pin, and every failing bus of that run is listed. The other runs have none. The clock is
+not relaxed and no exception covers them.
 
 .. list-table::
    :header-rows: 1
@@ -576,18 +585,20 @@ added no buffers, and the worst setup slack became -114.0 (total -16,695.0). The
 The RTL of ``olm_wform`` was changed after these runs. The H copy read and write addresses, the
 ``A^-1`` read address and the coefficients are registered in local copies near their loads, each
 multiplier group has its own accumulator control registers, and the result buffer allocation is
-registered in ``olm_wform_result``. The unit and top-level tests pass on it with the occupancy and
-latency unchanged. Synthesized again (the row ``olm_wform`` (register copies) above, by ``make
-synth DESIGN_TOP=olm_wform NUM_CORES=2``), it has no failing path. Its worst path runs from the
-input ``cm_row_ready`` to the read enable of the weight row macros in ``olm_wform_result``, depth
-5, slack 484.3, a net that placement must buffer because it reaches about 45 macros.
+registered in ``olm_wform_result``. Synthesized again by ``make synth DESIGN_TOP=olm_wform
+NUM_CORES=2``, that RTL had no failing path (1,685,317 cells, worst setup slack 484.3, hold
+-2.0). Its worst path ran from the input ``cm_row_ready`` to the read enable of the weight row
+macros in ``olm_wform_result``, depth 5, a net that placement must buffer because it reaches 45
+macros. The weight row read is now started from registers one row ahead of the commit port, and
+the row ``olm_wform`` above reads that RTL.
 
 Hold
 ----
 
-The negative hold slack of ``olm_inv`` (-2.3) and ``olm_wform`` (-2.0) is a register driving the
-write data of a register file macro directly, with 50 ps of macro hold time against an ideal
-clock. The flow repairs hold after clock tree synthesis, so it is not a case for the RTL.
+The negative hold slack of ``olm_inv`` (-2.3), ``olm_dlapply`` (-1.9) and ``olm_wform`` (-2.0)
+is a register driving the write data of a RAM macro directly, with 50 ps of macro hold time
+against an ideal clock. The flow repairs hold after clock tree synthesis, so it is not a case for
+the RTL.
 
 Not measured
 ------------
@@ -602,8 +613,6 @@ Not measured
        top without the downlink units, and the downlink units add about 4.6 million cells
        (``olm_dlapply``) and a second weight bank. The final top is expected to need over two
        hours of Yosys, which did not fit the time left after the RTL changes.
-   * - ``olm_gram``, ``olm_dlapply`` and ``olm_inv`` in their final RTL
-     - not run again after their last changes (downlink program, power scale copies, rounding)
    * - ``make pnr``, and timing after placement, clock tree synthesis and routing
      - not run for any unit, so ``syn/config.mk`` has not been tried beyond synthesis
        (floorplan utilization, macro placement and the power grid around the macros are
