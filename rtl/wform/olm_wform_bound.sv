@@ -20,7 +20,7 @@ module olm_wform_bound
     output logic signed [BOUND_W-1:0] out_bound
 );
 
-  localparam int unsigned LEVELS = 9;
+  localparam int unsigned STAGES = 9;
   localparam int unsigned LO_W = MANT_W / 2;
   localparam int unsigned HI_W = MANT_W - LO_W;
   localparam int unsigned MAG_W = 2 * MANT_W;
@@ -57,19 +57,19 @@ module olm_wform_bound
     end
   endfunction
 
-  logic       [LEVELS-1:0] valid;
-  bound_tag_t              tag   [LEVELS];
+  logic       [STAGES-1:0] valid;
+  bound_tag_t              tag   [STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid <= '0;
     end else begin
-      valid <= {valid[LEVELS-2:0], in_valid};
+      valid <= {valid[STAGES-2:0], in_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 1; s < LEVELS; s++) begin
+    for (int s = 1; s < STAGES; s++) begin
       if (valid[s-1]) begin
         tag[s] <= tag[s-1];
       end
@@ -195,5 +195,13 @@ module olm_wform_bound
   assign out_half  = tag[8].half;
   assign out_row   = tag[8].row;
   assign out_last  = tag[8].last;
+
+`ifndef SYNTHESIS
+  a_reduced_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) valid[6] |-> reduced <= limit_y);
+  a_y_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[7] |-> y_value >= LIMIT_W'({tag[7].diag, 1'b0}) && y_value != '0);
+`endif
 
 endmodule
