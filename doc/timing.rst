@@ -273,16 +273,16 @@ other runs, two or three at a time.
      - 2 min 28 s
      - 3.28 GB
    * - ``olm_wform``
-     - not finished
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     - 1,834,571
+     - 240,054
+     - 154 ``fakeregfile_32x46``
+     - 487.3
+     - 0.0
+     - -1.9
+     - 42 min 37 s
+     - 3.00 GB
+     - 1 min 31 s
+     - below 3.00 GB
    * - ``olm_wform`` (before register copies)
      - 1,606,805
      - 211,571
@@ -419,6 +419,36 @@ synthesis left with a small driver (see Flow).
      - 23
      - 89.0
      - 1,561.8
+   * - ``olm_wform``
+     - input ``ctrl[3]`` (``dl_power``)
+     - ``u_power.product[45]`` (power scale product)
+     - 38
+     - 542.6
+     - 487.3
+   * - ``olm_wform``
+     - ``u_result.read_row[2]``
+     - ``u_result.read_row[2]``
+     - 2
+     - 1,466.7
+     - 760.0
+   * - ``olm_wform``
+     - ``u_bound.x_im[0][98]``
+     - ``u_bound.im_lo[0][182]`` (partial product of a square)
+     - 39
+     - 100.8
+     - 831.5
+   * - ``olm_wform``
+     - ``u_result.head``
+     - output ``dl_cm_hdr[11]``
+     - 7
+     - 769.0
+     - 883.1
+   * - ``olm_wform``
+     - ``u_result.read_row[1]``
+     - ``u_result.u_rows`` macro ``raddr_in[1]``
+     - 1
+     - 1,465.1
+     - 1,084.1
    * - ``olm_ulapply``
      - ``stage_q[188]``
      - ``u_scale.g_layer[11].part_hi_im[45]`` (scale multiply)
@@ -450,6 +480,15 @@ registered in four copies of 8 antennas each, had its worst path from the lane r
 selects the group's power scale into the scale multiply, depth 37, longest stage 655.4, slack
 63.6. In ``olm_ulapply`` at 16 layers the scale multiply is the worst path, and the adder tree
 stages have over 1,100 ps of slack.
+
+The final ``olm_wform`` has no failing path. Its worst path runs from the input ``ctrl``
+(``dl_power``, static while jobs run) into the power scale product of ``olm_wform_power``. The
+ready inputs of the commit ports no longer reach the weight row macros. The read address register
+``read_row`` of ``olm_wform_result`` drives the 45 macros from a small driver, a stage of about
+1,465 ps that placement must buffer, and keeps over 750 ps of slack. Every stage of the exponent
+bound pipeline (``olm_wform_bound``) has over 830 ps of slack. The bound pipeline and the skid
+register add about 149,000 cells and 18,000 um^2 to the earlier run with register copies
+(see Failing paths). The timing peak memory of this run was not separated from that of Yosys.
 
 In ``olm_top`` every path with negative setup slack lies in ``olm_wform`` and is one of the
 ``olm_wform`` paths listed below, with the same depth and long stage. The worst path outside
@@ -586,11 +625,11 @@ The RTL of ``olm_wform`` was changed after these runs. The H copy read and write
 ``A^-1`` read address and the coefficients are registered in local copies near their loads, each
 multiplier group has its own accumulator control registers, and the result buffer allocation is
 registered in ``olm_wform_result``. Synthesized again by ``make synth DESIGN_TOP=olm_wform
-NUM_CORES=2``, that RTL had no failing path (1,685,317 cells, worst setup slack 484.3, hold
--2.0). Its worst path ran from the input ``cm_row_ready`` to the read enable of the weight row
-macros in ``olm_wform_result``, depth 5, a net that placement must buffer because it reaches 45
-macros. The weight row read is now started from registers one row ahead of the commit port, and
-the row ``olm_wform`` above reads that RTL.
+NUM_CORES=2``, that RTL had no failing path (1,685,317 cells, 221,902 um^2, worst setup slack
+484.3, hold -2.0). Its worst path ran from the input ``cm_row_ready`` to the read enable of the
+weight row macros in ``olm_wform_result``, depth 5, a net that placement must buffer because it
+reaches 45 macros. The weight row read is now started from registers one row ahead of the commit
+port, and the row ``olm_wform`` above reads that RTL.
 
 Hold
 ----
