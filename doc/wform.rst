@@ -18,24 +18,25 @@ A group moves through four stages:
    copy of H is free, and the group's 32 H rows are then read from olm_hbuf into it (four 1R1W
    RAMs of 16 x 1,024 bits, split by layer parity and antenna half). The 16 rows of ``A^-1`` are
    taken from olm_inv into one half of a double-buffered row store (a 1R1W RAM of 32 x 768 bits,
-   with the row exponents in flops). Both halves are filled in issue order.
+   with the row exponents in flops) once the group's FORM command has arrived, and the exponent
+   bound of each row is formed as the row arrives. Both halves are filled in issue order.
 #. Compute. In cycle ``p`` (0 to 7) of row ``k`` the multipliers form
    ``A^-1[k][c] * conj(H[a][c])`` for ``c = 2p`` and ``c = 2p + 1`` and all 64 antennas, and 64
    48-bit accumulators sum them.
 #. Packing. Each finished row is held in a row register for eight cycles. An uplink row's
    exponent is chosen from the OR of all component magnitudes. A downlink row's shift is known
-   when the row leaves the multipliers, because the group exponent follows from the diagonal of
-   ``A^-1`` and is formed in the first cycles of the group. 16 weights per cycle are rounded into
-   a row that is written to the result buffer. For the uplink a serial pipeline computes the
-   row's gain, noise variance, scale and shift with one olm_recip. For the downlink the squares
-   of the rounded weights are summed per antenna in 64 accumulators, and after the last row the
-   largest sum goes through one olm_rsqrt to give the group's power scale. The operand is
-   normalized by an even shift before olm_rsqrt, which is therefore built with ``NORMALIZED`` set
-   (latency 10), and the result is the one defined below.
+   when the row leaves the multipliers, because the group exponent depends only on ``A^-1``,
+   ``alpha`` and the layer count, and is formed before the first row is rounded. 16 weights per
+   cycle are rounded into a row that is written to the result buffer. For the uplink a serial
+   pipeline computes the row's gain, noise variance, scale and shift with one olm_recip. For the
+   downlink the squares of the rounded weights are summed per antenna in 64 accumulators, and
+   after the last row the largest sum goes through one olm_rsqrt to give the group's power scale.
+   The operand is normalized by an even shift before olm_rsqrt, which is therefore built with
+   ``NORMALIZED`` set (latency 10), and the result is the one defined below.
 #. Result. Two result buffers hold formed groups until COMMIT or DISCARD. The weight rows are in
    one 1R1W RAM of 32 x 2,048 bits, and the sideband entries and the FORM command in flops. A
-   COMMIT streams one buffer to olm_wstore. A row that ``cm_row_ready`` holds back is read again
-   in every cycle, because the macro output is valid only in the cycle after a read.
+   COMMIT streams one buffer to olm_wstore. The weight row RAM is read one row ahead of the
+   commit port, and a row that the port refuses is held in a skid register.
 
 The H loader is the one of olm_gram (``olm_gram_load``), so the file list of olm_gram must be
 read before that of olm_wform.
@@ -152,9 +153,10 @@ Normal operation
 
 A FORM leaves its queue when a half of the local H copy is free, and its 32 H rows are requested
 in order, repeated while refused. Rows of ``A^-1`` are accepted whenever a half of the row store
-is free, and are matched to FORM commands in order. The compute stage starts a group when its H
-and all 16 rows of its ``A^-1`` are present, the previous group has finished its 128 compute
-cycles and a result buffer is free. It then runs for 128 cycles without a stall. The FORM
+is free and the FORM command of their group has arrived, and are matched to FORM commands in
+order. The compute stage starts a group when its H and all 16 rows of its ``A^-1`` are present
+with their exponent bounds, the previous group has finished its 128 compute cycles and a result
+buffer is free. It then runs for 128 cycles without a stall. The FORM
 response is queued 25 cycles after the last row of the group leaves the multipliers, in the cycle
 in which a downlink group's power scale is written. The uplink sideband entries are written
 earlier. The FORM response queue has one entry per result buffer, so it never refuses a response.
@@ -181,10 +183,50 @@ waits for its exponent.
      - 128
    * - occupancy (start to start, inputs present, a result buffer free)
      - 128 cycles
-   * - latency, FORM handshake to FORM response, ``A^-1`` present and no refused H request
+   * - latency, FORM handshake to FORM response, ``A^-1`` rows offered from the FORM handshake
+       on and no refused H request
      - 196 cycles (load 34, compute 128, packing, sideband and power scale 34)
+   * - last ``A^-1`` row accepted to the earliest start of its group
+     - 10 cycles
    * - COMMIT, header handshake to the last row with ``cm_row_ready`` high
      - 17 cycles
+
+Exponent bounds
+---------------
+
+The downlink group exponent needs the layer count, ``reg_val`` and ``bexp`` of the group's FORM
+command, so each FORM command's fields enter a four-entry queue at its handshake and leave it when
+the last ``A^-1`` row of the group is taken. ``ainv_ready`` is low while that queue is empty. This
+cannot stall olm_inv for long, because olm_seq sends a FORM once the inversion response has
+arrived, and olm_inv queues that response before it offers the rows. The wait is also hidden in
+the H load of the group, which takes 34 cycles from the FORM handshake.
+
+Each accepted row enters ``olm_wform_bound``, a pipeline of nine stages that forms the bound
+``bitlen(Y_k) + rexp_k`` of the section Downlink arithmetic and writes it for row ``k`` of its
+half. It takes one row per cycle. The half counts as full, and its group can start, when the bound
+of row 15 is written. The bounds are formed for uplink groups as well, and not used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - columns ``c >= L`` cleared, ``D_k`` and the shift ``exp + rexp_k - 38 - bexp`` registered
+   * - 2
+     - two partial products of each of the 32 squares (24 by 12 and 24 by 13 bits)
+   * - 3
+     - ``(Re m_k[c])^2 + (Im m_k[c])^2`` for each column
+   * - 4, 5
+     - ``N_k``, four columns per adder in each stage
+   * - 6
+     - ``mant * N_k``
+   * - 7
+     - ``R_k``, the product shifted into a 32-bit window and limited
+   * - 8
+     - ``Y_k``
+   * - 9
+     - ``bitlen(Y_k) + rexp_k``
 
 Register copies
 ---------------
@@ -229,6 +271,10 @@ identical flops, and their blocks carry ``(* keep *)`` because Yosys would other
      - one per result buffer
      - busy flag and stored FORM command of the buffer
      - one cycle after the group starts
+   * - ``ram_re``, ``read_row``
+     - 1
+     - read port of the weight row RAM
+     - one row ahead of the commit port
 
 The H writes land one cycle after the loader presents them. The first read of a half comes at
 least two cycles after ``load_done``, so the last row of a group is in the RAM before it is read.
@@ -238,6 +284,13 @@ the schedule requires because the coefficients are taken one cycle ahead of the 
 coefficient register holds the selected entry, already conjugated for a downlink group, and
 drives its 16 multipliers with no logic in between. The result buffer is marked busy one cycle after
 its group starts. This is hidden because the next allocation comes at least 128 cycles later.
+
+The weight row RAM of olm_wform_result is read from registers, so the ready inputs of the two
+commit ports reach none of its 45 macros. Row 0 is read in every cycle of the header. While row
+``i`` is offered, row ``i + 1`` is read, and the handshake of row ``i`` moves the read address to
+row ``i + 2``. A refused row is held in a skid register of 2,048 bits, which is loaded in every
+cycle in which it is empty, and row ``i + 1`` is read again until the held row is taken. The port
+still offers one row per cycle while its ready is high.
 
 None of the copies changes a cycle count. The occupancy and latency in the table above include
 them, and ``test_wform_rate`` measures both.
@@ -336,22 +389,50 @@ Precoder sums
    ``P[a][k] = p_k[a] * 2^(rexp_k - 46 - bexp)``.
 
 Group exponent
-   The exponent does not depend on the sums. It is chosen from ``A^-1`` alone, so that a single
-   rounding gives the stored weights, and it rests on the bound ``|P[a][k]|^2 <= [A^-1]_kk``,
-   which holds because ``P^H P = A^-1 - alpha A^-2``. With ``c_k`` the bit length of ``max(Re m_k[k], 1)``, let
-   ``B`` be the largest ``c_k + rexp_k`` over ``k < L`` and ``T = floor((B - 45 - bexp) / 2)``
-   (the arithmetic shift ``(B - 45 - bexp) >>> 1``). Every component of ``P`` is then below
-   ``2^T`` in magnitude. The group exponent is ``E = T - 15``, and row ``k`` is shifted by
-   ``s_k = T + 31 + bexp - rexp_k``.
+   The exponent does not depend on the sums. It is chosen from ``A^-1`` and ``alpha``, so that a
+   single rounding gives the stored weights. It rests on the column power of the precoder,
+   ``sum over a of |P[a][k]|^2 = [A^-1]_kk - alpha * sum over c of |A^-1[k][c]|^2``, which follows
+   from ``P^H P = A^-1 - alpha A^-2`` and bounds every ``|P[a][k]|^2``. Let ``e_k`` be this
+   difference formed from the stored rows. Its two terms nearly cancel when users are nearly
+   dependent, so the bound used is ``min([A^-1]_kk, 2 max(e_k, 0)) + 2^-7 [A^-1]_kk``. For every
+   ``k < L``:
+
+   .. code-block:: text
+
+      D_k = max(Re m_k[k], 1)
+      N_k = sum over c < L of (Re m_k[c])^2 + (Im m_k[c])^2           at most 2^51
+      R_k = min(floor(mant * N_k * 2^(exp + rexp_k - 38 - bexp)), 2^8 * D_k)
+      Y_k = min(2^8 * D_k, 2 * (2^8 * D_k - R_k)) + 2 * D_k           below 2^32
+      B   = largest bitlen(Y_k) + rexp_k over k < L
+      T   = (B - 53 - bexp) >>> 1
+
+   All terms are exact integers, and ``>>>`` is the arithmetic shift. ``R_k`` is
+   ``alpha * sum over c of |A^-1[k][c]|^2`` in units of ``2^(rexp_k - 54 - bexp)``, truncated and
+   limited, so ``Y_k * 2^(rexp_k - 54 - bexp)`` is at or above the bound. ``T`` is the smallest
+   integer with ``2^(2T)`` above every ``Y_k * 2^(rexp_k - 54 - bexp)``. The product
+   ``mant * N_k`` is below 2^62, and ``R_k`` takes its limit whenever the product is not zero and
+   ``exp + rexp_k - 38 - bexp`` is 31 or more. The group exponent is ``E = T - 15``, and row ``k``
+   is shifted by ``s_k = T + 31 + bexp - rexp_k``. With ``alpha = 0`` the rule keeps the diagonal
+   bound ``[A^-1]_kk``, plus the margin.
+
+Margin
+   The column power of the formed row ``k`` is ``e_k + delta_k`` with
+   ``delta_k = (b_k A - 1_k) b_k^H``, where ``b_k`` is the stored row ``k`` of ``A^-1``, ``A`` is
+   the exact ``S S^H + alpha I`` and ``1_k`` is the unit row, so ``delta_k`` vanishes for the exact
+   inverse. Whenever ``delta_k`` is at most
+   ``min(alpha * sum over c of |A^-1[k][c]|^2, |e_k|) + (2^-7 - 2^-13) [A^-1]_kk``, the bound
+   exceeds that power by at least ``2^-13 [A^-1]_kk``, which is more than ``2^-14`` of the bound.
+   Every component of row ``k`` is then at most ``(1 - 2^-15) * 2^T``, so no weight rounds up to
+   2^15 and ``sat16`` never acts.
 
 Weights
    Each component ``x`` of ``p_k[a]`` becomes ``q = sat16((x + 2^(s_k-1)) >> s_k)`` when
    ``s_k > 0`` and ``q = sat16(x * 2^-s_k)`` when ``s_k <= 0``, with an arithmetic shift (round
    half up). ``sat16`` clamps to -32768 to 32767. Then ``P[a][k]`` is ``q_k[a] * 2^E`` for every
    ``k``, in units of the inverse H LSB. Row ``k`` holds ``q_k[a]`` for ``a`` = 0 to 63 in the
-   layout of the uplink rows. Because the bound leaves a margin, the largest weight usually lies
-   two to five bits below 2^15. Saturation acts only where the inverse from olm_inv breaks the
-   bound, as it can after a clamped pivot.
+   layout of the uplink rows. The largest weight of a group usually lies two to four bits below
+   2^15, because a column's power is spread over the 64 antennas. Saturation can act only where
+   the stored inverse breaks the margin condition, as it can after a clamped pivot.
 
 Antenna power
    ``pow[a]`` is the sum over ``k < L`` of ``(Re q_k[a])^2 + (Im q_k[a])^2``, exact and below
@@ -479,8 +560,10 @@ The module checks that its outputs are held while valid and not ready, that a CO
 arrives only with a formed group and names the oldest one, that ``A^-1`` rows arrive in row order
 with the ``rob`` of their FORM command, that ``cm_done_valid`` and ``dl_cm_done_valid`` come only
 during a commit through their own port, that a downlink power scale is written exactly when its
-group ends, that every rounding shift lies in -15 to 45, and that no queue or buffer overflows.
+group ends, that every rounding shift lies in -15 to 45, that no ``A^-1`` row enters a half whose
+bounds are still being formed, and that no queue or buffer overflows.
 It also checks the register copies: the registered ``run_last`` matches the sequence state, the
 ``A^-1`` row 0 read is issued whenever a group starts, no H RAM writes the half it reads in the
-same cycle, the accumulator controls of every group match the shared ones, and two allocations
-are never in consecutive cycles.
+same cycle, the accumulator controls of every group match the shared ones, two allocations
+are never in consecutive cycles, and the weight row RAM was read at the offered row whenever the
+skid register is empty.
