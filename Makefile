@@ -25,9 +25,9 @@ elab:
 	mkdir -p build
 	yosys -q -s syn/elab.ys
 
-COVERAGE_TESTS ?= dv/tests --ignore=dv/tests/model
+COVERAGE_TESTS ?= dv/tests
 
-# a failing test run still gets its summary, and either failure fails the target
+# the whole test set runs on the coverage builds, and a failing test still leaves a summary
 coverage: venv
 	rm -rf build/coverage
 	OLM_COVERAGE=$(CURDIR)/build/coverage/data $(PY) -m pytest -n $(JOBS) --dist loadfile \

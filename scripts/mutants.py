@@ -3,12 +3,15 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import csv
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -19,6 +22,10 @@ TOTAL = 30
 SEED_TEXT = "olinda-mimo mutant draw"
 TIMEOUT_S = 900
 PROVED = "proved equivalent by eqy"
+LOG_TAIL = 30
+
+# peak memory of one mutant's Verilator build and simulation, with room for the g++ jobs of its build
+MEMORY_PER_JOB = 3 << 30
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -236,32 +243,114 @@ def prove(jobs):
     return 1 if failures else 0
 
 
-def run_one(row):
-    work = ROOT / "build" / "mutants" / row["id"]
-    if not apply(row, work):
-        return row["id"], "line gone"
-    shutil.copy(ROOT / "pytest.ini", work / "pytest.ini")
+def usable_cores():
+    return len(os.sched_getaffinity(0))
 
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "-F", str(work / "rtl" / "olm_top.f"), "--top-module", "olm_top"],
-                          capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row["id"], "no build"
+
+def available_memory():
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) * 1024
+    raise RuntimeError("/proc/meminfo has no MemAvailable line")
+
+
+def pool_size(limit=None):
+    """Mutants run at once: one per usable core, fewer when memory is short."""
+    jobs = min(usable_cores(), max(1, available_memory() // MEMORY_PER_JOB))
+    return max(1, min(jobs, limit)) if limit else jobs
+
+
+class MemoryGate:
+    """Holds back the start of a mutant while memory is short and another mutant still runs.
+
+    The check at the start of the pool cannot see what other work on the machine takes later, and
+    a g++ killed for memory leaves a mutant that did not run.
+    """
+
+    def __init__(self):
+        self.condition = threading.Condition()
+        self.running = 0
+
+    def __enter__(self):
+        with self.condition:
+            while self.running and available_memory() < MEMORY_PER_JOB:
+                self.condition.wait(timeout=5)
+            self.running += 1
+
+    def __exit__(self, *exc):
+        with self.condition:
+            self.running -= 1
+            self.condition.notify_all()
+
+
+def clean(work):
+    """Keeps the mutant's logs and deletes its copy of the tree and its build products."""
+    for path in work.iterdir():
+        if path.name.endswith(".log"):
+            continue
+        if path.is_dir() and not path.is_symlink():
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            path.unlink(missing_ok=True)
+
+
+def classify(log):
+    # a failure counts as a kill only when the simulation ran and a check fired
+    if any(mark in log for mark in ("TESTS=", "Assertion failed", "AssertionError", "watchdog")):
+        return "killed"
+    return "did not run"
+
+
+def run_one(row, gate=None):
+    work = ROOT / "build" / "mutants" / row["id"]
+    with gate or contextlib.nullcontext():
+        try:
+            return row["id"], test_mutant(row, work)
+        finally:
+            if work.exists():
+                clean(work)
+
+
+def test_mutant(row, work):
+    if not apply(row, work):
+        return "line gone"
+    shutil.copy(ROOT / "pytest.ini", work / "pytest.ini")
 
     python = os.environ.get("MUTANT_PYTHON", sys.executable)
     command = [python, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider"] + row["test"].split()
-    try:
-        test = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=TIMEOUT_S)
-    except subprocess.TimeoutExpired:
-        return row["id"], "survived (wall-clock time-out)"
-    (work / "test.log").write_text(test.stdout + test.stderr)
+    log_path = work / "test.log"
+    started = time.monotonic()
+    with log_path.open("w") as log:
+        log.write(f"$ {' '.join(command)}\n")
+        log.flush()
+        try:
+            test = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            log.write(f"\nwall-clock time-out after {TIMEOUT_S} s\n")
+            return "timed out"
+        log.write(f"\nexit {test.returncode} after {time.monotonic() - started:.0f} s\n")
     if test.returncode == 0:
-        return row["id"], "survived"
-    # a failure counts as a kill only when the simulation ran and a check fired
-    log = test.stdout + test.stderr
-    if any(mark in log for mark in ("TESTS=", "Assertion failed", "AssertionError", "watchdog")):
-        return row["id"], "killed"
-    return row["id"], "did not run"
+        return "survived"
+    status = classify(log_path.read_text(errors="replace"))
+    if status == "killed":
+        return status
+
+    # a test that fails without a check may be a mutant that does not build at all
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "-F", str(work / "rtl" / "olm_top.f"), "--top-module", "olm_top"],
+                          capture_output=True, text=True)
+    (work / "lint.log").write_text(lint.stdout + lint.stderr)
+    return "no build" if lint.returncode != 0 else status
+
+
+def log_tail(mutant_id, name="test.log"):
+    path = ROOT / "build" / "mutants" / mutant_id / name
+    if not path.is_file():
+        return [f"{path.relative_to(ROOT)} was not written"]
+    lines = path.read_text(errors="replace").splitlines()
+    return [f"last {min(LOG_TAIL, len(lines))} lines of {path.relative_to(ROOT)}:"] + lines[-LOG_TAIL:]
 
 
 def run(jobs, only=None):
@@ -270,17 +359,36 @@ def run(jobs, only=None):
     if not rows:
         print("no mutant rows for the enabled units")
         return 1
+    jobs = pool_size(jobs)
+    print(f"{len(rows)} mutants, {jobs} at a time on {usable_cores()} cores, "
+          f"{available_memory() / (1 << 30):.1f} GiB available", flush=True)
     results = {}
+    gate = MemoryGate()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for mutant_id, status in pool.map(run_one, rows):
+        futures = [pool.submit(run_one, row, gate) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            mutant_id, status = future.result()
             results[mutant_id] = status
+            print(f"{mutant_id}\t{status}", flush=True)
+
+    # a mutant that did not run in the pool gets one more run with nothing else of its own beside it
+    again = [row for row in rows if results[row["id"]] in ("did not run", "timed out")]
+    for row in again:
+        print(f"{row['id']}\t{results[row['id']]} in the pool", flush=True)
+        for line in log_tail(row["id"]):
+            print(f"  {line}")
+        mutant_id, status = run_one(row)
+        results[mutant_id] = status
+        print(f"{mutant_id}\t{status} when run alone", flush=True)
+
     failures = 0
     waived = 0
+    print()
     for row in rows:
         status = results[row["id"]]
-        if status.startswith("survived") and proved(row):
+        if status == "survived" and proved(row):
             status += " (equivalent, proved by eqy in make formal)"
-        elif status.startswith("survived") and row["waiver"]:
+        elif status == "survived" and row["waiver"]:
             status += f" (waived: {row['waiver']})"
             waived += 1
         elif status in ("no build", "line gone"):
@@ -288,6 +396,11 @@ def run(jobs, only=None):
         elif status != "killed":
             failures += 1
         print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{status}")
+    for row in rows:
+        if results[row["id"]] not in ("killed", "survived"):
+            name = "lint.log" if results[row["id"]] == "no build" else "test.log"
+            print()
+            print("\n".join(log_tail(row["id"], name)))
     killed = sum(1 for status in results.values() if status == "killed")
     print(f"mutants: {killed} killed, {failures} not killed, {waived} waived, of {len(rows)}")
     if waived > 2:
@@ -300,7 +413,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("action", choices=["draw", "run", "list", "prove"])
     parser.add_argument("--count", type=int, default=TOTAL)
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, help="at most this many mutants at a time")
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
     parser.add_argument("--units", nargs="*", default=UNITS, help="units a draw takes lines from")
     parser.add_argument("--since", help="a draw takes only lines added since this revision")
@@ -313,7 +426,7 @@ def main():
             print(c[0], c[1], c[2], c[3], c[6].strip())
         return 0
     if args.action == "prove":
-        return prove(os.cpu_count() or 2)
+        return prove(usable_cores())
     return run(args.jobs, args.only)
 
 
