@@ -44,7 +44,7 @@ accuracy: venv
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --direction dl --groups 1000 --check
 
 formal: venv
-	set -e; for f in formal/*/*.sby; do sby -f $$f; done
+	set -e; for f in formal/*/*.sby; do sby -f -j $(JOBS) $$f; done
 	$(PY) scripts/mutants.py prove
 
 DESIGN_TOP ?= olm_top

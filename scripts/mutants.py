@@ -25,7 +25,7 @@ PROVED = "proved equivalent by eqy"
 LOG_TAIL = 30
 
 # peak memory of one mutant's Verilator build and simulation, with room for the g++ jobs of its build
-MEMORY_PER_JOB = 3 << 30
+MEMORY_PER_JOB = 2 << 30
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
