@@ -359,7 +359,7 @@ def run(jobs, only=None):
     if not rows:
         print("no mutant rows for the enabled units")
         return 1
-    jobs = pool_size(jobs)
+    jobs = min(pool_size(jobs), len(rows))
     print(f"{len(rows)} mutants, {jobs} at a time on {usable_cores()} cores, "
           f"{available_memory() / (1 << 30):.1f} GiB available", flush=True)
     results = {}
@@ -371,7 +371,7 @@ def run(jobs, only=None):
             results[mutant_id] = status
             print(f"{mutant_id}\t{status}", flush=True)
 
-    # a mutant that did not run in the pool gets one more run with nothing else of its own beside it
+    # one more run alone, after the pool
     again = [row for row in rows if results[row["id"]] in ("did not run", "timed out")]
     for row in again:
         print(f"{row['id']}\t{results[row['id']]} in the pool", flush=True)

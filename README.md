@@ -57,21 +57,38 @@ latency.
 
 ## Build and test
 
-The test command is `make lint test elab formal mutants coverage`, and `.ci/run` runs it from a
-clean clone after installing what it needs. It needs Verilator 5.052, slang, Yosys with
-`read_slang`, SymbiYosys and Python 3.11; `make venv` installs cocotb 2.1, cocotbext-axi,
-cocotbext-apb, NumPy, SciPy and pytest into `.venv`.
+The test command is `make lint elab formal coverage mutants`, and `.ci/run` runs it from a clean
+clone after installing what it needs. It needs Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys, eqy and Python 3.11. `make venv` installs cocotb 2.1, cocotbext-axi, cocotbext-apb,
+NumPy, SciPy and pytest into `.venv`.
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the whole block |
 | `make test` | unit testbenches, the reference model's own tests and accuracy subsets, and the top-level tests |
 | `make elab` | Yosys elaboration of the whole block, failing on latches, loops, undriven or multiply driven nets |
-| `make formal` | the SymbiYosys proofs |
+| `make formal` | the SymbiYosys proofs, and eqy on every mutant that the table gives as equivalent |
+| `make coverage` | the tests of `make test` on builds with line and user coverage, then the line and branch coverage of the RTL and the test plan's cover points |
 | `make mutants` | the one-line RTL mutants of `dv/mutants/table.tsv` against their tests |
-| `make coverage` | line and branch coverage of the RTL and the test plan's cover points |
 | `make accuracy` | the accuracy measurement on 1,000 groups per class, both directions (outside CI) |
 | `make synth DESIGN_TOP=<module>` | hierarchical synthesis and slow-corner timing of one module in the OpenROAD flow (outside CI) |
+
+### Continuous integration
+
+`.ci/run` runs the targets of the test command in order and counts each one as passed or failed.
+The test set runs once, in `make coverage`, because the coverage builds run the same checks as
+the plain builds of `make test`. Every test in that run's JUnit XML counts on its own, a skipped
+test counts as failed, and the coverage verdict counts once more. A missing tool is a failure.
+The last line is `N passed, N failed`.
+
+`make mutants` runs one mutant per core that the process may use, and fewer when less than
+2 GiB of memory per mutant is available. Each mutant runs only the test file or test case named
+in its row. Its `test.log` is kept in `build/mutants/<id>`, and the rest of its copy is deleted.
+A mutant whose test fails before any check fires, or that runs past 15 minutes, is listed with
+the last 30 lines of its log and run once more alone after the others. If it still does not run,
+it counts as a failure.
+
+MEASURED_TIMES
 
 ## Measured results
 
