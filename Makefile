@@ -3,6 +3,11 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# verilator's generated makefiles put OBJCACHE before every compile, so that the runtime library
+# and the unchanged parts of a model are compiled once for all testbenches and mutants
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+
 .PHONY: all venv lint test elab coverage mutants formal model accuracy synth pnr clean
 
 all: lint test elab
