@@ -191,6 +191,7 @@ def apply(row, work, parts=("rtl", "dv", "scripts", "sw", "formal")):
     return True
 
 
+# yosys sat settles most partitions in one call each, and sby takes those it cannot prove
 EQY_CONFIG = """[gold]
 read_slang -F {gold}/rtl/olm_top.f --top {top} -D SYNTHESIS
 hierarchy -top {top}
@@ -206,6 +207,10 @@ proc -norom
 prep -top {top}
 memory_map
 opt_clean
+
+[strategy sat]
+use sat
+depth 5
 
 [strategy sby]
 use sby
