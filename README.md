@@ -77,18 +77,30 @@ NumPy, SciPy and pytest into `.venv`.
 
 `.ci/run` runs the targets of the test command in order and counts each one as passed or failed.
 The test set runs once, in `make coverage`, because the coverage builds run the same checks as
-the plain builds of `make test`. Every test in that run's JUnit XML counts on its own, a skipped
-test counts as failed, and the coverage verdict counts once more. A missing tool is a failure.
-The last line is `N passed, N failed`.
+the plain builds of `make test` and give the same results. Every test in that run's JUnit XML
+counts on its own, a skipped test counts as failed, and the coverage verdict counts once more. A
+missing tool is a failure. The last line is `N passed, N failed`. Where ccache is installed (CI
+installs it), every Verilator build compiles through it with the cache in `build/ccache`, so the
+runtime library and the unchanged parts of a model are compiled once for all testbenches and
+mutants.
 
 `make mutants` runs one mutant per core that the process may use, and fewer when less than
-2 GiB of memory per mutant is available. Each mutant runs only the test file or test case named
-in its row. Its `test.log` is kept in `build/mutants/<id>`, and the rest of its copy is deleted.
-A mutant whose test fails before any check fires, or that runs past 15 minutes, is listed with
-the last 30 lines of its log and run once more alone after the others. If it still does not run,
-it counts as a failure.
+2 GiB of memory per mutant is available. A mutant does not start while less than 2 GiB is free
+and another mutant still runs. Each mutant runs only the test file or test case named in its row.
+Its `test.log` is kept in `build/mutants/<id>`, and the rest of its copy is deleted. A mutant
+whose test fails before any check fires, or that runs past 15 minutes, is listed with the last
+30 lines of its log and run once more alone after the others. If it still does not run, it
+counts as a failure.
 
-MEASURED_TIMES
+`.ci/run` was timed on clean clones of this tree with an empty HOME, once restricted to two cores
+with `taskset -c 0,1` (`nproc` then gives 2) and once on all eight cores of a machine with
+24 GiB. Other work shared the machine during both runs, and the last column gives the mean of
+its one-minute load average, read once a minute. Both runs ended with `148 passed, 0 failed`.
+
+| cores | venv | lint | elab | formal | coverage (142 tests) | mutants (39) | whole run | mean load average |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| 2 | 28 s | 14 s | 82 s | 247 s | 784 s | 367 s | 25 min 26 s | 5.9 |
+| 8 | 32 s | 14 s | 85 s | 200 s | 532 s | 261 s | 18 min 48 s | 13.0 |
 
 ## Measured results
 
@@ -132,7 +144,9 @@ spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit a
 - Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value that is never
   observed (M02, M31). Neither is proved equivalent by eqy or mcy. M36 is proved equivalent by
   eqy in `make formal`.
-- `make test` and `make coverage` each run the full test set. A run of `.ci/run` on a clean clone
-  took 30 minutes on 8 cores, and a machine of 2 cores will take well over the half hour aimed at.
+- Mutant M36 was once reported as not run in CI. Its test failed before any check fired, while
+  four mutants ran beside other work on the machine, and its log was not kept. The failure has
+  not been reproduced. Memory is the likely cause, because the machine has no swap, but this was
+  not confirmed. A repeat shows the tail of the mutant's log and is run again alone.
 - The test plan's downlink publication and retirement bounds are testbench assumptions (300 and
   2,000 cycles), because the interface specification gives no bound for downlink jobs.
