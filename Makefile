@@ -3,6 +3,11 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# verilator's generated makefiles put OBJCACHE before every compile, so that the runtime library
+# and the unchanged parts of a model are compiled once for all testbenches and mutants
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+
 .PHONY: all venv lint test elab coverage mutants formal model accuracy synth pnr clean
 
 all: lint test elab
@@ -25,9 +30,9 @@ elab:
 	mkdir -p build
 	yosys -q -s syn/elab.ys
 
-COVERAGE_TESTS ?= dv/tests --ignore=dv/tests/model
+COVERAGE_TESTS ?= dv/tests
 
-# a failing test run still gets its summary, and either failure fails the target
+# the whole test set runs on the coverage builds, and a failing test still leaves a summary
 coverage: venv
 	rm -rf build/coverage
 	OLM_COVERAGE=$(CURDIR)/build/coverage/data $(PY) -m pytest -n $(JOBS) --dist loadfile \
@@ -44,7 +49,7 @@ accuracy: venv
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --direction dl --groups 1000 --check
 
 formal: venv
-	set -e; for f in formal/*/*.sby; do sby -f $$f; done
+	set -e; for f in formal/*/*.sby; do sby -f -j $(JOBS) $$f; done
 	$(PY) scripts/mutants.py prove
 
 DESIGN_TOP ?= olm_top
