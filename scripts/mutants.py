@@ -17,7 +17,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
-UNITS = ["ingress", "alloc", "seq", "gram", "inv", "wform", "wstore", "ulapply", "dlapply", "regs"]
+UNITS = ["ingress", "alloc", "seq", "gram", "inv", "wform", "wstore", "ulapply", "dlapply", "apply", "regs"]
 TOTAL = 30
 SEED_TEXT = "olinda-mimo mutant draw"
 TIMEOUT_S = 900
