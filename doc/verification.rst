@@ -684,8 +684,8 @@ Open points
 Coverage
 --------
 
-``make coverage`` builds every testbench again with Verilator line and user coverage, runs the
-unit and top-level tests (``dv/tests`` without the model tests), merges the data with
+``make coverage`` builds every testbench with Verilator line and user coverage, runs the whole
+test set of ``make test`` (the model tests add no coverage data), merges the data with
 ``verilator_coverage`` and writes ``build/coverage/summary.txt``: line and branch figures per
 file, per unit and in total, the count of every cover point and the largest uncovered areas. The
 target fails below 90% of lines or branches, when a cover point is never hit, and when the data
