@@ -3,7 +3,7 @@ PY     := $(VENV)/bin/python
 JOBS   ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all venv lint test elab coverage mutants formal model accuracy synth pnr clean
+.PHONY: all venv lint test elab coverage mutants formal model accuracy synth pnr gate gate-regs clean
 
 all: lint test elab
 
@@ -67,6 +67,20 @@ synth:
 
 pnr:
 	$(ORFS) DESIGN_TOP=$(PNR_TOP) WORK_HOME=$(CURDIR)/build/pnr/$(PNR_TOP) finish
+
+GATE_TOP     ?= olm_regs
+GATE_NETLIST ?= build/pnr/$(GATE_TOP)/results/asap7/$(GATE_TOP)/$(FLOW_VARIANT)/6_final.v
+REGS_NETLIST ?= build/pnr/olm_regs/results/asap7/olm_regs/$(FLOW_VARIANT)/6_final.v
+
+gate: venv
+	$(PY) scripts/gate_sim.py reset $(GATE_NETLIST) $(GATE_TOP) --work build/gate/$(GATE_TOP)
+
+# counter_saturates forces an RTL counter by its name, which the netlist does not have
+gate-regs: venv
+	$(PY) scripts/gate_sim.py test $(REGS_NETLIST) --toplevel olm_regs_tb \
+	  --sources rtl/common/olm_pkg.sv rtl/alloc/olm_alloc.sv dv/tests/regs/olm_regs_tb.sv \
+	  --test-module regs_tb --test-dir dv/tests/regs --exclude counter_saturates \
+	  --work build/gate/regs_tb
 
 clean:
 	rm -rf build

@@ -12,6 +12,10 @@ export VERILOG_FILES   := $(call olm_flist,$(OLM_ROOT)/rtl/olm_top.f) $(OLM_ROOT
 export VERILOG_DEFINES  = -D OLM_ASAP7
 export SDC_FILE         = $(OLM_ROOT)/syn/constraint.sdc
 
+# flow hooks
+export PRE_CTS_TCL           = $(OLM_ROOT)/syn/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(OLM_ROOT)/syn/layout_report.tcl
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =

@@ -15,5 +15,7 @@ set_output_delay -max [expr {0.20 * $clk_period}] -clock clk $output_ports
 set_output_delay -min [expr {0.02 * $clk_period}] -clock clk $output_ports
 
 # The reset nets reach every control flop unbuffered until placement, so recovery and
-# removal at the asynchronous pins are left out and only data pins are timed.
+# removal at the asynchronous pins are left out through synthesis and placement. The flow
+# lifts this exception before clock tree synthesis (syn/reset_timing.tcl), and recovery and
+# removal are timed and repaired from then on.
 set_false_path -to [all_registers -async_pins]

@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Gate-level simulation of a synthesized or routed netlist in Icarus Verilog with the ASAP7 cells."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
+CELLS = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
+PERIOD_NS = 2.713
+RESET_CYCLES = 8
+CHECK_CYCLES = 4
+PASS_LINE = "PASS every checked output known"
+
+PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;")
+REG = re.compile(r"^(\s*reg (?:\[\d+:\d+\] )?\S+) ?;$", re.M)
+TEST = re.compile(r"@cocotb\.test\(\)\s*\nasync def (\w+)")
+
+
+def cell_models():
+    # dff.v and empty.v are the flow's stand-ins for Verilator, the SEQ file holds the real flops
+    models = sorted(CELLS.glob("asap7sc7p5t_*.v"))
+    if not models:
+        raise SystemExit(f"no cell models in {CELLS}")
+    return models
+
+
+def top_ports(netlist, top):
+    ports = []
+    inside = False
+    for line in netlist.read_text().splitlines():
+        if re.match(rf"^\s*module\s+{re.escape(top)}\s*\(", line):
+            inside = True
+        elif inside and re.match(r"^\s*endmodule", line):
+            break
+        elif inside and (match := PORT.match(line)):
+            direction, high, low, name = match.groups()
+            width = abs(int(high) - int(low)) + 1 if high is not None else 1
+            ports.append((direction, name, width))
+    if not ports:
+        raise SystemExit(f"no ports of {top} in {netlist}")
+    return ports
+
+
+def reset_bench(top, ports, clock, reset, data):
+    lines = ["`timescale 1ns/1ps", "module olm_gate_reset_tb;"]
+    for direction, name, width in ports:
+        kind = "reg" if direction == "input" else "wire"
+        vector = f"[{width - 1}:0] " if width > 1 else ""
+        lines.append(f"  {kind} {vector}{name};")
+    lines.append(f"  {top} u_dut (")
+    lines.append(",\n".join(f"    .{name}({name})" for _, name, _ in ports))
+    lines.append("  );")
+    lines.append("  integer unknown = 0;")
+    lines.append(f"  always #{PERIOD_NS / 2:.4f} {clock} = ~{clock};")
+
+    lines.append("  task check_outputs;")
+    lines.append("  begin")
+    for direction, name, _ in ports:
+        if direction == "output" and name not in data:
+            lines.append(f"    if (^{name} === 1'bx) begin unknown = unknown + 1; "
+                         f"$display(\"unknown {name} at %0t: %b\", $time, {name}); end")
+    lines.append("  end")
+    lines.append("  endtask")
+
+    # idle inputs and reset from the first instant, while every flop starts at X
+    lines.append("  initial begin")
+    for direction, name, _ in ports:
+        if direction == "input" and name not in (clock, reset):
+            lines.append(f"    {name} = 0;")
+    lines.append(f"    {clock} = 0;")
+    lines.append(f"    {reset} = 0;")
+    lines.append(f"    repeat ({RESET_CYCLES}) @(posedge {clock});")
+    lines.append(f"    @(negedge {clock});")
+    lines.append("    check_outputs;")
+    lines.append(f"    {reset} = 1;")
+    lines.append(f"    repeat ({CHECK_CYCLES}) begin")
+    lines.append(f"      @(negedge {clock});")
+    lines.append("      check_outputs;")
+    lines.append("    end")
+    lines.append(f"    if (unknown == 0) $display(\"{PASS_LINE}\");")
+    lines.append("    else $display(\"FAIL %0d unknown output samples\", unknown);")
+    lines.append("    $finish;")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def compile_notices(stderr):
+    # edge paths with ifnone in the cell models only draw a notice, as specify blocks are not used
+    return "\n".join(line for line in stderr.splitlines() if "ifnone with an edge-sensitive" not in line)
+
+
+def check_reset(args):
+    ports = top_ports(args.netlist, args.top)
+    names = {name for _, name, _ in ports}
+    for name in [args.clock, args.reset, *args.data]:
+        if name not in names:
+            raise SystemExit(f"{args.top} has no port {name}")
+
+    args.work.mkdir(parents=True, exist_ok=True)
+    bench = args.work / "olm_gate_reset_tb.v"
+    bench.write_text(reset_bench(args.top, ports, args.clock, args.reset, set(args.data)))
+    image = args.work / "olm_gate_reset_tb.vvp"
+    sources = [bench, args.netlist.resolve(), *cell_models()]
+    build = subprocess.run(["iverilog", "-g2012", "-o", str(image), "-s", "olm_gate_reset_tb",
+                            *map(str, sources)], capture_output=True, text=True)
+    print(compile_notices(build.stderr), file=sys.stderr)
+    if build.returncode != 0:
+        return 1
+    result = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True)
+    print(result.stdout, end="")
+    print(result.stderr, end="", file=sys.stderr)
+    return 0 if result.returncode == 0 and PASS_LINE in result.stdout else 1
+
+
+def run_tests(args):
+    from cocotb_tools.check_results import get_results
+    from cocotb_tools.runner import get_runner
+
+    args.work.mkdir(parents=True, exist_ok=True)
+
+    # The testbench wrapper and the other units stay RTL, converted by Yosys because Icarus
+    # does not read the package. Their registers start at zero, as Verilator randomizes them,
+    # while every flop of the netlist under test still starts at X.
+    wrapper = args.work / f"{args.toplevel}_rtl.v"
+    script = "; ".join([
+        f"read_verilog -lib {args.netlist.resolve()}",
+        f"read_slang -D SYNTHESIS {' '.join(str(s.resolve()) for s in args.sources)} --top {args.toplevel}",
+        f"hierarchy -top {args.toplevel}",
+        "proc", "memory_map", "bwmuxmap", "opt_clean",
+        f"write_verilog -noattr {wrapper}",
+    ])
+    if subprocess.run(["yosys", "-q", "-p", script]).returncode != 0:
+        return 1
+    wrapper.write_text(REG.sub(r"\1 = 0;", wrapper.read_text()))
+
+    names = TEST.findall((args.test_dir / f"{args.test_module}.py").read_text())
+    for name in args.exclude:
+        if name not in names:
+            raise SystemExit(f"{args.test_module} has no test {name}")
+    selected = [name for name in names if name not in args.exclude]
+
+    sys.path[:0] = [str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(args.test_dir.resolve())]
+    runner = get_runner("icarus")
+    build_dir = args.work / "sim"
+    runner.build(sources=[wrapper, args.netlist.resolve(), *cell_models()], hdl_toplevel=args.toplevel,
+                 build_dir=build_dir, timescale=("1ns", "1ps"), always=True)
+    results = runner.test(hdl_toplevel=args.toplevel, test_module=args.test_module,
+                          build_dir=build_dir, test_dir=args.work, testcase=selected)
+    count, failed = get_results(Path(results))
+    print(f"{count} tests run of {len(selected)}, {failed} failed")
+    return 0 if count == len(selected) and failed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    actions = parser.add_subparsers(dest="action", required=True)
+
+    reset = actions.add_parser("reset", help="reset from X, then every output but data known")
+    reset.add_argument("netlist", type=Path)
+    reset.add_argument("top")
+    reset.add_argument("--work", type=Path, required=True)
+    reset.add_argument("--clock", default="clk")
+    reset.add_argument("--reset", default="rst_n")
+    reset.add_argument("--data", nargs="*", default=[], help="data outputs left unchecked")
+
+    test = actions.add_parser("test", help="cocotb tests of a unit testbench on the netlist")
+    test.add_argument("netlist", type=Path)
+    test.add_argument("--toplevel", required=True, help="testbench wrapper module")
+    test.add_argument("--sources", nargs="+", type=Path, required=True, help="RTL around the netlist")
+    test.add_argument("--test-module", required=True)
+    test.add_argument("--test-dir", type=Path, required=True)
+    test.add_argument("--exclude", nargs="*", default=[], help="tests that need RTL names")
+    test.add_argument("--work", type=Path, required=True)
+
+    args = parser.parse_args()
+    if not args.netlist.is_file():
+        raise SystemExit(f"no netlist {args.netlist}")
+    return check_reset(args) if args.action == "reset" else run_tests(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,82 @@
+set report [file join $::env(REPORTS_DIR) olm_layout.rpt]
+set file [open $report w]
+set block [ord::get_db_block]
+
+# cells and area by kind, physical-only cells apart
+set um2 [expr {double([$block getDbUnitsPerMicron]) ** 2}]
+set cells 0
+set macros 0
+set physical 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $um2}]
+  if {$type eq "BLOCK"} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {[string match "CORE_*" $type] || [string match "ENDCAP*" $type]} {
+    incr physical
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $um2}]
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / $um2}]
+puts $file "cells $cells"
+puts $file "macros $macros"
+puts $file "physical-only cells $physical"
+puts $file [format "cell area %.1f um^2" $cell_area]
+puts $file [format "macro area %.1f um^2" $macro_area]
+puts $file [format "core area %.1f um^2, die area %.1f um^2" $core_area $die_area]
+puts $file [format "utilization %.1f%%" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+
+# nets with two or more pins and no wire
+set nets 0
+set open_nets {}
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    lappend open_nets [$net getName]
+  }
+}
+puts $file "signal nets $nets"
+puts $file "unrouted nets [llength $open_nets]"
+foreach name [lrange $open_nets 0 19] {
+  puts $file "  unrouted $name"
+}
+
+# violations left by the detailed router
+set drc_file [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
+if {[file exists $drc_file]} {
+  set drc [open $drc_file r]
+  set violations [regexp -all {violation type} [read $drc]]
+  close $drc
+  puts $file "router DRC violations $violations"
+} else {
+  puts $file "router DRC violations unknown, no $drc_file"
+}
+
+# setup and recovery at the slow corner, hold and removal at the fast one
+puts $file "setup WC"
+close $file
+report_checks -path_delay max -scenes WC -format slack_only -digits 1 >> $report
+set file [open $report a]
+puts $file "hold BC"
+close $file
+report_checks -path_delay min -scenes BC -format slack_only -digits 1 >> $report
+report_tns -max -digits 1 >> $report
+report_tns -min -digits 1 >> $report
+report_checks -path_delay max -scenes WC -digits 1 >> $report
+report_checks -path_delay min -scenes BC -digits 1 >> $report
+report_check_types -max_slew -max_capacitance -violators >> $report
