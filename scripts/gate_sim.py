@@ -18,14 +18,25 @@ PASS_LINE = "PASS every checked output known"
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;")
 REG = re.compile(r"^(\s*reg (?:\[\d+:\d+\] )?\S+) ?;$", re.M)
+MACRO = re.compile(r"^\s*(fakeram7_\w+|fakeregfile_\w+)\s", re.M)
 TEST = re.compile(r"@cocotb\.test\(\)\s*\nasync def (\w+)")
 
 
-def cell_models():
+def cell_models(netlist, work):
     # dff.v and empty.v are the flow's stand-ins for Verilator, the SEQ file holds the real flops
     models = sorted(CELLS.glob("asap7sc7p5t_*.v"))
     if not models:
         raise SystemExit(f"no cell models in {CELLS}")
+
+    # The macro models carry edge paths that Icarus cannot parse, so they are copied without
+    # their specify blocks. A write ORs the data into the word, which a reset check does not reach.
+    for macro in sorted(set(MACRO.findall(netlist.read_text()))):
+        model = CELLS.parent / f"{macro}.v"
+        if not model.is_file():
+            raise SystemExit(f"no model of {macro} in {CELLS.parent}")
+        copy = work / model.name
+        copy.write_text(re.sub(r"\bspecify\b.*?\bendspecify\b", "", model.read_text(), flags=re.S))
+        models.append(copy)
     return models
 
 
@@ -46,6 +57,31 @@ def top_ports(netlist, top):
     return ports
 
 
+def data_ranges(specs):
+    """Bit ranges by port, from names (the whole port) or slices such as evt[25:0]."""
+    ranges = {}
+    for spec in specs:
+        match = re.fullmatch(r"(\w+)(?:\[(\d+):(\d+)\])?", spec)
+        if not match:
+            raise SystemExit(f"cannot read data output {spec}")
+        name, high, low = match.groups()
+        ranges.setdefault(name, []).append(None if high is None else (int(high), int(low)))
+    return ranges
+
+
+def checked_ranges(width, excluded):
+    if None in excluded:
+        return []
+    checked = [bit for bit in range(width) if not any(low <= bit <= high for high, low in excluded)]
+    ranges = []
+    for bit in checked:
+        if ranges and ranges[-1][0] == bit - 1:
+            ranges[-1][0] = bit
+        else:
+            ranges.append([bit, bit])
+    return [tuple(pair) for pair in reversed(ranges)]
+
+
 def reset_bench(top, ports, clock, reset, data):
     lines = ["`timescale 1ns/1ps", "module olm_gate_reset_tb;"]
     for direction, name, width in ports:
@@ -60,10 +96,13 @@ def reset_bench(top, ports, clock, reset, data):
 
     lines.append("  task check_outputs;")
     lines.append("  begin")
-    for direction, name, _ in ports:
-        if direction == "output" and name not in data:
-            lines.append(f"    if (^{name} === 1'bx) begin unknown = unknown + 1; "
-                         f"$display(\"unknown {name} at %0t: %b\", $time, {name}); end")
+    for direction, name, width in ports:
+        if direction != "output":
+            continue
+        for high, low in checked_ranges(width, data.get(name, [])):
+            bits = f"{name}[{high}:{low}]" if width > 1 else name
+            lines.append(f"    if (^{bits} === 1'bx) begin unknown = unknown + 1; "
+                         f"$display(\"unknown {bits} at %0t: %b\", $time, {bits}); end")
     lines.append("  end")
     lines.append("  endtask")
 
@@ -97,16 +136,17 @@ def compile_notices(stderr):
 
 def check_reset(args):
     ports = top_ports(args.netlist, args.top)
+    data = data_ranges(args.data)
     names = {name for _, name, _ in ports}
-    for name in [args.clock, args.reset, *args.data]:
+    for name in [args.clock, args.reset, *data]:
         if name not in names:
             raise SystemExit(f"{args.top} has no port {name}")
 
     args.work.mkdir(parents=True, exist_ok=True)
     bench = args.work / "olm_gate_reset_tb.v"
-    bench.write_text(reset_bench(args.top, ports, args.clock, args.reset, set(args.data)))
+    bench.write_text(reset_bench(args.top, ports, args.clock, args.reset, data))
     image = args.work / "olm_gate_reset_tb.vvp"
-    sources = [bench, args.netlist.resolve(), *cell_models()]
+    sources = [bench, args.netlist.resolve(), *cell_models(args.netlist, args.work)]
     build = subprocess.run(["iverilog", "-g2012", "-o", str(image), "-s", "olm_gate_reset_tb",
                             *map(str, sources)], capture_output=True, text=True)
     print(compile_notices(build.stderr), file=sys.stderr)
@@ -148,7 +188,7 @@ def run_tests(args):
     sys.path[:0] = [str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(args.test_dir.resolve())]
     runner = get_runner("icarus")
     build_dir = args.work / "sim"
-    runner.build(sources=[wrapper, args.netlist.resolve(), *cell_models()], hdl_toplevel=args.toplevel,
+    runner.build(sources=[wrapper, args.netlist.resolve(), *cell_models(args.netlist, args.work)], hdl_toplevel=args.toplevel,
                  build_dir=build_dir, timescale=("1ns", "1ps"), always=True)
     results = runner.test(hdl_toplevel=args.toplevel, test_module=args.test_module,
                           build_dir=build_dir, test_dir=args.work, testcase=selected)
@@ -167,7 +207,8 @@ def main():
     reset.add_argument("--work", type=Path, required=True)
     reset.add_argument("--clock", default="clk")
     reset.add_argument("--reset", default="rst_n")
-    reset.add_argument("--data", nargs="*", default=[], help="data outputs left unchecked")
+    reset.add_argument("--data", nargs="*", default=[],
+                       help="outputs or bit ranges (evt[25:0]) qualified by a valid, left unchecked")
 
     test = actions.add_parser("test", help="cocotb tests of a unit testbench on the netlist")
     test.add_argument("netlist", type=Path)
