@@ -198,14 +198,14 @@ Constraints
    * - output delay, every output
      - maximum 542.6 ps, minimum 54.3 ps
    * - asynchronous reset and set pins of every register
-     - false path
+     - false path in synthesis, floorplan and placement, lifted before clock tree synthesis
 
 The exception on the asynchronous pins has one reason. The reset nets reach every control flop
 without buffers until placement, so recovery and removal checks on them are meaningless before
-the flow has built a reset tree, and only data pins are timed. Reset release is synchronous in
-the block (``olm_rst_sync``). The exception stays in force through ``make pnr``, because the flow
-writes the constraints once after synthesis, so recovery and removal are not signed off by the
-flow.
+placement has buffered them, and only data pins are timed. Reset release is synchronous in
+the block (``olm_rst_sync``). ``make pnr`` removes the exception before clock tree synthesis
+(``syn/reset_timing.tcl``, run by the flow's ``PRE_CTS_TCL`` hook). From then on recovery is
+checked with setup and removal with hold, and the flow repairs both with the data paths.
 
 A modelled module is timed alone with the same constraints, and only its register-to-register
 paths are reported there. Its port paths are timed in the top through its model.
@@ -615,3 +615,132 @@ for each of its instances there. ABC spends about 15 minutes on ``olm_ulapply_ar
 reason. Keeping it (``SYNTH_KEEP_MODULES``) would map it once, but that setting has not been
 tried.
 
+Layout
+------
+
+``make pnr PNR_TOP=<module>`` runs the flow from synthesis to ``finish`` on one module, with the
+configuration and constraints of ``make synth``, in ``build/pnr/<module>/``. The core is sized
+for 40% utilization (``CORE_UTILIZATION``) at an aspect ratio of 1, and global placement aims at
+a density of 0.60. Macros are placed by the flow's macro placer with a 2 um halo. The power grid
+has M1 and M2 rails and M5 and M6 stripes, and every macro is connected from its M4 pins to M5
+inside its halo. The false path on the asynchronous pins is lifted before clock tree synthesis
+(see Constraints). After the flow's final report, ``syn/layout_report.tcl`` writes
+``reports/asap7/<module>/base/olm_layout.rpt``, from which every figure below is taken except
+run time and memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - definition
+   * - cells
+     - logic cells of the routed block, without fill, tap and decap cells
+   * - area, utilization
+     - area of the logic cells and macros, and its share of the core area
+   * - routed nets
+     - signal nets with two or more pins that have a routed wire, of all such nets
+   * - DRC
+     - violations left in the detailed router's last report (``5_route_drc.rpt``)
+   * - setup at ``WC``
+     - worst setup slack of all path groups, recovery included, with the extracted parasitics
+   * - hold at ``BC``
+     - worst hold slack of all path groups, removal included, with the extracted parasitics
+   * - run time, memory
+     - wall time of ``make pnr``, and the peak resident memory of its largest process
+
+Layout takes about an hour for 30,000 cells, and 60,000 cells need about 18 GB on ASAP7. A
+module over 40,000 cells is laid out unit by unit or at a reduced size. Every datapath unit is far
+past that (``olm_gram`` has 676,811 cells, ``olm_alloc`` 111,199), so the runs so far are of the
+smallest units, which exercise the configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - cells
+     - area (um^2)
+     - utilization
+     - routed nets
+     - DRC
+     - setup at ``WC``
+     - hold at ``BC``
+     - run time
+     - memory
+   * - ``make pnr PNR_TOP=olm_regs NUM_CORES=2`` (exception kept)
+     - 8,330
+     - 1,161.2
+     - 43.1%
+     - 9,727 of 9,727
+     - 0
+     - 963.5
+     - 21.5
+     - 51 min 47 s
+     - 3.42 GB
+   * - ``make pnr PNR_TOP=olm_hbuf NUM_CORES=2``
+     - 6,770 at synthesis, 8 ``fakeram7_256x256``
+     - 22,885.0 at synthesis
+     - 40.1% at floorplan
+     - failed
+     - not reached
+     - not reached
+     - not reached
+     - 8 min 1 s
+     - 0.92 GB
+
+The first ``olm_regs`` run started before the reset exception was lifted at clock tree
+synthesis, so it timed data pins only through routing, and its hold figure leaves out removal.
+Timed afterwards on the same routed block without the exception, its worst recovery slack at
+``WC`` is 1,385.3 and its worst removal slack at ``BC`` is -17.4, from the input ``rst_n`` to
+``dl_fifo_first[3]``. The input arrives 54.3 ps after the clock edge and the clock tree adds more
+latency than that at the register, so the flow must repair removal as it repairs hold.
+
+Runs overlapped with synthesis and test runs of other work on the same 8 cores, with a load
+average of up to 28, so the run times are upper bounds.
+
+The ``olm_hbuf`` run placed its eight macros with their halos and built the power grid around them,
+then failed in clock tree synthesis. Hold repair stopped at the resizer's buffer limit after 3,147
+hold buffers (``RSZ-0060``), with 2,125 endpoints failing hold and a worst slack of -522.5. The
+clock tree reaches the registers 311 ps and the macros 504 ps after the clock port at ``BC`` (575
+ps to the macros at ``WC``), while an input port is taken to change 54.3 ps after the edge at the
+clock port. Every input that reaches a register or a macro pin directly, 1,024 bits of ``wr_data``
+among them, therefore fails hold by about the insertion delay, and so does removal from ``rst_n``.
+This is a fault of the port constraints at unit level, because the registers of a neighbouring unit
+see a clock tree of the same depth, and not a fault of the unit.
+
+The same placed block was timed after clock tree synthesis, before any repair, with the ports
+against a virtual clock of the same period and a latency standing for the neighbouring tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port clock latency
+     - endpoints failing hold at ``BC``
+     - worst hold slack at ``BC``
+     - endpoints failing hold at ``WC``
+     - worst hold slack at ``WC``
+   * - 0 (the current constraints)
+     - 1,918
+     - -434.3
+     - 1,881
+     - -465.4
+   * - 300
+     - 606
+     - -134.3
+     - 550
+     - -165.4
+   * - 400
+     - 313
+     - -52.5
+     - 236
+     - -65.4
+   * - 450
+     - 1,205
+     - -59.2
+     - 16
+     - -15.4
+
+No setup path failed at either corner for any of these latencies. The remaining hold failures
+at 400 ps lie between the registers (311 ps) and the macros (504 ps), whose insertion delays
+differ by more than any one latency can cover. The constraints have not been changed, because a
+fixed latency fits one unit and the value must follow the clock tree that the flow builds for
+each block. The ``olm_hbuf`` layout is therefore unfinished.
