@@ -13,8 +13,11 @@ export VERILOG_DEFINES  = -D OLM_ASAP7
 export SDC_FILE         = $(OLM_ROOT)/syn/constraint.sdc
 
 # flow hooks
-export PRE_CTS_TCL           = $(OLM_ROOT)/syn/reset_timing.tcl
+export PRE_CTS_TCL           = $(OLM_ROOT)/syn/cts_timing.tcl
 export POST_FINAL_REPORT_TCL = $(OLM_ROOT)/syn/layout_report.tcl
+
+# clock tree latency of a neighbouring unit at the ports, in ps, from clock tree synthesis on
+export OLM_IO_LATENCY ?= 0
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc

@@ -1,2 +1,0 @@
-# placement has buffered the reset nets, so recovery and removal are timed from here on
-unset_path_exceptions -to [all_registers -async_pins]
