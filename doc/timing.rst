@@ -193,6 +193,9 @@ Constraints
      - value
    * - clock ``clk`` on port ``clk``
      - period 2,713 ps, ideal before clock tree synthesis
+   * - virtual clock ``clk_io``, reference of every port delay
+     - period 2,713 ps in phase with ``clk``, source latency ``OLM_IO_LATENCY`` (default 0) from
+       clock tree synthesis on
    * - input delay, every input but ``clk``
      - maximum 542.6 ps (20% of the period), minimum 54.3 ps (2%)
    * - output delay, every output
@@ -204,8 +207,16 @@ The exception on the asynchronous pins has one reason. The reset nets reach ever
 without buffers until placement, so recovery and removal checks on them are meaningless before
 placement has buffered them, and only data pins are timed. Reset release is synchronous in
 the block (``olm_rst_sync``). ``make pnr`` removes the exception before clock tree synthesis
-(``syn/reset_timing.tcl``, run by the flow's ``PRE_CTS_TCL`` hook). From then on recovery is
+(``syn/cts_timing.tcl``, run by the flow's ``PRE_CTS_TCL`` hook). From then on recovery is
 checked with setup and removal with hold, and the flow repairs both with the data paths.
+
+The ports are timed against ``clk_io`` so that a layout run can give them the clock tree latency
+of the unit that drives or receives them. Without it, an input is taken to change 54.3 ps after
+the edge at the clock port, while the registers and macros of the block see that edge several
+hundred picoseconds later, and every input that reaches a register directly fails hold by the
+insertion delay. The same hook sets the source latency of ``clk_io`` to ``OLM_IO_LATENCY`` (in
+ps). Synthesis and placement time the ports against the ideal edge, as ``clk_io`` has no latency
+before the hook runs.
 
 A modelled module is timed alone with the same constraints, and only its register-to-register
 paths are reported there. Its port paths are timed in the top through its model.
@@ -676,6 +687,16 @@ smallest units, which exercise the configuration.
      - 21.5
      - 51 min 47 s
      - 3.42 GB
+   * - ``make pnr PNR_TOP=olm_regs NUM_CORES=2``
+     - 8,334
+     - 1,161.6
+     - 43.1%
+     - 9,731 of 9,731
+     - 0
+     - 962.7 (recovery 1,393.1)
+     - 21.0 (removal 33.6)
+     - 27 min 26 s
+     - 3.59 GB
    * - ``make pnr PNR_TOP=olm_hbuf NUM_CORES=2``
      - 6,770 at synthesis, 8 ``fakeram7_256x256``
      - 22,885.0 at synthesis
@@ -692,7 +713,10 @@ synthesis, so it timed data pins only through routing, and its hold figure leave
 Timed afterwards on the same routed block without the exception, its worst recovery slack at
 ``WC`` is 1,385.3 and its worst removal slack at ``BC`` is -17.4, from the input ``rst_n`` to
 ``dl_fifo_first[3]``. The input arrives 54.3 ps after the clock edge and the clock tree adds more
-latency than that at the register, so the flow must repair removal as it repairs hold.
+latency than that at the register. The second run lifted the exception, and clock tree synthesis
+repaired hold and removal together (330 failing endpoints, 591 hold buffers). Both ``olm_regs``
+runs timed the ports against ``clk`` itself, before ``clk_io`` was added, which is the same as an
+``OLM_IO_LATENCY`` of 0.
 
 Runs overlapped with synthesis and test runs of other work on the same 8 cores, with a load
 average of up to 28, so the run times are upper bounds.
@@ -744,3 +768,68 @@ at 400 ps lie between the registers (311 ps) and the macros (504 ps), whose inse
 differ by more than any one latency can cover. The constraints have not been changed, because a
 fixed latency fits one unit and the value must follow the clock tree that the flow builds for
 each block. The ``olm_hbuf`` layout is therefore unfinished.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/gate_sim.py`` simulates a netlist in Icarus Verilog 13 with the flow's ASAP7 cell
+models (``platforms/asap7/verilog/stdcell``), whose flops are primitives that start at X. Icarus
+does not use their specify blocks, so the simulation has zero delay. Macros are simulated with the
+platform's models, copied without their specify blocks because Icarus cannot parse their edge
+paths. Note that these models OR the write data into the word, so they serve the reset check
+only.
+
+``make gate GATE_TOP=<module>`` reads the routed netlist of that module (``GATE_NETLIST`` can
+name another). Every input but ``clk`` and ``rst_n`` is held at 0, ``rst_n`` is asserted from
+time 0 for 8 cycles and then released, and the check fails if any output bit is X at the end of
+reset or in the 4 cycles after it. Outputs or bit ranges that are only read with a valid
+(``--data``) are left out of the check.
+
+``make gate-regs`` runs the register testbench (``dv/tests/regs``) on the routed ``olm_regs``.
+The testbench wrapper and ``olm_alloc`` stay RTL, written out as Verilog by Yosys because Icarus
+does not read the package, and their registers start at 0. ``counter_saturates`` is left out,
+because it forces an RTL counter by its hierarchical name, which the netlist does not have.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - netlist
+     - result
+     - run time
+     - memory
+   * - ``make gate``
+     - routed ``olm_regs`` (second run)
+     - every output known after reset
+     - 3.1 s
+     - 0.14 GB
+   * - ``make gate-regs``
+     - routed ``olm_regs`` (second run)
+     - 8 of 8 tests pass
+     - 44 s
+     - 0.20 GB
+   * - ``scripts/gate_sim.py reset`` with ``--data free_hslot gram_cmd inv_cmd wf_cmd evt[25:0]``
+     - synthesized ``olm_seq``
+     - every other output known after reset
+     - 6.6 s
+     - 0.18 GB
+   * - ``scripts/gate_sim.py reset`` with ``--data ce_rsp ul_rsp dl_rsp``
+     - synthesized ``olm_alloc``
+     - every other output known after reset
+     - 46 s
+     - 1.48 GB
+   * - ``scripts/gate_sim.py reset`` with ``--data rd0_rsp_data rd1_rsp_data``
+     - synthesized ``olm_hbuf``
+     - every other output known after reset
+     - 3.9 s
+     - 0.09 GB
+
+The outputs left out are payloads read with a valid (``free_valid``, the command valids,
+``evt.retire`` and the read response valids) or lookup results read at a fixed latency after a
+request, and each of them is X after reset, as expected of data registers without reset. The same
+tests passed on the routed netlist of the first ``olm_regs`` run and on its synthesized netlist.
+
+``olm_top`` has had no gate-level simulation. Its one synthesized netlist had 8.8 million cells
+without the downlink units, and a simulation of that size in Icarus was not attempted. The
+requirement that the synthesized netlist pass one top-level test and leave reset with every
+control output known is therefore met for units only.
