@@ -48,7 +48,7 @@ formal: venv
 	$(PY) scripts/mutants.py prove
 
 DESIGN_TOP ?= olm_top
-PNR_TOP    ?= olm_wstore
+PNR_TOP    ?= olm_regs
 NUM_CORES  ?= 4
 FLOW_HOME  ?= /opt/orfs/flow
 ORFS        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

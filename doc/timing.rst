@@ -89,8 +89,14 @@ cell into its load). The three worst setup paths and the worst hold path follow 
      - 4
      - threads of the flow's tools
    * - ``PNR_TOP``
-     - ``olm_wstore``
+     - ``olm_regs``
      - top module of ``make pnr``
+   * - ``OLM_IO_LATENCY``
+     - 0
+     - latency of the port clock ``clk_io`` from clock tree synthesis on, in ps
+   * - ``GATE_TOP``, ``GATE_NETLIST``
+     - ``olm_regs``, its routed netlist
+     - module and netlist of ``make gate``
    * - ``OLM_TIMING_MODELS``
      - set in ``syn/config.mk``
      - modules timed alone and replaced by timing models in the top
