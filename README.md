@@ -110,8 +110,14 @@ spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit a
   downlink units (8.8 million cells, 1 h 31 min, 4.66 GB) and failed by -1,403.8 ps, only on
   high-fanout paths of the earlier `olm_wform`, which its final RTL removes (+484.3 ps alone). The
   final `olm_top` and the final RTL of `olm_gram`, `olm_inv` and `olm_dlapply` have not been
-  synthesized again. No placement, routing, gate-level test or start-from-X check
-  (`make pnr`) has been run.
+  synthesized again.
+- Layout (`make pnr`, `doc/timing.rst`) has been run on small units only. `olm_regs` routes with
+  no DRC violation and no negative setup, hold, recovery or removal slack, and its routed netlist
+  leaves reset with every output known and passes 8 of the 9 register tests in Icarus (`make gate`,
+  `make gate-regs`, the ninth forces an RTL counter by name). `olm_hbuf`, with eight macros, fails
+  hold repair when the ports are timed against the ideal clock edge, and has not been routed with
+  the port clock latency either. Neither a datapath unit nor `olm_top` has been laid out or
+  simulated at gate level.
 - Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value that is never
   observed (M02, M31). Neither is proved equivalent by eqy or mcy. M36 is proved equivalent by
   eqy in `make formal`.
