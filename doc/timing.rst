@@ -621,10 +621,9 @@ Not measured
        hours of Yosys, which did not fit the time left after the RTL changes.
    * - ``olm_gram``, ``olm_dlapply`` and ``olm_inv`` in their final RTL
      - not run again after their last changes (downlink program, power scale copies, rounding)
-   * - ``make pnr``, and timing after placement, clock tree synthesis and routing
-     - not run for any unit, so ``syn/config.mk`` has not been tried beyond synthesis
-       (floorplan utilization, macro placement and the power grid around the macros are
-       untested)
+   * - ``make pnr`` on ``olm_top``, on any datapath unit, and to the end on a unit with macros
+     - not run. The units laid out so far are ``olm_regs`` and ``olm_hbuf`` (see Layout), and
+       the ``olm_hbuf`` run was stopped in global routing.
 
 ``olm_ulapply_tree`` is named in ``OLM_TIMING_MODELS`` but is below the size at which Yosys keeps
 a module, so it is flattened into ``olm_ulapply_array`` and ``olm_dlapply_array`` and mapped once
@@ -707,12 +706,22 @@ smallest units, which exercise the configuration.
      - 6,770 at synthesis, 8 ``fakeram7_256x256``
      - 22,885.0 at synthesis
      - 40.1% at floorplan
-     - failed
+     - failed in clock tree synthesis
      - not reached
      - not reached
      - not reached
      - 8 min 1 s
      - 0.92 GB
+   * - ``make pnr PNR_TOP=olm_hbuf NUM_CORES=2 OLM_IO_LATENCY=400``
+     - 6,770 at synthesis, 8 ``fakeram7_256x256``
+     - 22,885.0 at synthesis
+     - 40.1% at floorplan
+     - stopped in global routing
+     - not reached
+     - not reached
+     - not reached
+     - 1 h 5 min 57 s, stopped
+     - 1.22 GB
 
 The first ``olm_regs`` run started before the reset exception was lifted at clock tree
 synthesis, so it timed data pins only through routing, and its hold figure leaves out removal.
@@ -727,15 +736,16 @@ runs timed the ports against ``clk`` itself, before ``clk_io`` was added, which 
 Runs overlapped with synthesis and test runs of other work on the same 8 cores, with a load
 average of up to 28, so the run times are upper bounds.
 
-The ``olm_hbuf`` run placed its eight macros with their halos and built the power grid around them,
-then failed in clock tree synthesis. Hold repair stopped at the resizer's buffer limit after 3,147
-hold buffers (``RSZ-0060``), with 2,125 endpoints failing hold and a worst slack of -522.5. The
-clock tree reaches the registers 311 ps and the macros 504 ps after the clock port at ``BC`` (575
-ps to the macros at ``WC``), while an input port is taken to change 54.3 ps after the edge at the
-clock port. Every input that reaches a register or a macro pin directly, 1,024 bits of ``wr_data``
-among them, therefore fails hold by about the insertion delay, and so does removal from ``rst_n``.
-This is a fault of the port constraints at unit level, because the registers of a neighbouring unit
-see a clock tree of the same depth, and not a fault of the unit.
+The first ``olm_hbuf`` run placed its eight macros with their halos and built the power grid around
+them, then failed in clock tree synthesis. Hold repair stopped at the resizer's buffer limit after
+3,147 hold buffers (``RSZ-0060``), with 2,125 endpoints failing hold and a worst slack of -522.5.
+The clock tree reaches the registers 311 ps and the macros 504 ps after the clock port at ``BC``
+(575 ps to the macros at ``WC``), while an input port was taken to change 54.3 ps after the edge at
+the clock port, as the ports were timed against ``clk`` itself. Every input that reaches a register
+or a macro pin directly, 1,024 bits of ``wr_data`` among them, therefore fails hold by about the
+insertion delay, and so does removal from ``rst_n``. This is a fault of the port constraints at
+unit level, because the registers of a neighbouring unit see a clock tree of the same depth, and
+not a fault of the unit.
 
 The same placed block was timed after clock tree synthesis, before any repair, with the ports
 against a virtual clock of the same period and a latency standing for the neighbouring tree.
@@ -748,7 +758,7 @@ against a virtual clock of the same period and a latency standing for the neighb
      - worst hold slack at ``BC``
      - endpoints failing hold at ``WC``
      - worst hold slack at ``WC``
-   * - 0 (the current constraints)
+   * - 0 (the ports of the first run)
      - 1,918
      - -434.3
      - 1,881
@@ -771,9 +781,18 @@ against a virtual clock of the same period and a latency standing for the neighb
 
 No setup path failed at either corner for any of these latencies. The remaining hold failures
 at 400 ps lie between the registers (311 ps) and the macros (504 ps), whose insertion delays
-differ by more than any one latency can cover. The constraints have not been changed, because a
-fixed latency fits one unit and the value must follow the clock tree that the flow builds for
-each block. The ``olm_hbuf`` layout is therefore unfinished.
+differ by more than one latency can cover. The insertion delay follows the tree that the flow
+builds for each block, so one value does not fit every unit. The ports are therefore timed
+against ``clk_io``, and its latency is given for each run in ``OLM_IO_LATENCY`` (0 by default).
+
+The second ``olm_hbuf`` run, with ``OLM_IO_LATENCY=400``, passed clock tree synthesis. There 500
+endpoints failed hold and all were repaired with 828 hold buffers. Global routing then found
+overflow and started its 30 extra iterations, with horizontal congestion where the macro read data
+and the 2,048 read response outputs leave the macros. The congested grid cells numbered 8,761 after
+5 iterations, 3,166 after 10, 2,129 after 15, 1,987 after 20 and 4,661 after 25. The run was
+stopped in the 25th iteration, 1 h 5 min 57 s after it started, so the ``olm_hbuf`` layout is
+unfinished and its routing, DRC and timing after routing are unknown. Routing had not converged at
+40% utilization with a 2 um macro halo, and a lower utilization or a wider halo has not been tried.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
