@@ -115,9 +115,9 @@ spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit a
   no DRC violation and no negative setup, hold, recovery or removal slack, and its routed netlist
   leaves reset with every output known and passes 8 of the 9 register tests in Icarus (`make gate`,
   `make gate-regs`, the ninth forces an RTL counter by name). `olm_hbuf`, with eight macros, fails
-  hold repair when the ports are timed against the ideal clock edge, and has not been routed with
-  the port clock latency either. Neither a datapath unit nor `olm_top` has been laid out or
-  simulated at gate level.
+  hold repair when the ports are timed against the ideal clock edge, and with a port clock latency
+  of 400 ps its global routing had not converged when the run was stopped. Neither a datapath unit
+  nor `olm_top` has been laid out or simulated at gate level.
 - Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value that is never
   observed (M02, M31). Neither is proved equivalent by eqy or mcy. M36 is proved equivalent by
   eqy in `make formal`.
