@@ -89,8 +89,14 @@ cell into its load). The three worst setup paths and the worst hold path follow 
      - 4
      - threads of the flow's tools
    * - ``PNR_TOP``
-     - ``olm_wstore``
+     - ``olm_regs``
      - top module of ``make pnr``
+   * - ``OLM_IO_LATENCY``
+     - 0
+     - latency of the port clock ``clk_io`` from clock tree synthesis on, in ps
+   * - ``GATE_TOP``, ``GATE_NETLIST``
+     - ``olm_regs``, its routed netlist
+     - module and netlist of ``make gate``
    * - ``OLM_TIMING_MODELS``
      - set in ``syn/config.mk``
      - modules timed alone and replaced by timing models in the top
@@ -147,9 +153,9 @@ The arrays of the current RTL map as follows.
    * - ``olm_hbuf`` (H buffer)
      - 512 x 1,024
      - 2 x 4 ``fakeram7_256x256``
-   * - ``olm_wstore`` (uplink bank)
-     - 1,275 x 2,048
-     - 5 x 8 ``fakeram7_256x256``
+   * - ``olm_wstore`` (uplink bank and downlink bank)
+     - 1,275 x 2,048 each
+     - 5 x 8 ``fakeram7_256x256`` each
    * - ``olm_ulapply_fifo`` (two banks)
      - 256 x 1,083 each
      - 1 x 5 ``fakeram7_256x256`` each
@@ -178,7 +184,7 @@ The arrays of the current RTL map as follows.
      - 4 x 912 each
      - flops
 
-``olm_top`` contains 292 macros: 58 ``fakeram7_256x256`` and 234 ``fakeregfile_32x46``.
+``olm_top`` contains 341 macros: 107 ``fakeram7_256x256`` and 234 ``fakeregfile_32x46``.
 
 A macro's read data leave 218 ps after the clock edge, and its inputs need 50 ps of setup and
 hold, at both corners.
@@ -193,19 +199,30 @@ Constraints
      - value
    * - clock ``clk`` on port ``clk``
      - period 2,713 ps, ideal before clock tree synthesis
+   * - virtual clock ``clk_io``, reference of every port delay
+     - period 2,713 ps in phase with ``clk``, source latency ``OLM_IO_LATENCY`` (default 0) from
+       clock tree synthesis on
    * - input delay, every input but ``clk``
      - maximum 542.6 ps (20% of the period), minimum 54.3 ps (2%)
    * - output delay, every output
      - maximum 542.6 ps, minimum 54.3 ps
    * - asynchronous reset and set pins of every register
-     - false path
+     - false path in synthesis, floorplan and placement, lifted before clock tree synthesis
 
 The exception on the asynchronous pins has one reason. The reset nets reach every control flop
 without buffers until placement, so recovery and removal checks on them are meaningless before
-the flow has built a reset tree, and only data pins are timed. Reset release is synchronous in
-the block (``olm_rst_sync``). The exception stays in force through ``make pnr``, because the flow
-writes the constraints once after synthesis, so recovery and removal are not signed off by the
-flow.
+placement has buffered them, and only data pins are timed. Reset release is synchronous in
+the block (``olm_rst_sync``). ``make pnr`` removes the exception before clock tree synthesis
+(``syn/cts_timing.tcl``, run by the flow's ``PRE_CTS_TCL`` hook). From then on recovery is
+checked with setup and removal with hold, and the flow repairs both with the data paths.
+
+The ports are timed against ``clk_io`` so that a layout run can give them the clock tree latency
+of the unit that drives or receives them. Without it, an input is taken to change 54.3 ps after
+the edge at the clock port, while the registers and macros of the block see that edge several
+hundred picoseconds later, and every input that reaches a register directly fails hold by the
+insertion delay. The same hook sets the source latency of ``clk_io`` to ``OLM_IO_LATENCY`` (in
+ps). Synthesis and placement time the ports against the ideal edge, as ``clk_io`` has no latency
+before the hook runs.
 
 A modelled module is timed alone with the same constraints, and only its register-to-register
 paths are reported there. Its port paths are timed in the top through its model.
@@ -305,6 +322,17 @@ other runs, two or three at a time.
      - 2.04 GB
      - 2 min
      - 2.77 GB
+   * - ``olm_top`` (full block, see below)
+     - about 13.7 million
+     - 2,079,689
+     - 107 ``fakeram7_256x256``, 234 ``fakeregfile_32x46``
+     - 308.5
+     - 0.0
+     - -2.3
+     - 2 h 9 min 53 s
+     - 6.16 GB
+     - about 2 min
+     - 13.5 GB
    * - ``olm_top`` (uplink units only, see below)
      - 8,842,599
      - 1,332,350
@@ -317,7 +345,16 @@ other runs, two or three at a time.
      - about 6 min
      - 6.7 GB
 
-The ``olm_top`` row was measured by ``make synth`` on a top that did not yet instantiate the
+The ``olm_top`` (full block) row was measured by ``make synth NUM_CORES=2`` on the whole block
+with both weight banks and ``olm_dlapply``, at 16 layers and 64 antennas. It read the RTL after
+the register copies of ``olm_wform`` and before the changes that the rows of ``olm_gram``,
+``olm_inv``, ``olm_dlapply`` and ``olm_wform`` include: the read-ahead of the weight rows and the
+exponent bound pipeline of ``olm_wform``, the shared modules of the two apply units and of the
+two ingress streams, the direction of CE drops and the two-cycle delay of allocation writes. Yosys
+reports the cell count in rounded form for the whole hierarchy. Its timing peak memory is the
+largest resident size of one process of the run (OpenSTA), as ``/usr/bin/time`` reports it.
+
+The ``olm_top`` (uplink units only) row was measured by ``make synth`` on a top that did not yet instantiate the
 downlink bank and ``olm_dlapply``, with ``olm_gram`` and ``olm_wform`` before their downlink
 programs. That run and the row ``olm_wform`` (before register copies) read ``olm_wform`` before
 its control and coefficient registers were copied near their loads. The netlist of that
@@ -490,17 +527,21 @@ bound pipeline (``olm_wform_bound``) has over 830 ps of slack. The bound pipelin
 register add about 149,000 cells and 18,000 um^2 to the earlier run with register copies
 (see Failing paths). The timing peak memory of this run was not separated from that of Yosys.
 
-In ``olm_top`` every path with negative setup slack lies in ``olm_wform`` and is one of the
-``olm_wform`` paths listed below, with the same depth and long stage. The worst path outside
-``olm_wform`` starts at ``load_ptr`` of ``olm_gram`` and ends in the Gram dispatch lane of
-``olm_seq`` (``gram_fetch_ptr``), depth 9, slack 286.6, again a small driver on a net that leaves
-its module.
+The full ``olm_top`` has no failing path. Its worst path starts at ``load_ptr`` of ``olm_gram``
+and ends in the Gram dispatch lane of ``olm_seq`` (``fetch_ptr``), depth 10, slack 308.5, with
+one stage of 1,504.7 ps, an ``INVx1`` that drives 50 loads across the module boundary. The next
+paths start at the same register and end in ``olm_gram`` and ``olm_seq``, and the first path of
+another start runs from ``ainv_ptr`` of ``olm_wform`` into the output pair register of
+``olm_inv`` (slack 393.7) and into the read enable of its macros (slack 505.3). In the
+uplink-only ``olm_top`` every path with negative setup slack lies in ``olm_wform`` and is one of
+the ``olm_wform`` paths listed below, with the same depth and long stage. The worst path outside
+``olm_wform`` was the same ``load_ptr`` path, slack 286.6.
 
 Failing paths
 -------------
 
 These paths had negative setup slack at ``WC`` in the run of ``olm_wform`` before register
-copies, and the same paths fail in the ``olm_top`` row. Each is the worst path to its register bus
+copies, and the same paths fail in the ``olm_top`` (uplink units only) row. Each is the worst path to its register bus
 or macro pin, and every failing bus of that run is listed. The other runs have none. The clock is
 not relaxed and no exception covers them.
 
@@ -647,15 +688,14 @@ Not measured
 
    * - item
      - reason
-   * - ``make synth`` on the final ``olm_top`` with the downlink bank and ``olm_dlapply``
-     - not run. The one full-size ``olm_top`` run took 1 h 31 min in Yosys (peak 4.66 GB) on a
-       top without the downlink units, and the downlink units add about 4.6 million cells
-       (``olm_dlapply``) and a second weight bank. The final top is expected to need over two
-       hours of Yosys, which did not fit the time left after the RTL changes.
-   * - ``make pnr``, and timing after placement, clock tree synthesis and routing
-     - not run for any unit, so ``syn/config.mk`` has not been tried beyond synthesis
-       (floorplan utilization, macro placement and the power grid around the macros are
-       untested)
+   * - ``make synth`` on ``olm_top`` after the last RTL changes
+     - not run. The full-size ``olm_top`` row reads the RTL from before the read-ahead of the
+       weight rows, the exponent bound pipeline, the shared apply and ingress modules and the
+       delayed allocation writes (see Results). The units changed among them were synthesized
+       alone on their final RTL.
+   * - ``make pnr`` on ``olm_top``, on any datapath unit, and to the end on a unit with macros
+     - not run. The units laid out so far are ``olm_regs`` and ``olm_hbuf`` (see Layout), and
+       the ``olm_hbuf`` run was stopped in global routing.
 
 ``olm_ulapply_tree`` is named in ``OLM_TIMING_MODELS`` but is below the size at which Yosys keeps
 a module, so it is flattened into ``olm_ulapply_array`` and ``olm_dlapply_array`` and mapped once
@@ -663,3 +703,230 @@ for each of its instances there. ABC spends about 15 minutes on ``olm_ulapply_ar
 reason. Keeping it (``SYNTH_KEEP_MODULES``) would map it once, but that setting has not been
 tried.
 
+Layout
+------
+
+``make pnr PNR_TOP=<module>`` runs the flow from synthesis to ``finish`` on one module, with the
+configuration and constraints of ``make synth``, in ``build/pnr/<module>/``. The core is sized
+for 40% utilization (``CORE_UTILIZATION``) at an aspect ratio of 1, and global placement aims at
+a density of 0.60. Macros are placed by the flow's macro placer with a 2 um halo. The power grid
+has M1 and M2 rails and M5 and M6 stripes, and every macro is connected from its M4 pins to M5
+inside its halo. The false path on the asynchronous pins is lifted before clock tree synthesis
+(see Constraints). After the flow's final report, ``syn/layout_report.tcl`` writes
+``reports/asap7/<module>/base/olm_layout.rpt``, from which every figure below is taken except
+run time and memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - definition
+   * - cells
+     - logic cells of the routed block, without fill, tap and decap cells
+   * - area, utilization
+     - area of the logic cells and macros, and its share of the core area
+   * - routed nets
+     - signal nets with two or more pins that have a routed wire, of all such nets
+   * - DRC
+     - violations left in the detailed router's last report (``5_route_drc.rpt``)
+   * - setup at ``WC``
+     - worst setup slack of all path groups, recovery included, with the extracted parasitics
+   * - hold at ``BC``
+     - worst hold slack of all path groups, removal included, with the extracted parasitics
+   * - run time, memory
+     - wall time of ``make pnr``, and the peak resident memory of its largest process
+
+Layout takes about an hour for 30,000 cells, and 60,000 cells need about 18 GB on ASAP7. A
+module over 40,000 cells is laid out unit by unit or at a reduced size. Every datapath unit is far
+past that (``olm_gram`` has 676,811 cells, ``olm_alloc`` 111,199), so the runs so far are of the
+smallest units, which exercise the configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - cells
+     - area (um^2)
+     - utilization
+     - routed nets
+     - DRC
+     - setup at ``WC``
+     - hold at ``BC``
+     - run time
+     - memory
+   * - ``make pnr PNR_TOP=olm_regs NUM_CORES=2`` (exception kept)
+     - 8,330
+     - 1,161.2
+     - 43.1%
+     - 9,727 of 9,727
+     - 0
+     - 963.5
+     - 21.5
+     - 51 min 47 s
+     - 3.42 GB
+   * - ``make pnr PNR_TOP=olm_regs NUM_CORES=2``
+     - 8,334
+     - 1,161.6
+     - 43.1%
+     - 9,731 of 9,731
+     - 0
+     - 962.7 (recovery 1,393.1)
+     - 21.0 (removal 33.6)
+     - 27 min 26 s
+     - 3.59 GB
+   * - ``make pnr PNR_TOP=olm_hbuf NUM_CORES=2``
+     - 6,770 at synthesis, 8 ``fakeram7_256x256``
+     - 22,885.0 at synthesis
+     - 40.1% at floorplan
+     - failed in clock tree synthesis
+     - not reached
+     - not reached
+     - not reached
+     - 8 min 1 s
+     - 0.92 GB
+   * - ``make pnr PNR_TOP=olm_hbuf NUM_CORES=2 OLM_IO_LATENCY=400``
+     - 6,770 at synthesis, 8 ``fakeram7_256x256``
+     - 22,885.0 at synthesis
+     - 40.1% at floorplan
+     - stopped in global routing
+     - not reached
+     - not reached
+     - not reached
+     - 1 h 5 min 57 s, stopped
+     - 1.22 GB
+
+The first ``olm_regs`` run started before the reset exception was lifted at clock tree
+synthesis, so it timed data pins only through routing, and its hold figure leaves out removal.
+Timed afterwards on the same routed block without the exception, its worst recovery slack at
+``WC`` is 1,385.3 and its worst removal slack at ``BC`` is -17.4, from the input ``rst_n`` to
+``dl_fifo_first[3]``. The input arrives 54.3 ps after the clock edge and the clock tree adds more
+latency than that at the register. The second run lifted the exception, and clock tree synthesis
+repaired hold and removal together (330 failing endpoints, 591 hold buffers). Both ``olm_regs``
+runs timed the ports against ``clk`` itself, before ``clk_io`` was added, which is the same as an
+``OLM_IO_LATENCY`` of 0.
+
+Runs overlapped with synthesis and test runs of other work on the same 8 cores, with a load
+average of up to 28, so the run times are upper bounds.
+
+The first ``olm_hbuf`` run placed its eight macros with their halos and built the power grid around
+them, then failed in clock tree synthesis. Hold repair stopped at the resizer's buffer limit after
+3,147 hold buffers (``RSZ-0060``), with 2,125 endpoints failing hold and a worst slack of -522.5.
+The clock tree reaches the registers 311 ps and the macros 504 ps after the clock port at ``BC``
+(575 ps to the macros at ``WC``), while an input port was taken to change 54.3 ps after the edge at
+the clock port, as the ports were timed against ``clk`` itself. Every input that reaches a register
+or a macro pin directly, 1,024 bits of ``wr_data`` among them, therefore fails hold by about the
+insertion delay, and so does removal from ``rst_n``. This is a fault of the port constraints at
+unit level, because the registers of a neighbouring unit see a clock tree of the same depth, and
+not a fault of the unit.
+
+The same placed block was timed after clock tree synthesis, before any repair, with the ports
+against a virtual clock of the same period and a latency standing for the neighbouring tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port clock latency
+     - endpoints failing hold at ``BC``
+     - worst hold slack at ``BC``
+     - endpoints failing hold at ``WC``
+     - worst hold slack at ``WC``
+   * - 0 (the ports of the first run)
+     - 1,918
+     - -434.3
+     - 1,881
+     - -465.4
+   * - 300
+     - 606
+     - -134.3
+     - 550
+     - -165.4
+   * - 400
+     - 313
+     - -52.5
+     - 236
+     - -65.4
+   * - 450
+     - 1,205
+     - -59.2
+     - 16
+     - -15.4
+
+No setup path failed at either corner for any of these latencies. The remaining hold failures
+at 400 ps lie between the registers (311 ps) and the macros (504 ps), whose insertion delays
+differ by more than one latency can cover. The insertion delay follows the tree that the flow
+builds for each block, so one value does not fit every unit. The ports are therefore timed
+against ``clk_io``, and its latency is given for each run in ``OLM_IO_LATENCY`` (0 by default).
+
+The second ``olm_hbuf`` run, with ``OLM_IO_LATENCY=400``, passed clock tree synthesis. There 500
+endpoints failed hold and all were repaired with 828 hold buffers. Global routing then found
+overflow and started its 30 extra iterations, with horizontal congestion where the macro read data
+and the 2,048 read response outputs leave the macros. The congested grid cells numbered 8,761 after
+5 iterations, 3,166 after 10, 2,129 after 15, 1,987 after 20 and 4,661 after 25. The run was
+stopped in the 25th iteration, 1 h 5 min 57 s after it started, so the ``olm_hbuf`` layout is
+unfinished and its routing, DRC and timing after routing are unknown. Routing had not converged at
+40% utilization with a 2 um macro halo, and a lower utilization or a wider halo has not been tried.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/gate_sim.py`` simulates a netlist in Icarus Verilog 13 with the flow's ASAP7 cell
+models (``platforms/asap7/verilog/stdcell``), whose flops are primitives that start at X. Icarus
+does not use their specify blocks, so the simulation has zero delay. Macros are simulated with the
+platform's models, copied without their specify blocks because Icarus cannot parse their edge
+paths. Note that these models OR the write data into the word, so they serve the reset check
+only.
+
+``make gate GATE_TOP=<module>`` reads the routed netlist of that module (``GATE_NETLIST`` can
+name another). Every input but ``clk`` and ``rst_n`` is held at 0, ``rst_n`` is asserted from
+time 0 for 8 cycles and then released, and the check fails if any output bit is X at the end of
+reset or in the 4 cycles after it. Outputs or bit ranges that are only read with a valid
+(``--data``) are left out of the check.
+
+``make gate-regs`` runs the register testbench (``dv/tests/regs``) on the routed ``olm_regs``.
+The testbench wrapper and ``olm_alloc`` stay RTL, written out as Verilog by Yosys because Icarus
+does not read the package, and their registers start at 0. ``counter_saturates`` is left out,
+because it forces an RTL counter by its hierarchical name, which the netlist does not have.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - netlist
+     - result
+     - run time
+     - memory
+   * - ``make gate``
+     - routed ``olm_regs`` (second run)
+     - every output known after reset
+     - 3.1 s
+     - 0.14 GB
+   * - ``make gate-regs``
+     - routed ``olm_regs`` (second run)
+     - 8 of 8 tests pass
+     - 44 s
+     - 0.20 GB
+   * - ``scripts/gate_sim.py reset`` with ``--data free_hslot gram_cmd inv_cmd wf_cmd evt[25:0]``
+     - synthesized ``olm_seq``
+     - every other output known after reset
+     - 6.6 s
+     - 0.18 GB
+   * - ``scripts/gate_sim.py reset`` with ``--data ce_rsp ul_rsp dl_rsp``
+     - synthesized ``olm_alloc``
+     - every other output known after reset
+     - 46 s
+     - 1.48 GB
+   * - ``scripts/gate_sim.py reset`` with ``--data rd0_rsp_data rd1_rsp_data``
+     - synthesized ``olm_hbuf``
+     - every other output known after reset
+     - 3.9 s
+     - 0.09 GB
+
+The outputs left out are payloads read with a valid (``free_valid``, the command valids,
+``evt.retire`` and the read response valids) or lookup results read at a fixed latency after a
+request, and each of them is X after reset, as expected of data registers without reset. The same
+tests passed on the routed netlist of the first ``olm_regs`` run and on its synthesized netlist.
+
+``olm_top`` has had no gate-level simulation. Its one synthesized netlist had 8.8 million cells
+without the downlink units, and a simulation of that size in Icarus was not attempted. The
+requirement that the synthesized netlist pass one top-level test and leave reset with every
+control output known is therefore met for units only.
