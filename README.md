@@ -40,7 +40,8 @@ latency.
   pipelined adder trees, rounding, saturation and saturation counters, and 512-entry elastic
   output FIFOs in SRAM with drop capture.
 - APB4 registers with allocation shadow tables swapped at the slot boundary, W1C status with
-  interrupt enables, event counters and weight-latency monitors per direction. The C register
+  interrupt enables, event counters and weight-latency monitors per direction, and CE group drops
+  reported with their direction and counted per direction and cause. The C register
   header is `sw/olm_regs.h`.
 
 ## Layout
@@ -50,7 +51,7 @@ latency.
 | `rtl/` | RTL by unit, `.f` file lists (`rtl/olm_top.f` is the whole block) and lint waivers |
 | `doc/` | specification: interface, microarchitecture, one document per unit, reference model, verification plan, design review, timing |
 | `dv/` | reference model (`dv/model/olm_model`), cocotb testbench components (`dv/tb`), tests (`dv/tests`), mutant table (`dv/mutants`), coverage exclusions (`dv/coverage`) |
-| `formal/` | SymbiYosys proofs of the sequencer's retire order, the weight banks' hazard rules and the inversion's pivot-0 interlock |
+| `formal/` | SymbiYosys proofs of the sequencer's retire order, the weight banks' hazard rules, the inversion's pivot-0 interlock and the Gram unit's reset values |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7, elaboration script |
 | `scripts/` | constant-table generators, the mutant runner and the coverage summary |
 | `sw/` | register header |
@@ -72,6 +73,8 @@ NumPy, SciPy and pytest into `.venv`.
 | `make mutants` | the one-line RTL mutants of `dv/mutants/table.tsv` against their tests |
 | `make accuracy` | the accuracy measurement on 1,000 groups per class, both directions (outside CI) |
 | `make synth DESIGN_TOP=<module>` | hierarchical synthesis and slow-corner timing of one module in the OpenROAD flow (outside CI) |
+| `make pnr PNR_TOP=<module>` | the OpenROAD flow to the end on one unit, with a layout report (outside CI) |
+| `make gate`, `make gate-regs` | reset from X on a routed netlist in Icarus, and the register tests on the routed `olm_regs` (outside CI) |
 
 ### Continuous integration
 
@@ -108,9 +111,10 @@ its one-minute load average, read once a minute. Both runs ended with `148 passe
 | --- | --- | --- | --- |
 | detection latency, last beat of a subcarrier to its output, `tready` high | constant, at most 48 cycles | 22 cycles on every output | `make test` (top-level tests) |
 | precoding latency, layer beat to its last antenna beat, `tready` high | constant, at most 48 cycles | 22 cycles on every output | `make test` (top-level downlink tests) |
-| uplink weight latency, one group per 190 cycles | at most 2,000 cycles | 969 cycles worst at 273 PRBs, 1,443 cycles worst with a full SRS symbol of downlink jobs interleaved | `make test` (`full_carrier`, `mixed_full_carrier`) |
+| uplink weight latency, one group per 190 cycles | at most 2,000 cycles | 978 cycles worst at 273 PRBs, 978 cycles with downlink CE groups interleaved at the same total rate | `make test` (`full_carrier`, `spec_mixed_weight_latency_190`) |
+| uplink weight latency with CE groups of both directions at twice that rate | none set | 1,443 cycles worst, with 36 of 69 downlink groups dropped as `NO_SLOT` | `make test` (`mixed_full_carrier`, `spec_mixed_weight_latency`) |
 | missing-weights events when data follow DMRS by one symbol | none | none at 48 and 273 PRBs, also with downlink jobs interleaved | `make test` |
-| full SRS symbol at 273 PRBs, 69 downlink groups | none dropped | none dropped, downlink weight latency at most 967 cycles | `make test` (`dl_full_carrier`) |
+| full SRS symbol at 273 PRBs, 69 downlink groups | none dropped | none dropped, downlink weight latency at most 978 cycles, and 962 cycles with uplink CE groups interleaved | `make test` (`dl_full_carrier`, `spec_mixed_weight_latency_190`) |
 | uplink groups within -40 dB of the float64 MMSE, 1,000 groups per class | at least 99% per class | Rayleigh 100.0%, line of sight 99.9%, Rayleigh with 20 dB spread 100.0%, line of sight with spread 99.0% | `make accuracy` |
 | downlink groups within -40 dB of the float64 RZF, 1,000 groups per class | at least 99% per class | Rayleigh 99.9%, line of sight 100.0%, Rayleigh with spread 99.8%, line of sight with spread 100.0% | `make accuracy` |
 | top-level spot check of the uplink error vector on RTL outputs | -40 dB | -67.4 to -67.1 dB on 8 groups | `make test` (`accuracy_spot`) |
@@ -136,13 +140,14 @@ spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit a
 - At the reset value of `PIVOT.THR` (2^16), 6.0% of line-of-sight groups and 3.7% of
   line-of-sight groups with spread are flagged, all with condition numbers of 500 or more. No
   Rayleigh group is flagged, and the flag does not change the weights.
-- Timing at the slow corner before placement (`make synth`, `doc/timing.rst`): `olm_gram`,
-  `olm_inv`, `olm_ulapply`, `olm_dlapply` and `olm_wform` meet 2,713 ps whole at full size
-  (worst +60.4 ps in `olm_gram`). The full-size `olm_top` was synthesized once without the
-  downlink units (8.8 million cells, 1 h 31 min, 4.66 GB) and failed by -1,403.8 ps, only on
-  high-fanout paths of the earlier `olm_wform`, which its final RTL removes (+484.3 ps alone). The
-  final `olm_top` and the final RTL of `olm_gram`, `olm_inv` and `olm_dlapply` have not been
-  synthesized again.
+- Timing is known only before placement (`make synth`, `doc/timing.rst`). The full-size
+  `olm_top` with both directions meets 2,713 ps at the slow corner with +308.5 ps (about 13.7
+  million cells, 2 h 10 min and 6.16 GB in Yosys), but that run read the RTL from before the
+  last changes to `olm_wform`, the apply and ingress units and `olm_alloc`. On their final RTL,
+  `olm_gram` (+33.4 ps), `olm_inv` (+730.5), `olm_dlapply` (+878.9) and `olm_wform` (+487.3) meet
+  it alone, and `olm_ulapply` (+903.9) was last synthesized before the shared apply modules.
+  Several worst paths are single stages of about 1.5 ns from a small driver into a high fanout,
+  which placement must buffer.
 - Layout (`make pnr`, `doc/timing.rst`) has been run on small units only. `olm_regs` routes with
   no DRC violation and no negative setup, hold, recovery or removal slack, and its routed netlist
   leaves reset with every output known and passes 8 of the 9 register tests in Icarus (`make gate`,
@@ -150,12 +155,14 @@ spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit a
   hold repair when the ports are timed against the ideal clock edge, and with a port clock latency
   of 400 ps its global routing had not converged when the run was stopped. Neither a datapath unit
   nor `olm_top` has been laid out or simulated at gate level.
-- Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value that is never
-  observed (M02, M31). Neither is proved equivalent by eqy or mcy. M36 is proved equivalent by
-  eqy in `make formal`.
+- Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value of
+  `olm_gram` (M02, M31). `formal/gram` in `make formal` proves that neither value is read before
+  it is loaded after reset; eqy did not finish on them. M36 and M42 are proved equivalent by eqy
+  in `make formal`.
 - Mutant M36 was once reported as not run in CI. Its test failed before any check fired, while
   four mutants ran beside other work on the machine, and its log was not kept. The failure has
   not been reproduced. Memory is the likely cause, because the machine has no swap, but this was
   not confirmed. A repeat shows the tail of the mutant's log and is run again alone.
-- The test plan's downlink publication and retirement bounds are testbench assumptions (300 and
-  2,000 cycles), because the interface specification gives no bound for downlink jobs.
+- The interface specification bounds the downlink publication (2,000 cycles) only at the
+  sustained CE rate. The test plan's lower bound on a downlink job's retirement (300 cycles) and
+  its chained upper bound for faster bursts are testbench assumptions.
