@@ -185,3 +185,9 @@ Assertions
 The module checks that ``cmd``, ``rsp`` and ``a`` are held while valid and not ready, that the
 layer count is at most 16, that H read data arrive only for an outstanding request, and that
 the result buffers never overflow.
+
+The reset values of ``half_dir`` and ``run_half`` are never read. A start reads ``half_dir`` of a
+half that a command has loaded since reset, and ``run_half`` is read only while ``run`` is set,
+which a start loads. ``formal/gram`` proves both by k-induction at depth 4 on the default
+configuration, assuming that the H buffer answers only during a load, and the same properties run
+as assertions in simulation.

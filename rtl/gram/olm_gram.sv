@@ -340,6 +340,29 @@ module olm_gram
   a_start_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     start |-> half_state[compute_ptr] == HALF_LOADED);
+
+  // half_dir and run_half are never read before a load after reset, as formal/gram proves
+  logic [1:0] dir_loaded;
+  logic       run_half_loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_loaded      <= '0;
+      run_half_loaded <= 1'b0;
+    end else begin
+      if (cmd_take) begin
+        dir_loaded[load_ptr] <= 1'b1;
+      end
+      if (start) begin
+        run_half_loaded <= 1'b1;
+      end
+    end
+  end
+
+  a_dir_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> dir_loaded[compute_ptr]);
+  a_run_half_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) run |-> run_half_loaded);
 `endif
 
 endmodule
