@@ -97,13 +97,12 @@ counts as a failure.
 
 `.ci/run` was timed on clean clones of this tree with an empty HOME, once restricted to two cores
 with `taskset -c 0,1` (`nproc` then gives 2) and once on all eight cores of a machine with
-24 GiB. Other work shared the machine during both runs, and the last column gives the mean of
-its one-minute load average, read once a minute. Both runs ended with `148 passed, 0 failed`.
+24 GiB, with no other work on the machine. Both runs ended with `161 passed, 0 failed`.
 
-| cores | venv | lint | elab | formal | coverage (142 tests) | mutants (39) | whole run | mean load average |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 2 | 28 s | 14 s | 82 s | 247 s | 784 s | 367 s | 25 min 26 s | 5.9 |
-| 8 | 32 s | 14 s | 85 s | 200 s | 532 s | 261 s | 18 min 48 s | 13.0 |
+| cores | venv | lint | elab | formal | coverage (155 tests) | mutants (42) | whole run |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| 2 | 26 s | 16 s | 74 s | 315 s | 901 s | 477 s | 30 min 12 s |
+| 8 | 23 s | 14 s | 77 s | 268 s | 301 s | 133 s | 13 min 40 s |
 
 ## Measured results
 
@@ -117,10 +116,10 @@ its one-minute load average, read once a minute. Both runs ended with `148 passe
 | full SRS symbol at 273 PRBs, 69 downlink groups | none dropped | none dropped, downlink weight latency at most 978 cycles, and 962 cycles with uplink CE groups interleaved | `make test` (`dl_full_carrier`, `spec_mixed_weight_latency_190`) |
 | uplink groups within -40 dB of the float64 MMSE, 1,000 groups per class | at least 99% per class | Rayleigh 100.0%, line of sight 99.9%, Rayleigh with 20 dB spread 100.0%, line of sight with spread 99.0% | `make accuracy` |
 | downlink groups within -40 dB of the float64 RZF, 1,000 groups per class | at least 99% per class | Rayleigh 99.9%, line of sight 100.0%, Rayleigh with spread 99.8%, line of sight with spread 100.0% | `make accuracy` |
-| top-level spot check of the uplink error vector on RTL outputs | -40 dB | -67.4 to -67.1 dB on 8 groups | `make test` (`accuracy_spot`) |
+| top-level spot check of the uplink error vector on RTL outputs | -40 dB | -67.6 to -67.1 dB on 8 groups | `make test` (`accuracy_spot`) |
 | olm_inv occupancy and latency | 160 and 640 cycles | 139 and at most 572 cycles | `make test` (`test_inv_rate`) |
 | olm_gram and olm_wform latency | 200 cycles each | 185 and 196 cycles | `make test` (unit tests) |
-| line and branch coverage of `rtl/`, test plan cover points | 90%, every point hit | 99.0% of lines, 98.4% of branches, 40 of 40 points | `make coverage` |
+| line and branch coverage of `rtl/`, test plan cover points | 90%, every point hit | 99.0% of lines, 98.5% of branches, 40 of 40 points | `make coverage` |
 
 Worst groups and the classes outside the target (nearly colocated users, colocated with 20 dB
 spread, rank-deficient) are listed in `doc/model.rst`. Timing results per unit are in
