@@ -52,8 +52,8 @@ latency.
 | `doc/` | specification: interface, microarchitecture, one document per unit, reference model, verification plan, design review, timing |
 | `dv/` | reference model (`dv/model/olm_model`), cocotb testbench components (`dv/tb`), tests (`dv/tests`), mutant table (`dv/mutants`), coverage exclusions (`dv/coverage`) |
 | `formal/` | SymbiYosys proofs of the sequencer's retire order, the weight banks' hazard rules, the inversion's pivot-0 interlock and the Gram unit's reset values |
-| `syn/` | OpenROAD flow configuration and constraints for ASAP7, elaboration script |
-| `scripts/` | constant-table generators, the mutant runner and the coverage summary |
+| `syn/` | OpenROAD flow configuration, constraints and reports for ASAP7, elaboration script |
+| `scripts/` | constant-table generators, the mutant runner, the coverage summary and the gate-level runner |
 | `sw/` | register header |
 
 ## Build and test
