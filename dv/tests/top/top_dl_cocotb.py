@@ -33,6 +33,17 @@ def open_slot(up, slot, at, subcarriers=48):
     return up.data(slot, 0, at, subcarriers=list(range(min(subcarriers, up.traffic.subcarriers))))
 
 
+async def slot_with_weights(env, n_prb, slot, dl_layers, srs, seed):
+    """A table for both directions, a short uplink symbol that opens the slot and the downlink CE
+    of the first SRS symbol. Returns the cycle from which the downlink symbols that use the
+    group's weights may start."""
+    up, down = await plan_slot(env, n_prb, slot, dl_layers, srs, seed=seed)
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, srs[0], base + 60)
+    return up, down, base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+
+
 def require_dl(model, positions, errors, outcome="weights", version=None):
     """Every downlink occurrence at the given (slot, symbol) positions must have this outcome."""
     found = False
@@ -287,11 +298,7 @@ async def dl_early_beats(dut):
     n_prb = 8
     await env.configure(n_prb=n_prb)
     slot = 3500
-    up, down = await plan_slot(env, n_prb, slot, [6, 14], [0], seed=3501)
-    base = env.cycle + 20
-    open_slot(up, slot, base)
-    down.ce(slot, 0, base + 60)
-    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up, down, t = await slot_with_weights(env, n_prb, slot, [6, 14], [0], 3501)
 
     # beat 10 and the first beat of group 1 come one cycle after the beat before them
     beats = down.data(slot, 1, t, early=(10, 48))
@@ -535,11 +542,7 @@ async def dl_soft_reset_mid_traffic(dut):
     env.n_prb = n_prb
     await env.configure(n_prb=n_prb)
     slot = 4100
-    up, down = await plan_slot(env, n_prb, slot, [12, 16], [0, 6], seed=4101)
-    base = env.cycle + 20
-    open_slot(up, slot, base)
-    down.ce(slot, 0, base + 60)
-    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up, down, t = await slot_with_weights(env, n_prb, slot, [12, 16], [0, 6], 4101)
     down.data(slot, 1, t)
     start_tick = t + 400
     down.data(slot, 2, start_tick)

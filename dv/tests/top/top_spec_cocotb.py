@@ -12,7 +12,7 @@ from tb.scenario import Downlink, Uplink
 from tb.traffic import CE_GROUP_CYCLES, dl_user, ul_user
 from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, model_drops, record, registers,
                         require, require_weights, retag, start)
-from top_dl_cocotb import open_slot, plan_slot, require_dl
+from top_dl_cocotb import open_slot, plan_slot, require_dl, slot_with_weights
 
 # offset and reset value of every register
 REGISTERS = {
@@ -1396,11 +1396,7 @@ async def spec_dl_enable_pause(dut):
     n_prb = 8
     await env.configure(n_prb=n_prb)
     slot = 970
-    up, down = await plan_slot(env, n_prb, slot, [7, 12], [0], seed=5951)
-    base = env.cycle + 20
-    open_slot(up, slot, base)
-    down.ce(slot, 0, base + 60)
-    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up, down, t = await slot_with_weights(env, n_prb, slot, [7, 12], [0], 5951)
 
     # ten beats disabled inside group 0
     ctrl = REGISTERS["CTRL"][0]
@@ -1427,11 +1423,7 @@ async def spec_dl_out_of_range(dut):
     n_prb = 8
     await env.configure(n_prb=n_prb)
     slot = 972
-    up, down = await plan_slot(env, n_prb, slot, [5, 11], [0], seed=5955)
-    base = env.cycle + 20
-    open_slot(up, slot, base)
-    down.ce(slot, 0, base + 60)
-    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up, down, t = await slot_with_weights(env, n_prb, slot, [5, 11], [0], 5955)
 
     # beats of subcarrier 200 one cycle after accepted beats, inside group 0 and between the
     # groups, which change neither the expected position nor the spacing
@@ -1460,11 +1452,7 @@ async def spec_dl_tlast_framing(dut):
     n_prb = 8
     await env.configure(n_prb=n_prb)
     slot = 975
-    up, down = await plan_slot(env, n_prb, slot, [9, 4], [0], seed=5961)
-    base = env.cycle + 20
-    open_slot(up, slot, base)
-    down.ce(slot, 0, base + 60)
-    t = base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up, down, t = await slot_with_weights(env, n_prb, slot, [9, 4], [0], 5961)
 
     # early tlast, then none
     beats = down.data(slot, 1, t, send=False)
