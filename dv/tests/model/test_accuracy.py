@@ -2,6 +2,7 @@ import numpy as np
 import pytest
 
 from olm_model import accuracy
+from olm_model.structs import NUM_LAYER
 
 
 def _report(kind, direction, results):
@@ -19,12 +20,14 @@ def _report(kind, direction, results):
     return stats, "\n".join(lines)
 
 
+# The target is the requirement at CFG_DEFAULT. CFG_REDUCED keeps every number format, and the
+# requirement bounds each group whatever its size, so the smaller groups are held to the same bound.
 @pytest.mark.parametrize("direction", ["ul", "dl"])
 @pytest.mark.parametrize("kind", accuracy.TARGET_KINDS)
 def test_accuracy_target(kind, direction):
     results = accuracy.measure_parallel(kind, accuracy.GROUPS_PER_CLASS, direction=direction)
     assert len(results) == accuracy.GROUPS_PER_CLASS
-    assert sorted({r.layers for r in results}) == list(range(1, 17))
+    assert sorted({r.layers for r in results}) == list(range(1, NUM_LAYER + 1))
     assert all(np.isfinite(r.error_db) for r in results)
     stats, text = _report(kind, direction, results)
     print(text)

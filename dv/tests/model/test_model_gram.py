@@ -96,18 +96,18 @@ def test_gram_small_values_shift_left():
 
 
 def test_gram_saturates_rounded_top():
-    # D = 2^33 - 1 rounds to 2^31 at bexp = 10
-    h_re = np.zeros((64, 1), dtype=np.int64)
-    h_im = np.zeros((64, 1), dtype=np.int64)
-    h_re[:12, 0] = [32767] * 8 + [723, 39, 5, 2]
+    # D = 2^33 - 1 rounds to 2^31 at bexp = 10, the components fill I first, then Q
+    h = np.zeros((2, NUM_ANT), dtype=np.int64)
+    h.flat[:12] = [32767] * 8 + [723, 39, 5, 2]
+    h_re, h_im = h[0].reshape(NUM_ANT, 1), h[1].reshape(NUM_ANT, 1)
     a_re, _, bexp = _check(h_re, h_im, 1, 0)
     assert bexp == 10 and a_re[0, 0] == TOP
 
 
 def test_gram_ties_round_up():
     # S[0][1] = -3 rounds to -1 at bexp = 9, one bit below the mantissa
-    h_re = np.zeros((64, 2), dtype=np.int64)
-    h_im = np.zeros((64, 2), dtype=np.int64)
+    h_re = np.zeros((NUM_ANT, 2), dtype=np.int64)
+    h_im = np.zeros((NUM_ANT, 2), dtype=np.int64)
     h_re[0] = [1, -3]
     h_re[1] = [2048, 0]
     h_re[2] = [0, 2048]
@@ -121,7 +121,7 @@ def test_gram_zero_layers():
     h = np.zeros((NUM_ANT, NUM_LAYER), dtype=np.int64)
     a_re, a_im, bexp = gram.gram(h, h, 0, formats.ufloat16_encode(1000))
     assert bexp == -22
-    assert np.array_equal(a_re, np.eye(16, dtype=np.int64) * HALF) and not np.any(a_im)
+    assert np.array_equal(a_re, np.eye(NUM_LAYER, dtype=np.int64) * HALF) and not np.any(a_im)
 
 
 def test_arow_round_trip():
@@ -129,8 +129,8 @@ def test_arow_round_trip():
     group = channels.make_group("rayleigh", layers, 2)
     a_re, a_im, _ = gram.gram(group.h_re, group.h_im, layers, group.nvar)
     words = gram.arows(a_re, a_im, rob=5)
-    data_w = 32 * gram.GRAM_W
-    assert len(words) == 16 and words[15] >> (data_w + 5) == 5
-    assert (words[15] >> data_w) & 0x1F == 0x1F
+    data_w = 2 * NUM_LAYER * gram.GRAM_W
+    assert len(words) == NUM_LAYER and words[-1] >> (data_w + 5) == 5
+    assert (words[-1] >> data_w) & 0x1F == (NUM_LAYER - 1) << 1 | 1
     back_re, back_im = gram.from_arows(words)
     assert np.array_equal(back_re, a_re) and np.array_equal(back_im, a_im)

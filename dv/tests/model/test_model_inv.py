@@ -188,7 +188,7 @@ def _group_matrix(kind, layers, seed):
 
 
 @pytest.mark.parametrize("kind,layers,seed", [("rayleigh", NUM_LAYER, 1),
-                                              ("rayleigh", min(5, NUM_LAYER), 2),
+                                              ("rayleigh", min(5, NUM_LAYER - 1), 2),
                                               ("los_spread", NUM_LAYER, 3),
                                               ("rayleigh_spread", min(11, NUM_LAYER), 4),
                                               ("colocated", min(8, NUM_LAYER), 5)])
@@ -204,7 +204,7 @@ def test_invert_against_float(kind, layers, seed):
     assert error < 2.0 ** -20 * condition, (error, condition)
     # identity block rows hold the reciprocal of 0.5
     half = inv.normalize(inv.recip_mantissa(2 ** 23), 0, -23)
-    for k in range(layers, 16):
+    for k in range(layers, NUM_LAYER):
         assert (b_re[k, k], b_im[k, k], rexp[k]) == (half[0] << GUARD, 0, half[2] + 23)
         assert np.count_nonzero(b_re[k]) == 1 and not np.any(b_im[k])
     for i in range(NUM_LAYER):
@@ -214,11 +214,11 @@ def test_invert_against_float(kind, layers, seed):
 
 
 def test_invert_diagonal_is_recip():
-    a_re = np.diag([(2 ** 22 + 3 * k * 1000) << GUARD for k in range(16)]).astype(np.int64)
-    a_im = np.zeros((16, 16), dtype=np.int64)
-    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 16, 0)
+    a_re = np.diag([(2 ** 22 + 3 * k * 1000) << GUARD for k in range(NUM_LAYER)]).astype(np.int64)
+    a_im = np.zeros((NUM_LAYER, NUM_LAYER), dtype=np.int64)
+    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, NUM_LAYER, 0)
     assert mask == 0 and not np.any(b_im)
-    for k in range(16):
+    for k in range(NUM_LAYER):
         d = int(a_re[k, k]) >> GUARD
         shift = 24 - d.bit_length()
         g = inv.recip_mantissa(d << shift)
@@ -247,8 +247,8 @@ def test_pivot_flags_and_clamp():
 
 def test_clamped_pivot_value():
     # a 2 x 2 singular block: the second pivot is 0, flagged at thr, clamped to 2^-24
-    a_re = np.eye(16, dtype=np.int64) * HALF
-    a_im = np.zeros((16, 16), dtype=np.int64)
+    a_re = np.eye(NUM_LAYER, dtype=np.int64) * HALF
+    a_im = np.zeros((NUM_LAYER, NUM_LAYER), dtype=np.int64)
     a_re[:2, :2] = HALF
     for thr in (1000, inv.PIVOT_THR_RESET):
         b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 2, thr)
@@ -261,8 +261,8 @@ def test_clamped_pivot_value():
 
 def test_threshold_changes_flags_only():
     # a pivot of 2^-10 of its diagonal: flagged at 2^16, never clamped
-    a_re = np.eye(16, dtype=np.int64) * HALF
-    a_im = np.zeros((16, 16), dtype=np.int64)
+    a_re = np.eye(NUM_LAYER, dtype=np.int64) * HALF
+    a_im = np.zeros((NUM_LAYER, NUM_LAYER), dtype=np.int64)
     a_re[0, 1] = a_re[1, 0] = HALF - HALF // 2 ** 10
     low = inv.invert(a_re, a_im, 2, 0)
     high = inv.invert(a_re, a_im, 2, inv.PIVOT_THR_RESET)
@@ -301,9 +301,9 @@ def test_defined_on_bad_input():
     b_re, b_im, rexp, mask = inv.invert(a_re, a_im, NUM_LAYER, 0)
     assert mask == (1 << NUM_LAYER) - 1
     rng = np.random.default_rng(1)
-    a_re = rng.integers(-2 * HALF + 1, 2 * HALF, (16, 16))
-    a_im = rng.integers(-2 * HALF + 1, 2 * HALF, (16, 16))
-    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, 16, 12345)
+    a_re = rng.integers(-2 * HALF + 1, 2 * HALF, (NUM_LAYER, NUM_LAYER))
+    a_im = rng.integers(-2 * HALF + 1, 2 * HALF, (NUM_LAYER, NUM_LAYER))
+    b_re, b_im, rexp, mask = inv.invert(a_re, a_im, NUM_LAYER, 12345)
     top = 2 ** (23 + GUARD)
     assert np.all(np.abs(b_re) <= top) and np.all(np.abs(b_im) <= top)
 
