@@ -38,7 +38,7 @@ def detect(y_re, y_im, rows):
     y_re = np.atleast_2d(np.asarray(y_re, dtype=np.int64))
     y_im = np.atleast_2d(np.asarray(y_im, dtype=np.int64))
     if y_re.shape[1] != NUM_ANT or y_im.shape != y_re.shape:
-        raise ValueError("y must be n x 64")
+        raise ValueError(f"y must be n x {NUM_ANT}")
     if np.any(np.abs(y_re) > 32768) or np.any(np.abs(y_im) > 32768):
         raise ValueError("y must be 16-bit")
 

@@ -162,7 +162,7 @@ def precode(s_re, s_im, rows):
     s_re = np.atleast_2d(np.asarray(s_re, dtype=np.int64))
     s_im = np.atleast_2d(np.asarray(s_im, dtype=np.int64))
     if s_re.shape[1] != NUM_LAYER or s_im.shape != s_re.shape:
-        raise ValueError("s must be n x 16")
+        raise ValueError(f"s must be n x {NUM_LAYER}")
 
     # |acc| < 2^36 and |acc * scale| < 2^52, exact in int64
     acc_re = s_re @ p_re - s_im @ p_im

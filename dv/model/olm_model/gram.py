@@ -15,7 +15,7 @@ def _columns(h_re, h_im, layers):
     h_re = np.asarray(h_re, dtype=np.int64)
     h_im = np.asarray(h_im, dtype=np.int64)
     if h_re.shape[0] != NUM_ANT or h_re.shape != h_im.shape or h_re.shape[1] < layers:
-        raise ValueError("h must be 64 x (at least) layers")
+        raise ValueError(f"h must be {NUM_ANT} x (at least) layers")
     return h_re[:, :layers], h_im[:, :layers]
 
 
