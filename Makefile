@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
-.PHONY: all venv lint test elab coverage mutants formal model accuracy synth pnr gate gate-regs gate-top clean
+.PHONY: all venv lint test model-reduced elab coverage mutants formal model accuracy synth pnr gate gate-regs gate-top clean
 
 all: lint test elab
 
@@ -23,8 +23,24 @@ lint:
 	verilator --lint-only -Wall rtl/lint.vlt -F rtl/olm_top.f --top-module olm_top
 	slang -q -F rtl/olm_top.f --top olm_top
 
+# The model's own tests run again at CFG_REDUCED, in one process, because the accuracy tests
+# spread their groups over every core themselves. A --junitxml=FILE run gets their results in FILE.
+JUNIT_XML     = $(patsubst --junitxml=%,%,$(filter --junitxml=%,$(PYTEST_ARGS)))
+REDUCED_XML   = $(addsuffix -reduced.xml,$(basename $(JUNIT_XML)))
+REDUCED_ARGS  = $(filter-out --junitxml=%,$(PYTEST_ARGS)) \
+                $(if $(JUNIT_XML),--junitxml=$(REDUCED_XML) --junit-prefix=CFG_REDUCED \
+                -o junit_suite_name=CFG_REDUCED)
+MODEL_REDUCED = rm -f $(REDUCED_XML); \
+                OLM_CFG=CFG_REDUCED $(PY) -m pytest $(REDUCED_ARGS) dv/tests/model; reduced=$$?; \
+                $(if $(JUNIT_XML),$(PY) scripts/junit_merge.py $(JUNIT_XML) $(REDUCED_XML) || reduced=1;)
+
 test: venv
-	$(PY) -m pytest -n $(JOBS) --dist loadfile $(PYTEST_ARGS) dv/tests
+	$(PY) -m pytest -n $(JOBS) --dist loadfile $(PYTEST_ARGS) dv/tests; tests=$$?; \
+	$(MODEL_REDUCED) \
+	[ $$tests -eq 0 ] && [ $$reduced -eq 0 ]
+
+model-reduced: venv
+	$(MODEL_REDUCED) exit $$reduced
 
 elab:
 	mkdir -p build
@@ -37,9 +53,10 @@ coverage: venv
 	rm -rf build/coverage
 	OLM_COVERAGE=$(CURDIR)/build/coverage/data $(PY) -m pytest -n $(JOBS) --dist loadfile \
 	  $(PYTEST_ARGS) $(COVERAGE_TESTS); tests=$$?; \
+	$(MODEL_REDUCED) \
 	$(PY) scripts/coverage.py build/coverage/data build/coverage; summary=$$?; \
-	if [ $$tests -ne 0 ]; then echo "coverage: test runs failed"; fi; \
-	[ $$tests -eq 0 ] && [ $$summary -eq 0 ]
+	if [ $$tests -ne 0 ] || [ $$reduced -ne 0 ]; then echo "coverage: test runs failed"; fi; \
+	[ $$tests -eq 0 ] && [ $$reduced -eq 0 ] && [ $$summary -eq 0 ]
 
 mutants: venv
 	$(PY) scripts/mutants.py run
