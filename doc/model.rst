@@ -9,6 +9,10 @@ float64 NumPy and SciPy computation of the same MMSE and RZF weights, which serv
 reference, and seeded generators of channel-estimate groups and antenna samples. Testbenches take
 their expected values from this package.
 
+The package reads its sizes once, at import, from the configuration of ``olm_pkg`` that the
+environment variable ``OLM_CFG`` names (``CFG_DEFAULT`` or ``CFG_REDUCED``, ``CFG_DEFAULT`` when it
+is not set). The sizes given in this document are those of ``CFG_DEFAULT``.
+
 Modules
 -------
 
@@ -150,8 +154,9 @@ and the group's error vector is the largest ``e_k``, in dB. A group meets the ta
 at most -40 dB, and a class meets it when at least 99% of its groups do. The reference is not
 saturated, so an output that saturates counts as error.
 
-A class holds 320 groups with layer counts 1 to 16 in turn (20 groups each). Groups 0 to 15 of
-every 32 use QPSK and groups 16 to 31 use 16QAM.
+A class holds 320 groups with layer counts 1 to 16 in turn (20 groups each), and 1 and 2 at
+``CFG_REDUCED`` (160 groups each). Groups 0 to 15 of every 32 use QPSK and groups 16 to 31 use
+16QAM.
 
 The downlink is measured on the same groups, whose channel columns are taken as the rows of the
 downlink channel and whose ``ul_nvar`` code serves as ``dl_reg``. The layer symbols are unit-power
@@ -321,6 +326,15 @@ the rate and sets no target of its own.
 target classes in both directions with seed 0 and fails when a class has more than three groups
 above -40 dB or a clamped downlink weight (about 60 s on four cores). ``colocated`` on the uplink
 is the closest, with three such groups.
+
+The requirement's figure is the one measured at ``CFG_DEFAULT``. At ``CFG_REDUCED`` the same test
+holds the groups of 8 antennas and 1 or 2 layers to the same bound, as a check of the model. The
+requirement states the bound on a group's outputs without reference to the number of antennas or
+layers, and ``CFG_REDUCED`` keeps the sample, accumulator and mantissa widths, so the bound
+carries over. Every group of the six classes
+is within -40 dB there in both directions, with no saturated output and no clamped weight. The
+worst uplink group is ``colocated`` 157 (2 layers, 28.7 dB) at -55.7 dB, and the worst downlink
+group is ``rayleigh_spread`` 274 (1 layer, 28.9 dB) at -44.6 dB.
 
 Downlink group exponent
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -631,7 +645,14 @@ by the integer rounding of weak antennas, and the inversion stays 25 dB or more 
 Model tests
 -----------
 
-``python -m pytest dv/tests/model`` runs the model's own tests.
+``python -m pytest dv/tests/model`` runs the model's own tests at the configuration that
+``OLM_CFG`` names. ``make test`` and ``make coverage`` run them at ``CFG_DEFAULT`` with the other
+tests and then again at ``CFG_REDUCED`` (``make model-reduced``). Every test applies at both
+configurations and takes its sizes, layer counts and row widths from the model's configuration.
+Parametrized layer counts are limited to the configuration's layer count, so the three layer
+counts of ``test_reset_threshold_flags_duplicate_user`` are one at ``CFG_REDUCED``, and the
+five-layer case of ``test_invert_against_float`` has one layer there, so that the identity rows
+are checked at both configurations. No test is skipped at either configuration.
 
 .. list-table::
    :header-rows: 1

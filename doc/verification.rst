@@ -699,7 +699,7 @@ reciprocal units), ``wform``, ``wstore``, ``seq``, ``ingress`` (with the H buffe
 ``gram`` and ``inv`` also at 4 and 8 layers. The register tests run five times, with Verilator's initial values drawn from seeds
 1, 7 and 1234, all zeros and all ones, because the CE lookup response of olm_alloc is not reset.
 The reference model has its own tests in ``dv/tests/model``, including the accuracy measurement
-over the channel classes. This plan covers the top-level tests only.
+over the channel classes, and they run at both configurations. This plan covers the top-level tests only.
 
 Open points
 -----------

@@ -20,8 +20,8 @@ def _report(kind, direction, results):
     return stats, "\n".join(lines)
 
 
-# The target is the requirement at CFG_DEFAULT. CFG_REDUCED keeps every number format, and the
-# requirement bounds each group whatever its size, so the smaller groups are held to the same bound.
+# The target is the requirement's figure at CFG_DEFAULT. CFG_REDUCED keeps every number format,
+# and the requirement's bound does not depend on the array size, so it holds there as well.
 @pytest.mark.parametrize("direction", ["ul", "dl"])
 @pytest.mark.parametrize("kind", accuracy.TARGET_KINDS)
 def test_accuracy_target(kind, direction):

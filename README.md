@@ -66,7 +66,9 @@ same literals by name (`OLM_CFG`).
 `CFG_DEFAULT` is the product. `CFG_REDUCED` is the smallest build that keeps every unit and the
 two-beat subcarrier, because the uplink sideband row of `num_layer + 1` words of 64 bits must fit
 one weight row of `num_ant` samples. It serves the layout and gate-level runs, and it is built and
-tested at the top level in CI. The accuracy targets apply to the default configuration.
+tested at the top level in CI. The accuracy targets apply to the default configuration. The
+reference model's own tests run at both, and at `CFG_REDUCED` they hold the accuracy subset to the
+same bound as a check of the model (see `doc/model.rst`).
 
 ## Layout
 
@@ -90,7 +92,8 @@ NumPy, SciPy and pytest into `.venv`.
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the whole block |
-| `make test` | unit testbenches, the reference model's own tests and accuracy subsets, and the top-level tests |
+| `make test` | unit testbenches, the reference model's own tests and accuracy subsets, and the top-level tests, then the model's own tests again at `CFG_REDUCED` |
+| `make model-reduced` | the reference model's own tests at `CFG_REDUCED` alone |
 | `make elab` | Yosys elaboration of the whole block, failing on latches, loops, undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs, and eqy on every mutant that the table gives as equivalent |
 | `make coverage` | the tests of `make test` on builds with line and user coverage, then the line and branch coverage of the RTL and the test plan's cover points |
@@ -110,6 +113,16 @@ missing tool is a failure. The last line is `N passed, N failed`. Where ccache i
 installs it), every Verilator build compiles through it with the cache in `build/ccache`, so the
 runtime library and the unchanged parts of a model are compiled once for all testbenches and
 mutants.
+
+The model's own tests run a second time at `CFG_REDUCED` after the main run, in a pytest process
+of their own, because the model reads its configuration once at import. Their JUnit file is
+merged into the main run's file as a second test suite named `CFG_REDUCED`
+(`scripts/junit_merge.py`), so each of them counts as well, and a missing or unreadable file
+fails the target. Every model test applies at both configurations and none is skipped. Each takes
+its sizes from the model's configuration. The three layer counts of the duplicate-user pivot test
+(2, 9 and 16) are one at `CFG_REDUCED`, so the run holds 122 tests against 124 at `CFG_DEFAULT`.
+It takes 47 to 55 s of CPU time and 26 to 35 s on eight cores (`make model-reduced`, measured
+while the machine was loaded by other work).
 
 Every testbench is verilated on one thread (`--verilate-jobs 1`), and cocotb's runner compiles
 its C++ with `make -j` at the smaller of 4 and the core count. The builds used to pass `-j` at
@@ -150,7 +163,9 @@ all eight cores of a machine with 24 GiB, with no other work on the machine. It 
 `195 passed, 0 failed`: the four steps, the 189 tests of the coverage run, the coverage verdict
 and the mutants (38 killed, 2 waived, M36 and M42 proved equivalent). The commits after it change
 documents, the gate-level target, which CI does not run, and the test harnesses of the Gram,
-inversion and register tests, whose tests were run again alone and pass. The run on two cores
+inversion and register tests, whose tests were run again alone and pass. Later commits add the
+second run of the model tests at `CFG_REDUCED`, which adds 122 tests to the JUnit XML and was
+run alone with its merge into a JUnit file (122 passed), not in `.ci/run`. The run on two cores
 (`taskset -c 0,1`) was made on an earlier tree with 155 tests, before the builds were verilated on
 one thread and before the reduced configuration's tests were added, and has not been repeated, so
 the time of the current test set on two cores is not known.
@@ -252,10 +267,6 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
   the cycle after the read, or the pessimism of the cell models (an X times a zero weight) are
   candidates, none of them shown. The reset check from X on the same netlist passes with every
   output bit known.
-- The model's own tests (`dv/tests/model`) run in CI at the default configuration only. At
-  `CFG_REDUCED` 23 of them fail, because the accuracy subset's targets and several inversion
-  and Gram tests are written for 64 antennas and 16 layers. The unit and top-level tests of the
-  reduced configuration compare the RTL with the model bit for bit and pass.
 - The register copies that keep small drivers away from the RAM macros rely on `(* keep *)`
   on each copy and on the register it copies, because Yosys otherwise merges them. This was seen
   and checked in `olm_gram`, `olm_inv_out`, `olm_wform` and `olm_wstore` only.
