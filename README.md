@@ -121,8 +121,11 @@ merged into the main run's file as a second test suite named `CFG_REDUCED`
 fails the target. Every model test applies at both configurations and none is skipped. Each takes
 its sizes from the model's configuration. The three layer counts of the duplicate-user pivot test
 (2, 9 and 16) are one at `CFG_REDUCED`, so the run holds 122 tests against 124 at `CFG_DEFAULT`.
-It takes 47 to 55 s of CPU time and 26 to 35 s on eight cores (`make model-reduced`, measured
-while the machine was loaded by other work).
+It took 47 to 59 s of CPU time and 26 to 39 s on eight cores in three runs of
+`make model-reduced` while the machine was loaded by other work (load average 13 to 19). More
+than half of it goes to the eight worker processes that each accuracy test starts. At
+`CFG_REDUCED` the 320 groups of one class take about 0.6 s of CPU time in one process and 2.2 to
+3.1 s in eight.
 
 Every testbench is verilated on one thread (`--verilate-jobs 1`), and cocotb's runner compiles
 its C++ with `make -j` at the smaller of 4 and the core count. The builds used to pass `-j` at
