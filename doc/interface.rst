@@ -694,8 +694,8 @@ Register map
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00000100
-     - release: [23:16] major, [15:8] minor, [7:0] patch (0.1.0)
+     - 0x00010000
+     - release: [23:16] major, [15:8] minor, [7:0] patch (1.0.0)
    * - 0x008
      - ``HWCFG``
      - RO

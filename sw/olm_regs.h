@@ -59,7 +59,7 @@
 /* reset values, HWCFG and the limits below are those of the default build, and HWCFG of
    another build reports its own antennas, layers, groups and H slots */
 #define OLM_ID_RESET           0x4F4C4D49u
-#define OLM_VERSION_RESET      0x00000100u
+#define OLM_VERSION_RESET      0x00010000u
 #define OLM_HWCFG_RESET        0x10451040u
 #define OLM_CTRL_RESET         0x01110000u
 #define OLM_PIVOT_RESET        0x00010000u

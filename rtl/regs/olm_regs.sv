@@ -81,7 +81,7 @@ module olm_regs
   localparam logic [11:0] ADDR_WINDOW = 12'h400;
 
   localparam logic [31:0] ID_VALUE = 32'h4F4C_4D49;
-  localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [31:0] HWCFG_VALUE = {
     8'(SZ.num_job), 8'(SZ.max_group), 8'(SZ.num_layer), 8'(SZ.num_ant)
   };

@@ -18,7 +18,7 @@ from top_dl_cocotb import open_slot, plan_slot, require_dl, slot_with_weights
 # offset and reset value of every register
 REGISTERS = {
     "ID": (0x000, 0x4F4C4D49),
-    "VERSION": (0x004, 0x00000100),
+    "VERSION": (0x004, 0x00010000),
     "HWCFG": (0x008, hwcfg()),
     "CTRL": (0x010, 0x01110000),
     "PIVOT": (0x014, 0x00010000),
