@@ -4,8 +4,9 @@ Design review
 The architecture plan was worked through with concrete cases before design work started, and a
 second set of cases was found later by reading the plan against the requirements. Each case below
 held for the plan as it then stood. The table gives the fix that the design carries and the tests
-or runs that show the fixed behaviour. Test names are cocotb tests in the folder given
-(``dv/tests/<folder>``), and proofs are SymbiYosys tasks in ``formal/``.
+or runs that show the fixed behaviour. Test names are cocotb tests, or the pytest tests that run
+a whole testbench, in the folder given (``dv/tests/<folder>``), and proofs are SymbiYosys tasks in
+``formal/``.
 
 First review
 ------------
@@ -27,8 +28,9 @@ First review
      - Priority is applied only at issue and every unit takes commands in issue order. A
        downlink job is issued only when no uplink job is posted, olm_gram has no queued command,
        and fewer downlink jobs are in flight than ``DL_INFLIGHT`` allows.
-     - ``seq``: ``mixed_random``, ``downlink_burst``, ``full_rate_uplink_with_downlink``;
-       retire-order proof in ``formal/seq``
+     - ``seq``: ``mixed_random``, ``downlink_burst``, ``downlink_issue_rule``,
+       ``full_rate_uplink_with_downlink``; ``formal/seq`` tasks ``prove`` (retire order) and
+       ``dl_bmc`` (downlink issue rule, bounded)
    * - R2
      - The CE of a DMRS or SRS in the last symbols of a slot arrives after the next slot's first
        beat has swapped the allocation, and was dropped as late in every slot.
@@ -44,7 +46,8 @@ First review
        version in one cycle, a prefetch latches the pointer at its start, and an old slot is
        freed only when no prefetch holds it.
      - ``wstore``: ``commit_meets_prefetch`` (48 relative timings, both directions),
-       ``free_list_pressure``; ``formal/wstore`` tasks ``prove`` and ``data``
+       ``free_list_pressure``; ``formal/wstore`` tasks ``prove``, ``data``, ``dl_prove`` and
+       ``dl_data``
    * - R4
      - First slot after reset, DMRS in symbol 2. The hold on each uplink commit ended only with a
        successful prefetch for that symbol, which cannot succeed with nothing stored, so the head
@@ -113,7 +116,8 @@ Second review
        nine groups per SRS occasion are dropped.
      - medium
      - ``DL_INFLIGHT`` resets to 8. A full-rate SRS symbol needs at least 7.
-     - ``seq``: ``full_rate_srs``; ``regs``: ``reset_values_and_first_access``
+     - ``seq``: ``full_rate_srs``, ``full_rate_srs_limit_7``; ``regs``:
+       ``reset_values_and_first_access``
    * - S4
      - A soft reset in mid-slot makes ingress see the next beat as the first of a new slot, and an
        armed table becomes active early.
@@ -133,7 +137,8 @@ Second review
      - high (protocol violation)
      - The final output register of each stream is under the system reset only and holds an
        offered beat until it is accepted.
-     - ``ulapply``: ``soft_reset_holds_offered_beat``; ``top``: ``soft_reset_offered_beat``
+     - ``ulapply`` and ``dlapply``: ``soft_reset_holds_offered_beat``; ``top``:
+       ``soft_reset_offered_beat``, ``dl_soft_reset_offered_beat``
 
 Downlink RTL read-through
 -------------------------
@@ -177,7 +182,8 @@ case worked cycle by cycle or reproduced in a scratch testbench.
      - low
      - Replaced by checks of FIFO occupancy, half order at the ``m_dl_ant`` handshake and the
        spacing of accepted layer beats, each shown to fire on a planted fault in a copy.
-     - ``dlapply`` and ``ingress`` testbenches with assertions on
+     - ``dlapply``: ``test_dlapply``, ``test_dlapply_reduced``; ``ingress``:
+       ``test_olm_ingress``, ``test_olm_ingress_reduced``; all with assertions on
    * - D5
      - A group's commit count wraps to 0 after 65,536 commits and could have been read as
        missing weights.
@@ -214,7 +220,8 @@ found at the reduced configuration could not occur at the default configuration.
      - olm_wform held about 700 lines of logic.
      - low
      - Split into an input stage and a compute stage, each with its own assertions.
-     - ``wform``: ``test_olm_wform`` bit for bit, latency 196 cycles
+     - ``wform``: ``test_wform_model`` and ``test_wform_downlink`` (bit for bit),
+       ``test_wform_rate`` (latency 196 cycles)
    * - C3
      - olm_ingress_ce and olm_ingress_stream wrote their own copies of the same input register.
      - low
@@ -233,7 +240,7 @@ found at the reduced configuration could not occur at the default configuration.
      - The rule is in the interface specification, and olm_alloc raises swap and carry in the
        boundary cycle so that the tables, the status bits and the counters change together.
      - ``regs``: ``reads_at_slot_boundary``; ``top``: ``spec_reads_at_slot_boundary``,
-       ``test_top_boundary_reads``, ``test_top_reduced``
+       ``test_top_boundary_reads``, ``test_top_reduced_boundary_reads``
    * - C6
      - The direction of a CE drop and several downlink cases of the test plan had no cover point,
        and a declared point missing from the coverage data was not reported.
@@ -251,7 +258,8 @@ found at the reduced configuration could not occur at the default configuration.
      - low
      - Assertions of their contract at the boundary, each shown to fire on a fault planted in a
        scratch copy.
-     - ``ulapply`` and ``dlapply`` testbenches with assertions on
+     - ``ulapply``: ``test_ulapply``, ``test_ulapply_reduced``; ``dlapply``: ``test_dlapply``,
+       ``test_dlapply_reduced``; all with assertions on
    * - C9
      - Found at the reduced configuration: with three-row weight prefetches the sideband row of the
        next group arrived before the previous group's beats had left the output stage.
@@ -263,13 +271,15 @@ found at the reduced configuration could not occur at the default configuration.
        off-diagonal entries, and two read counters of olm_gram and olm_inv relied on a 4-bit wrap.
      - high (wrong A in reduced builds)
      - ``done`` waits for the diagonal pass below three layers, and the counters reset explicitly.
-     - ``gram`` and ``inv`` tests at the reduced configuration and at 4 and 8 layers
+     - ``gram``: ``test_olm_gram_reduced``, ``test_olm_gram_layers`` (4 and 8 layers);
+       ``inv``: ``test_olm_inv_reduced``, ``test_olm_inv_layers`` (4 and 8 layers)
    * - C11
      - Found at the reduced configuration: at two layers a new group's ``A^-1`` rows could
        overwrite a half whose exponent bound was still being computed.
      - high (wrong downlink exponent in reduced builds)
      - A half stays taken until its compute ends.
-     - ``wform``: ``test_olm_wform_reduced`` with ``a_bound_apart``
+     - ``wform``: ``test_olm_wform_reduced``, with the assertion ``a_bound_apart`` of
+       olm_wform_input
    * - C12
      - The RAM wrappers have no reset and checked their address from the first clock edge, when the
        sliced address registers of olm_wstore could still hold power-up values.
