@@ -183,7 +183,8 @@ case worked cycle by cycle or reproduced in a scratch testbench.
      - Replaced by checks of FIFO occupancy, half order at the ``m_dl_ant`` handshake and the
        spacing of accepted layer beats, each shown to fire on a planted fault in a copy.
      - ``dlapply``: ``test_dlapply``, ``test_dlapply_reduced``; ``ingress``:
-       ``test_olm_ingress``, ``test_olm_ingress_reduced``; all with assertions on
+       ``test_olm_ingress``, ``test_olm_ingress_reduced``; all with assertions on. Mutants M35 and
+       M38 of ``make mutants`` fail the FIFO occupancy checks
    * - D5
      - A group's commit count wraps to 0 after 65,536 commits and could have been read as
        missing weights.
@@ -259,7 +260,8 @@ found at the reduced configuration could not occur at the default configuration.
      - Assertions of their contract at the boundary, each shown to fire on a fault planted in a
        scratch copy.
      - ``ulapply``: ``test_ulapply``, ``test_ulapply_reduced``; ``dlapply``: ``test_dlapply``,
-       ``test_dlapply_reduced``; all with assertions on
+       ``test_dlapply_reduced``; all with assertions on. Mutant M41 of ``make mutants`` fails the
+       tracker's ``a_swap_use``
    * - C9
      - Found at the reduced configuration: with three-row weight prefetches the sideband row of the
        next group arrived before the previous group's beats had left the output stage.
