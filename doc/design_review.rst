@@ -115,7 +115,7 @@ Second review
      - A limit of four downlink jobs in flight cannot keep up with a full SRS symbol, and about
        nine groups per SRS occasion are dropped.
      - medium
-     - ``DL_INFLIGHT`` resets to 8. A full-rate SRS symbol needs at least 7.
+     - ``DL_INFLIGHT`` resets to 8, and a full-rate SRS symbol keeps up at 7.
      - ``seq``: ``full_rate_srs``, ``full_rate_srs_limit_7``; ``regs``:
        ``reset_values_and_first_access``
    * - S4

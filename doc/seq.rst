@@ -151,8 +151,10 @@ a downlink job is issued only behind an empty Gram queue. The in-flight limit bo
 jobs ahead of it at the later units.
 
 ``ctrl.dl_inflight`` defaults to 8. A full-rate SRS symbol (69 groups, one every 190 cycles, about
-1,100 cycles per job) needs at least 7. A value of 0 stops downlink issue, and downlink jobs then
-stay posted and hold their H slots.
+1,100 cycles per job) keeps up at a limit of 7 or more (``full_rate_srs_limit_7``). Lower limits are
+not part of the test set. In single runs outside it, 6 kept up and 5 did not in this unit's
+testbench, and 5 kept up in the top-level ``dl_full_carrier`` with the job times of the RTL. A value
+of 0 stops downlink issue, and downlink jobs then stay posted and hold their H slots.
 
 When ``ctrl.dl_inflight`` is lowered below the number of downlink jobs in flight, no downlink job
 is issued until enough of them have retired. Jobs already issued are not affected.
