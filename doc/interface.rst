@@ -857,8 +857,8 @@ Arithmetic. The threshold sets the pivot flags only, and a pivot is clamped at 2
 diagonal entry whatever its value. With ``PIVOT.SKIP`` at 0 a group with a pivot below the
 threshold publishes its weights and the group's outputs carry the pivot flag. With ``PIVOT.SKIP`` at 1 the job's
 weights are discarded and the group keeps its published version. A write of more than ``num_job``
-(16) to ``DL_INFLIGHT`` stores ``num_job``. A full-rate SRS symbol (69 groups, one every 190 cycles) needs at
-least 7, and a value of 0 stops downlink issue, so that downlink jobs stay posted and hold their
+(16) to ``DL_INFLIGHT`` stores ``num_job``. A full-rate SRS symbol (69 groups, one every 190 cycles) is tested to
+keep up at 7 or more, and a value of 0 stops downlink issue, so that downlink jobs stay posted and hold their
 H slots. ``DL_POWER`` is the power to which the strongest antenna of a downlink group is
 normalized, as given in the weight formation document.
 

@@ -232,4 +232,4 @@ These rules hold for the downlink:
   group is published. After reset the awaited group is group 0, so weights committed before the
   first downlink symbol, or refreshed during a pause, are used.
 * The downlink in-flight limit defaults to 8. A full-rate SRS symbol (69 groups, one every 190
-  cycles, about 1,100 cycles per job) needs at least 7.
+  cycles, about 1,100 cycles per job) is tested to keep up at 7 or more.
