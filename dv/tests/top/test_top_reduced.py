@@ -21,3 +21,8 @@ def test_top_reduced_random():
 
 def test_top_reduced_boundary_reads():
     run_top("reduced_boundary", ["spec_reads_at_slot_boundary"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_concurrent():
+    run_top("reduced_concurrent", ["spec_clears_at_slot_boundary", "spec_fifo_drop_clear",
+                                   "spec_soft_reset_meets_boundary"], cfg="CFG_REDUCED")

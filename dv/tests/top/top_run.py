@@ -34,8 +34,9 @@ def run_top(name, tests, seed=1, cfg="CFG_DEFAULT"):
         raise ValueError(f"no top-level build for {cfg}")
     # exact names, because the runner's own test list matches any test that ends with a name
     exact = r"\.(" + "|".join(re.escape(test) for test in tests) + r")$"
-    run(f"top_{name}", toplevel, ["olm_top.f"], ["top_cocotb", "top_dl_cocotb", "top_spec_cocotb"],
-        HERE, seed=seed, test_filter=exact, build_name=build, extra_sources=sources,
+    modules = ["top_cocotb", "top_dl_cocotb", "top_spec_cocotb", "top_concurrent_cocotb"]
+    run(f"top_{name}", toplevel, ["olm_top.f"], modules, HERE, seed=seed, test_filter=exact,
+        build_name=build, extra_sources=sources,
         extra_env={"OLM_MEASURED": str(measured), "OLM_CFG": cfg})
 
 

@@ -1,0 +1,322 @@
+import cocotb
+
+from olm_model.structs import OUT_FIFO_DEPTH
+from olm_model.top import SOFT_RST_CYCLES, STATUS_BITS
+
+from tb.monitor import ReadyPattern
+from tb.probe import SignalLog
+from tb.scenario import Downlink, Uplink
+from top_cocotb import finish, registers, require, start
+from top_spec_cocotb import REGISTERS, dl_beats, first_cycle, read_addr_at, transfer_at, write_at
+
+STATUS = REGISTERS["STATUS"][0]
+ARM = REGISTERS["ALLOC_CTRL"][0]
+CTRL = REGISTERS["CTRL"][0]
+SLOT_BIT = 1 << STATUS_BITS.index("SLOT")
+CARRY_BIT = 1 << STATUS_BITS.index("CARRY")
+
+
+def position(slot, symbol, subc):
+    return slot | symbol << 16 | subc << 20
+
+
+async def boundary_of(env, up, slot, addr=None, offset=None, data=0):
+    """One symbol of a new slot, whose first beat is the boundary beat, and a write of addr whose
+    completion cycle is the boundary cycle plus offset. Returns the boundary cycle and whether
+    both came at their cycles."""
+    boundary = env.cycle + 20
+    written = None if addr is None else write_at(env, boundary + offset - 3, addr, data)
+    beats = up.data(slot, 0, boundary)
+    await env.settle()
+    transfer = None if written is None else transfer_at(env, written)
+    placed = first_cycle(beats) == boundary and (
+        written is None or (transfer is not None and transfer["write"]))
+    return boundary, placed
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_clears_at_slot_boundary(dut):
+    env = await start(dut)
+    n_prb = 1
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=7001)
+    swaps = env.regs.address("SWAP_CNT")
+    carries = env.regs.address("CARRY_CNT")
+    pending = REGISTERS["IRQ_PENDING"][0]
+    events = SLOT_BIT | CARRY_BIT
+    irq = SignalLog(dut, ["irq"])
+    env.components.append(irq)
+    errors = []
+    await env.write_alloc([{"ul_layers": 0}])
+    slot = 7100
+    await boundary_of(env, up, slot)
+    await env.regs.write("IRQ_EN", events)
+
+    # clears completing in the boundary cycle plus 0 to 4, each after a boundary of its own kind
+    # that leaves the bits set and the counter above 0
+    # irq is sampled in the boundary cycle and the six cycles after it
+    irq_traces = {0: [1, 1, 0, 0, 1, 1, 1], 1: [1, 1, 1, 0, 1, 1, 1], 2: [1] * 7,
+                  3: [1, 1, 1, 1, 1, 0, 0], 4: [1, 1, 1, 1, 1, 1, 0]}
+    for addr, name, armed in ((STATUS, "STATUS", False), (carries, "CARRY_CNT", False),
+                              (swaps, "SWAP_CNT", True)):
+        for offset in range(5):
+            slot += 1
+            if armed:
+                await env.regs.write_addr(ARM, 1)
+            await boundary_of(env, up, slot)
+            before = await env.regs.read_addr(addr)
+            ready = (before & events) == events if addr == STATUS else before > 0
+            if not ready:
+                errors.append(f"test setup: {name} reads {before:#x} before the clear")
+            slot += 1
+            if armed:
+                await env.regs.write_addr(ARM, 1)
+            data = events if addr == STATUS else 0
+            boundary, placed = await boundary_of(env, up, slot, addr, offset, data)
+            if not placed:
+                errors.append(f"test setup: the clear of {name} or the boundary beat of slot "
+                              f"{slot} is not at its cycle")
+                continue
+            value = await env.regs.read_addr(addr)
+            if addr == STATUS:
+                value &= events
+                wanted = events if offset <= 2 else 0
+                trace = [irq.values[boundary + c]["irq"] for c in range(7)]
+                if trace != irq_traces[offset]:
+                    errors.append(f"irq in the boundary cycle and the six after it, with STATUS "
+                                  f"cleared {offset} cycles after the boundary cycle: {trace}, "
+                                  f"expected {irq_traces[offset]}")
+            else:
+                wanted = int(offset <= 2)
+            if value != wanted:
+                errors.append(f"{name} reads {value:#x} after a clear completing {offset} cycles "
+                              f"after the boundary cycle, expected {wanted:#x}")
+
+    # IRQ_PENDING read with its wait cycle at the boundary cycle plus 0 to 3
+    for offset in range(4):
+        await env.regs.write_addr(STATUS, 0xFFFFFFFF)
+        slot += 1
+        boundary = env.cycle + 20
+        done = read_addr_at(env, boundary + offset - 2, pending)
+        beats = up.data(slot, 0, boundary)
+        await env.settle()
+        transfer = transfer_at(env, done)
+        wanted = 0 if offset < 3 else events
+        if first_cycle(beats) != boundary or transfer is None or transfer["write"]:
+            errors.append(f"test setup: the IRQ_PENDING read at boundary + {offset} is not at its "
+                          "cycle")
+        elif transfer["rdata"] != wanted:
+            errors.append(f"IRQ_PENDING read with its wait cycle at boundary + {offset} returns "
+                          f"{transfer['rdata']:#x}, expected {wanted:#x}")
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    await registers(env, model, report, ["UL_FRAMING_CNT", "UL_LENGTH_CNT", "UL_LONE_CNT",
+                                         "ALLOC_CTRL"], errors)
+    require(errors)
+
+
+async def drop_edge(env, send, last_addr, position_of, errors, what):
+    """The cycle, counted from the first input beat, whose closing edge loads a drop into
+    last_addr: a read with its wait cycle there still returns the previous drop."""
+    seen = []
+    for wait in range(2, 46):
+        start_cycle = env.cycle + 10
+        item = send(start_cycle)
+        done = read_addr_at(env, start_cycle + wait - 2, last_addr)
+        await env.until(start_cycle + 70)
+        transfer = transfer_at(env, done)
+        if transfer is None:
+            errors.append(f"test setup: {what} read {wait} cycles after the input is not at its "
+                          "cycle")
+            return None
+        seen.append(transfer["rdata"] == position_of(item))
+    if True not in seen or seen[seen.index(True):].count(False) or not seen.index(True):
+        errors.append(f"{what}: reads after the input see the drop as {seen}")
+        return None
+    return seen.index(True) + 2 - 1
+
+
+async def capture_clears(env, send, position_of, names, bit, edge, errors, what):
+    """Clears of the drop's STATUS bit and of its counter around the drop cycle."""
+    first_addr, last_addr, count_addr = (env.regs.address(name) for name in names)
+    for offset in (edge - 2, edge - 1, edge, edge + 1, edge + 2):
+        if not (await env.regs.read_addr(STATUS)) & bit:
+            send(env.cycle + 10)
+            await env.cycles(80)
+        older = await env.regs.read_addr(first_addr)
+        start_cycle = env.cycle + 10
+        item = send(start_cycle)
+        done = write_at(env, start_cycle + offset - 3, STATUS, bit)
+        await env.until(start_cycle + 80)
+        if transfer_at(env, done) is None:
+            errors.append(f"test setup: the {what} STATUS clear is not at its cycle")
+            continue
+        status = int(bool((await env.regs.read_addr(STATUS)) & bit))
+        first = await env.regs.read_addr(first_addr)
+        last = await env.regs.read_addr(last_addr)
+        new = position_of(item)
+        wanted = (1, new) if offset <= edge else (0, older)
+        if (status, first, last) != (*wanted, new):
+            errors.append(f"{what} STATUS bit cleared {offset - edge:+d} cycles from the drop "
+                          f"cycle: bit {status}, {names[0]} {first:#010x}, {names[1]} "
+                          f"{last:#010x}, expected bit {wanted[0]}, {wanted[1]:#010x} and "
+                          f"{new:#010x}")
+    for offset in (edge - 1, edge, edge + 1):
+        if not await env.regs.read_addr(count_addr):
+            send(env.cycle + 10)
+            await env.cycles(80)
+        start_cycle = env.cycle + 10
+        send(start_cycle)
+        done = write_at(env, start_cycle + offset - 3, count_addr, 0)
+        await env.until(start_cycle + 80)
+        value = await env.regs.read_addr(count_addr)
+        wanted = int(offset <= edge)
+        if transfer_at(env, done) is None:
+            errors.append(f"test setup: the {names[2]} clear is not at its cycle")
+        elif value != wanted:
+            errors.append(f"{names[2]} cleared {offset - edge:+d} cycles from the drop cycle "
+                          f"reads {value}, expected {wanted}")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def spec_fifo_drop_clear(dut):
+    ul_ready = ReadyPattern()
+    dl_ready = ReadyPattern()
+    env = await start(dut, ul_ready, dl_pattern=dl_ready)
+    n_prb = 4
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=7201)
+    down = Downlink(env, n_prb, seed=7202)
+    await env.write_alloc([{"ul_layers": 0, "dl_layers": 0}])
+    slot = 7200
+    errors = []
+
+    # both outputs stalled, both FIFOs filled past their depth
+    t = env.cycle + 20
+    ul_ready.stall(t, 1 << 40)
+    dl_ready.stall(t, 1 << 40)
+    subcarriers = 12 * n_prb
+    for symbol in range(OUT_FIFO_DEPTH // subcarriers + 1):
+        up.data(slot, symbol, t + 120 * symbol)
+    for symbol in range(OUT_FIFO_DEPTH // 2 // subcarriers + 1):
+        down.data(slot, symbol, t + 120 * symbol + 1)
+    await env.drain(budget=10_000)
+    await env.cycles(100)
+
+    # single subcarriers of two more symbols, one at a time
+    ul_symbol = up.data(slot, 12, 0, send=False) + up.data(slot, 13, 0, send=False)
+    dl_symbol = down.data(slot, 12, 0, send=False) + down.data(slot, 13, 0, send=False)
+    used = {"ul": 0, "dl": 0}
+
+    def send_ul(at):
+        index = used["ul"]
+        used["ul"] += 1
+        pair = ul_symbol[2 * index:2 * index + 2]
+        for offset, beat in enumerate(pair):
+            beat.at = at + offset
+        env.ul.extend(pair)
+        return pair[0].info
+
+    def send_dl(at):
+        beat = dl_symbol[used["dl"]]
+        used["dl"] += 1
+        beat.at = at
+        env.dl.send(beat)
+        return beat.info
+
+    def position_of(info):
+        return position(info["slot"], info["symbol"], info["subc"])
+
+    for send, names, bit, what in (
+            (send_ul, ("FIFO_FIRST", "FIFO_LAST", "FIFO_DROP_CNT"),
+             1 << STATUS_BITS.index("FIFO_DROP"), "uplink"),
+            (send_dl, ("DL_FIFO_FIRST", "DL_FIFO_LAST", "DL_FIFO_DROP_CNT"),
+             1 << STATUS_BITS.index("DL_FIFO_DROP"), "downlink")):
+        edge = await drop_edge(env, send, env.regs.address(names[1]), position_of, errors, what)
+        if edge is None:
+            continue
+        dut._log.info(f"{what} drop {edge} cycles after the input beat")
+        await capture_clears(env, send, position_of, names, bit, edge, errors, what)
+
+    # the rest of both symbols after the stall, so the drops are not the end of the run
+    ul_ready.stalls.clear()
+    dl_ready.stalls.clear()
+    await env.cycles(OUT_FIFO_DEPTH + 50)
+    t = env.cycle + 10
+    rest = ul_symbol[2 * used["ul"]:]
+    for index, beat in enumerate(rest):
+        beat.at = t + index
+    env.ul.extend(rest)
+    rest = dl_symbol[used["dl"]:]
+    for index, beat in enumerate(rest):
+        beat.at = t + 1 + 2 * index
+    env.dl.extend(rest)
+    model, report, errors2 = await finish(env, fifo_gaps=1, dl_fifo_gaps=1, latency=False,
+                                          dl_latency=False)
+    errors += errors2
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_soft_reset_meets_boundary(dut):
+    env = await start(dut)
+    n_prb = 1
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=7301)
+    swaps = env.regs.address("SWAP_CNT")
+    overflow = env.regs.address("DL_OVERFLOW_CNT")
+    await env.write_alloc([{"ul_layers": 0}])
+    slot = 7300
+    await boundary_of(env, up, slot)
+    errors = []
+
+    # a boundary beat and a pair of layer beats one cycle apart, around the completion cycle of
+    # the soft reset write
+    # the layer beat in the cycle after the boundary beat is lost to overflow only when both are
+    # checked before the reset
+    for offset, accepted, lost_beats in ((-2, True, 1), (-1, True, 1), (0, False, 0),
+                                         (SOFT_RST_CYCLES, False, 0),
+                                         (SOFT_RST_CYCLES + 1, True, 0)):
+        slot += 1
+        await env.regs.write_addr(ARM, 1)
+        count = await env.regs.read_addr(swaps)
+        lost = await env.regs.read_addr(overflow)
+        done = write_at(env, env.cycle + 10, CTRL, n_prb << 16 | 3)
+        beat = up.data(slot, 0, done + offset, subcarriers=[0], send=False)[0]
+        env.ul.send(beat)
+        layers = dl_beats(slot, 0, done + offset - 1, 2, spacing=1)
+        env.dl.extend(layers)
+        await env.until(done + SOFT_RST_CYCLES + 10)
+        if beat.cycle != done + offset or transfer_at(env, done) is None:
+            errors.append(f"test setup: the beat {offset} cycles from the soft reset write or "
+                          "the write is not at its cycle")
+        armed = await env.regs.read_addr(ARM)
+        after = await env.regs.read_addr(swaps)
+        wanted = (int(not accepted), count + int(accepted))
+        if (armed, after) != wanted:
+            errors.append(f"boundary beat {offset} cycles after the completion cycle of a soft "
+                          f"reset write: ALLOC_CTRL {armed} and SWAP_CNT {after}, expected "
+                          f"{wanted[0]} and {wanted[1]}")
+        after = await env.regs.read_addr(overflow)
+        if after != lost + lost_beats:
+            errors.append(f"layer beats {offset - 1} and {offset} cycles after the completion "
+                          f"cycle of a soft reset write: DL_OVERFLOW_CNT {after}, expected "
+                          f"{lost + lost_beats}")
+
+        # the slot streams on after the reset, which is a boundary only if the beat was ignored,
+        # and a layer beat follows, so that the outputs lost at the reset end their epoch
+        env.dl.extend(dl_beats(slot, 1, env.cycle + 10, 1))
+        await boundary_of(env, up, slot)
+        armed = await env.regs.read_addr(ARM)
+        after = await env.regs.read_addr(swaps)
+        if (armed, after) != (0, count + 1):
+            errors.append(f"slot {slot} resumed after a soft reset with its beat {offset} cycles "
+                          f"after the write: ALLOC_CTRL {armed} and SWAP_CNT {after}, expected 0 "
+                          f"and {count + 1}")
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    await registers(env, model, report, ["SWAP_CNT", "CARRY_CNT", "ALLOC_CTRL", "UL_LONE_CNT",
+                                         "UL_FRAMING_CNT", "UL_LENGTH_CNT", "DL_OVERFLOW_CNT",
+                                         "DL_FRAMING_CNT", "STATUS"], errors)
+    require(errors)
