@@ -25,4 +25,5 @@ def test_top_reduced_boundary_reads():
 
 def test_top_reduced_concurrent():
     run_top("reduced_concurrent", ["spec_clears_at_slot_boundary", "spec_fifo_drop_clear",
-                                   "spec_soft_reset_meets_boundary"], cfg="CFG_REDUCED")
+                                   "spec_soft_reset_meets_boundary", "spec_latency_clear",
+                                   "spec_freed_slot_uplink"], cfg="CFG_REDUCED")

@@ -1,12 +1,13 @@
 import cocotb
 
-from olm_model.structs import OUT_FIFO_DEPTH
-from olm_model.top import SOFT_RST_CYCLES, STATUS_BITS
+from olm_model.structs import NUM_LAYER, OUT_FIFO_DEPTH
+from olm_model.top import CE_CAUSES, DL_H_SLOTS, H_SLOTS, SOFT_RST_CYCLES, STATUS_BITS
 
 from tb.monitor import ReadyPattern
 from tb.probe import SignalLog
 from tb.scenario import Downlink, Uplink
-from top_cocotb import finish, registers, require, start
+from top_cocotb import SYMBOL_GAP, ce_drop_counts, finish, registers, require, require_weights, start
+from top_dl_cocotb import plan_slot, require_dl
 from top_spec_cocotb import REGISTERS, dl_beats, first_cycle, read_addr_at, transfer_at, write_at
 
 STATUS = REGISTERS["STATUS"][0]
@@ -319,4 +320,152 @@ async def spec_soft_reset_meets_boundary(dut):
     await registers(env, model, report, ["SWAP_CNT", "CARRY_CNT", "ALLOC_CTRL", "UL_LONE_CNT",
                                          "UL_FRAMING_CNT", "UL_LENGTH_CNT", "DL_OVERFLOW_CNT",
                                          "DL_FRAMING_CNT", "STATUS"], errors)
+    require(errors)
+
+
+async def latency_clears(env, fresh_group, name, errors, what):
+    """Clears of a weight latency register around the cycle in which a job's latency loads it.
+
+    A read with its wait cycle in that cycle still returns the value before, which finds the
+    cycle, and a clear completing in it must leave the new latency. fresh_group starts every job
+    from rst_n with the same steps, because the latency of a job depends on the state that the
+    jobs before it left.
+    """
+    addr = env.regs.address(name)
+    beats = await fresh_group()
+    await env.until(beats[-1].at + 2500)
+    latency = await env.regs.read_addr(addr)
+    if not latency:
+        errors.append(f"test setup: {name} reads 0 after a {what} job")
+        return
+
+    # a job is taken 4 cycles after its last beat and retires latency - 1 cycles later
+    retire = latency + 3
+    seen = []
+    for wait in range(retire - 4, retire + 9):
+        beats = await fresh_group()
+        last = beats[-1].at
+        done = read_addr_at(env, last + wait - 2, addr)
+        await env.until(last + latency + 400)
+        transfer = transfer_at(env, done)
+        value = await env.regs.read_addr(addr)
+        if transfer is None or beats[-1].cycle != last or value != latency:
+            errors.append(f"test setup: {what} job with {name} {value} after {latency}, read "
+                          f"{'not ' if transfer is None else ''}at its cycle, last beat at "
+                          f"{beats[-1].cycle} for {last}")
+            return
+        seen.append(transfer["rdata"] == latency)
+    if True not in seen or seen[seen.index(True):].count(False) or not seen.index(True):
+        errors.append(f"{name}: reads around the retirement of a {what} job see it as {seen}")
+        return
+    edge = retire - 4 + seen.index(True) - 1
+    env.dut._log.info(f"{name} {latency}, loaded at the edge closing cycle {edge} after the last "
+                      f"CE beat, in which the job retires by the specified count {retire}")
+    for offset in (edge - 1, edge, edge + 1):
+        beats = await fresh_group()
+        last = beats[-1].at
+        done = write_at(env, last + offset - 3, addr, 0)
+        await env.until(last + latency + 400)
+        value = await env.regs.read_addr(addr)
+        wanted = latency if offset <= edge else 0
+        if transfer_at(env, done) is None or beats[-1].cycle != last:
+            errors.append(f"test setup: the clear of {name} is not at its cycle")
+        elif value != wanted:
+            errors.append(f"{name} cleared {offset - edge:+d} cycles from the cycle that loads a "
+                          f"latency of {latency} reads {value}, expected {wanted}")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def spec_latency_clear(dut):
+    env = await start(dut)
+    n_prb = 4
+    slot = 7400
+    up, down = await plan_slot(env, n_prb, slot, [NUM_LAYER], [2], seed=7401,
+                               ul_layers=[NUM_LAYER], dmrs=(1,), program=False)
+    errors = []
+
+    # the reader passes the DMRS symbol first, so no publication is held
+    def fresh(source, symbol):
+        async def group():
+            low = env.cycle + 1
+            env.reset.schedule(low, 0)
+            env.reset.schedule(low + 8, 1)
+            await env.until(low + 10)
+            await env.configure(n_prb=n_prb)
+            await up.program(slot)
+            up.data(slot, 3, env.cycle + 20)
+            await env.settle()
+            return source.ce(slot, symbol, env.cycle + 10)
+        return group
+
+    await latency_clears(env, fresh(up, 1), "WLAT_MAX", errors, "uplink")
+    await latency_clears(env, fresh(down, 2), "WLAT_DL_MAX", errors, "downlink")
+
+    # weights of both directions after the last reset
+    up.ce(slot, 1, env.cycle + 10)
+    t = env.cycle + 10 + SYMBOL_GAP
+    up.data(slot, 4, t)
+    down.data(slot, 4, t + 1)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    require_weights(model, {(slot, 4)}, errors)
+    require_dl(model, {(slot, 4)}, errors, "weights")
+    await ce_drop_counts(env, errors, {})
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_freed_slot_uplink(dut):
+    env = await start(dut)
+    n_prb = 4
+    await env.configure(n_prb=n_prb, dl_inflight=0)
+    slot = 7500
+    up, down = await plan_slot(env, n_prb, slot, [1], [2], seed=7501, ul_layers=[1], dmrs=(1,))
+    retire = env.regs.address("RETIRE_UL_CNT")
+    errors = []
+    up.data(slot, 3, env.cycle + 20)
+    await env.settle()
+
+    # eight downlink groups hold their slots while DL_INFLIGHT is 0
+    down.ce(slot, 2, env.cycle + 10, groups=[0] * DL_H_SLOTS, period=4)
+    await env.cycles(100)
+
+    # seven uplink jobs and a one-beat group take the other eight, and a one-beat group starts
+    # 1 to 5 cycles after the last beat of the one that held the sixteenth slot
+    uplink = H_SLOTS - DL_H_SLOTS - 1
+    for offset, wanted in ((1, "NO_SLOT"), (2, "NO_SLOT"), (3, "NO_SLOT"), (4, "NO_SLOT"),
+                           (5, "LENGTH")):
+        retired = await env.regs.read_addr(retire)
+        at = env.cycle + 10
+        jobs = up.ce(slot, 1, at, groups=[0] * uplink, period=2)
+        short = up.ce(slot, 1, jobs[-1].at + 1, groups=[0], send=False)[:1]
+        probe = up.ce(slot, 1, short[0].at + offset, groups=[0], send=False)[:1]
+        short[0].last = probe[0].last = True
+        env.ce.extend(short + probe)
+        done = read_addr_at(env, probe[0].at - 2, retire)
+        await env.until(probe[0].at + 20)
+        info = await env.regs.read("CE_DROP_INFO")
+        transfer = transfer_at(env, done)
+        if probe[0].cycle != short[0].cycle + offset or transfer is None \
+                or transfer["rdata"] != retired:
+            errors.append(f"test setup: the one-beat group {offset} cycles after the other is not "
+                          f"at its cycle, or an uplink job retired before it")
+        elif info != CE_CAUSES[wanted]:
+            errors.append(f"one-beat uplink group starting {offset} cycles after the last beat of "
+                          f"a dropped group that held the sixteenth slot: CE_DROP_INFO {info:#x}, "
+                          f"expected {wanted} for group 0")
+        await env.cycles(3000)
+        count = await env.regs.read_addr(retire)
+        if count != retired + uplink:
+            errors.append(f"test setup: {count - retired} uplink jobs retired of {uplink}")
+
+    # downlink issue allowed again
+    await env.regs.write("DL_INFLIGHT", 8)
+    await env.cycles(3000)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    dl_retired = await env.regs.read("RETIRE_DL_CNT")
+    if dl_retired != DL_H_SLOTS:
+        errors.append(f"RETIRE_DL_CNT {dl_retired}, expected {DL_H_SLOTS}")
+    await ce_drop_counts(env, errors, {"NO_SLOT": 4, "LENGTH": 6})
     require(errors)
