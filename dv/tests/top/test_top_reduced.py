@@ -26,4 +26,6 @@ def test_top_reduced_boundary_reads():
 def test_top_reduced_concurrent():
     run_top("reduced_concurrent", ["spec_clears_at_slot_boundary", "spec_fifo_drop_clear",
                                    "spec_soft_reset_meets_boundary", "spec_latency_clear",
-                                   "spec_freed_slot_uplink"], cfg="CFG_REDUCED")
+                                   "spec_freed_slot_uplink", "spec_dl_first_beat_tlast",
+                                   "spec_soft_reset_held_half0",
+                                   "spec_dl_publication_meets_first_beat"], cfg="CFG_REDUCED")

@@ -6,8 +6,9 @@ from olm_model.top import CE_CAUSES, DL_H_SLOTS, H_SLOTS, SOFT_RST_CYCLES, STATU
 from tb.monitor import ReadyPattern
 from tb.probe import SignalLog
 from tb.scenario import Downlink, Uplink
-from top_cocotb import SYMBOL_GAP, ce_drop_counts, finish, registers, require, require_weights, start
-from top_dl_cocotb import plan_slot, require_dl
+from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, registers, require, require_weights,
+                        start)
+from top_dl_cocotb import open_slot, plan_slot, require_dl
 from top_spec_cocotb import REGISTERS, dl_beats, first_cycle, read_addr_at, transfer_at, write_at
 
 STATUS = REGISTERS["STATUS"][0]
@@ -468,4 +469,141 @@ async def spec_freed_slot_uplink(dut):
     if dl_retired != DL_H_SLOTS:
         errors.append(f"RETIRE_DL_CNT {dl_retired}, expected {DL_H_SLOTS}")
     await ce_drop_counts(env, errors, {"NO_SLOT": 4, "LENGTH": 6})
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_dl_first_beat_tlast(dut):
+    env = await start(dut)
+    n_prb = 4
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb)
+    down = Downlink(env, n_prb, seed=7601)
+    await env.write_alloc([{"dl_layers": 0}])
+    framing = env.regs.address("DL_FRAMING_CNT")
+    last_subc = 12 * n_prb - 1
+    errors = []
+
+    # the first beat after ENABLE returns or after a soft reset is not checked against the
+    # expected position, but a tlast at another subcarrier than the last is reported
+    cases = [("enable", 7, True, 1), ("enable", last_subc, True, 0), ("soft reset", 9, True, 1),
+             ("soft reset", 9, False, 0)]
+    for symbol, (after, subc, last, wanted) in enumerate(cases):
+        before = await env.regs.read_addr(framing)
+        if after == "enable":
+            await env.regs.write("CTRL", n_prb << 16)
+            down.data(7600, symbol, env.cycle + 5, subcarriers=[3], last_on_end=False)
+            await env.cycles(10)
+            await env.regs.write("CTRL", n_prb << 16 | 1)
+        else:
+            done = write_at(env, env.cycle + 5, CTRL, n_prb << 16 | 3)
+            await env.until(done + SOFT_RST_CYCLES + 1)
+        at = env.cycle + 5
+        down.data(7600, symbol, at, subcarriers=[subc], last_on_end=last)
+        following = [0] if last else [subc + 1]
+        down.data(7600, symbol, at + 10, subcarriers=following, last_on_end=False)
+        await env.cycles(60)
+        value = await env.regs.read_addr(framing) - before
+        if value != wanted:
+            errors.append(f"first beat after {after} at subcarrier {subc} with tlast {int(last)}, "
+                          f"then subcarrier {following[0]}: {value} framing errors, expected "
+                          f"{wanted}")
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    await registers(env, model, report, ["DL_FRAMING_CNT", "DL_DROP_CNT", "DL_OVERFLOW_CNT"],
+                    errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_soft_reset_held_half0(dut):
+    ul_ready = ReadyPattern()
+    dl_ready = ReadyPattern()
+    env = await start(dut, ul_ready, dl_pattern=dl_ready)
+    n_prb = 4
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=7701)
+    down = Downlink(env, n_prb, seed=7702)
+    await env.write_alloc([{"ul_layers": 0, "dl_layers": 0}])
+    slot = 7700
+    errors = []
+
+    # two subcarriers in each direction behind stalled outputs, so the held downlink beat is the
+    # half 0 of the first, then a soft reset
+    t = env.cycle + 20
+    ul_ready.stall(t, t + 200)
+    dl_ready.stall(t, t + 200)
+    up.data(slot, 0, t + 5, subcarriers=[0, 1], last_on_end=False)
+    down.data(slot, 0, t + 5, subcarriers=[0, 1], last_on_end=False)
+    await env.until(t + 80)
+    half = int(dut.m_dl_ant_tuser.value) >> 32 & 1
+    held = {"m_ul_layer": int(dut.m_ul_layer_tvalid.value),
+            "m_dl_ant half 0": int(dut.m_dl_ant_tvalid.value) and not half}
+    if not all(held.values()):
+        errors.append(f"test setup: outputs offered before the soft reset {held}")
+    done = write_at(env, t + 90, CTRL, n_prb << 16 | 3)
+    await env.until(t + 260)
+    delivered = [(beat.key, beat.cycle) for beat in env.monitor.beats + env.dl_monitor.beats]
+    wanted = [(slot, 0, 0), (slot, 0, 0, 0)]
+    if [key for key, _ in delivered] != wanted:
+        errors.append(f"beats delivered after the stall across a soft reset at cycle {done}: "
+                      f"{delivered}, expected only the held {wanted}")
+
+    # new input after the reset
+    up.data(slot, 1, env.cycle + 10)
+    down.data(slot, 1, env.cycle + 11)
+    model, report, errors2 = await finish(env, latency=False, dl_latency=False)
+    errors += errors2
+    require(errors)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def spec_dl_publication_meets_first_beat(dut):
+    env = await start(dut)
+    n_prb = 4
+    slot = 7800
+    up, down = await plan_slot(env, n_prb, slot, [NUM_LAYER], [0, 2], seed=7801, program=False)
+    errors = []
+
+    # every run starts from rst_n with the same steps, so version 2 is published in the same cycle
+    # after the last beat of its CE group, and the first layer beat moves across it
+    outcomes = {}
+    for offset in range(100, 301, 5):
+        low = env.cycle + 1
+        env.reset.schedule(low, 0)
+        env.reset.schedule(low + 8, 1)
+        await env.until(low + 10)
+        await env.configure(n_prb=n_prb)
+        await up.program(slot)
+        base = env.cycle + 10
+        open_slot(up, slot, base)
+        down.ce(slot, 0, base + 100)
+        ce = down.ce(slot, 2, base + 700)
+        first = ce[-1].at + offset
+        layers = down.data(slot, 3, first)
+        await env.until(layers[-1].at + 60)
+        seen = {(beat.user["ver"], beat.user["flags"] & 1) for beat in env.dl_monitor.beats
+                if beat.key[:2] == (slot, 3) and beat.cycle > first}
+        if layers[0].cycle != first or len(seen) != 1:
+            errors.append(f"layer beats {offset} cycles after the last CE beat: first at "
+                          f"{layers[0].cycle} for {first}, versions and missing flags {seen}")
+            continue
+        ver, missing = seen.pop()
+        outcomes[offset] = "missing" if missing else ver
+    env.dut._log.info(f"version used by the first layer beat at each offset from the last CE "
+                      f"beat: {outcomes}")
+
+    # version 1 before the publication, version 2 from 64 cycles after it, and anything between
+    changed = [offset for offset, outcome in outcomes.items() if outcome != 1]
+    settled = [offset for offset, outcome in outcomes.items() if outcome != 2]
+    if not changed or not settled or outcomes[min(outcomes)] != 1 \
+            or outcomes[max(outcomes)] != 2:
+        errors.append(f"test setup: the offsets do not span the publication: {outcomes}")
+    elif max(settled) - min(changed) >= 64 or \
+            any(outcome != 1 for offset, outcome in outcomes.items() if offset < min(changed)):
+        errors.append(f"versions used around the publication of version 2: {outcomes}, the open "
+                      f"window is at most 64 cycles")
+    model, report, errors2 = await finish(env)
+    errors += errors2
     require(errors)
