@@ -28,4 +28,5 @@ def test_top_reduced_concurrent():
                                    "spec_soft_reset_meets_boundary", "spec_latency_clear",
                                    "spec_freed_slot_uplink", "spec_dl_first_beat_tlast",
                                    "spec_soft_reset_held_half0",
-                                   "spec_dl_publication_meets_first_beat"], cfg="CFG_REDUCED")
+                                   "spec_dl_publication_meets_first_beat",
+                                   "spec_old_ce_at_slot_boundary"], cfg="CFG_REDUCED")

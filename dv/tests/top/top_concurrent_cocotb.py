@@ -607,3 +607,47 @@ async def spec_dl_publication_meets_first_beat(dut):
     model, report, errors2 = await finish(env)
     errors += errors2
     require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_old_ce_at_slot_boundary(dut):
+    env = await start(dut)
+    n_prb = 4
+    await env.configure(n_prb=n_prb)
+    errors = []
+
+    # the CE of slot n in the boundary cycle of slot n + 2 still finds slot n as the previous
+    # table, and one cycle later it is LATE
+    slot = 7900
+    for direction in (0, 1):
+        for offset in (0, 1):
+            up, down = await plan_slot(env, n_prb, slot, [NUM_LAYER], [13], seed=slot,
+                                       ul_layers=[NUM_LAYER], dmrs=(13,))
+            source = down if direction else up
+            up.data(slot, 13, env.cycle + 20)
+            await env.settle()
+            for later in (slot + 1, slot + 2):
+                up.slots[later] = up.slots[slot]
+                await up.program(later)
+            up.data(slot + 1, 0, env.cycle + 20)
+            await env.settle()
+            boundary = env.cycle + 20
+            beats = up.data(slot + 2, 0, boundary)
+            ce = source.ce(slot, 13, boundary + offset)
+            await env.settle()
+            if first_cycle(beats) != boundary or first_cycle(ce) != boundary + offset:
+                errors.append(f"test setup: the boundary beat or the CE group {offset} cycles "
+                              "after it is not at its cycle")
+            slot += 3
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    causes = [(ce["tags"]["dir"], ce["cause"]) for ce in model.ce_groups]
+    if causes != [(0, None), (0, "LATE"), (1, None), (1, "LATE")]:
+        errors.append(f"model: CE groups {causes}")
+    await ce_drop_counts(env, errors, {"LATE": 1}, {"LATE": 1})
+    for name in ("RETIRE_UL_CNT", "RETIRE_DL_CNT"):
+        value = await env.regs.read(name)
+        if value != 1:
+            errors.append(f"{name} {value}, expected 1")
+    await registers(env, model, report, ["CE_DROP_INFO", "SWAP_CNT"], errors)
+    require(errors)
