@@ -25,8 +25,12 @@ def test_top_reduced_boundary_reads():
 
 def test_top_reduced_concurrent():
     run_top("reduced_concurrent", ["spec_clears_at_slot_boundary", "spec_fifo_drop_clear",
-                                   "spec_soft_reset_meets_boundary", "spec_latency_clear",
-                                   "spec_freed_slot_uplink", "spec_dl_first_beat_tlast",
-                                   "spec_soft_reset_held_half0",
-                                   "spec_dl_publication_meets_first_beat",
-                                   "spec_old_ce_at_slot_boundary"], cfg="CFG_REDUCED")
+                                   "spec_soft_reset_meets_boundary", "spec_dl_first_beat_tlast",
+                                   "spec_soft_reset_held_half0", "spec_old_ce_at_slot_boundary",
+                                   "spec_enable_meets_ce"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_concurrent_jobs():
+    run_top("reduced_concurrent_jobs", ["spec_latency_clear", "spec_freed_slot_uplink",
+                                        "spec_dl_publication_meets_first_beat",
+                                        "spec_release_meets_timeout"], cfg="CFG_REDUCED")

@@ -6,8 +6,8 @@ from olm_model.top import CE_CAUSES, DL_H_SLOTS, H_SLOTS, SOFT_RST_CYCLES, STATU
 from tb.monitor import ReadyPattern
 from tb.probe import SignalLog
 from tb.scenario import Downlink, Uplink
-from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, registers, require, require_weights,
-                        start)
+from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, model_drops, registers, require,
+                        require_weights, start)
 from top_dl_cocotb import open_slot, plan_slot, require_dl
 from top_spec_cocotb import REGISTERS, dl_beats, first_cycle, read_addr_at, transfer_at, write_at
 
@@ -650,4 +650,115 @@ async def spec_old_ce_at_slot_boundary(dut):
         if value != 1:
             errors.append(f"{name} {value}, expected 1")
     await registers(env, model, report, ["CE_DROP_INFO", "SWAP_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_enable_meets_ce(dut):
+    env = await start(dut)
+    n_prb = 4
+    await env.configure(n_prb=n_prb)
+    slot = 8000
+    up, down = await plan_slot(env, n_prb, slot, [NUM_LAYER], [1], seed=8001,
+                               ul_layers=[NUM_LAYER], dmrs=(1,))
+    up.data(slot, 1, env.cycle + 20)
+    await env.settle()
+    disabled = env.regs.address("CE_DROP_CNT", CE_CAUSES["DISABLED"])
+    dl_disabled = env.regs.address("DL_CE_DROP_CNT", CE_CAUSES["DISABLED"])
+    errors = []
+
+    # ENABLE written to 0 completing in the cycle of the last beat or the one before, and to 1
+    # completing in the cycle of the first beat or the one before; a beat applies the value of
+    # the cycle after the completion cycle
+    cases = [(0, 0, -1, True), (0, 0, 0, False), (1, 0, -1, True), (1, 0, 0, False),
+             (0, 1, -1, False), (0, 1, 0, True), (1, 1, -1, False), (1, 1, 0, True)]
+    for direction, value, offset, dropped in cases:
+        source = down if direction else up
+        before = (await env.regs.read_addr(disabled), await env.regs.read_addr(dl_disabled))
+        at = env.cycle + 40
+        beats = source.ce(slot, 1, at)
+        if value:
+            write_at(env, at - 30, CTRL, n_prb << 16)
+            edge = beats[0].at
+        else:
+            edge = beats[-1].at
+        done = write_at(env, edge + offset - 3, CTRL, n_prb << 16 | value)
+        await env.until(beats[-1].at + 20)
+        await env.regs.write("CTRL", n_prb << 16 | 1)
+        after = (await env.regs.read_addr(disabled), await env.regs.read_addr(dl_disabled))
+        count = after[direction] - before[direction]
+        if transfer_at(env, done) is None or beats[-1].cycle != beats[-1].at:
+            errors.append("test setup: the ENABLE write or the CE group is not at its cycle")
+        elif count != int(dropped):
+            errors.append(f"{('uplink', 'downlink')[direction]} CE group with ENABLE written to "
+                          f"{value} completing {done - edge:+d} cycles from its "
+                          f"{'first' if value else 'last'} beat: {count} DISABLED drops, "
+                          f"expected {int(dropped)}")
+        await env.cycles(1000)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    await ce_drop_counts(env, errors, *model_drops(model))
+    await registers(env, model, report, ["RETIRE_UL_CNT", "RETIRE_DL_CNT", "CE_DROP_INFO"],
+                    errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def spec_release_meets_timeout(dut):
+    env = await start(dut)
+    n_prb = 4
+    timeout = 200
+    slot = 8100
+    up = Uplink(env, n_prb, seed=8101)
+    up.plan(slot, layers=[NUM_LAYER], dmrs=[1, 3])
+    timeouts = env.regs.address("TIMEOUT_CNT")
+    errors = []
+
+    async def run(offset):
+        """The commit of DMRS symbol 3 is held until symbol 3 starts offset cycles after its last
+        CE beat; returns TIMEOUT_CNT and the outcome of symbol 4, which needs that commit."""
+        low = env.cycle + 1
+        env.reset.schedule(low, 0)
+        env.reset.schedule(low + 8, 1)
+        await env.until(low + 10)
+        await env.configure(n_prb=n_prb, hold_timeout=timeout)
+        await up.program(slot)
+        base = env.cycle + 20
+        up.data(slot, 1, base)
+        up.ce(slot, 1, base + 10)
+        ce = up.ce(slot, 3, base + 300)
+        release = up.data(slot, 3, ce[-1].at + offset)
+        up.data(slot, 4, release[-1].at + 200)
+        await env.settle()
+        if release[0].cycle != ce[-1].at + offset:
+            errors.append(f"test setup: symbol 3 is not {offset} cycles after the CE")
+        seen = {(beat.user["flags"] & 1, beat.user["ver"]["idx"]) for beat in env.monitor.beats
+                if beat.key[:2] == (slot, 4) and beat.cycle > base}
+        outcome = {(0, 1): "weights", (1, 0): "missing"}.get(seen.pop()) if len(seen) == 1 \
+            else f"mixed {seen}"
+        return await env.regs.read_addr(timeouts), outcome
+
+    # a coarse sweep finds the timeout, and a fine one passes through the cycle in which the
+    # release meets it; each run either publishes or discards, never both or neither
+    results = {}
+    for offset in range(250, 451, 20):
+        results[offset] = await run(offset)
+    switch = [offset for offset, result in sorted(results.items()) if result[0]]
+    if not switch or switch[0] == min(results):
+        errors.append(f"test setup: the coarse sweep does not find the timeout: {results}")
+    else:
+        for offset in range(switch[0] - 20, switch[0] + 1):
+            if offset not in results:
+                results[offset] = await run(offset)
+    env.dut._log.info(f"TIMEOUT_CNT and the outcome of symbol 4 by offset: {results}")
+    ordered = [result for _, result in sorted(results.items())]
+    for offset, result in sorted(results.items()):
+        if result not in ((0, "weights"), (1, "missing")):
+            errors.append(f"symbol 3 starting {offset} cycles after the CE of its commit: "
+                          f"TIMEOUT_CNT {result[0]} and symbol 4 {result[1]}, expected a "
+                          "publication or a discard")
+    if ordered != sorted(ordered, key=lambda result: result[0]):
+        errors.append(f"publication and discard alternate with the release cycle: {results}")
+    model, report, errors2 = await finish(env)
+    errors += errors2
     require(errors)
