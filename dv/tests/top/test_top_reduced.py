@@ -27,7 +27,8 @@ def test_top_reduced_concurrent():
     run_top("reduced_concurrent", ["spec_clears_at_slot_boundary", "spec_fifo_drop_clear",
                                    "spec_soft_reset_meets_boundary", "spec_dl_first_beat_tlast",
                                    "spec_soft_reset_held_half0", "spec_old_ce_at_slot_boundary",
-                                   "spec_enable_meets_ce"], cfg="CFG_REDUCED")
+                                   "spec_enable_meets_ce",
+                                   "spec_ul_publication_meets_first_beat"], cfg="CFG_REDUCED")
 
 
 def test_top_reduced_concurrent_jobs():

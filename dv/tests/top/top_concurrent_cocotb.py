@@ -762,3 +762,48 @@ async def spec_release_meets_timeout(dut):
     model, report, errors2 = await finish(env)
     errors += errors2
     require(errors)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def spec_ul_publication_meets_first_beat(dut):
+    env = await start(dut)
+    n_prb = 4
+    slot = 8200
+    up = Uplink(env, n_prb, seed=8201)
+    up.plan(slot, layers=[NUM_LAYER], dmrs=[1])
+    errors = []
+
+    # every run starts from rst_n with the same steps, and the first beat of the symbol after the
+    # DMRS symbol moves across the publication of its weights
+    outcomes = {}
+    for offset in range(120, 261, 4):
+        low = env.cycle + 1
+        env.reset.schedule(low, 0)
+        env.reset.schedule(low + 8, 1)
+        await env.until(low + 10)
+        await env.configure(n_prb=n_prb)
+        await up.program(slot)
+        base = env.cycle + 10
+        up.data(slot, 0, base)
+        ce = up.ce(slot, 1, base + 300)
+        first = ce[-1].at + offset
+        beats = up.data(slot, 2, first)
+        await env.until(beats[-1].at + 60)
+        seen = {beat.user["flags"] & 1 for beat in env.monitor.beats
+                if beat.key[:2] == (slot, 2) and beat.cycle > first}
+        if beats[0].cycle != first or len(seen) != 1:
+            errors.append(f"symbol 2 {offset} cycles after the last CE beat: first beat at "
+                          f"{beats[0].cycle} for {first}, missing flags {seen}")
+            continue
+        outcomes[offset] = "missing" if seen.pop() else "weights"
+    env.dut._log.info(f"outcome of the symbol after the DMRS symbol at each offset from the last "
+                      f"CE beat: {outcomes}")
+
+    # missing before the publication and weights from some cycle after it on
+    ordered = [outcome for _, outcome in sorted(outcomes.items())]
+    if ordered != sorted(ordered, key=lambda outcome: outcome == "weights") \
+            or len(set(ordered)) != 2:
+        errors.append(f"outcomes around the publication of the required version: {outcomes}")
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    require(errors)
