@@ -583,12 +583,92 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        two symbols after the DMRS symbol
      - as ``spec_mixed_weight_latency``, no CE group dropped, every downlink group of the next
        symbol with weights
+   * - ``spec_clears_at_slot_boundary``
+     - reduced_concurrent
+     - 1 PRB, clears of ``STATUS.SLOT`` and ``STATUS.CARRY``, ``CARRY_CNT`` and ``SWAP_CNT``
+       completing 0 to 4 cycles after a boundary cycle, each after a boundary that set them,
+       and reads of ``IRQ_PENDING`` with their wait cycle 0 to 3 cycles after one
+     - the bits set and the counter at 1 after a clear completing up to the second cycle after
+       the boundary cycle and cleared after a later one, ``irq`` over the seven cycles from the
+       boundary cycle, ``IRQ_PENDING`` before and after the change
+   * - ``spec_fifo_drop_clear``
+     - reduced_concurrent
+     - both outputs stalled and their FIFOs full, then single subcarriers, with reads of
+       ``FIFO_LAST`` and ``DL_FIFO_LAST`` whose wait cycle moves across the drop, then clears of
+       the drop's status bit and counter 2 cycles before to 2 cycles after the drop cycle
+     - a clear in the drop cycle leaves the bit set with the drop in both capture registers and
+       the counter at 1, an earlier clear gives the same, a later one clears the bit and keeps
+       the first capture register
+   * - ``spec_soft_reset_meets_boundary``
+     - reduced_concurrent
+     - an armed shadow and a boundary beat with a pair of layer beats one cycle apart, 2 and
+       1 cycles before, in, 18 and 19 cycles after the completion cycle of a soft reset write,
+       then the same slot again
+     - a boundary for the beats before the completion cycle and from the 19th cycle on, none in
+       between, and none when the slot resumes after a boundary; the overflow of the second
+       layer beat counted only before the completion cycle
+   * - ``spec_dl_first_beat_tlast``
+     - reduced_concurrent
+     - the first layer beat after ``ENABLE`` returns or after a soft reset, at a subcarrier
+       other than the expected one, with and without ``tlast``
+     - a framing error only for ``tlast`` at another subcarrier than the last
+   * - ``spec_soft_reset_held_half0``
+     - reduced_concurrent
+     - two subcarriers in each direction behind stalled outputs, a soft reset while the outputs
+       offer the first uplink output and the first half 0
+     - only the offered beats delivered after the stall, the half 1 and the FIFO contents lost,
+       new input after the reset delivered
+   * - ``spec_old_ce_at_slot_boundary``
+     - reduced_concurrent
+     - the CE group of slot n starting in the boundary cycle of slot n + 2 and one cycle later,
+       in both directions
+     - accepted in the boundary cycle, ``LATE`` one cycle later
+   * - ``spec_enable_meets_ce``
+     - reduced_concurrent
+     - ``ENABLE`` written to 0 completing in the cycle of a CE group's last beat or the one
+       before, and to 1 completing in the cycle of its first beat or the one before, both
+       directions
+     - ``DISABLED`` only when a beat falls after the completion cycle of the write to 0 or in or
+       before that of the write to 1
+   * - ``spec_ul_publication_meets_first_beat``
+     - reduced_concurrent
+     - runs from ``rst_n`` with the same steps, with the symbol after the DMRS symbol starting
+       120 to 260 cycles after the last CE beat
+     - missing up to some offset and detected from there on, every subcarrier of an occurrence
+       the same way
+   * - ``spec_latency_clear``
+     - reduced_concurrent_jobs
+     - one job per run from ``rst_n``, reads of ``WLAT_MAX`` and ``WLAT_DL_MAX`` whose wait
+       cycle moves across the job's retirement, then clears 1 cycle before, in and 1 cycle
+       after the cycle that loads the latency
+     - the latency kept by a clear in or before that cycle and cleared by a later one
+   * - ``spec_freed_slot_uplink``
+     - reduced_concurrent_jobs
+     - ``DL_INFLIGHT`` at 0 with eight downlink groups holding H slots, seven uplink jobs and a
+       one-beat uplink group taking the others, one-beat uplink groups 1 to 5 cycles after its
+       last beat
+     - ``NO_SLOT`` for the groups that start 1 to 4 cycles after the last beat and a slot for
+       the one at 5, no uplink retirement before them
+   * - ``spec_dl_publication_meets_first_beat``
+     - reduced_concurrent_jobs
+     - runs from ``rst_n`` with the same steps, two commits of a downlink group and the next
+       symbol's first layer beat 100 to 300 cycles after the second commit's last CE beat
+     - version 1 up to some offset and version 2 from at most 64 cycles later on, every beat of
+       an occurrence with one version
+   * - ``spec_release_meets_timeout``
+     - reduced_concurrent_jobs
+     - ``HOLD_TIMEOUT`` at 200, runs from ``rst_n`` with the same steps in which the reader
+       reaches a held commit's DMRS symbol 250 to 450 cycles after its CE, every cycle near the
+       timeout
+     - each run publishes (``TIMEOUT_CNT`` 0, the next symbol detected) or discards
+       (``TIMEOUT_CNT`` 1, the next symbol missing), and the outcome changes once
 
 The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic``,
 ``test_top_dl_basic`` and so on), one file each so that ``make test`` can spread them over its
 workers. The uplink tests are in ``top_cocotb.py`` and the downlink and mixed tests in
 ``top_dl_cocotb.py``, and the tests written from the interface specification alone in
-``top_spec_cocotb.py``. They share one Verilator build in ``build/top_build``, made once under a
+``top_spec_cocotb.py``, with those of requests that meet at the reduced configuration in
+``top_concurrent_cocotb.py``. They share one Verilator build in ``build/top_build``, made once under a
 file lock, and keep their results in ``build/top_<entry>``. The two full-carrier entries and
 ``spec_full`` are marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
 and is the top-level subset of the mutant runs. The downlink entries are selected with
@@ -620,6 +700,10 @@ block and by the model as the interface specification states.
      - ``random_traffic_partial``, ``random_mixed``
    * - ``test_top_reduced_boundary_reads``
      - ``spec_reads_at_slot_boundary``
+   * - ``test_top_reduced_concurrent``
+     - the tests of the reduced_concurrent entry above
+   * - ``test_top_reduced_concurrent_jobs``
+     - the tests of the reduced_concurrent_jobs entry above
 
 Two more entries run at the default configuration. ``test_top_boundary_reads`` runs
 ``spec_reads_at_slot_boundary``, which reads an allocation entry, ``STATUS``, ``ALLOC_CTRL``,
@@ -714,6 +798,14 @@ Open points
   model cannot exclude a ``NO_SLOT`` drop of an uplink group at full rate. The mixed
   full-carrier test therefore requires the outcome it needs from the outputs and the retire
   count, not from the model.
+* The interface specification does not say when uplink weights count as loaded: which group is
+  prefetched after a jump or a short symbol, and how long before a group's first beat a
+  publication must come. The model takes the prefetch order and a margin of 24 cycles from the
+  uplink detection document, and ``spec_ul_publication_meets_first_beat`` checks only that the
+  outcome changes once as the first beat moves past the publication.
+* At the reduced configuration a downlink job retires about 155 cycles after its last CE beat
+  (``spec_latency_clear``), sooner than the 300 cycles that the model assumes. A burst there
+  that the model reports as a certain ``NO_SLOT`` may therefore find a slot.
 * Layer counts and partial-group sizes have no cover point. The tests that drive them require
   them with their own checks.
 
