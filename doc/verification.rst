@@ -662,6 +662,13 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        timeout
      - each run publishes (``TIMEOUT_CNT`` 0, the next symbol detected) or discards
        (``TIMEOUT_CNT`` 1, the next symbol missing), and the outcome changes once
+   * - ``spec_soft_reset_meets_ce_report``
+     - reduced_soft_reset_report
+     - one-beat CE groups of an out-of-range group number ending 1 to 6 cycles before the
+       completion cycle of a soft reset write, so that the drop report falls 3 cycles before to
+       3 cycles after it
+     - the drop counted only when its report comes before the completion cycle; fails, see
+       Known issues in the README
 
 The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic``,
 ``test_top_dl_basic`` and so on), one file each so that ``make test`` can spread them over its
@@ -704,6 +711,8 @@ block and by the model as the interface specification states.
      - the tests of the reduced_concurrent entry above
    * - ``test_top_reduced_concurrent_jobs``
      - the tests of the reduced_concurrent_jobs entry above
+   * - ``test_top_reduced_soft_reset_report``
+     - ``spec_soft_reset_meets_ce_report``
 
 Two more entries run at the default configuration. ``test_top_boundary_reads`` runs
 ``spec_reads_at_slot_boundary``, which reads an allocation entry, ``STATUS``, ``ALLOC_CTRL``,

@@ -35,3 +35,7 @@ def test_top_reduced_concurrent_jobs():
     run_top("reduced_concurrent_jobs", ["spec_latency_clear", "spec_freed_slot_uplink",
                                         "spec_dl_publication_meets_first_beat",
                                         "spec_release_meets_timeout"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_soft_reset_report():
+    run_top("reduced_soft_reset_report", ["spec_soft_reset_meets_ce_report"], cfg="CFG_REDUCED")

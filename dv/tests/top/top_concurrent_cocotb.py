@@ -1,5 +1,6 @@
 import cocotb
 
+from olm_model import structs
 from olm_model.structs import NUM_LAYER, OUT_FIFO_DEPTH
 from olm_model.top import CE_CAUSES, DL_H_SLOTS, H_SLOTS, SOFT_RST_CYCLES, STATUS_BITS
 
@@ -804,6 +805,44 @@ async def spec_ul_publication_meets_first_beat(dut):
     if ordered != sorted(ordered, key=lambda outcome: outcome == "weights") \
             or len(set(ordered)) != 2:
         errors.append(f"outcomes around the publication of the required version: {outcomes}")
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_soft_reset_meets_ce_report(dut):
+    env = await start(dut)
+    n_prb = 4
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb)
+    slot = 8300
+    up, down = await plan_slot(env, n_prb, slot, [NUM_LAYER], [1], seed=8301,
+                               ul_layers=[NUM_LAYER], dmrs=(1,))
+    up.data(slot, 1, env.cycle + 20)
+    await env.settle()
+    dropped = env.regs.address("CE_DROP_CNT", CE_CAUSES["GROUP"])
+    errors = []
+
+    # a one-beat group of a group number out of range, whose drop is reported 4 cycles after it,
+    # ends 1 to 6 cycles before the completion cycle of a soft reset write; no event is reported
+    # from the completion cycle on
+    for offset in range(1, 7):
+        before = await env.regs.read_addr(dropped)
+        done = write_at(env, env.cycle + 10, CTRL, n_prb << 16 | 3)
+        beat = up.ce(slot, 1, done - offset, groups=[0], send=False)[0]
+        beat.user = structs.ce_user_t.pack(dir=0, slot=slot, symbol=1, group=5)
+        beat.last = True
+        env.ce.send(beat)
+        await env.until(done + SOFT_RST_CYCLES + 10)
+        count = await env.regs.read_addr(dropped) - before
+        wanted = int(done - offset + 4 < done)
+        if beat.cycle != done - offset or transfer_at(env, done) is None:
+            errors.append("test setup: the group or the soft reset write is not at its cycle")
+        elif count != wanted:
+            errors.append(f"one-beat GROUP drop ending {offset} cycles before the completion "
+                          f"cycle of a soft reset write, reported {4 - offset:+d} cycles from "
+                          f"it: counted {count}, expected {wanted}")
     model, report, errors2 = await finish(env)
     errors += errors2
     require(errors)

@@ -252,6 +252,11 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
   the cycle after the read, or the pessimism of the cell models (an X times a zero weight) are
   candidates, none of them shown. The reset check from X on the same netlist passes with every
   output bit known.
+- `test_top_reduced_soft_reset_report` fails. A CE group drop whose report falls in the
+  completion cycle of a `CTRL.SOFT_RST` write is counted in `CE_DROP_CNT`, while the interface
+  specification (Resets) reports no datapath event from that cycle on. Reports one cycle earlier
+  are counted and one cycle later are not, as specified. The RTL and the specification must be
+  brought to one rule.
 - The model's own tests (`dv/tests/model`) run in CI at the default configuration only. At
   `CFG_REDUCED` 23 of them fail, because the accuracy subset's targets and several inversion
   and Gram tests are written for 64 antennas and 16 layers. The unit and top-level tests of the
