@@ -669,6 +669,13 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        3 cycles after it
      - the drop counted only when its report comes before the completion cycle; fails, see
        Known issues in the README
+   * - ``spec_soft_reset_meets_fifo_drop``
+     - reduced_soft_reset_report
+     - the uplink output stalled and its FIFO full, the drop cycle of a single subcarrier found
+       as in ``spec_fifo_drop_clear``, then before each soft reset write a full FIFO again and a
+       subcarrier whose drop falls 2 cycles before to 2 cycles after the completion cycle
+     - the drop counted in ``FIFO_DROP_CNT`` only when it comes before the completion cycle;
+       fails, see Known issues in the README
 
 The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic``,
 ``test_top_dl_basic`` and so on), one file each so that ``make test`` can spread them over its
@@ -712,7 +719,7 @@ block and by the model as the interface specification states.
    * - ``test_top_reduced_concurrent_jobs``
      - the tests of the reduced_concurrent_jobs entry above
    * - ``test_top_reduced_soft_reset_report``
-     - ``spec_soft_reset_meets_ce_report``
+     - ``spec_soft_reset_meets_ce_report``, ``spec_soft_reset_meets_fifo_drop``
 
 Two more entries run at the default configuration. ``test_top_boundary_reads`` runs
 ``spec_reads_at_slot_boundary``, which reads an allocation entry, ``STATUS``, ``ALLOC_CTRL``,

@@ -38,4 +38,5 @@ def test_top_reduced_concurrent_jobs():
 
 
 def test_top_reduced_soft_reset_report():
-    run_top("reduced_soft_reset_report", ["spec_soft_reset_meets_ce_report"], cfg="CFG_REDUCED")
+    run_top("reduced_soft_reset_report", ["spec_soft_reset_meets_ce_report",
+                                          "spec_soft_reset_meets_fifo_drop"], cfg="CFG_REDUCED")

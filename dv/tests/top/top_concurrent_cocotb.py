@@ -1,3 +1,5 @@
+import itertools
+
 import cocotb
 
 from olm_model import structs
@@ -844,5 +846,70 @@ async def spec_soft_reset_meets_ce_report(dut):
                           f"cycle of a soft reset write, reported {4 - offset:+d} cycles from "
                           f"it: counted {count}, expected {wanted}")
     model, report, errors2 = await finish(env)
+    errors += errors2
+    require(errors)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def spec_soft_reset_meets_fifo_drop(dut):
+    ul_ready = ReadyPattern()
+    env = await start(dut, ul_ready)
+    n_prb = 4
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=8401)
+    await env.write_alloc([{"ul_layers": 0}])
+    slot = 8400
+    dropped = env.regs.address("FIFO_DROP_CNT")
+    last_addr = env.regs.address("FIFO_LAST")
+    errors = []
+    # a new slot every 14 symbols
+    symbols = ((slot + index // 14, index % 14) for index in itertools.count())
+
+    async def fill():
+        """Stalls the output and fills its FIFO; returns a sender of single subcarriers."""
+        ul_ready.stalls.clear()
+        await env.cycles(OUT_FIFO_DEPTH + 50)
+        ul_ready.stall(env.cycle + 1, 1 << 40)
+        t = env.cycle + 10
+        subcarriers = 12 * n_prb
+        for index in range(OUT_FIFO_DEPTH // subcarriers + 1):
+            up.data(*next(symbols), t + 120 * index)
+        await env.drain()
+        await env.cycles(100)
+        beats = up.data(*next(symbols), 0, send=False)
+
+        def send(at):
+            pair = beats[:2]
+            del beats[:2]
+            for offset, beat in enumerate(pair):
+                beat.at = at + offset
+            env.ul.extend(pair)
+            return pair[0].info
+        return send
+
+    def position_of(info):
+        return position(info["slot"], info["symbol"], info["subc"])
+
+    # the drop cycle of a subcarrier at the full FIFO, then subcarriers whose drop falls 2 cycles
+    # before to 2 cycles after the completion cycle of a soft reset write, each into a full FIFO
+    edge = await drop_edge(env, await fill(), last_addr, position_of, errors, "uplink")
+    if edge is not None:
+        for offset in range(-2, 3):
+            send = await fill()
+            before = await env.regs.read_addr(dropped)
+            done = write_at(env, env.cycle + 40, CTRL, n_prb << 16 | 3)
+            send(done + offset - edge)
+            await env.until(done + SOFT_RST_CYCLES + 10)
+            count = await env.regs.read_addr(dropped) - before
+            wanted = int(offset < 0)
+            if count != wanted:
+                errors.append(f"uplink output dropped {offset:+d} cycles from the completion "
+                              f"cycle of a soft reset write: FIFO_DROP_CNT counted {count}, "
+                              f"expected {wanted}")
+    ul_ready.stalls.clear()
+    await env.cycles(OUT_FIFO_DEPTH + 50)
+    up.data(*next(symbols), env.cycle + 10)
+    model, report, errors2 = await finish(env, fifo_gaps=8, latency=False)
     errors += errors2
     require(errors)

@@ -253,8 +253,9 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
   candidates, none of them shown. The reset check from X on the same netlist passes with every
   output bit known.
 - `test_top_reduced_soft_reset_report` fails. A CE group drop whose report falls in the
-  completion cycle of a `CTRL.SOFT_RST` write is counted in `CE_DROP_CNT`, while the interface
-  specification (Resets) reports no datapath event from that cycle on. Reports one cycle earlier
+  completion cycle of a `CTRL.SOFT_RST` write is counted in `CE_DROP_CNT`, and an uplink output
+  dropped at a full FIFO in that cycle is counted in `FIFO_DROP_CNT`, while the interface
+  specification (Resets) reports no datapath event from that cycle on. Events one cycle earlier
   are counted and one cycle later are not, as specified. The RTL and the specification must be
   brought to one rule.
 - The model's own tests (`dv/tests/model`) run in CI at the default configuration only. At
