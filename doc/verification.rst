@@ -819,8 +819,9 @@ Open points
   publication must come. The model takes the prefetch order and a margin of 24 cycles from the
   uplink detection document, and ``spec_ul_publication_meets_first_beat`` checks only that the
   outcome changes once as the first beat moves past the publication.
-* At the reduced configuration a downlink job retires about 155 cycles after its last CE beat
-  (``spec_latency_clear``), sooner than the 300 cycles that the model assumes. A burst there
+* At the reduced configuration a downlink job retires about 157 cycles after its last CE beat
+  (``WLAT_DL_MAX`` of 154 in ``spec_latency_clear``), sooner than the 300 cycles that the model
+  assumes. A burst there
   that the model reports as a certain ``NO_SLOT`` may therefore find a slot.
 * Layer counts and partial-group sizes have no cover point. The tests that drive them require
   them with their own checks.
