@@ -21,3 +21,22 @@ def test_top_reduced_random():
 
 def test_top_reduced_boundary_reads():
     run_top("reduced_boundary", ["spec_reads_at_slot_boundary"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_concurrent():
+    run_top("reduced_concurrent", ["spec_clears_at_slot_boundary", "spec_fifo_drop_clear",
+                                   "spec_soft_reset_meets_boundary", "spec_dl_first_beat_tlast",
+                                   "spec_soft_reset_held_half0", "spec_old_ce_at_slot_boundary",
+                                   "spec_enable_meets_ce",
+                                   "spec_ul_publication_meets_first_beat"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_concurrent_jobs():
+    run_top("reduced_concurrent_jobs", ["spec_latency_clear", "spec_freed_slot_uplink",
+                                        "spec_dl_publication_meets_first_beat",
+                                        "spec_release_meets_timeout"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_soft_reset_report():
+    run_top("reduced_soft_reset_report", ["spec_soft_reset_meets_ce_report",
+                                          "spec_soft_reset_meets_fifo_drop"], cfg="CFG_REDUCED")
