@@ -288,3 +288,11 @@ found at the reduced configuration could not occur at the default configuration.
      - low (simulation)
      - The address checks start at the second clock edge. No logic was added to the enables.
      - every top-level test, started from random initial values
+   * - C13
+     - A CE group drop or an output FIFO drop reported in the completion cycle of a
+       ``CTRL.SOFT_RST`` write was counted, and set its status bit, although the datapath is
+       reset from the edge that ends that cycle and reports no event from it on.
+     - low (one event counted)
+     - olm_regs drops the datapath's events of that cycle. The input checks of earlier beats are
+       still reported, as specified.
+     - ``top``: ``spec_soft_reset_meets_ce_report``, ``spec_soft_reset_meets_fifo_drop``

@@ -667,15 +667,13 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - one-beat CE groups of an out-of-range group number ending 1 to 6 cycles before the
        completion cycle of a soft reset write, so that the drop report falls 3 cycles before to
        3 cycles after it
-     - the drop counted only when its report comes before the completion cycle; fails, see
-       Known issues in the README
+     - the drop counted only when its report comes before the completion cycle
    * - ``spec_soft_reset_meets_fifo_drop``
      - reduced_soft_reset_report
      - the uplink output stalled and its FIFO full, the drop cycle of a single subcarrier found
        as in ``spec_fifo_drop_clear``, then before each soft reset write a full FIFO again and a
        subcarrier whose drop falls 2 cycles before to 2 cycles after the completion cycle
-     - the drop counted in ``FIFO_DROP_CNT`` only when it comes before the completion cycle;
-       fails, see Known issues in the README
+     - the drop counted in ``FIFO_DROP_CNT`` only when it comes before the completion cycle
 
 The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic``,
 ``test_top_dl_basic`` and so on), one file each so that ``make test`` can spread them over its

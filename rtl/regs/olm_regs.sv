@@ -362,6 +362,29 @@ module olm_regs
     end
   end
 
+  // The datapath is reset from the edge that ends the soft reset write, so its events of that
+  // cycle are dropped with it. The input checks of earlier beats are still reported.
+  ing_evt_t                 ing_evt_kept;
+  seq_evt_t                 seq_evt_kept;
+  ulap_evt_t                ulap_evt_kept;
+  olm_cfg#(CFG)::dlap_evt_t dlap_evt_kept;
+  logic                     ws_ul_timeout_kept;
+
+  always_comb begin
+    ing_evt_kept       = ing_evt;
+    seq_evt_kept       = seq_evt;
+    ulap_evt_kept      = ulap_evt;
+    dlap_evt_kept      = dlap_evt;
+    ws_ul_timeout_kept = ws_ul_timeout;
+    if (soft_start) begin
+      ing_evt_kept.ce_drop = 1'b0;
+      seq_evt_kept         = '0;
+      ulap_evt_kept        = '0;
+      dlap_evt_kept        = '0;
+      ws_ul_timeout_kept   = 1'b0;
+    end
+  end
+
   olm_regs_events #(
       .CFG       (CFG),
       .ing_evt_t (ing_evt_t),
@@ -370,11 +393,11 @@ module olm_regs
   ) u_events (
       .clk                (clk),
       .rst_n              (rst_n),
-      .ing_evt            (ing_evt),
-      .seq_evt            (seq_evt),
-      .ulap_evt           (ulap_evt),
-      .dlap_evt           (dlap_evt),
-      .ws_ul_timeout      (ws_ul_timeout),
+      .ing_evt            (ing_evt_kept),
+      .seq_evt            (seq_evt_kept),
+      .ulap_evt           (ulap_evt_kept),
+      .dlap_evt           (dlap_evt_kept),
+      .ws_ul_timeout      (ws_ul_timeout_kept),
       .ws_ul_timeout_group(ws_ul_timeout_group),
       .alloc_swap         (alloc_swap),
       .alloc_carry        (alloc_carry),

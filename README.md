@@ -270,12 +270,6 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
   the cycle after the read, or the pessimism of the cell models (an X times a zero weight) are
   candidates, none of them shown. The reset check from X on the same netlist passes with every
   output bit known.
-- `test_top_reduced_soft_reset_report` fails. A CE group drop whose report falls in the
-  completion cycle of a `CTRL.SOFT_RST` write is counted in `CE_DROP_CNT`, and an uplink output
-  dropped at a full FIFO in that cycle is counted in `FIFO_DROP_CNT`, while the interface
-  specification (Resets) reports no datapath event from that cycle on. Events one cycle earlier
-  are counted and one cycle later are not, as specified. The RTL and the specification must be
-  brought to one rule.
 - The register copies that keep small drivers away from the RAM macros rely on `(* keep *)`
   on each copy and on the register it copies, because Yosys otherwise merges them. This was seen
   and checked in `olm_gram`, `olm_inv_out`, `olm_wform` and `olm_wstore` only.
