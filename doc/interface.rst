@@ -388,7 +388,8 @@ a fixed number of cycles, whatever the layer count, load or weight state. The la
 ``19 + ceil(log2(ant_per_beat) / 2)`` cycles, 22 at ``CFG_DEFAULT`` and 20 at ``CFG_REDUCED``,
 because the adder tree of the detection array has one stage for every two levels. Outputs go
 through a 512-entry FIFO, so ``tready`` may be low for a while without loss. When 512 beats are held, each
-further beat is dropped and reported.
+further beat is dropped and reported. A beat accepted at ``m_ul_layer`` is held until the end of
+that cycle, so a beat that reaches a full FIFO in the same cycle is dropped.
 
 The weights of a group are checked once per group occurrence (one group in one symbol), at its
 first beat, and the result holds for every subcarrier of the occurrence. A period with
@@ -523,7 +524,8 @@ cycle before, whatever the layer count, weight state or load. The latency of hal
 Outputs go through an elastic FIFO of 256 subcarriers (512 output beats), so ``tready`` may be low for a while without loss. A subcarrier is
 held from its entry into the FIFO until its half-1 beat is accepted. A subcarrier that finds 256
 held is dropped whole (both of its output beats), and its position is reported as described under
-Output overflow capture. With ``tready`` held low, the first 256 subcarriers are therefore kept
+Output overflow capture. A subcarrier whose half-1 beat is accepted is held until the end of that
+cycle, so a subcarrier that reaches a full FIFO in the same cycle is dropped. With ``tready`` held low, the first 256 subcarriers are therefore kept
 and every later one is dropped.
 
 Allocation
@@ -850,8 +852,12 @@ writes.
      - 273
      - PRBs per symbol, a write of 0 or of more than 273 leaves the field unchanged
 
-``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT`` and ``DL_POWER`` must not change while
-traffic runs. ``ENABLE`` may change at any time and applies to every beat from the cycle after
+``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT`` and ``DL_POWER`` are meant to be set
+while no traffic runs. A write while traffic runs applies from a point that is not specified: a
+job or group occurrence in progress can use the old value or the new one, and the symbol in
+progress at a change of ``N_PRB`` can end with framing and length reports. Every job whose CE group
+starts after the write, and every symbol that starts after the write, uses the new value, and the
+block does not stop. ``ENABLE`` may change at any time and applies to every beat from the cycle after
 the write. The threshold format of ``PIVOT.THR`` is given in the inversion document, section
 Arithmetic. The threshold sets the pivot flags only, and a pivot is clamped at 2^-23 of its
 diagonal entry whatever its value. With ``PIVOT.SKIP`` at 0 a group with a pivot below the
