@@ -40,3 +40,7 @@ def test_top_reduced_concurrent_jobs():
 def test_top_reduced_soft_reset_report():
     run_top("reduced_soft_reset_report", ["spec_soft_reset_meets_ce_report",
                                           "spec_soft_reset_meets_fifo_drop"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_fifo_free_meets_arrival():
+    run_top("reduced_fifo_free", ["spec_fifo_free_meets_arrival"], cfg="CFG_REDUCED")

@@ -913,3 +913,172 @@ async def spec_soft_reset_meets_fifo_drop(dut):
     model, report, errors2 = await finish(env, fifo_gaps=8, latency=False)
     errors += errors2
     require(errors)
+
+
+class ReadyAt:
+    """tready high in chosen cycles only, and in every cycle from open_from on."""
+
+    def __init__(self):
+        self.cycles = set()
+        self.open_from = None
+
+    def __call__(self, cycle):
+        return int(cycle in self.cycles or (self.open_from is not None and cycle >= self.open_from))
+
+
+async def free_meets_arrival(env, ready, monitor, send, names, bit, edge, last_input, cases,
+                             errors, what):
+    """Single cycles of tready around the cycle in which a new output reaches the full FIFO.
+
+    Each case is (offset, head_half): tready is high only in the cycle offset cycles after the
+    first input beat, when the beat offered at the head of the FIFO has the given half (None on
+    the uplink). A filler sent first makes sure that the FIFO is full whatever the case before
+    left. The specification does not give the cycle in which an output reaches the FIFO, only
+    that it comes after the last input beat of its subcarrier and no later than the drop that
+    the capture registers show in cycle edge. So an entry freed up to the last input beat keeps
+    the output, a beat accepted in the drop cycle or later is too late, and between the two the
+    outcome may change once, from kept to dropped. A half 0 frees nothing.
+    """
+    first_addr, last_addr, count_addr = (env.regs.address(name) for name in names)
+    outcomes = {}
+    kept = []
+    for offset, head_half in cases:
+        # a half 1 at the head frees its subcarrier when accepted, a half 0 does not
+        head = int(bool(monitor.beats) and monitor.beats[-1].user.get("half") == 0)
+        if head_half is not None and head != head_half:
+            ready.cycles.add(env.cycle + 5)
+            await env.cycles(20)
+        send(env.cycle + 10)
+        await env.cycles(80)
+        await env.regs.write_addr(STATUS, bit)
+        older = await env.regs.read_addr(first_addr)
+        older_last = await env.regs.read_addr(last_addr)
+        count = await env.regs.read_addr(count_addr)
+        accepted = len(monitor.beats)
+        at = env.cycle + 10
+        item = send(at)
+        ready.cycles.add(at + offset)
+        await env.until(at + 80)
+        taken = monitor.beats[accepted:]
+        if len(taken) != 1 or taken[0].cycle != at + offset or \
+                (head_half is not None and taken[0].user["half"] != head_half):
+            errors.append(f"test setup: {what} beats accepted in the single tready cycle "
+                          f"{offset} after the input: {[(b.key, b.cycle) for b in taken]}")
+            continue
+        status = int(bool((await env.regs.read_addr(STATUS)) & bit))
+        counted = await env.regs.read_addr(count_addr) - count
+        first = await env.regs.read_addr(first_addr)
+        last = await env.regs.read_addr(last_addr)
+        new = position(item["slot"], item["symbol"], item["subc"])
+        seen = (status, counted, first, last)
+        outcome = "dropped" if seen == (1, 1, new, new) else \
+            "kept" if seen == (0, 0, older, older_last) else f"neither {seen}"
+        if offset >= edge or head_half == 0:
+            wanted = "dropped"
+        elif offset <= last_input:
+            wanted = "kept"
+        else:
+            wanted = outcome if outcome in ("kept", "dropped") else "kept or dropped"
+        if outcome != wanted:
+            errors.append(f"{what}: tready high only {offset - edge:+d} cycles from the drop cycle "
+                          f"with a half {head_half} at the head: STATUS bit {status}, "
+                          f"{names[2]} +{counted}, {names[0]} {first:#010x}, {names[1]} "
+                          f"{last:#010x}, expected the output {wanted}")
+        outcomes[(offset - edge, head_half)] = outcome
+        if outcome == "kept":
+            kept.append((item["slot"], item["symbol"], item["subc"]))
+    env.dut._log.info(f"{what} outputs by the tready cycle from the drop cycle: {outcomes}")
+    ordered = [outcome for (delta, half), outcome in sorted(outcomes.items()) if half != 0]
+    if ordered != sorted(ordered, key=lambda outcome: outcome == "dropped"):
+        errors.append(f"{what}: kept and dropped alternate with the tready cycle: {outcomes}")
+    return kept
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def spec_fifo_free_meets_arrival(dut):
+    ul_ready = ReadyAt()
+    dl_ready = ReadyAt()
+    env = await start(dut, ul_ready, dl_pattern=dl_ready)
+    n_prb = 4
+    env.n_prb = n_prb
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=8501)
+    down = Downlink(env, n_prb, seed=8502)
+    await env.write_alloc([{"ul_layers": 0, "dl_layers": 0}])
+    slot = 8500
+    errors = []
+
+    # both outputs stalled from the start and both FIFOs filled past their depth
+    t = env.cycle + 20
+    subcarriers = 12 * n_prb
+    for symbol in range(OUT_FIFO_DEPTH // subcarriers + 1):
+        up.data(slot, symbol, t + 120 * symbol)
+    for symbol in range(OUT_FIFO_DEPTH // 2 // subcarriers + 1):
+        down.data(slot, symbol, t + 120 * symbol + 1)
+    await env.drain(budget=10_000)
+    await env.cycles(100)
+
+    # single subcarriers of later symbols, one at a time
+    ul_pool = [beat for symbol in range(12, 14) for beat in up.data(slot, symbol, 0, send=False)]
+    dl_pool = [beat for symbol in range(12, 14) for beat in down.data(slot, symbol, 0, send=False)]
+
+    def send_ul(at):
+        pair = ul_pool[:2]
+        del ul_pool[:2]
+        for offset, beat in enumerate(pair):
+            beat.at = at + offset
+        env.ul.extend(pair)
+        return pair[0].info
+
+    def send_dl(at):
+        beat = dl_pool.pop(0)
+        beat.at = at
+        env.dl.send(beat)
+        return beat.info
+
+    def position_of(info):
+        return position(info["slot"], info["symbol"], info["subc"])
+
+    # tready high in the last input cycle of the subcarrier, in each of the four cycles before
+    # the drop cycle that the capture registers show, in that cycle and in the two after it
+    kept = {}
+    for send, ready, monitor, names, bit, halves, last_input, what in (
+            (send_ul, ul_ready, env.monitor, ("FIFO_FIRST", "FIFO_LAST", "FIFO_DROP_CNT"),
+             1 << STATUS_BITS.index("FIFO_DROP"), (None,), 1, "uplink"),
+            (send_dl, dl_ready, env.dl_monitor,
+             ("DL_FIFO_FIRST", "DL_FIFO_LAST", "DL_FIFO_DROP_CNT"),
+             1 << STATUS_BITS.index("DL_FIFO_DROP"), (1,), 0, "downlink")):
+        edge = await drop_edge(env, send, env.regs.address(names[1]), position_of, errors, what)
+        if edge is None:
+            continue
+        dut._log.info(f"{what} drop {edge} cycles after the input beat")
+        cases = [(offset, half) for offset in [last_input, *range(edge - 4, edge + 3)]
+                 for half in halves]
+        if what == "downlink":
+            # a half 0 accepted in time frees nothing
+            cases += [(edge - 2, 0), (edge - 1, 0)]
+        kept[what] = await free_meets_arrival(env, ready, monitor, send, names, bit, edge,
+                                              last_input, cases, errors, what)
+
+    # the stall released, every kept output delivered in order and every drop counted once
+    ul_ready.open_from = dl_ready.open_from = env.cycle + 10
+    await env.cycles(2 * OUT_FIFO_DEPTH + 50)
+    up.data(slot, 11, env.cycle + 10)
+    down.data(slot, 11, env.cycle + 11)
+    model, report, errors2 = await finish(env, fifo_gaps=200, dl_fifo_gaps=200, latency=False,
+                                          dl_latency=False)
+    errors += errors2
+    delivered = {beat.key for beat in env.monitor.beats}
+    dl_delivered = {beat.key[:3] for beat in env.dl_monitor.beats}
+    for what, keys, seen in (("uplink", kept.get("uplink", []), delivered),
+                             ("downlink", kept.get("downlink", []), dl_delivered)):
+        lost = [key for key in keys if key not in seen]
+        if lost:
+            errors.append(f"{what} outputs counted as kept but never delivered: {lost}")
+    dropped = sum(gap.size for gap in report.gaps if gap.fifo)
+    dl_dropped = sum(gap.size for gap in env.dl_report.gaps if gap.fifo) // 2
+    for name, wanted in (("FIFO_DROP_CNT", dropped), ("DL_FIFO_DROP_CNT", dl_dropped)):
+        value = await env.regs.read(name)
+        if value != wanted:
+            errors.append(f"{name} {value}, expected {wanted} from the outputs not delivered")
+    require(errors)
