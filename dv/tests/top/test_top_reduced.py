@@ -44,3 +44,19 @@ def test_top_reduced_soft_reset_report():
 
 def test_top_reduced_fifo_free_meets_arrival():
     run_top("reduced_fifo_free", ["spec_fifo_free_meets_arrival"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_quasi_static_weights():
+    run_top("reduced_quasi_static_weights", ["spec_quasi_static_weights"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_quasi_static_flow():
+    run_top("reduced_quasi_static_flow", ["spec_quasi_static_flow"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_quasi_static_n_prb():
+    run_top("reduced_quasi_static_n_prb", ["spec_quasi_static_n_prb"], cfg="CFG_REDUCED")
+
+
+def test_top_reduced_pivot_threshold_range():
+    run_top("reduced_pivot_threshold", ["spec_pivot_threshold_range"], cfg="CFG_REDUCED")

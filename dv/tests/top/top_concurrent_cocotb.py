@@ -3,12 +3,14 @@ import itertools
 import cocotb
 
 from olm_model import structs
-from olm_model.structs import NUM_LAYER, OUT_FIFO_DEPTH
-from olm_model.top import CE_CAUSES, DL_H_SLOTS, H_SLOTS, SOFT_RST_CYCLES, STATUS_BITS
+from olm_model.structs import NUM_LAYER, OUT_FIFO_DEPTH, PRB_PER_GROUP, SC_PER_GROUP
+from olm_model.top import (CE_CAUSES, DL_H_SLOTS, DL_LATENCY, H_SLOTS, SOFT_RST_CYCLES,
+                           STATUS_BITS, UL_LATENCY, WEIGHT_LATENCY, TopModel, replay)
 
 from tb.monitor import ReadyPattern
 from tb.probe import SignalLog
 from tb.scenario import Downlink, Uplink
+from tb.scoreboard import DlReport, DlScoreboard, Report, Scoreboard
 from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, model_drops, registers, require,
                         require_weights, start)
 from top_dl_cocotb import open_slot, plan_slot, require_dl
@@ -1081,4 +1083,439 @@ async def spec_fifo_free_meets_arrival(dut):
         value = await env.regs.read(name)
         if value != wanted:
             errors.append(f"{name} {value}, expected {wanted} from the outputs not delivered")
+    require(errors)
+
+
+def phase_models(env, since, write, addr, moves):
+    """Models of the run from since: the write of addr that completed in cycle write as it was
+    made, and the same write moved to each cycle in moves (None leaves it out)."""
+    events = [event for event in env.events() if event[0] >= since]
+    models = {"as written": replay(TopModel(env.regs.map), events)}
+    for name, cycle in moves.items():
+        moved = []
+        for event in events:
+            if event[2] == "apb" and event[0] == write and event[3][0] == addr:
+                if cycle is None:
+                    continue
+                event = (cycle, *event[1:])
+            moved.append(event)
+        models[name] = replay(TopModel(env.regs.map), moved)
+    return models
+
+
+def match_occurrences(models, beats, window, errors, what):
+    """Every output beat once, in input order, at the specified latency, and every occurrence
+    equal to the model as written, or, inside the window, to any one of the models.
+
+    Returns the occurrences whose outputs are flagged missing and the model each one matched.
+    """
+    downlink = what == "m_dl_ant"
+    board, report_type = (DlScoreboard, DlReport) if downlink else (Scoreboard, Report)
+    tables = {name: {exp.key: exp for exp in (model.dl_expected if downlink else model.expected)}
+              for name, model in models.items()}
+    required = set.intersection(*(set(table) for table in tables.values()))
+    occurrences = {}
+    seen = set()
+    previous = None
+    for beat in beats:
+        exp = next((table[beat.key] for table in tables.values() if beat.key in table), None)
+        if exp is None:
+            errors.append(f"{what}: unexpected output {beat.key} at cycle {beat.cycle}")
+            continue
+        if beat.key in seen or (previous is not None and exp.cycle < previous):
+            errors.append(f"{what}: output {beat.key} at cycle {beat.cycle} repeated or out of "
+                          "input order")
+        seen.add(beat.key)
+        previous = exp.cycle
+        latency = (DL_LATENCY - 1 + exp.half) if downlink else UL_LATENCY
+        if beat.cycle - exp.cycle != latency:
+            errors.append(f"{what}: output {beat.key} {beat.cycle - exp.cycle} cycles after its "
+                          f"input, specified {latency}")
+        occurrences.setdefault((exp.slot, exp.symbol, exp.occurrence.group), []).append(beat)
+    lost = sorted(required - seen)
+    if lost:
+        errors.append(f"{what}: {len(lost)} outputs lost, from {lost[0]} to {lost[-1]}")
+
+    missing = set()
+    chosen = {}
+    for key, group_beats in occurrences.items():
+        names = list(models) if window(downlink, *key) else ["as written"]
+        first_errors = None
+        for name in names:
+            table = tables[name]
+            if any(beat.key not in table for beat in group_beats):
+                continue
+            report = report_type()
+            checker = board(models[name])
+            resolved = {}
+            for beat in group_beats:
+                checker._check(table[beat.key], beat, report, resolved)
+            if not report.error_count:
+                chosen[key] = name
+                break
+            if first_errors is None:
+                first_errors = report.errors[:2]
+        else:
+            errors.append(f"{what}: occurrence {key} matches none of {names}: {first_errors}")
+        if group_beats[0].user["flags"] & 1:
+            missing.add(key)
+    return missing, chosen
+
+
+def jobs_started_before(model, write):
+    """The occurrences (direction, slot, symbol, group) that use, or may use, the weights of a job
+    whose CE group started in or before the cycle of the write."""
+    firsts = {(ce["tags"]["dir"], ce["tags"]["group"], ce["cycle_last"]): ce["cycle_first"]
+              for ce in model.ce_groups}
+    early = set()
+    for occ in model.occurrences:
+        if occ.job is not None and firsts[(0, occ.job.group, occ.job.cycle_last)] <= write:
+            early.add((0, occ.slot, occ.symbol, occ.group))
+    for occ in model.dl_occurrences:
+        if any(job.cycle_first <= write for job in occ.candidates):
+            early.add((1, occ.slot, occ.symbol, occ.group))
+    return early
+
+
+def signature(model, downlink):
+    """The outcome and values of every output of a model, by key."""
+    result = {}
+    if downlink:
+        for exp in model.dl_expected:
+            occ = exp.occurrence
+            values = ()
+            if occ.outcome != "missing" and occ.candidates:
+                x_re, x_im, _ = model.dl_values(occ, occ.candidates[-1])
+                pair = occ.outputs.index(exp) // 2
+                values = (tuple(x_re[pair]), tuple(x_im[pair]))
+            result[exp.key] = (occ.outcome, values)
+    else:
+        for exp in model.expected:
+            x = exp.x
+            values = () if x is None else (tuple(x["re"]), tuple(x["im"]), x["pivot"],
+                                           tuple(x["gain"]))
+            result[exp.key] = (exp.occurrence.outcome, values)
+    return result
+
+
+def count_range(models, name):
+    """The lowest and highest value of a counter over the models."""
+    values = []
+    for model in models.values():
+        if name == "TIMEOUT_CNT":
+            values += list(model.timeouts())
+        elif name in ("RETIRE_UL_CNT", "RETIRE_DL_CNT"):
+            low = model.counters[name[:-4]]
+            values += [low, low + (model.uncertain_dl_jobs if "DL" in name
+                                   else model.uncertain_jobs)]
+        elif name.startswith("CE_DROP_CNT") or name.startswith("DL_CE_DROP_CNT"):
+            cause = CE_CAUSES[name.split(":")[1]]
+            counts = model.dl_ce_drop_counts if name.startswith("DL") else model.ce_drop_counts
+            values.append(counts[cause])
+        else:
+            values.append(model.register(name))
+    return min(values), max(values)
+
+
+PHASE_COUNTERS = ["RETIRE_UL_CNT", "RETIRE_DL_CNT", "PIVOT_CNT", "TIMEOUT_CNT", "UL_FRAMING_CNT",
+                  "UL_LENGTH_CNT", "UL_LONE_CNT", "DL_FRAMING_CNT", "DL_OVERFLOW_CNT",
+                  *[f"{prefix}:{cause}" for prefix in ("CE_DROP_CNT", "DL_CE_DROP_CNT")
+                    for cause in CE_CAUSES]]
+
+
+async def score_phase(env, since, write, addr, moves, window, after, visible, errors, what):
+    """Scores one phase that started with rst_n in cycle since.
+
+    The outputs of the occurrences in the window may follow the model as written or one with the
+    write moved (old value, new value). So may an occurrence that uses the weights of a job whose
+    CE group started before the write. Every other output must be the model as written bit for
+    bit, and those that after selects must have a certain outcome there. When visible is set, an
+    output that after selects must differ from a run in which the write never came, so that the
+    new value shows. window and after take the direction (1 downlink), slot, symbol and
+    group.
+    """
+    models = phase_models(env, since, write, addr, {**moves, "never written": None})
+    never = models.pop("never written")
+    early = jobs_started_before(models["as written"], write)
+    in_window = window
+
+    def window(downlink, slot, symbol, group):
+        return in_window(downlink, slot, symbol, group) or (downlink, slot, symbol, group) in early
+
+    def after_write(downlink, slot, symbol, group):
+        return after(downlink, slot, symbol, group) and \
+            (downlink, slot, symbol, group) not in early
+
+    ul_beats = [beat for beat in env.monitor.beats if beat.cycle >= since]
+    dl_beats = [beat for beat in env.dl_monitor.beats if beat.cycle >= since]
+    missing, chosen = match_occurrences(models, ul_beats, window, errors, "m_ul_layer")
+    dl_missing, dl_chosen = match_occurrences(models, dl_beats, window, errors, "m_dl_ant")
+    env.dut._log.info(f"{what}: models matched by the uplink {chosen} and the downlink "
+                      f"{dl_chosen} occurrences")
+
+    # the occurrences after the write are certain and show the new value
+    model = models["as written"]
+    changed = False
+    for downlink, occurrences in ((False, model.occurrences), (True, model.dl_occurrences)):
+        for occ in occurrences:
+            if after_write(downlink, occ.slot, occ.symbol, occ.group) and \
+                    occ.outcome == "either":
+                errors.append(f"{what}: test setup: the model leaves the "
+                              f"{'downlink' if downlink else 'uplink'} occurrence "
+                              f"{occ.slot, occ.symbol, occ.group} open ({occ.reason})")
+        wanted = signature(model, downlink)
+        old = signature(never, downlink)
+        changed = changed or any(after(downlink, *key[:2], key[2] // SC_PER_GROUP)
+                                 and wanted[key] != old.get(key) for key in wanted)
+    if visible and not changed:
+        errors.append(f"{what}: test setup: no output after the write differs from a run without "
+                      "it")
+
+    # counters against the models, missing occurrences against the outputs
+    for name in PHASE_COUNTERS:
+        if ":" in name:
+            register, cause = name.split(":")
+            value = await env.regs.read(register, CE_CAUSES[cause])
+        else:
+            value = await env.regs.read(name)
+        low, high = count_range(models, name)
+        if not low <= value <= high:
+            errors.append(f"{what}: {name} reads {value}, models {low} to {high}")
+    for name, wanted in (("MISSING_CNT", len(missing)), ("DL_MISSING_CNT", len(dl_missing))):
+        value = await env.regs.read(name)
+        if value != wanted:
+            errors.append(f"{what}: {name} reads {value}, {wanted} occurrences output as missing")
+    errors += env.protocol_errors()
+    return models
+
+
+async def fresh_phase(env, n_prb, hold_timeout=0xFFFFFF):
+    """rst_n and the configuration; returns the cycle in which rst_n fell."""
+    since = env.cycle + 1
+    env.reset.schedule(since, 0)
+    env.reset.schedule(since + 8, 1)
+    await env.until(since + 10)
+    await env.configure(n_prb=n_prb, hold_timeout=hold_timeout)
+    return since
+
+
+CE_TO_DATA = 2200
+RELEASE_AFTER_CE = 3400
+
+
+async def job_field_phase(env, name, point, old, new, slot, errors):
+    """A write of a job field in mid-traffic, at a point relative to the CE groups and symbols.
+
+    The CE of DMRS and SRS symbol 1 forms the jobs in progress, data symbols 2 and 6 use them,
+    the CE of symbol 6 starts after the write and data symbol 7 uses its jobs. Symbol 6 comes
+    RELEASE_AFTER_CE cycles after its CE, so its uplink commits are held that long.
+    """
+    n_prb = 8
+    addr = REGISTERS[name][0]
+    since = await fresh_phase(env, n_prb)
+    await env.regs.write_addr(addr, old)
+    up = Uplink(env, n_prb, seed=slot)
+    kinds = ["rank_deficient", "rayleigh"]
+    entries = up.plan(slot, layers=NUM_LAYER, dmrs=[1, 6], kinds=kinds)
+    down = Downlink(env, n_prb, seed=slot + 1)
+    down.plan(slot, NUM_LAYER, [1, 6], entries=entries, kinds=kinds)
+    await up.program(slot)
+
+    def ce_symbol(symbol, at):
+        for group in range(up.groups):
+            up.ce(slot, symbol, at + 80 * group, groups=[group])
+            down.ce(slot, symbol, at + 80 * group + 40, groups=[group])
+
+    base = env.cycle + 20
+    up.data(slot, 0, base)
+    c1 = base + 250
+    ce_symbol(1, c1)
+    t2 = c1 + 120 + CE_TO_DATA
+    up.data(slot, 2, t2)
+    down.data(slot, 2, t2 + 1)
+    c6 = t2 + 400
+    ce_symbol(6, c6)
+    t6 = c6 + RELEASE_AFTER_CE
+    up.data(slot, 6, t6)
+    t7 = t6 + 400
+    up.data(slot, 7, t7)
+    down.data(slot, 7, t7 + 1)
+    stopped = name == "DL_INFLIGHT" and new == 0
+    if stopped:
+        # downlink issue allowed again after symbol 7, so that symbol 7 shows the jobs held back
+        # and symbol 8 their weights
+        allowed = t7 + 500
+        down.data(slot, 8, allowed + CE_TO_DATA)
+
+    # inside the second CE group of symbol 1, after the last CE group of symbol 1 with its jobs
+    # in flight, or inside data symbol 2
+    write = {"ce": c1 + 82, "jobs": c1 + 150, "symbol": t2 + 100}[point]
+    write_at(env, write - 3, addr, new)
+    retire = env.regs.address("RETIRE_DL_CNT")
+    if stopped:
+        # the downlink jobs of groups that start after the write stay posted until issue is
+        # allowed again
+        held = read_addr_at(env, allowed - 10 - 3, retire)
+        write_at(env, allowed - 3, addr, old)
+    await env.settle()
+    what = f"{name} {old:#x} to {new:#x} at {point}"
+    if transfer_at(env, write) is None:
+        errors.append(f"{what}: test setup: the write is not at its cycle")
+
+    # old value: the write moved to the cycle before the first CE group after it; new value: moved
+    # to the cycle before the first CE group whose job may be in progress at the write
+    model = phase_models(env, since, write, addr, {})["as written"]
+    in_progress = [ce["cycle_first"] for ce in model.ce_groups
+                   if ce["cycle_first"] <= write < ce["cycle_last"] + WEIGHT_LATENCY + 4]
+    in_progress += [job.cycle_first for job in model.dl_jobs
+                    if job.cycle_first <= write <= job.publish_high]
+    moves = {"old value": c6 - 1}
+    if in_progress:
+        moves["new value"] = min(in_progress) - 1
+    models = await score_phase(env, since, write, addr, moves,
+                               window=lambda downlink, slot_, symbol, group: symbol < 7,
+                               after=lambda downlink, slot_, symbol, group: symbol >= 7,
+                               visible=not (name == "DL_INFLIGHT" and new), errors=errors,
+                               what=what)
+    if stopped:
+        transfer = transfer_at(env, held)
+        started = [job for job in models["as written"].dl_jobs if job.cycle_first > write]
+        certain = [job for job in models["as written"].dl_jobs if job.publish_high < write]
+        window = len(models["as written"].dl_jobs) - len(started)
+        if transfer is None:
+            errors.append(f"{what}: test setup: the RETIRE_DL_CNT read is not at its cycle")
+        elif not len(certain) <= transfer["rdata"] <= window:
+            errors.append(f"{what}: RETIRE_DL_CNT {transfer['rdata']} before issue is allowed "
+                          f"again, expected {len(certain)} to {window}: no job whose CE group "
+                          "started after the write may retire")
+    return models
+
+
+async def job_fields(dut, cases):
+    env = await start(dut)
+    errors = []
+    for index, (name, point, old, new) in enumerate(cases):
+        await job_field_phase(env, name, point, old, new, 9000 + 10 * index, errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def spec_quasi_static_weights(dut):
+    # a threshold of 0 flags no pivot above 2^-23 of its diagonal and one of 2^23 every pivot
+    # below the diagonal, so a group of two users is flagged at the second
+    await job_fields(dut, [("PIVOT", "ce", 0, 0x800000), ("PIVOT", "jobs", 0x800000, 0),
+                           ("PIVOT", "symbol", 0x10000, 0x800000),
+                           ("PIVOT", "jobs", 0, 0x80800000),
+                           ("DL_POWER", "ce", 0x8400, 0x7C00), ("DL_POWER", "jobs", 0x7C00, 0x8400),
+                           ("DL_POWER", "symbol", 0x8400, 0x7C00)])
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def spec_quasi_static_flow(dut):
+    await job_fields(dut, [("HOLD_TIMEOUT", "ce", 0xFFFFFF, 600),
+                           ("HOLD_TIMEOUT", "jobs", 600, 0xFFFFFF),
+                           ("HOLD_TIMEOUT", "symbol", 0xFFFFFF, 600),
+                           ("DL_INFLIGHT", "ce", 8, 0), ("DL_INFLIGHT", "jobs", 8, 1),
+                           ("DL_INFLIGHT", "symbol", 8, 0)])
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def spec_pivot_threshold_range(dut):
+    env = await start(dut)
+    n_prb = 8
+    errors = []
+
+    # thresholds written without traffic, up to almost twice the diagonal, where every pivot of a
+    # group is flagged
+    for index, threshold in enumerate((0x10000, 0x7FFFFF, 0x800000, 0x800001, 0xC00000,
+                                       0xFFFFFF)):
+        slot = 9500 + 10 * index
+        await fresh_phase(env, n_prb)
+        await env.regs.write("PIVOT", threshold)
+        up, down = await plan_slot(env, n_prb, slot, NUM_LAYER, [1], seed=slot,
+                                   ul_layers=NUM_LAYER, dmrs=(1,))
+        base = env.cycle + 20
+        up.data(slot, 0, base)
+        up.ce(slot, 1, base + 250, period=80)
+        down.ce(slot, 1, base + 290, period=80)
+        t = base + 250 + 120 + CE_TO_DATA
+        up.data(slot, 2, t)
+        down.data(slot, 2, t + 1)
+        await env.settle()
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    require(errors)
+
+
+async def n_prb_phase(env, point, old, new, slot, errors):
+    """A write of N_PRB in mid-traffic, inside a data symbol or inside a CE group.
+
+    The table holds two groups. Symbols at 4 PRBs are the first 48 subcarriers with tlast on the
+    last one, and a symbol that starts after the write is sent at the new size. Inside a symbol
+    the new size may apply from any beat after the write, so each output of that symbol may be
+    there or not, and the ones that are there must be right.
+    """
+    addr = CTRL
+    since = await fresh_phase(env, old)
+    up, down = await plan_slot(env, 8, slot, NUM_LAYER, [1], seed=slot, ul_layers=NUM_LAYER,
+                               dmrs=(1,))
+
+    def symbol(number, at, prbs):
+        subcarriers = list(range(12 * prbs))
+        beats = up.data(slot, number, at, subcarriers=subcarriers)
+        down.data(slot, number, at + 1, subcarriers=subcarriers)
+        return beats
+
+    def ce_group(group, at):
+        up.ce(slot, 1, at, groups=[group])
+        down.ce(slot, 1, at + 40, groups=[group])
+
+    base = env.cycle + 20
+    up.data(slot, 0, base, subcarriers=list(range(12 * old)))
+    c1 = base + 250
+    if point == "symbol":
+        # the write inside group 0 of symbol 2, then two symbols at the new size
+        for group in range(-(-min(old, new) // PRB_PER_GROUP)):
+            ce_group(group, c1 + 80 * group)
+        later = c1 + 200
+        if new > old:
+            # the CE of group 1 is accepted only at the new size
+            later = c1 + 120 + CE_TO_DATA + 400
+            ce_group(1, later)
+        t2 = c1 + 120 + CE_TO_DATA
+        symbol(2, t2, old)
+        write = t2 + 60
+        next_start = min(later, t2 + 400) if new > old else t2 + 400
+        t3 = max(t2 + 400, later + 120 + CE_TO_DATA)
+    else:
+        # the write inside the CE group of group 1 (to 4 PRBs) or of group 0 (to 8 PRBs)
+        ce_group(0, c1)
+        ce_group(1, c1 + 80)
+        write = c1 + 82 if new < old else c1 + 2
+        next_start = c1 + 120 if new < old else c1 + 40
+        t3 = c1 + 120 + CE_TO_DATA
+    symbol(3, t3, new)
+    symbol(4, t3 + 400, new)
+    write_at(env, write - 3, addr, new << 16 | 1)
+    await env.settle()
+    what = f"N_PRB {old} to {new} at {point}"
+    if transfer_at(env, write) is None:
+        errors.append(f"{what}: test setup: the write is not at its cycle")
+
+    # old value: the write moved to the cycle before the first symbol or CE group that starts
+    # after it
+    in_symbol = point == "symbol"
+    await score_phase(env, since, write, addr, {"old value": next_start - 1},
+                      window=lambda downlink, slot_, number, group: in_symbol and number == 2,
+                      after=lambda downlink, slot_, number, group: number >= 3,
+                      visible=True, errors=errors, what=what)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def spec_quasi_static_n_prb(dut):
+    env = await start(dut)
+    errors = []
+    for index, (point, old, new) in enumerate((("symbol", 8, 4), ("symbol", 4, 8), ("ce", 8, 4),
+                                               ("ce", 4, 8))):
+        await n_prb_phase(env, point, old, new, 9200 + 10 * index, errors)
     require(errors)
