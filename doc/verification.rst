@@ -112,13 +112,18 @@ occurrence the model lists the commits that can be loaded:
   output's ``ver``, or be missing where no commit was certain, a publication fell inside the
   64 cycles before the first beat, or the group became awaited late.
 
-The specification bounds the downlink publication only at the sustained CE rate, so the model
-makes two assumptions of its own. A job retires no sooner than 300 cycles after its last CE beat, which decides the certain
-``NO_SLOT`` drops of a burst. A job publishes no later than 2,000 cycles after the later of its
-last CE beat and the last uplink CE group that arrives before then, chained in issue order. A
-downlink group that may have found no H slot makes the versions of the later commits of its group
-a range. A job posted while ``DL_INFLIGHT`` is 0 cannot issue, so both bounds count from the
-write that makes ``DL_INFLIGHT`` non-zero, and the job holds its H slot until then.
+A downlink job frees its H slot no sooner than the lower bound of the sequencer document, section
+Retire time: ``13 + G + F + C`` cycles after it can first issue, with the Gram latency ``G`` and
+the FORM latency ``F`` that the Gram engine and weight formation documents give for the build's
+antennas and layers, and ``C`` of one cycle, that of a DISCARD. This is 395 cycles at
+``CFG_DEFAULT`` (185 and 196) and 99 at ``CFG_REDUCED`` (25 and 60), and it decides the certain
+``NO_SLOT`` drops of a burst. The specification bounds the downlink publication only at the
+sustained CE rate, so the upper bound is an assumption of the model: a job publishes no later
+than 2,000 cycles after the later of its last CE beat and the last uplink CE group that arrives
+before then, chained in issue order. A downlink group that may have found no H slot makes the
+versions of the later commits of its group a range. A job posted while ``DL_INFLIGHT`` is 0
+cannot issue, so both bounds count from the write that makes ``DL_INFLIGHT`` non-zero, and the
+job holds its H slot until then.
 
 Checks in every run
 -------------------
@@ -674,6 +679,55 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        as in ``spec_fifo_drop_clear``, then before each soft reset write a full FIFO again and a
        subcarrier whose drop falls 2 cycles before to 2 cycles after the completion cycle
      - the drop counted in ``FIFO_DROP_CNT`` only when it comes before the completion cycle
+   * - ``spec_fifo_free_meets_arrival``
+     - reduced_fifo_free
+     - both outputs stalled and their FIFOs full, the drop cycle of a single subcarrier found as
+       in ``spec_fifo_drop_clear``, then single subcarriers with ``tready`` high in exactly one
+       cycle: the last input cycle of the subcarrier, each of the four cycles before the drop
+       cycle, the drop cycle and the two after it, on the downlink with a half 1 and with a half
+       0 offered
+     - kept when that cycle is no later than the last input cycle, dropped from the drop cycle
+       on and whenever a half 0 is accepted, and at most one change from kept to dropped in
+       between; the status bit, the drop counter and both capture registers in each case; every
+       kept output delivered, and ``FIFO_DROP_CNT`` and ``DL_FIFO_DROP_CNT`` equal to the outputs
+       not delivered
+   * - ``spec_quasi_static_weights``
+     - reduced_quasi_static_weights
+     - runs from ``rst_n`` at 8 PRBs with the CE of DMRS and SRS symbol 1, data symbols 2 and 6
+       that use it, the CE of symbol 6 and data symbol 7; ``PIVOT`` (threshold 0, 2^16 and 2^23,
+       once with ``SKIP``) and ``DL_POWER`` written inside the second CE group of symbol 1,
+       after its last CE group with its jobs in flight, and inside data symbol 2
+     - every occurrence that uses a job whose CE group started after the write bit for bit as
+       the model with the write as made, with a certain outcome, and some output different from
+       a run without the write; every other occurrence as that model, or as one with the write
+       moved to the cycle before the first CE group after it (old value) or before the first CE
+       group whose job may be in progress (new value); every output once, in order, at the
+       specified latency; counters within the range of the models, ``MISSING_CNT`` and
+       ``DL_MISSING_CNT`` as the outputs show
+   * - ``spec_quasi_static_flow``
+     - reduced_quasi_static_flow
+     - as ``spec_quasi_static_weights``, with ``HOLD_TIMEOUT`` changed between its maximum and
+       600 while the commits of symbol 6 are held for 3,400 cycles, and ``DL_INFLIGHT`` changed
+       to 0 (non-zero again after symbol 7, with a downlink symbol 8) and to 1
+     - as ``spec_quasi_static_weights``; symbol 7 missing when the held commits time out; no
+       downlink job whose CE group started after a write of 0 retires before issue is allowed
+       again, and the downlink symbol after it uses their commits
+   * - ``spec_quasi_static_n_prb``
+     - reduced_quasi_static_n_prb
+     - ``N_PRB`` changed from 8 to 4 and from 4 to 8 inside group 0 of a data symbol of both
+       directions, and inside the CE group of group 1 or group 0, then two symbols at the new size
+     - each output of the symbol in progress present or not, and as the model where present; the
+       framing and length counts within the range of the models; the symbols after the write as
+       the model with the new size (group 0 of the second one detected, so the awaited group
+       wraps at the new last group), and the CE of group 1 accepted or dropped as ``GROUP`` at
+       the new size
+   * - ``spec_pivot_threshold_range``
+     - reduced_pivot_threshold
+     - ``PIVOT.THR`` of 2^16, 2^23 - 1, 2^23, 2^23 + 1, 1.5 x 2^23 and 2^24 - 1 written without
+       traffic, each in a run from ``rst_n`` with one CE group per group and direction and a data
+       symbol
+     - pivot flags of both directions as in the model; fails at 1.5 x 2^23 and above (README,
+       Known issues)
 
 The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic``,
 ``test_top_dl_basic`` and so on), one file each so that ``make test`` can spread them over its
@@ -718,6 +772,14 @@ block and by the model as the interface specification states.
      - the tests of the reduced_concurrent_jobs entry above
    * - ``test_top_reduced_soft_reset_report``
      - ``spec_soft_reset_meets_ce_report``, ``spec_soft_reset_meets_fifo_drop``
+   * - ``test_top_reduced_fifo_free_meets_arrival``
+     - ``spec_fifo_free_meets_arrival``
+   * - ``test_top_reduced_quasi_static_weights``, ``test_top_reduced_quasi_static_flow``,
+       ``test_top_reduced_quasi_static_n_prb``
+     - ``spec_quasi_static_weights``, ``spec_quasi_static_flow``, ``spec_quasi_static_n_prb``,
+       one each
+   * - ``test_top_reduced_pivot_threshold_range``
+     - ``spec_pivot_threshold_range``
 
 Two more entries run at the default configuration. ``test_top_boundary_reads`` runs
 ``spec_reads_at_slot_boundary``, which reads an allocation entry, ``STATUS``, ``ALLOC_CTRL``,
@@ -806,8 +868,8 @@ Open points
   which CE groups of a burst find no H slot. A group that starts while 16 jobs may still hold a
   slot is left open (accepted or ``NO_SLOT``), and its outputs may use weights or be missing.
 * The specification bounds the downlink publication at 2,000 cycles only at the sustained CE
-  rate, which ``spec_mixed_weight_latency_190`` checks. The model's lower bound of 300 cycles and
-  its chained upper bound for faster bursts remain assumptions of the testbench.
+  rate, which ``spec_mixed_weight_latency_190`` checks. The model's chained upper bound for faster
+  bursts remains an assumption of the testbench.
 * With eight downlink groups holding H slots and uplink jobs allowed 2,000 cycles each, the
   model cannot exclude a ``NO_SLOT`` drop of an uplink group at full rate. The mixed
   full-carrier test therefore requires the outcome it needs from the outputs and the retire
@@ -817,10 +879,18 @@ Open points
   publication must come. The model takes the prefetch order and a margin of 24 cycles from the
   uplink detection document, and ``spec_ul_publication_meets_first_beat`` checks only that the
   outcome changes once as the first beat moves past the publication.
-* At the reduced configuration a downlink job retires about 157 cycles after its last CE beat
-  (``WLAT_DL_MAX`` of 154 in ``spec_latency_clear``), sooner than the 300 cycles that the model
-  assumes. A burst there
-  that the model reports as a certain ``NO_SLOT`` may therefore find a slot.
+* The interface specification does not give the cycle in which an output reaches its FIFO, so
+  the rule that an entry freed in that same cycle does not keep the output is checked only
+  against the drop cycle that the capture registers show. ``spec_fifo_free_meets_arrival``
+  finds, in both directions, the output kept when ``tready`` is high two or more cycles before
+  that drop cycle and dropped from the cycle before it on. This matches the rule if the drop is
+  reported in the cycle after the arrival, and it holds an accepted beat one cycle longer than
+  the rule says if the drop is reported in the arrival cycle.
+* Writes of ``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT`` and ``DL_POWER`` during
+  traffic are checked against the model with the write as made and moved to either end of the
+  window in which the old and the new value may apply. A job in progress is taken to use one
+  value or the other as a whole. Each occurrence of the window may follow a different model,
+  but the occurrences that use one job are not required to follow the same one.
 * Layer counts and partial-group sizes have no cover point. The tests that drive them require
   them with their own checks.
 

@@ -37,11 +37,15 @@ MASK32 = 0xFFFFFFFF
 # downlink
 DL_H_SLOTS = H_SLOTS // 2
 DL_FETCH_WINDOW = 64
-# The specification bounds neither end of a downlink job. The model takes a job to retire no
-# sooner than DL_MIN_JOB cycles after its last CE beat, and to publish no later than
-# DL_WEIGHT_LATENCY cycles after the later of that beat and the last uplink CE group posted
-# before it is published; tests keep clear of both bounds.
-DL_MIN_JOB = 300
+# A job frees its H slot no sooner than 13 + G + F + C cycles after it can first issue (sequencer
+# document, section Retire time), with G the Gram latency and F the FORM latency that the Gram
+# engine and weight formation documents give for the build's antennas and layers, and C at least
+# one cycle for a DISCARD. The inversion is left out, so a real job takes longer. The upper bound
+# is the model's own: a job publishes no later than DL_WEIGHT_LATENCY cycles after the later of
+# its last CE beat and the last uplink CE group posted before it is published, and tests keep
+# clear of it.
+UNIT_LATENCY = {(64, 16): (185, 196), (8, 2): (25, 60)}
+DL_MIN_JOB = 13 + sum(UNIT_LATENCY[(structs.NUM_ANT, structs.NUM_LAYER)]) + 1
 DL_WEIGHT_LATENCY = 2000
 
 

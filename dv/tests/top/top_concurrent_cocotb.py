@@ -1392,7 +1392,7 @@ async def job_field_phase(env, name, point, old, new, slot, errors):
 
 
 async def job_fields(dut, cases):
-    env = await start(dut)
+    env = await start(dut, limit=120_000)
     errors = []
     for index, (name, point, old, new) in enumerate(cases):
         await job_field_phase(env, name, point, old, new, 9000 + 10 * index, errors)
@@ -1513,7 +1513,7 @@ async def n_prb_phase(env, point, old, new, slot, errors):
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")
 async def spec_quasi_static_n_prb(dut):
-    env = await start(dut)
+    env = await start(dut, limit=60_000)
     errors = []
     for index, (point, old, new) in enumerate((("symbol", 8, 4), ("symbol", 4, 8), ("ce", 8, 4),
                                                ("ce", 4, 8))):
