@@ -958,8 +958,9 @@ starts as in its tracker.
      - ``rst_n`` or a soft reset while layer beats arrive, a soft reset while a downlink beat is
        held, and while that held beat is a half 0
    * - ``c_apb_error``
-     - an APB transfer that completes with ``pslverr`` The
-exclusions in ``dv/coverage/exclusions.tsv`` each carry their reason: the assertion and checker
+     - an APB transfer that completes with ``pslverr``
+
+The exclusions in ``dv/coverage/exclusions.tsv`` each carry their reason: the assertion and checker
 logic under ``ifndef SYNTHESIS`` and the constant functions of the ingress package that run only
 at elaboration.
 
