@@ -296,3 +296,10 @@ found at the reduced configuration could not occur at the default configuration.
      - olm_regs drops the datapath's events of that cycle. The input checks of earlier beats are
        still reported, as specified.
      - ``top``: ``spec_soft_reset_meets_ce_report``, ``spec_soft_reset_meets_fifo_drop``
+   * - C14
+     - With ``PIVOT.THR`` at 2^23 or more (a threshold of the diagonal entry or above), groups
+       whose pivots all lie below the threshold came out without the pivot flag. The product of
+       the threshold and the 24-bit diagonal mantissa was kept in 47 bits and lost its top bit.
+     - medium (missing pivot flag)
+     - The product is kept in 48 bits, as the inversion document's threshold requires.
+     - ``top``: ``spec_pivot_threshold_range``

@@ -726,8 +726,7 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - ``PIVOT.THR`` of 2^16, 2^23 - 1, 2^23, 2^23 + 1, 1.5 x 2^23 and 2^24 - 1 written without
        traffic, each in a run from ``rst_n`` with one CE group per group and direction and a data
        symbol
-     - pivot flags of both directions as in the model; fails at 1.5 x 2^23 and above (README,
-       Known issues)
+     - pivot flags of both directions as in the model
 
 The entries are the pytest functions in ``dv/tests/top`` (``test_top_basic``,
 ``test_top_dl_basic`` and so on), one file each so that ``make test`` can spread them over its

@@ -10,7 +10,7 @@ package olm_inv_pkg;
   localparam int unsigned WIN_W = 78;
   localparam int unsigned WEXP_W = 13;
   localparam int unsigned Q_W = 10;
-  localparam int unsigned TNUM_W = 2 * M_W - 1;
+  localparam int unsigned TNUM_W = 2 * M_W;
   localparam int signed E_MIN = -151;
   localparam int signed E_MAX = 104;
 

@@ -296,8 +296,3 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 - The interface specification bounds the downlink publication (2,000 cycles) only at the
   sustained CE rate. The test plan's chained upper bound for faster bursts is a testbench
   assumption. Its lower bound on a downlink job's retirement is the sequencer document's.
-- `test_top_reduced_pivot_threshold_range` fails. With `PIVOT.THR` at 0xC00000 or 0xFFFFFF
-  (1.5 and almost 2 times the diagonal), written without traffic, some groups of two Rayleigh
-  users come out without the pivot flag in either direction, although every pivot of such a
-  group lies below its diagonal entry and so below the threshold. At 0x10000 to 0x800001 the
-  flags match the model. The cause has not been traced.
