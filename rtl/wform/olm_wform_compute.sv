@@ -227,6 +227,14 @@ module olm_wform_compute
   assign h_even = {hram_rdata[0][1], hram_rdata[0][0]};
   assign h_odd  = {hram_rdata[1][1], hram_rdata[1][0]};
 
+  // Below 16 layers the steps past the last column pair multiply by zero, and their H words are
+  // never loaded. They read the word of the last pair again, so that no unwritten word reaches
+  // the multipliers, where a gate-level simulation cannot resolve an unknown times zero.
+  logic [WZ.step_w-1:0] hram_step_next;
+
+  assign hram_step_next = (32'(run_step_next) < WZ.pairs) ? run_step_next
+                        : WZ.step_w'(WZ.pairs - 1);
+
   // The H writes land one cycle after the loader offers them. The last one still lands before
   // the first read of its half, which comes two cycles after load_done at the earliest.
   always_ff @(posedge clk) begin
@@ -260,7 +268,7 @@ module olm_wform_compute
         (* keep *)
         always_ff @(posedge clk) begin
           hram_waddr <= {load_wr_half, WZ.step_w'(load_wr_row >> 2)};
-          hram_raddr <= {run_half_next, run_step_next};
+          hram_raddr <= {run_half_next, hram_step_next};
         end
 
         olm_ram_1r1w #(
@@ -400,6 +408,11 @@ module olm_wform_compute
           g_parity[l].g_half[h].g_slice[c].hram_we && g_parity[l].g_half[h].g_slice[c].hram_re
           |-> g_parity[l].g_half[h].g_slice[c].hram_waddr[HRAM_AW-1]
               != g_parity[l].g_half[h].g_slice[c].hram_raddr[HRAM_AW-1]);
+
+        a_hram_loaded :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          g_parity[l].g_half[h].g_slice[c].hram_re
+          |-> 32'(g_parity[l].g_half[h].g_slice[c].hram_raddr[WZ.step_w-1:0]) < WZ.pairs);
       end
     end
   end
