@@ -1285,22 +1285,24 @@ a vector of the same name. Its figures are these.
      - Yosys peak memory
      - timing wall time
      - timing peak memory
-   * - 1,005,869
-     - 148,451
+   * - 1,064,779
+     - 155,940
      - 6 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
      - 1,024.0
      - 0.0
      - -1.9
-     - 29 min 50 s
-     - 1.45 GB
-     - about 2 min
-     - 2.47 GB
+     - 29 min 45 s
+     - 1.48 GB
+     - about 3 min
+     - not measured
 
 The macros are the H buffer (``fakeram7_64x256``), the ``olm_dlapply`` FIFO (two), the two
 ``olm_ulapply_fifo`` banks and the two weight banks. Every other array behind the RAM wrappers has
 4,096 bits or less and stays flops. The hold slack is a register that drives the write data of
-an ``olm_dlapply`` FIFO macro, the case described under Hold. The run shared the machine with a
-layout run and other synthesis runs.
+an ``olm_dlapply`` FIFO macro, the case described under Hold. The figures are those of the RTL
+with the H read change described below. The netlist of the RTL before it (commit ``b65585e``)
+had 1,064,497 cells and the same slacks. Both runs shared the machine with a layout run and other
+synthesis runs.
 
 ``make gate-top`` runs ``gate_mixed`` (``dv/tests/top/top_gate_cocotb.py``) on that netlist. The
 netlist's ``olm_top`` is the testbench top, and the run compares against the model with
@@ -1311,15 +1313,46 @@ symbol 1 follow, and symbols 2 and 3 of both streams use the new weights. Every 
 of both directions, the occurrence and retirement counters, the CE drop counts and
 ``WLAT_DL_MAX``. The same test passes on the RTL at the reduced configuration in 3,956 cycles.
 
-The test fails on the netlist. At 9,083.49 ns, in cycle 3,349 of the 3,956 that the RTL run
-takes, an output beat is offered whose ``tdata`` holds X bits, so it cannot be compared with the
-model. The beats of symbol 0 of both streams were taken before it. The stream, the symbol and
-the source of the X have not been traced. Verilator starts registers without reset at random
-values, so the RTL run cannot show an X of that kind.
+On an earlier netlist (1,005,869 cells) the test failed. At 9,083.49 ns, in cycle 3,349 of the
+3,956 that the RTL run takes, the first ``m_ul_layer`` beat of symbol 2 was offered with all 64
+bits of ``tdata`` unknown, so it could not be compared with the model. The X was traced in Icarus
+on the RTL itself, written out by Yosys after ``proc`` and ``memory -nomap`` with ``OLM_ASAP7``
+defined and with the macro models of ``scripts/gate_sim.py``, so that every register and RAM word
+starts at X as in the netlist. That run failed at the same beat and time, in 20 s instead of 26
+minutes.
 
-``make gate`` on the same netlist (``GATE_TOP=olm_top`` and ``GATE_NETLIST`` set to it) passes.
-Every output bit of the reduced ``olm_top``, data included, is known at the end of reset from X
-and in the 4 cycles after it.
+Followed back unit by unit, the weight rows that ``olm_ulapply`` used were unknown in full, and
+so were the rows that ``olm_wstore`` had read from its macro and the COMMIT rows of ``olm_wform``
+(``cm_row`` rows 0 and 1, and the shift fields of the sideband row). The downlink rows
+(``dl_cm_row``) were unknown in the same way. Inside ``olm_wform`` the rows of ``A^-1``, the H
+rows from the H buffer and the coefficients were known, while the H operands of
+``olm_wform_mac`` (``h_even``, ``h_odd``) were unknown from the second step of every row. They
+come from the local H copy in ``olm_wform_compute``, which was read in all eight steps of a row.
+At 2 layers a row has one column pair, so only the words of step 0 are ever written.
+
+In the steps past the last column pair no coefficient is selected, so the coefficient operand of
+the multipliers is zero and the product is zero for any H. The cell models do not resolve this.
+The module ``olm_cmul3_1`` of the netlist of ``b65585e`` (the multipliers of ``olm_wform_mac``)
+was simulated alone with a zero coefficient. With H unknown, the partial products of the signed upper halves of H
+(``k1_hi``, ``k2_hi`` and ``k3_hi``) and both outputs are unknown in their upper 33 or 34 bits,
+while 200 random known values of H give a zero product every time. In that module 114 cells have
+an output that is the same for every known H but X in the model. The ``XNOR2x2`` cell
+``_15263_``, for example, receives on one input the sign of ``b_re_q[15:8]`` and on the other
+its complement, so it gives 0 in any circuit. The RTL result does not depend on the unwritten
+words. The RTL run in Icarus passes bit for bit with those words set to 0 or to all ones, and
+``gate_mixed`` passes in Verilator from zero, one and random initial values
+(``+verilator+rand+reset`` 0, 1 and 2).
+
+``olm_wform_compute`` now reads the H word of the last column pair in those steps (see the weight
+formation document). This adds 2 cells to the unit at ``CFG_REDUCED`` and none at the default
+configuration, where every step has a column pair. The assertion ``a_hram_loaded`` checks that
+every H read addresses a loaded word, and it fails in ``test_olm_wform_reduced`` on the old RTL.
+With the change the RTL run in Icarus from X passes, as do ``smoke``, ``dl_smoke`` and
+``random_mixed`` in the same kind of run, and ``gate_mixed`` passes on the netlist made from it.
+
+``make gate`` on the earlier netlist (``GATE_TOP=olm_top`` and ``GATE_NETLIST`` set to it)
+passed. Every output bit of the reduced ``olm_top``, data included, was known at the end of reset
+from X and in the 4 cycles after it.
 
 .. list-table::
    :header-rows: 1
@@ -1328,11 +1361,15 @@ and in the 4 cycles after it.
      - result
      - wall time
      - peak memory
-   * - ``make gate-top``
+   * - ``make gate-top``, earlier netlist
      - ``gate_mixed`` fails at cycle 3,349 with X in an output ``tdata``
      - 25 min 45 s, of which about 2 min compile in Icarus
      - 10.1 GB (the Icarus compile), 4.0 GB the simulation
-   * - ``make gate GATE_TOP=olm_top``
+   * - ``make gate-top``, netlist with the H read change
+     - ``gate_mixed`` passes, every beat of both streams equal to the model
+     - 29 min 0 s, of which 26 min 33 s simulation
+     - 10.6 GB
+   * - ``make gate GATE_TOP=olm_top``, earlier netlist
      - every output bit known after reset, with no output left out
      - 2 min 55 s
      - 10.1 GB (the Icarus compile)

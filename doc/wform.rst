@@ -104,12 +104,14 @@ Every size of the unit follows from its parameter ``CFG`` (``cfg_t``). The port 
 
 A row takes at least eight steps, because the rounding of one row must end before the next row
 leaves the multipliers. Below 16 layers the steps past the last column pair select no coefficient,
-so their products are zero. The maximum over the row bounds is a tree over 16 rows and the power
-maximum a tree over 16 antennas per cycle, and the entries that a smaller configuration lacks hold
-the neutral value. Elaboration stops with ``$error`` unless ``num_layer`` is even and from 2 to
-16, ``num_ant`` is a power of two from 4 to 64 and two beats of ``ant_per_beat``, and the number
-formats are those of the default configuration (``mant_w`` 24, ``sample_w`` 16 and
-``gram_acc_w`` 48).
+so their products are zero. Their H words are never loaded, and these steps read the H word of the
+last column pair again, because a gate-level simulation carries an unwritten word through a
+multiplication by zero as unknown. The maximum over the row bounds is a tree over 16 rows and the
+power maximum a tree over 16 antennas per cycle, and the entries that a smaller configuration lacks
+hold the neutral value. Elaboration stops with ``$error`` unless ``num_layer`` is even and from 2
+to 16, ``num_ant`` is a power of two from 4 to 64 and two beats of ``ant_per_beat``, and the number
+formats are those of the default configuration (``mant_w`` 24, ``sample_w`` 16 and ``gram_acc_w``
+48).
 
 Ports
 -----

@@ -199,7 +199,7 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 | `olm_ingress` | reduced | 16,592 | none | not run | not run |
 | `olm_alloc` | reduced | 112,549 | none | not run, over 40,000 cells at either size | not run |
 | `olm_gram`, `olm_inv`, `olm_wform`, `olm_ulapply`, `olm_dlapply` | reduced | 81,622 to 385,535 | up to 2 | not run, over 40,000 cells | not run |
-| `olm_top` (synthesized netlist, `make synth`) | reduced | 1,005,869 | 6 `fakeram7_256x256`, 1 `fakeram7_64x256` | not run; setup +1,024.0 ps (`WC`), hold -1.9 ps (`BC`) before placement | every output known after reset; the mixed top-level test fails (`make gate-top`, see Known issues) |
+| `olm_top` (synthesized netlist, `make synth`) | reduced | 1,064,779 | 6 `fakeram7_256x256`, 1 `fakeram7_64x256` | not run; setup +1,024.0 ps (`WC`), hold -1.9 ps (`BC`) before placement | every output known after reset; the mixed top-level test passes (`make gate-top`) |
 
 ## Known issues
 
@@ -244,14 +244,15 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
   `olm_alloc` to 112,549 cells at either size, all over the 40,000 cells that a layout may have
   here. `olm_wstore` (27,924 cells and 40 macros at full size) and `olm_ingress` (16,592 cells at
   `CFG_REDUCED`) are within the limit and have not been laid out for lack of time.
-- The synthesized netlist of `olm_top` at `CFG_REDUCED` fails the one top-level test run on it
-  (`make gate-top`, `gate_mixed` in Icarus with every flop and macro starting at X, 26 minutes).
-  The beats of the first symbol of both directions match the model, and at cycle 3,349 an
-  offered output beat carries X bits in `tdata`. The same test passes on the RTL in Verilator.
-  The source of the X was not traced. A data register without reset, a macro read used outside
-  the cycle after the read, or the pessimism of the cell models (an X times a zero weight) are
-  candidates, none of them shown. The reset check from X on the same netlist passes with every
-  output bit known.
+- The synthesized netlist of `olm_top` at `CFG_REDUCED` passes the one top-level test run on it
+  (`make gate-top`, `gate_mixed` in Icarus with every flop and macro starting at X, 29 minutes).
+  It failed before at cycle 3,349 with an unknown `m_ul_layer` beat. The X came from the local H
+  copy of `olm_wform_compute`, whose words past the last column pair are never written below 16
+  layers but were read in the padding steps of every row. Their coefficient is zero, so the
+  weights did not depend on them, but the cell models of the multipliers carry an unknown times
+  zero as unknown. Those steps now read the word of the last column pair. Only this test has been
+  run on the netlist. Three more reduced top-level tests (`smoke`, `dl_smoke`, `random_mixed`)
+  pass in an RTL simulation in Icarus in which every register and RAM word starts at X.
 - The model's own tests (`dv/tests/model`) run in CI at the default configuration only. At
   `CFG_REDUCED` 23 of them fail, because the accuracy subset's targets and several inversion
   and Gram tests are written for 64 antennas and 16 layers. The unit and top-level tests of the
