@@ -1350,8 +1350,8 @@ every H read addresses a loaded word, and it fails in ``test_olm_wform_reduced``
 With the change the RTL run in Icarus from X passes, as do ``smoke``, ``dl_smoke`` and
 ``random_mixed`` in the same kind of run, and ``gate_mixed`` passes on the netlist made from it.
 
-``make gate`` on the earlier netlist (``GATE_TOP=olm_top`` and ``GATE_NETLIST`` set to it)
-passed. Every output bit of the reduced ``olm_top``, data included, was known at the end of reset
+``make gate`` (``GATE_TOP=olm_top`` and ``GATE_NETLIST`` set to the netlist) passes on both
+netlists. Every output bit of the reduced ``olm_top``, data included, is known at the end of reset
 from X and in the 4 cycles after it.
 
 .. list-table::
@@ -1373,3 +1373,7 @@ from X and in the 4 cycles after it.
      - every output bit known after reset, with no output left out
      - 2 min 55 s
      - 10.1 GB (the Icarus compile)
+   * - ``make gate GATE_TOP=olm_top``, netlist with the H read change
+     - every output bit known after reset, with no output left out
+     - 2 min 48 s
+     - 10.6 GB (the Icarus compile)

@@ -252,7 +252,8 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
   weights did not depend on them, but the cell models of the multipliers carry an unknown times
   zero as unknown. Those steps now read the word of the last column pair. Only this test has been
   run on the netlist. Three more reduced top-level tests (`smoke`, `dl_smoke`, `random_mixed`)
-  pass in an RTL simulation in Icarus in which every register and RAM word starts at X.
+  pass in an RTL simulation in Icarus in which every register and RAM word starts at X. The reset
+  check from X (`make gate`) passes on the same netlist with every output bit known.
 - The model's own tests (`dv/tests/model`) run in CI at the default configuration only. At
   `CFG_REDUCED` 23 of them fail, because the accuracy subset's targets and several inversion
   and Gram tests are written for 64 antennas and 16 layers. The unit and top-level tests of the
