@@ -49,9 +49,25 @@ accuracy: venv
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --direction dl --groups 1000 --check
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --groups 10000 --kinds los_spread colocated_spread
 
+# Every sby task and every eqy run of the mutant table shares one pool of $(JOBS) jobs through make's
+# jobserver. The sequencer's proofs start first, because its dl_bmc task is the longest, and the eqy
+# runs next, so that the shorter tasks fill the end. -k lets every proof finish and report when
+# another one fails.
+EQUIVALENT  := $(shell awk -F'\t' '$$9 ~ /^proved equivalent by eqy/ {print $$1}' dv/mutants/table.tsv)
+FORMAL_RUNS := sby/formal/seq/olm_seq.sby $(EQUIVALENT:%=eqy/%) sby/formal/inv/inv.sby \
+               sby/formal/wstore/wstore.sby sby/formal/gram/gram.sby
+PROOFS      := $(patsubst sby/%,%,$(filter sby/%,$(FORMAL_RUNS)))
+
 formal: venv
-	set -e; for f in formal/*/*.sby; do sby -f -j $(JOBS) $$f; done
-	$(PY) scripts/mutants.py prove
+	@test "$(sort $(PROOFS))" = "$(sort $(wildcard formal/*/*.sby))" || \
+	  { echo "formal: FORMAL_RUNS does not list every formal/*/*.sby"; exit 1; }
+	$(MAKE) -k -j $(JOBS) $(FORMAL_RUNS)
+
+.PHONY: $(PROOFS:%=sby/%) $(EQUIVALENT:%=eqy/%)
+$(PROOFS:%=sby/%): sby/%:
+	+sby -f $*
+$(EQUIVALENT:%=eqy/%): eqy/%:
+	$(PY) scripts/mutants.py prove --only $* --jobs 1
 
 DESIGN_TOP ?= olm_top
 PNR_TOP    ?= olm_regs

@@ -222,9 +222,13 @@ def proved(row):
     return row["waiver"].startswith(PROVED)
 
 
-def prove(jobs):
+def prove(jobs, only=None):
     """Runs eqy on the module of every row whose equivalence the table says eqy proves."""
-    rows = [row for row in read_table() if proved(row)]
+    rows = [row for row in read_table() if proved(row) and (not only or row["id"] in only)]
+    missing = sorted(set(only or ()) - {row["id"] for row in rows})
+    if missing:
+        print(f"not rows that eqy proves: {' '.join(missing)}")
+        return 1
     if not rows:
         print("no mutant rows to prove")
         return 0
@@ -407,8 +411,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("action", choices=["draw", "run", "list", "prove"])
     parser.add_argument("--count", type=int, default=TOTAL)
-    parser.add_argument("--jobs", type=int, help="at most this many mutants at a time")
-    parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    parser.add_argument("--jobs", type=int, help="at most this many mutants, or eqy jobs, at a time")
+    parser.add_argument("--only", nargs="*", help="mutant ids to run or prove")
     parser.add_argument("--units", nargs="*", default=UNITS, help="units a draw takes lines from")
     parser.add_argument("--since", help="a draw takes only lines added since this revision")
     args = parser.parse_args()
@@ -420,7 +424,7 @@ def main():
             print(c[0], c[1], c[2], c[3], c[6].strip())
         return 0
     if args.action == "prove":
-        return prove(usable_cores())
+        return prove(args.jobs or usable_cores(), args.only)
     return run(args.jobs, args.only)
 
 

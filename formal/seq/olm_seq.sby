@@ -1,9 +1,9 @@
 [tasks]
-prove
-bmc
-cover
 dl_bmc
+bmc
 dl_cover
+prove
+cover
 
 [options]
 prove: mode prove
