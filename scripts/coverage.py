@@ -54,7 +54,7 @@ def merge(data_dir, out_dir):
     for args in (["--write", str(merged), *map(str, dat_files)],
                  ["--write-info", str(info), *threshold, str(merged)],
                  ["--annotate", str(out_dir / "annotated"), *threshold, str(merged)]):
-        result = subprocess.run(["verilator_coverage", *args], capture_output=True, text=True)
+        result = subprocess.run(["verilator_coverage", *args], cwd=ROOT, capture_output=True, text=True)
         if result.returncode:
             raise CoverageError(f"verilator_coverage {args[0]} failed:\n{result.stderr}")
     return dat_files, merged, info
@@ -89,7 +89,7 @@ def parse_info(info):
         if key == "SF":
             if current is not None:
                 raise CoverageError(f"{info}:{number}: SF inside a record")
-            path = Path(match["path"]).resolve()
+            path = (ROOT / match["path"]).resolve()
             if path in files:
                 raise CoverageError(f"{info}:{number}: {path} appears twice")
             current = (path, {}, [], {})
@@ -130,7 +130,7 @@ def parse_points(merged):
         count = int(match[2])
         if fields["t"] == "branch" and "o" in fields:
             key = (int(fields["l"]), int(fields.get("n", "0")), fields["o"])
-            branches[Path(fields["f"]).resolve()][key] += count
+            branches[(ROOT / fields["f"]).resolve()][key] += count
         elif fields["t"] == "user" and "o" in fields:
             user[fields["o"]] += count
         elif fields["t"] == "covergroup" and {"h", "bin"} <= set(fields):
@@ -305,6 +305,9 @@ def main():
     parser.add_argument("--exclusions", type=Path, default=EXCLUSIONS)
     args = parser.parse_args()
 
+    # the builds name their sources relative to the tree, and verilator_coverage reads them there
+    args.data = args.data.resolve()
+    args.out = args.out.resolve()
     try:
         args.out.mkdir(parents=True, exist_ok=True)
         dat_files, merged, info = merge(args.data, args.out)

@@ -65,14 +65,24 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
     # Verilation runs on one thread, because Verilator's worker threads of -j now and then write
     # through a null pointer (internal fault, signal 11), and these models verilate no faster
     # with them.
+    # The sources go to Verilator relative to the tree, so that the file names in the generated
+    # C++ are the same in every copy of the tree and a mutant's unchanged files hit in ccache.
+    # The small .cpp files are compiled in two groups, to parse the headers fewer times.
     with lock:
+        build_dir.mkdir(parents=True, exist_ok=True)
+        file_list = build_dir / "sources.f"
+        listed = "".join(f"{os.path.relpath(source, ROOT)}\n" for source in sources)
+        # rewritten only on a change, because its time would otherwise verilate the model again
+        if not file_list.is_file() or file_list.read_text() != listed:
+            file_list.write_text(listed)
         runner.build(
-            sources=sources,
             hdl_toplevel=toplevel,
             build_dir=build_dir,
+            cwd=ROOT,
             parameters=parameters or {},
             build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "--verilate-jobs", "1", *build_args],
+                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "--verilate-jobs", "1",
+                        "--output-groups", "2", *build_args, "-f", os.path.relpath(file_list, ROOT)],
             timescale=("1ns", "1ps"),
             waves=False,
         )
@@ -86,6 +96,7 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     runner.test(
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         test_module=test_module,
         build_dir=build_dir,
         test_dir=run_dir,
