@@ -12,6 +12,7 @@ import sys
 import threading
 import time
 from pathlib import Path
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
@@ -361,19 +362,40 @@ def log_tail(mutant_id, name="test.log"):
     return [f"last {min(LOG_TAIL, len(lines))} lines of {path.relative_to(ROOT)}:"] + lines[-LOG_TAIL:]
 
 
+def measured_times(path=ROOT / "build" / "test-results.xml"):
+    """Seconds of each test in the JUnit XML of the last test run, by node id, if there is one."""
+    if not path.is_file():
+        return {}
+    times = {}
+    for case in ElementTree.parse(path).getroot().iter("testcase"):
+        node = case.get("classname", "").replace(".", "/") + ".py::" + case.get("name", "")
+        times[node] = float(case.get("time", 0))
+    return times
+
+
+def expected_time(row, times):
+    target = row["test"].split()[0]
+    return sum(time for node, time in times.items() if node == target or node.startswith(target + "/")
+               or node.startswith(target + "::"))
+
+
 def run(jobs, only=None):
     units = enabled_units()
     rows = [row for row in read_table() if row["unit"] in units and (not only or row["id"] in only)]
     if not rows:
         print("no mutant rows for the enabled units")
         return 1
+    # the longest tests of the last test run start first, so that no long mutant is left alone at
+    # the end; the results are listed in table order all the same
+    times = measured_times()
+    queue = sorted(rows, key=lambda row: -expected_time(row, times))
     jobs = min(pool_size(jobs), len(rows))
     print(f"{len(rows)} mutants, {jobs} at a time on {usable_cores()} cores, "
           f"{available_memory() / (1 << 30):.1f} GiB available", flush=True)
     results = {}
     gate = MemoryGate()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, row, gate) for row in rows]
+        futures = [pool.submit(run_one, row, gate) for row in queue]
         for future in concurrent.futures.as_completed(futures):
             mutant_id, status = future.result()
             results[mutant_id] = status
