@@ -385,10 +385,16 @@ def run(jobs, only=None):
     if not rows:
         print("no mutant rows for the enabled units")
         return 1
-    # the longest tests of the last test run start first, so that no long mutant is left alone at
-    # the end; the results are listed in table order all the same
+    # The longest tests of the last test run start first, so that no long mutant is left alone at
+    # the end. One mutant of every test goes before the second of any, because a mutant's build
+    # finds the unchanged part of its model in ccache only once another mutant of that test has
+    # compiled it. The results are listed in table order all the same.
     times = measured_times()
-    queue = sorted(rows, key=lambda row: -expected_time(row, times))
+    by_test = {}
+    for row in rows:
+        by_test.setdefault(row["test"], []).append(row)
+    tests = sorted(by_test.values(), key=lambda same: -expected_time(same[0], times))
+    queue = [same[rank] for rank in range(max(map(len, tests))) for same in tests if rank < len(same)]
     jobs = min(pool_size(jobs), len(rows))
     print(f"{len(rows)} mutants, {jobs} at a time on {usable_cores()} cores, "
           f"{available_memory() / (1 << 30):.1f} GiB available", flush=True)
