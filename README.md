@@ -109,7 +109,15 @@ counts on its own, a skipped test counts as failed, and the coverage verdict cou
 missing tool is a failure. The last line is `N passed, N failed`. Where ccache is installed (CI
 installs it), every Verilator build compiles through it with the cache in `build/ccache`, so the
 runtime library and the unchanged parts of a model are compiled once for all testbenches and
-mutants.
+mutants. The sources are given to Verilator relative to the tree, from a file list in the build
+folder, so a mutant's copy of the tree generates the same C++ as the first build of its test
+except where the mutated line is, and only that part misses in the cache. The small generated
+files are compiled in two groups (`--output-groups 2`), which parses the runtime headers fewer
+times.
+
+`make formal` runs every sby task and the eqy proof of every mutant that the table gives as
+equivalent in one pool of jobs, one per core, through make's jobserver. The sequencer's `dl_bmc`
+task takes longest and starts first.
 
 Every testbench is verilated on one thread (`--verilate-jobs 1`), and cocotb's runner compiles
 its C++ with `make -j` at the smaller of 4 and the core count. The builds used to pass `-j` at
@@ -144,21 +152,28 @@ Its `test.log` is kept in `build/mutants/<id>`, and the rest of its copy is dele
 whose test fails before any check fires, or that runs past 15 minutes, is listed with the last
 30 lines of its log and counts as a failure. It is not run again, because a repeat that passes
 would hide a crash of its build.
+The mutants of the tests that took longest in the last test run (`build/test-results.xml`) start
+first, and one mutant of every test starts before the second of any, so that the later mutants of
+a test find its unchanged C++ in ccache.
 
-`.ci/run` was last timed on a clean clone of this tree (commit `d6561ac`) with an empty HOME on
-all eight cores of a machine with 24 GiB, with no other work on the machine. It ended with
-`195 passed, 0 failed`: the four steps, the 189 tests of the coverage run, the coverage verdict
-and the mutants (38 killed, 2 waived, M36 and M42 proved equivalent). The commits after it change
-documents, the gate-level target, which CI does not run, and the test harnesses of the Gram,
-inversion and register tests, whose tests were run again alone and pass. The run on two cores
-(`taskset -c 0,1`) was made on an earlier tree with 155 tests, before the builds were verilated on
-one thread and before the reduced configuration's tests were added, and has not been repeated, so
-the time of the current test set on two cores is not known.
+`.ci/run` was timed on eight cores on a clean clone of commit `d6561ac`, with an empty HOME on a
+machine with 24 GiB and no other work on it. It ended with `195 passed, 0 failed`: the four steps,
+the 189 tests of the coverage run, the coverage verdict and the mutants (38 killed, 2 waived, M36
+and M42 proved equivalent). That run came before the changes to the builds, to `make formal` and
+to the order of the mutants, and has not been repeated on eight cores.
+
+On two cores it was timed on clean clones with `taskset -c 6,7` and an empty HOME, once on commit
+`b65585e` before those changes and once on commit `795edd6` after them. Both ended with
+`195 passed, 0 failed`. The machine was loaded by other work during both runs: a synthesis of the
+whole block, layout runs and test runs of other branches kept the other six cores busy and at
+times ran on the same two cores. The wall times below are therefore longer than on an idle
+machine, and CPU times under this load vary by about a tenth from run to run. The whole run took 3,741 s of CPU time before the changes and 3,443 s after them.
 
 | cores | venv | lint | elab | formal | coverage | mutants (42) | whole run |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | 8 | 22 s | 13 s | 79 s | 247 s | 412 s (189 tests) | 143 s | 15 min 19 s |
-| 2, earlier tree | 26 s | 16 s | 74 s | 315 s | 901 s (155 tests) | 477 s | 30 min 12 s |
+| 2, loaded by other work, `b65585e` | 28 s | 16 s | 75 s | 366 s | 1,255 s (189 tests) | 442 s | 36 min 25 s |
+| 2, loaded by other work, `795edd6` | 25 s | 15 s | 77 s | 260 s | 1,146 s (189 tests) | 366 s | 31 min 32 s |
 
 ## Measured results
 
