@@ -12,6 +12,7 @@ import sys
 import threading
 import time
 from pathlib import Path
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
@@ -222,9 +223,13 @@ def proved(row):
     return row["waiver"].startswith(PROVED)
 
 
-def prove(jobs):
+def prove(jobs, only=None):
     """Runs eqy on the module of every row whose equivalence the table says eqy proves."""
-    rows = [row for row in read_table() if proved(row)]
+    rows = [row for row in read_table() if proved(row) and (not only or row["id"] in only)]
+    missing = sorted(set(only or ()) - {row["id"] for row in rows})
+    if missing:
+        print(f"not rows that eqy proves: {' '.join(missing)}")
+        return 1
     if not rows:
         print("no mutant rows to prove")
         return 0
@@ -357,19 +362,46 @@ def log_tail(mutant_id, name="test.log"):
     return [f"last {min(LOG_TAIL, len(lines))} lines of {path.relative_to(ROOT)}:"] + lines[-LOG_TAIL:]
 
 
+def measured_times(path=ROOT / "build" / "test-results.xml"):
+    """Seconds of each test in the JUnit XML of the last test run, by node id, if there is one."""
+    if not path.is_file():
+        return {}
+    times = {}
+    for case in ElementTree.parse(path).getroot().iter("testcase"):
+        node = case.get("classname", "").replace(".", "/") + ".py::" + case.get("name", "")
+        times[node] = float(case.get("time", 0))
+    return times
+
+
+def expected_time(row, times):
+    target = row["test"].split()[0]
+    return sum(time for node, time in times.items() if node == target or node.startswith(target + "/")
+               or node.startswith(target + "::"))
+
+
 def run(jobs, only=None):
     units = enabled_units()
     rows = [row for row in read_table() if row["unit"] in units and (not only or row["id"] in only)]
     if not rows:
         print("no mutant rows for the enabled units")
         return 1
+    # The longest tests of the last test run start first, so that no long mutant is left alone at
+    # the end. One mutant of every test goes before the second of any, because a mutant's build
+    # finds the unchanged part of its model in ccache only once another mutant of that test has
+    # compiled it. The results are listed in table order all the same.
+    times = measured_times()
+    by_test = {}
+    for row in rows:
+        by_test.setdefault(row["test"], []).append(row)
+    tests = sorted(by_test.values(), key=lambda same: -expected_time(same[0], times))
+    queue = [same[rank] for rank in range(max(map(len, tests))) for same in tests if rank < len(same)]
     jobs = min(pool_size(jobs), len(rows))
     print(f"{len(rows)} mutants, {jobs} at a time on {usable_cores()} cores, "
           f"{available_memory() / (1 << 30):.1f} GiB available", flush=True)
     results = {}
     gate = MemoryGate()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, row, gate) for row in rows]
+        futures = [pool.submit(run_one, row, gate) for row in queue]
         for future in concurrent.futures.as_completed(futures):
             mutant_id, status = future.result()
             results[mutant_id] = status
@@ -407,8 +439,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("action", choices=["draw", "run", "list", "prove"])
     parser.add_argument("--count", type=int, default=TOTAL)
-    parser.add_argument("--jobs", type=int, help="at most this many mutants at a time")
-    parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    parser.add_argument("--jobs", type=int, help="at most this many mutants, or eqy jobs, at a time")
+    parser.add_argument("--only", nargs="*", help="mutant ids to run or prove")
     parser.add_argument("--units", nargs="*", default=UNITS, help="units a draw takes lines from")
     parser.add_argument("--since", help="a draw takes only lines added since this revision")
     args = parser.parse_args()
@@ -420,7 +452,7 @@ def main():
             print(c[0], c[1], c[2], c[3], c[6].strip())
         return 0
     if args.action == "prove":
-        return prove(usable_cores())
+        return prove(args.jobs or usable_cores(), args.only)
     return run(args.jobs, args.only)
 
 
