@@ -105,72 +105,11 @@ NumPy, SciPy and pytest into `.venv`.
 
 ### Continuous integration
 
-`.ci/run` runs the targets of the test command in order and counts each one as passed or failed.
-The test set runs once, in `make coverage`, because the coverage builds run the same checks as
-the plain builds of `make test` and give the same results. Every test in that run's JUnit XML
-counts on its own, a skipped test counts as failed, and the coverage verdict counts once more. A
-missing tool is a failure. The last line is `N passed, N failed`. Where ccache is installed (CI
-installs it), every Verilator build compiles through it with the cache in `build/ccache`, so the
-runtime library and the unchanged parts of a model are compiled once for all testbenches and
-mutants. The sources are given to Verilator relative to the tree, from a file list in the build
-folder, so a mutant's copy of the tree generates the same C++ as the first build of its test
-except where the mutated line is, and only that part misses in the cache. The small generated
-files are compiled in two groups (`--output-groups 2`), which parses the runtime headers fewer
-times.
-
-`make formal` runs every sby task and the eqy proof of every mutant that the table gives as
-equivalent in one pool of jobs, one per core, through make's jobserver. The sequencer's `dl_bmc`
-task takes longest and starts first.
-
-The model's own tests run a second time at `CFG_REDUCED` after the main run, in a pytest process
-of their own, because the model reads its configuration once at import. Their JUnit file is
-merged into the main run's file as a second test suite named `CFG_REDUCED`
-(`scripts/junit_merge.py`), so each of them counts as well, and a missing or unreadable file
-fails the target. Every model test applies at both configurations and none is skipped. Each takes
-its sizes from the model's configuration. The three layer counts of the duplicate-user pivot test
-(2, 9 and 16) are one at `CFG_REDUCED`, so the run holds 122 tests against 124 at `CFG_DEFAULT`.
-It took 47 to 59 s of CPU time and 26 to 39 s on eight cores in three runs of
-`make model-reduced` while the machine was loaded by other work (load average 13 to 19). More
-than half of it goes to the eight worker processes that each accuracy test starts. At
-`CFG_REDUCED` the 320 groups of one class take about 0.6 s of CPU time in one process and 2.2 to
-3.1 s in eight.
-
-Every testbench is verilated on one thread (`--verilate-jobs 1`), and cocotb's runner compiles
-its C++ with `make -j` at the smaller of 4 and the core count. The builds used to pass `-j` at
-the core count, and a coverage run on eight cores once ended with `160 passed, 1 failed`: the
-build of `build/ulapply_unit_cov` stopped with `%Error: Verilator internal fault, sorry` and
-return code 139 (signal 11), and the same build passed when run alone. The fault is a race in
-Verilator's own verilation threads. A core dump of the same fault, from the dlapply coverage
-build with `-j 8`, shows a null-pointer write (address 0x50) in Verilator's AST code on one of
-its worker threads, 3 KiB deep in that thread's stack, while two other workers ran jobs of the
-same pass and the main thread waited for them. Stack size and memory are not the cause. The
-wrapper's unlimited stack limit leaves each worker thread 2 MiB, but both models verilate with
-every thread held to 2 MiB, and 22 GiB were available at the first fault, against about 130 MB
-per verilation. With one verilation job Verilator starts no worker thread.
-
-| verilation of the ulapply and dlapply coverage models | machine | builds | faults |
-| --- | --- | --- | --- |
-| `-j 8`, four at a time | nearly idle | 40 | 1 |
-| `-j 8`, three or four at a time | loaded by other work | 455 | 1 |
-| `-j 32`, four at a time | loaded by other work | 60 | 0 |
-| `--verilate-jobs 1`, three or four at a time | loaded by other work | 195 | 0 |
-
-At the rate seen, the clean builds on one thread would not show the cure alone. The core dump places
-the fault in a worker thread, which a single verilation job never starts. The change costs no build
-time: the generated C++ is identical, and verilation took the same CPU time on one thread as on
-eight (ulapply 5.0 s against 5.0 s, dlapply 6.0 s against 5.4 s, olm_top with coverage 22.1 s
-against 23.0 s, as Verilator reports it).
-
-`make mutants` runs one mutant per core that the process may use, and fewer when less than
-2 GiB of memory per mutant is available. A mutant does not start while less than 2 GiB is free
-and another mutant still runs. Each mutant runs only the test file or test case named in its row.
-Its `test.log` is kept in `build/mutants/<id>`, and the rest of its copy is deleted. A mutant
-whose test fails before any check fires, or that runs past 15 minutes, is listed with the last
-30 lines of its log and counts as a failure. It is not run again, because a repeat that passes
-would hide a crash of its build.
-The mutants of the tests that took longest in the last test run (`build/test-results.xml`) start
-first, and one mutant of every test starts before the second of any, so that the later mutants of
-a test find its unchanged C++ in ccache.
+`.ci/run` installs what it uses, runs the targets of the test command in order and counts each
+target as passed or failed. The test set runs once, on the coverage builds, and every test of
+that run counts on its own, with a skipped test counted as failed. A missing tool is a failure.
+The last line is `N passed, N failed`. How the builds, the proofs and the mutants are run is
+described in `doc/verification.rst` (Continuous integration).
 
 `.ci/run` was timed on eight cores on a clean clone of commit `d6561ac`, with an empty HOME on a
 machine with 24 GiB and no other work on it. It ended with `195 passed, 0 failed`: the four steps,
