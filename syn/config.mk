@@ -50,8 +50,11 @@ export MACRO_PLACE_HALO  = 2 2
 # The H buffer is eight macros and little logic. Every macro pin sits on one edge, and 3,100
 # ports connect to those pins, so the macros face the left and right die edges with a channel
 # for the ports and the read registers, and the ports stay on those two edges. The rows keep
-# 5 um from the macros for the escape of their pins.
-ifeq ($(DESIGN_NAME),olm_hbuf)
+# 5 um from the macros for the escape of their pins. At CFG_REDUCED it is one fakeram7_64x256
+# and about 600 cells, which the default utilization and the macro placer serve.
+ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),olm_hbuf-reduced)
+  export CORE_UTILIZATION ?= 40
+else ifeq ($(DESIGN_NAME),olm_hbuf)
   export DIE_AREA            = 0 0 164.16 371.52
   export CORE_AREA           = 1.08 1.08 163.08 370.44
   export MACRO_PLACEMENT_TCL = $(OLM_ROOT)/syn/hbuf_macros.tcl
