@@ -80,10 +80,12 @@ GATE_NETLIST ?= build/pnr/$(GATE_TOP)/results/asap7/$(GATE_TOP)/$(FLOW_VARIANT)/
 REGS_NETLIST ?= build/pnr/olm_regs/results/asap7/olm_regs/$(FLOW_VARIANT)/6_final.v
 
 # outputs read only with their valid, or at a fixed latency after a request, are not checked
-GATE_DATA_olm_seq   = free_hslot gram_cmd inv_cmd wf_cmd 'evt[25:0]'
-GATE_DATA_olm_alloc = ce_rsp ul_rsp dl_rsp
-GATE_DATA_olm_hbuf  = rd0_rsp_data rd1_rsp_data
-GATE_DATA          ?= $(GATE_DATA_$(GATE_TOP))
+GATE_DATA_olm_seq     = free_hslot gram_cmd inv_cmd wf_cmd 'evt[25:0]'
+GATE_DATA_olm_alloc   = ce_rsp ul_rsp dl_rsp
+GATE_DATA_olm_hbuf    = rd0_rsp_data rd1_rsp_data
+GATE_DATA_olm_ingress = ul_beat ul_slot ce_alloc_req ul_alloc_req dl_alloc_req dl_beat \
+                        hbuf_wr_addr hbuf_wr_data job 'evt[45:35]' 'evt[31:0]'
+GATE_DATA            ?= $(GATE_DATA_$(GATE_TOP))
 
 gate: venv
 	$(PY) scripts/gate_sim.py reset $(GATE_NETLIST) $(GATE_TOP) --work build/gate/$(GATE_TOP) \

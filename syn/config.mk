@@ -52,6 +52,9 @@ export MACRO_PLACE_HALO  = 2 2
 # for the ports and the read registers, and the ports stay on those two edges. The rows keep
 # 5 um from the macros for the escape of their pins. At CFG_REDUCED it is one fakeram7_64x256
 # and about 600 cells, which the default utilization and the macro placer serve.
+#
+# A weight bank is 40 macros in eight slices of five, placed in columns by
+# syn/wstore_macros.tcl with channels of about 30 um at the die edges and 45 um between pairs.
 ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),olm_hbuf-reduced)
   export CORE_UTILIZATION ?= 40
 else ifeq ($(DESIGN_NAME),olm_hbuf)
@@ -60,6 +63,11 @@ else ifeq ($(DESIGN_NAME),olm_hbuf)
   export MACRO_PLACEMENT_TCL = $(OLM_ROOT)/syn/hbuf_macros.tcl
   export MACRO_ROWS_HALO_X   = 5
   export PLACE_PINS_ARGS     = -exclude top:* -exclude bottom:*
+else ifeq ($(DESIGN_NAME),olm_wstore)
+  export DIE_AREA            = 0 0 532.224 481.68
+  export CORE_AREA           = 1.08 1.08 531.144 480.6
+  export MACRO_PLACEMENT_TCL = $(OLM_ROOT)/syn/wstore_macros.tcl
+  export MACRO_ROWS_HALO_X   = 5
 else
   export CORE_UTILIZATION ?= 40
 endif
