@@ -192,12 +192,15 @@ def run_tests(args):
     # The testbench wrapper and the other units stay RTL, converted by Yosys because Icarus
     # does not read the package. Their registers start at zero, as Verilator randomizes them,
     # while every flop of the netlist under test still starts at X. Without RTL sources the
-    # netlist's own top is the testbench top.
+    # netlist's own top is the testbench top. The netlist's module has no parameters, so the
+    # testbench's configuration override is dropped with a warning, and a netlist of another
+    # configuration fails on its port widths instead.
     if args.sources:
         wrapper = args.work / f"{args.toplevel}_rtl.v"
         script = "; ".join([
             f"read_verilog -lib {args.netlist.resolve()}",
-            f"read_slang -D SYNTHESIS {' '.join(str(s.resolve()) for s in args.sources)} --top {args.toplevel}",
+            f"read_slang -D SYNTHESIS -Wno-undefined-param-override "
+            f"{' '.join(str(s.resolve()) for s in args.sources)} --top {args.toplevel}",
             f"hierarchy -top {args.toplevel}",
             "proc", "memory_map", "bwmuxmap", "opt_clean",
             f"write_verilog -noattr {wrapper}",
