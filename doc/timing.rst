@@ -704,9 +704,6 @@ Not measured
        alone on their final RTL.
    * - ``make pnr`` on ``olm_top``, on any datapath unit and on ``olm_alloc``
      - not run. Each is over 40,000 cells at full size and at ``CFG_REDUCED`` (see Layout).
-   * - ``make pnr`` on ``olm_wstore`` at full size and on ``olm_ingress`` at ``CFG_REDUCED``
-     - not run. Both are within 40,000 cells, and the session's single layout slot went to
-       ``olm_seq`` and ``olm_hbuf``.
 
 ``olm_apply_tree`` is named in ``OLM_TIMING_MODELS`` but is below the size at which Yosys keeps
 a module, so it is flattened into ``olm_ulapply_array`` and ``olm_dlapply_array`` and mapped once
@@ -721,7 +718,7 @@ Layout
 configuration and constraints of ``make synth``, in ``build/pnr/<module>/``. The core is sized
 for 40% utilization (``CORE_UTILIZATION``) at an aspect ratio of 1, and global placement aims at
 a density of 0.60. Macros are placed by the flow's macro placer with a 2 um halo, except in
-``olm_hbuf`` (see below). The power grid has M1 and M2 rails and M5 and M6 stripes, and every
+the full-size ``olm_hbuf`` and in ``olm_wstore``, which have floorplans of their own (see below). The power grid has M1 and M2 rails and M5 and M6 stripes, and every
 macro is connected from its M4 pins to M5 inside its halo. The false path on the asynchronous
 pins is lifted before clock tree synthesis (see Constraints). After the flow's final report,
 ``syn/layout_report.tcl`` writes ``reports/asap7/<module>/<variant>/olm_layout.rpt``.
@@ -778,7 +775,7 @@ RTL of commit ``919db91``, except the last five rows, which are those of Results
      - 8 ``fakeram7_256x256``
      - 1,524.8
      - 4.3
-     - full size
+     - reduced configuration, with ``olm_ingress``
    * - ``olm_regs``
      - 8,960
      - 1,258.2
@@ -930,7 +927,8 @@ not by antennas or layers. None of these six can be laid out under the rule of 4
 at about 18 GB for 60,000 cells none of them fits the memory of this machine.
 
 ``olm_ingress`` and ``olm_hbuf`` are separate modules in ``olm_top`` and are laid out apart.
-Together they hold 50,867 cells. The synthesis runs above took under a minute each for
+Together they hold 50,867 cells at full size, so the pair is laid out at ``CFG_REDUCED``. The
+four full-size runs of ``olm_hbuf`` are kept below as they were run. The synthesis runs above took under a minute each for
 ``olm_hbuf``, ``olm_regs``, ``olm_seq`` and ``olm_ingress``, 2 min 9 s for ``olm_wstore`` and
 5 min 38 s for ``olm_alloc``, with at most 0.8 GB.
 
@@ -954,11 +952,37 @@ Its floorplan is set in ``syn/config.mk`` for that top alone:
 
 Its ports are timed like those of every unit, from the clock at one of its registers.
 
+At ``CFG_REDUCED`` the H buffer is one ``fakeram7_64x256`` and 591 cells. That variant
+(``FLOW_VARIANT=reduced``) takes the floorplan of the other units: 40% utilization, the macro
+placer and ports on every edge.
+
+Weight bank floorplan
+~~~~~~~~~~~~~~~~~~~~~
+
+One ``olm_wstore`` bank is 40 ``fakeram7_256x256`` in eight slices of 256 bits, each slice five
+macros deep. The five macros of a slice share 256 write data bits and feed one read mux into
+256 output registers, and each has its 523 signal pins on one edge, on M4. Its floorplan is set
+in ``syn/config.mk``:
+
+- a die of 532.224 x 481.68 um with the core 1.08 um inside it,
+- the macros placed by ``syn/wstore_macros.tcl`` in eight columns, one slice each, stacked at a
+  pitch of 88.56 um from 21.6 um,
+- the columns in pairs, the left one in R0 and the right one mirrored (MY), so that the pins of
+  a pair face away from each other, with channels of 45 um between pairs and about 30 um at the
+  left and right die edges,
+- 17.3 um between the backs of a pair, which leaves rows for the repeaters that placement puts
+  over the macros,
+- rows ending 5 um from the macros at their sides, and macro origins on the M4 track grid.
+
+The ports are placed by the flow on every edge. The first run used the macro placer at 40%
+utilization, which packed the macros into rows and columns 4 um apart with many pins facing a
+neighbour across that gap, and it failed in detailed placement (see Runs).
+
 Runs
 ~~~~
 
 The first runs below came before the summary script and give setup at ``WC`` and hold at ``BC``
-only. Every later run is in the second table, with each check at both corners.
+only. Every later run gives each check at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -1187,6 +1211,136 @@ suggests, and it cannot run here beside other work. Its best figures are those o
 in the table above. A finished run needs the router's later iterations to bring 1,601
 violations to 0, then the extracted timing and ``make gate`` on the routed netlist.
 
+The runs below read the RTL of commit ``b65585e``, with the floorplans above and the ports timed
+from the clock at one register of each block. ``olm_hbuf`` and ``olm_ingress`` ran at
+``CFG_REDUCED``, the others at full size. Two of them ran at a time, beside a full-size and a
+reduced synthesis of ``olm_top`` and test builds of other work, with a load average of up to 23
+on the 8 cores, so their run times are upper bounds. Cells at synthesis are those of
+``synth_stat.txt``. The routed count adds the repeaters, hold buffers and tie cells of the flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``olm_hbuf``
+     - ``olm_ingress``
+     - ``olm_seq``
+     - ``olm_regs``
+   * - command
+     - ``make pnr PNR_TOP=olm_hbuf VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED"
+       FLOW_VARIANT=reduced NUM_CORES=2``
+     - ``make pnr PNR_TOP=olm_ingress VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED"
+       FLOW_VARIANT=reduced NUM_CORES=2``
+     - ``make pnr PNR_TOP=olm_seq NUM_CORES=2``
+     - ``make pnr PNR_TOP=olm_regs NUM_CORES=2``
+   * - configuration
+     - ``CFG_REDUCED``
+     - ``CFG_REDUCED``
+     - ``CFG_DEFAULT``
+     - ``CFG_DEFAULT``
+   * - cells at synthesis, routed
+     - 591, 871
+     - 16,592, 16,705
+     - 15,711, 14,865
+     - 10,109, 10,070
+   * - cell area, macro area (um^2)
+     - 117.6, 1,556.1
+     - 2,610.2, 0
+     - 2,179.2, 0
+     - 1,351.2, 0
+   * - macros
+     - 1 ``fakeram7_64x256``
+     - none
+     - none
+     - none
+   * - utilization
+     - 40.8%
+     - 42.1%
+     - 40.6%
+     - 41.2%
+   * - routed nets
+     - 1,275 of 1,275
+     - 17,378 of 17,378
+     - 15,045 of 15,045
+     - 11,650 of 11,650
+   * - DRC
+     - 0
+     - 0
+     - 0
+     - 0
+   * - setup, recovery at ``WC``
+     - 1,432.6, 2,143.4
+     - 837.0, 1,580.1
+     - 885.4, 1,686.0
+     - 818.4, 1,111.0
+   * - hold, removal at ``WC``
+     - 36.3, 44.4
+     - 54.8, 45.2
+     - 30.6, 56.0
+     - 72.3, 52.5
+   * - setup, recovery at ``BC``
+     - 1,541.8, 2,158.0
+     - 1,529.4, 1,886.7
+     - 1,562.7, 1,927.2
+     - 1,418.9, 1,664.4
+   * - hold, removal at ``BC``
+     - 22.3, 47.5
+     - 27.6, 46.5
+     - 37.0, 54.4
+     - 37.2, 50.0
+   * - run time, memory
+     - 6 min 27 s, 1.73 GiB
+     - 57 min 35 s, 5.85 GiB
+     - 39 min 6 s, 5.26 GiB
+     - 30 min 51 s, 3.71 GiB
+
+Each of the four routed with no DRC violation and no negative slack of any check at either
+corner, and none needed hold repair, at clock tree synthesis or after global routing. Their
+ports were timed from ``last_rd1`` (``olm_hbuf``), ``u_ce.ctx[0]`` (``olm_ingress``),
+``dl_count[0]`` (``olm_seq``) and ``dl_inflight[0]`` (``olm_regs``). The detailed router took
+4 iterations on ``olm_hbuf`` (230 violations after the first), 5 on ``olm_ingress`` (3,851 after
+the first, 39 min), 5 on ``olm_seq`` (3,237 after the first) and 5 on ``olm_regs`` (2,549 after
+the first). Against their earlier runs, on older RTL with the ports timed against the ideal
+edge, ``olm_seq`` lost 53 ps of setup slack at ``WC`` and gained 10 ps of hold slack at ``BC``,
+and ``olm_regs`` lost 144 ps of setup slack and gained 16 ps of hold slack. The earlier runs
+repaired hold at clock tree synthesis on 1,573 (``olm_seq``) and 330 (``olm_regs``) endpoints,
+and these runs on none.
+
+``olm_wstore`` (one bank, ``make pnr PNR_TOP=olm_wstore NUM_CORES=2``, 29,440 cells and
+113,478.4 um^2 at synthesis with 40 ``fakeram7_256x256``) is not finished. The first run took
+the macro placer at 40% utilization, on a core of 287,619 um^2. The placer packed the macros
+into rows and columns with 4 um between them, and many macros faced a neighbour's pins across
+that gap. Placement then inserted 9,762 repeaters, and detailed placement failed
+(``DPL-0036``) after 27 min 53 s at 2.28 GiB. One repeater
+(``g_slice[5].u_ram/wire45702``) lay over a macro at (50.0, 156.1), where no row lay within the
+legalizer's reach of 500 sites and 100 rows. The second run took the floorplan of Weight bank
+floorplan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage of the second run
+     - result
+     - wall time, peak memory
+   * - floorplan to detailed placement
+     - macros in eight columns as intended, no placement failure
+     - 31 min 11 s, 2.12 GiB
+   * - clock tree synthesis
+     - 3,101 endpoints failing hold (worst -244.8, the hold timer ``hold_count_q``, then the
+       macro ``wd_in`` pins), repaired with 7,327 hold buffers
+     - 3 min 17 s, 1.44 GiB
+   * - global routing
+     - no overflow after one extra iteration, 2,689,041 um of wire, 16.7% of the routing
+       resource, 67,789 nets; then a recovery path at ``WC`` (worst -150.3, into
+       ``hold_count_q[20]``) was repaired by resizing 3 cells, and 706 endpoints failing hold by
+       1,307 hold buffers, leaving 56,812 cells
+     - 28 min 24 s, 3.83 GiB
+   * - detailed routing
+     - stopped by the kernel when the machine ran out of memory, at the start of the first
+       iteration, while a synthesis of ``olm_top`` (7.3 GB) and two layout runs of ``olm_regs``
+       (3.6 and 3.8 GB) shared the machine
+     - 8 min 17 s, 8.72 GiB
+
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1249,11 +1403,49 @@ because it forces an RTL counter by its hierarchical name, which the netlist doe
      - every other output known after reset
      - 3.9 s
      - 0.09 GB
+   * - ``make gate GATE_TOP=olm_hbuf GATE_NETLIST=<routed netlist>``
+     - routed ``olm_hbuf`` at ``CFG_REDUCED``
+     - every output known after reset but those of ``GATE_DATA_olm_hbuf``
+     - 1.8 s
+     - 0.03 GB
+   * - ``make gate GATE_TOP=olm_ingress GATE_NETLIST=<routed netlist>``
+     - routed ``olm_ingress`` at ``CFG_REDUCED``
+     - every output known after reset but those of ``GATE_DATA_olm_ingress``
+     - 2.8 s
+     - 0.19 GB
+   * - ``make gate GATE_TOP=olm_seq GATE_NETLIST=<routed netlist>``
+     - routed ``olm_seq`` (second run)
+     - every output known after reset but those of ``GATE_DATA_olm_seq``
+     - 3.6 s
+     - 0.17 GB
+   * - ``make gate GATE_TOP=olm_regs GATE_NETLIST=<routed netlist>``
+     - routed ``olm_regs`` (third run)
+     - every output known after reset
+     - 2.4 s
+     - 0.16 GB
+   * - ``make gate-regs``
+     - routed ``olm_regs`` (third run)
+     - 9 of 9 tests pass
+     - 55 s
+     - 0.22 GB
 
 The outputs left out are payloads read with a valid (``free_valid``, the command valids,
 ``evt.retire`` and the read response valids) or lookup results read at a fixed latency after a
 request, and each of them is X after reset, as expected of data registers without reset. The same
 tests passed on the routed netlist of the first ``olm_regs`` run and on its synthesized netlist.
+The routed netlists of the runs on the RTL of ``b65585e`` are those of the second table of
+Runs, ``results/asap7/<module>/<variant>/6_final.v`` under ``build/pnr/<module>/``. Their run
+times and memory are those of ``/usr/bin/time`` around ``make gate`` or ``make gate-regs``. The
+register testbench now sets the configuration of ``olm_regs`` through a parameter, which the
+routed module does not have, so ``scripts/gate_sim.py`` reads the testbench with that override
+dropped (``-Wno-undefined-param-override``). The testbench runs at its default configuration,
+the full size of the netlist.
+
+In ``olm_ingress`` the payloads left out are the beats, slot and job outputs, the three
+allocation requests, the H buffer write address and data, and the fields of ``evt`` that go with
+a CE drop (``evt[45:35]``: cause, group, direction) and a downlink overflow (``evt[31:0]``: slot,
+symbol, subcarrier). Its valids and the event flags themselves are checked. Without that list
+the check fails on the same netlist with those 10 outputs unknown after reset.
 
 Reduced ``olm_top``
 """""""""""""""""""

@@ -192,11 +192,11 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 
 | unit | size | cells | macros | `make pnr` | `make gate` |
 | --- | --- | --- | --- | --- | --- |
-| `olm_regs` | full | 8,334 | none | routed, 0 DRC, worst setup +962.7 ps (`WC`), hold +21.0 ps (`BC`) | every output known after reset |
-| `olm_seq` | full | 15,532 | none | routed, 0 DRC, no negative setup, hold, recovery or removal slack at `WC` or `BC` (worst +26.9 ps, hold at `BC`) | every control output known after reset |
-| `olm_hbuf` | full | 6,770 | 8 `fakeram7_256x256` | not finished: passes clock tree synthesis and global routing with no overflow, open in detailed routing | not run on a routed netlist |
-| `olm_wstore` (one bank) | full | 27,924 | 40 `fakeram7_256x256` | not run | not run |
-| `olm_ingress` | reduced | 16,592 | none | not run | not run |
+| `olm_regs` | full | 10,070 | none | routed, 0 DRC, no negative slack (worst +37.2 ps, hold at `BC`) | every output known after reset; the 9 register tests that run pass (`make gate-regs`) |
+| `olm_seq` | full | 14,865 | none | routed, 0 DRC, no negative setup, hold, recovery or removal slack at `WC` or `BC` (worst +30.6 ps, hold at `WC`) | every control output known after reset |
+| `olm_hbuf` | reduced | 871 | 1 `fakeram7_64x256` | routed, 0 DRC, no negative slack (worst +22.3 ps, hold at `BC`) | every control output known after reset |
+| `olm_wstore` (one bank) | full | 29,440 | 40 `fakeram7_256x256` | not finished: passes placement, clock tree synthesis and global routing with no overflow, stopped in detailed routing when memory ran out | not run |
+| `olm_ingress` | reduced | 16,705 | none | routed, 0 DRC, no negative slack (worst +27.6 ps, hold at `BC`) | every control output known after reset |
 | `olm_alloc` | reduced | 112,549 | none | not run, over 40,000 cells at either size | not run |
 | `olm_gram`, `olm_inv`, `olm_wform`, `olm_ulapply`, `olm_dlapply` | reduced | 81,622 to 385,535 | up to 2 | not run, over 40,000 cells | not run |
 | `olm_top` (synthesized netlist, `make synth`) | reduced | 1,005,869 | 6 `fakeram7_256x256`, 1 `fakeram7_64x256` | not run; setup +1,024.0 ps (`WC`), hold -1.9 ps (`BC`) before placement | every output known after reset; the mixed top-level test fails (`make gate-top`, see Known issues) |
@@ -228,22 +228,25 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
   rows (the rounding input stage of `olm_inv`, the 32 x 16-bit multipliers and 53-bit sums of
   `olm_wform`) and the full `olm_inv`, `olm_wform` and `olm_dlapply` on the final RTL have not
   been synthesized.
-- Layout (`make pnr`, `doc/timing.rst`) has been run on small units only. `olm_regs` and
-  `olm_seq` route with no DRC violation and no negative setup, hold, recovery or removal slack,
-  and their routed netlists leave reset with every control output known in Icarus (`make gate`).
-  The routed `olm_regs` also passes 8 of the 9 register tests (`make gate-regs`, the ninth forces
-  an RTL counter by name). Both runs read the RTL from before the front units were sized from the
-  configuration.
-- The `olm_hbuf` layout is not finished. With its macros in two columns facing the die edges and
-  its ports timed from one of its registers, it passes clock tree synthesis with no hold repair
-  and global routing with no overflow, but its detailed router needs about 14 GB. It was stopped
-  once when the machine ran short of memory and once at the end of the session, in its second
-  iteration with 1,601 violations left. Its DRC and timing after routing are unknown.
+- Layout (`make pnr`, `doc/timing.rst`) has been run on small units only. `olm_seq` and
+  `olm_regs` at full size and `olm_hbuf` and `olm_ingress` at `CFG_REDUCED` route with no DRC
+  violation and no negative setup, hold, recovery or removal slack at `WC` or `BC`, on the
+  current RTL with their ports timed from one of their registers. Their routed netlists leave
+  reset with every control output known in Icarus (`make gate`), and the routed `olm_regs`
+  passes 9 of the 10 register tests (`make gate-regs`, the tenth forces an RTL counter by name).
+- `olm_hbuf` and `olm_ingress` together exceed 40,000 cells at full size, so both are laid out at
+  `CFG_REDUCED`. The four full-size `olm_hbuf` runs did not finish: the last passed clock tree
+  synthesis and global routing, and its detailed router needed about 14 GB.
+- The `olm_wstore` layout is not finished. With the macro placer it failed in detailed
+  placement, because a repeater over the packed macros had no row within reach. With its 40
+  macros in eight columns it passes placement, clock tree synthesis (7,327 hold buffers) and
+  global routing with no overflow, on 56,812 cells, but its detailed router was stopped by the
+  kernel at 8.7 GiB when the machine ran out of memory. Its DRC and timing after routing are
+  unknown.
 - No datapath unit, no `olm_alloc` and no `olm_top` has been laid out. At `CFG_REDUCED` the
   datapath units still synthesize to 81,622 (`olm_gram`) to 385,535 cells (`olm_wform`), and
   `olm_alloc` to 112,549 cells at either size, all over the 40,000 cells that a layout may have
-  here. `olm_wstore` (27,924 cells and 40 macros at full size) and `olm_ingress` (16,592 cells at
-  `CFG_REDUCED`) are within the limit and have not been laid out for lack of time.
+  here.
 - The synthesized netlist of `olm_top` at `CFG_REDUCED` fails the one top-level test run on it
   (`make gate-top`, `gate_mixed` in Icarus with every flop and macro starting at X, 26 minutes).
   The beats of the first symbol of both directions match the model, and at cycle 3,349 an
@@ -263,9 +266,8 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
   so they reach the status bits and counters of olm_regs combinationally from the slot compare
   of the ingress register. That path has not been synthesized.
 - The ports of a unit are timed from the clock at one of its own registers after clock tree
-  synthesis, which stands for a neighbouring unit with a tree of the same depth. The `olm_regs`
-  and `olm_seq` runs timed them against the ideal edge, which is harder on input hold and easier
-  on input setup, and have not been repeated.
+  synthesis, which stands for a neighbouring unit with a tree of the same depth. The boundary
+  between two units has not been timed on a layout of both.
 - Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value of
   `olm_gram` (M02, M31). `formal/gram` in `make formal` proves that neither value is read before
   it is loaded after reset; eqy did not finish on them. M36 and M42 are proved equivalent by eqy
