@@ -718,8 +718,8 @@ Layout
 configuration and constraints of ``make synth``, in ``build/pnr/<module>/``. The core is sized
 for 40% utilization (``CORE_UTILIZATION``) at an aspect ratio of 1, and global placement aims at
 a density of 0.60. Macros are placed by the flow's macro placer with a 2 um halo, except in
-the full-size ``olm_hbuf`` and in ``olm_wstore``, which have floorplans of their own (see below). The power grid has M1 and M2 rails and M5 and M6 stripes, and every
-macro is connected from its M4 pins to M5 inside its halo. The false path on the asynchronous
+the full-size ``olm_hbuf`` and in ``olm_wstore``, which have floorplans of their own (see
+below). The power grid has M1 and M2 rails and M5 and M6 stripes, and every macro is connected from its M4 pins to M5 inside its halo. The false path on the asynchronous
 pins is lifted before clock tree synthesis (see Constraints). After the flow's final report,
 ``syn/layout_report.tcl`` writes ``reports/asap7/<module>/<variant>/olm_layout.rpt``.
 
@@ -928,9 +928,9 @@ at about 18 GB for 60,000 cells none of them fits the memory of this machine.
 
 ``olm_ingress`` and ``olm_hbuf`` are separate modules in ``olm_top`` and are laid out apart.
 Together they hold 50,867 cells at full size, so the pair is laid out at ``CFG_REDUCED``. The
-four full-size runs of ``olm_hbuf`` are kept below as they were run. The synthesis runs above took under a minute each for
-``olm_hbuf``, ``olm_regs``, ``olm_seq`` and ``olm_ingress``, 2 min 9 s for ``olm_wstore`` and
-5 min 38 s for ``olm_alloc``, with at most 0.8 GB.
+four full-size runs of ``olm_hbuf`` are kept below as they were run. The synthesis runs above
+took under a minute each for ``olm_hbuf``, ``olm_regs``, ``olm_seq`` and ``olm_ingress``,
+2 min 9 s for ``olm_wstore`` and 5 min 38 s for ``olm_alloc``, with at most 0.8 GB.
 
 H buffer floorplan
 ~~~~~~~~~~~~~~~~~~
@@ -1313,8 +1313,8 @@ into rows and columns with 4 um between them, and many macros faced a neighbour'
 that gap. Placement then inserted 9,762 repeaters, and detailed placement failed
 (``DPL-0036``) after 27 min 53 s at 2.28 GiB. One repeater
 (``g_slice[5].u_ram/wire45702``) lay over a macro at (50.0, 156.1), where no row lay within the
-legalizer's reach of 500 sites and 100 rows. The second run took the floorplan of Weight bank
-floorplan.
+legalizer's reach of 500 sites and 100 rows. The second run took the floorplan described under
+Weight bank floorplan.
 
 .. list-table::
    :header-rows: 1
@@ -1326,8 +1326,8 @@ floorplan.
      - macros in eight columns as intended, no placement failure
      - 31 min 11 s, 2.12 GiB
    * - clock tree synthesis
-     - 3,101 endpoints failing hold (worst -244.8, the hold timer ``hold_count_q``, then the
-       macro ``wd_in`` pins), repaired with 7,327 hold buffers
+     - 3,101 endpoints failing hold (worst -244.8 at the hold counter ``hold_count_q``, and
+       later in the repair at macro ``wd_in`` pins), repaired with 7,327 hold buffers
      - 3 min 17 s, 1.44 GiB
    * - global routing
      - no overflow after one extra iteration, 2,689,041 um of wire, 16.7% of the routing
@@ -1338,7 +1338,7 @@ floorplan.
    * - detailed routing
      - stopped by the kernel when the machine ran out of memory, at the start of the first
        iteration, while a synthesis of ``olm_top`` (7.3 GB) and two layout runs of ``olm_regs``
-       (3.6 and 3.8 GB) shared the machine
+       (about 3.5 GB each, one of them from another branch) shared the machine
      - 8 min 17 s, 8.72 GiB
 
 Gate-level simulation
@@ -1425,7 +1425,7 @@ because it forces an RTL counter by its hierarchical name, which the netlist doe
      - 0.16 GB
    * - ``make gate-regs``
      - routed ``olm_regs`` (third run)
-     - 9 of 9 tests pass
+     - the 9 tests other than ``counter_saturates`` pass
      - 55 s
      - 0.22 GB
 
@@ -1433,8 +1433,8 @@ The outputs left out are payloads read with a valid (``free_valid``, the command
 ``evt.retire`` and the read response valids) or lookup results read at a fixed latency after a
 request, and each of them is X after reset, as expected of data registers without reset. The same
 tests passed on the routed netlist of the first ``olm_regs`` run and on its synthesized netlist.
-The routed netlists of the runs on the RTL of ``b65585e`` are those of the second table of
-Runs, ``results/asap7/<module>/<variant>/6_final.v`` under ``build/pnr/<module>/``. Their run
+The routed netlists of the runs on the RTL of ``b65585e`` are those of the table of Runs on
+that RTL, ``results/asap7/<module>/<variant>/6_final.v`` under ``build/pnr/<module>/``. Their run
 times and memory are those of ``/usr/bin/time`` around ``make gate`` or ``make gate-regs``. The
 register testbench now sets the configuration of ``olm_regs`` through a parameter, which the
 routed module does not have, so ``scripts/gate_sim.py`` reads the testbench with that override
