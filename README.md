@@ -231,7 +231,7 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 - Layout (`make pnr`, `doc/timing.rst`) has been run on small units only. `olm_seq` and
   `olm_regs` at full size and `olm_hbuf` and `olm_ingress` at `CFG_REDUCED` route with no DRC
   violation and no negative setup, hold, recovery or removal slack at `WC` or `BC`, on the
-  current RTL with their ports timed from one of their registers. Their routed netlists leave
+  RTL of `b65585e` with their ports timed from one of their registers. Their routed netlists leave
   reset with every control output known in Icarus (`make gate`), and the routed `olm_regs`
   passes 9 of the 10 register tests (`make gate-regs`, the tenth forces an RTL counter by name).
 - `olm_hbuf` and `olm_ingress` together exceed 40,000 cells at full size, so both are laid out at
