@@ -1336,10 +1336,19 @@ Weight bank floorplan.
        1,307 hold buffers, leaving 56,812 cells
      - 28 min 24 s, 3.83 GiB
    * - detailed routing
-     - stopped by the kernel when the machine ran out of memory, at the start of the first
-       iteration, while a synthesis of ``olm_top`` (7.3 GB) and two layout runs of ``olm_regs``
-       (about 3.5 GB each, one of them from another branch) shared the machine
-     - 8 min 17 s, 8.72 GiB
+     - stopped by the kernel when the machine ran out of memory, early in the first iteration,
+       while a synthesis of ``olm_top`` (7.3 GB) and two layout runs of ``olm_regs`` (about
+       3.5 GB each, one of them from another branch) shared the machine. Started again from the
+       global routing result beside the same synthesis, and stopped by hand early in the first
+       iteration, before its first progress report, when the available memory of the machine
+       fell under 4 GB
+     - 8 min 17 s, 8.72 GiB; then 7 min 51 s, 10.33 GiB
+
+The weight bank therefore passes placement, clock tree synthesis and global routing with the
+column floorplan, and its best figures are those of global routing above. Its detailed router
+held 10.3 GiB before it had routed the first tenth of its first iteration and was still growing,
+so it needs a machine with well over 10 GB free, which this one did not have beside the
+synthesis of ``olm_top``. Its DRC, extracted timing and ``make gate`` are not known.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

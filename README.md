@@ -240,9 +240,9 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 - The `olm_wstore` layout is not finished. With the macro placer it failed in detailed
   placement, because a repeater over the packed macros had no row within reach. With its 40
   macros in eight columns it passes placement, clock tree synthesis (7,327 hold buffers) and
-  global routing with no overflow, on 56,812 cells, but its detailed router was stopped by the
-  kernel at 8.7 GiB when the machine ran out of memory. Its DRC and timing after routing are
-  unknown.
+  global routing with no overflow, on 56,812 cells. Its detailed router held 10.3 GiB early in
+  its first iteration and was stopped twice for lack of memory beside a synthesis of `olm_top`.
+  Its DRC and timing after routing are unknown.
 - No datapath unit, no `olm_alloc` and no `olm_top` has been laid out. At `CFG_REDUCED` the
   datapath units still synthesize to 81,622 (`olm_gram`) to 385,535 cells (`olm_wform`), and
   `olm_alloc` to 112,549 cells at either size, all over the 40,000 cells that a layout may have
