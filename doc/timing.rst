@@ -704,6 +704,9 @@ Not measured
        alone on their final RTL.
    * - ``make pnr`` on ``olm_top``, on any datapath unit and on ``olm_alloc``
      - not run. Each is over 40,000 cells at full size and at ``CFG_REDUCED`` (see Layout).
+   * - detailed routing, extracted timing and ``make gate`` of ``olm_wstore``
+     - not finished. The detailed router needs over 10 GB, more than the machine had free beside
+       a synthesis of ``olm_top`` (see Runs).
 
 ``olm_apply_tree`` is named in ``OLM_TIMING_MODELS`` but is below the size at which Yosys keeps
 a module, so it is flattened into ``olm_ulapply_array`` and ``olm_dlapply_array`` and mapped once
