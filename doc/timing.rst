@@ -1309,6 +1309,35 @@ and ``olm_regs`` lost 144 ps of setup slack and gained 16 ps of hold slack. The 
 repaired hold at clock tree synthesis on 1,573 (``olm_seq``) and 330 (``olm_regs``) endpoints,
 and these runs on none.
 
+The register map then changed (``VERSION`` 1.0.0, and the datapath's events dropped in the
+completion cycle of a soft reset write), so ``olm_regs`` was laid out again on commit ``b0a5f70``
+by ``make pnr PNR_TOP=olm_regs NUM_CORES=2``, beside the synthesis of ``olm_top`` and another
+layout run. This fourth run is the one that the README gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``olm_regs`` (fourth run)
+   * - cells at synthesis, routed
+     - 10,348, 10,308
+   * - cell area (um^2), utilization
+     - 1,384.2, 41.3%
+   * - routed nets
+     - 11,886 of 11,886
+   * - DRC
+     - 0
+   * - setup, recovery at ``WC``
+     - 722.9, 1,260.4
+   * - hold, removal at ``WC``
+     - 79.0, 54.6
+   * - setup, recovery at ``BC``
+     - 1,434.9, 1,726.1
+   * - hold, removal at ``BC``
+     - 37.2, 49.8
+   * - run time, memory
+     - 31 min 17 s, 4.01 GiB
+
 ``olm_wstore`` (one bank, ``make pnr PNR_TOP=olm_wstore NUM_CORES=2``, 29,440 cells and
 113,478.4 um^2 at synthesis with 40 ``fakeram7_256x256``) is not finished. The first run took
 the macro placer at 40% utilization, on a core of 287,619 um^2. The placer packed the macros
@@ -1440,6 +1469,16 @@ because it forces an RTL counter by its hierarchical name, which the netlist doe
      - the 9 tests other than ``counter_saturates`` pass
      - 55 s
      - 0.22 GB
+   * - ``make gate GATE_TOP=olm_regs``
+     - routed ``olm_regs`` (fourth run)
+     - every output known after reset
+     - not timed
+     - not measured
+   * - ``make gate-regs``
+     - routed ``olm_regs`` (fourth run)
+     - the 9 tests other than ``counter_saturates`` pass, ``VERSION`` reads 1.0.0
+     - not timed
+     - not measured
 
 The outputs left out are payloads read with a valid (``free_valid``, the command valids,
 ``evt.retire`` and the read response valids) or lookup results read at a fixed latency after a

@@ -162,7 +162,7 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 
 | unit | size | cells | macros | `make pnr` | `make gate` |
 | --- | --- | --- | --- | --- | --- |
-| `olm_regs` | full | 10,070 | none | routed, 0 DRC, no negative slack (worst +37.2 ps, hold at `BC`) | every output known after reset; the 9 register tests that run pass (`make gate-regs`) |
+| `olm_regs` | full | 10,308 | none | routed, 0 DRC, no negative slack (worst +37.2 ps, hold at `BC`) | every output known after reset; the 9 register tests that run pass (`make gate-regs`) |
 | `olm_seq` | full | 14,865 | none | routed, 0 DRC, no negative setup, hold, recovery or removal slack at `WC` or `BC` (worst +30.6 ps, hold at `WC`) | every control output known after reset |
 | `olm_hbuf` | reduced | 871 | 1 `fakeram7_64x256` | routed, 0 DRC, no negative slack (worst +22.3 ps, hold at `BC`) | every control output known after reset |
 | `olm_wstore` (one bank) | full | 29,440 | 40 `fakeram7_256x256` | not finished: passes placement, clock tree synthesis and global routing with no overflow, stopped in detailed routing when memory ran out | not run |
