@@ -327,7 +327,18 @@ other runs, two or three at a time.
      - 2.06 GB
      - about 1 min 40 s
      - 2.84 GB
-   * - ``olm_top`` (full block, see below)
+   * - ``olm_top`` (full block, commit ``b65585e``)
+     - about 14.3 million
+     - 2,164,562
+     - 107 ``fakeram7_256x256``, 264 ``fakeregfile_32x46``
+     - 639.8
+     - 0.0
+     - -2.3
+     - 2 h 46 min 4 s
+     - 7.48 GB
+     - 8 min 9 s
+     - 14.4 GB
+   * - ``olm_top`` (full block, earlier RTL, see below)
      - about 13.7 million
      - 2,079,689
      - 107 ``fakeram7_256x256``, 234 ``fakeregfile_32x46``
@@ -350,7 +361,20 @@ other runs, two or three at a time.
      - about 6 min
      - 6.7 GB
 
-The ``olm_top`` (full block) row was measured by ``make synth NUM_CORES=2`` on the whole block
+The ``olm_top`` (full block, commit ``b65585e``) row was measured by ``make synth
+DESIGN_TOP=olm_top NUM_CORES=3`` on the whole block at 16 layers and 64 antennas, on the RTL
+after the configuration struct, the register copies near the RAM macros and the 32-bit Gram and
+inverse rows, beside layout runs, a reduced synthesis of ``olm_top`` and test runs. Three RTL
+changes came after it and were not synthesized at full size: the pivot threshold product of
+``olm_inv`` one bit wider (48 bits), the events that ``olm_regs`` drops in the completion cycle of
+a soft reset write, and the H reads of the padding steps of ``olm_wform_compute``, which are
+constant at full size. The worst path is the scale multiply of ``olm_dlapply`` (from
+``acc_scale[262]`` to ``u_scale.g_layer[19].part_lo_im[43]``, depth 43, longest stage 124.7 ps),
+and no stage of 300 ps or more remains among the 20 worst paths. The hold slack is a register
+that drives the write data of an ``olm_inv_out`` pair macro, with ideal clocks, the case described
+under Hold. The timing peak memory is the largest resident size of the run's processes (OpenSTA).
+
+The ``olm_top`` (full block, earlier RTL) row was measured by ``make synth NUM_CORES=2`` on the whole block
 with both weight banks and ``olm_dlapply``, at 16 layers and 64 antennas. It read the RTL after
 the register copies of ``olm_wform`` and before the changes that the rows of ``olm_gram``,
 ``olm_inv``, ``olm_dlapply`` and ``olm_wform`` include: the read-ahead of the weight rows and the

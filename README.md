@@ -187,17 +187,14 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 - At the reset value of `PIVOT.THR` (2^16), 6.0% of line-of-sight groups and 3.7% of
   line-of-sight groups with spread are flagged, all with condition numbers of 500 or more. No
   Rayleigh group is flagged, and the flag does not change the weights.
-- Full-size timing is known only before placement (`make synth`, `doc/timing.rst`), and the
-  full-size `olm_top` was last synthesized before the configuration struct, the register copies
-  near the RAM macros and the 32-bit Gram and inverse rows (then +308.5 ps at the slow corner,
-  about 13.7 million cells, 2 h 10 min and 6.16 GB in Yosys). It was not run again. On the RTL
-  of the configuration struct, `olm_ulapply` alone meets the clock with +680.5 ps. `olm_gram`
-  (+1,429.6 ps after the copies of its pointer registers), the weight row, weight store and
-  H copy slices of `olm_wform` and `olm_wstore`, and `olm_inv_out` were synthesized alone before
-  the 32-bit rows, and olm_wform at `CFG_REDUCED` meets the clock with +800.5 ps. The 32-bit
-  rows (the rounding input stage of `olm_inv`, the 32 x 16-bit multipliers and 53-bit sums of
-  `olm_wform`) and the full `olm_inv`, `olm_wform` and `olm_dlapply` on the final RTL have not
-  been synthesized.
+- Full-size timing is known only before placement (`make synth`, `doc/timing.rst`). The whole
+  block at `CFG_DEFAULT` (about 14.3 million cells, 107 `fakeram7_256x256` and 264
+  `fakeregfile_32x46`) meets the clock with +639.8 ps at `WC` on commit `b65585e`, its worst
+  path the scale multiply of `olm_dlapply`, and its hold slack is -2.3 ps at `BC` with ideal
+  clocks at a macro's write data, which hold repair after clock tree synthesis fixes in every
+  laid-out unit. Three later RTL changes (a one-bit wider pivot threshold product in `olm_inv`,
+  the events dropped by `olm_regs` in the completion cycle of a soft reset write, and H reads in
+  `olm_wform_compute` that are constant at full size) were not synthesized at full size.
 - Layout (`make pnr`, `doc/timing.rst`) has been run on small units only. `olm_seq` and
   `olm_regs` at full size and `olm_hbuf` and `olm_ingress` at `CFG_REDUCED` route with no DRC
   violation and no negative setup, hold, recovery or removal slack at `WC` or `BC`, on the
