@@ -191,8 +191,8 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
   block at `CFG_DEFAULT` (about 14.3 million cells, 107 `fakeram7_256x256` and 264
   `fakeregfile_32x46`) meets the clock with +639.8 ps at `WC` on commit `b65585e`, its worst
   path the scale multiply of `olm_dlapply`, and its hold slack is -2.3 ps at `BC` with ideal
-  clocks at a macro's write data, which hold repair after clock tree synthesis fixes in every
-  laid-out unit. Three later RTL changes (a one-bit wider pivot threshold product in `olm_inv`,
+  clocks at a macro's write data, a path that is left to hold repair after clock tree synthesis
+  (`doc/timing.rst`, Hold). Three later RTL changes (a one-bit wider pivot threshold product in `olm_inv`,
   the events dropped by `olm_regs` in the completion cycle of a soft reset write, and H reads in
   `olm_wform_compute` that are constant at full size) were not synthesized at full size.
 - Layout (`make pnr`, `doc/timing.rst`) has been run on small units only. `olm_seq` and
