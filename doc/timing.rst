@@ -722,10 +722,9 @@ Not measured
    * - item
      - reason
    * - ``make synth`` on ``olm_top`` after the last RTL changes
-     - not run. The full-size ``olm_top`` row reads the RTL from before the read-ahead of the
-       weight rows, the exponent bound pipeline, the shared apply and ingress modules and the
-       delayed allocation writes (see Results). The units changed among them were synthesized
-       alone on their final RTL.
+     - not run. The full-size ``olm_top`` row of commit ``b65585e`` reads the RTL from before the
+       wider pivot threshold product, the soft reset events of ``olm_regs`` and the H reads of the
+       padding steps (see Results).
    * - ``make pnr`` on ``olm_top``, on any datapath unit and on ``olm_alloc``
      - not run. Each is over 40,000 cells at full size and at ``CFG_REDUCED`` (see Layout).
    * - detailed routing, extracted timing and ``make gate`` of ``olm_wstore``
