@@ -148,6 +148,7 @@ machine, and CPU times under this load vary by about a tenth from run to run. Th
 | error vector of RTL outputs against the float64 references, nearly colocated and 20 dB spread groups | -40 dB | uplink -68.8 to -47.3 dB, downlink -69.4 to -54.6 dB, 16 groups each | `make test` (`test_top_accuracy_hard_classes`) |
 | olm_inv occupancy and latency | 160 and 640 cycles | 139 and at most 572 cycles | `make test` (`test_inv_rate`) |
 | olm_gram and olm_wform latency | 200 cycles each | 185 and 196 cycles | `make test` (unit tests) |
+| setup slack of the whole block at 368.64 MHz, slow corner (`WC`), before placement | 0 or more | +639.8 ps (commit `b65585e`) | `make synth DESIGN_TOP=olm_top` |
 | line and branch coverage of `rtl/`, test plan cover points | 90%, every point hit | 97.9% of lines, 98.7% of branches, 50 of 50 points | `make coverage` |
 
 Worst groups, the error budget of each rounding stage and the rank-deficient class, which lies
