@@ -111,24 +111,23 @@ that run counts on its own, with a skipped test counted as failed. A missing too
 The last line is `N passed, N failed`. How the builds, the proofs and the mutants are run is
 described in `doc/verification.rst` (Continuous integration).
 
-`.ci/run` was timed on eight cores on a clean clone of commit `d6561ac`, with an empty HOME on a
-machine with 24 GiB and no other work on it. It ended with `195 passed, 0 failed`: the four steps,
-the 189 tests of the coverage run, the coverage verdict and the mutants (38 killed, 2 waived, M36
-and M42 proved equivalent). That run came before the changes to the builds, to `make formal` and
-to the order of the mutants, and has not been repeated on eight cores.
+`.ci/run` was timed on clean clones with an empty HOME on a machine with 24 GiB, on all eight
+cores (commit `0623cab`) and on two (`taskset -c 6,7`, commit `4b86706`). Both runs ended with
+`325 passed, 0 failed`: the four steps, the 197 tests of the coverage run, the 122 model tests at
+`CFG_REDUCED`, the coverage verdict (97.9% of lines, 98.7% of branches, no cover point missed)
+and the mutants (38 killed, 2 waived, M36 and M42 proved equivalent). The commits between the
+two change only documents and the layout and gate-level scripts, which CI does not run. The
+two-core run shared the machine with a timing run of the whole block (three cores for 8 minutes)
+and took 3,896 s of CPU time. The eight-core run had the machine to itself. The earlier rows are
+runs on older trees, kept for comparison. The two-core time is over the half hour that the
+requirements set (Known issues).
 
-On two cores it was timed on clean clones with `taskset -c 6,7` and an empty HOME, once on commit
-`b65585e` before those changes and once on commit `795edd6` after them. Both ended with
-`195 passed, 0 failed`. The machine was loaded by other work during both runs: a synthesis of the
-whole block, layout runs and test runs of other branches kept the other six cores busy and at
-times ran on the same two cores. The wall times below are therefore longer than on an idle
-machine, and CPU times under this load vary by about a tenth from run to run. The whole run took 3,741 s of CPU time before the changes and 3,443 s after them.
-
-| cores | venv | lint | elab | formal | coverage | mutants (42) | whole run |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| 8 | 22 s | 13 s | 79 s | 247 s | 412 s (189 tests) | 143 s | 15 min 19 s |
-| 2, loaded by other work, `b65585e` | 28 s | 16 s | 75 s | 366 s | 1,255 s (189 tests) | 442 s | 36 min 25 s |
-| 2, loaded by other work, `795edd6` | 25 s | 15 s | 77 s | 260 s | 1,146 s (189 tests) | 366 s | 31 min 32 s |
+| cores | tree | venv | lint | elab | formal | coverage | mutants (42) | whole run |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| 8 | `0623cab` | 21 s | 15 s | 73 s | 138 s | 618 s (197 + 122 tests) | 123 s | 16 min 31 s |
+| 2 | `4b86706` | 27 s | 15 s | 97 s | 260 s | 1,243 s (197 + 122 tests) | 439 s | 34 min 45 s |
+| 8 | `d6561ac`, idle machine | 22 s | 13 s | 79 s | 247 s | 412 s (189 tests) | 143 s | 15 min 19 s |
+| 2 | `795edd6`, loaded by other work | 25 s | 15 s | 77 s | 260 s | 1,146 s (189 tests) | 366 s | 31 min 32 s |
 
 ## Measured results
 
@@ -235,6 +234,14 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 - The ports of a unit are timed from the clock at one of its own registers after clock tree
   synthesis, which stands for a neighbouring unit with a tree of the same depth. The boundary
   between two units has not been timed on a layout of both.
+- `.ci/run` takes 34 min 45 s on two cores (commit `4b86706`), against about half an hour.
+  Two rounds of cuts were made: ccache with one verilation thread, then sources named relative
+  to the tree, grouped compiles, one job pool for the proofs and the mutants ordered by their
+  test times (36 min 25 s before the second round, 31 min 32 s after it on 189 tests). The test
+  set then grew by 8 top-level tests and the 122 model tests at `CFG_REDUCED`, and the run needs
+  3,896 s of CPU time, so it cannot end under about 33 minutes on two cores. The C++ compile of
+  the coverage models is the largest part (about 1,050 s of CPU time). On eight cores it takes
+  16 min 31 s.
 - Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value of
   `olm_gram` (M02, M31). `formal/gram` in `make formal` proves that neither value is read before
   it is loaded after reset; eqy did not finish on them. M36 and M42 are proved equivalent by eqy
