@@ -4,7 +4,7 @@ Olinda-MIMO is a 64-antenna, 16-layer massive-MIMO uplink MMSE detector and down
 zero-forcing precoder for one 100 MHz NR carrier at 30 kHz subcarrier spacing (273 PRBs), written
 in SystemVerilog for one clock at 368.64 MHz in ASAP7. It recomputes the weights of every 4-PRB
 group within each DMRS or SRS symbol, and detects or precodes every subcarrier with a constant
-latency.
+latency. This is release 1.0.0, which the `VERSION` register reads as 0x00010000.
 
 ```
  s_ul_ant ──┐                                                      ┌─ olm_ulapply ─ FIFO ─ m_ul_layer
@@ -172,6 +172,9 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 | `olm_top` (synthesized netlist, `make synth`) | reduced | 1,064,779 | 6 `fakeram7_256x256`, 1 `fakeram7_64x256` | not run; setup +1,024.0 ps (`WC`), hold -1.9 ps (`BC`) before placement | every output known after reset; the mixed top-level test passes (`make gate-top`) |
 
 ## Known issues
+
+None of the issues below corrupts data or stops the block: every one is an accuracy margin, a
+figure that misses its target or a run that was not made. VERSION reads 1.0.0.
 
 - Nearly colocated users have the least accuracy margin on the uplink: 99.3% of 1,000 groups
   within -40 dB (worst -29.4 dB), and the CI subset of 320 groups has three groups above
