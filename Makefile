@@ -71,13 +71,11 @@ accuracy: venv
 # runs next, so that the shorter tasks fill the end. -k lets every proof finish and report when
 # another one fails.
 EQUIVALENT  := $(shell awk -F'\t' '$$9 ~ /^proved equivalent by eqy/ {print $$1}' dv/mutants/table.tsv)
-FORMAL_RUNS := sby/formal/seq/olm_seq.sby $(EQUIVALENT:%=eqy/%) sby/formal/inv/inv.sby \
-               sby/formal/wstore/wstore.sby sby/formal/gram/gram.sby
-PROOFS      := $(patsubst sby/%,%,$(filter sby/%,$(FORMAL_RUNS)))
+FIRST_PROOF := formal/seq/olm_seq.sby
+PROOFS      := $(wildcard formal/*/*.sby)
+FORMAL_RUNS := sby/$(FIRST_PROOF) $(EQUIVALENT:%=eqy/%) $(addprefix sby/,$(filter-out $(FIRST_PROOF),$(PROOFS)))
 
 formal: venv
-	@test "$(sort $(PROOFS))" = "$(sort $(wildcard formal/*/*.sby))" || \
-	  { echo "formal: FORMAL_RUNS does not list every formal/*/*.sby"; exit 1; }
 	$(MAKE) -k -j $(JOBS) $(FORMAL_RUNS)
 
 .PHONY: $(PROOFS:%=sby/%) $(EQUIVALENT:%=eqy/%)
