@@ -111,7 +111,7 @@ Ports
      - 32 antennas of 16-bit I and Q
    * - ``m_dl_ant_tuser``
      - out
-     - 57
+     - 61
      - ``dl_ant_user_t``
    * - ``m_dl_ant_tlast``
      - out
@@ -318,9 +318,12 @@ Each ``tuser`` is a packed struct of ``olm_pkg`` whose first field is the most s
    * - bits
      - field
      - meaning
-   * - [56:41]
-     - ``ver``
-     - version of the weights used (commit count of the group), 0 when none were used
+   * - [60:45]
+     - ``ver.slot``
+     - slot of the SRS of the weights used, 0 when none were used
+   * - [44:41]
+     - ``ver.symbol``
+     - symbol of the SRS of the weights used, 0 when none were used
    * - [40:33]
      - ``flags``
      - bit 0 missing weights, bit 1 pivot, bit 2 saturation, bits 7 to 3 zero
@@ -426,13 +429,13 @@ of ``g`` before ``s``:
 
 1. If slot ``n``'s allocation has a DMRS symbol of ``g`` strictly before ``s``, the version is
    (n, i), where ``i`` is the index of the latest such symbol.
-2. Otherwise, if the previous allocation table is that of slot ``n - 1`` (modulo 65,536) and it
-   has a DMRS symbol of ``g``, the version is (n - 1, i) for the last DMRS symbol of ``g`` in it.
+2. Otherwise, if slot ``n - 1`` (modulo 65,536) has a table (section Slot boundary) and it has
+   a DMRS symbol of ``g``, the version is (n - 1, i) for the last DMRS symbol of ``g`` in it.
 3. Otherwise there is no valid version. The group is output as missing, unless its uplink layer
    count is 0.
 
 The data of a DMRS symbol therefore use the version from before it, and the next symbol switches.
-Weights older than the previous slot are never used. Only the two lowest set bits of a DMRS mask
+Weights older than the slot before the beat's own are never used. Only the two lowest set bits of a DMRS mask
 count, and higher set bits are ignored everywhere.
 
 Downlink input
@@ -453,9 +456,9 @@ occurrence is read at its first beat. It is ``dl_layers`` of the group in the ta
 slot (section Slot boundary), or 0 when that slot has no table, and it holds for every beat of
 the occurrence.
 
-An ``s_dl_layer`` beat presented in the same cycle as an ``s_ul_ant`` beat that causes a slot
-boundary, or later, is looked up in the tables after the boundary. One presented earlier is
-looked up in the tables before it.
+An ``s_dl_layer`` beat presented in the same cycle as a beat that causes a slot boundary, or
+later, is looked up in the tables after the boundary. One presented earlier is looked up in the
+tables before it.
 
 Downlink output
 ~~~~~~~~~~~~~~~
@@ -479,10 +482,11 @@ holds for every beat of the occurrence:
      - zeros
      - 0
      - 0
-   * - the weights of the group are loaded
+   * - the required version of the group (section Downlink versions) is loaded, and the
+       occurrence is not too close to the one before it (below)
      - precoded antennas
      - bit 1 pivot flag of the weights, bit 2 saturation in this beat
-     - commit count of the weights
+     - SRS slot and symbol of the version
    * - otherwise (missing weights)
      - zeros
      - bit 0
@@ -493,34 +497,18 @@ none. Antenna ``a`` of a precoded beat is computed from the stored weights of th
 in the weight formation document, with the layers of the beat as ``s_k``. Flag bit 2 is set on
 an output beat when the I or Q value of any of its 32 antennas saturated.
 
-The weights of a group are loaded when they have been fetched from the downlink weight store
-into the precoder. The precoder keeps one awaited group. After either reset it is group 0. At
-the first beat of an occurrence of group ``g`` it becomes group ``g + 1``, or group 0 when ``g``
-is the last group, ceil(N_PRB/4) - 1. The awaited group is fetched when it becomes awaited and
-again at every publication of that group until its first beat arrives. Weights are therefore
-used when they were published before that first beat, whether they were committed before the
-first downlink symbol after a reset or refreshed during a pause in the stream. A beat of any
-other group (after a jump or a short symbol, for example) finds no loaded weights, and its
-occurrence is missing.
-
-The fetch takes time, so these windows are free:
-
-* A publication less than 64 cycles before the group's first beat may or may not be used. The
-  occurrence then uses the previous version or the new one, or it is output as missing, because
-  the fetch of the new version can replace the loaded weights before it completes.
-* A group that becomes awaited less than 64 cycles before its first beat may be output as
-  missing although its weights are stored. At one beat every two cycles this happens only to
-  group 0 after a partial last group of 12 subcarriers when the next symbol follows without a
-  gap.
-
-``ver`` lets a testbench tell which version was used. Weights committed to the downlink bank are
-published as soon as their rows are written, and their version is the number of commits of the
-group since the last reset of the datapath, starting at 1.
+The precoder fetches a group's weights after the first beat of its occurrence has shown the
+group, slot and symbol, and every layer beat waits in a fixed input delay of 24 cycles while the
+fetch runs. One fetch runs at a time. An occurrence with L above 0 whose first beat is accepted
+fewer than 24 cycles after the first beat of the last occurrence that fetched weights is output
+as missing, and it fetches nothing. A source that keeps to one beat every two cycles and to whole
+groups of 12 or more subcarriers never meets this rule, and a jump or a short symbol can.
 
 With ``m_dl_ant_tready`` held high, half 1 of an accepted layer beat is presented at ``m_dl_ant``
 a fixed number of cycles after the layer beat was presented at ``s_dl_layer``, and half 0 in the
 cycle before, whatever the layer count, weight state or load. The latency of half 1 is
-``20 + ceil(log2(num_layer) / 2)`` cycles, 22 at ``CFG_DEFAULT`` and 21 at ``CFG_REDUCED``.
+``44 + ceil(log2(num_layer) / 2)`` cycles, 46 at ``CFG_DEFAULT`` and 45 at ``CFG_REDUCED``, of
+which 24 are the input delay.
 Outputs go through an elastic FIFO of 256 subcarriers (512 output beats), so ``tready`` may be low for a while without loss. A subcarrier is
 held from its entry into the FIFO until its half-1 beat is accepted. A subcarrier that finds 256
 held is dropped whole (both of its output beats), and its position is reported as described under
@@ -528,12 +516,58 @@ Output overflow capture. A subcarrier whose half-1 beat is accepted is held unti
 cycle, so a subcarrier that reaches a full FIFO in the same cycle is dropped. With ``tready`` held low, the first 256 subcarriers are therefore kept
 and every later one is dropped.
 
+Downlink versions
+~~~~~~~~~~~~~~~~~
+
+A downlink version is tagged with the slot and symbol of the SRS that its channel estimate comes
+from (``slot`` and ``symbol`` of the CE group's first beat). Symbols are counted as
+t = 14 slot + symbol, modulo 917,504 (14 x 2^16), and a version with SRS symbol t_s activates at
+t_s + ``DL_SWITCH``. Symbol t is at or after symbol u when (t - u) mod 917,504 is below 458,752.
+
+Each group has a current version and a pending version, each of which may be absent, and both
+are absent after either reset. They change only at these points, in the order in which the beats
+are presented at the ports:
+
+#. An SRS group is counted at the last beat of a downlink CE group that passes every check
+   (section Channel-estimate groups) and so becomes a job. Its version becomes the group's pending
+   version. A pending version that it replaces is cancelled (counted in ``DL_CANCEL_CNT``) and
+   never becomes current. A dropped CE group is not counted, so the versions before it stay in
+   force.
+#. At the first beat of an occurrence of the group in symbol t, a pending version whose
+   activation is at or before t is promoted: it becomes the current version, and the group has
+   no pending version (counted in ``DL_PROMOTE_CNT``). This happens at every occurrence, whatever
+   its layer count and whether it is missing.
+#. The occurrence then requires the current version. With no current version it is missing.
+
+The required version of an occurrence therefore depends only on the order of the CE groups and
+layer beats at the ports. An SRS group whose last CE beat is presented in the same cycle as the
+first beat of an occurrence, or before it, counts before that occurrence. The switch is
+symbol-exact: every occurrence of a group in one symbol requires one version. With the
+downlink stream in symbol order and SRS groups counted in the order of their symbols, an SRS in
+symbol d is used from symbol d + ``DL_SWITCH`` on, while the version before it stays in use until
+then. When a newer SRS group of the same group is counted before the stream reaches the
+activation of a pending one, the older one is cancelled, so two SRS groups of one group fewer
+than ``DL_SWITCH`` symbols apart are used only as the newer one. A version whose activation was
+reached during a gap in the downlink stream (a guard, uplink slots, a pause of many slots) is
+promoted at the group's next occurrence.
+
+The required version is loaded when its weights have been committed to the downlink bank before
+the fetch at the occurrence's first beat. A downlink job commits within 2,000 cycles of its CE
+group's last beat at the sustained rate (section Latency), so an occurrence whose first beat comes
+2,000 cycles or more after the last CE beat of its required version finds it loaded. An
+occurrence that comes earlier can find it loaded or missing. A job whose weights are discarded
+under ``PIVOT.SKIP`` never loads its version, so the group is missing from that version's
+activation until a later version is promoted. Commits never wait for the precoder. A commit of the group's pending version loads the
+pending version, a commit of its current version (and not its pending one) loads the current
+version, and a commit of any other version is discarded.
+
 Allocation
 ----------
 
-The allocation holds, for each of the 69 groups, the entry below. Three tables exist: the shadow,
-which software writes through the allocation window, the active table, and the previous table.
-The active and previous tables each carry a slot number and a valid bit.
+The allocation holds, for each of the 69 groups, the entry below. Four tables exist: the shadow,
+which software writes through the allocation window, and the tables of the three newest slots.
+Each slot table carries a slot number and a valid bit, and the newest valid one is the active
+table.
 
 .. list-table:: allocation entry
    :header-rows: 1
@@ -566,30 +600,41 @@ A ``ufloat16_t`` value is ``mant * 2^exp`` in units of the channel-estimate LSB 
 Slot boundary
 ~~~~~~~~~~~~~
 
-A slot boundary occurs at an accepted ``s_ul_ant`` beat whose ``slot`` differs from the active
-table's slot number, and at any accepted beat while the active table is not valid. At the
-boundary the active table, with its slot number, becomes the previous table. If the shadow is
-armed, its contents become the active table and the shadow is disarmed (a swap, counted in
-``SWAP_CNT``). Otherwise the active contents stay and are carried over to the new slot (a carry,
-counted in ``CARRY_CNT`` and reported in ``STATUS.CARRY``). In both cases the active table takes
-the beat's slot number and becomes valid, and ``STATUS.SLOT`` is set. The shadow keeps its
-contents.
+Slot ``m`` is newer than slot ``n`` when (m - n) mod 65,536 lies between 1 and 32,767. A slot
+boundary occurs at an accepted ``s_ul_ant`` or ``s_dl_layer`` beat whose slot is newer than the
+active table's slot, and at any accepted beat while no table is valid. A beat of an older slot, or
+of the active slot, never causes one. At the boundary each slot table moves one place older, and
+the third newest is dropped. If the shadow is armed, its contents become the new active table and
+the shadow is disarmed (a swap, counted in ``SWAP_CNT``). Otherwise the contents of the active
+table are carried over to the new slot (a carry, counted in ``CARRY_CNT`` and reported in
+``STATUS.CARRY``). In both cases the new active table takes the beat's slot number and becomes
+valid, and ``STATUS.SLOT`` is set. After a swap or a carry the shadow holds the same contents as
+before it.
+
+When beats of both streams are accepted in one cycle and both would cause a boundary, one boundary
+occurs, to the newer of the two slots (to that slot when both carry it). The other beat is then a
+beat of an older slot.
 
 Accepted means received while the datapath is out of reset and ``CTRL.ENABLE`` is 1, with a
-subcarrier below 12 N_PRB. The slot number and valid bit of both tables are kept through the soft
-reset, so a stream resumed in the same slot after a soft reset causes no boundary. After
-``rst_n`` every table is zero and both valid bits are clear.
+subcarrier below 12 N_PRB. On ``s_dl_layer`` a beat dropped for its spacing (section Downlink
+framing) is not accepted. The slot numbers and valid bits of the tables are kept through the soft
+reset, so a stream resumed in the same slot after a soft reset causes no boundary. After ``rst_n``
+every table is zero and every valid bit is clear, so the first accepted beat of either stream
+causes a boundary, whatever its slot, and the block runs with the downlink stream alone.
 
 A beat of slot ``n`` is processed with the tables as they are after any boundary that the beat
-itself causes. The table of a slot is the active or the previous table whose valid bit is set and
-whose slot number equals it.
+itself causes. The table of a slot is the slot table whose valid bit is set and whose slot number
+equals it. A stream or a CE group can therefore run up to two slots behind the newest slot of
+either stream and still find its tables: an ``s_ul_ant`` beat needs the tables of its own slot and
+of the slot before it (section Weight versions), and an ``s_dl_layer`` beat or a CE group needs the
+table of its own slot.
 
 Channel-estimate groups
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A channel-estimate group of slot ``m`` uses the table of slot ``m``, whether it is active or
-previous. The CE of a DMRS or SRS in the last symbols of a slot, which arrives after the next
-slot has started, therefore still finds its allocation. A group that passes every check becomes a
+A channel-estimate group of slot ``m`` uses the table of slot ``m``, whichever of the three slot
+tables holds it. The CE of a DMRS or SRS in the last symbols of a slot, which arrives after the
+next slot has started on either stream, therefore still finds its allocation. A group that passes every check becomes a
 weight job of its direction (``dir`` of its first beat).
 
 An uplink job uses the group's ``ul_layers`` and ``ul_nvar``, and its weights are published in the
@@ -599,8 +644,9 @@ publication under its hazard rule (weight store document, section Uplink hazard 
 A downlink group comes from an SRS symbol and carries the L rows of the downlink channel, beat
 ``b`` being row ``floor(b/2)``, half ``b mod 2``, with L the group's ``dl_layers``. Its job uses L
 and ``dl_reg`` as the regularization. Downlink jobs wait while uplink jobs are posted, and at
-most ``DL_INFLIGHT`` of them are in flight. Their weights are published in the downlink bank as
-soon as they are written, with no hold, and replace the group's previous downlink weights.
+most ``DL_INFLIGHT`` of them are in flight. A downlink group that passes every check is counted as
+an SRS group of its group at its last beat (section Downlink versions), and its job's weights are
+committed to the downlink bank with no hold.
 
 A group is dropped, its beats discarded, when one of these causes applies. Only the first cause
 that applies in the order of the table is reported.
@@ -622,7 +668,8 @@ that applies in the order of the table is reported.
      - ``group`` at or above ceil(N_PRB/4)
    * - 3
      - ``LATE``
-     - no table for the group's slot (older than the previous table, or newer than the active one)
+     - no table for the group's slot (older than the three newest slots, or newer than the active
+       one)
    * - 2
      - ``SYMBOL``
      - ``symbol`` is not one of the group's DMRS symbols (uplink) or SRS symbols (downlink) in that
@@ -659,8 +706,9 @@ Registers
 APB transfers
 ~~~~~~~~~~~~~
 
-Every transfer has exactly one wait state. ``s_apb_pready`` is low in the first cycle of the
-access phase and high in the second, so a transfer takes three cycles (setup, wait, completion).
+Every transfer has one wait state, except as given under Shadow copy. ``s_apb_pready`` is low in
+the first cycle of the access phase and high in the second, so a transfer takes three cycles
+(setup, wait, completion).
 Read data are sampled in the wait cycle, so a read returns the register contents of that cycle
 and an event in that same cycle is not in the value read, but is not lost. A write takes effect at
 the clock edge that ends the completion cycle. Bytes whose ``s_apb_pstrb`` bit is 0 are not
@@ -696,8 +744,8 @@ Register map
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
-     - release: [23:16] major, [15:8] minor, [7:0] patch (1.0.0)
+     - 0x00010100
+     - release: [23:16] major, [15:8] minor, [7:0] patch (1.1.0)
    * - 0x008
      - ``HWCFG``
      - RO
@@ -729,6 +777,12 @@ Register map
      - RW
      - 0x00008400
      - [15:0] per-antenna power limit (``ufloat16_t``)
+   * - 0x024
+     - ``DL_SWITCH``
+     - RW
+     - 0x00000004
+     - [3:0] activation delay of a downlink version in symbols, 1 to 14, a write of 0 or of more
+       than 14 leaves the field unchanged
    * - 0x030
      - ``STATUS``
      - W1C
@@ -814,7 +868,7 @@ Register map
      - WC
      - 0x00000000
      - dropped downlink CE groups of cause code ``c`` at 0x160 + 4c
-   * - 0x180 to 0x190
+   * - 0x180 to 0x198
      - downlink event counters
      - WC
      - 0x00000000
@@ -852,8 +906,8 @@ writes.
      - 273
      - PRBs per symbol, a write of 0 or of more than 273 leaves the field unchanged
 
-``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT`` and ``DL_POWER`` are meant to be set
-while no traffic runs. A write while traffic runs applies from a point that is not specified: a
+``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT``, ``DL_POWER`` and ``DL_SWITCH`` are meant
+to be set while no traffic runs. A write while traffic runs applies from a point that is not specified: a
 job or group occurrence in progress can use the old value or the new one, and the symbol in
 progress at a change of ``N_PRB`` can end with framing and length reports. Every job whose CE group
 starts after the write, and every symbol that starts after the write, uses the new value, and the
@@ -862,11 +916,18 @@ the write. The threshold format of ``PIVOT.THR`` is given in the inversion docum
 Arithmetic. The threshold sets the pivot flags only, and a pivot is clamped at 2^-23 of its
 diagonal entry whatever its value. With ``PIVOT.SKIP`` at 0 a group with a pivot below the
 threshold publishes its weights and the group's outputs carry the pivot flag. With ``PIVOT.SKIP`` at 1 the job's
-weights are discarded and the group keeps its published version. A write of more than ``num_job``
+weights are discarded. An uplink group then keeps its published version, and a downlink group is
+missing from that version's activation (section Downlink versions). A write of more than ``num_job``
 (16) to ``DL_INFLIGHT`` stores ``num_job``. A full-rate SRS symbol (69 groups, one every 190 cycles) is tested to
 keep up at 7 or more, and a value of 0 stops downlink issue, so that downlink jobs stay posted and hold their
 H slots. ``DL_POWER`` is the power to which the strongest antenna of a downlink group is
 normalized, as given in the weight formation document.
+
+``DL_SWITCH`` sets how many symbols after its SRS a downlink version is used (section Downlink
+versions). Its reset value of 4 leaves room for one symbol of channel estimation and the weight
+latency after the SRS, and for the downlink stream to run up to three symbols ahead of the air
+interface. A downlink stream that leads by more needs a larger value, or its first occurrences
+after an SRS find the new version not yet loaded.
 
 An uplink publication that the weight store has held for ``HOLD_TIMEOUT`` cycles without a
 release is discarded (weight store document, section Hold timeout). A ``HOLD_TIMEOUT`` of 0
@@ -1017,6 +1078,12 @@ Counters are 32 bits wide and stop at 0xFFFFFFFF.
    * - 0x190
      - ``DL_FIFO_DROP_CNT``
      - downlink subcarriers dropped at a full FIFO, each counted once for its two output beats
+   * - 0x194
+     - ``DL_PROMOTE_CNT``
+     - downlink versions promoted from pending to current
+   * - 0x198
+     - ``DL_CANCEL_CNT``
+     - pending downlink versions cancelled by a newer SRS group of the same group
 
 ``WLAT_MAX`` holds the largest latency of a retired uplink job since it was last cleared, and
 ``WLAT_DL_MAX`` that of a retired downlink job. The latency is counted by the sequencer in cycles,
@@ -1071,11 +1138,23 @@ Software writes the entries of the next slot into the shadow and then writes 1 t
 ``ALLOC_CTRL.ARM``. The next slot boundary makes them active. Writing 0 to ``ARM`` does nothing,
 and an armed shadow cannot be disarmed except by ``rst_n``.
 
+Shadow copy
+~~~~~~~~~~~
+
+A swap hands the shadow's storage to the new active table, and the block then copies the table
+back into the shadow. The copy starts at the edge at which the swap takes effect (section Reads at
+a slot boundary) and ends at most 80 cycles later. A transfer to the allocation window, or a
+write to ``ALLOC_CTRL``, whose access phase overlaps the copy has wait states until the copy has
+ended, and then completes as any other transfer. Every other transfer keeps its one wait state.
+The window reads and writes the shadow as described above whatever the copy's progress, and a
+write whose completion cycle is the boundary cycle of the swap lands in the shadow after the copy
+(section Concurrent requests).
+
 Reads at a slot boundary
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The boundary cycle is the cycle in which the ``s_ul_ant`` beat that causes a slot boundary is
-presented. Ingress registers and tags the beat before the allocation sees it, so the tables,
+The boundary cycle is the cycle in which the ``s_ul_ant`` or ``s_dl_layer`` beat that causes a
+slot boundary is presented. Ingress registers and tags the beat before the allocation sees it, so the tables,
 ``ALLOC_CTRL.ARM``, ``STATUS.SLOT``, ``STATUS.CARRY``, ``SWAP_CNT`` and ``CARRY_CNT`` all change
 at the clock edge that ends the second cycle after the boundary cycle. A read returns the
 contents of its wait cycle (section APB transfers), which gives the outcome below.
@@ -1122,11 +1201,11 @@ Start-up
 ~~~~~~~~
 
 After ``rst_n``, software sets ``CTRL.N_PRB``, writes the shadow entries of the first slot, arms
-the shadow and sets ``CTRL.ENABLE``. The first accepted ``s_ul_ant`` beat then makes the shadow
-active. The channel estimates of a slot must follow the first antenna beat of that slot, because
-a group whose slot has no table yet is dropped as ``LATE``. Downlink layer beats of a slot must
-follow it too, because an occurrence whose slot has no table has a layer count of 0 and is output
-as zeros.
+the shadow and sets ``CTRL.ENABLE``. The first accepted beat of either data stream then makes the
+shadow active. The channel estimates of a slot must follow the first data beat of that slot on
+either stream, because a group whose slot has no table yet is dropped as ``LATE``. In a TDD frame
+the downlink stream carries the downlink slots and symbols and the uplink stream the uplink ones,
+and either one causes the boundaries of the slots it carries.
 
 Errors and events
 -----------------
@@ -1267,8 +1346,8 @@ Concurrent requests
    * - requests in one cycle
      - outcome
    * - slot boundary and a write to the allocation window
-     - the boundary copies the shadow as it was before the write, the write lands in the shadow
-       only
+     - the new active table takes the shadow as it was before the write, and the write lands in
+       the shadow only, after a swap's copy
    * - slot boundary and a write of 1 to ``ALLOC_CTRL.ARM``
      - the arm applies to this boundary, which swaps and leaves the shadow disarmed
    * - a ``STATUS`` bit set by an event and cleared by a write
@@ -1284,18 +1363,31 @@ Concurrent requests
      - as in the weight store document, section Requests that meet
    * - a freed H slot and a new CE group
      - the freed slot can be taken in the next cycle, not in the same one
-   * - the first beat of a CE group at ``s_ce`` and an ``s_ul_ant`` beat that causes a slot
-       boundary
+   * - the first beat of a CE group at ``s_ce`` and a data beat that causes a slot boundary
      - the CE group uses the tables before the boundary. A CE group whose first beat comes one
-       cycle or more after that ``s_ul_ant`` beat uses the tables after it.
+       cycle or more after that data beat uses the tables after it.
    * - the first beat of a downlink group occurrence at ``s_dl_layer`` and an ``s_ul_ant`` beat
        that causes a slot boundary
      - the layer beat is looked up in the tables after the boundary
+   * - beats of both data streams that would each cause a slot boundary
+     - one boundary, to the newer slot
+   * - CE acceptance, the uplink version lookup and the downlink layer-count lookup on one slot's
+       table
+     - each is answered as if it were alone
    * - a freed H slot of a downlink group and a new downlink CE group that finds eight downlink
        groups holding slots
      - the new group is dropped as ``NO_SLOT``, the freed slot counts from the next cycle
-   * - a publication of the awaited downlink group and the first beat of its occurrence
-     - the order is free within 64 cycles, and ``m_dl_ant_tuser.ver`` shows the version used
+   * - the last beat of a counted SRS group at ``s_ce`` and the first beat of an occurrence of the
+       same group at ``s_dl_layer``
+     - the SRS group counts first, so it can cancel the pending version before that occurrence
+       could promote it
+   * - a commit of a group's version to the downlink bank and the first beat of an occurrence of
+       that group
+     - the commit is used or the occurrence is missing, free within 2,000 cycles of the version's
+       last CE beat (section Downlink versions)
+   * - a promotion and a commit of the same group
+     - the promotion takes effect first, and the commit is then loaded as current, as pending or
+       discarded by the rule of section Downlink versions
    * - ``DL_FIFO_DROP`` set by a drop and cleared by a write
      - the bit stays set, and the drop loads both ``DL_FIFO_FIRST`` and ``DL_FIFO_LAST``
    * - ``WLAT_DL_MAX`` updated and cleared by a write
@@ -1321,8 +1413,7 @@ completion cycle of the write or in the 18 cycles after it are ignored and not c
 event is reported from the datapath. Beats from the 19th cycle on are accepted. A beat presented
 before the completion cycle, even in the cycle just before it, is still checked at the input. Its
 ``UL_DROP``, ``UL_FRAMING``, ``UL_LENGTH``, ``UL_LONE``, ``DL_DROP``, ``DL_FRAMING`` or
-``DL_OVERFLOW`` report is counted, and an ``s_ul_ant`` beat that causes a slot boundary causes
-it. After the soft reset every group is missing until new weights are published. Writing 1 to
+``DL_OVERFLOW`` report is counted, and an accepted beat that causes a slot boundary causes it. After the soft reset every group is missing until new weights are published. Writing 1 to
 ``CTRL.SOFT_RST`` while it reads 1 starts the 18 cycles again. APB transfers complete normally
 during the soft reset, and the allocation window stays writable.
 
@@ -1337,9 +1428,12 @@ and processed as the first beat after a reset.
 
 On the downlink, either reset returns ingress to its state after reset (the next beat in range
 is not checked against the expected position, is accepted whatever the spacing and starts a
-group occurrence), makes group 0 the awaited group, clears the downlink weight store's pointer
-and version tables (every group is missing until new weights are published, and the commit
-count starts again at 1) and empties the downlink output FIFO. ``m_dl_ant`` behaves as
+group occurrence), clears every group's current and pending version in the downlink bank (every
+group is missing until an SRS group counted after the reset is promoted and loaded), drops the
+layer beats in the input delay and empties the downlink output FIFO. A CE group being received
+and downlink jobs in flight are lost, so their SRS groups never count, and a commit that was
+under way is not loaded. The slot tables and the shadow are kept through the soft reset, and
+``rst_n`` clears them, also in the middle of a shadow copy, after which the shadow reads 0. ``m_dl_ant`` behaves as
 ``m_ul_layer`` through a soft reset, with its own output register. When the beat held there is a
 half 0, its half 1 is lost with the FIFO contents, without an event. An APB transfer whose access phase starts there
 completes normally after its wait state and returns the reset values, or the kept values after
@@ -1356,7 +1450,7 @@ Latency
    * - half-1 beat at ``s_ul_ant`` to its output at ``m_ul_layer`` (``tready`` high)
      - 22
    * - accepted beat at ``s_dl_layer`` to its half-1 output at ``m_dl_ant`` (``tready`` high)
-     - 22
+     - 46
    * - last beat of a CE group at ``s_ce`` to its job posting at the sequencer, when the
        sequencer takes it at once
      - 4

@@ -12,6 +12,7 @@ package olm_pkg;
     int unsigned gram_acc_w;
     int unsigned mant_w;
     int unsigned ws_slots;
+    int unsigned dl_ws_slots;
     int unsigned out_fifo_depth;
     int unsigned dl_inflight_default;
   } cfg_t;
@@ -27,6 +28,7 @@ package olm_pkg;
       gram_acc_w: 48,
       mant_w: 24,
       ws_slots: 75,
+      dl_ws_slots: 144,
       out_fifo_depth: 512,
       dl_inflight_default: 8
   };
@@ -45,6 +47,7 @@ package olm_pkg;
       gram_acc_w: 48,
       mant_w: 24,
       ws_slots: 75,
+      dl_ws_slots: 144,
       out_fifo_depth: 512,
       dl_inflight_default: 8
   };
@@ -67,6 +70,20 @@ package olm_pkg;
   localparam int unsigned MAX_LAYER = 16;
 
   localparam int unsigned OUT_FRAC_W = 10;
+
+  // downlink switch, symbols counted as 14 slot + symbol modulo 14 * 2^16
+  localparam int unsigned SYM_TIME_W = 20;
+  localparam int unsigned SYM_TIME_MOD = 917504;
+  localparam logic [SYM_W-1:0] DL_SWITCH_RESET = 4'd4;
+
+  // Every layer beat waits DL_IN_DELAY cycles in olm_dlapply, so that a group's rows can be
+  // fetched after its first beat. An occurrence closer than DL_OCC_SPACING cycles to the last
+  // fetched one is missing. The downlink bank answers an occurrence DL_OCC_RSP_LAT cycles after
+  // the request, and its rows follow from DL_FETCH_LAT cycles on, one per cycle.
+  localparam int unsigned DL_IN_DELAY = 24;
+  localparam int unsigned DL_OCC_SPACING = 24;
+  localparam int unsigned DL_OCC_RSP_LAT = 2;
+  localparam int unsigned DL_FETCH_LAT = 4;
 
   localparam int unsigned UL_FLAGS_W = 8;
   localparam int unsigned FLAG_MISSING = 0;
@@ -98,6 +115,13 @@ package olm_pkg;
     logic              idx;
   } ver_t;
 
+  // downlink version: slot and symbol of its SRS
+  typedef struct packed {
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    logic [SYM_W-1:0]  symbol;
+  } dl_ver_t;
+
   // top-level stream user fields
   typedef struct packed {
     logic              half;
@@ -124,8 +148,14 @@ package olm_pkg;
     pfloat16_t nvar;
   } layer_side_t;
 
+  // downlink version as output, zero when no weights were used
   typedef struct packed {
-    logic [SLOT_W-1:0]     ver;
+    logic [SLOT_W-1:0] slot;
+    logic [SYM_W-1:0]  symbol;
+  } dl_ver_out_t;
+
+  typedef struct packed {
+    dl_ver_out_t           ver;
     logic [UL_FLAGS_W-1:0] flags;
     logic                  half;
     logic [SC_W-1:0]       subc;
@@ -187,6 +217,32 @@ package olm_pkg;
     logic [SLOT_W-1:0]   slot;
   } dl_tag_t;
 
+  // SRS group accepted at ingress, counted for the downlink switch
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [SLOT_W-1:0]  slot;
+    logic [SYM_W-1:0]   symbol;
+  } srs_acc_t;
+
+  // first beat of a downlink occurrence, from the precoder to the downlink bank
+  typedef struct packed {
+    logic               fetch;
+    logic [GROUP_W-1:0] group;
+    logic [SLOT_W-1:0]  slot;
+    logic [SYM_W-1:0]   symbol;
+  } dl_occ_t;
+
+  // hit: the group's required version is loaded, ver: that version
+  typedef struct packed {
+    logic    hit;
+    dl_ver_t ver;
+  } dl_occ_rsp_t;
+
+  typedef struct packed {
+    logic promote;
+    logic cancel;
+  } dl_sw_evt_t;
+
   typedef enum logic [1:0] {
     WF_FORM    = 2'd0,
     WF_COMMIT  = 2'd1,
@@ -243,6 +299,7 @@ package olm_pkg;
     logic [23:0]      hold_timeout;
     logic [4:0]       dl_inflight;
     ufloat16_t        dl_power;
+    logic [SYM_W-1:0] dl_switch;
   } ctrl_t;
 
   // events towards the register block, one cycle each
@@ -321,6 +378,10 @@ package olm_pkg;
     int unsigned ws_row_idx_w;
     int unsigned ws_row_w;
     int unsigned ws_side_row;
+    int unsigned dl_ws_slots;
+    int unsigned dl_ws_depth;
+    int unsigned dl_ws_aw;
+    int unsigned dl_ws_slot_w;
     int unsigned out_fifo_depth;
     int unsigned dl_sat_count_w;
   } sizes_t;
@@ -354,6 +415,10 @@ package olm_pkg;
     s.ws_row_idx_w     = $clog2(s.ws_rows_per_slot);
     s.ws_row_w         = s.num_ant * s.cplx_w;
     s.ws_side_row      = s.num_layer;
+    s.dl_ws_slots      = cfg.dl_ws_slots;
+    s.dl_ws_depth      = s.dl_ws_slots * s.ws_rows_per_slot;
+    s.dl_ws_aw         = $clog2(s.dl_ws_depth);
+    s.dl_ws_slot_w     = $clog2(s.dl_ws_slots);
     s.out_fifo_depth   = cfg.out_fifo_depth;
     s.dl_sat_count_w   = $clog2(s.ant_per_beat + 1);
     return s;

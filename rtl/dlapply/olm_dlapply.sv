@@ -333,7 +333,7 @@ module olm_dlapply
 
   olm_apply_tag #(
       .user_t   (dl_ant_user_t),
-      .version_t(logic [SLOT_W-1:0]),
+      .version_t(dl_ver_out_t),
       .N        (NA)
   ) u_tag (
       .mode     (out_lane.mode),
@@ -341,7 +341,7 @@ module olm_dlapply
       .symbol   (out_lane.symbol),
       .subc     (out_lane.subc),
       .pivot    (side_q[STAGE_OUT].pivot),
-      .ver      (side_q[STAGE_OUT].ver),
+      .ver      ('{slot: side_q[STAGE_OUT].ver, symbol: '0}),
       .sat      (scaled_sat),
       .user     (out_user),
       .sat_count(sat_count)

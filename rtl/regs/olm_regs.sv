@@ -325,6 +325,7 @@ module olm_regs
     ctrl.hold_timeout = hold_timeout;
     ctrl.dl_inflight  = dl_inflight;
     ctrl.dl_power     = dl_power;
+    ctrl.dl_switch    = DL_SWITCH_RESET;
   end
 
   // soft reset: a pulse of SOFT_RST_CYCLES, the bit reads 1 until the synchronizer releases

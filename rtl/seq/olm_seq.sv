@@ -522,7 +522,9 @@ module olm_seq
   end
 
   logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl.enable, ctrl.n_prb, ctrl.pivot_thr, ctrl.hold_timeout, ctrl.dl_power};
+  assign unused_ctrl = ^{
+    ctrl.enable, ctrl.n_prb, ctrl.pivot_thr, ctrl.hold_timeout, ctrl.dl_power, ctrl.dl_switch
+  };
 
 `ifndef SYNTHESIS
 `ifndef FORMAL
