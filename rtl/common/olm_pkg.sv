@@ -84,6 +84,10 @@ package olm_pkg;
   localparam int unsigned DL_OCC_SPACING = 24;
   localparam int unsigned DL_OCC_RSP_LAT = 2;
   localparam int unsigned DL_FETCH_LAT = 4;
+  // last channel-estimate beat to its counted SRS group
+  localparam int unsigned SRS_ACC_LAT = 4;
+  // accepted layer beat to its dl_valid at olm_dlapply
+  localparam int unsigned DL_BEAT_LAT = 5;
 
   localparam int unsigned UL_FLAGS_W = 8;
   localparam int unsigned FLAG_MISSING = 0;
