@@ -500,8 +500,9 @@ an output beat when the I or Q value of any of its 32 antennas saturated.
 The precoder fetches a group's weights after the first beat of its occurrence has shown the
 group, slot and symbol, and every layer beat waits in a fixed input delay of 24 cycles while the
 fetch runs. One fetch runs at a time. An occurrence with L above 0 whose first beat is accepted
-fewer than 24 cycles after the first beat of the last occurrence that fetched weights is output
-as missing, and it fetches nothing. A source that keeps to one beat every two cycles and to whole
+fewer than 24 cycles after the first beat of the last fetching occurrence is output as missing,
+and it fetches nothing. A fetching occurrence is one with L above 0 that this rule did not make
+missing, whether or not its version turned out to be loaded. A source that keeps to one beat every two cycles and to whole
 groups of 12 or more subcarriers never meets this rule, and a jump or a short symbol can.
 
 With ``m_dl_ant_tready`` held high, half 1 of an accepted layer beat is presented at ``m_dl_ant``
