@@ -5,7 +5,8 @@ module olm_ingress
     parameter type control_t = olm_pkg::ctrl_t,
     parameter type req_t = olm_pkg::alloc_req_t,
     parameter type rsp_t = olm_pkg::alloc_rsp_t,
-    parameter type evt_t = olm_pkg::ing_evt_t
+    parameter type evt_t = olm_pkg::ing_evt_t,
+    parameter type srs_t = olm_pkg::srs_acc_t
 ) (
     input  logic                                                    clk,
     // the assertions sample the asynchronous reset in disable iff
@@ -44,6 +45,8 @@ module olm_ingress
     input  rsp_t                                                    dl_alloc_rsp,
     output logic                                                    dl_valid,
     output olm_cfg#(CFG)::dl_beat_t                                 dl_beat,
+    output logic                                                    dl_slot_valid,
+    output logic                       [                SLOT_W-1:0] dl_slot,
     output logic                                                    hbuf_wr_valid,
     output logic                       [olm_sizes(CFG).hbuf_aw-1:0] hbuf_wr_addr,
     output olm_cfg#(CFG)::ant_beat_t                                hbuf_wr_data,
@@ -52,6 +55,8 @@ module olm_ingress
     output olm_cfg#(CFG)::job_t                                     job,
     input  logic                                                    free_valid,
     input  olm_cfg#(CFG)::job_idx_t                                 free_hslot,
+    output logic                                                    srs_valid,
+    output srs_t                                                    srs,
     output evt_t                                                    evt
 );
 
@@ -112,7 +117,8 @@ module olm_ingress
   olm_ingress_ce #(
       .CFG  (CFG),
       .req_t(req_t),
-      .rsp_t(rsp_t)
+      .rsp_t(rsp_t),
+      .srs_t(srs_t)
   ) u_ce (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -133,6 +139,8 @@ module olm_ingress
       .job          (job),
       .free_valid   (free_valid),
       .free_hslot   (free_hslot),
+      .srs_valid    (srs_valid),
+      .srs          (srs),
       .evt_drop     (ce_drop),
       .evt_cause    (ce_cause),
       .evt_group    (ce_group),
@@ -163,6 +171,8 @@ module olm_ingress
       .s_tlast      (s_dl_layer_tlast),
       .dl_valid     (dl_valid),
       .dl_beat      (dl_beat),
+      .slot_valid   (dl_slot_valid),
+      .slot         (dl_slot),
       .req_valid    (dl_alloc_req_valid),
       .req          (dl_alloc_req),
       .rsp          (dl_alloc_rsp),

@@ -5,7 +5,8 @@ module olm_ingress_ce
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type user_t = olm_pkg::ce_user_t,
     parameter type req_t = olm_pkg::alloc_req_t,
-    parameter type rsp_t = olm_pkg::alloc_rsp_t
+    parameter type rsp_t = olm_pkg::alloc_rsp_t,
+    parameter type srs_t = olm_pkg::srs_acc_t
 ) (
     input  logic                                                  clk,
     // the assertions sample the asynchronous reset in disable iff
@@ -29,6 +30,8 @@ module olm_ingress_ce
     output olm_cfg#(CFG)::job_t                                   job,
     input  logic                                                  free_valid,
     input  olm_cfg#(CFG)::job_idx_t                               free_hslot,
+    output logic                                                  srs_valid,
+    output srs_t                                                  srs,
     output logic                                                  evt_drop,
     output ce_cause_e                                             evt_cause,
     output logic                     [               GROUP_W-1:0] evt_group,
@@ -343,6 +346,29 @@ module olm_ingress_ce
     end
   end
 
+  // Count a downlink group as an SRS group when it is posted, in the cycle of its drop report
+  // had it failed. The queue never refuses a post, so the count does not wait for the
+  // sequencer.
+  logic srs_post;
+
+  assign srs_post = pipe_done[1] && fin_post && (fin.dir == DIR_DL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srs_valid <= 1'b0;
+    end else begin
+      srs_valid <= srs_post;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (srs_post) begin
+      srs.group  <= fin.group;
+      srs.slot   <= fin.slot;
+      srs.symbol <= fin.symbol;
+    end
+  end
+
   // drop report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,6 +398,10 @@ module olm_ingress_ce
   assert property (@(posedge clk) disable iff (!rst_n) 32'(post_count) + 32'($countones(
       slot_free
   )) <= HSLOTS);
+  a_srs_posted :
+  assert property (@(posedge clk) disable iff (!rst_n) srs_valid |-> $past(srs_post));
+  a_srs_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) !(srs_valid && evt_drop));
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     job_valid && !job_ready |=> job_valid && $stable(

@@ -20,6 +20,8 @@ module olm_ingress_dl
     input  logic                                    s_tlast,
     output logic                                    dl_valid,
     output olm_cfg#(CFG)::dl_beat_t                 dl_beat,
+    output logic                                    slot_valid,
+    output logic                       [SLOT_W-1:0] slot,
     output logic                                    req_valid,
     output req_t                                    req,
     // only the layer count of the beat's own slot is used
@@ -166,6 +168,19 @@ module olm_ingress_dl
     send_tag.sym_last = in_last;
   end
 
+  // Every accepted beat drives the slot boundary in the cycle of its lookup, as on the uplink,
+  // so a first beat that causes a boundary reads the tables after it. The strobe is kept
+  // through the soft reset for a beat accepted in the cycle before it.
+  always_ff @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      slot_valid <= 1'b0;
+    end else begin
+      slot_valid <= send;
+    end
+  end
+
+  assign slot = tag_slot;
+
   // layer count lookup at the first beat of each occurrence
   assign req_valid = tag_valid && grp_first;
 
@@ -220,6 +235,8 @@ module olm_ingress_dl
   a_layers_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     dl_valid |-> (32'(dl_beat.tag.layers) <= SZ.num_layer));
+  a_slot_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> tag_valid);
   a_lookup_first :
   assert property (@(posedge clk) disable iff (!rst_n) wait_valid && wait_tag.grp_first |-> $past(
       req_valid, 2
