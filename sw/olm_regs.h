@@ -13,6 +13,7 @@
 #define OLM_HOLD_TIMEOUT       0x018u
 #define OLM_DL_INFLIGHT        0x01Cu
 #define OLM_DL_POWER           0x020u
+#define OLM_DL_SWITCH          0x024u
 #define OLM_STATUS             0x030u
 #define OLM_IRQ_EN             0x034u
 #define OLM_IRQ_PENDING        0x038u
@@ -50,6 +51,8 @@
 #define OLM_DL_MISSING_CNT     0x188u
 #define OLM_DL_SAT_CNT         0x18Cu
 #define OLM_DL_FIFO_DROP_CNT   0x190u
+#define OLM_DL_PROMOTE_CNT     0x194u
+#define OLM_DL_CANCEL_CNT      0x198u
 
 /* allocation window: shadow entry of group g, word w */
 #define OLM_ALLOC_WINDOW       0x400u
@@ -59,13 +62,14 @@
 /* reset values, HWCFG and the limits below are those of the default build, and HWCFG of
    another build reports its own antennas, layers, groups and H slots */
 #define OLM_ID_RESET           0x4F4C4D49u
-#define OLM_VERSION_RESET      0x00010000u
+#define OLM_VERSION_RESET      0x00010100u
 #define OLM_HWCFG_RESET        0x10451040u
 #define OLM_CTRL_RESET         0x01110000u
 #define OLM_PIVOT_RESET        0x00010000u
 #define OLM_HOLD_TIMEOUT_RESET 0x00008000u
 #define OLM_DL_INFLIGHT_RESET  0x00000008u
 #define OLM_DL_POWER_RESET     0x00008400u
+#define OLM_DL_SWITCH_RESET    0x00000004u
 #define OLM_STATUS_RESET       0x00000000u
 #define OLM_IRQ_EN_RESET       0x00000000u
 
@@ -116,6 +120,12 @@
 #define OLM_DL_INFLIGHT_MIN_SRS 7u
 #define OLM_DL_POWER_SHIFT     0u
 #define OLM_DL_POWER_MASK      0x0000FFFFu
+
+/* DL_SWITCH: symbols from an SRS to the use of its version, a write outside 1 to 14 is ignored */
+#define OLM_DL_SWITCH_SHIFT    0u
+#define OLM_DL_SWITCH_MASK     0x0000000Fu
+#define OLM_DL_SWITCH_MIN      1u
+#define OLM_DL_SWITCH_MAX      14u
 
 /* STATUS, IRQ_EN and IRQ_PENDING bits */
 #define OLM_ST_UL_DROP         (1u << 0)

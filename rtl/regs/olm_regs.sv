@@ -7,7 +7,8 @@ module olm_regs
     parameter type wr_t = olm_pkg::alloc_wr_t,
     parameter type ing_evt_t = olm_pkg::ing_evt_t,
     parameter type seq_evt_t = olm_pkg::seq_evt_t,
-    parameter type ulap_evt_t = olm_pkg::ulap_evt_t
+    parameter type ulap_evt_t = olm_pkg::ulap_evt_t,
+    parameter type sw_evt_t = olm_pkg::dl_sw_evt_t
 ) (
     input  logic                                   clk,
     // the assertions sample the asynchronous reset in disable iff
@@ -35,6 +36,7 @@ module olm_regs
     output wr_t                                    alloc_wr,
     output logic                                   alloc_arm,
     input  logic                                   alloc_armed,
+    input  logic                                   alloc_busy,
     output logic                                   alloc_rd_valid,
     output wr_t                                    alloc_rd,
     input  logic                     [       31:0] alloc_rd_data,
@@ -46,6 +48,7 @@ module olm_regs
     input  olm_cfg#(CFG)::dlap_evt_t               dlap_evt,
     input  logic                                   ws_ul_timeout,
     input  logic                     [GROUP_W-1:0] ws_ul_timeout_group,
+    input  sw_evt_t                                dl_sw_evt,
     output logic                                   irq
 );
 
@@ -60,6 +63,7 @@ module olm_regs
   localparam logic [11:0] ADDR_HOLD_TIMEOUT = 12'h018;
   localparam logic [11:0] ADDR_DL_INFLIGHT = 12'h01C;
   localparam logic [11:0] ADDR_DL_POWER = 12'h020;
+  localparam logic [11:0] ADDR_DL_SWITCH = 12'h024;
   localparam logic [11:0] ADDR_STATUS = 12'h030;
   localparam logic [11:0] ADDR_IRQ_EN = 12'h034;
   localparam logic [11:0] ADDR_IRQ_PENDING = 12'h038;
@@ -81,7 +85,7 @@ module olm_regs
   localparam logic [11:0] ADDR_WINDOW = 12'h400;
 
   localparam logic [31:0] ID_VALUE = 32'h4F4C_4D49;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
   localparam logic [31:0] HWCFG_VALUE = {
     8'(SZ.num_job), 8'(SZ.max_group), 8'(SZ.num_layer), 8'(SZ.num_ant)
   };
@@ -90,10 +94,12 @@ module olm_regs
   localparam int unsigned SOFT_RST_CYCLES = 16;
   localparam int unsigned SYNC_STAGES = 2;
   localparam int unsigned SOFT_CNT_W = $clog2(SOFT_RST_CYCLES + SYNC_STAGES + 1);
+  localparam int unsigned DL_SWITCH_MAX = SYM_PER_SLOT;
 
 
-  // APB: every transfer has one wait state, read data are sampled in it
+  // APB: one wait state, read data are sampled in it
   logic        access;
+  logic        stall;
   logic        wait_cycle;
   logic        done;
   logic        write;
@@ -104,26 +110,26 @@ module olm_regs
   logic [31:0] rdata_q;
 
   assign access     = psel && penable;
-  assign wait_cycle = access && !pready_q;
+  assign wait_cycle = access && !pready_q && !stall;
   assign done       = access && pready_q;
   assign write      = done && pwrite && !err_q;
   assign wmask      = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
 
   // address decode
-  logic [11:0] addr;
-  logic [11:0] window_offset;
-  logic        in_window;
-  logic        in_counters;
-  logic        in_ce_counters;
-  logic        in_dl_ce_counters;
-  logic        in_dl_counters;
-  logic        in_any_counter;
-  logic [11:0] count_offset;
-  logic [11:0] ce_count_offset;
-  logic [11:0] dl_ce_count_offset;
-  logic [11:0] dl_count_offset;
-  logic [ 4:0] count_index;
-  logic        mapped;
+  logic [           11:0] addr;
+  logic [           11:0] window_offset;
+  logic                   in_window;
+  logic                   in_counters;
+  logic                   in_ce_counters;
+  logic                   in_dl_ce_counters;
+  logic                   in_dl_counters;
+  logic                   in_any_counter;
+  logic [           11:0] count_offset;
+  logic [           11:0] ce_count_offset;
+  logic [           11:0] dl_ce_count_offset;
+  logic [           11:0] dl_count_offset;
+  logic [COUNT_IDX_W-1:0] count_index;
+  logic                   mapped;
 
   assign addr = {paddr[11:2], 2'b00};
   assign window_offset = addr - ADDR_WINDOW;
@@ -141,20 +147,27 @@ module olm_regs
 
   always_comb begin
     if (in_ce_counters) begin
-      count_index = 5'(CNT_CE_BASE + 32'(ce_count_offset[11:2]));
+      count_index = COUNT_IDX_W'(CNT_CE_BASE + 32'(ce_count_offset[11:2]));
     end else if (in_dl_ce_counters) begin
-      count_index = 5'(CNT_DL_CE_BASE + 32'(dl_ce_count_offset[11:2]));
+      count_index = COUNT_IDX_W'(CNT_DL_CE_BASE + 32'(dl_ce_count_offset[11:2]));
     end else if (in_dl_counters) begin
-      count_index = 5'(CNT_DL_FRAMING + 32'(dl_count_offset[11:2]));
+      count_index = COUNT_IDX_W'(CNT_DL_FRAMING + 32'(dl_count_offset[11:2]));
     end else begin
-      count_index = count_offset[6:2];
+      count_index = COUNT_IDX_W'(count_offset[11:2]);
     end
   end
+
+  // The shadow copy starts at the edge that ends the swap cycle. Stalling from the swap pulse on
+  // keeps pready registered while a shadow transfer still never completes during the copy.
+  logic shadow_xfer;
+
+  assign shadow_xfer = in_window || (pwrite && (addr == ADDR_ALLOC_CTRL));
+  assign stall       = shadow_xfer && (alloc_busy || alloc_swap);
 
   always_comb begin
     case (addr)
       ADDR_ID, ADDR_VERSION, ADDR_HWCFG, ADDR_CTRL, ADDR_PIVOT, ADDR_HOLD_TIMEOUT,
-      ADDR_DL_INFLIGHT, ADDR_DL_POWER, ADDR_STATUS, ADDR_IRQ_EN, ADDR_IRQ_PENDING,
+      ADDR_DL_INFLIGHT, ADDR_DL_POWER, ADDR_DL_SWITCH, ADDR_STATUS, ADDR_IRQ_EN, ADDR_IRQ_PENDING,
       ADDR_ALLOC_CTRL, ADDR_CE_DROP_INFO, ADDR_PIVOT_INFO, ADDR_TIMEOUT_INFO, ADDR_FIFO_FIRST,
       ADDR_FIFO_LAST, ADDR_WLAT_MAX, ADDR_WLAT_DL_MAX, ADDR_DL_OV_INFO, ADDR_DL_FIFO_FIRST,
       ADDR_DL_FIFO_LAST:
@@ -171,6 +184,7 @@ module olm_regs
   logic [          23:0] hold_timeout;
   logic [           4:0] dl_inflight;
   logic [          15:0] dl_power;
+  logic [     SYM_W-1:0] dl_switch;
   logic [SOFT_CNT_W-1:0] soft_count;
   logic [NUM_STATUS-1:0] status;
   logic [NUM_STATUS-1:0] irq_en;
@@ -210,6 +224,7 @@ module olm_regs
       ADDR_HOLD_TIMEOUT:  rd_value[23:0] = hold_timeout;
       ADDR_DL_INFLIGHT:   rd_value[4:0] = dl_inflight;
       ADDR_DL_POWER:      rd_value[15:0] = dl_power;
+      ADDR_DL_SWITCH:     rd_value[SYM_W-1:0] = dl_switch;
       ADDR_STATUS:        rd_value[NUM_STATUS-1:0] = status;
       ADDR_IRQ_EN:        rd_value[NUM_STATUS-1:0] = irq_en;
       ADDR_IRQ_PENDING:   rd_value[NUM_STATUS-1:0] = status & irq_en;
@@ -278,9 +293,11 @@ module olm_regs
   logic [31:0] merged;
   // verilator lint_on UNUSEDSIGNAL
   logic [PRB_W-1:0] n_prb_wr;
+  logic [SYM_W-1:0] dl_switch_wr;
 
-  assign merged   = (pwdata & wmask) | (rd_value & ~wmask);
-  assign n_prb_wr = merged[16+:PRB_W];
+  assign merged       = (pwdata & wmask) | (rd_value & ~wmask);
+  assign n_prb_wr     = merged[16+:PRB_W];
+  assign dl_switch_wr = merged[SYM_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,6 +308,7 @@ module olm_regs
       hold_timeout <= 24'h00_8000;
       dl_inflight  <= 5'(CFG.dl_inflight_default);
       dl_power     <= 16'h8400;
+      dl_switch    <= DL_SWITCH_RESET;
       irq_en       <= '0;
     end else if (write) begin
       case (addr)
@@ -309,6 +327,11 @@ module olm_regs
           dl_inflight <= (32'(merged[4:0]) > SZ.num_job) ? 5'(SZ.num_job) : merged[4:0];
         end
         ADDR_DL_POWER: dl_power <= merged[15:0];
+        ADDR_DL_SWITCH: begin
+          if ((dl_switch_wr != '0) && (32'(dl_switch_wr) <= DL_SWITCH_MAX)) begin
+            dl_switch <= dl_switch_wr;
+          end
+        end
         ADDR_IRQ_EN: irq_en <= merged[NUM_STATUS-1:0];
         default: begin
         end
@@ -325,7 +348,7 @@ module olm_regs
     ctrl.hold_timeout = hold_timeout;
     ctrl.dl_inflight  = dl_inflight;
     ctrl.dl_power     = dl_power;
-    ctrl.dl_switch    = DL_SWITCH_RESET;
+    ctrl.dl_switch    = dl_switch;
   end
 
   // soft reset: a pulse of SOFT_RST_CYCLES, the bit reads 1 until the synchronizer releases
@@ -365,11 +388,12 @@ module olm_regs
 
   // The datapath is reset from the edge that ends the soft reset write, so its events of that
   // cycle are dropped with it. The input checks of earlier beats are still reported.
-  ing_evt_t                 ing_evt_kept;
-  seq_evt_t                 seq_evt_kept;
-  ulap_evt_t                ulap_evt_kept;
-  olm_cfg#(CFG)::dlap_evt_t dlap_evt_kept;
-  logic                     ws_ul_timeout_kept;
+  ing_evt_t                  ing_evt_kept;
+  seq_evt_t                  seq_evt_kept;
+  ulap_evt_t                 ulap_evt_kept;
+  olm_cfg #(CFG)::dlap_evt_t dlap_evt_kept;
+  logic                      ws_ul_timeout_kept;
+  sw_evt_t                   dl_sw_evt_kept;
 
   always_comb begin
     ing_evt_kept       = ing_evt;
@@ -377,12 +401,14 @@ module olm_regs
     ulap_evt_kept      = ulap_evt;
     dlap_evt_kept      = dlap_evt;
     ws_ul_timeout_kept = ws_ul_timeout;
+    dl_sw_evt_kept     = dl_sw_evt;
     if (soft_start) begin
       ing_evt_kept.ce_drop = 1'b0;
       seq_evt_kept         = '0;
       ulap_evt_kept        = '0;
       dlap_evt_kept        = '0;
       ws_ul_timeout_kept   = 1'b0;
+      dl_sw_evt_kept       = '0;
     end
   end
 
@@ -390,7 +416,8 @@ module olm_regs
       .CFG       (CFG),
       .ing_evt_t (ing_evt_t),
       .seq_evt_t (seq_evt_t),
-      .ulap_evt_t(ulap_evt_t)
+      .ulap_evt_t(ulap_evt_t),
+      .sw_evt_t  (sw_evt_t)
   ) u_events (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -400,6 +427,7 @@ module olm_regs
       .dlap_evt           (dlap_evt_kept),
       .ws_ul_timeout      (ws_ul_timeout_kept),
       .ws_ul_timeout_group(ws_ul_timeout_group),
+      .dl_sw_evt          (dl_sw_evt_kept),
       .alloc_swap         (alloc_swap),
       .alloc_carry        (alloc_carry),
       .status_clear       (status_clear),
@@ -429,7 +457,8 @@ module olm_regs
   a_wait_state :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(wait_cycle));
   a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycle |=> psel && penable && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
       pwrite
@@ -442,6 +471,14 @@ module olm_regs
   a_window_group :
   assert property (@(posedge clk) disable iff (!rst_n)
     alloc_rd_valid |-> (32'(alloc_rd.group) < SZ.max_group));
+  a_shadow_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_rd_valid || alloc_wr_valid || alloc_arm |-> !alloc_busy);
+  a_no_completion_in_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_busy && stall |-> !pready);
+  a_dl_switch_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dl_switch != '0) && (32'(dl_switch) <= DL_SWITCH_MAX));
   a_soft_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) soft_rst |-> (soft_count != '0));
 `endif

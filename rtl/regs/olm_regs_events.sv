@@ -5,7 +5,8 @@ module olm_regs_events
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type ing_evt_t = olm_pkg::ing_evt_t,
     parameter type seq_evt_t = olm_pkg::seq_evt_t,
-    parameter type ulap_evt_t = olm_pkg::ulap_evt_t
+    parameter type ulap_evt_t = olm_pkg::ulap_evt_t,
+    parameter type sw_evt_t = olm_pkg::dl_sw_evt_t
 ) (
     input  logic                                      clk,
     // the assertions sample the asynchronous reset in disable iff
@@ -21,6 +22,7 @@ module olm_regs_events
     input  olm_cfg#(CFG)::dlap_evt_t                  dlap_evt,
     input  logic                                      ws_ul_timeout,
     input  logic                     [   GROUP_W-1:0] ws_ul_timeout_group,
+    input  sw_evt_t                                   dl_sw_evt,
     input  logic                                      alloc_swap,
     input  logic                                      alloc_carry,
     input  logic                     [NUM_STATUS-1:0] status_clear,
@@ -173,6 +175,8 @@ module olm_regs_events
     count_inc[CNT_DL_MISSING]   = INC_W'(dlap_evt.missing);
     count_inc[CNT_DL_SAT]       = INC_W'(dlap_evt.sat_count);
     count_inc[CNT_DL_FIFO_DROP] = INC_W'(dlap_evt.fifo_drop);
+    count_inc[CNT_DL_PROMOTE]   = INC_W'(dl_sw_evt.promote);
+    count_inc[CNT_DL_CANCEL]    = INC_W'(dl_sw_evt.cancel);
   end
 
   always_comb begin

@@ -46,10 +46,12 @@ package olm_regs_pkg;
     CNT_DL_MISSING   = 28,
     CNT_DL_SAT       = 29,
     CNT_DL_FIFO_DROP = 30,
-    NUM_COUNT        = 31
+    CNT_DL_PROMOTE   = 31,
+    CNT_DL_CANCEL    = 32,
+    NUM_COUNT        = 33
   } count_e;
 
-
+  localparam int unsigned COUNT_IDX_W = $clog2(NUM_COUNT);
   localparam int unsigned NUM_CE_CAUSE = CNT_DL_CE_BASE - CNT_CE_BASE;
   localparam int unsigned NUM_DL_COUNT = NUM_COUNT - CNT_DL_FRAMING;
 
