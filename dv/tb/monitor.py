@@ -65,14 +65,17 @@ class LayerBeat:
 
 
 def decode_dl_user(word):
-    """dl_ant_user_t fields by their bit positions (slot at bit 0, ver at bit 41)."""
+    """dl_ant_user_t fields by their bit positions (slot at bit 0, ver.symbol at bit 41 and
+    ver.slot at bit 45); ver is the 20-bit pair, SRS slot above SRS symbol."""
     return {
         "slot": word & 0xFFFF,
         "symbol": (word >> 16) & 0xF,
         "subc": (word >> 20) & 0xFFF,
         "half": (word >> 32) & 1,
         "flags": (word >> 33) & 0xFF,
-        "ver": (word >> 41) & 0xFFFF,
+        "ver": (word >> 41) & 0xFFFFF,
+        "ver_symbol": (word >> 41) & 0xF,
+        "ver_slot": (word >> 45) & 0xFFFF,
     }
 
 

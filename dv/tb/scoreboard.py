@@ -205,8 +205,9 @@ class DlScoreboard:
 
     Every accepted layer beat gives two expected beats, half 0 then half 1. Gaps are allowed as in
     the uplink scoreboard, and a gap at a full FIFO must hold whole subcarriers. An open
-    occurrence may use any of its candidate commits whose version range holds the output's ver,
-    or be missing where the model allows it, but all its beats must agree.
+    occurrence may use the weights of any of its candidate versions, whose SRS slot and symbol
+    the output's ver must carry, or be missing where the model allows it, but all its beats must
+    agree.
     """
 
     def __init__(self, model, fifo_gaps=0):
@@ -341,10 +342,11 @@ class DlScoreboard:
         if previous is not None:
             jobs = [previous[1]]
         else:
-            jobs = [job for job in occ.candidates if job.versions[0] <= ver <= job.versions[1]]
+            jobs = [job for job in occ.candidates if job.ver == ver]
         if not jobs:
-            ranges = [job.versions for job in occ.candidates]
-            report.error(f"{where}: version {ver}, candidate versions {ranges}")
+            tags = [job.tag for job in occ.candidates]
+            report.error(f"{where}: version (slot {ver >> 4}, symbol {ver & 0xF}), candidate "
+                         f"versions {tags}")
             return
         mismatch = None
         for job in jobs:
@@ -352,14 +354,14 @@ class DlScoreboard:
             wanted_flags = (int(job.result["pivot_flag"]) << 1) | (int(np.any(sat[pair, antennas])) << 2)
             same = (np.array_equal(re_out, x_re[pair, antennas])
                     and np.array_equal(im_out, x_im[pair, antennas]))
-            if same and flags == wanted_flags and job.versions[0] <= ver <= job.versions[1]:
+            if same and flags == wanted_flags and job.ver == ver:
                 resolved.setdefault(occ, ("weights", job))
                 report.versions[ver] += 1
                 return
             if mismatch is None:
                 bad = [a for a in range(ANT_PER_BEAT) if re_out[a] != x_re[pair, antennas][a]
                        or im_out[a] != x_im[pair, antennas][a]]
-                mismatch = (f"{where}: ver {ver}, flags {flags:#x} (expected {wanted_flags:#x}), "
+                mismatch = (f"{where}: ver {job.tag}, flags {flags:#x} (expected {wanted_flags:#x}), "
                             f"antennas {[ANT_PER_BEAT * exp.half + a for a in bad[:8]]} differ")
                 if bad:
                     a = bad[0]

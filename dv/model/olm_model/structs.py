@@ -156,6 +156,7 @@ def layout(name):
     pfloat16_t = Struct("pfloat16_t", [("exp", 6), ("frac", 10)])
 
     ver_t = Struct("ver_t", [("valid", 1), ("slot", SLOT_W), ("idx", 1)])
+    dl_ver_t = Struct("dl_ver_t", [("valid", 1), ("slot", SLOT_W), ("symbol", SYM_W)])
 
     # stream user fields
     ul_ant_user_t = Struct("ul_ant_user_t", [
@@ -177,8 +178,10 @@ def layout(name):
         ("symbol", SYM_W),
         ("slot", SLOT_W)])
 
+    dl_ver_out_t = Struct("dl_ver_out_t", [("slot", SLOT_W), ("symbol", SYM_W)])
+
     dl_ant_user_t = Struct("dl_ant_user_t", [
-        ("ver", 16), ("flags", UL_FLAGS_W), ("half", 1), ("subc", SC_W), ("symbol", SYM_W),
+        ("ver", dl_ver_out_t), ("flags", UL_FLAGS_W), ("half", 1), ("subc", SC_W), ("symbol", SYM_W),
         ("slot", SLOT_W)])
 
     # allocation
@@ -213,6 +216,16 @@ def layout(name):
 
     ainv_row_t = Struct("ainv_row_t", [
         ("rob", JOB_W), ("row", LAYER_W), ("last", 1), ("rexp", EXP_W), ("data", AINV_ROW_W)])
+
+    # downlink switch
+    srs_acc_t = Struct("srs_acc_t", [("group", GROUP_W), ("slot", SLOT_W), ("symbol", SYM_W)])
+
+    dl_occ_t = Struct("dl_occ_t", [
+        ("fetch", 1), ("group", GROUP_W), ("slot", SLOT_W), ("symbol", SYM_W)])
+
+    dl_occ_rsp_t = Struct("dl_occ_rsp_t", [("hit", 1), ("ver", dl_ver_t)])
+
+    dl_sw_evt_t = Struct("dl_sw_evt_t", [("promote", 1), ("cancel", 1)])
 
     # weight store
     commit_hdr_t = Struct("commit_hdr_t", [
@@ -262,11 +275,12 @@ def layout(name):
     # run-time control
     ctrl_t = Struct("ctrl_t", [
         ("enable", 1), ("n_prb", PRB_W), ("pivot_thr", 24), ("pivot_skip", 1),
-        ("hold_timeout", 24), ("dl_inflight", 5), ("dl_power", 16)])
+        ("hold_timeout", 24), ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", SYM_W)])
 
     ALL = {s.name: s for s in [
-        ufloat16_t, pfloat16_t, ver_t, ul_ant_user_t, ce_user_t, dl_layer_user_t, layer_side_t,
-        ul_layer_user_t, dl_ant_user_t, alloc_entry_t, job_t, gram_cmd_t, gram_rsp_t, inv_cmd_t,
+        ufloat16_t, pfloat16_t, ver_t, dl_ver_t, ul_ant_user_t, ce_user_t, dl_layer_user_t,
+        layer_side_t, ul_layer_user_t, dl_ver_out_t, dl_ant_user_t, srs_acc_t, dl_occ_t,
+        dl_occ_rsp_t, dl_sw_evt_t, alloc_entry_t, job_t, gram_cmd_t, gram_rsp_t, inv_cmd_t,
         inv_rsp_t, wform_cmd_t, wform_rsp_t, arow_t, ainv_row_t, commit_hdr_t, commit_row_t,
         pf_req_t, pf_row_t, pub_t, ul_side_layer_t, ul_side_group_t, ul_side_row_t,
         dl_side_group_t, dl_side_row_t, ul_tag_t, ul_beat_t, ctrl_t]}

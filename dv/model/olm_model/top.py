@@ -16,27 +16,45 @@ SYM_PER_SLOT = structs.SYM_PER_SLOT
 SOFT_RST_CYCLES = 18
 RST_SYNC_CYCLES = 2
 WEIGHT_LATENCY = 2000
-# Ingress takes 5 cycles and the apply units 14 (uplink) or 15 (downlink, half 1) and their adder
-# trees, of ceil(log2(n) / 2) stages over the antennas of a beat or the layers, so the latency is
-# 22 cycles at the default configuration and shorter at smaller ones.
+# The adder trees have one stage for every two levels, over the antennas of a beat (uplink) or the
+# layers (downlink), and the downlink latency includes the 24-cycle input delay.
 INGRESS_LATENCY = 5
 UL_LATENCY = INGRESS_LATENCY + 14 + -(-(structs.ANT_PER_BEAT - 1).bit_length() // 2)
-DL_LATENCY = INGRESS_LATENCY + 15 + -(-(structs.NUM_LAYER - 1).bit_length() // 2)
+DL_IN_DELAY = 24
+DL_LATENCY = 44 + -(-(structs.NUM_LAYER - 1).bit_length() // 2)
 H_SLOTS = structs.NUM_JOB
 PREFETCH_MARGIN = 24
 CE_CAUSES = {"NO_SLOT": 0, "LENGTH": 1, "SYMBOL": 2, "LATE": 3, "DISABLED": 4, "GROUP": 5}
 DL_CE_DROP_CNT = 0x160
 COUNTERS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "DL_DROP", "MISSING", "UL_SAT",
             "FIFO_DROP", "PIVOT", "TIMEOUT", "SWAP", "CARRY", "RETIRE_UL", "RETIRE_DL"]
-DL_COUNTERS = ["DL_FRAMING", "DL_OVERFLOW", "DL_MISSING", "DL_SAT", "DL_FIFO_DROP"]
+DL_COUNTERS = ["DL_FRAMING", "DL_OVERFLOW", "DL_MISSING", "DL_SAT", "DL_FIFO_DROP",
+               "DL_PROMOTE", "DL_CANCEL"]
+# switch counters that the model may only bound, because an SRS group can count or not
+SWITCH_COUNTERS = ("DL_PROMOTE", "DL_CANCEL")
 STATUS_BITS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "CE_DROP", "DL_DROP", "MISSING",
                "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT", "DL_FRAMING",
                "DL_OVERFLOW", "DL_MISSING", "DL_FIFO_DROP", "DL_SAT"]
 MASK32 = 0xFFFFFFFF
 
+# registers of release 1.1.0, taken from the register map of the interface specification so
+# that the model does not follow the header
+SPEC_ADDRESSES = {"VERSION": 0x004, "DL_SWITCH": 0x024, "DL_PROMOTE_CNT": 0x194,
+                  "DL_CANCEL_CNT": 0x198}
+SPEC_RESETS = {"ID": 0x4F4C4D49, "VERSION": 0x00010100, "DL_SWITCH": 0x00000004}
+
+# slot and symbol time
+SLOT_MOD = 1 << 16
+SYM_TIME_MOD = SYM_PER_SLOT * SLOT_MOD
+DL_SWITCH_MAX = SYM_PER_SLOT
+
 # downlink
 DL_H_SLOTS = H_SLOTS // 2
-DL_FETCH_WINDOW = 64
+DL_OCC_SPACING = 24
+# the weight latency target holds at one CE group per 190 cycles over both directions with
+# DL_INFLIGHT at 7 or more
+SUSTAINED_GROUP_CYCLES = 190
+SUSTAINED_INFLIGHT = 7
 # A job frees its H slot no sooner than 13 + G + F + C cycles after it can first issue (sequencer
 # document, section Retire time), with G the Gram latency and F the FORM latency that the Gram
 # engine and weight formation documents give for the build's antennas and layers, and C at least
@@ -71,6 +89,9 @@ class RegisterMap:
             self.defines[name] = int(value, 0)
         self.ce_drop_cnt = int(re.search(r"OLM_CE_DROP_CNT\(cause\)\s+\((0x[0-9A-Fa-f]+)u", text)
                                .group(1), 16)
+        self.header = dict(self.defines)
+        self.defines.update(SPEC_ADDRESSES)
+        self.defines.update({f"{name}_RESET": value for name, value in SPEC_RESETS.items()})
 
     def address(self, name, index=0):
         if name == "CE_DROP_CNT":
@@ -138,12 +159,41 @@ class Table:
     entries: list = field(default_factory=lambda: [_entry([0, 0, 0]) for _ in range(NUM_GROUPS)])
 
 
+def newer(slot, than):
+    """Slot is newer than the other when it is 1 to 32,767 ahead modulo 65,536."""
+    return 0 < (slot - than) % SLOT_MOD < SLOT_MOD // 2
+
+
+def symbol_time(slot, symbol):
+    return (SYM_PER_SLOT * slot + symbol) % SYM_TIME_MOD
+
+
+def at_or_after(t, u):
+    """Symbol time t is at or after u within half the symbol range."""
+    return (t - u) % SYM_TIME_MOD < SYM_TIME_MOD // 2
+
+
 class Allocation:
+    """The shadow and the tables of the three newest slots, newest first."""
+
+    TABLES = 3
+
     def __init__(self):
         self.shadow = [[0, 0, 0] for _ in range(NUM_GROUPS)]
         self.armed = False
-        self.active = Table()
-        self.previous = Table()
+        self.tables = [Table() for _ in range(self.TABLES)]
+
+    @property
+    def active(self):
+        """The newest valid table, or an invalid one when none is valid."""
+        for table in self.tables:
+            if table.valid:
+                return table
+        return self.tables[0]
+
+    def causes_boundary(self, slot):
+        active = self.active
+        return not active.valid or newer(slot, active.slot)
 
     def write(self, group, word, data):
         if group < NUM_GROUPS and word < 3:
@@ -162,19 +212,18 @@ class Allocation:
 
     def boundary(self, slot):
         """Returns 'swap' or 'carry'."""
-        self.previous = self.active
         if self.armed:
             entries = [_entry(words) for words in self.shadow]
             self.armed = False
             kind = "swap"
         else:
-            entries = self.previous.entries
+            entries = self.active.entries
             kind = "carry"
-        self.active = Table(True, slot, entries)
+        self.tables = [Table(True, slot, entries)] + self.tables[:self.TABLES - 1]
         return kind
 
     def table(self, slot):
-        for table in (self.active, self.previous):
+        for table in self.tables:
             if table.valid and table.slot == slot:
                 return table
         return None
@@ -201,6 +250,7 @@ class Job:
     state: str = "published"
     publish_by: int = 0
     uncertain: bool = False
+    cycle_first: int = 0
 
 
 @dataclass(eq=False)
@@ -249,11 +299,35 @@ class DlJob:
     publish_low: int = 0
     publish_high: int = 0
     issue_from: int = 0
-    versions: tuple = (0, 0)
 
     @property
     def published(self):
+        """False when PIVOT.SKIP discards the weights, so the version never loads."""
         return self.result["published"]
+
+    @property
+    def tag(self):
+        """The version: slot and symbol of the SRS."""
+        return (self.slot, self.symbol)
+
+    @property
+    def ver(self):
+        """m_dl_ant_tuser.ver of outputs that use this job's weights."""
+        return self.slot << structs.SYM_W | self.symbol
+
+
+@dataclass(eq=False)
+class DlVersion:
+    """One counted SRS group: the version of its job, compared by identity."""
+    job: DlJob
+    counted: int
+
+    @property
+    def time(self):
+        return symbol_time(self.job.slot, self.job.symbol)
+
+    def __repr__(self):
+        return f"DlVersion(slot {self.job.slot}, symbol {self.job.symbol}, counted {self.counted})"
 
 
 @dataclass(eq=False)
@@ -263,12 +337,14 @@ class DlOccurrence:
     group: int
     first_cycle: int
     layers: int
-    awaited_cycle: int | None
     outcome: str = "missing"
     candidates: list = field(default_factory=list)
     allow_missing: bool = False
     reason: str = ""
     outputs: list = field(default_factory=list)
+    fetch: bool = False
+    required: list = field(default_factory=list)
+    promoted: bool = False
 
 
 @dataclass(eq=False)
@@ -320,6 +396,8 @@ class TopModel:
         self.dl_ov_info = None
         self.dl_cause_open = 0
         self.uncertain_dl_jobs = 0
+        self.boundaries = []
+        self.switch_events = []
         self.epoch = 0
         self.log = []
         self._system_reset(0)
@@ -333,9 +411,11 @@ class TopModel:
             "HOLD_TIMEOUT": self.map.reset("HOLD_TIMEOUT"),
             "DL_INFLIGHT": self.map.reset("DL_INFLIGHT"),
             "DL_POWER": self.map.reset("DL_POWER"),
+            "DL_SWITCH": SPEC_RESETS["DL_SWITCH"],
             "IRQ_EN": 0,
         }
         self.counters = {name: 0 for name in COUNTERS + DL_COUNTERS}
+        self.switch_open = {name: 0 for name in SWITCH_COUNTERS}
         self.ce_drop_counts = [0] * len(CE_CAUSES)
         self.dl_ce_drop_counts = [0] * len(CE_CAUSES)
         self.uncertain_jobs = 0
@@ -370,15 +450,15 @@ class TopModel:
         self.started = set()
         self.dp_reset_cycle = cycle
 
-        # downlink ingress, precoder and bank
+        # downlink ingress, precoder and bank; every group's versions are cleared
         self.dl_live = []
         self.dl_holders = []
         self.dl_unchecked = True
         self.dl_previous = None
         self.dl_accepted_cycle = None
         self.dl_occurrence = None
-        self.dl_awaited = 0
-        self.dl_awaited_cycle = cycle
+        self.dl_last_fetch = None
+        self.dl_states = {}
 
     @property
     def enable(self):
@@ -421,7 +501,6 @@ class TopModel:
             if soft:
                 self._datapath_reset(cycle)
                 self.datapath_reset_until = cycle + SOFT_RST_CYCLES + 1
-                self.dl_awaited_cycle = self.datapath_reset_until
                 self.log.append((cycle, "soft reset"))
         elif addr == m.address("PIVOT"):
             self.regs["PIVOT"] = ((self.regs["PIVOT"] & ~mask) | (data & mask)) & 0x80FFFFFF
@@ -438,6 +517,10 @@ class TopModel:
             self.dl_inflight_log.append((cycle, self.regs["DL_INFLIGHT"]))
         elif addr == m.address("DL_POWER"):
             self.regs["DL_POWER"] = ((self.regs["DL_POWER"] & ~mask) | (data & mask)) & 0xFFFF
+        elif addr == m.address("DL_SWITCH"):
+            value = ((self.regs["DL_SWITCH"] & ~mask) | (data & mask)) & 0xF
+            if 1 <= value <= DL_SWITCH_MAX:
+                self.regs["DL_SWITCH"] = value
         elif addr == m.address("ALLOC_CTRL"):
             if data & mask & 1:
                 self.alloc.armed = True
@@ -458,12 +541,18 @@ class TopModel:
                 self.dl_ce_drop_counts[(addr - m.address("DL_CE_DROP_CNT", 0)) // 4] = 0
         elif addr in [m.counter(name) for name in DL_COUNTERS]:
             if strb:
-                self.counters[DL_COUNTERS[[m.counter(n) for n in DL_COUNTERS].index(addr)]] = 0
+                name = DL_COUNTERS[[m.counter(n) for n in DL_COUNTERS].index(addr)]
+                self.counters[name] = 0
+                if name in self.switch_open:
+                    self.switch_open[name] = 0
 
     def register(self, name):
         """Expected value of a register that the model tracks, None where it depends on timing."""
-        if name in ("CTRL", "PIVOT", "HOLD_TIMEOUT", "IRQ_EN", "DL_INFLIGHT", "DL_POWER"):
+        if name in ("CTRL", "PIVOT", "HOLD_TIMEOUT", "IRQ_EN", "DL_INFLIGHT", "DL_POWER",
+                    "DL_SWITCH"):
             return self.regs[name]
+        if name[:-4] in self.switch_open and self.switch_open[name[:-4]]:
+            return None
         if name == "DL_OV_INFO":
             return self.dl_ov_info
         if name == "RETIRE_DL_CNT" and self.uncertain_dl_jobs:
@@ -483,8 +572,16 @@ class TopModel:
         if name == "HWCFG":
             return hwcfg()
         if name in ("ID", "VERSION"):
-            return self.map.reset(name)
+            return SPEC_RESETS[name]
         return None
+
+    def register_range(self, name):
+        """Lowest and highest value of a counter that the model can only bound."""
+        if name[:-4] in self.switch_open:
+            low = self.counters[name[:-4]]
+            return low, min(MASK32, low + self.switch_open[name[:-4]])
+        value = self.register(name)
+        return value, value
 
     def rst(self, cycle, level):
         if not level:
@@ -495,7 +592,6 @@ class TopModel:
             self.rst_low = False
             self.datapath_reset_until = cycle + RST_SYNC_CYCLES
             self.awaited_cycle = cycle + RST_SYNC_CYCLES + 2
-            self.dl_awaited_cycle = cycle + RST_SYNC_CYCLES
             self.log.append((cycle, "rst_n high"))
 
     def in_reset(self, cycle):
@@ -509,8 +605,8 @@ class TopModel:
             before = [s for s in dmrs_symbols(table.entries[group]["dmrs_mask"]) if s < symbol]
             if before:
                 return Version(slot, len(before) - 1)
-        prev = self.alloc.previous
-        if prev.valid and prev.slot == (slot - 1) & 0xFFFF:
+        prev = self.alloc.table((slot - 1) % SLOT_MOD)
+        if prev is not None:
             symbols = dmrs_symbols(prev.entries[group]["dmrs_mask"])
             if symbols:
                 return Version(prev.slot, len(symbols) - 1)
@@ -626,7 +722,7 @@ class TopModel:
                                          group=tags["group"])
         idx = dmrs_symbols(entry["dmrs_mask"]).index(tags["symbol"])
         job = Job(tags["group"], Version(tags["slot"], idx), tags["symbol"], ce["cycle_last"],
-                  result, layers)
+                  result, layers, cycle_first=ce["cycle_first"])
         # a reader already at or past the DMRS group releases the hold at once, and so does a
         # group whose data before the DMRS have no stored version to protect
         position = self.reader_position
@@ -672,6 +768,84 @@ class TopModel:
             self._event("PIVOT")
             self.pivot_info = tags["group"] & 0x7F | 1 << 15
         self.log.append((ce["cycle_last"], f"downlink job {tags}"))
+        self._count_srs(ce["cycle_last"], job, certain=not job.uncertain)
+
+    # downlink versions
+
+    def dl_version_states(self, group):
+        """The (current, pending) pairs that the group can be in, one unless an SRS group may
+        have been dropped for NO_SLOT."""
+        return self.dl_states.get(group, [(None, None)])
+
+    def _switch_count(self, name, flags, cycle, group):
+        if not any(flags):
+            return
+        if all(flags):
+            self.counters[name] = min(MASK32, self.counters[name] + 1)
+        else:
+            self.switch_open[name] += 1
+        self.switch_events.append((cycle, name, group, all(flags)))
+
+    def _count_srs(self, cycle, job, certain):
+        """The last CE beat of a counted SRS group makes its version pending."""
+        version = DlVersion(job, cycle)
+        states = self.dl_version_states(job.group)
+        cancels = [pending is not None for _, pending in states]
+        counted = [(current, version) for current, _ in states]
+        if certain:
+            self._switch_count("DL_CANCEL", cancels, cycle, job.group)
+        else:
+            # the group may have been dropped for NO_SLOT, so both branches stay
+            counted = states + counted
+            if any(cancels):
+                self.switch_open["DL_CANCEL"] += 1
+                self.switch_events.append((cycle, "DL_CANCEL", job.group, False))
+        self.dl_states[job.group] = counted
+
+    def _promote(self, cycle, slot, symbol, group):
+        """A pending version whose activation is at or before the occurrence's symbol becomes
+        current."""
+        t = symbol_time(slot, symbol)
+        switch = self.regs["DL_SWITCH"]
+        states = self.dl_version_states(group)
+        flags = []
+        promoted = []
+        for current, pending in states:
+            due = pending is not None and at_or_after(t, (pending.time + switch) % SYM_TIME_MOD)
+            flags.append(due)
+            state = (pending, None) if due else (current, pending)
+            if state not in promoted:
+                promoted.append(state)
+        self._switch_count("DL_PROMOTE", flags, cycle, group)
+        self.dl_states[group] = promoted
+        return any(flags)
+
+    def _sustained(self, job):
+        """True when the CE groups around the job keep to the sustained rate, so that its weights
+        are committed within the weight latency of its last CE beat."""
+        if self._inflight_at(job.cycle_last) < SUSTAINED_INFLIGHT:
+            return False
+        low, high = job.cycle_last - WEIGHT_LATENCY, job.cycle_last + WEIGHT_LATENCY
+        starts = sorted(other.cycle_first for other in self.jobs + self.dl_jobs
+                        if low <= other.cycle_last <= high)
+        return all(b - a >= SUSTAINED_GROUP_CYCLES for a, b in zip(starts, starts[1:]))
+
+    def _inflight_at(self, cycle):
+        value = 0
+        for changed, new_value in self.dl_inflight_log:
+            if changed <= cycle:
+                value = new_value
+        return value
+
+    def _loaded(self, job, cycle):
+        """'weights', 'missing' or 'either' for the fetch of a job's version at a first beat."""
+        if not job.published:
+            return "missing"
+        self._dl_chain()
+        if job.issue_from > max(cycle, job.cycle_last):
+            return "missing"
+        bound = job.issue_from + WEIGHT_LATENCY if self._sustained(job) else job.publish_high
+        return "weights" if cycle >= bound else "either"
 
     @staticmethod
     def _ce_matrix(beats, layers):
@@ -686,15 +860,13 @@ class TopModel:
         return h_re, h_im
 
     def _dl_chain(self):
-        """Publication bounds and version ranges of the downlink jobs since the datapath reset.
+        """Commit bounds of the downlink jobs since the datapath reset, beyond the sustained rate.
 
         Downlink jobs retire in issue order behind every uplink job posted before they issue, so
-        each later uplink CE group pushes the upper bound out. A job that may have been dropped
-        for NO_SLOT widens the version range of every later commit of its group.
+        each later uplink CE group pushes the upper bound out.
         """
         uplink = sorted(job.cycle_last for job in self.jobs if job.cycle_last >= self.dp_reset_cycle)
         previous_high = 0
-        counts = {}
         for job in self.dl_live:
             job.issue_from = self._dl_issue_from(job.cycle_last)
             job.publish_low = max(job.cycle_last + 4, job.issue_from)
@@ -704,10 +876,6 @@ class TopModel:
                     high = max(high, posted + DL_WEIGHT_LATENCY)
             job.publish_high = max(high, previous_high)
             previous_high = job.publish_high
-            low, high = counts.get(job.group, (0, 0))
-            if job.published:
-                job.versions = (low + 1, high + 1)
-                counts[job.group] = (low + (0 if job.uncertain else 1), high + 1)
 
     def _dl_issue_from(self, cycle):
         """First cycle from the given one on in which DL_INFLIGHT lets a downlink job issue.
@@ -725,9 +893,58 @@ class TopModel:
             value = new_value
         return cycle if value else 1 << 60
 
-    # downlink layer stream
+    # data beats and slot boundaries
+
+    def ul_beat(self, cycle, user, data, last):
+        self.data_cycle(cycle, ul=(user, data, last))
 
     def dl_beat(self, cycle, user, data, last):
+        self.data_cycle(cycle, dl=(user, data, last))
+
+    def data_cycle(self, cycle, ul=None, dl=None):
+        """The beats of both data streams presented in one cycle: a slot boundary first, then each
+        beat with the tables after it."""
+        slots = []
+        if ul is not None and self._ul_accepts(cycle, ul[0]):
+            slots.append(("ul", structs.ul_ant_user_t.unpack(ul[0])["slot"]))
+        if dl is not None and self._dl_accepts(cycle, dl[0]):
+            slots.append(("dl", structs.dl_layer_user_t.unpack(dl[0])["slot"]))
+        self._boundary(cycle, slots)
+        if ul is not None:
+            self._ul_beat(cycle, *ul)
+        if dl is not None:
+            self._dl_beat(cycle, *dl)
+
+    def _ul_accepts(self, cycle, user):
+        tags = structs.ul_ant_user_t.unpack(user)
+        return (not self.in_reset(cycle) and self.enable
+                and tags["subc"] < SC_PER_PRB * self.n_prb)
+
+    def _dl_accepts(self, cycle, user):
+        tags = structs.dl_layer_user_t.unpack(user)
+        return (not self.in_reset(cycle) and self.enable
+                and tags["subc"] < SC_PER_PRB * self.n_prb
+                and self.dl_accepted_cycle != cycle - 1)
+
+    def _boundary(self, cycle, slots):
+        """One boundary per cycle, to the newest slot among the beats that would cause one."""
+        causing = [(stream, slot) for stream, slot in slots if self.alloc.causes_boundary(slot)]
+        if not causing:
+            return
+        target = causing[0][1]
+        for _, slot in causing[1:]:
+            if newer(slot, target):
+                target = slot
+        kind = self.alloc.boundary(target)
+        self._event("SWAP" if kind == "swap" else "CARRY")
+        self._event("SLOT")
+        streams = "+".join(stream for stream, _ in causing)
+        self.boundaries.append((cycle, target, kind, streams))
+        self.log.append((cycle, f"slot boundary to {target} ({kind}, {streams})"))
+
+    # downlink layer stream
+
+    def _dl_beat(self, cycle, user, data, last):
         if self.in_reset(cycle):
             return
         tags = structs.dl_layer_user_t.unpack(user)
@@ -780,44 +997,49 @@ class TopModel:
             self.dl_expected.append(exp)
 
     def _dl_start(self, cycle, slot, symbol, group):
-        """Checks the weights at the first beat of a downlink group occurrence.
-
-        Publications and a change of the awaited group less than DL_FETCH_WINDOW cycles before
-        the first beat leave the outcome open: the previous version, a newer one, or missing,
-        because a fetch of the new version can replace the loaded weights before it completes.
-        """
+        """Promotes, applies the spacing rule and checks the required version at the first beat of
+        a downlink group occurrence."""
         table = self.alloc.table(slot)
         layers = table.entries[group]["dl_layers"] if table is not None and group < NUM_GROUPS else 0
-        awaited = self.dl_awaited_cycle if self.dl_awaited == group else None
-        occ = DlOccurrence(slot, symbol, group, cycle, layers, awaited)
-        if layers == 0:
-            occ.outcome = "zero"
-        elif awaited is None:
-            occ.reason = f"group {self.dl_awaited} was awaited, not {group}"
-        else:
-            self._dl_chain()
-            horizon = cycle - DL_FETCH_WINDOW
-            commits = [job for job in self.dl_live if job.group == group and job.published
-                       and job.publish_low < cycle]
-            settled = [job for job in commits if job.publish_high <= horizon and not job.uncertain]
-            latest = settled[-1] if settled else None
-            open_jobs = [job for job in commits if job not in settled
-                         and (latest is None or self.dl_live.index(job) > self.dl_live.index(latest))]
-            late_await = awaited > horizon
-            occ.candidates = ([latest] if latest else []) + open_jobs
-            occ.allow_missing = latest is None or late_await or bool(open_jobs)
-            if not occ.candidates:
-                occ.outcome = "missing"
-                occ.reason = "no downlink weights published"
-            elif not open_jobs and not late_await:
-                occ.outcome = "weights"
-            else:
-                occ.outcome = "either"
-                occ.reason = "a publication or the awaited group is inside the fetch window"
+        occ = DlOccurrence(slot, symbol, group, cycle, layers)
+        occ.promoted = self._promote(cycle, slot, symbol, group)
         self.dl_occurrences.append(occ)
         self.dl_occurrence = occ
-        self.dl_awaited = 0 if group >= self.last_group else group + 1
-        self.dl_awaited_cycle = cycle
+        if layers == 0:
+            occ.outcome = "zero"
+            return occ
+        if self.dl_last_fetch is not None and cycle - self.dl_last_fetch < DL_OCC_SPACING:
+            occ.outcome = "missing"
+            occ.reason = (f"first beat {cycle - self.dl_last_fetch} cycles after the last "
+                          f"fetching occurrence")
+            return occ
+        occ.fetch = True
+        self.dl_last_fetch = cycle
+
+        # one outcome per possible current version
+        outcomes = []
+        for current, _ in self.dl_version_states(group):
+            if current is not None and current not in occ.required:
+                occ.required.append(current)
+            outcomes.append(("missing", None) if current is None
+                            else (self._loaded(current.job, cycle), current.job))
+        occ.candidates = [job for outcome, job in outcomes if outcome != "missing"]
+        occ.candidates = [job for index, job in enumerate(occ.candidates)
+                          if job not in occ.candidates[:index]]
+        occ.allow_missing = any(outcome != "weights" for outcome, _ in outcomes)
+        if not occ.candidates:
+            occ.outcome = "missing"
+            if not occ.required:
+                occ.reason = "no current version"
+            elif not any(version.job.published for version in occ.required):
+                occ.reason = "the version's weights were discarded"
+            else:
+                occ.reason = "the version cannot have been committed"
+        elif len(occ.candidates) == 1 and not occ.allow_missing:
+            occ.outcome = "weights"
+        else:
+            occ.outcome = "either"
+            occ.reason = "the version may not be committed yet"
         return occ
 
     def dl_values(self, occ, job):
@@ -851,7 +1073,7 @@ class TopModel:
             return symbol > ref_symbol
         return delta < 0x8000
 
-    def ul_beat(self, cycle, user, data, last):
+    def _ul_beat(self, cycle, user, data, last):
         if self.in_reset(cycle):
             return
         tags = structs.ul_ant_user_t.unpack(user)
@@ -867,13 +1089,6 @@ class TopModel:
             self._event("UL_FRAMING")
             self._count_length(last, dropped=True, subc=subc, half=half)
             return
-
-        # slot boundary
-        active = self.alloc.active
-        if not active.valid or active.slot != slot:
-            kind = self.alloc.boundary(slot)
-            self._event("SWAP" if kind == "swap" else "CARRY")
-            self._event("SLOT")
 
         # framing, skipped for the first beat after entering the wait state
         if self.unchecked_next:
@@ -1042,17 +1257,30 @@ class TopModel:
 
 
 def replay(model, events):
-    """Feeds (cycle, order, kind, payload) events to the model in cycle order."""
+    """Feeds (cycle, order, kind, payload) events to the model in cycle order.
+
+    The data beats of one cycle go in together, because they share one slot boundary.
+    """
+    data = {}
+
+    def flush():
+        if data:
+            model.data_cycle(data.pop("cycle"), ul=data.pop("ul", None), dl=data.pop("dl", None))
+
     for cycle, _, kind, payload in sorted(events, key=lambda e: (e[0], e[1])):
+        if kind in ("ul", "dl"):
+            if data and data["cycle"] != cycle:
+                flush()
+            data["cycle"] = cycle
+            data[kind] = payload
+            continue
+        flush()
         if kind == "rst":
             model.rst(cycle, payload)
         elif kind == "apb":
             model.apb_write(cycle, *payload)
-        elif kind == "ul":
-            model.ul_beat(cycle, *payload)
         elif kind == "ce":
             model.ce_beat(cycle, *payload)
-        elif kind == "dl":
-            model.dl_beat(cycle, *payload)
+    flush()
     model.finish()
     return model
