@@ -1,3 +1,5 @@
 olm_wstore_free.sv
 olm_wstore_hazard.sv
 olm_wstore.sv
+olm_wstore_dl_free.sv
+olm_wstore_dl.sv

@@ -1,0 +1,763 @@
+module olm_wstore_dl
+  import olm_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_DEFAULT,
+    parameter type hdr_t = commit_hdr_t,
+    parameter type acc_t = srs_acc_t,
+    parameter type occ_t = dl_occ_t,
+    parameter type rsp_t = dl_occ_rsp_t,
+    parameter type evt_t = dl_sw_evt_t,
+    localparam sizes_t SZ = olm_sizes(CFG)
+) (
+    input  logic                                   clk,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions' disable iff samples the reset, the logic uses it only asynchronously
+    input  logic                                   rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                       [SYM_W-1:0] dl_switch,
+    input  logic                                   cm_hdr_valid,
+    output logic                                   cm_hdr_ready,
+    input  hdr_t                                   cm_hdr,
+    input  logic                                   cm_row_valid,
+    output logic                                   cm_row_ready,
+    input  olm_cfg#(CFG)::commit_row_t             cm_row,
+    output logic                                   cm_done_valid,
+    output commit_status_e                         cm_done_status,
+    input  logic                                   acc_valid,
+    input  acc_t                                   acc,
+    input  logic                                   occ_valid,
+    input  occ_t                                   occ,
+    output logic                                   occ_rsp_valid,
+    output rsp_t                                   occ_rsp,
+    output logic                                   pf_row_valid,
+    output olm_cfg#(CFG)::pf_row_t                 pf_row,
+    output evt_t                                   sw_evt
+);
+
+  localparam int unsigned NUM_GROUP = SZ.max_group;
+  localparam int unsigned NUM_SLOT = SZ.dl_ws_slots;
+  localparam int unsigned NUM_ROW = SZ.ws_rows_per_slot;
+  localparam int unsigned DEPTH = SZ.dl_ws_depth;
+  localparam int unsigned AW = SZ.dl_ws_aw;
+  localparam int unsigned SLOT_IDX_W = SZ.dl_ws_slot_w;
+  localparam int unsigned ROW_W = SZ.ws_row_w;
+  localparam int unsigned ROW_IDX_W = SZ.ws_row_idx_w;
+  localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(NUM_ROW - 1);
+  localparam int unsigned SLICE_ANT = (SZ.num_ant < 8) ? SZ.num_ant : 8;
+  localparam int unsigned SLICE_W = SLICE_ANT * SZ.cplx_w;
+  localparam int unsigned SLICES = SZ.num_ant / SLICE_ANT;
+  localparam int unsigned NUM_FREE = 3;
+  localparam int unsigned REL_W = SYM_TIME_W + 1;
+  localparam int unsigned DIFF_W = SYM_TIME_W + 2;
+  localparam logic signed [DIFF_W-1:0] TIME_HALF = DIFF_W'(SYM_TIME_MOD / 2);
+  localparam logic signed [DIFF_W-1:0] TIME_HALF_NEG = -DIFF_W'(SYM_TIME_MOD / 2);
+  localparam logic signed [DIFF_W-1:0] TIME_MOD_NEG = -DIFF_W'(SYM_TIME_MOD);
+
+  // a current and a pending slot per group, one commit, one held slot and three frees in flight
+  if (NUM_GROUP > 2 ** GROUP_W || NUM_SLOT < 2 * NUM_GROUP + 3) begin : g_slot_check
+    $error("olm_wstore_dl: dl_ws_slots must be at least twice the group count plus 3");
+  end
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_ROWS,
+    ST_LAND
+  } state_e;
+
+  typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
+
+  typedef struct packed {
+    dl_ver_t                 cur_ver;
+    logic                    cur_load;
+    slot_idx_t               cur_slot;
+    dl_ver_t                 pend_ver;
+    logic [SYM_TIME_W-1:0]   pend_time;
+    logic                    pend_load;
+    slot_idx_t               pend_slot;
+  } entry_t;
+
+  function automatic logic [SYM_TIME_W-1:0] sym_time(logic [SLOT_W-1:0] slot,
+                                                     logic [SYM_W-1:0] symbol);
+    return SYM_TIME_W'({slot, 4'b0}) - SYM_TIME_W'({slot, 1'b0}) + SYM_TIME_W'(symbol);
+  endfunction
+
+  state_e                                   state_q;
+
+  // switch state
+  entry_t       [ NUM_GROUP-1:0]            table_q;
+
+  // events in port order
+  logic                                     acc_valid_q;
+  acc_t                                     acc_q;
+  logic         [SYM_TIME_W-1:0]            acc_time_q;
+  logic                                     occ_valid_q;
+  logic                                     occ_fetch_q;
+  logic         [   GROUP_W-1:0]            occ_group_q;
+  logic         [     REL_W-1:0]            occ_rel_q;
+
+  entry_t                                   acc_old;
+  entry_t                                   acc_new;
+  logic                                     cancel;
+  entry_t                                   occ_old;
+  entry_t                                   occ_new;
+  logic signed  [    DIFF_W-1:0]            occ_diff;
+  logic                                     activated;
+  logic                                     promote;
+  logic                                     hit;
+  logic                                     fetch_start;
+
+  // commit
+  logic         [   GROUP_W-1:0]            hdr_group_q;
+  logic         [    SLOT_W-1:0]            hdr_slot_q;
+  logic         [     SYM_W-1:0]            hdr_symbol_q;
+  slot_idx_t                                new_slot_q;
+  logic         [        AW-1:0]            wr_addr_q;
+  logic         [ ROW_IDX_W-1:0]            wr_row_q;
+  logic                                     hdr_fire;
+  logic                                     row_fire;
+  logic                                     row_done;
+  logic                                     land;
+  entry_t                                   land_old;
+  entry_t                                   land_base;
+  entry_t                                   land_new;
+  logic                                     land_promoted;
+  logic                                     land_pend_tag;
+  logic                                     land_cur_tag;
+  logic                                     land_pend;
+  logic                                     land_cur;
+
+  // fetch
+  logic                                     fetch_q;
+  logic                                     rd_busy_q;
+  logic         [ ROW_IDX_W-1:0]            rd_row_q;
+  logic         [        AW-1:0]            rd_addr_q;
+  slot_idx_t                                rd_slot_q;
+  logic         [   GROUP_W-1:0]            rd_group_q;
+  logic         [    SLOT_W-1:0]            rd_ver_slot_q;
+  logic                                     rd_last;
+  logic                                     holding;
+  logic                                     out_valid_q;
+  logic         [   GROUP_W-1:0]            out_group_q;
+  logic         [    SLOT_W-1:0]            out_ver_slot_q;
+  logic         [ ROW_IDX_W-1:0]            out_row_q;
+  logic                                     out_last_q;
+
+  // free list
+  logic         [  NUM_FREE-1:0]            free_valid;
+  slot_idx_t    [  NUM_FREE-1:0]            free_slot;
+  logic         [  NUM_FREE-1:0]            free_valid_q;
+  slot_idx_t    [  NUM_FREE-1:0]            free_slot_q;
+  logic                                     pick_valid;
+  slot_idx_t                                pick_slot;
+  logic         [  NUM_SLOT-1:0]            free_mask;
+  logic                                     held_valid;
+  slot_idx_t                                held_slot;
+
+  // ram port
+  logic         [        AW-1:0]            pick_addr;
+  logic         [        AW-1:0]            fetch_addr;
+  logic         [     ROW_W-1:0]            ram_rdata;
+
+  // outputs
+  logic                                     rsp_valid_q;
+  rsp_t                                     rsp_q;
+  evt_t                                     evt_q;
+  logic                                     done_valid_q;
+
+  // handshakes
+  assign cm_hdr_ready = state_q == ST_IDLE && pick_valid;
+  assign hdr_fire = cm_hdr_valid && cm_hdr_ready;
+  assign cm_row_ready = state_q == ST_ROWS && !rd_busy_q;
+  assign row_fire = cm_row_valid && cm_row_ready;
+  assign row_done = row_fire && wr_row_q == LAST_ROW;
+  assign land = state_q == ST_LAND;
+
+  // event registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid_q <= 1'b0;
+      acc_q       <= '0;
+      acc_time_q  <= '0;
+      occ_valid_q <= 1'b0;
+      occ_fetch_q <= 1'b0;
+      occ_group_q <= '0;
+      occ_rel_q   <= '0;
+    end else begin
+      acc_valid_q <= acc_valid;
+      occ_valid_q <= occ_valid;
+      if (acc_valid) begin
+        acc_q      <= acc;
+        acc_time_q <= sym_time(acc.slot, acc.symbol);
+      end
+      if (occ_valid) begin
+        occ_fetch_q <= occ.fetch;
+        occ_group_q <= occ.group;
+        occ_rel_q <= REL_W'(sym_time(occ.slot, occ.symbol)) - REL_W'(dl_switch);
+      end
+    end
+  end
+
+  // counted SRS group
+  assign acc_old = table_q[acc_q.group];
+  assign cancel  = acc_valid_q && acc_old.pend_ver.valid;
+
+  always_comb begin
+    acc_new                 = acc_old;
+    acc_new.pend_ver.valid  = 1'b1;
+    acc_new.pend_ver.slot   = acc_q.slot;
+    acc_new.pend_ver.symbol = acc_q.symbol;
+    acc_new.pend_time       = acc_time_q;
+    acc_new.pend_load       = 1'b0;
+  end
+
+  // Promotion compares the occurrence time less dl_switch with the pending SRS time. The
+  // difference lies between -SYM_TIME_MOD - 15 and SYM_TIME_MOD, and the activation is at or
+  // before the occurrence when the difference modulo SYM_TIME_MOD is below half the range.
+  assign occ_old = (acc_valid_q && acc_q.group == occ_group_q) ? acc_new : table_q[occ_group_q];
+  assign occ_diff = signed'(DIFF_W'(signed'(occ_rel_q))) - signed'(DIFF_W'(occ_old.pend_time));
+  assign activated = (occ_diff >= 0 && occ_diff < TIME_HALF) ||
+      (occ_diff >= TIME_MOD_NEG && occ_diff < TIME_HALF_NEG);
+  assign promote = occ_valid_q && occ_old.pend_ver.valid && activated;
+
+  always_comb begin
+    occ_new = occ_old;
+    if (promote) begin
+      occ_new.cur_ver   = occ_old.pend_ver;
+      occ_new.cur_load  = occ_old.pend_load;
+      occ_new.cur_slot  = occ_old.pend_slot;
+      occ_new.pend_ver  = '0;
+      occ_new.pend_time = '0;
+      occ_new.pend_load = 1'b0;
+    end
+  end
+
+  assign hit = occ_new.cur_ver.valid && occ_new.cur_load;
+  assign fetch_start = occ_valid_q && occ_fetch_q && hit;
+
+  // landing commit, after the acc and the promotion of its cycle
+  assign land_old = (acc_valid_q && acc_q.group == hdr_group_q) ? acc_new : table_q[hdr_group_q];
+  assign land_promoted = promote && occ_group_q == hdr_group_q;
+  assign land_base = land_promoted ? occ_new : land_old;
+  assign land_pend_tag = land_old.pend_ver.valid && land_old.pend_ver.slot == hdr_slot_q &&
+      land_old.pend_ver.symbol == hdr_symbol_q;
+  assign land_cur_tag = land_old.cur_ver.valid && land_old.cur_ver.slot == hdr_slot_q &&
+      land_old.cur_ver.symbol == hdr_symbol_q;
+  assign land_pend = land && land_pend_tag && !land_promoted;
+  assign land_cur = land && (land_promoted ? land_pend_tag : (land_cur_tag && !land_pend_tag));
+
+  always_comb begin
+    land_new = land_base;
+    if (land_pend) begin
+      land_new.pend_load = 1'b1;
+      land_new.pend_slot = new_slot_q;
+    end else if (land_cur) begin
+      land_new.cur_load = 1'b1;
+      land_new.cur_slot = new_slot_q;
+    end
+  end
+
+  // table write, the commit's entry carries the acc and promotion of its group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_q <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUP; g++) begin
+        if (land && hdr_group_q == GROUP_W'(g)) begin
+          table_q[g] <= land_new;
+        end else if (occ_valid_q && occ_group_q == GROUP_W'(g)) begin
+          table_q[g] <= occ_new;
+        end else if (acc_valid_q && acc_q.group == GROUP_W'(g)) begin
+          table_q[g] <= acc_new;
+        end
+      end
+    end
+  end
+
+  // replaced slots, applied to the free list one cycle later
+  always_comb begin
+    free_valid[0] = cancel && acc_old.pend_load;
+    free_slot[0]  = acc_old.pend_slot;
+    free_valid[1] = promote && occ_old.cur_load;
+    free_slot[1]  = occ_old.cur_slot;
+    free_valid[2] = land;
+    free_slot[2]  = new_slot_q;
+    if (land_pend) begin
+      free_valid[2] = land_base.pend_load;
+      free_slot[2]  = land_base.pend_slot;
+    end else if (land_cur) begin
+      free_valid[2] = land_base.cur_load;
+      free_slot[2]  = land_base.cur_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= '0;
+      free_slot_q  <= '0;
+    end else begin
+      free_valid_q <= free_valid;
+      free_slot_q  <= free_slot;
+    end
+  end
+
+  // commit control. This block and the fetch block are kept whole, because the slices of the
+  // RAM port hold copies of some of their registers.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= ST_IDLE;
+      hdr_group_q  <= '0;
+      hdr_slot_q   <= '0;
+      hdr_symbol_q <= '0;
+      new_slot_q <= '0;
+      wr_addr_q  <= '0;
+      wr_row_q   <= '0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (hdr_fire) begin
+            state_q    <= ST_ROWS;
+            hdr_group_q  <= cm_hdr.group;
+            hdr_slot_q   <= cm_hdr.slot;
+            hdr_symbol_q <= cm_hdr.symbol;
+            new_slot_q <= pick_slot;
+            wr_addr_q  <= pick_addr;
+            wr_row_q   <= '0;
+          end
+        end
+        ST_ROWS: begin
+          if (row_fire) begin
+            wr_addr_q <= wr_addr_q + 1'b1;
+            wr_row_q  <= wr_row_q + 1'b1;
+          end
+          if (row_done) begin
+            state_q <= ST_LAND;
+          end
+        end
+        ST_LAND: state_q <= ST_IDLE;
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // fetch, the slot is latched with the answer and its address formed in the next cycle
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_q       <= 1'b0;
+      rd_busy_q     <= 1'b0;
+      rd_row_q      <= '0;
+      rd_addr_q     <= '0;
+      rd_slot_q     <= '0;
+      rd_group_q    <= '0;
+      rd_ver_slot_q <= '0;
+    end else begin
+      fetch_q <= fetch_start && !holding;
+      if (fetch_start && !holding) begin
+        rd_slot_q     <= occ_new.cur_slot;
+        rd_group_q    <= occ_group_q;
+        rd_ver_slot_q <= occ_new.cur_ver.slot;
+      end
+      if (fetch_q) begin
+        rd_busy_q <= 1'b1;
+        rd_row_q  <= '0;
+        rd_addr_q <= fetch_addr;
+      end else if (rd_last) begin
+        rd_busy_q <= 1'b0;
+      end else if (rd_busy_q) begin
+        rd_row_q  <= rd_row_q + 1'b1;
+        rd_addr_q <= rd_addr_q + 1'b1;
+      end
+    end
+  end
+
+  assign rd_last = rd_busy_q && rd_row_q == LAST_ROW;
+  assign holding = fetch_q || rd_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q    <= 1'b0;
+      out_group_q    <= '0;
+      out_ver_slot_q <= '0;
+      out_row_q      <= '0;
+      out_last_q     <= 1'b0;
+    end else begin
+      out_valid_q    <= rd_busy_q;
+      out_group_q    <= rd_group_q;
+      out_ver_slot_q <= rd_ver_slot_q;
+      out_row_q      <= rd_row_q;
+      out_last_q     <= rd_last;
+    end
+  end
+
+  assign pf_row_valid = out_valid_q;
+  always_comb begin
+    pf_row           = '0;
+    pf_row.group     = out_group_q;
+    pf_row.ver.valid = 1'b1;
+    pf_row.ver.slot  = out_ver_slot_q;
+    pf_row.row       = out_row_q;
+    pf_row.last      = out_last_q;
+    pf_row.data      = ram_rdata;
+  end
+
+  // One port, and a fetch read wins because cm_row_ready is low while it runs. Every slice of
+  // SLICE_ANT antennas has its own copies of the addresses, of rd_busy_q and of the row state,
+  // so that no net reaches more than the macros of one slice.
+  assign pick_addr  = AW'(pick_slot) * AW'(NUM_ROW);
+  assign fetch_addr = AW'(rd_slot_q) * AW'(NUM_ROW);
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    logic          busy;
+    logic          rows;
+    logic [AW-1:0] rd_addr;
+    logic [AW-1:0] wr_addr;
+    logic          ram_en;
+    logic          ram_we;
+    logic [AW-1:0] ram_addr;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        busy    <= 1'b0;
+        rows    <= 1'b0;
+        rd_addr <= '0;
+        wr_addr <= '0;
+      end else begin
+        if (fetch_q) begin
+          busy    <= 1'b1;
+          rd_addr <= fetch_addr;
+        end else if (rd_last) begin
+          busy <= 1'b0;
+        end else if (busy) begin
+          rd_addr <= rd_addr + 1'b1;
+        end
+        if (hdr_fire) begin
+          rows    <= 1'b1;
+          wr_addr <= pick_addr;
+        end else if (row_fire) begin
+          wr_addr <= wr_addr + 1'b1;
+          if (row_done) begin
+            rows <= 1'b0;
+          end
+        end
+      end
+    end
+
+    assign ram_we   = cm_row_valid && rows && !busy;
+    assign ram_en   = busy || ram_we;
+    assign ram_addr = busy ? rd_addr : wr_addr;
+
+    olm_ram_sp #(
+        .DEPTH(DEPTH),
+        .WIDTH(SLICE_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(cm_row.data[SLICE_W*s+:SLICE_W]),
+        .rdata(ram_rdata[SLICE_W*s+:SLICE_W])
+    );
+  end
+
+  olm_wstore_dl_free #(
+      .NUM_SLOT(NUM_SLOT),
+      .NUM_FREE(NUM_FREE)
+  ) u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pick_valid(pick_valid),
+      .pick_slot (pick_slot),
+      .take_valid(hdr_fire),
+      .free_valid(free_valid_q),
+      .free_slot (free_slot_q),
+      .read_valid(holding),
+      .read_last (rd_last),
+      .read_slot (rd_slot_q),
+      .free_mask (free_mask),
+      .held_valid(held_valid),
+      .held_slot (held_slot)
+  );
+
+  // answers and event pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q  <= 1'b0;
+      rsp_q        <= '0;
+      evt_q        <= '0;
+      done_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q   <= occ_valid_q;
+      rsp_q.hit     <= hit;
+      rsp_q.ver     <= occ_new.cur_ver.valid ? occ_new.cur_ver : '0;
+      evt_q.promote <= promote;
+      evt_q.cancel  <= cancel;
+      done_valid_q  <= land;
+    end
+  end
+
+  assign occ_rsp_valid = rsp_valid_q;
+  assign occ_rsp = rsp_q;
+  assign sw_evt = evt_q;
+  assign cm_done_valid = done_valid_q;
+  assign cm_done_status = CM_PUBLISHED;
+
+`ifndef SYNTHESIS
+  // slot references
+  logic [NUM_SLOT-1:0] cur_mask;
+  logic [NUM_SLOT-1:0] pend_mask;
+  logic [NUM_SLOT-1:0] flight_mask;
+  logic [NUM_SLOT-1:0] commit_mask;
+  logic [NUM_SLOT-1:0] held_mask;
+  logic                shared;
+
+  always_comb begin
+    cur_mask    = '0;
+    pend_mask   = '0;
+    flight_mask = '0;
+    commit_mask = '0;
+    held_mask   = '0;
+    shared      = 1'b0;
+    for (int g = 0; g < NUM_GROUP; g++) begin
+      if (table_q[g].cur_load) begin
+        shared = shared || cur_mask[table_q[g].cur_slot] || pend_mask[table_q[g].cur_slot];
+        cur_mask[table_q[g].cur_slot] = 1'b1;
+      end
+      if (table_q[g].pend_load) begin
+        shared = shared || cur_mask[table_q[g].pend_slot] || pend_mask[table_q[g].pend_slot];
+        pend_mask[table_q[g].pend_slot] = 1'b1;
+      end
+    end
+    for (int i = 0; i < NUM_FREE; i++) begin
+      if (free_valid_q[i]) begin
+        flight_mask[free_slot_q[i]] = 1'b1;
+      end
+    end
+    if (state_q != ST_IDLE) begin
+      commit_mask[new_slot_q] = 1'b1;
+    end
+    if (held_valid) begin
+      held_mask[held_slot] = 1'b1;
+    end
+  end
+
+  // last cycle's state
+  logic                 live_q;
+  logic                 last_occ_q;
+  logic                 last_occ_qq;
+  logic [  GROUP_W-1:0] last_occ_group_q;
+  logic                 last_out_valid_q;
+  logic                 last_out_last_q;
+  logic [ROW_IDX_W-1:0] last_out_row_q;
+  logic [  GROUP_W-1:0] last_out_group_q;
+  logic [   SLOT_W-1:0] last_out_ver_q;
+  logic                 fetch_seen_q;
+  logic [          4:0] fetch_gap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q           <= 1'b0;
+      last_occ_q       <= 1'b0;
+      last_occ_qq      <= 1'b0;
+      last_occ_group_q <= '0;
+      last_out_valid_q <= 1'b0;
+      last_out_last_q  <= 1'b0;
+      last_out_row_q   <= '0;
+      last_out_group_q <= '0;
+      last_out_ver_q   <= '0;
+      fetch_seen_q     <= 1'b0;
+      fetch_gap_q      <= '0;
+    end else begin
+      live_q           <= 1'b1;
+      last_occ_q       <= occ_valid;
+      last_occ_qq      <= last_occ_q;
+      last_occ_group_q <= occ_group_q;
+      last_out_valid_q <= pf_row_valid;
+      last_out_last_q  <= pf_row.last;
+      last_out_row_q   <= pf_row.row;
+      last_out_group_q <= pf_row.group;
+      last_out_ver_q   <= pf_row.ver.slot;
+      if (occ_valid && occ.fetch) begin
+        fetch_seen_q <= 1'b1;
+        fetch_gap_q  <= 5'd1;
+      end else if (fetch_gap_q != '1) begin
+        fetch_gap_q <= fetch_gap_q + 1'b1;
+      end
+    end
+  end
+
+  // invariants
+  logic [NUM_GROUP-1:0] entry_ok;
+  logic                 own_ok;
+  logic                 fetch_cur_ok;
+  logic                 fetch_pend_ok;
+  logic                 hold_free_ok;
+  logic                 fetch_single_ok;
+  logic                 slot_ready_ok;
+  logic                 write_ok;
+  logic                 addr_ok;
+  logic                 range_ok;
+  logic                 rsp_ok;
+  logic                 row_next_ok;
+  logic                 row_first_ok;
+  logic [   SLICES-1:0] copy_ok;
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_copy
+    assign copy_ok[s] = g_slice[s].busy == rd_busy_q && g_slice[s].rows == (state_q == ST_ROWS) &&
+        (!rd_busy_q || g_slice[s].rd_addr == rd_addr_q) &&
+        (state_q != ST_ROWS || g_slice[s].wr_addr == wr_addr_q);
+  end
+
+  // an entry without a version holds no weights, and the pending time follows its tag
+  for (genvar g = 0; g < NUM_GROUP; g++) begin : g_entry
+    assign entry_ok[g] = (table_q[g].cur_ver.valid || (!table_q[g].cur_load &&
+        table_q[g].cur_ver == '0)) && (table_q[g].pend_ver.valid || (!table_q[g].pend_load &&
+        table_q[g].pend_ver == '0)) && (!table_q[g].pend_ver.valid || table_q[g].pend_time ==
+        sym_time(table_q[g].pend_ver.slot, table_q[g].pend_ver.symbol)) &&
+        (!table_q[g].cur_load || 32'(table_q[g].cur_slot) < NUM_SLOT) &&
+        (!table_q[g].pend_load || 32'(table_q[g].pend_slot) < NUM_SLOT);
+  end
+
+  // a current or pending slot, the commit's slot, a slot in flight to the free list and the
+  // held slot are each referenced once and never free
+  assign own_ok = !shared && ((cur_mask | pend_mask | commit_mask | flight_mask | held_mask) &
+      free_mask) == '0 && (commit_mask & (cur_mask | pend_mask | flight_mask | held_mask)) == '0 &&
+      (flight_mask & (cur_mask | pend_mask | held_mask)) == '0 &&
+      (held_mask & (cur_mask | pend_mask)) == '0;
+
+  // every fetch reads the slot of its group's current version, never a pending one
+  assign fetch_cur_ok = !holding || (table_q[rd_group_q].cur_load &&
+      table_q[rd_group_q].cur_slot == rd_slot_q) || (held_valid && held_slot == rd_slot_q) ||
+      flight_mask[rd_slot_q];
+  assign fetch_pend_ok = !holding || !pend_mask[rd_slot_q];
+
+  // no slot is freed while a fetch holds it
+  assign hold_free_ok = !holding || !free_mask[rd_slot_q];
+
+  assign fetch_single_ok = !fetch_start || !holding;
+  assign slot_ready_ok = !live_q || state_q != ST_IDLE || pick_valid;
+  assign write_ok = !row_fire || (!free_mask[new_slot_q] && !cur_mask[new_slot_q] &&
+      !pend_mask[new_slot_q] && !rd_busy_q);
+  assign addr_ok = rd_row_q <= LAST_ROW && (state_q != ST_ROWS || (wr_row_q <= LAST_ROW &&
+      wr_addr_q == AW'(new_slot_q) * AW'(NUM_ROW) + AW'(wr_row_q))) &&
+      (!rd_busy_q || rd_addr_q == AW'(rd_slot_q) * AW'(NUM_ROW) + AW'(rd_row_q));
+  assign range_ok = (!acc_valid_q || 32'(acc_q.group) < NUM_GROUP) &&
+      (!occ_valid_q || 32'(occ_group_q) < NUM_GROUP) &&
+      (state_q == ST_IDLE || 32'(hdr_group_q) < NUM_GROUP) && 32'(new_slot_q) < NUM_SLOT &&
+      32'(rd_slot_q) < NUM_SLOT;
+  assign rsp_ok = (occ_rsp_valid == last_occ_qq && (!occ_rsp_valid ||
+      occ_rsp.ver.valid || (occ_rsp.ver == '0 && !occ_rsp.hit)));
+  assign row_next_ok = !live_q || !last_out_valid_q || last_out_last_q || (pf_row_valid &&
+      pf_row.row == last_out_row_q + 1'b1 && pf_row.group == last_out_group_q &&
+      pf_row.ver.slot == last_out_ver_q);
+  assign row_first_ok = !live_q || !pf_row_valid || (last_out_valid_q && !last_out_last_q) ||
+      pf_row.row == '0;
+
+`ifdef FORMAL
+  // one-expression forms for the Yosys proof
+  f_entry :
+  assert property (@(posedge clk) !rst_n || &entry_ok);
+  f_own :
+  assert property (@(posedge clk) !rst_n || own_ok);
+  f_fetch_cur :
+  assert property (@(posedge clk) !rst_n || fetch_cur_ok);
+  f_fetch_pend :
+  assert property (@(posedge clk) !rst_n || fetch_pend_ok);
+  f_hold_free :
+  assert property (@(posedge clk) !rst_n || hold_free_ok);
+  f_slot_ready :
+  assert property (@(posedge clk) !rst_n || slot_ready_ok);
+  f_write :
+  assert property (@(posedge clk) !rst_n || write_ok);
+  f_addr :
+  assert property (@(posedge clk) !rst_n || addr_ok);
+  f_range :
+  assert property (@(posedge clk) !rst_n || range_ok);
+  f_rsp :
+  assert property (@(posedge clk) !rst_n || rsp_ok);
+  f_row_next :
+  assert property (@(posedge clk) !rst_n || row_next_ok);
+  f_row_first :
+  assert property (@(posedge clk) !rst_n || row_first_ok);
+  f_copy :
+  assert property (@(posedge clk) !rst_n || &copy_ok);
+`else
+  // senders
+  a_hdr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cm_hdr_valid && !cm_hdr_ready |=> cm_hdr_valid && $stable(
+      cm_hdr
+  ));
+  a_row_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cm_row_valid && !cm_row_ready |=> cm_row_valid && $stable(
+      cm_row
+  ));
+  a_hdr_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_fire |-> cm_hdr.dir == DIR_DL && 32'(cm_hdr.group) < NUM_GROUP);
+  a_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_fire |-> cm_row.row == wr_row_q && cm_row.last == (wr_row_q == LAST_ROW));
+  a_acc_group :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> 32'(acc.group) < NUM_GROUP);
+  a_occ_group :
+  assert property (@(posedge clk) disable iff (!rst_n) occ_valid |-> 32'(occ.group) < NUM_GROUP);
+  a_occ_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    occ_valid && occ.fetch && fetch_seen_q |-> 32'(fetch_gap_q) >= DL_OCC_SPACING);
+
+  // switch state
+  a_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) &entry_ok);
+  a_promote :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    promote |=> table_q[last_occ_group_q].cur_ver.valid &&
+    !table_q[last_occ_group_q].pend_ver.valid);
+  a_rsp_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) occ_valid |-> ##DL_OCC_RSP_LAT occ_rsp_valid);
+  a_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_ok);
+  a_evt_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sw_evt.promote |-> $past(occ_valid, DL_OCC_RSP_LAT));
+
+  // slot ownership
+  a_own :
+  assert property (@(posedge clk) disable iff (!rst_n) own_ok);
+  a_fetch_cur :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_cur_ok);
+  a_fetch_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_pend_ok);
+  a_hold_free :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_free_ok);
+  a_fetch_single :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_single_ok);
+  a_slot_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_ready_ok);
+  a_write :
+  assert property (@(posedge clk) disable iff (!rst_n) write_ok);
+  a_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) addr_ok);
+  a_range :
+  assert property (@(posedge clk) disable iff (!rst_n) range_ok);
+  a_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) &copy_ok);
+
+  // fetch rows
+  a_row_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    occ_valid ##DL_OCC_RSP_LAT occ_rsp_valid && occ_rsp.hit && $past(occ.fetch, DL_OCC_RSP_LAT)
+    |-> ##(DL_FETCH_LAT - DL_OCC_RSP_LAT) pf_row_valid && pf_row.row == '0);
+  a_row_next :
+  assert property (@(posedge clk) disable iff (!rst_n) row_next_ok);
+  a_row_first :
+  assert property (@(posedge clk) disable iff (!rst_n) row_first_ok);
+  a_row_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pf_row_valid |-> pf_row.last == (pf_row.row == LAST_ROW));
+`endif
+`endif
+
+endmodule
