@@ -1,0 +1,1163 @@
+import random
+from collections import Counter, defaultdict
+
+import cocotb
+
+from olm_model.structs import ANT_PER_BEAT, MAX_GROUP, NUM_LAYER, SC_PER_GROUP
+from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
+
+from tb.drivers import Beat
+from tb.traffic import CE_GROUP_CYCLES, dl_user
+from top_cocotb import ce_drop_counts, finish, record, registers, require, soft_reset_at, start
+
+import tdd_traffic as tt
+from tdd_traffic import READY_GAP, WEIGHT_LATENCY, Plan, activation, layer_plan
+
+UL_LATENCY = 19 + -(-(ANT_PER_BEAT.bit_length() - 1) // 2)
+DL_LATENCY = 44 + -(-(NUM_LAYER.bit_length() - 1) // 2)
+MS_PER_100K = 0.28
+RESULTS = {}
+
+
+# run set-up
+
+async def tdd_start(dut, name, limit, **options):
+    env = await start(dut, limit=limit, **options)
+    env.name = name
+    # a window transfer can wait for the shadow copy, up to 80 cycles
+    env.regs.master.timeout_max = 400
+    return env
+
+
+async def configure(env, n_prb, switch=None, dl_inflight=None):
+    await env.configure(n_prb=n_prb, dl_inflight=dl_inflight)
+    if switch is not None:
+        await env.regs.write_addr(tt.DL_SWITCH, switch)
+
+
+def read_addr_at(env, tick, address):
+    env.schedule(tick, lambda: env.regs.master.read_nowait(address))
+
+
+# outputs seen at the ports
+
+def dl_outcome(word):
+    flags = (word >> 33) & 0xFF
+    if flags & 1:
+        return "missing"
+    version = ((word >> 45) & 0xFFFF, (word >> 41) & 0xF)
+    return version if version != (0, 0) else "zero"
+
+
+def dl_seen(env):
+    seen = defaultdict(set)
+    for beat in env.dl_monitor.beats:
+        word = beat.user_word
+        key = (word & 0xFFFF, (word >> 16) & 0xF, ((word >> 20) & 0xFFF) // SC_PER_GROUP)
+        seen[key].add(dl_outcome(word))
+    return seen
+
+
+def ul_seen(env):
+    seen = defaultdict(set)
+    for beat in env.monitor.beats:
+        user = beat.user
+        key = (user["slot"], user["symbol"], user["subc"] // SC_PER_GROUP)
+        if user["flags"] & 1:
+            seen[key].add("missing")
+        elif user["ver"]["valid"]:
+            seen[key].add((user["ver"]["slot"], user["ver"]["idx"]))
+        else:
+            seen[key].add("zero")
+    return seen
+
+
+def first_cycles(driver):
+    first = {}
+    for beat in driver.sent:
+        info = beat.info
+        key = (info["slot"], info["symbol"], info["subc"] // SC_PER_GROUP)
+        first.setdefault(key, beat.cycle)
+    return first
+
+
+class Expect:
+    """Outcomes that a test derives from the specification's rules for its own stimulus.
+
+    A version is given with the CE group it comes from; an occurrence whose first beat comes
+    fewer than 2,000 cycles after that group's last CE beat may also be missing.
+    """
+
+    def __init__(self, plan):
+        self.plan = plan
+        self.dl = {}
+        self.ul = {}
+
+    def downlink(self, slot, symbol, group, want):
+        self.dl[(slot, symbol, group)] = want
+
+    def uplink(self, slot, symbol, group, want, dmrs_symbol=None):
+        self.ul[(slot, symbol, group)] = (want, dmrs_symbol)
+
+    def _allowed(self, first, ce_key, want):
+        ce_last = self.plan.ce_last.get(ce_key)
+        if ce_last is None or first is None or first < ce_last + WEIGHT_LATENCY:
+            return {want, "missing"}
+        return {want}
+
+    def certain_dl(self, env):
+        """Downlink occurrences whose outcome the rule decides alone."""
+        first = first_cycles(env.dl)
+        certain = set()
+        for key, want in self.dl.items():
+            if not isinstance(want, tuple) or len(self._allowed(
+                    first.get(key), (1, want[0], want[1], key[2]), want)) == 1:
+                certain.add(key)
+        return certain
+
+    def check(self, env, errors, limit=40):
+        found = []
+        seen = dl_seen(env)
+        first = first_cycles(env.dl)
+        for key, want in sorted(self.dl.items()):
+            allowed = {want}
+            if isinstance(want, tuple):
+                allowed = self._allowed(first.get(key), (1, want[0], want[1], key[2]), want)
+            got = seen.get(key)
+            if not got:
+                found.append(f"m_dl_ant slot {key[0]} symbol {key[1]} group {key[2]}: no output")
+            elif len(got) != 1 or not got <= allowed:
+                found.append(f"m_dl_ant slot {key[0]} symbol {key[1]} group {key[2]}: "
+                             f"{sorted(map(str, got))}, expected {want}")
+        seen = ul_seen(env)
+        first = first_cycles(env.ul)
+        for key, (want, dmrs_symbol) in sorted(self.ul.items()):
+            allowed = {want}
+            if isinstance(want, tuple):
+                allowed = self._allowed(first.get(key), (0, want[0], dmrs_symbol, key[2]), want)
+            got = seen.get(key)
+            if not got:
+                found.append(f"m_ul_layer slot {key[0]} symbol {key[1]} group {key[2]}: no output")
+            elif len(got) != 1 or not got <= allowed:
+                found.append(f"m_ul_layer slot {key[0]} symbol {key[1]} group {key[2]}: "
+                             f"{sorted(map(str, got))}, expected {want}")
+        errors += found[:limit]
+        if len(found) > limit:
+            errors.append(f"... {len(found) - limit} more outcomes differ from the rule")
+
+    def check_model(self, model, errors, limit=20):
+        """The model must agree with the outcomes that the test relies on."""
+        found = []
+        for occ in model.dl_occurrences:
+            want = self.dl.get((occ.slot, occ.symbol, occ.group))
+            if want is None:
+                continue
+            if isinstance(want, tuple):
+                if occ.outcome not in ("weights", "either"):
+                    found.append(f"model: downlink slot {occ.slot} symbol {occ.symbol} group "
+                                 f"{occ.group} is {occ.outcome} ({occ.reason}), the rule gives "
+                                 f"{want}")
+                required = [(version.job.slot, version.job.symbol) for version in occ.required]
+                if required != [want]:
+                    found.append(f"model: downlink slot {occ.slot} symbol {occ.symbol} group "
+                                 f"{occ.group} requires {required}, the rule gives {want}")
+            elif occ.outcome != want:
+                found.append(f"model: downlink slot {occ.slot} symbol {occ.symbol} group "
+                             f"{occ.group} is {occ.outcome}, the rule gives {want}")
+        errors += found[:limit]
+
+
+def latency_errors(env):
+    """Every output follows its input by the specified fixed latency."""
+    errors = []
+    sent = {}
+    for beat in env.dl.sent:
+        sent[(beat.info["slot"], beat.info["symbol"], beat.info["subc"])] = beat.cycle
+    seen = Counter()
+    for beat in env.dl_monitor.beats:
+        cycle = sent.get(beat.key[:3])
+        if cycle is not None:
+            seen[(beat.key[3], beat.cycle - cycle)] += 1
+    wanted = {(0, DL_LATENCY - 1), (1, DL_LATENCY)}
+    if seen and set(seen) != wanted:
+        errors.append(f"m_dl_ant latencies (half, cycles) {dict(seen)}, specified {sorted(wanted)}")
+    ul_sent = {}
+    for beat in env.ul.sent:
+        if beat.info["half"] == 1:
+            ul_sent[(beat.info["slot"], beat.info["symbol"], beat.info["subc"])] = beat.cycle
+    seen = Counter()
+    for beat in env.monitor.beats:
+        cycle = ul_sent.get(beat.key)
+        if cycle is not None:
+            seen[beat.cycle - cycle] += 1
+    if seen and set(seen) != {UL_LATENCY}:
+        errors.append(f"m_ul_layer latencies {dict(seen)}, specified {UL_LATENCY}")
+    return errors
+
+
+async def counter(env, model, address, name, wanted, errors):
+    """A register read by address, against the test's own count and the model's."""
+    value = await env.regs.read_addr(address)
+    if wanted is not None and value != wanted:
+        errors.append(f"{name} reads {value}, expected {wanted}")
+    try:
+        modelled = model.register(name)
+    except (KeyError, AttributeError):
+        modelled = None
+    if modelled is not None and modelled != value:
+        errors.append(f"{name} reads {value}, model {modelled}")
+    return value
+
+
+async def switch_counters(env, model, promoted, cancelled, errors):
+    await counter(env, model, tt.DL_PROMOTE_CNT, "DL_PROMOTE_CNT", promoted, errors)
+    await counter(env, model, tt.DL_CANCEL_CNT, "DL_CANCEL_CNT", cancelled, errors)
+
+
+async def close(env, plan, expect, errors_before=(), **options):
+    """Scores the run against the model and the test's expectations."""
+    model, report, errors = await finish(env, **options)
+    errors = list(errors_before) + errors
+    expect.check(env, errors)
+    expect.check_model(model, errors)
+    errors += latency_errors(env)
+    return model, report, errors
+
+
+# TDD frames
+
+def frame_slots(first_slot, frame):
+    base = first_slot + 5 * frame
+    return [(base + index) & 0xFFFF for index in range(5)]
+
+
+async def tdd_frames(dut, name, n_prb, frames, srs_of, seed, first_slot, d_symbols=range(14),
+                     s_symbols=range(10), u_symbols=range(14), u_dmrs=(2, 9), zero_group=True,
+                     tail=False, limit=400_000):
+    """DDDSU frames: three downlink slots, a special slot with downlink symbols 0 to 9, a guard
+    and uplink symbols 12 and 13 (DMRS in 12, SRS in 12 or 13 per group), and an uplink slot
+    with DMRS in u_dmrs. Each slot has its own table, armed after the boundary before it."""
+    env = await tdd_start(dut, name, limit)
+    await configure(env, n_prb, switch=4)
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    ul_layers = layer_plan(groups, seed)
+    dl_layers = layer_plan(groups, seed + 1)
+    zero = groups - 1 if zero_group and groups > 1 else None
+    srs = [[srs_of(group)] for group in range(groups)]
+    expect = Expect(plan)
+    for frame in range(frames + int(tail)):
+        slots = frame_slots(first_slot, frame)
+        for index in range(3):
+            layers = list(dl_layers)
+            # an occurrence with no layers still promotes the group's pending version
+            if zero is not None and frame == 1 and index == 0:
+                layers[zero] = 0
+            plan.plan(slots[index], ul_layers, layers)
+        plan.plan(slots[3], ul_layers, dl_layers, dmrs=[12], srs=srs)
+        plan.plan(slots[4], ul_layers, dl_layers, dmrs=list(u_dmrs))
+
+    await plan.program(frame_slots(first_slot, 0)[0])
+    plan.start(env.cycle + 20)
+    for frame in range(frames + int(tail)):
+        slots = frame_slots(first_slot, frame)
+        previous = frame_slots(first_slot, frame - 1)[3] if frame else None
+        plan.ready()
+        for index in range(3):
+            for symbol in (d_symbols if frame < frames else (0,)):
+                plan.dl(slots[index], symbol)
+                for group in range(groups):
+                    layers = plan.entries[slots[index]][group]["dl_layers"]
+                    want = "zero" if not layers else (
+                        (previous, srs_of(group)) if previous is not None else "missing")
+                    expect.downlink(slots[index], symbol, group, want)
+            if frame == frames:
+                break
+        if frame == frames:
+            break
+
+        # special slot: downlink, guard, uplink with DMRS and SRS
+        for symbol in s_symbols:
+            plan.dl(slots[3], symbol)
+            for group in range(groups):
+                want = (previous, srs_of(group)) if previous is not None else "missing"
+                expect.downlink(slots[3], symbol, group, want)
+        plan.wait(2 * tt.SYMBOL_IDLE)
+        plan.ul(slots[3], 12)
+        plan.ce(0, slots[3], 12)
+        plan.ce(1, slots[3], 12)
+        plan.ready()
+        plan.ul(slots[3], 13)
+        plan.ce(1, slots[3], 13)
+        for group in range(groups):
+            # the data of the DMRS symbol have no version, since the slot before has no DMRS
+            expect.uplink(slots[3], 12, group, "missing")
+            expect.uplink(slots[3], 13, group, (slots[3], 0), 12)
+
+        # uplink slot
+        dmrs_done = []
+        for symbol in u_symbols:
+            if any(d < symbol and d not in dmrs_done for d in u_dmrs):
+                plan.ready()
+                dmrs_done += [d for d in u_dmrs if d < symbol]
+            plan.ul(slots[4], symbol)
+            if symbol in u_dmrs:
+                plan.ce(0, slots[4], symbol)
+            before = [d for d in u_dmrs if d < symbol]
+            for group in range(groups):
+                if before:
+                    want = ((slots[4], len(before) - 1), before[-1])
+                else:
+                    want = ((slots[3], 0), 12)
+                expect.uplink(slots[4], symbol, group, *want)
+    await plan.run()
+    return env, plan, expect, dl_layers, zero
+
+
+def frame_counts(frames, groups, tail):
+    """Promotions: every group in every frame after the first (and in the tail)."""
+    return groups * (frames - 1 + int(tail))
+
+
+async def tdd_frame_test(dut, name, n_prb, frames, srs_of, seed, first_slot, tail=False,
+                         **options):
+    env, plan, expect, dl_layers, zero = await tdd_frames(dut, name, n_prb, frames, srs_of, seed,
+                                                          first_slot, tail=tail, **options)
+    model, report, errors = await close(env, plan, expect, wait=200)
+    groups = plan.groups
+    await switch_counters(env, model, frame_counts(frames, groups, tail), 0, errors)
+    slots = 5 * frames + int(tail)
+    for name_, wanted in (("SWAP_CNT", slots), ("CARRY_CNT", 0)):
+        value = await env.regs.read(name_)
+        if value != wanted:
+            errors.append(f"{name_} reads {value}, expected {wanted}")
+    await ce_drop_counts(env, errors, {}, {})
+    await registers(env, model, report, ["DL_MISSING_CNT", "MISSING_CNT", "DL_FRAMING_CNT",
+                                         "UL_FRAMING_CNT", "SWAP_CNT", "CARRY_CNT"], errors)
+    latency = await env.regs.read("WLAT_DL_MAX")
+    record(f"{name}_wlat_dl_max", latency)
+    return env, model, errors
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def tdd_frame(dut):
+    """Three DDDSU frames, SRS in symbol 12 (odd groups) or 13 (even groups)."""
+    n_prb = 22
+    env, model, errors = await tdd_frame_test(dut, "tdd_frame", n_prb, 3,
+                                              lambda group: 13 - group % 2, seed=7001,
+                                              first_slot=200)
+    require(errors)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def tdd_gap_switch(dut):
+    """Design review D2: SRS of every group in symbol 13 of the special slot, DL_SWITCH 4, and
+    group 0 of the first downlink symbol after the gap uses the new version in every frame."""
+    n_prb = 8
+    frames = 4
+    env, model, errors = await tdd_frame_test(dut, "tdd_gap_switch", n_prb, frames,
+                                              lambda group: 13, seed=7101, first_slot=1000,
+                                              zero_group=False)
+    seen = dl_seen(env)
+    for frame in range(1, frames):
+        slot = frame_slots(1000, frame)[0]
+        wanted = (frame_slots(1000, frame - 1)[3], 13)
+        if seen.get((slot, 0, 0)) != {wanted}:
+            errors.append(f"group 0 of slot {slot} symbol 0 after the gap: "
+                          f"{sorted(map(str, seen.get((slot, 0, 0), ())))}, expected {wanted}")
+    require(errors)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def tdd_frame_273(dut):
+    """One DDDSU frame at 273 PRBs and the first downlink symbol of the next, with a subset of
+    each slot's symbols."""
+    env, model, errors = await tdd_frame_test(
+        dut, "tdd_frame_273", 273, 1, lambda group: 13 - group % 2, seed=7201,
+        first_slot=300, tail=True, d_symbols=(0, 13), s_symbols=(0, 9), u_symbols=(2, 3),
+        u_dmrs=(2,), zero_group=False, limit=1_000_000)
+    require(errors)
+
+
+# switch within a slot
+
+def rule_version(history, slot, symbol, switch):
+    """The newest SRS of a group whose activation is at or before (slot, symbol), for SRS
+    groups that are all counted before that symbol's data, in the order of their symbols."""
+    t = tt.sym_time(slot, symbol)
+    active = [srs for srs in history if tt.at_or_after(t, tt.sym_time(*activation(*srs, switch)))]
+    return active[-1] if active else "missing"
+
+
+async def switch_in_slot(dut, name, switch, seed):
+    """SRS of group 0 in symbol 2 and of group 1 in symbol 5 of slot X, after an older SRS in
+    symbol 1 of slot X - 1. Each group switches at its SRS symbol + DL_SWITCH, and the symbol
+    before uses the older version."""
+    env = await tdd_start(dut, name, 200_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=switch)
+    before = await env.regs.read_addr(tt.DL_SWITCH)
+    errors = []
+    # writes of 0 and 15 leave the field unchanged
+    for value in (0, 15, 0x10 | switch):
+        await env.regs.write_addr(tt.DL_SWITCH, value)
+    after = await env.regs.read_addr(tt.DL_SWITCH)
+    if before != switch or after != switch:
+        errors.append(f"DL_SWITCH reads {before:#x} and {after:#x}, expected {switch}")
+    plan = Plan(env, n_prb, seed)
+    old, slot, after_slot = 500 + 20 * switch, 501 + 20 * switch, 502 + 20 * switch
+    layers = layer_plan(plan.groups, seed)
+    plan.plan(old, layers, layers, srs=[1])
+    plan.plan(slot, layers, layers, srs=[[2], [5]])
+    plan.plan(after_slot, layers, layers)
+    expect = Expect(plan)
+    history = {0: [], 1: []}
+    await plan.program(old)
+    plan.start(env.cycle + 20)
+
+    def symbols(slot_, numbers, srs=None):
+        for symbol in numbers:
+            for group in range(plan.groups):
+                wanted = rule_version(history[group], slot_, symbol, switch)
+                # data that switch come after the new version's weights are loaded
+                if isinstance(wanted, tuple) and wanted != rule_version(
+                        history[group], *previous_symbol(slot_, symbol), switch):
+                    plan.ready()
+                expect.downlink(slot_, symbol, group, wanted)
+            plan.dl(slot_, symbol)
+            if srs is not None and symbol in srs:
+                plan.ce(1, slot_, symbol, groups=srs[symbol])
+                for group in srs[symbol]:
+                    history[group].append((slot_, symbol))
+
+    symbols(old, range(14), srs={1: [0, 1]})
+    symbols(slot, range(14), srs={2: [0], 5: [1]})
+    symbols(after_slot, range(4))
+    await plan.run()
+    model, report, errors2 = await close(env, plan, expect)
+    errors += errors2
+    # the symbol before each switch keeps the older version, the switching symbol takes the new
+    for group, srs_symbol in ((0, 2), (1, 5)):
+        switch_at = activation(slot, srs_symbol, switch)
+        before_at = previous_symbol(*switch_at)
+        wanted = {switch_at: (slot, srs_symbol), before_at: (old, 1)}
+        for (at_slot, at_symbol), version in wanted.items():
+            if expect.dl.get((at_slot, at_symbol, group)) != version:
+                errors.append(f"test setup: group {group} at slot {at_slot} symbol {at_symbol} "
+                              f"expects {expect.dl.get((at_slot, at_symbol, group))}")
+    await switch_counters(env, model, 2 * plan.groups, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "DL_FRAMING_CNT"], errors)
+    require(errors)
+
+
+def previous_symbol(slot, symbol):
+    return ((slot - 1) & 0xFFFF, 13) if symbol == 0 else (slot, symbol - 1)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def tdd_switch_in_slot_4(dut):
+    await switch_in_slot(dut, "tdd_switch_in_slot_4", 4, seed=7301)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def tdd_switch_in_slot_11(dut):
+    await switch_in_slot(dut, "tdd_switch_in_slot_11", 11, seed=7311)
+
+
+# design review D1: two SRS of one group close together
+
+async def close_srs(dut, name, counted_first, loaded, seed=7401):
+    """SRS O in symbol 2, A in symbol 12 and B in symbol 13 of slot 400 (B for groups 0 and 1
+    only), DL_SWITCH 4, so A activates at slot 401 symbol 2 and B at symbol 3.
+
+    With counted_first, B is counted before the stream reaches slot 401 symbol 2: A is cancelled
+    and never used, symbol 2 keeps O and symbol 3 switches to B. Otherwise A is promoted at
+    symbol 2 and B at symbol 3. With loaded, uplink CE groups between and before the downlink
+    ones delay the downlink jobs, and the outputs must not change.
+    """
+    env = await tdd_start(dut, name, 200_000)
+    n_prb = 12
+    await configure(env, n_prb, switch=4)
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    first, second = 400, 401
+    dl_layers = layer_plan(groups, seed)
+    ul_layers = layer_plan(groups, seed + 1)
+    plan.plan(first, ul_layers, dl_layers, dmrs=[12, 13], srs=[[2, 12, 13], [2, 12, 13], [2, 12]])
+    plan.plan(second, ul_layers, dl_layers)
+    expect = Expect(plan)
+    with_b = [0, 1]
+    await plan.program(first)
+    plan.start(env.cycle + 20)
+
+    # O is used from symbol 6
+    for symbol in range(2):
+        plan.dl(first, symbol)
+    plan.dl(first, 2)
+    plan.ce(1, first, 2)
+    for symbol in range(3, 6):
+        plan.dl(first, symbol)
+    plan.ready()
+    for symbol in range(6, 12):
+        plan.dl(first, symbol)
+    for symbol in range(14):
+        for group in range(groups):
+            expect.downlink(first, symbol, group, "missing" if symbol < 6 else (first, 2))
+
+    def send_a():
+        if loaded:
+            plan.ce(0, first, 12)
+            for group in range(groups):
+                plan.ce(1, first, 12, groups=[group])
+                plan.ce(0, first, 13, groups=[group])
+        else:
+            plan.ce(1, first, 12)
+
+    plan.dl(first, 12)
+    send_a()
+    plan.dl(first, 13)
+    if counted_first:
+        plan.ce(1, first, 13, groups=with_b)
+        # the stream runs on while the jobs of A and B commit
+        plan.t = max(plan.t, plan.ce_free + 20)
+        for symbol in range(3):
+            plan.dl(second, symbol)
+        plan.ready()
+        for symbol in range(3, 8):
+            plan.dl(second, symbol)
+        for group in range(groups):
+            for symbol in range(8):
+                if group in with_b:
+                    want = (first, 13) if symbol >= 3 else (first, 2)
+                else:
+                    want = (first, 12) if symbol >= 2 else (first, 2)
+                expect.downlink(second, symbol, group, want)
+        promoted, cancelled = 2 * groups, len(with_b)
+    else:
+        plan.ready()
+        for symbol in range(3):
+            plan.dl(second, symbol)
+        plan.ce(1, first, 13, groups=with_b)
+        for symbol in range(3, 6):
+            plan.dl(second, symbol)
+        plan.ready()
+        for symbol in range(6, 8):
+            plan.dl(second, symbol)
+        for group in range(groups):
+            for symbol in range(8):
+                want = (first, 12) if symbol >= 2 else (first, 2)
+                if group in with_b and symbol >= 3:
+                    want = (first, 13)
+                expect.downlink(second, symbol, group, want)
+        promoted, cancelled = 2 * groups + len(with_b), 0
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    await switch_counters(env, model, promoted, cancelled, errors)
+    await ce_drop_counts(env, errors, {}, {})
+    await registers(env, model, report, ["DL_MISSING_CNT", "RETIRE_DL_CNT", "RETIRE_UL_CNT"],
+                    errors)
+    latency = await env.regs.read("WLAT_DL_MAX")
+    record(f"{name}_wlat_dl_max", latency)
+
+    # the precoded beats of every occurrence decided by the rule are the same with and without
+    # the uplink load
+    certain = expect.certain_dl(env)
+    outputs = {beat.key: (beat.data, beat.user_word) for beat in env.dl_monitor.beats
+               if (beat.key[0], beat.key[1], beat.key[2] // SC_PER_GROUP) in certain}
+    other = RESULTS.get((counted_first, not loaded))
+    if other is not None:
+        differ = [key for key in outputs if key in other and outputs[key] != other[key]]
+        if differ:
+            errors.append(f"{len(differ)} m_dl_ant beats differ with the uplink load "
+                          f"{'removed' if loaded else 'added'}, first {differ[0]}")
+    RESULTS[(counted_first, loaded)] = outputs
+    require(errors)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def tdd_close_srs_cancel(dut):
+    await close_srs(dut, "tdd_close_srs_cancel", counted_first=True, loaded=False)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def tdd_close_srs_cancel_loaded(dut):
+    await close_srs(dut, "tdd_close_srs_cancel_loaded", counted_first=True, loaded=True)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def tdd_close_srs_promote(dut):
+    await close_srs(dut, "tdd_close_srs_promote", counted_first=False, loaded=False)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def tdd_close_srs_promote_loaded(dut):
+    await close_srs(dut, "tdd_close_srs_promote_loaded", counted_first=False, loaded=True)
+
+
+# design review D3: a full SRS symbol
+
+async def srs_symbol(dut, name, n_prb, seed):
+    """SRS of every group in symbol 2, one group per 190 cycles, with DL_INFLIGHT at its reset
+    value. No group is dropped, every job commits within 2,000 cycles, and every group of the
+    activation symbol 6 uses the new version."""
+    env = await tdd_start(dut, name, 400_000)
+    await configure(env, n_prb, switch=4)
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    slot = 600
+    layers = layer_plan(groups, seed)
+    plan.plan(slot, layers, layers, srs=[2])
+    expect = Expect(plan)
+    await plan.program(slot)
+    plan.start(env.cycle + 20)
+    plan.dl(slot, 1, idle=0)
+    ce = plan.ce(1, slot, 2, at=plan.slot_first[slot] + 20)
+    # the activation symbol starts where its last group is 2,000 cycles behind its CE
+    per_group = SC_PER_GROUP * tt.DL_SPACING
+    start_at = max(plan.ce_last[(1, slot, 2, group)] + READY_GAP - per_group * group
+                   for group in range(groups))
+    plan.t = max(plan.t, start_at)
+    for symbol in (6, 7):
+        plan.dl(slot, symbol)
+    for group in range(groups):
+        expect.downlink(slot, 1, group, "missing")
+        for symbol in (6, 7):
+            expect.downlink(slot, symbol, group, (slot, 2))
+    await plan.run()
+    model, report, errors = await close(env, plan, expect, wait=200)
+    if len({beat.info["group"] for beat in ce}) != groups:
+        errors.append("test setup: not every group has an SRS CE group")
+    await ce_drop_counts(env, errors, {}, {})
+    retired = await env.regs.read("RETIRE_DL_CNT")
+    if retired != groups:
+        errors.append(f"RETIRE_DL_CNT {retired}, expected {groups}")
+    latency = await env.regs.read("WLAT_DL_MAX")
+    record(f"{name}_wlat_dl_max", latency)
+    # the job is taken 4 cycles after the last CE beat and both end cycles count
+    if not 0 < latency <= WEIGHT_LATENCY - 3:
+        errors.append(f"WLAT_DL_MAX {latency}: a job committed more than {WEIGHT_LATENCY} "
+                      "cycles after its last CE beat")
+    inflight = await env.regs.read("DL_INFLIGHT")
+    if inflight != env.regs.map.reset("DL_INFLIGHT"):
+        errors.append(f"DL_INFLIGHT {inflight}, the test needs its reset value")
+    await switch_counters(env, model, groups, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "RETIRE_DL_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def tdd_srs_symbol_273(dut):
+    await srs_symbol(dut, "tdd_srs_symbol_273", 273, seed=7501)
+
+
+# design review D4: the downlink stream leads the CE stream by more than a slot
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_lead_one_slot(dut):
+    """SRS O in slot 599 symbol 10, then DMRS and SRS N in symbol 13 of slot 600, whose CE
+    arrives while the downlink stream is already in slot 602. Every CE group of slot 600 finds
+    its table, N (active from slot 601 symbol 3, a point the stream has passed) is promoted at
+    each group's next occurrence, and the uplink of slot 601 uses the DMRS of slot 600. A CE
+    group of slot 599, no longer among the three newest tables, is dropped as LATE and changes
+    nothing."""
+    env = await tdd_start(dut, "tdd_lead_one_slot", 300_000)
+    n_prb = 12
+    await configure(env, n_prb, switch=4)
+    seed = 7601
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    dl_layers = layer_plan(groups, seed)
+    ul_layers = layer_plan(groups, seed + 1)
+    plan.plan(599, ul_layers, dl_layers, srs=[10])
+    plan.plan(600, ul_layers, dl_layers, dmrs=[13], srs=[13])
+    plan.plan(601, ul_layers, dl_layers)
+    plan.plan(602, ul_layers, dl_layers)
+    expect = Expect(plan)
+    await plan.program(599)
+    plan.start(env.cycle + 20)
+
+    for symbol in range(11):
+        plan.dl(599, symbol)
+    plan.ce(1, 599, 10)
+    for symbol in range(11, 14):
+        plan.dl(599, symbol)
+    plan.ready()
+    for symbol in range(10):
+        plan.dl(600, symbol)
+    for group in range(groups):
+        for symbol in range(14):
+            expect.downlink(599, symbol, group, "missing")
+        for symbol in range(10):
+            expect.downlink(600, symbol, group, (599, 10))
+
+    # the downlink stream moves on to slots 601 and 602 before the CE of symbol 13 arrives
+    plan.wait(4 * tt.SYMBOL_IDLE)
+    for slot, symbols in ((601, range(14)), (602, range(4))):
+        for symbol in symbols:
+            plan.dl(slot, symbol)
+            for group in range(groups):
+                expect.downlink(slot, symbol, group, (599, 10))
+    plan.ce(0, 600, 13)
+    plan.ce(1, 600, 13)
+    late = plan.ce(1, 599, 10, groups=[0])
+    plan.ready()
+    for symbol in range(4, 9):
+        plan.dl(602, symbol)
+        for group in range(groups):
+            expect.downlink(602, symbol, group, (600, 13))
+    for symbol in range(2):
+        plan.ul(601, symbol)
+        for group in range(groups):
+            expect.uplink(601, symbol, group, (600, 0), 13)
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    if not late:
+        errors.append("test setup: no CE group of slot 599 after the lead")
+    await ce_drop_counts(env, errors, {}, {"LATE": 1})
+    await switch_counters(env, model, 2 * groups, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "MISSING_CNT", "SWAP_CNT",
+                                         "CE_DROP_INFO"], errors)
+    require(errors)
+
+
+# design review D5: three lookups of one slot's table in one cycle
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_three_lookups(dut):
+    """CE groups, uplink group occurrences and downlink group occurrences start together every
+    192 cycles in slot 700, and on into slot 701 while the CE of slot 700 still streams, with
+    the CE start swept over a few cycles either side. Layer counts differ per group and slot,
+    some zero, so a lookup of the wrong entry or slot shows in the outputs."""
+    env = await tdd_start(dut, "tdd_three_lookups", 300_000)
+    n_prb = 16
+    await configure(env, n_prb, switch=4)
+    seed = 7701
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    period = 192
+    tables = {
+        700: ([3, 0, 16, 7], [5, 12, 0, 16], [1, 5], [3, 8]),
+        701: ([9, 2, 0, 16], [0, 6, 14, 1], [9], [9]),
+    }
+    for slot, (ul_layers, dl_layers, dmrs, srs) in tables.items():
+        plan.plan(slot, list(ul_layers), list(dl_layers), dmrs=dmrs, srs=srs)
+    expect = Expect(plan)
+    await plan.program(700)
+    plan.start(env.cycle + 20)
+
+    # both data streams at one group per 192 cycles, starting in the same cycle
+    offsets = [-2, -1, 0, 1, 2, 3]
+    rng = random.Random(seed)
+    sweep = 0
+    pending = []
+    for slot, symbols in ((700, range(9)), (701, range(4))):
+        for symbol in symbols:
+            start_at = plan.t
+            plan.ul(slot, symbol, spacing=2, at=start_at)
+            plan.dl(slot, symbol, spacing=4, at=start_at)
+            # CE of the symbols before, each group's first beat beside an occurrence's first beat
+            for index in range(groups):
+                if not pending:
+                    break
+                direction, ce_slot, ce_symbol, group = pending.pop(0)
+                at = start_at + index * period + offsets[sweep % len(offsets)]
+                sweep += 1
+                plan.ce(direction, ce_slot, ce_symbol, groups=[group], at=at)
+            plan.t = start_at + groups * period + tt.SYMBOL_IDLE
+            ul_layers, dl_layers, dmrs, srs = tables[slot]
+            if symbol in dmrs:
+                pending += [(0, slot, symbol, g) for g in range(groups) if ul_layers[g]]
+            if symbol in srs:
+                pending += [(1, slot, symbol, g) for g in range(groups) if dl_layers[g]]
+            rng.shuffle(pending)
+    if pending:
+        raise AssertionError(f"test setup: CE groups left over {pending}")
+
+    # then data that must find every version
+    plan.ready()
+    for symbol in (5, 6):
+        plan.ul(701, symbol)
+        plan.dl(701, symbol)
+    for group in range(groups):
+        dl_want = "zero" if not tables[701][1][group] else (
+            (700, 8) if tables[700][1][group] else "missing")
+        ul_want = "zero" if not tables[701][0][group] else (
+            (700, 1) if tables[700][0][group] else "missing")
+        for symbol in (5, 6):
+            expect.downlink(701, symbol, group, dl_want)
+            expect.uplink(701, symbol, group, ul_want, 5)
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    zero = sum(1 for occ in model.dl_occurrences if occ.outcome == "zero")
+    if not zero:
+        errors.append("cover: no downlink occurrence with no layers")
+    await ce_drop_counts(env, errors, {}, {})
+    await registers(env, model, report, ["DL_MISSING_CNT", "MISSING_CNT", "RETIRE_DL_CNT",
+                                         "RETIRE_UL_CNT"], errors)
+    require(errors)
+
+
+# design review D6: start-up, downlink-only operation and the slot-number wrap
+
+def dl_only(plan, expect, history, switch, runs):
+    """Downlink symbols in order; runs is a list of (slot, symbols, srs symbols of the slot).
+
+    An SRS of a symbol is sent after that symbol's data, and the data where a version first
+    applies wait until its weights are loaded."""
+    for slot, symbols, srs in runs:
+        for symbol in symbols:
+            for group in range(plan.groups):
+                wanted = rule_version(history[group], slot, symbol, switch)
+                if plan.entries[slot][group]["dl_layers"] == 0:
+                    wanted = "zero"
+                elif isinstance(wanted, tuple) and wanted != rule_version(
+                        history[group], *previous_symbol(slot, symbol), switch):
+                    plan.ready()
+                expect.downlink(slot, symbol, group, wanted)
+            plan.dl(slot, symbol)
+            if symbol in srs:
+                plan.ce(1, slot, symbol)
+                for group in range(plan.groups):
+                    history[group].append((slot, symbol))
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_first_slot_zero(dut):
+    """After rst_n the first beat, a layer beat of slot 0, causes a boundary although slot 0 is
+    not newer than the zero slot number of the tables, and the block then runs on the downlink
+    alone through slots 0 to 2, with SRS in slot 0 symbol 2 and slot 1 symbol 12."""
+    env = await tdd_start(dut, "tdd_first_slot_zero", 200_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=4)
+    seed = 7801
+    plan = Plan(env, n_prb, seed)
+    layers = layer_plan(plan.groups, seed)
+    plan.plan(0, layers, layers, srs=[2])
+    plan.plan(1, layers, layers, srs=[12])
+    plan.plan(2, layers, layers)
+    expect = Expect(plan)
+    history = defaultdict(list)
+    await plan.program(0)
+    plan.start(env.cycle + 20)
+    dl_only(plan, expect, history, 4, [(0, range(14), (2,)), (1, range(14), (12,)),
+                                       (2, range(6), ())])
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    if env.ul.sent:
+        errors.append("test setup: an uplink beat was sent")
+    for name, wanted in (("SWAP_CNT", 3), ("CARRY_CNT", 0)):
+        value = await env.regs.read(name)
+        if value != wanted:
+            errors.append(f"{name} reads {value}, expected {wanted}")
+    await switch_counters(env, model, 2 * plan.groups, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "SWAP_CNT", "STATUS"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_slot_wrap(dut):
+    """Downlink alone through slots 65,534, 65,535, 0 and 1. SRS N in slot 65,535 symbol 12
+    activates at slot 0 symbol 2 across the wrap, and its CE arrives after slot 0 has started.
+    SRS M in slot 0 symbol 13 activates at slot 1 symbol 3."""
+    env = await tdd_start(dut, "tdd_slot_wrap", 200_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=4)
+    seed = 7901
+    plan = Plan(env, n_prb, seed)
+    layers = layer_plan(plan.groups, seed)
+    plan.plan(65534, layers, layers, srs=[5])
+    plan.plan(65535, layers, layers, srs=[12])
+    plan.plan(0, layers, layers, srs=[13])
+    plan.plan(1, layers, layers)
+    expect = Expect(plan)
+    history = defaultdict(list)
+    await plan.program(65534)
+    plan.start(env.cycle + 20)
+    dl_only(plan, expect, history, 4, [(65534, range(14), (5,)), (65535, range(13), ())])
+
+    # the CE of symbol 12 comes after the first beat of slot 0
+    plan.dl(65535, 13)
+    plan.dl(0, 0)
+    plan.ce(1, 65535, 12)
+    for group in range(plan.groups):
+        history[group].append((65535, 12))
+        for slot, symbol in ((65535, 12), (65535, 13), (0, 0), (0, 1)):
+            expect.downlink(slot, symbol, group, (65534, 5))
+    plan.dl(0, 1)
+    dl_only(plan, expect, history, 4, [(0, range(2, 14), (13,)), (1, range(6), ())])
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    seen = dl_seen(env)
+    for group in range(plan.groups):
+        for key, wanted in (((0, 1, group), (65534, 5)), ((0, 2, group), (65535, 12)),
+                            ((1, 2, group), (65535, 12)), ((1, 3, group), (0, 13))):
+            if seen.get(key) != {wanted}:
+                errors.append(f"slot {key[0]} symbol {key[1]} group {group}: "
+                              f"{sorted(map(str, seen.get(key, ())))}, expected {wanted}")
+    await switch_counters(env, model, 3 * plan.groups, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "SWAP_CNT", "CARRY_CNT"], errors)
+    require(errors)
+
+
+# SRS groups dropped at ingress
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def tdd_srs_dropped(dut):
+    """SRS O of every group in symbol 1 is in force from symbol 5. A burst of SRS N in symbol 6
+    for groups 0 to 15, four cycles apart, has groups 8 to 15 dropped as NO_SLOT, and N of group
+    16 is dropped for its length. The dropped groups keep O, the others switch to N at symbol 10,
+    and nothing is cancelled."""
+    env = await tdd_start(dut, "tdd_srs_dropped", 300_000)
+    n_prb = 68
+    await configure(env, n_prb, switch=4)
+    seed = 8001
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    burst = 16
+    layers = [1] * burst + [2]
+    plan.plan(900, layers, layers, srs=[1, 6])
+    expect = Expect(plan)
+    await plan.program(900)
+    plan.start(env.cycle + 20)
+    plan.dl(900, 0)
+    plan.dl(900, 1)
+    plan.ce(1, 900, 1)
+    for symbol in range(2, 5):
+        plan.dl(900, symbol)
+    plan.ready()
+    plan.dl(900, 5)
+    plan.ready()
+    plan.ce(1, 900, 6, groups=range(burst), period=4)
+    plan.ready()
+    plan.ce(1, 900, 6, groups=[burst], layers=1)
+    plan.dl(900, 6)
+    for symbol in range(7, 10):
+        plan.dl(900, symbol)
+    plan.ready()
+    for symbol in (10, 11):
+        plan.dl(900, symbol)
+    kept = set(range(burst // 2))
+    for group in range(groups):
+        for symbol in range(12):
+            if symbol < 5:
+                want = "missing"
+            elif symbol >= 10 and group in kept:
+                want = (900, 6)
+            else:
+                want = (900, 1)
+            expect.downlink(900, symbol, group, want)
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    await ce_drop_counts(env, errors, {}, {"NO_SLOT": burst - len(kept), "LENGTH": 1})
+    info = await env.regs.read("CE_DROP_INFO")
+    wanted = CE_CAUSES["LENGTH"] | burst << 8 | 1 << 15
+    if info != wanted:
+        errors.append(f"CE_DROP_INFO {info:#x}, expected {wanted:#x}")
+    await switch_counters(env, model, groups + len(kept), 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "RETIRE_DL_CNT", "CE_DROP_INFO"],
+                    errors)
+    require(errors)
+
+
+# resets in mid-refresh
+
+async def reset_mid_refresh(dut, name, soft):
+    """O (symbol 1) is current and N (symbol 5) pending with its jobs in flight when the reset
+    comes. A layer beat and an APB read fall in the first cycle after it. Every group is then
+    missing, also where N would have activated, until N2 (symbol 9), counted after the reset, is
+    promoted. DL_SWITCH is 3 before the reset, which the soft reset keeps and rst_n returns
+    to 4."""
+    env = await tdd_start(dut, name, 200_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=3)
+    seed = 8101 + int(soft)
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    slot = 1100
+    layers = layer_plan(groups, seed)
+    plan.plan(slot, layers, layers, srs=[1, 5, 9])
+    expect = Expect(plan)
+    await plan.program(slot)
+    plan.start(env.cycle + 20)
+    plan.dl(slot, 0)
+    plan.dl(slot, 1)
+    plan.ce(1, slot, 1)
+    for symbol in (2, 3):
+        plan.dl(slot, symbol)
+    plan.ready()
+    for symbol in (4, 5):
+        plan.dl(slot, symbol)
+    plan.ce(1, slot, 5)
+    plan.dl(slot, 6)
+    for group in range(groups):
+        for symbol in range(7):
+            expect.downlink(slot, symbol, group, (slot, 1) if symbol >= 4 else "missing")
+    reset_tick = max(plan.t, plan.ce_end) + 20
+    errors = []
+    await env.until(reset_tick - 40)
+    promoted = await env.regs.read_addr(tt.DL_PROMOTE_CNT)
+    if promoted != groups:
+        errors.append(f"DL_PROMOTE_CNT {promoted} before the reset, expected {groups}")
+
+    if soft:
+        done = await soft_reset_at(env, reset_tick)
+        first = done + SOFT_RST_CYCLES + 1
+        read_addr_at(env, first - 2, tt.DL_PROMOTE_CNT)
+        wanted_read, switch = promoted, 3
+    else:
+        low, high = reset_tick, reset_tick + 6
+        env.reset.schedule(low, 0)
+        env.reset.schedule(high, 1)
+        first = high + 2
+        read_addr_at(env, high, tt.DL_SWITCH)
+        wanted_read, switch = 4, 4
+    # one layer beat in the first cycle after the reset, the first subcarrier of symbol 7
+    beat = plan.down.data(slot, 7, first, subcarriers=[0], last_on_end=False, send=False)[0]
+    env.dl.send(beat)
+    await env.until(first + 120)
+    reads = [t for t in env.apb_monitor.transfers if t["cycle"] >= first and not t["write"]]
+    if not reads or reads[0]["cycle"] != first + 1 or reads[0]["rdata"] != wanted_read:
+        errors.append(f"APB read in the first cycle after the reset: "
+                      f"{reads[0] if reads else None}, expected completion at {first + 1} "
+                      f"reading {wanted_read}")
+    if not soft:
+        # ENABLE is 0 after rst_n, and the tables and the shadow are cleared
+        if await env.regs.read("DL_DROP_CNT") != 1:
+            errors.append("the layer beat after rst_n is not counted in DL_DROP_CNT")
+        await configure(env, n_prb)
+        plan.shadow = [[0, 0, 0] for _ in range(groups)]
+        await plan.program(slot)
+    else:
+        got = dl_seen(env).get((slot, 7, 0))
+        if got != {"missing"}:
+            errors.append(f"the layer beat in the first cycle after the soft reset gives "
+                          f"{sorted(map(str, got or ()))}, expected missing")
+
+    # every commit under way has had time to land, and none may be used
+    plan.t = env.cycle + WEIGHT_LATENCY + 600
+    start_symbol = 8
+    plan.dl(slot, start_symbol)
+    plan.ce(1, slot, 9, at=plan.t)
+    plan.dl(slot, 9)
+    plan.dl(slot, 10)
+    plan.ready()
+    for symbol in (11, 12, 13):
+        plan.dl(slot, symbol)
+    activates = 9 + switch
+    for group in range(groups):
+        for symbol in range(start_symbol, 14):
+            expect.downlink(slot, symbol, group, (slot, 9) if symbol >= activates else "missing")
+    await env.until(plan.t)
+    model, report, errors2 = await close(env, plan, expect)
+    errors += errors2
+    swaps = await env.regs.read("SWAP_CNT")
+    if swaps != 1:
+        errors.append(f"SWAP_CNT {swaps}, expected 1 (one boundary since the last rst_n)")
+    await counter(env, model, tt.DL_SWITCH, "DL_SWITCH", switch, errors)
+    promoted_after = groups * (2 if soft else 1)
+    await switch_counters(env, model, promoted_after, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "DL_DROP_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_soft_reset_mid_refresh(dut):
+    await reset_mid_refresh(dut, "tdd_soft_reset_mid_refresh", soft=True)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_rst_n_mid_refresh(dut):
+    await reset_mid_refresh(dut, "tdd_rst_n_mid_refresh", soft=False)
+
+
+# window transfers that meet the shadow copy after a swap
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def tdd_window_after_swap(dut):
+    """A write of group 0's layer counts, a read of it, a read of ID and a write of
+    ALLOC_CTRL.ARM start at a sweep of offsets around each of several swaps. The window
+    transfers that meet the copy complete after wait states, the read returns the written
+    value, ID keeps its one wait state, and the next boundary takes the written counts."""
+    env = await tdd_start(dut, "tdd_window_after_swap", 200_000)
+    n_prb = 4
+    await configure(env, n_prb, switch=4)
+    seed = 8201
+    plan = Plan(env, n_prb, seed)
+    offsets = [-6, -4, -3, -2, -1, 0, 1, 2, 3, 5, 8, 20, 60]
+    counts = [3, 0, 7, 0, 16, 1, 0, 5, 0, 2, 9, 0, 4, 6]
+    slots = [1300 + index for index in range(len(offsets) + 1)]
+    for slot, layers in zip(slots, counts):
+        plan.plan(slot, layers, layers)
+    expect = Expect(plan)
+    await plan.program(slots[0])
+    plan.start(env.cycle + 20)
+    spacing = 400
+    base = plan.t
+    for index, slot in enumerate(slots):
+        plan.t = base + index * spacing
+        plan.dl(slot, 0)
+    address = tt.window_address(0, 0)
+    errors = []
+    window_reads = []
+    for index, offset in enumerate(offsets):
+        boundary = plan.slot_first[slots[index]]
+        value = plan.words(slots[index + 1])[0][0]
+        tick = boundary + offset
+        await env.until(tick - 1)
+        env.schedule(tick, lambda value=value: (
+            env.regs.master.write_nowait(address, value),
+            env.regs.master.read_nowait(address),
+            env.regs.master.read_nowait(env.regs.address("ID")),
+            env.regs.master.write_nowait(tt.ALLOC_CTRL, 1)))
+        window_reads.append((tick, value))
+        plan.shadow[0][0] = value
+        await env.until(boundary + spacing - 60)
+    await env.until(plan.slot_first[slots[-1]] + 200)
+
+    # transfers in order: write, window read, ID read, arm, for each offset
+    transfers = [t for t in env.apb_monitor.transfers if t["cycle"] > plan.slot_first[slots[0]]
+                 - 10]
+    groups_of_four = [transfers[4 * i:4 * i + 4] for i in range(len(offsets))]
+    durations = []
+    steps = set()
+    for (tick, value), group in zip(window_reads, groups_of_four):
+        if len(group) != 4:
+            errors.append(f"transfers started at cycle {tick}: {len(group)} of 4 completed")
+            continue
+        write, read, ident, arm = group
+        if read["rdata"] != value:
+            errors.append(f"window read after the write at cycle {tick} returned "
+                          f"{read['rdata']:#x}, expected {value:#x}")
+        if ident["rdata"] != env.regs.map.reset("ID"):
+            errors.append(f"ID read after the window read at cycle {tick}: {ident}")
+        steps.add(ident["cycle"] - read["cycle"])
+        durations.append(write["cycle"] - tick)
+        if write["cycle"] - tick > 80 + 4:
+            errors.append(f"window write started at cycle {tick} completed at "
+                          f"{write['cycle']}, more than 80 cycles of copy later")
+    record("tdd_window_after_swap_write_cycles", durations)
+    # an ID read right behind a stalled window read keeps its one wait state
+    if len(steps) != 1:
+        errors.append(f"ID reads completed {sorted(steps)} cycles after the window reads")
+    if max(durations, default=0) <= 3:
+        errors.append(f"cover: no window write waited for the shadow copy ({durations})")
+
+    # a write that completes before the boundary cycle reaches that boundary's table, one that
+    # completes in it or later reaches the next
+    for index, ((tick, value), group) in enumerate(zip(window_reads, groups_of_four)):
+        if len(group) != 4:
+            continue
+        slot = slots[index]
+        early = group[0]["cycle"] < plan.slot_first[slot]
+        layers = (value >> 8) & 0x1F if early else plan.entries[slot][0]["dl_layers"]
+        expect.downlink(slot, 0, 0, "missing" if layers else "zero")
+    model, report, errors2 = await close(env, plan, expect)
+    errors += errors2
+    for occ in model.dl_occurrences:
+        seen = dl_seen(env).get((occ.slot, occ.symbol, occ.group))
+        wanted = "zero" if occ.layers == 0 else "missing"
+        if seen != {wanted}:
+            errors.append(f"slot {occ.slot} group {occ.group}: {sorted(map(str, seen or ()))}, "
+                          f"the model's table gives {occ.layers} layers")
+    await registers(env, model, report, ["SWAP_CNT", "CARRY_CNT", "DL_MISSING_CNT"], errors)
+    require(errors)
