@@ -107,6 +107,8 @@ module olm_top
   logic      [       31:0] alloc_rd_data;
   logic                    alloc_carry;
   logic                    alloc_swap;
+  logic                    alloc_busy;
+  dl_sw_evt_t              dl_sw_evt;
 
   ing_evt_t                ing_evt;
   seq_evt_t                seq_evt;
@@ -136,6 +138,7 @@ module olm_top
       .alloc_wr           (alloc_wr),
       .alloc_arm          (alloc_arm),
       .alloc_armed        (alloc_armed),
+      .alloc_busy         (alloc_busy),
       .alloc_rd_valid     (alloc_rd_valid),
       .alloc_rd           (alloc_rd),
       .alloc_rd_data      (alloc_rd_data),
@@ -147,11 +150,14 @@ module olm_top
       .dlap_evt           (dlap_evt),
       .ws_ul_timeout      (ws_ul_timeout),
       .ws_ul_timeout_group(ws_ul_timeout_group),
+      .dl_sw_evt          (dl_sw_evt),
       .irq                (irq)
   );
 
   logic                    ul_slot_valid;
   logic       [SLOT_W-1:0] ul_slot;
+  logic                    dl_slot_valid;
+  logic       [SLOT_W-1:0] dl_slot;
   logic                    ce_alloc_req_valid;
   alloc_req_t              ce_alloc_req;
   alloc_rsp_t              ce_alloc_rsp;
@@ -176,8 +182,11 @@ module olm_top
       .rd_data      (alloc_rd_data),
       .ul_slot_valid(ul_slot_valid),
       .ul_slot      (ul_slot),
+      .dl_slot_valid(dl_slot_valid),
+      .dl_slot      (dl_slot),
       .swap         (alloc_swap),
       .carry        (alloc_carry),
+      .busy         (alloc_busy),
       .ce_req_valid (ce_alloc_req_valid),
       .ce_req       (ce_alloc_req),
       .ce_rsp       (ce_alloc_rsp),
@@ -202,6 +211,8 @@ module olm_top
   job_t       job;
   logic       free_valid;
   job_idx_t   free_hslot;
+  logic       srs_valid;
+  srs_acc_t   srs;
 
   olm_ingress #(
       .CFG(CFG)
@@ -237,6 +248,8 @@ module olm_top
       .dl_alloc_rsp      (dl_alloc_rsp),
       .dl_valid          (dl_valid),
       .dl_beat           (dl_beat),
+      .dl_slot_valid     (dl_slot_valid),
+      .dl_slot           (dl_slot),
       .hbuf_wr_valid     (hbuf_wr_valid),
       .hbuf_wr_addr      (hbuf_wr_addr),
       .hbuf_wr_data      (hbuf_wr_data),
@@ -245,6 +258,8 @@ module olm_top
       .job               (job),
       .free_valid        (free_valid),
       .free_hslot        (free_hslot),
+      .srs_valid         (srs_valid),
+      .srs               (srs),
       .evt               (ing_evt)
   );
 
@@ -504,24 +519,21 @@ module olm_top
   );
 
   // downlink weight store and precoding
-  logic                  dl_pf_req_valid;
-  logic                  dl_pf_req_ready;
-  pf_req_t               dl_pf_req;
-  logic                  dl_pf_row_valid;
-  pf_row_t               dl_pf_row;
-  logic                  dl_pub_valid;
-  pub_t                  dl_pub;
+  logic        dl_acc_valid;
+  srs_acc_t    dl_acc;
+  logic        dl_occ_valid;
+  dl_occ_t     dl_occ;
+  logic        dl_occ_rsp_valid;
+  dl_occ_rsp_t dl_occ_rsp;
+  logic        dl_pf_row_valid;
+  pf_row_t     dl_pf_row;
 
-  logic                  dl_ws_timeout;
-  logic    [GROUP_W-1:0] dl_ws_timeout_group;
-
-  olm_wstore #(
-      .CFG(CFG),
-      .DIR(DIR_DL)
+  olm_wstore_dl #(
+      .CFG(CFG)
   ) u_wstore_dl (
       .clk           (clk),
       .rst_n         (dp_rst_n),
-      .hold_timeout  (ctrl.hold_timeout),
+      .dl_switch     (ctrl.dl_switch),
       .cm_hdr_valid  (dl_cm_hdr_valid),
       .cm_hdr_ready  (dl_cm_hdr_ready),
       .cm_hdr        (dl_cm_hdr),
@@ -530,17 +542,15 @@ module olm_top
       .cm_row        (dl_cm_row),
       .cm_done_valid (dl_cm_done_valid),
       .cm_done_status(dl_cm_done_status),
-      .pf_req_valid  (dl_pf_req_valid),
-      .pf_req_ready  (dl_pf_req_ready),
-      .pf_req        (dl_pf_req),
+      .acc_valid     (dl_acc_valid),
+      .acc           (dl_acc),
+      .occ_valid     (dl_occ_valid),
+      .occ           (dl_occ),
+      .occ_rsp_valid (dl_occ_rsp_valid),
+      .occ_rsp       (dl_occ_rsp),
       .pf_row_valid  (dl_pf_row_valid),
       .pf_row        (dl_pf_row),
-      .pub_valid     (dl_pub_valid),
-      .pub           (dl_pub),
-      .rd_valid      (1'b0),
-      .rd_tag        ('0),
-      .timeout_valid (dl_ws_timeout),
-      .timeout_group (dl_ws_timeout_group)
+      .sw_evt        (dl_sw_evt)
   );
 
   olm_dlapply #(
@@ -549,16 +559,18 @@ module olm_top
       .clk            (clk),
       .rst_n          (dp_rst_n),
       .out_rst_n      (sys_rst_n),
-      .ctrl           (ctrl),
       .dl_valid       (dl_valid),
       .dl_beat        (dl_beat),
-      .pf_req_valid   (dl_pf_req_valid),
-      .pf_req_ready   (dl_pf_req_ready),
-      .pf_req         (dl_pf_req),
+      .srs_valid      (srs_valid),
+      .srs            (srs),
+      .acc_valid      (dl_acc_valid),
+      .acc            (dl_acc),
+      .occ_valid      (dl_occ_valid),
+      .occ            (dl_occ),
+      .occ_rsp_valid  (dl_occ_rsp_valid),
+      .occ_rsp        (dl_occ_rsp),
       .pf_row_valid   (dl_pf_row_valid),
       .pf_row         (dl_pf_row),
-      .pub_valid      (dl_pub_valid),
-      .pub            (dl_pub),
       .m_dl_ant_tvalid(m_dl_ant_tvalid),
       .m_dl_ant_tready(m_dl_ant_tready),
       .m_dl_ant_tdata (m_dl_ant_tdata),
@@ -568,8 +580,10 @@ module olm_top
   );
 
 `ifndef SYNTHESIS
-  a_dl_no_timeout :
-  assert property (@(posedge clk) disable iff (!dp_rst_n) !dl_ws_timeout);
+  // a downlink commit never waits for the precoder, so it always ends published or discarded
+  a_dl_commit_done :
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+    dl_cm_done_valid |-> dl_cm_done_status == CM_PUBLISHED);
 `endif
 
 endmodule
