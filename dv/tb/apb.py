@@ -10,7 +10,8 @@ class Registers:
     def __init__(self, dut, env):
         self.env = env
         self.map = RegisterMap()
-        self.master = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk, timeout_max=64)
+        # the shadow copy after a swap can hold a window transfer for up to 80 cycles
+        self.master = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk, timeout_max=128)
         self.master.log.setLevel("WARNING")
         self.writes = []
         self.reads = []
@@ -43,10 +44,19 @@ class Registers:
         await self.write(name, self.map.make(name, **fields), index)
 
 
-class ApbMonitor:
-    """Logs every completed APB transfer with the cycle of its completion."""
+# wait states of a transfer held by the shadow copy: the copy ends at most 80 cycles after the
+# edge at which the swap takes effect, which can come one cycle into the access phase
+COPY_WAIT_MAX = 82
 
-    def __init__(self, dut):
+
+class ApbMonitor:
+    """Logs every completed APB transfer with the cycle of its completion and its wait states.
+
+    Every transfer has one wait state, except a transfer to the allocation window or a write to
+    ALLOC_CTRL that the shadow copy holds.
+    """
+
+    def __init__(self, dut, window=(0x400, 0x850), alloc_ctrl=0x040):
         self.psel = dut.s_apb_psel
         self.penable = dut.s_apb_penable
         self.pready = dut.s_apb_pready
@@ -56,21 +66,45 @@ class ApbMonitor:
         self.pstrb = dut.s_apb_pstrb
         self.prdata = dut.s_apb_prdata
         self.pslverr = dut.s_apb_pslverr
+        self.window = window
+        self.alloc_ctrl = alloc_ctrl
         self.transfers = []
+        self.errors = []
+        self.access_start = None
 
     def tick(self, cycle):
-        if not int(self.psel.value) or not int(self.penable.value) or not int(self.pready.value):
+        if not int(self.psel.value) or not int(self.penable.value):
+            self.access_start = None
+            return
+        if self.access_start is None:
+            self.access_start = cycle
+        if not int(self.pready.value):
             return
         write = int(self.pwrite.value)
+        addr = int(self.paddr.value)
+        waits = cycle - self.access_start
+        self.access_start = None
         self.transfers.append({
             "cycle": cycle,
             "write": bool(write),
-            "addr": int(self.paddr.value),
+            "addr": addr,
             "wdata": int(self.pwdata.value),
             "strb": int(self.pstrb.value),
             "rdata": None if write else int(self.prdata.value),
             "slverr": int(self.pslverr.value),
+            "waits": waits,
         })
+        held = self.window[0] <= (addr & 0xFFC) < self.window[1] or (
+            write and (addr & 0xFFC) == self.alloc_ctrl)
+        limit = COPY_WAIT_MAX if held else 1
+        if not 1 <= waits <= limit and len(self.errors) < 20:
+            self.errors.append(f"APB transfer to {addr:#05x} completing at cycle {cycle} had "
+                               f"{waits} wait states, at most {limit} allowed")
+
+    @property
+    def stalled(self):
+        """Transfers that the shadow copy held."""
+        return [t for t in self.transfers if t["waits"] > 1]
 
     @property
     def writes(self):

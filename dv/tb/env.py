@@ -118,9 +118,11 @@ class TopEnv:
     # register helpers
 
     async def configure(self, n_prb, enable=True, hold_timeout=0xFFFFFF, pivot=None,
-                        dl_inflight=None, dl_power=None):
+                        dl_inflight=None, dl_power=None, dl_switch=None):
         self.n_prb = n_prb
         await self.regs.write("HOLD_TIMEOUT", hold_timeout)
+        if dl_switch is not None:
+            await self.regs.write("DL_SWITCH", dl_switch)
         if pivot is not None:
             await self.regs.write("PIVOT", pivot)
         if dl_inflight is not None:
@@ -169,7 +171,7 @@ class TopEnv:
         return model, report
 
     def protocol_errors(self):
-        return self.monitor.errors + self.dl_monitor.errors
+        return self.monitor.errors + self.dl_monitor.errors + self.apb_monitor.errors
 
     def dump(self, path):
         """Saves the run (events and output beats) for an offline replay of the model."""

@@ -130,6 +130,11 @@ async def registers(env, model, report, names, errors):
                 errors.append(f"RETIRE_DL_CNT reads {value}, model {low} to "
                               f"{low + model.uncertain_dl_jobs}")
             continue
+        elif name in ("DL_PROMOTE_CNT", "DL_CANCEL_CNT"):
+            low, high = model.register_range(name)
+            if not low <= value <= high:
+                errors.append(f"{name} reads {value}, model {low} to {high}")
+            continue
         elif name == "RETIRE_UL_CNT" and model.uncertain_jobs:
             low = model.counters["RETIRE_UL"]
             if not low <= value <= low + model.uncertain_jobs:

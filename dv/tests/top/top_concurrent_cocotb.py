@@ -191,7 +191,7 @@ async def spec_fifo_drop_clear(dut):
     dl_ready = ReadyPattern()
     env = await start(dut, ul_ready, dl_pattern=dl_ready)
     n_prb = 4
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     up = Uplink(env, n_prb, seed=7201)
     down = Downlink(env, n_prb, seed=7202)
     await env.write_alloc([{"ul_layers": 0, "dl_layers": 0}])
@@ -397,7 +397,7 @@ async def spec_latency_clear(dut):
             env.reset.schedule(low, 0)
             env.reset.schedule(low + 8, 1)
             await env.until(low + 10)
-            await env.configure(n_prb=n_prb)
+            await env.configure(n_prb=n_prb, dl_switch=1)
             await up.program(slot)
             up.data(slot, 3, env.cycle + 20)
             await env.settle()
@@ -424,7 +424,7 @@ async def spec_latency_clear(dut):
 async def spec_freed_slot_uplink(dut):
     env = await start(dut)
     n_prb = 4
-    await env.configure(n_prb=n_prb, dl_inflight=0)
+    await env.configure(n_prb=n_prb, dl_inflight=0, dl_switch=1)
     slot = 7500
     up, down = await plan_slot(env, n_prb, slot, [1], [2], seed=7501, ul_layers=[1], dmrs=(1,))
     retire = env.regs.address("RETIRE_UL_CNT")
@@ -482,7 +482,7 @@ async def spec_dl_first_beat_tlast(dut):
     env = await start(dut)
     n_prb = 4
     env.n_prb = n_prb
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     down = Downlink(env, n_prb, seed=7601)
     await env.write_alloc([{"dl_layers": 0}])
     framing = env.regs.address("DL_FRAMING_CNT")
@@ -527,7 +527,7 @@ async def spec_soft_reset_held_half0(dut):
     env = await start(dut, ul_ready, dl_pattern=dl_ready)
     n_prb = 4
     env.n_prb = n_prb
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     up = Uplink(env, n_prb, seed=7701)
     down = Downlink(env, n_prb, seed=7702)
     await env.write_alloc([{"ul_layers": 0, "dl_layers": 0}])
@@ -571,15 +571,17 @@ async def spec_dl_publication_meets_first_beat(dut):
     up, down = await plan_slot(env, n_prb, slot, [NUM_LAYER], [0, 2], seed=7801, program=False)
     errors = []
 
-    # every run starts from rst_n with the same steps, so version 2 is published in the same cycle
-    # after the last beat of its CE group, and the first layer beat moves across it
+    # every run starts from rst_n with the same steps, so the SRS of symbol 2 is committed in the
+    # same cycle after the last beat of its CE group, and the first layer beat moves across it;
+    # with DL_SWITCH at 1 symbol 3 requires that version, which is loaded or missing until
+    # 2,000 cycles after the last CE beat and loaded from then on
     outcomes = {}
-    for offset in range(100, 301, 5):
+    for offset in list(range(100, 301, 5)) + [1995, 2000, 2040]:
         low = env.cycle + 1
         env.reset.schedule(low, 0)
         env.reset.schedule(low + 8, 1)
         await env.until(low + 10)
-        await env.configure(n_prb=n_prb)
+        await env.configure(n_prb=n_prb, dl_switch=1)
         await up.program(slot)
         base = env.cycle + 10
         open_slot(up, slot, base)
@@ -599,16 +601,14 @@ async def spec_dl_publication_meets_first_beat(dut):
     env.dut._log.info(f"version used by the first layer beat at each offset from the last CE "
                       f"beat: {outcomes}")
 
-    # version 1 before the publication, version 2 from 64 cycles after it, and anything between
-    changed = [offset for offset, outcome in outcomes.items() if outcome != 1]
-    settled = [offset for offset, outcome in outcomes.items() if outcome != 2]
-    if not changed or not settled or outcomes[min(outcomes)] != 1 \
-            or outcomes[max(outcomes)] != 2:
-        errors.append(f"test setup: the offsets do not span the publication: {outcomes}")
-    elif max(settled) - min(changed) >= 64 or \
-            any(outcome != 1 for offset, outcome in outcomes.items() if offset < min(changed)):
-        errors.append(f"versions used around the publication of version 2: {outcomes}, the open "
-                      f"window is at most 64 cycles")
+    newer = slot << 4 | 2
+    wrong = {offset: outcome for offset, outcome in outcomes.items()
+             if outcome not in ("missing", newer) or (offset >= 2000 and outcome != newer)}
+    if wrong:
+        errors.append(f"versions used around the commit of the SRS of symbol 2: {wrong}, "
+                      f"expected missing or {newer:#x}, and {newer:#x} from 2,000 cycles on")
+    if newer not in [outcomes[offset] for offset in range(100, 301, 5)]:
+        errors.append(f"cover: the commit did not land within 300 cycles: {outcomes}")
     model, report, errors2 = await finish(env)
     errors += errors2
     require(errors)
@@ -621,8 +621,8 @@ async def spec_old_ce_at_slot_boundary(dut):
     await env.configure(n_prb=n_prb)
     errors = []
 
-    # the CE of slot n in the boundary cycle of slot n + 2 still finds slot n as the previous
-    # table, and one cycle later it is LATE
+    # the CE of slot n in the boundary cycle of slot n + 3 still finds slot n as the third
+    # newest table, and one cycle later it is LATE
     slot = 7900
     for direction in (0, 1):
         for offset in (0, 1):
@@ -631,19 +631,20 @@ async def spec_old_ce_at_slot_boundary(dut):
             source = down if direction else up
             up.data(slot, 13, env.cycle + 20)
             await env.settle()
-            for later in (slot + 1, slot + 2):
+            for later in (slot + 1, slot + 2, slot + 3):
                 up.slots[later] = up.slots[slot]
                 await up.program(later)
-            up.data(slot + 1, 0, env.cycle + 20)
-            await env.settle()
+            for later in (slot + 1, slot + 2):
+                up.data(later, 0, env.cycle + 20)
+                await env.settle()
             boundary = env.cycle + 20
-            beats = up.data(slot + 2, 0, boundary)
+            beats = up.data(slot + 3, 0, boundary)
             ce = source.ce(slot, 13, boundary + offset)
             await env.settle()
             if first_cycle(beats) != boundary or first_cycle(ce) != boundary + offset:
                 errors.append(f"test setup: the boundary beat or the CE group {offset} cycles "
                               "after it is not at its cycle")
-            slot += 3
+            slot += 4
     model, report, errors2 = await finish(env)
     errors += errors2
     causes = [(ce["tags"]["dir"], ce["cause"]) for ce in model.ce_groups]
@@ -1003,7 +1004,7 @@ async def spec_fifo_free_meets_arrival(dut):
     env = await start(dut, ul_ready, dl_pattern=dl_ready)
     n_prb = 4
     env.n_prb = n_prb
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     up = Uplink(env, n_prb, seed=8501)
     down = Downlink(env, n_prb, seed=8502)
     await env.write_alloc([{"ul_layers": 0, "dl_layers": 0}])
@@ -1295,7 +1296,7 @@ async def fresh_phase(env, n_prb, hold_timeout=0xFFFFFF):
     env.reset.schedule(since, 0)
     env.reset.schedule(since + 8, 1)
     await env.until(since + 10)
-    await env.configure(n_prb=n_prb, hold_timeout=hold_timeout)
+    await env.configure(n_prb=n_prb, hold_timeout=hold_timeout, dl_switch=1)
     return since
 
 

@@ -51,7 +51,8 @@ async def slot_with_weights(env, n_prb, slot, dl_layers, srs, seed):
 
 
 def require_dl(model, positions, errors, outcome="weights", version=None):
-    """Every downlink occurrence at the given (slot, symbol) positions must have this outcome."""
+    """Every downlink occurrence at the given (slot, symbol) positions must have this outcome,
+    and with weights the version of the given SRS (slot, symbol)."""
     found = False
     for occ in model.dl_occurrences:
         if (occ.slot, occ.symbol) not in positions or occ.outcome == "zero":
@@ -61,10 +62,10 @@ def require_dl(model, positions, errors, outcome="weights", version=None):
             errors.append(f"downlink slot {occ.slot} symbol {occ.symbol} group {occ.group}: the "
                           f"model gives '{occ.outcome}' ({occ.reason}), the test needs {outcome}")
         elif version is not None and outcome == "weights":
-            versions = occ.candidates[0].versions
-            if versions != (version, version):
+            tag = occ.candidates[0].tag
+            if tag != tuple(version):
                 errors.append(f"downlink slot {occ.slot} symbol {occ.symbol} group {occ.group}: "
-                              f"version {versions}, the test needs {version}")
+                              f"version {tag}, the test needs {tuple(version)}")
     if not found:
         errors.append(f"no downlink occurrence at {sorted(positions)}")
 
@@ -128,12 +129,17 @@ async def dl_smoke(dut):
     down.data(slot, 0, base + 60)
     down.ce(slot, 1, base + 300)
     t = base + 300 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    # with DL_SWITCH at its reset value of 4 the SRS of symbol 1 is used from symbol 5
     down.data(slot, 2, t)
-    down.data(slot, 3, t + 300)
+    down.data(slot, 5, t + 300)
+    down.data(slot, 6, t + 600)
     model, report, errors = await finish(env)
-    require_dl(model, {(slot, 0)}, errors, "missing")
-    require_dl(model, {(slot, 2), (slot, 3)}, errors, "weights", version=1)
-    await registers(env, model, report, DL_COUNTERS + ["RETIRE_DL_CNT"], errors)
+    require_dl(model, {(slot, 0), (slot, 2)}, errors, "missing")
+    require_dl(model, {(slot, 5), (slot, 6)}, errors, "weights", version=(slot, 1))
+    if await env.regs.read("DL_SWITCH") != 4:
+        errors.append("DL_SWITCH does not read its reset value of 4")
+    await registers(env, model, report, DL_COUNTERS + ["RETIRE_DL_CNT", "DL_PROMOTE_CNT",
+                                                      "DL_CANCEL_CNT"], errors)
     await ce_drop_counts(env, errors, {})
     await wlat_dl(env, errors, "dl_smoke_wlat_dl_max")
     require(errors)
@@ -143,7 +149,7 @@ async def dl_smoke(dut):
 async def dl_layer_counts(dut):
     env = await start(dut)
     n_prb = 32
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     plans = {3100: [1, 9, 0, NUM_LAYER, 2, 11, 4, 12], 3101: [13, 3, 15, 5, 0, 7, 14, 6]}
     base = env.cycle
     for slot, layers in plans.items():
@@ -157,14 +163,8 @@ async def dl_layer_counts(dut):
         base = t + 1800
         await env.until(base - 400)
     model, report, errors = await finish(env)
-    require_dl(model, {(3100, 1), (3100, 2)}, errors, "weights", version=1)
-    require_dl(model, {(3101, 1), (3101, 2)}, errors, "weights")
-    for occ in model.dl_occurrences:
-        if occ.slot == 3101 and occ.outcome == "weights":
-            wanted = sum(1 for layers in plans.values() if layers[occ.group])
-            if occ.candidates[0].versions != (wanted, wanted):
-                errors.append(f"model: slot 3101 group {occ.group} uses "
-                              f"{occ.candidates[0].versions}, expected {wanted}")
+    require_dl(model, {(3100, 1), (3100, 2)}, errors, "weights", version=(3100, 0))
+    require_dl(model, {(3101, 1), (3101, 2)}, errors, "weights", version=(3101, 0))
     seen = {occ.layers for occ in model.dl_occurrences if occ.outcome == "weights"}
     zero = [occ for occ in model.dl_occurrences if occ.outcome == "zero"]
     if seen != set(range(1, NUM_LAYER + 1)) - {8, 10} or len(zero) != 4:
@@ -178,7 +178,7 @@ async def dl_layer_counts(dut):
 async def dl_partial_273(dut):
     env = await start(dut)
     n_prb = 273
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 3200
     last_group = MAX_GROUP - 1
     subcarriers = SC_PER_PRB * n_prb
@@ -188,8 +188,8 @@ async def dl_partial_273(dut):
     with_weights = [0, last_group - 2, last_group - 1, last_group]
     down.ce(slot, 1, base + 120, groups=with_weights)
     t = base + 120 + 4 * CE_GROUP_CYCLES + SYMBOL_GAP
-    # symbol 3 follows symbol 2 without a gap, so group 0 becomes awaited 24 cycles before its
-    # first beat, inside the fetch window
+    # symbol 3 follows symbol 2 without a gap, so group 0 starts 24 cycles after the first beat
+    # of the partial group, which is just far enough for it to fetch
     down.data(slot, 2, t)
     down.data(slot, 3, t + subcarriers * DL_SPACING)
     model, report, errors = await finish(env)
@@ -205,8 +205,8 @@ async def dl_partial_273(dut):
     if last != [(slot, 2, subcarriers - 1, 1), (slot, 3, subcarriers - 1, 1)]:
         errors.append(f"m_dl_ant tlast on {last}")
     first = next(occ for occ in model.dl_occurrences if occ.symbol == 3)
-    dut._log.info(f"group 0 after the partial group: {first.outcome}, allowed missing "
-                  f"{first.allow_missing}")
+    if not first.fetch or first.outcome != "weights":
+        errors.append(f"model: group 0 after the partial group is {first.outcome}")
     await registers(env, model, report, ["DL_FRAMING_CNT", "DL_OVERFLOW_CNT", "DL_MISSING_CNT"],
                     errors)
     require(errors)
@@ -216,7 +216,7 @@ async def dl_partial_273(dut):
 async def dl_accuracy_hard_classes(dut):
     env = await start(dut)
     n_prb = 64
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 3250
     kinds = ["colocated", "colocated_spread", "rayleigh_spread", "los_spread"] * 4
     up, down = await plan_slot(env, n_prb, slot, fit([16] * 4 + [12] * 4 + [8] * 4 + [2] * 4),
@@ -228,7 +228,7 @@ async def dl_accuracy_hard_classes(dut):
     down.ce(slot, 0, base + 60, period=period)
     down.data(slot, 1, base + 60 + down.groups * period + SYMBOL_GAP)
     model, report, errors = await finish(env)
-    require_dl(model, {(slot, 1)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 1)}, errors, "weights", version=(slot, 0))
     power = ufloat16_decode(await env.regs.read("DL_POWER")) / OUT_UNIT ** 2
     results = dl_error_vectors(env, model, down, slot, 0, 1, power, errors)
     dut._log.info(f"error vector per group (worst antenna, dB): {results}")
@@ -274,7 +274,7 @@ async def dl_rank_deficient(dut):
     n_prb = 16
     threshold = (1 << 23) // 100
     # half the default antenna power, so the power scale differs from the other tests
-    await env.configure(n_prb=n_prb, pivot=threshold, dl_power=0x7C00)
+    await env.configure(n_prb=n_prb, pivot=threshold, dl_power=0x7C00, dl_switch=1)
     slot = 3300
     kinds = ["rank_deficient", "rayleigh", "rank_deficient", "colocated"]
     up, down = await plan_slot(env, n_prb, slot, [NUM_LAYER, NUM_LAYER, 4, 8], [1, 5], seed=3301, kinds=kinds)
@@ -285,7 +285,8 @@ async def dl_rank_deficient(dut):
     down.data(slot, 2, t)
     await env.until(t + 400)
 
-    # with the skip policy the flagged jobs publish nothing and their groups keep version 1
+    # with the skip policy the flagged jobs load nothing, so their groups are missing from the
+    # activation of the discarded version
     await env.regs.write("PIVOT", threshold | 1 << 31)
     base = env.cycle + 20
     down.ce(slot, 5, base)
@@ -296,13 +297,14 @@ async def dl_rank_deficient(dut):
     dut._log.info(f"downlink jobs with a pivot flag: {sorted(flagged)}")
     if (1, 0) not in flagged or (1, 1) in flagged:
         errors.append(f"model: pivot flags {sorted(flagged)}, expected group 0 and not group 1")
-    require_dl(model, {(slot, 2)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 2)}, errors, "weights", version=(slot, 1))
     for occ in model.dl_occurrences:
-        if occ.symbol != 6 or occ.outcome != "weights":
+        if occ.symbol != 6:
             continue
-        wanted = 1 if (5, occ.group) in flagged else 2
-        if occ.candidates[0].versions != (wanted, wanted):
-            errors.append(f"model: symbol 6 group {occ.group} uses {occ.candidates[0].versions}")
+        wanted = "missing" if (5, occ.group) in flagged else "weights"
+        if occ.outcome != wanted or (wanted == "weights"
+                                     and occ.candidates[0].tag != (slot, 5)):
+            errors.append(f"model: symbol 6 group {occ.group} is {occ.outcome}, expected {wanted}")
     info = await env.regs.read("PIVOT_INFO")
     if not info >> 15 & 1 or (5, info & 0x7F) not in flagged:
         errors.append(f"PIVOT_INFO {info:#x}, expected a flagged downlink group")
@@ -317,7 +319,7 @@ async def dl_output_stall(dut):
     pattern = ReadyPattern()
     env = await start(dut, dl_pattern=pattern)
     n_prb = 12
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 3400
     up, down = await plan_slot(env, n_prb, slot, fit([16, 12, 16]), [0], seed=3401)
     base = env.cycle + 20
@@ -353,7 +355,7 @@ async def dl_output_stall(dut):
             value = await env.regs.read(name)
             if value != position(exp):
                 errors.append(f"{name} {value:#010x}, expected {position(exp):#010x} {exp.key[:3]}")
-    require_dl(model, {(slot, s) for s in range(1, 8)}, errors, "weights", version=1)
+    require_dl(model, {(slot, s) for s in range(1, 8)}, errors, "weights", version=(slot, 0))
     await registers(env, model, report, ["DL_FIFO_DROP_CNT", "DL_SAT_CNT", "STATUS",
                                          "DL_OVERFLOW_CNT"], errors)
     require(errors)
@@ -363,7 +365,7 @@ async def dl_output_stall(dut):
 async def dl_early_beats(dut):
     env = await start(dut)
     n_prb = 8
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 3500
     up, down, t = await slot_with_weights(env, n_prb, slot, [6, 14], [0], 3501)
 
@@ -383,9 +385,9 @@ async def dl_early_beats(dut):
     occ = next(o for o in model.dl_occurrences if (o.symbol, o.group) == (1, 1))
     if occ.outputs[0].subc != 49 or occ.outcome != "weights":
         errors.append(f"model: group 1 of symbol 1 starts at {occ.outputs[0].subc}, {occ.outcome}")
-    # at one beat per cycle group 1 of symbol 2 starts 48 cycles after it became awaited, inside
-    # the fetch window, so it may come out missing
-    require_dl(model, {(slot, 1), (slot, 3)}, errors, "weights", version=1)
+    # at one beat per cycle every second beat is lost, so the groups of symbol 2 still start 48
+    # cycles apart and fetch
+    require_dl(model, {(slot, 1), (slot, 2), (slot, 3)}, errors, "weights", version=(slot, 0))
     await registers(env, model, report, DL_COUNTERS, errors)
     require(errors)
 
@@ -394,7 +396,7 @@ async def dl_early_beats(dut):
 async def dl_jump_and_short_symbol(dut):
     env = await start(dut)
     n_prb = 12
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 3600
     up, down = await plan_slot(env, n_prb, slot, [NUM_LAYER, 8, 12], [0], seed=3601)
     base = env.cycle + 20
@@ -402,17 +404,18 @@ async def dl_jump_and_short_symbol(dut):
     down.ce(slot, 0, base + 60)
     t = base + 60 + 3 * CE_GROUP_CYCLES + SYMBOL_GAP
     down.data(slot, 1, t)
-    # symbol 2 jumps from group 0 into group 2, whose weights were not awaited
-    down.data(slot, 2, t + 400, subcarriers=list(range(0, 20)) + list(range(100, 144)))
-    # symbol 3 ends inside group 1, so symbol 4 starts while group 2 is awaited
-    down.data(slot, 3, t + 800, subcarriers=list(range(0, 70)))
-    down.data(slot, 4, t + 1100)
+    # symbol 2 jumps from group 0 into group 2 six beats after the group began, so group 2
+    # starts 12 cycles after the last fetching occurrence
+    down.data(slot, 2, t + 400, subcarriers=list(range(0, 6)) + list(range(100, 144)))
+    # symbol 3 ends three beats into group 1, and symbol 4 follows at once
+    down.data(slot, 3, t + 800, subcarriers=list(range(0, 51)))
+    down.data(slot, 4, t + 800 + 2 * 51)
     down.data(slot, 5, t + 1500)
     model, report, errors = await finish(env)
     for occ in model.dl_occurrences:
         if (occ.symbol, occ.group) in ((2, 2), (4, 0)) and occ.outcome != "missing":
             errors.append(f"model: symbol {occ.symbol} group {occ.group} is {occ.outcome}")
-    require_dl(model, {(slot, 1), (slot, 5)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 1), (slot, 5)}, errors, "weights", version=(slot, 0))
     framing = await env.regs.read("DL_FRAMING_CNT")
     if framing != 2:
         errors.append(f"DL_FRAMING_CNT {framing}, expected 2 (one jump, one short symbol)")
@@ -424,7 +427,7 @@ async def dl_jump_and_short_symbol(dut):
 async def dl_repeated_subcarrier(dut):
     env = await start(dut)
     n_prb = 12
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 3650
     up, down = await plan_slot(env, n_prb, slot, [3, NUM_LAYER, 7], [0], seed=3651)
     base = env.cycle + 20
@@ -442,7 +445,7 @@ async def dl_repeated_subcarrier(dut):
                    if occ.symbol == 1]
     if occurrences != [(0, 48), (1, 60), (2, 34)]:
         errors.append(f"model: occurrences of symbol 1 {occurrences}")
-    require_dl(model, {(slot, 1), (slot, 2)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 1), (slot, 2)}, errors, "weights", version=(slot, 0))
     framing = await env.regs.read("DL_FRAMING_CNT")
     if framing != 2:
         errors.append(f"DL_FRAMING_CNT {framing}, expected 2")
@@ -456,7 +459,7 @@ async def dl_repeated_subcarrier(dut):
 async def dl_commit_in_group(dut):
     env = await start(dut)
     n_prb = 4
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 3700
     up, down = await plan_slot(env, n_prb, slot, [10], [0, 2], seed=3701)
     base = env.cycle + 20
@@ -464,16 +467,16 @@ async def dl_commit_in_group(dut):
     down.ce(slot, 0, base + 60)
     t = base + 60 + CE_GROUP_CYCLES + SYMBOL_GAP
 
-    # group 0 of symbol 3 streams slowly over about 2,000 cycles; the commit of SRS symbol 2 is
-    # published while it streams, and the whole occurrence must keep version 1
+    # group 0 of symbol 3 streams slowly over about 2,000 cycles; the SRS of symbol 2 is counted
+    # and committed while it streams, and the whole occurrence must keep the version of symbol 0
     slow = 42
     down.data(slot, 3, t, spacing=slow)
     ce = down.ce(slot, 2, t + 40)
     occurrence_end = t + 47 * slow
     down.data(slot, 4, ce[-1].at + 2000 + 400)
     model, report, errors = await finish(env)
-    require_dl(model, {(slot, 3)}, errors, "weights", version=1)
-    require_dl(model, {(slot, 4)}, errors, "weights", version=2)
+    require_dl(model, {(slot, 3)}, errors, "weights", version=(slot, 0))
+    require_dl(model, {(slot, 4)}, errors, "weights", version=(slot, 2))
     latency = await wlat_dl(env, errors, "dl_commit_in_group_wlat_dl_max")
     if ce[-1].cycle + 4 + latency >= occurrence_end:
         errors.append(f"cover: the commit retired at cycle {ce[-1].cycle + 4 + latency}, after "
@@ -487,7 +490,7 @@ async def dl_after_reset_and_pause(dut):
     env = await start(dut)
     n_prb = 8
     env.n_prb = n_prb
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 3800
     up, down = await plan_slot(env, n_prb, slot, [5, NUM_LAYER], [1, 5, 9], seed=3801)
     base = env.cycle + 20
@@ -511,9 +514,9 @@ async def dl_after_reset_and_pause(dut):
     t = ce[-1].at + SYMBOL_GAP
     down.data(slot, 10, t)
     model, report, errors = await finish(env)
-    require_dl(model, {(slot, 2)}, errors, "weights", version=1)
-    require_dl(model, {(slot, 6)}, errors, "weights", version=2)
-    require_dl(model, {(slot, 10)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 2)}, errors, "weights", version=(slot, 1))
+    require_dl(model, {(slot, 6)}, errors, "weights", version=(slot, 5))
+    require_dl(model, {(slot, 10)}, errors, "weights", version=(slot, 9))
     await registers(env, model, report, DL_COUNTERS, errors)
     require(errors)
 
@@ -522,7 +525,7 @@ async def dl_after_reset_and_pause(dut):
 async def dl_burst(dut):
     env = await start(dut)
     n_prb = H_SLOTS * PRB_PER_GROUP
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 3900
     up, down = await plan_slot(env, n_prb, slot, 2, [1], seed=3901,
                                ul_layers=[4] + [0] * (H_SLOTS - 1), dmrs=(1,))
@@ -557,7 +560,7 @@ async def dl_burst(dut):
 async def dl_rst_n_mid_traffic(dut):
     env = await start(dut)
     n_prb = 8
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 4000
     up, down = await plan_slot(env, n_prb, slot, fit([7, 16]), [0], seed=4001)
     base = env.cycle + 20
@@ -585,7 +588,7 @@ async def dl_rst_n_mid_traffic(dut):
     if drops != dropped:
         errors.append(f"DL_DROP_CNT {drops} after rst_n, expected {dropped}")
 
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 4002
     up, down = await plan_slot(env, n_prb, slot, fit([16, 3]), [0], seed=4003)
     base = env.cycle + 20
@@ -597,7 +600,7 @@ async def dl_rst_n_mid_traffic(dut):
     model, report, errors2 = await finish(env)
     errors += errors2
     require_dl(model, {(slot, 0)}, errors, "missing")
-    require_dl(model, {(slot, 1)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 1)}, errors, "weights", version=(slot, 0))
     await registers(env, model, report, DL_COUNTERS + ["RETIRE_DL_CNT"], errors)
     require(errors)
 
@@ -607,7 +610,7 @@ async def dl_soft_reset_mid_traffic(dut):
     env = await start(dut)
     n_prb = 8
     env.n_prb = n_prb
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 4100
     up, down, t = await slot_with_weights(env, n_prb, slot, fit([12, 16]), [0, 6], 4101)
     down.data(slot, 1, t)
@@ -635,7 +638,7 @@ async def dl_soft_reset_mid_traffic(dut):
         errors.append(f"no m_dl_ant beat for subcarrier {subc}, presented in the first cycle after "
                       "the soft reset")
 
-    # new weights after the soft reset start again at version 1
+    # the soft reset cleared the versions, so only the SRS counted after it is used
     ce = down.ce(slot, 6, env.cycle + 100)
     down.data(slot, 7, ce[-1].at + SYMBOL_GAP)
     model, report, errors2 = await finish(env)
@@ -643,8 +646,8 @@ async def dl_soft_reset_mid_traffic(dut):
     for occ in model.dl_occurrences:
         if occ.symbol == 2 and occ.first_cycle > done and occ.outcome != "missing":
             errors.append(f"symbol 2 group {occ.group} after the soft reset is {occ.outcome}")
-    require_dl(model, {(slot, 1)}, errors, "weights", version=1)
-    require_dl(model, {(slot, 7)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 1)}, errors, "weights", version=(slot, 0))
+    require_dl(model, {(slot, 7)}, errors, "weights", version=(slot, 6))
     await registers(env, model, report, DL_COUNTERS, errors)
     require(errors)
 
@@ -655,7 +658,7 @@ async def dl_soft_reset_offered_beat(dut):
     env = await start(dut, dl_pattern=pattern)
     n_prb = 8
     env.n_prb = n_prb
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 4150
     up, down = await plan_slot(env, n_prb, slot, [9, NUM_LAYER], [0], seed=4151)
     base = env.cycle + 20
@@ -679,7 +682,7 @@ async def dl_soft_reset_offered_beat(dut):
     model, report, errors2 = await finish(env, dl_latency=False)
     errors += errors2
     dut._log.info(f"soft reset completed at {done}, offered beat {after[0].key if after else None}")
-    require_dl(model, {(slot, 1)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 1)}, errors, "weights", version=(slot, 0))
     require_dl(model, {(slot, 2)}, errors, "missing")
     require(errors)
 
@@ -690,7 +693,7 @@ async def full_carrier_slot(dut, interleave):
     env = await start(dut, limit=120_000)
     n_prb = 273
     # the smallest in-flight limit that the specification allows for a full-rate SRS symbol
-    await env.configure(n_prb=n_prb, dl_inflight=7)
+    await env.configure(n_prb=n_prb, dl_inflight=7, dl_switch=1)
     slot = 4200
     rng = random.Random(4201)
     ul_layers = [rng.randint(1, NUM_LAYER) for _ in range(MAX_GROUP)] if interleave else 0

@@ -18,13 +18,14 @@ from top_dl_cocotb import open_slot, plan_slot, require_dl, slot_with_weights
 # offset and reset value of every register
 REGISTERS = {
     "ID": (0x000, 0x4F4C4D49),
-    "VERSION": (0x004, 0x00010000),
+    "VERSION": (0x004, 0x00010100),
     "HWCFG": (0x008, hwcfg()),
     "CTRL": (0x010, 0x01110000),
     "PIVOT": (0x014, 0x00010000),
     "HOLD_TIMEOUT": (0x018, 0x00008000),
     "DL_INFLIGHT": (0x01C, 0x00000008),
     "DL_POWER": (0x020, 0x00008400),
+    "DL_SWITCH": (0x024, 0x00000004),
     "STATUS": (0x030, 0),
     "IRQ_EN": (0x034, 0),
     "IRQ_PENDING": (0x038, 0),
@@ -43,13 +44,13 @@ REGISTERS = {
 COUNTER_OFFSETS = ([0x100 + 4 * index for index in range(14)]
                    + [0x140 + 4 * code for code in range(6)]
                    + [0x160 + 4 * code for code in range(6)]
-                   + [0x180 + 4 * index for index in range(5)])
+                   + [0x180 + 4 * index for index in range(7)])
 READ_ONLY = ["ID", "VERSION", "HWCFG", "IRQ_PENDING", "CE_DROP_INFO", "PIVOT_INFO",
              "TIMEOUT_INFO", "FIFO_FIRST", "FIFO_LAST", "DL_OV_INFO", "DL_FIFO_FIRST",
              "DL_FIFO_LAST"]
 # offsets that no register decodes
-UNMAPPED = [0x00C, 0x024, 0x028, 0x02C, 0x03C, 0x044, 0x048, 0x04C, 0x05C, 0x07C, 0x080, 0x0FC,
-            0x138, 0x13C, 0x158, 0x15C, 0x178, 0x17C, 0x194, 0x200, 0x3FC, 0x850, 0x854, 0xFFC]
+UNMAPPED = [0x00C, 0x028, 0x02C, 0x03C, 0x044, 0x048, 0x04C, 0x05C, 0x07C, 0x080, 0x0FC,
+            0x138, 0x13C, 0x158, 0x15C, 0x178, 0x17C, 0x19C, 0x200, 0x3FC, 0x850, 0x854, 0xFFC]
 ALLOC_WINDOW = 0x400
 ST_UL_DROP = 1 << 0
 ST_CE_DROP = 1 << 4
@@ -74,6 +75,12 @@ def read_addr_at(env, tick, addr):
 
 def transfer_at(env, cycle):
     return next((t for t in env.apb_monitor.transfers if t["cycle"] == cycle), None)
+
+
+def transfer_from(env, cycle, addr, write):
+    """The transfer planned to complete at cycle, or later when the shadow copy held it."""
+    return next((t for t in env.apb_monitor.transfers if t["cycle"] >= cycle
+                 and t["addr"] & 0xFFC == addr and t["write"] == write), None)
 
 
 async def read_all(env, errors, when, overrides=None):
@@ -143,7 +150,7 @@ async def spec_register_map(dut):
     # field widths
     for name, wanted in (("PIVOT", 0x80FFFFFF), ("HOLD_TIMEOUT", 0x00FFFFFF),
                          ("IRQ_EN", 0x0003FFFF), ("DL_POWER", 0x0000FFFF),
-                         ("DL_INFLIGHT", H_SLOTS)):
+                         ("DL_INFLIGHT", H_SLOTS), ("DL_SWITCH", 0x4)):
         await regs.write_addr(REGISTERS[name][0], 0xFFFFFFFF)
         value = await regs.read_addr(REGISTERS[name][0])
         if value != wanted:
@@ -168,6 +175,17 @@ async def spec_register_map(dut):
         value = (await regs.read_addr(ctrl)) >> 16
         if value != wanted:
             errors.append(f"CTRL write {data:#010x} with strobes {strb:04b}: N_PRB {value}, "
+                          f"expected {wanted}")
+
+    # DL_SWITCH keeps its field for a write of 0 or of more than 14
+    switch = REGISTERS["DL_SWITCH"][0]
+    for data, strb, wanted in ((0, 0b1111, 4), (1, 0b1111, 1), (14, 0b1111, 14), (15, 0b1111, 14),
+                               (0xFFFFFFF7, 0b1111, 7), (0x3, 0b1110, 7), (0xFFFFFF00, 0b0001, 7),
+                               (0x5, 0b0001, 5), (4, 0b1111, 4)):
+        await master.write(switch, data, strb=strb)
+        value = await regs.read_addr(switch)
+        if value != wanted:
+            errors.append(f"DL_SWITCH write {data:#010x} with strobes {strb:04b} reads {value:#x}, "
                           f"expected {wanted}")
 
     # address bits [1:0] and pprot
@@ -406,7 +424,7 @@ async def spec_rst_n_quiet(dut):
     dl_ready = ReadyPattern()
     env = await start(dut, ul_ready, dl_pattern=dl_ready)
     n_prb = 4
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 5000
     up, down = await plan_slot(env, n_prb, slot, [4], [0], seed=5001, ul_layers=[6], dmrs=(0,))
     base = env.cycle + 20
@@ -459,7 +477,7 @@ async def spec_rst_n_quiet(dut):
     await read_all(env, errors, "after rst_n", overrides)
 
     # traffic after reconfiguration
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 5002
     up, down = await plan_slot(env, n_prb, slot, [8], [0], seed=5003, ul_layers=[5], dmrs=(0,))
     base = env.cycle + 20
@@ -472,7 +490,7 @@ async def spec_rst_n_quiet(dut):
     model, report, errors2 = await finish(env, latency=False, dl_latency=False)
     errors += errors2
     require_weights(model, {(slot, 1)}, errors)
-    require_dl(model, {(slot, 1)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 1)}, errors, "weights", version=(slot, 0))
     require(errors)
 
 
@@ -597,7 +615,7 @@ def first_cycle(beats):
 async def spec_ce_at_slot_boundary(dut):
     env = await start(dut)
     n_prb = 8
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     up = Uplink(env, n_prb, seed=5201)
     up.plan(500, layers=[4, 6], dmrs=[0])
     await up.program(500)
@@ -674,7 +692,7 @@ async def dmrs_slot(env, up, slot, dmrs, first_write=None, at_boundary=None):
     up.data(slot, dmrs + 1, boundary + 300 * dmrs + 10 + CE_GROUP_CYCLES + SYMBOL_GAP)
     await env.settle()
     placed = first_cycle(first) == boundary and (
-        written is None or transfer_at(env, written) is not None)
+        written is None or transfer_from(env, written, addr, True) is not None)
     return placed
 
 
@@ -716,11 +734,18 @@ async def spec_alloc_at_slot_boundary(dut):
         await env.regs.write_addr(symbol, 0)
         up.plan(slot, layers=[5], dmrs=[1])
         await up.program(slot)
+        planned = env.cycle + 20 + offset
         placed = await dmrs_slot(env, up, slot, 1, (offset, alloc_address(0, 0), 0))
         shadow = await env.regs.read_addr(alloc_address(0, 0))
         drops = await env.regs.read_addr(length), await env.regs.read_addr(symbol)
         if not placed:
             errors.append(f"test setup: the window write of slot {slot} is not at its cycle")
+        # the swap's copy starts at the edge that ends the second cycle after the boundary
+        # cycle, so a write whose access phase reaches past it is held
+        write = transfer_from(env, planned, alloc_address(0, 0), True)
+        if write is not None and (write["waits"] > 1) != (offset >= 3):
+            errors.append(f"window write {offset} cycles after the boundary beat of slot {slot} "
+                          f"had {write['waits']} wait states")
         if shadow or drops != (0, 0):
             errors.append(f"window write {offset} cycles after the boundary beat of slot {slot}: "
                           f"shadow word 0 reads {shadow:#x}, CE drops for LENGTH and SYMBOL "
@@ -778,6 +803,13 @@ async def spec_reads_at_slot_boundary(dut):
             beats = up.data(slot, 0, boundary)
             await env.settle()
             transfer = transfer_at(env, done)
+            if addr == entry and armed and offset >= 2:
+                # the swap's copy holds a window read whose access phase reaches past the edge
+                # that ends the second cycle after the boundary cycle
+                transfer = transfer_from(env, done, addr, False)
+                if transfer is None or transfer["waits"] < 2:
+                    errors.append(f"window read with its wait cycle at boundary + {offset} of a "
+                                  f"swap was not held by the shadow copy")
             wanted = (before if offset < 3 else after)[addr]
             if first_cycle(beats) != boundary or transfer is None or transfer["write"]:
                 errors.append(f"test setup: the read of {addr:#x} at boundary + {offset} or the "
@@ -813,7 +845,9 @@ async def spec_unaccepted_beats_no_boundary(dut):
     write_at(env, t + 2, ctrl, n_prb << 16)
     env.ul.extend(ul_beats(slot + 1, 0, t + 8, 2))
     write_at(env, t + 8, ctrl, n_prb << 16 | 1)
-    down2.data(slot + 1, 0, t + 20, subcarriers=[0])
+    # layer beats cause boundaries too, so these two are not accepted either
+    env.dl.extend([Beat(0, dl_user(slot + 1, 0, 0), False, t + 9),
+                   Beat(0, dl_user(slot + 1, 0, 12 * n_prb + 1), False, t + 20)])
     await env.until(t + 100)
     armed = await env.regs.read("ALLOC_CTRL")
     after = await env.regs.read("SWAP_CNT")
@@ -821,7 +855,7 @@ async def spec_unaccepted_beats_no_boundary(dut):
         errors.append(f"ALLOC_CTRL {armed} and SWAP_CNT {after} (was {swaps}) after beats that "
                       "were not accepted, expected the shadow still armed and no swap")
 
-    # real boundary, with a layer beat one cycle before it
+    # real boundary, caused by a layer beat one cycle before the antenna beat
     early = []
     placed = await dmrs_slot(env, up2, slot + 1, 1, at_boundary=lambda cycle: early.extend(
         down2.data(slot + 1, 2, cycle - 1, subcarriers=[0, 1, 2], last_on_end=False)))
@@ -831,12 +865,17 @@ async def spec_unaccepted_beats_no_boundary(dut):
         errors.append("test setup: the boundary beat or the layer beat before it is not at its "
                       "cycle")
     for occ in model.dl_occurrences:
-        if (occ.slot, occ.symbol) == (slot + 1, 2) and occ.outcome != "zero":
-            errors.append(f"model: the layer beat before the boundary is {occ.outcome}")
+        if (occ.slot, occ.symbol) == (slot + 1, 2) and (occ.outcome, occ.layers) != ("missing", 6):
+            errors.append(f"model: the layer beat that causes the boundary is {occ.outcome} "
+                          f"with {occ.layers} layers")
+    if [boundary[3] for boundary in model.boundaries[-1:]] != ["dl"]:
+        errors.append(f"model: last boundary {model.boundaries[-1:]}, expected one caused by "
+                      "the layer beat")
     require_weights(model, {(slot + 1, 0), (slot + 1, 1), (slot + 1, 2)}, errors)
     await ce_drop_counts(env, errors, {})
     await registers(env, model, report, ["SWAP_CNT", "CARRY_CNT", "UL_FRAMING_CNT",
-                                         "UL_DROP_CNT", "DL_MISSING_CNT", "MISSING_CNT"], errors)
+                                         "UL_DROP_CNT", "DL_MISSING_CNT", "MISSING_CNT", "DL_DROP_CNT",
+                                         "DL_FRAMING_CNT"], errors)
     require(errors)
 
 
@@ -928,7 +967,7 @@ async def spec_skipped_dmrs_symbol(dut):
 async def spec_dl_layers_across_boundary(dut):
     env = await start(dut)
     n_prb = 8
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 1100
     up, down = await plan_slot(env, n_prb, slot, [6, 6], [0], seed=5461)
     base = env.cycle + 20
@@ -945,7 +984,7 @@ async def spec_dl_layers_across_boundary(dut):
     model, report, errors = await finish(env)
     if layers[20].cycle >= t + 41 or layers[21].cycle <= t + 41:
         errors.append("test setup: the boundary beat is not inside group 0")
-    require_dl(model, {(slot, 13)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 13)}, errors, "weights", version=(slot, 0))
     for occ in model.dl_occurrences:
         if occ.slot == slot + 1:
             wanted = "zero" if occ.group == 0 else "weights"
@@ -961,7 +1000,7 @@ async def spec_dl_layers_across_boundary(dut):
 async def spec_inflight_zero_slots(dut):
     env = await start(dut)
     n_prb = H_SLOTS * PRB_PER_GROUP
-    await env.configure(n_prb=n_prb, dl_inflight=0)
+    await env.configure(n_prb=n_prb, dl_inflight=0, dl_switch=1)
     slot = 710
     up, down = await plan_slot(env, n_prb, slot, [2] * 10 + [0] * 6, [1], seed=5501,
                                ul_layers=[0] * 10 + [3] + [0] * 5, dmrs=(1,))
@@ -1033,7 +1072,7 @@ async def spec_soft_reset_frees_slots(dut):
     env = await start(dut)
     n_prb = 8
     env.n_prb = n_prb
-    await env.configure(n_prb=n_prb, dl_inflight=0)
+    await env.configure(n_prb=n_prb, dl_inflight=0, dl_switch=1)
     slot = 720
     up, down = await plan_slot(env, n_prb, slot, [2, 3], [1, 5], seed=5521, ul_layers=[4, 0],
                                dmrs=(1,))
@@ -1063,7 +1102,8 @@ async def spec_soft_reset_frees_slots(dut):
     down.data(slot, 6, t + 1)
     model, report, errors2 = await finish(env)
     errors += errors2
-    require_dl(model, {(slot, 6)}, errors, "weights", version=4)
+    # each group's four SRS groups of symbol 5 carry one version, the last one pending
+    require_dl(model, {(slot, 6)}, errors, "weights", version=(slot, 5))
     for occ in model.occurrences:
         if occ.symbol == 2 and occ.outcome != ("weights" if occ.group == 0 else "zero"):
             errors.append(f"model: uplink group {occ.group} of symbol 2 is {occ.outcome}")
@@ -1072,8 +1112,8 @@ async def spec_soft_reset_frees_slots(dut):
         errors.append(f"RETIRE_DL_CNT {retired}, expected 8: the jobs posted before the soft "
                       "reset are lost")
     await ce_drop_counts(env, errors, {}, {"NO_SLOT": 1})
-    await registers(env, model, report, ["CE_DROP_INFO", "DL_MISSING_CNT", "MISSING_CNT"],
-                    errors)
+    await registers(env, model, report, ["CE_DROP_INFO", "DL_MISSING_CNT", "MISSING_CNT",
+                                         "DL_CANCEL_CNT", "DL_PROMOTE_CNT"], errors)
     require(errors)
 
 
@@ -1142,7 +1182,7 @@ async def spec_ce_drop_priority(dut):
 async def spec_ce_drop_direction(dut):
     env = await start(dut)
     n_prb = 8
-    await env.configure(n_prb=n_prb, dl_inflight=0)
+    await env.configure(n_prb=n_prb, dl_inflight=0, dl_switch=1)
     slot = 900
     up, down = await plan_slot(env, n_prb, slot, [2, 3], [5], seed=5801, ul_layers=[4, 6],
                                dmrs=(3,))
@@ -1209,7 +1249,7 @@ async def spec_ce_drop_direction(dut):
     model, report, errors2 = await finish(env)
     errors += errors2
     require_weights(model, {(slot, 4)}, errors)
-    require_dl(model, {(slot, 6)}, errors, "weights", version=4)
+    require_dl(model, {(slot, 6)}, errors, "weights", version=(slot, 5))
     wanted = {"LENGTH": 1, "SYMBOL": 1, "GROUP": 1, "LATE": 1, "DISABLED": 1}
     dl_wanted = dict(wanted, NO_SLOT=1, DISABLED=2)
     if model_drops(model) != ({c: wanted.get(c, 0) for c in CE_CAUSES},
@@ -1291,7 +1331,7 @@ async def spec_random_rst_n(dut):
     env = await start(dut, ReadyPattern("random", seed=seed + 1, high=0.7),
                       dl_pattern=ReadyPattern("random", seed=seed + 2, high=0.8))
     n_prb = 9
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     groups = -(-n_prb // 4)
     symbol_cycles = groups * CE_GROUP_CYCLES * 2 + SYMBOL_GAP
     base = env.cycle
@@ -1308,7 +1348,7 @@ async def spec_random_rst_n(dut):
         srs = [[rng.choice([0, 1, 2])] for _ in range(groups)]
         down.plan(slot, dl_layers, srs, entries=entries)
         if slot == 6302:
-            await env.configure(n_prb=n_prb)
+            await env.configure(n_prb=n_prb, dl_switch=1)
         await up.program(slot)
         base = max(base, env.cycle + 20)
         for symbol in range(4):
@@ -1450,7 +1490,7 @@ async def spec_ul_enable_after_half0(dut):
 async def spec_dl_enable_pause(dut):
     env = await start(dut)
     n_prb = 8
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 970
     up, down, t = await slot_with_weights(env, n_prb, slot, [7, 12], [0], 5951)
 
@@ -1467,7 +1507,7 @@ async def spec_dl_enable_pause(dut):
     dropped = sum(1 for beat in env.dl.sent if t + 41 <= beat.cycle <= t + 60)
     if model.counters["DL_DROP"] != dropped or dropped != 10:
         errors.append(f"model: {model.counters['DL_DROP']} layer beats dropped, {dropped} sent")
-    require_dl(model, {(slot, 1), (slot, 2)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 1), (slot, 2)}, errors, "weights", version=(slot, 0))
     await registers(env, model, report, ["DL_DROP_CNT", "DL_FRAMING_CNT", "DL_MISSING_CNT",
                                          "DL_OVERFLOW_CNT"], errors)
     require(errors)
@@ -1477,7 +1517,7 @@ async def spec_dl_enable_pause(dut):
 async def spec_dl_out_of_range(dut):
     env = await start(dut)
     n_prb = 8
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 972
     up, down, t = await slot_with_weights(env, n_prb, slot, [5, 11], [0], 5955)
 
@@ -1496,7 +1536,7 @@ async def spec_dl_out_of_range(dut):
     overflow = await env.regs.read("DL_OVERFLOW_CNT")
     if (framing, overflow) != (2, 0):
         errors.append(f"DL_FRAMING_CNT {framing} and DL_OVERFLOW_CNT {overflow}, expected 2 and 0")
-    require_dl(model, {(slot, 1), (slot, 2)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 1), (slot, 2)}, errors, "weights", version=(slot, 0))
     await registers(env, model, report, ["DL_FRAMING_CNT", "DL_OVERFLOW_CNT", "DL_MISSING_CNT",
                                          "STATUS"], errors)
     require(errors)
@@ -1506,7 +1546,7 @@ async def spec_dl_out_of_range(dut):
 async def spec_dl_tlast_framing(dut):
     env = await start(dut)
     n_prb = 8
-    await env.configure(n_prb=n_prb)
+    await env.configure(n_prb=n_prb, dl_switch=1)
     slot = 975
     up, down, t = await slot_with_weights(env, n_prb, slot, [9, 4], [0], 5961)
 
@@ -1525,7 +1565,7 @@ async def spec_dl_tlast_framing(dut):
     if framing != 3:
         errors.append(f"DL_FRAMING_CNT {framing}, expected 3 (tlast at 50, subcarrier 51 after "
                       "it, the first beat after a symbol without tlast)")
-    require_dl(model, {(slot, 1), (slot, 2), (slot, 3)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 1), (slot, 2), (slot, 3)}, errors, "weights", version=(slot, 0))
     await registers(env, model, report, ["DL_FRAMING_CNT", "DL_MISSING_CNT", "DL_OVERFLOW_CNT"],
                     errors)
     require(errors)
@@ -1595,7 +1635,7 @@ async def mixed_latency_run(dut, spacing, name):
     """
     env = await start(dut, limit=160_000)
     n_prb = 273
-    await env.configure(n_prb=n_prb, dl_inflight=7)
+    await env.configure(n_prb=n_prb, dl_inflight=7, dl_switch=1)
     slot = 4200
     rng = random.Random(4201)
     ul_layers = [rng.randint(1, NUM_LAYER) for _ in range(MAX_GROUP)]
