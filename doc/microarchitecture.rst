@@ -55,9 +55,10 @@ Unit boundaries
        and required weight version
    * - olm_ingress
      - olm_alloc
-     - ``ul_slot_valid``, ``ul_slot``
-     - slot of every accepted ``s_ul_ant`` beat, two cycles after the beat, drives the table
-       swap (``olm_alloc`` delays window writes and arms by the same two cycles)
+     - ``ul_slot_valid``, ``ul_slot``; ``dl_slot_valid``, ``dl_slot``
+     - slot of every accepted ``s_ul_ant`` and ``s_dl_layer`` beat, two cycles after the beat,
+       drives the slot boundary (``olm_alloc`` delays window writes and arms by the same two
+       cycles)
    * - olm_ingress
      - olm_alloc
      - ``ce_alloc_req_valid``, ``ce_alloc_req``, ``ce_alloc_rsp``;
@@ -123,6 +124,11 @@ Unit boundaries
      - ``swap``, ``carry``
      - one pulse in the cycle in which the boundary updates the tables, so that ``STATUS`` and
        the counters change at the same edge as the tables and the armed bit
+   * - olm_alloc
+     - olm_regs
+     - ``busy``
+     - high while the shadow copy after a swap runs; olm_regs holds window transfers and writes
+       of ``ALLOC_CTRL`` in their wait state from the swap pulse until it falls
 
 Number formats at the unit boundaries
 -------------------------------------
@@ -184,10 +190,15 @@ number and the pivot flags. The precoded antenna is
 with the rounding and saturation rules of the uplink detection. The weight-formation document
 fixes how ``scale`` and ``shift`` bring the strongest antenna to ``DL_POWER``.
 
-The downlink bank is a second ``olm_wstore`` with ``DIR`` set to ``DIR_DL``. A commit is
-published as soon as its rows are written and has no hold. Its version is the group's commit
-count (``ver.slot``, starting at 1 for the first commit after reset, ``ver.idx`` zero), which
-``m_dl_ant_tuser.ver`` carries.
+The downlink bank is ``olm_wstore_dl``, a store of 144 slots of 17 rows that keeps a current
+and a pending version of every group, tagged with the slot and symbol of its SRS. It owns the
+switch rule of the interface specification (section Downlink versions), because a commit is
+loaded as current, as pending or discarded by comparing its tag with the group's two required
+versions. A commit never waits for the precoder. olm_dlapply delays every layer beat by
+``DL_IN_DELAY`` (24) cycles, sends the first beat of each occurrence to the bank (``occ``) in
+port order with the counted SRS groups from olm_ingress (``acc``), and receives the answer and
+the group's rows while the beat waits, so the rows of any group, including group 0 after a gap in
+the stream, are fetched after its first beat has shown its slot and symbol.
 
 .. list-table::
    :header-rows: 1
@@ -209,10 +220,26 @@ count (``ver.slot``, starting at 1 for the first commit after reset, ``ver.idx``
      - olm_wstore (downlink)
      - ``dl_cm_hdr_*``, ``dl_cm_row_*``, ``dl_cm_done_*``
      - as the uplink commit, used by jobs whose ``dir`` is 1
+   * - olm_ingress
+     - olm_dlapply
+     - ``srs_valid``, ``srs`` (``srs_acc_t``), no ready
+     - one pulse per downlink CE group that becomes a job, ``SRS_ACC_LAT`` (4) cycles after its
+       last beat at ``s_ce``
    * - olm_dlapply
-     - olm_wstore (downlink)
-     - ``dl_pf_req_*``, ``dl_pf_row_*``; ``dl_pub_valid``, ``dl_pub``
-     - as the uplink prefetch and publication
+     - olm_wstore_dl
+     - ``acc_valid``, ``acc`` (``srs_acc_t``); ``occ_valid``, ``occ`` (``dl_occ_t``), no ready
+     - counted SRS groups and occurrence first beats, each ``DL_BEAT_LAT`` + 1 cycles after its
+       port cycle, so in port order; an ``acc`` is applied before an ``occ`` of the same cycle
+   * - olm_wstore_dl
+     - olm_dlapply
+     - ``occ_rsp_valid``, ``occ_rsp`` (``dl_occ_rsp_t``); ``pf_row_valid``, ``pf_row``
+     - the answer exactly ``DL_OCC_RSP_LAT`` (2) cycles after ``occ``, and on a hit of a
+       fetching occurrence the 17 rows in consecutive cycles from ``DL_FETCH_LAT`` (4) cycles
+       after it
+   * - olm_wstore_dl
+     - olm_regs
+     - ``sw_evt`` (``dl_sw_evt_t``)
+     - promotion and cancellation pulses for ``DL_PROMOTE_CNT`` and ``DL_CANCEL_CNT``
    * - olm_dlapply
      - top output
      - ``m_dl_ant_*``
@@ -226,10 +253,10 @@ These rules hold for the downlink:
 
 * A downlink group may hold an H slot only while fewer than eight downlink groups hold one, so
   eight of the 16 slots always remain for uplink groups.
-* olm_dlapply stores the group number with each loaded weight buffer and treats the weights as
-  missing at a group's first beat unless that number matches the beat's group.
-* While olm_dlapply waits for a group's first beat, it prefetches that group again whenever the
-  group is published. After reset the awaited group is group 0, so weights committed before the
-  first downlink symbol, or refreshed during a pause, are used.
+* The precoder fetches only for occurrences at least ``DL_OCC_SPACING`` (24) cycles after the
+  last fetching one, so one fetch runs at a time and a fetch read never waits for a commit write
+  on the bank's single RAM port.
+* The bank's 144 slots hold 69 current and 69 pending versions, one commit and one slot held by
+  a fetch after its version was replaced, so a commit always finds a free slot.
 * The downlink in-flight limit defaults to 8. A full-rate SRS symbol (69 groups, one every 190
   cycles, about 1,100 cycles per job) is tested to keep up at 7 or more.
