@@ -8,11 +8,16 @@ module olm_top_cover
     input logic                          soft_rst,
     input ctrl_t                         ctrl,
     input logic                          s_ul_ant_tvalid,
+    input ul_ant_user_t                  s_ul_ant_tuser,
+    input logic                          s_ce_tvalid,
+    input ce_user_t                      s_ce_tuser,
+    input logic                          s_ce_tlast,
     input logic                          m_ul_layer_tvalid,
     input logic                          m_ul_layer_tready,
     input olm_cfg#(CFG)::ul_layer_user_t m_ul_layer_tuser,
     input logic                          m_ul_layer_tlast,
     input logic                          s_dl_layer_tvalid,
+    input dl_layer_user_t                s_dl_layer_tuser,
     input logic                          dl_valid,
     input dl_tag_t                       dl_tag,
     input logic                          m_dl_ant_tvalid,
@@ -20,6 +25,8 @@ module olm_top_cover
     input dl_ant_user_t                  m_dl_ant_tuser,
     input logic                          m_dl_ant_tlast,
     input logic                          s_apb_psel,
+    input logic                   [11:0] s_apb_paddr,
+    input logic                          s_apb_pwrite,
     input logic                          s_apb_penable,
     input logic                          s_apb_pready,
     input logic                          s_apb_pslverr,
@@ -30,10 +37,13 @@ module olm_top_cover
     input logic                          ws_ul_timeout
 );
 
-  // cycles before a group's first beat inside which a new awaited group may still be fetched,
-  // as in the reference model
-  localparam int unsigned FETCH_WINDOW = 64;
-  localparam int unsigned AGE_W = $clog2(FETCH_WINDOW + 1);
+  localparam int unsigned SPACING_W = $clog2(DL_OCC_SPACING + 1);
+  localparam int unsigned HALF_SLOTS = 1 << (SLOT_W - 1);
+  localparam int unsigned HALF_TIME = SYM_TIME_MOD / 2;
+  localparam int unsigned WAIT_W = 8;
+  localparam logic [11:0] WINDOW_FIRST = 12'h400;
+  localparam logic [11:0] WINDOW_LAST = 12'h84C;
+  localparam logic [11:0] ALLOC_CTRL_ADDR = 12'h040;
 
   typedef olm_cfg#(CFG)::ul_layer_user_t ul_layer_user_t;
 
@@ -47,6 +57,30 @@ module olm_top_cover
   assign dl_user     = m_dl_ant_tuser;
   assign dl_accepted = m_dl_ant_tvalid && m_dl_ant_tready;
 
+  function automatic logic slot_newer(logic [SLOT_W-1:0] slot, logic [SLOT_W-1:0] than);
+    logic [SLOT_W-1:0] delta;
+    delta = slot - than;
+    return (delta != '0) && (delta < SLOT_W'(HALF_SLOTS));
+  endfunction
+
+  function automatic logic [SYM_TIME_W-1:0] time_add(logic [SYM_TIME_W-1:0] a,
+                                                     logic [SYM_TIME_W-1:0] b);
+    logic [SYM_TIME_W:0] sum;
+    sum = a + b;
+    return (sum >= (SYM_TIME_W + 1)'(SYM_TIME_MOD)) ? SYM_TIME_W'(sum - SYM_TIME_MOD) :
+        SYM_TIME_W'(sum);
+  endfunction
+
+  function automatic logic [SYM_TIME_W-1:0] time_sub(logic [SYM_TIME_W-1:0] a,
+                                                     logic [SYM_TIME_W-1:0] b);
+    return (a >= b) ? a - b : SYM_TIME_W'(a + SYM_TIME_MOD - b);
+  endfunction
+
+  function automatic logic [SYM_TIME_W-1:0] sym_time(logic [SLOT_W-1:0] slot,
+                                                     logic [SYM_W-1:0] symbol);
+    return SYM_TIME_W'((SYM_TIME_W + 4)'(slot) * SYM_PER_SLOT + symbol);
+  endfunction
+
   // downlink occurrences at the precoding input
   logic               dl_start;
   logic               occ_valid;
@@ -54,48 +88,233 @@ module olm_top_cover
   logic [  SYM_W-1:0] occ_symbol;
   logic [ SLOT_W-1:0] occ_slot;
   logic               occ_retired;
-  logic               after_partial;
-  logic [  AGE_W-1:0] partial_age;
-  logic [  PRB_W-1:0] last_prb;
-  logic [GROUP_W-1:0] last_group;
-  logic               partial_last;
   logic [   SC_W-1:0] last_subc;
   logic               dl_retire;
 
   assign dl_start = dl_valid && (!occ_valid || dl_tag.grp_first || (dl_tag.group != occ_group) ||
                                  (dl_tag.symbol != occ_symbol) || (dl_tag.slot != occ_slot));
-  assign last_prb = (ctrl.n_prb == '0) ? '0 : ctrl.n_prb - 1'b1;
-  assign last_group = GROUP_W'(last_prb / PRB_W'(CFG.prb_per_group));
-  assign partial_last = (ctrl.n_prb % PRB_W'(CFG.prb_per_group)) != '0;
   assign last_subc = SC_W'(ctrl.n_prb) * SC_W'(SC_PER_PRB) - 1'b1;
   assign dl_retire = seq_evt.retire && (seq_evt.dir == DIR_DL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      occ_valid     <= 1'b0;
-      occ_group     <= '0;
-      occ_symbol    <= '0;
-      occ_slot      <= '0;
-      occ_retired   <= 1'b0;
-      after_partial <= 1'b0;
-      partial_age   <= '0;
+      occ_valid   <= 1'b0;
+      occ_group   <= '0;
+      occ_symbol  <= '0;
+      occ_slot    <= '0;
+      occ_retired <= 1'b0;
+    end else if (dl_start) begin
+      occ_valid   <= 1'b1;
+      occ_group   <= dl_tag.group;
+      occ_symbol  <= dl_tag.symbol;
+      occ_slot    <= dl_tag.slot;
+      occ_retired <= 1'b0;
+    end else if (dl_retire && occ_valid && (seq_evt.group == occ_group)) begin
+      occ_retired <= 1'b1;
+    end
+  end
+
+  // slot boundaries seen at the data ports
+  logic              ul_accept;
+  logic              dl_accept;
+  logic              dl_accept_q;
+  logic              ul_cause;
+  logic              dl_cause;
+  logic [SLOT_W-1:0] boundary_slot;
+  logic [SLOT_W-1:0] table_slot  [3];
+  logic              table_valid [3];
+
+  assign ul_accept = s_ul_ant_tvalid && ctrl.enable && !soft_rst &&
+      (s_ul_ant_tuser.subc <= last_subc);
+  assign dl_accept = s_dl_layer_tvalid && ctrl.enable && !soft_rst && !dl_accept_q &&
+      (s_dl_layer_tuser.subc <= last_subc);
+  assign ul_cause = ul_accept &&
+      (!table_valid[0] || slot_newer(s_ul_ant_tuser.slot, table_slot[0]));
+  assign dl_cause = dl_accept &&
+      (!table_valid[0] || slot_newer(s_dl_layer_tuser.slot, table_slot[0]));
+  assign boundary_slot = (!ul_cause ||
+                          (dl_cause && slot_newer(s_dl_layer_tuser.slot, s_ul_ant_tuser.slot))) ?
+      s_dl_layer_tuser.slot : s_ul_ant_tuser.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_accept_q <= 1'b0;
+      for (int index = 0; index < 3; index++) begin
+        table_slot[index]  <= '0;
+        table_valid[index] <= 1'b0;
+      end
     end else begin
-      if (dl_start) begin
-        occ_valid     <= 1'b1;
-        occ_group     <= dl_tag.group;
-        occ_symbol    <= dl_tag.symbol;
-        occ_slot      <= dl_tag.slot;
-        occ_retired   <= 1'b0;
-        after_partial <= partial_last && (dl_tag.group == last_group);
-        partial_age   <= '0;
-      end else begin
-        if (dl_retire && occ_valid && (seq_evt.group == occ_group)) begin
-          occ_retired <= 1'b1;
-        end
-        if (partial_age != AGE_W'(FETCH_WINDOW)) begin
-          partial_age <= partial_age + 1'b1;
+      dl_accept_q <= dl_accept;
+      if (ul_cause || dl_cause) begin
+        table_slot[0]  <= boundary_slot;
+        table_valid[0] <= 1'b1;
+        for (int index = 1; index < 3; index++) begin
+          table_slot[index]  <= table_slot[index-1];
+          table_valid[index] <= table_valid[index-1];
         end
       end
+    end
+  end
+
+  // first beats of CE groups at the port
+  logic ce_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ce_first <= 1'b1;
+    end else if (soft_rst) begin
+      ce_first <= 1'b1;
+    end else if (s_ce_tvalid) begin
+      ce_first <= s_ce_tlast;
+    end
+  end
+
+  // Downlink versions, tracked from the counted SRS groups and the occurrences. An SRS group
+  // counts at its last CE beat unless a drop of a downlink group is reported three to five
+  // cycles later. Occurrences are taken two cycles after the precoding input, so that an SRS
+  // group reaches the tracker before every occurrence whose first beat was presented in the same
+  // cycle as its last CE beat or later.
+  localparam int unsigned COUNT_DELAY = 6;
+  localparam int unsigned DROP_SPAN = 3;
+  localparam int unsigned OCC_DELAY = 2;
+  localparam int unsigned GROUP_SLOTS = 1 << GROUP_W;
+
+  logic [ COUNT_DELAY-1:0] srs_last;
+  logic [     GROUP_W-1:0] srs_group    [COUNT_DELAY];
+  logic [  SYM_TIME_W-1:0] srs_time     [COUNT_DELAY];
+  logic [   DROP_SPAN-1:0] dl_drop_seen;
+  ce_user_t                ce_head;
+  ce_user_t                ce_user;
+  logic                    srs_count;
+  logic                    srs_count_q;
+  logic [     GROUP_W-1:0] count_group;
+  logic [     GROUP_W-1:0] count_group_q;
+  logic [  SYM_TIME_W-1:0] count_time;
+  logic [   OCC_DELAY-1:0] occ_start_pipe;
+  dl_tag_t                 occ_tag_pipe [OCC_DELAY];
+  logic                    occ_start;
+  dl_tag_t                 occ_tag;
+  logic                    pend_valid   [GROUP_SLOTS];
+  logic [  SYM_TIME_W-1:0] pend_time    [GROUP_SLOTS];
+  logic [  SYM_TIME_W-1:0] occ_time;
+  logic [  SYM_TIME_W-1:0] activation;
+  logic                    due;
+  logic                    cancel;
+  logic                    promote;
+  logic                    promote_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ce_head <= '0;
+    end else if (s_ce_tvalid && ce_first) begin
+      ce_head <= s_ce_tuser;
+    end
+  end
+
+  assign ce_user = ce_first ? s_ce_tuser : ce_head;
+  assign srs_count = srs_last[COUNT_DELAY-1] && (dl_drop_seen == '0);
+  assign count_group = srs_group[COUNT_DELAY-1];
+  assign count_time = srs_time[COUNT_DELAY-1];
+  assign occ_start = occ_start_pipe[OCC_DELAY-1];
+  assign occ_tag = occ_tag_pipe[OCC_DELAY-1];
+  assign occ_time = sym_time(occ_tag.slot, occ_tag.symbol);
+  assign activation = time_add(pend_time[occ_tag.group], SYM_TIME_W'(ctrl.dl_switch));
+  assign due = pend_valid[occ_tag.group] &&
+      (time_sub(occ_time, activation) < SYM_TIME_W'(HALF_TIME));
+  assign cancel = srs_count && pend_valid[count_group];
+  assign promote = occ_start && due;
+  assign promote_late = promote &&
+      (time_sub(occ_time, activation) >= SYM_TIME_W'(SYM_PER_SLOT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srs_last       <= '0;
+      dl_drop_seen   <= '0;
+      srs_count_q    <= 1'b0;
+      count_group_q  <= '0;
+      occ_start_pipe <= '0;
+      for (int index = 0; index < COUNT_DELAY; index++) begin
+        srs_group[index] <= '0;
+        srs_time[index]  <= '0;
+      end
+      for (int index = 0; index < OCC_DELAY; index++) begin
+        occ_tag_pipe[index] <= '0;
+      end
+      for (int group = 0; group < GROUP_SLOTS; group++) begin
+        pend_valid[group] <= 1'b0;
+        pend_time[group]  <= '0;
+      end
+    end else begin
+      srs_last <= {srs_last[COUNT_DELAY-2:0],
+                   s_ce_tvalid && s_ce_tlast && ce_user.dir && ctrl.enable && !soft_rst};
+      dl_drop_seen <= {dl_drop_seen[DROP_SPAN-2:0], ing_evt.ce_drop && (ing_evt.ce_dir == DIR_DL)};
+      srs_group[0] <= ce_user.group;
+      srs_time[0] <= sym_time(ce_user.slot, ce_user.symbol);
+      for (int index = 1; index < COUNT_DELAY; index++) begin
+        srs_group[index] <= srs_group[index-1];
+        srs_time[index]  <= srs_time[index-1];
+      end
+      srs_count_q <= srs_count;
+      count_group_q <= count_group;
+      occ_start_pipe <= {occ_start_pipe[OCC_DELAY-2:0], dl_start};
+      occ_tag_pipe[0] <= dl_tag;
+      for (int index = 1; index < OCC_DELAY; index++) begin
+        occ_tag_pipe[index] <= occ_tag_pipe[index-1];
+      end
+      if (soft_rst) begin
+        for (int group = 0; group < GROUP_SLOTS; group++) begin
+          pend_valid[group] <= 1'b0;
+        end
+      end else begin
+        if (promote) begin
+          pend_valid[occ_tag.group] <= 1'b0;
+        end
+        if (srs_count) begin
+          pend_valid[count_group] <= 1'b1;
+          pend_time[count_group]  <= count_time;
+        end
+      end
+    end
+  end
+
+  // occurrences made missing by the spacing rule
+  logic [SPACING_W-1:0] since_fetch;
+  logic                 fetch_seen;
+  logic                 spaced_out;
+
+  assign spaced_out = dl_start && (dl_tag.layers != '0) && fetch_seen &&
+      (since_fetch < SPACING_W'(DL_OCC_SPACING));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_fetch <= '0;
+      fetch_seen  <= 1'b0;
+    end else if (soft_rst) begin
+      since_fetch <= '0;
+      fetch_seen  <= 1'b0;
+    end else if (dl_start && (dl_tag.layers != '0) && !spaced_out) begin
+      since_fetch <= SPACING_W'(1);
+      fetch_seen  <= 1'b1;
+    end else if (since_fetch != SPACING_W'(DL_OCC_SPACING)) begin
+      since_fetch <= since_fetch + 1'b1;
+    end
+  end
+
+  // window transfers held by the shadow copy
+  logic [WAIT_W-1:0] access_waits;
+  logic              window_access;
+
+  assign window_access = s_apb_psel && s_apb_penable &&
+      (((s_apb_paddr >= WINDOW_FIRST) && (s_apb_paddr <= WINDOW_LAST + 12'd3)) ||
+       (s_apb_pwrite && (s_apb_paddr[11:2] == ALLOC_CTRL_ADDR[11:2])));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_waits <= '0;
+    end else if (!s_apb_psel || !s_apb_penable || s_apb_pready) begin
+      access_waits <= '0;
+    end else if (access_waits != '1) begin
+      access_waits <= access_waits + 1'b1;
     end
   end
 
@@ -175,8 +394,8 @@ module olm_top_cover
   // downlink outputs
   c_dl_out_weights :
   cover property (@(posedge clk) dl_accepted && (dl_user.ver != '0));
-  c_dl_out_second_commit :
-  cover property (@(posedge clk) dl_accepted && (dl_user.ver == 16'd2));
+  c_dl_out_srs_slot_before :
+  cover property (@(posedge clk) dl_accepted && (dl_user.ver != '0) && (dl_user.ver.slot != dl_user.slot));
   c_dl_out_missing :
   cover property (@(posedge clk) dl_accepted && dl_user.flags[0]);
   c_dl_out_zero_layers :
@@ -202,9 +421,44 @@ module olm_top_cover
   cover property (@(posedge clk) dl_retire && seq_evt.pivot);
   c_dl_commit_in_occurrence :
   cover property (@(posedge clk) dl_valid && !dl_start && occ_retired);
-  c_dl_await_after_partial :
+
+  // downlink switch
+  c_dl_promote :
+  cover property (@(posedge clk) promote);
+  c_dl_promote_after_gap :
+  cover property (@(posedge clk) promote_late);
+  c_dl_cancel_before_activation :
+  cover property (@(posedge clk) cancel);
+  c_dl_srs_meets_first_beat :
+  cover property (@(posedge clk) srs_count_q && occ_start && (occ_tag.group == count_group_q));
+  c_dl_spacing_missing :
+  cover property (@(posedge clk) spaced_out);
+  c_dl_switch_max :
+  cover property (@(posedge clk) promote && (ctrl.dl_switch == SYM_W'(SYM_PER_SLOT)));
+
+  // slot boundaries and tables
+  c_boundary_ul :
+  cover property (@(posedge clk) ul_cause && !dl_cause && table_valid[0]);
+  c_boundary_dl :
+  cover property (@(posedge clk) dl_cause && !ul_cause && table_valid[0]);
+  c_boundary_both :
+  cover property (@(posedge clk) ul_cause && dl_cause);
+  c_boundary_first_dl :
+  cover property (@(posedge clk) dl_cause && !table_valid[0]);
+  c_boundary_slot_wrap :
   cover property (@(posedge clk)
-      dl_start && (dl_tag.group == '0) && after_partial && (partial_age < AGE_W'(FETCH_WINDOW)));
+      (ul_cause || dl_cause) && table_valid[0] && (boundary_slot < table_slot[0]));
+  c_ce_two_slots_behind :
+  cover property (@(posedge clk)
+      s_ce_tvalid && ce_first && table_valid[2] && (s_ce_tuser.slot == table_slot[2]) &&
+      (table_slot[0] - s_ce_tuser.slot == SLOT_W'(2)));
+  c_dl_beat_older_slot :
+  cover property (@(posedge clk)
+      dl_accept && table_valid[0] && slot_newer(table_slot[0], s_dl_layer_tuser.slot));
+
+  // shadow copy
+  c_window_held :
+  cover property (@(posedge clk) window_access && (access_waits >= WAIT_W'(2)));
 
   // downlink framing
   c_dl_drop :
@@ -238,11 +492,16 @@ bind olm_top olm_top_cover #(
     .soft_rst         (soft_rst),
     .ctrl             (ctrl),
     .s_ul_ant_tvalid  (s_ul_ant_tvalid),
+    .s_ul_ant_tuser   (s_ul_ant_tuser),
+    .s_ce_tvalid      (s_ce_tvalid),
+    .s_ce_tuser       (s_ce_tuser),
+    .s_ce_tlast       (s_ce_tlast),
     .m_ul_layer_tvalid(m_ul_layer_tvalid),
     .m_ul_layer_tready(m_ul_layer_tready),
     .m_ul_layer_tuser (m_ul_layer_tuser),
     .m_ul_layer_tlast (m_ul_layer_tlast),
     .s_dl_layer_tvalid(s_dl_layer_tvalid),
+    .s_dl_layer_tuser (s_dl_layer_tuser),
     .dl_valid         (dl_valid),
     .dl_tag           (dl_beat.tag),
     .m_dl_ant_tvalid  (m_dl_ant_tvalid),
@@ -250,6 +509,8 @@ bind olm_top olm_top_cover #(
     .m_dl_ant_tuser   (m_dl_ant_tuser),
     .m_dl_ant_tlast   (m_dl_ant_tlast),
     .s_apb_psel       (s_apb_psel),
+    .s_apb_paddr      (s_apb_paddr),
+    .s_apb_pwrite     (s_apb_pwrite),
     .s_apb_penable    (s_apb_penable),
     .s_apb_pready     (s_apb_pready),
     .s_apb_pslverr    (s_apb_pslverr),
