@@ -1024,6 +1024,13 @@ class TopModel:
             outcomes.append(("missing", None) if current is None
                             else (self._loaded(current.job, cycle), current.job))
         occ.candidates = [job for outcome, job in outcomes if outcome != "missing"]
+        # the bank knows a version by its tag, so an earlier job of the same SRS can have loaded
+        # it while the latest one is still open
+        for outcome, job in list(outcomes):
+            if outcome == "either":
+                occ.candidates += [other for other in self.dl_live
+                                   if other.group == group and other.tag == job.tag
+                                   and other.published and other.cycle_last < job.cycle_last]
         occ.candidates = [job for index, job in enumerate(occ.candidates)
                           if job not in occ.candidates[:index]]
         occ.allow_missing = any(outcome != "weights" for outcome, _ in outcomes)
