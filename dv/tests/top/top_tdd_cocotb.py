@@ -216,11 +216,11 @@ async def switch_counters(env, model, promoted, cancelled, errors):
 
 async def close(env, plan, expect, errors_before=(), **options):
     """Scores the run against the model and the test's expectations."""
-    model, report, errors = await finish(env, **options)
-    errors = list(errors_before) + errors
-    expect.check(env, errors)
+    model, report, found = await finish(env, **options)
+    errors = list(errors_before)
     expect.check_model(model, errors)
-    errors += latency_errors(env)
+    expect.check(env, errors)
+    errors += latency_errors(env) + found
     return model, report, errors
 
 
@@ -341,8 +341,9 @@ async def tdd_frame_test(dut, name, n_prb, frames, srs_of, seed, first_slot, tai
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def tdd_frame(dut):
-    """Three DDDSU frames, SRS in symbol 12 (odd groups) or 13 (even groups)."""
-    n_prb = 22
+    """Three DDDSU frames at 14 PRBs (the last group partial), SRS in symbol 12 (odd groups) or
+    13 (even groups)."""
+    n_prb = 14
     env, model, errors = await tdd_frame_test(dut, "tdd_frame", n_prb, 3,
                                               lambda group: 13 - group % 2, seed=7001,
                                               first_slot=200)
@@ -538,6 +539,7 @@ async def close_srs(dut, name, counted_first, loaded, seed=7401):
         for symbol in range(3):
             plan.dl(second, symbol)
         plan.ce(1, first, 13, groups=with_b)
+        plan.t = max(plan.t, plan.ce_free + 20)
         for symbol in range(3, 6):
             plan.dl(second, symbol)
         plan.ready()
@@ -985,14 +987,16 @@ async def reset_mid_refresh(dut, name, soft):
     for symbol in (2, 3):
         plan.dl(slot, symbol)
     plan.ready()
-    for symbol in (4, 5):
+    for symbol in (4, 5, 6):
         plan.dl(slot, symbol)
-    plan.ce(1, slot, 5)
-    plan.dl(slot, 6)
     for group in range(groups):
         for symbol in range(7):
             expect.downlink(slot, symbol, group, (slot, 1) if symbol >= 4 else "missing")
-    reset_tick = max(plan.t, plan.ce_end) + 20
+
+    # N is counted after every output of symbol 6 has left, and its jobs are in flight
+    plan.wait(DL_LATENCY + 20)
+    plan.ce(1, slot, 5)
+    reset_tick = plan.ce_end + 20
     errors = []
     await env.until(reset_tick - 40)
     promoted = await env.regs.read_addr(tt.DL_PROMOTE_CNT)
