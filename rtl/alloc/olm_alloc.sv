@@ -1,5 +1,6 @@
 module olm_alloc
   import olm_pkg::*;
+  import olm_alloc_pkg::*;
 #(
     parameter cfg_t CFG = CFG_DEFAULT,
     parameter type wr_t = olm_pkg::alloc_wr_t,
@@ -24,8 +25,11 @@ module olm_alloc
     output logic [      31:0] rd_data,
     input  logic              ul_slot_valid,
     input  logic [SLOT_W-1:0] ul_slot,
+    input  logic              dl_slot_valid,
+    input  logic [SLOT_W-1:0] dl_slot,
     output logic              swap,
     output logic              carry,
+    output logic              busy,
     input  logic              ce_req_valid,
     input  req_t              ce_req,
     output rsp_t              ce_rsp,
@@ -37,67 +41,49 @@ module olm_alloc
     output rsp_t              dl_rsp
 );
 
-  // Every table is split into one flop array per field, the largest 69 x 16 bits, so that a
-  // slot boundary can copy a whole table in one cycle.
-  localparam int unsigned NUM_TABLES = 3;
-  localparam logic [1:0] SHADOW = 2'd0;
-  localparam logic [1:0] ACTIVE = 2'd1;
-  localparam logic [1:0] PREVIOUS = 2'd2;
   localparam sizes_t SZ = olm_sizes(CFG);
   localparam int unsigned GROUPS = SZ.max_group;
-  localparam int unsigned NUM_PORTS = 3;
-  localparam int unsigned PORT_CE = 0;
-  localparam int unsigned PORT_UL = 1;
-  localparam int unsigned PORT_DL = 2;
+  localparam int unsigned GROUP_IDX_W = $clog2(GROUPS);
+  localparam int unsigned DEPTH = NUM_BANKS * GROUPS;
+  localparam int unsigned AW = $clog2(DEPTH);
 
-  typedef logic [SYM_PER_SLOT-1:0] mask_t;
+  // Window writes and arms are delayed by two cycles to line up with the slot boundary, which
+  // arrives two cycles after its data beat.
+  localparam int unsigned LAG = 2;
 
-  logic      [LAYERS_W-1:0] ul_layers    [NUM_TABLES][GROUPS];
-  logic      [LAYERS_W-1:0] dl_layers    [NUM_TABLES][GROUPS];
-  ufloat16_t                ul_nvar      [NUM_TABLES][GROUPS];
-  ufloat16_t                dl_reg       [NUM_TABLES][GROUPS];
-  mask_t                    dmrs_mask    [NUM_TABLES][GROUPS];
-  mask_t                    srs_mask     [NUM_TABLES][GROUPS];
+  // Writes held while a copy runs. A window write needs its merge read in the cycle before, so
+  // at most one in two cycles reaches the lag, and no more than LAG meet one copy.
+  localparam int unsigned HELD = LAG;
+  localparam int unsigned COPY_LIMIT = 80;
 
-  logic                     active_valid;
-  logic      [  SLOT_W-1:0] active_slot;
-  logic                     prev_valid;
-  logic      [  SLOT_W-1:0] prev_slot;
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    entry_t             entry;
+  } group_wr_t;
+
+  function automatic logic [AW-1:0] bank_addr(logic [BANK_W-1:0] bank, logic [GROUP_W-1:0] group);
+    return AW'(32'(bank) * GROUPS + 32'(group));
+  endfunction
 
   function automatic logic [LAYERS_W-1:0] clamp_layers(logic [LAYERS_W-1:0] value);
     return (32'(value) > SZ.num_layer) ? LAYERS_W'(SZ.num_layer) : value;
   endfunction
 
-  function automatic entry_t read_entry(logic [1:0] table_sel, logic [GROUP_W-1:0] group);
-    entry_t entry;
-    entry = '0;
-    if (32'(group) < GROUPS) begin
-      entry.ul_layers = ul_layers[table_sel][group];
-      entry.dl_layers = dl_layers[table_sel][group];
-      entry.ul_nvar   = ul_nvar[table_sel][group];
-      entry.dl_reg    = dl_reg[table_sel][group];
-      entry.dmrs_mask = dmrs_mask[table_sel][group];
-      entry.srs_mask  = srs_mask[table_sel][group];
-    end
-    return entry;
-  endfunction
-
-  // Window writes and arms are delayed by two cycles to line up with the slot boundary, which
-  // arrives two cycles after its s_ul_ant beat. Readback forwards the pending ones.
-  localparam int unsigned LAG = 2;
-
-  function automatic logic [31:0] stored_word(logic [1:0] word, logic [31:0] data);
+  function automatic logic [31:0] entry_word(entry_t entry, logic [1:0] word);
     logic [31:0] value;
     value = '0;
     case (word)
       2'd0: begin
-        value[LAYERS_W-1:0] = clamp_layers(data[LAYERS_W-1:0]);
-        value[8+:LAYERS_W]  = clamp_layers(data[8+:LAYERS_W]);
+        value[LAYERS_W-1:0] = entry.ul_layers;
+        value[8+:LAYERS_W]  = entry.dl_layers;
       end
-      2'd1: value = data;
+      2'd1: begin
+        value[15:0]  = entry.ul_nvar;
+        value[31:16] = entry.dl_reg;
+      end
       2'd2: begin
-        value[SYM_PER_SLOT-1:0] = data[SYM_PER_SLOT-1:0];
-        value[16+:SYM_PER_SLOT] = data[16+:SYM_PER_SLOT];
+        value[SYM_PER_SLOT-1:0] = entry.dmrs_mask;
+        value[16+:SYM_PER_SLOT] = entry.srs_mask;
       end
       default: begin
       end
@@ -105,10 +91,162 @@ module olm_alloc
     return value;
   endfunction
 
-  logic wr_lag_valid[LAG];
-  wr_t  wr_lag      [LAG];
-  logic arm_lag     [LAG];
+  // the merge read's group with one word replaced
+  function automatic entry_t merge_word(entry_t entry, logic [1:0] word, logic [31:0] data);
+    entry_t value;
+    value = entry;
+    case (word)
+      2'd0: begin
+        value.ul_layers = clamp_layers(data[LAYERS_W-1:0]);
+        value.dl_layers = clamp_layers(data[8+:LAYERS_W]);
+      end
+      2'd1: begin
+        value.ul_nvar = data[15:0];
+        value.dl_reg  = data[31:16];
+      end
+      2'd2: begin
+        value.dmrs_mask = data[SYM_PER_SLOT-1:0];
+        value.srs_mask  = data[16+:SYM_PER_SLOT];
+      end
+      default: begin
+      end
+    endcase
+    return value;
+  endfunction
 
+  // slot tables
+  logic                    arm_lag      [LAG];
+  logic                    shadow_armed;
+  table_t [NUM_TABLES-1:0] tables;
+  logic   [    BANK_W-1:0] shadow_bank;
+  logic                    fresh;
+
+  olm_alloc_slots u_slots (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ul_slot_valid(ul_slot_valid),
+      .ul_slot      (ul_slot),
+      .dl_slot_valid(dl_slot_valid),
+      .dl_slot      (dl_slot),
+      .arm_now      (arm_lag[LAG-1]),
+      .busy         (busy),
+      .swap         (swap),
+      .carry        (carry),
+      .shadow_armed (shadow_armed),
+      .tables       (tables),
+      .shadow_bank  (shadow_bank),
+      .fresh        (fresh)
+  );
+
+  always_comb begin
+    armed = shadow_armed;
+    for (int unsigned i = 0; i < LAG; i++) begin
+      armed = armed || arm_lag[i];
+    end
+  end
+
+  // groups of the first bank written since rst_n
+  logic   [ GROUPS-1:0] written;
+
+  // window readback and the copy share the window replica's read port
+  logic                 copy_read;
+  logic   [GROUP_W-1:0] copy_group;
+  logic   [ BANK_W-1:0] copy_source;
+  logic                 window_re;
+  logic   [     AW-1:0] window_raddr;
+  entry_t               window_rdata;
+  logic                 ram_we;
+  logic   [     AW-1:0] ram_waddr;
+  entry_t               ram_wdata;
+
+  assign window_re = copy_read || (rd_valid && (32'(rd.group) < GROUPS));
+
+  always_comb begin
+    if (copy_read) begin
+      window_raddr = bank_addr(copy_source, copy_group);
+    end else begin
+      window_raddr = bank_addr(shadow_bank, rd.group);
+    end
+  end
+
+  olm_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(entry_t))
+  ) u_window (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (window_re),
+      .raddr(window_raddr),
+      .rdata(window_rdata)
+  );
+
+  // write lag, carrying whole merged groups
+  logic            wr_lag_valid     [LAG];
+  group_wr_t       wr_lag           [LAG];
+
+  // readback, the newest write still in the lag wins over the bank
+  logic            rd_answer;
+  logic      [1:0] rd_word;
+  logic            rd_forward;
+  entry_t          rd_forward_entry;
+  logic            rd_live;
+  entry_t          rd_entry;
+  entry_t          rd_entry_held;
+  logic            rd_group_written;
+
+  assign rd_group_written = (32'(rd.group) < GROUPS) && written[rd.group[GROUP_IDX_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_answer     <= 1'b0;
+      rd_word       <= '0;
+      rd_forward    <= 1'b0;
+      rd_live       <= 1'b0;
+      rd_entry_held <= '0;
+    end else begin
+      rd_answer     <= rd_valid;
+      rd_entry_held <= rd_entry;
+      if (rd_valid) begin
+        rd_word    <= rd.word;
+        rd_forward <= 1'b0;
+        for (int i = LAG - 1; i >= 0; i--) begin
+          if (wr_lag_valid[i] && (wr_lag[i].group == rd.group)) begin
+            rd_forward <= 1'b1;
+          end
+        end
+        rd_live <= (32'(rd.group) < GROUPS) &&
+            (!fresh || (shadow_bank != FIRST_BANK) || rd_group_written);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      for (int i = LAG - 1; i >= 0; i--) begin
+        if (wr_lag_valid[i] && (wr_lag[i].group == rd.group)) begin
+          rd_forward_entry <= wr_lag[i].entry;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rd_answer) begin
+      rd_entry = rd_entry_held;
+    end else if (rd_forward) begin
+      rd_entry = rd_forward_entry;
+    end else if (rd_live) begin
+      rd_entry = window_rdata;
+    end else begin
+      rd_entry = '0;
+    end
+  end
+
+  assign rd_data = entry_word(rd_entry, rd_word);
+
+  // window writes merge into the group read in the cycle before
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < LAG; i++) begin
@@ -116,7 +254,7 @@ module olm_alloc
         arm_lag[i]      <= 1'b0;
       end
     end else begin
-      wr_lag_valid[0] <= wr_valid && (32'(wr.group) < GROUPS);
+      wr_lag_valid[0] <= wr_valid && (32'(wr.group) < GROUPS) && (wr.word != 2'd3);
       arm_lag[0]      <= arm;
       for (int unsigned i = 1; i < LAG; i++) begin
         wr_lag_valid[i] <= wr_lag_valid[i-1];
@@ -127,8 +265,8 @@ module olm_alloc
 
   always_ff @(posedge clk) begin
     if (wr_valid) begin
-      wr_lag[0]      <= wr;
-      wr_lag[0].data <= stored_word(wr.word, wr.data);
+      wr_lag[0].group <= wr.group;
+      wr_lag[0].entry <= merge_word(rd_entry, wr.word, wr.data);
     end
     for (int unsigned i = 1; i < LAG; i++) begin
       if (wr_lag_valid[i-1]) begin
@@ -137,230 +275,254 @@ module olm_alloc
     end
   end
 
-  // slot boundary
-  logic shadow_armed;
-  logic boundary;
-  logic use_shadow;
-  logic wr_ok;
-  wr_t  wr_apply;
+  // A write that lands in a swap's boundary-update cycle or during the copy is held, so that it
+  // reaches the shadow after the copy and never the new active table.
+  logic      land;
+  logic      land_held;
+  logic      copy_capture;
+  logic      copy_write;
+  logic      copy_idle;
+  logic      held_pop;
+  logic      held_valid     [HELD];
+  group_wr_t held           [HELD];
+  logic      held_valid_next[HELD];
+  group_wr_t held_next      [HELD];
 
-  assign boundary   = ul_slot_valid && (!active_valid || (ul_slot != active_slot));
-  assign use_shadow = shadow_armed || arm_lag[LAG-1];
-  assign wr_ok      = wr_lag_valid[LAG-1];
-  assign wr_apply   = wr_lag[LAG-1];
-
-  // The events go out in the boundary cycle itself, so that the status bits and counters
-  // change at the same edge as the tables and the armed bit.
-  assign swap       = boundary && use_shadow;
-  assign carry      = boundary && !use_shadow;
-
-  always_comb begin
-    armed = shadow_armed;
-    for (int unsigned i = 0; i < LAG; i++) begin
-      armed = armed || arm_lag[i];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_armed <= 1'b0;
-      active_valid <= 1'b0;
-      active_slot  <= '0;
-      prev_valid   <= 1'b0;
-      prev_slot    <= '0;
-    end else begin
-      if (boundary) begin
-        shadow_armed <= 1'b0;
-        active_valid <= 1'b1;
-        active_slot  <= ul_slot;
-        prev_valid   <= active_valid;
-        prev_slot    <= active_slot;
-      end else if (arm_lag[LAG-1]) begin
-        shadow_armed <= 1'b1;
-      end
-    end
-  end
-
-  // table contents, the boundary copies the shadow as it was before a write in the same cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned t = 0; t < NUM_TABLES; t++) begin
-        for (int unsigned g = 0; g < GROUPS; g++) begin
-          ul_layers[t][g] <= '0;
-          dl_layers[t][g] <= '0;
-          ul_nvar[t][g]   <= '0;
-          dl_reg[t][g]    <= '0;
-          dmrs_mask[t][g] <= '0;
-          srs_mask[t][g]  <= '0;
-        end
-      end
-    end else begin
-      if (boundary) begin
-        for (int unsigned g = 0; g < GROUPS; g++) begin
-          ul_layers[PREVIOUS][g] <= ul_layers[ACTIVE][g];
-          dl_layers[PREVIOUS][g] <= dl_layers[ACTIVE][g];
-          ul_nvar[PREVIOUS][g]   <= ul_nvar[ACTIVE][g];
-          dl_reg[PREVIOUS][g]    <= dl_reg[ACTIVE][g];
-          dmrs_mask[PREVIOUS][g] <= dmrs_mask[ACTIVE][g];
-          srs_mask[PREVIOUS][g]  <= srs_mask[ACTIVE][g];
-          if (use_shadow) begin
-            ul_layers[ACTIVE][g] <= ul_layers[SHADOW][g];
-            dl_layers[ACTIVE][g] <= dl_layers[SHADOW][g];
-            ul_nvar[ACTIVE][g]   <= ul_nvar[SHADOW][g];
-            dl_reg[ACTIVE][g]    <= dl_reg[SHADOW][g];
-            dmrs_mask[ACTIVE][g] <= dmrs_mask[SHADOW][g];
-            srs_mask[ACTIVE][g]  <= srs_mask[SHADOW][g];
-          end
-        end
-      end
-
-      if (wr_ok) begin
-        case (wr_apply.word)
-          2'd0: begin
-            ul_layers[SHADOW][wr_apply.group] <= wr_apply.data[LAYERS_W-1:0];
-            dl_layers[SHADOW][wr_apply.group] <= wr_apply.data[8+:LAYERS_W];
-          end
-          2'd1: begin
-            ul_nvar[SHADOW][wr_apply.group] <= wr_apply.data[15:0];
-            dl_reg[SHADOW][wr_apply.group]  <= wr_apply.data[31:16];
-          end
-          2'd2: begin
-            dmrs_mask[SHADOW][wr_apply.group] <= wr_apply.data[SYM_PER_SLOT-1:0];
-            srs_mask[SHADOW][wr_apply.group]  <= wr_apply.data[16+:SYM_PER_SLOT];
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-  end
-
-  // shadow readback, one cycle, the newest pending write of the word wins
-  entry_t        rd_entry;
-  logic   [31:0] rd_word;
-
-  assign rd_entry = read_entry(SHADOW, rd.group);
+  assign land      = wr_lag_valid[LAG-1];
+  assign land_held = land && (busy || swap);
+  assign copy_idle = !copy_read && !copy_capture && !copy_write;
+  assign held_pop  = held_valid[0] && copy_idle;
 
   always_comb begin
-    rd_word = '0;
-    case (rd.word)
-      2'd0: begin
-        rd_word[LAYERS_W-1:0] = rd_entry.ul_layers;
-        rd_word[8+:LAYERS_W]  = rd_entry.dl_layers;
+    logic placed;
+    for (int unsigned i = 0; i < HELD; i++) begin
+      held_valid_next[i] = held_valid[i];
+      held_next[i]       = held[i];
+    end
+    if (held_pop) begin
+      for (int unsigned i = 0; i + 1 < HELD; i++) begin
+        held_valid_next[i] = held_valid[i+1];
+        held_next[i]       = held[i+1];
       end
-      2'd1: begin
-        rd_word[15:0]  = rd_entry.ul_nvar;
-        rd_word[31:16] = rd_entry.dl_reg;
-      end
-      2'd2: begin
-        rd_word[SYM_PER_SLOT-1:0] = rd_entry.dmrs_mask;
-        rd_word[16+:SYM_PER_SLOT] = rd_entry.srs_mask;
-      end
-      default: begin
-      end
-    endcase
-    for (int i = LAG - 1; i >= 0; i--) begin
-      if (wr_lag_valid[i] && (wr_lag[i].group == rd.group) && (wr_lag[i].word == rd.word)) begin
-        rd_word = wr_lag[i].data;
+      held_valid_next[HELD-1] = 1'b0;
+    end
+    placed = 1'b0;
+    for (int unsigned i = 0; i < HELD; i++) begin
+      if (land_held && !placed && !held_valid_next[i]) begin
+        held_valid_next[i] = 1'b1;
+        held_next[i]       = wr_lag[LAG-1];
+        placed             = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_data <= '0;
-    end else if (rd_valid) begin
-      rd_data <= rd_word;
-    end
-  end
-
-  // lookups, answered two cycles after the request with the tables after any boundary
-  logic req_valid_in[NUM_PORTS];
-  req_t req_in      [NUM_PORTS];
-  logic req_valid_q [NUM_PORTS];
-  req_t req_q       [NUM_PORTS];
-
-  assign req_valid_in[PORT_CE] = ce_req_valid;
-  assign req_valid_in[PORT_UL] = ul_req_valid;
-  assign req_valid_in[PORT_DL] = dl_req_valid;
-  assign req_in[PORT_CE]       = ce_req;
-  assign req_in[PORT_UL]       = ul_req;
-  assign req_in[PORT_DL]       = dl_req;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        req_valid_q[p] <= 1'b0;
-        req_q[p]       <= '0;
+      for (int unsigned i = 0; i < HELD; i++) begin
+        held_valid[i] <= 1'b0;
       end
     end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        req_valid_q[p] <= req_valid_in[p];
-        if (req_valid_in[p]) begin
-          req_q[p] <= req_in[p];
-        end
+      for (int unsigned i = 0; i < HELD; i++) begin
+        held_valid[i] <= held_valid_next[i];
       end
     end
   end
 
-  rsp_t lookup[NUM_PORTS];
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      logic [SLOT_W-1:0] older_slot;
-      logic active_cur;
-      logic prev_cur;
-      logic active_before;
-      logic prev_before;
-      older_slot         = req_q[p].slot - 1'b1;
-      active_cur         = active_valid && (active_slot == req_q[p].slot);
-      prev_cur           = prev_valid && (prev_slot == req_q[p].slot);
-      active_before      = active_valid && (active_slot == older_slot);
-      prev_before        = prev_valid && (prev_slot == older_slot);
-      lookup[p]          = '0;
-      lookup[p].cur_hit  = active_cur || prev_cur;
-      lookup[p].prev_hit = active_before || prev_before;
-      if (active_cur) begin
-        lookup[p].cur = read_entry(ACTIVE, req_q[p].group);
-      end else if (prev_cur) begin
-        lookup[p].cur = read_entry(PREVIOUS, req_q[p].group);
-      end
-      if (active_before) begin
-        lookup[p].prev = read_entry(ACTIVE, req_q[p].group);
-      end else if (prev_before) begin
-        lookup[p].prev = read_entry(PREVIOUS, req_q[p].group);
-      end
-    end
-  end
-
-  // responses carry qualified data only
   always_ff @(posedge clk) begin
-    if (req_valid_q[PORT_CE]) begin
-      ce_rsp <= lookup[PORT_CE];
-    end
-    if (req_valid_q[PORT_UL]) begin
-      ul_rsp <= lookup[PORT_UL];
-    end
-    if (req_valid_q[PORT_DL]) begin
-      dl_rsp <= lookup[PORT_DL];
+    for (int unsigned i = 0; i < HELD; i++) begin
+      held[i] <= held_next[i];
     end
   end
+
+  // shadow copy, read, capture, then write one group per cycle
+  logic                 copy_start;
+  logic   [GROUP_W-1:0] capture_group;
+  logic                 capture_live;
+  logic   [GROUP_W-1:0] write_group;
+  entry_t               write_entry;
+
+  assign copy_start = swap && !busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_read     <= 1'b0;
+      copy_group    <= '0;
+      copy_source   <= FIRST_BANK;
+      copy_capture  <= 1'b0;
+      capture_group <= '0;
+      capture_live  <= 1'b0;
+      copy_write    <= 1'b0;
+      write_group   <= '0;
+    end else begin
+      if (copy_start) begin
+        copy_read   <= 1'b1;
+        copy_group  <= '0;
+        copy_source <= shadow_bank;
+      end else if (copy_read) begin
+        copy_read  <= 32'(copy_group) + 1 < GROUPS;
+        copy_group <= copy_group + 1'b1;
+      end
+      copy_capture <= copy_read;
+      capture_group <= copy_group;
+      capture_live <= !fresh || (copy_source != FIRST_BANK) || written[copy_group[GROUP_IDX_W-1:0]];
+      copy_write <= copy_capture;
+      write_group <= capture_group;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_capture) begin
+      write_entry <= capture_live ? window_rdata : '0;
+    end
+  end
+
+  assign busy = !copy_idle || held_valid[0];
+
+  // one write port for every replica
+  always_comb begin
+    ram_we    = 1'b0;
+    ram_waddr = bank_addr(shadow_bank, wr_lag[LAG-1].group);
+    ram_wdata = wr_lag[LAG-1].entry;
+    if (copy_write) begin
+      ram_we    = 1'b1;
+      ram_waddr = bank_addr(shadow_bank, write_group);
+      ram_wdata = write_entry;
+    end else if (held_pop) begin
+      ram_we    = 1'b1;
+      ram_waddr = bank_addr(shadow_bank, held[0].group);
+      ram_wdata = held[0].entry;
+    end else if (land && !land_held) begin
+      ram_we = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '0;
+    end else if (land && !land_held && fresh && (shadow_bank == FIRST_BANK)) begin
+      written[wr_lag[LAG-1].group[GROUP_IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // lookups, one reader and its own replicas each
+  olm_alloc_reader #(
+      .CFG    (CFG),
+      .req_t  (req_t),
+      .rsp_t  (rsp_t),
+      .entry_t(entry_t),
+      .FULL   (1'b1),
+      .PREV   (1'b1)
+  ) u_ce_reader (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tables   (tables),
+      .fresh    (fresh),
+      .written  (written),
+      .ram_we   (ram_we),
+      .ram_waddr(ram_waddr),
+      .ram_wdata(ram_wdata),
+      .req_valid(ce_req_valid),
+      .req      (ce_req),
+      .rsp      (ce_rsp)
+  );
+
+  olm_alloc_reader #(
+      .CFG    (CFG),
+      .req_t  (req_t),
+      .rsp_t  (rsp_t),
+      .entry_t(entry_t),
+      .FULL   (1'b0),
+      .PREV   (1'b1)
+  ) u_ul_reader (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tables   (tables),
+      .fresh    (fresh),
+      .written  (written),
+      .ram_we   (ram_we),
+      .ram_waddr(ram_waddr),
+      .ram_wdata(ram_wdata),
+      .req_valid(ul_req_valid),
+      .req      (ul_req),
+      .rsp      (ul_rsp)
+  );
+
+  olm_alloc_reader #(
+      .CFG    (CFG),
+      .req_t  (req_t),
+      .rsp_t  (rsp_t),
+      .entry_t(entry_t),
+      .FULL   (1'b0),
+      .PREV   (1'b0)
+  ) u_dl_reader (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tables   (tables),
+      .fresh    (fresh),
+      .written  (written),
+      .ram_we   (ram_we),
+      .ram_waddr(ram_waddr),
+      .ram_wdata(ram_wdata),
+      .req_valid(dl_req_valid),
+      .req      (dl_req),
+      .rsp      (dl_rsp)
+  );
 
 `ifndef SYNTHESIS
-  a_tables_distinct :
+  // a write into the copy's shadow after a swap means the shadow no longer equals the source
+  logic                        held_since_copy;
+  logic [$clog2(COPY_LIMIT):0] busy_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_since_copy <= 1'b0;
+      busy_cycles     <= '0;
+    end else begin
+      if (copy_start) begin
+        held_since_copy <= land_held;
+      end else if (land_held) begin
+        held_since_copy <= 1'b1;
+      end
+      busy_cycles <= busy ? busy_cycles + 1'b1 : '0;
+    end
+  end
+
+  a_copy_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(busy_cycles) < COPY_LIMIT);
+  a_no_read_in_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !busy);
+  a_no_write_in_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !busy);
+  a_no_arm_in_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) arm |-> !busy);
+  a_read_or_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && wr_valid));
+  a_merge_read :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> $past(
+      rd_valid
+  ) && ($past(
+      rd.group
+  ) == wr.group));
+  a_held_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active_valid && prev_valid |-> (active_slot != prev_slot));
-  a_prev_needs_active :
-  assert property (@(posedge clk) disable iff (!rst_n) prev_valid |-> active_valid);
-  a_one_event :
-  assert property (@(posedge clk) disable iff (!rst_n) !(swap && carry));
-  a_boundary_sets :
+    land_held |-> !held_valid[HELD-1] || held_pop);
+  a_swap_in_copy_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) swap && busy |-> !held_since_copy);
+  a_copy_source_active :
   assert property (@(posedge clk) disable iff (!rst_n)
-    boundary |=> active_valid && (active_slot == $past(
-      ul_slot
-  )) && !shadow_armed);
-  a_layers_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ul_layers[ACTIVE][0]) <= SZ.num_layer);
+    !copy_idle |-> (tables[0].bank == copy_source));
+  a_window_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !copy_read);
+  a_copy_writes_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_write && !copy_capture |-> (32'(write_group) == GROUPS - 1));
+
+  // tables are read-only once they hold a slot
+  for (genvar t = 0; t < NUM_TABLES; t++) begin : g_write_checks
+    a_table_read_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ram_we && tables[t].valid && !tables[t].blank |-> (tables[t].bank != shadow_bank));
+  end
 `endif
 
 endmodule
