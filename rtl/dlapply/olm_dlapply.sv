@@ -4,29 +4,28 @@ module olm_dlapply
 #(
     parameter cfg_t CFG = CFG_DEFAULT
 ) (
-    input logic  clk,
+    input logic clk,
     // the assertions sample the asynchronous resets in disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input logic  rst_n,
-    input logic  out_rst_n,
+    input logic rst_n,
+    input logic out_rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // only the PRB count is used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input ctrl_t ctrl,
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    // tagged layer beats
+    // tagged layer beats and counted SRS groups
     input logic                    dl_valid,
     input olm_cfg#(CFG)::dl_beat_t dl_beat,
+    input logic                    srs_valid,
+    input srs_acc_t                srs,
 
-    // weight prefetch
-    output logic                   pf_req_valid,
-    input  logic                   pf_req_ready,
-    output pf_req_t                pf_req,
+    // downlink bank
+    output logic                   acc_valid,
+    output srs_acc_t               acc,
+    output logic                   occ_valid,
+    output dl_occ_t                occ,
+    input  logic                   occ_rsp_valid,
+    input  dl_occ_rsp_t            occ_rsp,
     input  logic                   pf_row_valid,
     input  olm_cfg#(CFG)::pf_row_t pf_row,
-    input  logic                   pub_valid,
-    input  pub_t                   pub,
 
     // precoded antennas
     output logic                     m_dl_ant_tvalid,
@@ -49,7 +48,11 @@ module olm_dlapply
   localparam int unsigned SCALE_W = 16;
   localparam int unsigned SHIFT_W = 6;
 
+  // at most one beat every two cycles is in the input delay
+  localparam int unsigned IN_DEPTH = 1 << $clog2(DL_IN_DELAY / 2 + 1);
+
   typedef olm_cfg#(CFG)::ant_beat_t ant_beat_t;
+  typedef olm_cfg#(CFG)::dl_beat_t dl_beat_t;
   typedef olm_cfg#(CFG)::dl_side_row_t side_row_t;
 
   // pipeline stages of half 0, counted from the cycle a beat is presented
@@ -66,6 +69,11 @@ module olm_dlapply
 
   if (SZ.num_ant != BEATS_PER_SC * NA) begin : g_beat_check
     $error("olm_dlapply: num_ant must be two beats of ant_per_beat antennas");
+  end
+
+  // the occurrence goes to the bank one cycle after its first beat
+  if (1 + DL_FETCH_LAT + NL >= DL_IN_DELAY) begin : g_delay_check
+    $error("olm_dlapply: the rows of a fetch must be in before its first beat leaves the delay");
   end
 
   if (NA % COPY_ANT != 0) begin : g_copy_check
@@ -87,19 +95,26 @@ module olm_dlapply
     logic [SC_W-1:0]   subc;
   } lane_t;
 
-  // sideband of an occurrence, carried with its beats
+  // sideband of a weight buffer as the unit keeps it
   typedef struct packed {
     logic [SCALE_W-1:0] scale;
     logic [SHIFT_W-1:0] shift;
     logic               pivot;
-    logic [SLOT_W-1:0]  ver;
+  } buf_side_t;
+
+  // sideband of an occurrence, carried with its beats
+  typedef struct packed {
+    buf_side_t   weights;
+    dl_ver_out_t ver;
   } side_t;
 
-  // sideband kept with each weight buffer
+  // a layer beat in the input delay, with the outcome known at its first beat
   typedef struct packed {
-    logic  valid;
-    side_t side;
-  } buf_side_t;
+    logic     start;
+    logic     fetch;
+    logic     sel;
+    dl_beat_t beat;
+  } held_t;
 
   typedef struct packed {
     logic         last;
@@ -107,117 +122,149 @@ module olm_dlapply
     ant_beat_t    data;
   } beat_t;
 
-  dl_tag_t tag;
-  assign tag = dl_beat.tag;
+  // occurrences and switch events at the input
+  logic in_start;
+  logic in_fetch;
+  logic fetch_sel;
+  logic fill_sel;
 
-  // group occurrence
-  logic                            start;
-  logic                            weights_ok;
-  logic                            swap;
-  mode_e                           beat_mode;
-  logic                            beat_sel;
-  logic                            start_missing;
-  logic      [        GROUP_W-1:0] next_group;
-
-  logic                            cur_sel;
-  logic                            nxt_complete;
-  logic      [        GROUP_W-1:0] nxt_group;
-  logic                            row_we;
-  logic                            row_we_buf;
-  logic      [SZ.ws_row_idx_w-1:0] row_we_idx;
-  buf_side_t [        NUM_BUF-1:0] buf_side;
-  buf_side_t                       next_side;
-
-  assign next_side  = buf_side[!cur_sel];
-
-  // a row written in this cycle still lands in the next buffer and blocks the swap
-  assign weights_ok = nxt_complete && !row_we && (nxt_group == tag.group) && next_side.valid;
-
-  olm_apply_track #(
-      .CFG(CFG)
-  ) u_track (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .n_prb     (ctrl.n_prb),
-      .in_valid  (dl_valid),
-      .in_first  (tag.grp_first),
-      .in_slot   (tag.slot),
-      .in_symbol (tag.symbol),
-      .in_group  (tag.group),
-      .in_layers (tag.layers),
-      .weights_ok(weights_ok),
-      .cur_sel   (cur_sel),
-      .start     (start),
-      .next_group(next_group),
-      .swap      (swap),
-      .beat_mode (beat_mode),
-      .beat_sel  (beat_sel),
-      .missing   (start_missing)
+  olm_dlapply_occ u_occ (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dl_valid (dl_valid),
+      .tag      (dl_beat.tag),
+      .srs_valid(srs_valid),
+      .srs      (srs),
+      .start    (in_start),
+      .fetch    (in_fetch),
+      .fetch_sel(fetch_sel),
+      .fill_sel (fill_sel),
+      .acc_valid(acc_valid),
+      .acc      (acc),
+      .occ_valid(occ_valid),
+      .occ      (occ)
   );
 
-  // sideband of an arriving row
+  // fixed input delay
+  held_t   in_held;
+  held_t   held;
+  logic    held_valid;
+  // group and first flag of a held beat were used at the input
+  /* verilator lint_off UNUSEDSIGNAL */
+  dl_tag_t tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    in_held       = '0;
+    in_held.start = in_start;
+    in_held.fetch = in_fetch;
+    in_held.sel   = fetch_sel;
+    in_held.beat  = dl_beat;
+  end
+
+  olm_dlapply_delay #(
+      .T    (held_t),
+      .DELAY(DL_IN_DELAY),
+      .DEPTH(IN_DEPTH)
+  ) u_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dl_valid),
+      .in_data  (in_held),
+      .out_valid(held_valid),
+      .out_data (held)
+  );
+
+  assign tag = held.beat.tag;
+
+  // weight buffers, filled after every fetching first beat
   // only scale, shift and pivot flag of the downlink sideband row are kept
   /* verilator lint_off UNUSEDSIGNAL */
   side_row_t side_row;
   /* verilator lint_on UNUSEDSIGNAL */
   buf_side_t side_in;
 
-  assign side_row = side_row_t'(pf_row.data);
+  assign side_row      = side_row_t'(pf_row.data);
+  assign side_in.scale = side_row.grp.scale;
+  assign side_in.shift = side_row.grp.shift;
+  assign side_in.pivot = side_row.grp.pivot_flag;
 
-  // the version index bit is always 0 on the downlink
-  always_comb begin
-    side_in.valid      = pf_row.ver.valid;
-    side_in.side.scale = side_row.grp.scale;
-    side_in.side.shift = side_row.grp.shift;
-    side_in.side.pivot = side_row.grp.pivot_flag;
-    side_in.side.ver   = pf_row.ver.slot;
-  end
+  lane_t                     lane_q     [1:STAGE_OUT];
+  logic                      fetch_sent;
+  logic                      row_we;
+  ant_beat_t   [     NL-1:0] rd_weight;
+  logic        [NUM_BUF-1:0] buf_ready;
+  dl_ver_out_t [NUM_BUF-1:0] buf_ver;
+  buf_side_t   [NUM_BUF-1:0] buf_side;
 
-  // weight buffers and prefetch, the sideband of the next buffer is read only at a swap
-  lane_t              lane_q    [1:STAGE_OUT];
-  ant_beat_t [NL-1:0] rd_weight;
+  assign fetch_sent = occ_valid && occ.fetch;
 
-  olm_apply_wbuf #(
+  olm_dlapply_wbuf #(
       .CFG   (CFG),
       .side_t(buf_side_t)
   ) u_wbuf (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (start),
-      .start_next  (next_group),
-      .swap        (swap),
-      .cur_sel     (cur_sel),
-      .nxt_complete(nxt_complete),
-      .nxt_group   (nxt_group),
-      .row_we      (row_we),
-      .row_we_buf  (row_we_buf),
-      .row_we_idx  (row_we_idx),
-      .pf_req_valid(pf_req_valid),
-      .pf_req_ready(pf_req_ready),
-      .pf_req      (pf_req),
-      .pf_row_valid(pf_row_valid),
-      .pf_row      (pf_row),
-      .pub_valid   (pub_valid),
-      .pub         (pub),
-      .side_in     (side_in),
-      .side_busy   (1'b0),
-      .rd_sel      (lane_q[1].sel),
-      .rd_half     (lane_q[1].half),
-      .rd_weight   (rd_weight),
-      .side        (buf_side)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fetch_sent   (fetch_sent),
+      .fill_sel     (fill_sel),
+      .occ_rsp_valid(occ_rsp_valid),
+      .occ_rsp      (occ_rsp),
+      .pf_row_valid (pf_row_valid),
+      .pf_row       (pf_row),
+      .side_in      (side_in),
+      .row_we       (row_we),
+      .rd_sel       (lane_q[1].sel),
+      .rd_half      (lane_q[1].half),
+      .rd_weight    (rd_weight),
+      .ready        (buf_ready),
+      .ver          (buf_ver),
+      .side         (buf_side)
   );
 
-  // The sideband is taken at the first beat and travels with every beat of the occurrence,
-  // because the buffer given up at that beat is refilled while the beats before it are still in
-  // the pipeline.
-  side_t side_cur;
+  // occurrence outcome as its first beat leaves the delay
+  logic  start;
+  mode_e start_mode;
+  mode_e beat_mode;
+  logic  beat_sel;
   side_t beat_side;
+  logic  cur_sel;
+  mode_e cur_mode;
+  side_t cur_side;
+  logic  start_missing;
 
-  assign beat_side = swap ? next_side.side : side_cur;
+  assign start = held_valid && held.start;
 
+  always_comb begin
+    if (tag.layers == '0) begin
+      start_mode = MODE_ZERO;
+    end else if (held.fetch && buf_ready[held.sel]) begin
+      start_mode = MODE_USE;
+    end else begin
+      start_mode = MODE_MISSING;
+    end
+  end
+
+  assign beat_mode         = start ? start_mode : cur_mode;
+  assign beat_sel          = start ? held.sel : cur_sel;
+  assign beat_side.weights = start ? buf_side[held.sel] : cur_side.weights;
+  assign beat_side.ver     = start ? buf_ver[held.sel] : cur_side.ver;
+  assign start_missing     = start && (start_mode == MODE_MISSING);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_sel  <= 1'b0;
+      cur_mode <= MODE_MISSING;
+    end else if (start) begin
+      cur_sel  <= beat_sel;
+      cur_mode <= beat_mode;
+    end
+  end
+
+  // The sideband is taken at the first beat and travels with every beat of the occurrence,
+  // because a later fetch can refill the buffer while the last beats are still in the pipeline.
   always_ff @(posedge clk) begin
-    if (swap) begin
-      side_cur <= beat_side;
+    if (start) begin
+      cur_side <= beat_side;
     end
   end
 
@@ -228,7 +275,7 @@ module olm_dlapply
 
   always_comb begin
     lane_in = '0;
-    if (dl_valid) begin
+    if (held_valid) begin
       lane_in.valid  = 1'b1;
       lane_in.last   = tag.sym_last;
       lane_in.mode   = beat_mode;
@@ -256,8 +303,8 @@ module olm_dlapply
   end
 
   always_ff @(posedge clk) begin
-    if (dl_valid) begin
-      layer_q   <= dl_beat.data;
+    if (held_valid) begin
+      layer_q   <= held.beat.data;
       side_q[1] <= beat_side;
     end
     for (int i = 2; i <= STAGE_OUT; i++) begin
@@ -294,8 +341,8 @@ module olm_dlapply
   for (genvar c = 0; c < NUM_COPY; c++) begin : g_copy
     (* keep *)
     always_ff @(posedge clk) begin
-      copy_scale[c] <= side_q[STAGE_ACC-1].scale;
-      copy_shift[c] <= side_q[STAGE_ACC-1].shift;
+      copy_scale[c] <= side_q[STAGE_ACC-1].weights.scale;
+      copy_shift[c] <= side_q[STAGE_ACC-1].weights.shift;
     end
   end
 
@@ -340,8 +387,8 @@ module olm_dlapply
       .slot     (out_lane.slot),
       .symbol   (out_lane.symbol),
       .subc     (out_lane.subc),
-      .pivot    (side_q[STAGE_OUT].pivot),
-      .ver      ('{slot: side_q[STAGE_OUT].ver, symbol: '0}),
+      .pivot    (side_q[STAGE_OUT].weights.pivot),
+      .ver      (side_q[STAGE_OUT].ver),
       .sat      (scaled_sat),
       .user     (out_user),
       .sat_count(sat_count)
@@ -409,15 +456,17 @@ module olm_dlapply
   end
 
 `ifndef SYNTHESIS
-  // shadow of the accepted beats, independent of the lane markers
-  logic [STAGE_WRITE-1:0] shadow_valid;
-  logic [       SC_W-1:0] shadow_subc  [STAGE_WRITE];
+  // shadow of the accepted beats, independent of the delay and the lane markers
+  localparam int unsigned STAGE_TOTAL = DL_IN_DELAY + STAGE_WRITE;
+
+  logic [STAGE_TOTAL-1:0] shadow_valid;
+  logic [       SC_W-1:0] shadow_subc  [STAGE_TOTAL];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_valid <= '0;
     end else begin
-      shadow_valid <= {shadow_valid[STAGE_WRITE-2:0], dl_valid};
+      shadow_valid <= {shadow_valid[STAGE_TOTAL-2:0], dl_valid};
     end
   end
 
@@ -425,8 +474,8 @@ module olm_dlapply
 
   always_ff @(posedge clk) begin
     lane_subc_q    <= lane_q[1].subc;
-    shadow_subc[0] <= tag.subc;
-    for (int i = 1; i < STAGE_WRITE; i++) begin
+    shadow_subc[0] <= dl_beat.tag.subc;
+    for (int i = 1; i < STAGE_TOTAL; i++) begin
       shadow_subc[i] <= shadow_subc[i-1];
     end
   end
@@ -436,25 +485,95 @@ module olm_dlapply
 
   a_one_entry_per_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-    entry_valid_q == shadow_valid[STAGE_WRITE-1]);
+    entry_valid_q == shadow_valid[STAGE_TOTAL-1]);
 
   a_constant_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    entry_valid_q |-> (entry_q[0].user.subc == shadow_subc[STAGE_WRITE-1]) &&
-      (entry_q[1].user.subc == shadow_subc[STAGE_WRITE-1]) &&
+    entry_valid_q |-> (entry_q[0].user.subc == shadow_subc[STAGE_TOTAL-1]) &&
+      (entry_q[1].user.subc == shadow_subc[STAGE_TOTAL-1]) &&
       !entry_q[0].user.half && entry_q[1].user.half);
+
+  a_delay_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid == shadow_valid[DL_IN_DELAY-1]);
 
   a_two_halves :
   assert property (@(posedge clk) disable iff (!rst_n)
     lane_q[1].valid && !lane_q[1].half |=> lane_q[1].valid && lane_q[1].half &&
       (lane_q[1].subc == lane_subc_q));
 
-  // weight rows are read in the two cycles after a beat
-  a_weight_row_hazard :
+  // every occurrence is answered, and rows carry the group of their fetch
+  logic [GROUP_W-1:0] fetch_group;
+
+  always_ff @(posedge clk) begin
+    if (occ_valid && occ.fetch) begin
+      fetch_group <= occ.group;
+    end
+  end
+
+  a_occ_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) occ_valid |-> ##DL_OCC_RSP_LAT occ_rsp_valid);
+
+  a_rsp_only_occ :
+  assert property (@(posedge clk) disable iff (!rst_n) occ_rsp_valid |-> $past(
+      occ_valid, DL_OCC_RSP_LAT
+  ));
+
+  a_row_group :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_row_valid |-> pf_row.group == fetch_group);
+
+  // Every fetch is numbered, and each beat carries the number of its occurrence's fetch through
+  // the delay, so that a weight read can be checked against the fetch that wrote its buffer.
+  int unsigned fetch_count;
+  int unsigned occ_fetch;
+  int unsigned beat_fetch;
+  int unsigned shadow_fetch[DL_IN_DELAY];
+  int unsigned held_fetch;
+  int unsigned lane_fetch;
+  int unsigned written_fetch[NUM_BUF];
+
+  assign beat_fetch = in_start ? (in_fetch ? fetch_count + 1 : 0) : occ_fetch;
+  assign held_fetch = shadow_fetch[DL_IN_DELAY-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_count <= 0;
+      occ_fetch   <= 0;
+      for (int i = 0; i < DL_IN_DELAY; i++) begin
+        shadow_fetch[i] <= 0;
+      end
+      lane_fetch <= 0;
+      for (int b = 0; b < NUM_BUF; b++) begin
+        written_fetch[b] <= 0;
+      end
+    end else begin
+      if (in_fetch) begin
+        fetch_count <= fetch_count + 1;
+      end
+      if (dl_valid) begin
+        occ_fetch <= beat_fetch;
+      end
+      shadow_fetch[0] <= beat_fetch;
+      for (int i = 1; i < DL_IN_DELAY; i++) begin
+        shadow_fetch[i] <= shadow_fetch[i-1];
+      end
+      if (held_valid) begin
+        lane_fetch <= held_fetch;
+      end
+      if (row_we) begin
+        written_fetch[fill_sel] <= fetch_count;
+      end
+    end
+  end
+
+  // a used beat reads rows of its own fetch only, in both halves
+  a_weights_of_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_we && (32'(row_we_idx) < NL) |->
-      !(dl_valid && (beat_sel == row_we_buf)) &&
-      !(lane_q[1].valid && !lane_q[1].half && (lane_q[1].sel == row_we_buf)));
+    lane_q[1].valid && (lane_q[1].mode == MODE_USE) |->
+      (lane_fetch != 0) && (written_fetch[lane_q[1].sel] == lane_fetch));
+
+  a_used_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start && (start_mode == MODE_USE) |-> (held_fetch != 0));
 
   // halves at the output handshake
   logic              m_accept;

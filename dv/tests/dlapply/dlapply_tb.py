@@ -1,6 +1,7 @@
 """olm_dlapply unit tests at the configuration named by OLM_CFG, with DLAPPLY_LAYERS layers where
 it is set. Expected antenna beats come from the reference model's precode on the test's own weight
-rows, checked against a direct NumPy evaluation of the formula."""
+rows, checked against a direct NumPy evaluation of the formula. The downlink bank is a stand-in
+that keeps the version rule of the interface specification and answers with its fixed timing."""
 
 import os
 import random
@@ -11,6 +12,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 from olm_model import accuracy, channels, dl, structs
+from olm_model.pkgparse import Package
 
 # the ports and the model keep the configuration's layer count, the array may have fewer
 BEAT_LAYERS = structs.NUM_LAYER
@@ -23,8 +25,22 @@ FULL_ROWS = BEAT_LAYERS + 1
 ROW_W = structs.WS_ROW_W
 FIFO_SUBC = structs.CFG["out_fifo_depth"] // 2
 PERIOD_NS = 10
+
+# the bank's answer and the ingress latencies are fixed in the package
+PARAMS = Package().params
+OCC_RSP_LAT = PARAMS["DL_OCC_RSP_LAT"]
+FETCH_LAT = PARAMS["DL_FETCH_LAT"]
+SRS_ACC_LAT = PARAMS["SRS_ACC_LAT"]
+DL_BEAT_LAT = PARAMS["DL_BEAT_LAT"]
+
+# Downlink output and Downlink versions of the interface specification
+IN_DELAY = 24
+OCC_SPACING = 24
+SWITCH = 4
+SYM_MOD = 14 * 65536
 TREE_LAT = (max(NUM_LAYER - 1, 1).bit_length() + 1) // 2
-HALF1_LATENCY = 15 + TREE_LAT
+# counted from the port cycle, with the ingress latency in front of the unit
+HALF1_LATENCY = 44 + TREE_LAT
 LATENCY_LIMIT = 48
 
 FLAG_MISSING = 1 << 0
@@ -50,15 +66,14 @@ def unpack(fields, word):
     return out
 
 
-VER = [("valid", 1), ("slot", 16), ("idx", 1)]
-VER_COUNT = 1 << 16
 TAG = [("layers", 5), ("sym_last", 1), ("grp_first", 1), ("group", 7), ("subc", 12),
        ("symbol", 4), ("slot", 16)]
-CTRL = [("enable", 1), ("n_prb", 9), ("pivot_thr", 24), ("pivot_skip", 1), ("hold_timeout", 24),
-        ("dl_inflight", 5), ("dl_power", 16)]
+SRS = [("group", 7), ("slot", 16), ("symbol", 4)]
+OCC = [("fetch", 1), ("group", 7), ("slot", 16), ("symbol", 4)]
+OCC_RSP = [("hit", 1), ("valid", 1), ("slot", 16), ("symbol", 4)]
 PF_ROW = [("group", 7), ("ver", 18), ("row", structs.WS_ROW_IDX_W), ("last", 1), ("data", ROW_W)]
-PUB = [("group", 7), ("ver", 18)]
-USER = [("ver", 16), ("flags", 8), ("half", 1), ("subc", 12), ("symbol", 4), ("slot", 16)]
+USER = [("ver_slot", 16), ("ver_symbol", 4), ("flags", 8), ("half", 1), ("subc", 12),
+        ("symbol", 4), ("slot", 16)]
 # group word of the sideband row in the layout of the array's layer count
 SIDE = [("rsvd", 41 - NUM_LAYER), ("pivot_flag", 1), ("layers", 5), ("group", 7),
         ("pivot_mask", NUM_LAYER), ("shift", 6), ("scale", 16)]
@@ -72,9 +87,12 @@ def now_cycle():
     return round(get_sim_time(unit="ns") / PERIOD_NS)
 
 
-def ver_word(count):
-    """The store's version of a commit count, which wraps to 0 with valid set."""
-    return pack(VER, {"valid": 1, "slot": count % VER_COUNT, "idx": 0}) if count else 0
+def sym_time(slot, symbol):
+    return (14 * slot + symbol) % SYM_MOD
+
+
+def at_or_after(t, u):
+    return (t - u) % SYM_MOD < SYM_MOD // 2
 
 
 def pack_cplx(re, im):
@@ -172,77 +190,124 @@ class Weights:
         return x_re[0], x_im[0], sat[0]
 
 
-class Store:
-    """Downlink weight store: the version is latched at the request handshake and the rows follow
-    back to back. A group never published returns rows with an invalid version."""
+class Versions:
+    """Current and pending downlink version of every group, with the loaded weights of each, as
+    the section Downlink versions gives them. A version is the (slot, symbol) of its SRS."""
 
-    def __init__(self, dut, rng, delay=(1, 1), stall=0.0):
+    def __init__(self):
+        self.reset()
+        self.promotions = 0
+        self.cancels = 0
+
+    def reset(self):
+        self.current = {}
+        self.pending = {}
+
+    def acc(self, group, slot, symbol):
+        if group in self.pending:
+            self.cancels += 1
+        self.pending[group] = {"ver": (slot, symbol), "weights": None}
+
+    def occ(self, group, slot, symbol):
+        """Promotion at an occurrence's first beat; returns the required version or None."""
+        pending = self.pending.get(group)
+        if pending:
+            activation = (sym_time(*pending["ver"]) + SWITCH) % SYM_MOD
+            if at_or_after(sym_time(slot, symbol), activation):
+                self.current[group] = self.pending.pop(group)
+                self.promotions += 1
+        return self.current.get(group)
+
+    def commit(self, group, ver, weights):
+        for table in (self.pending, self.current):
+            entry = table.get(group)
+            if entry and entry["ver"] == ver:
+                entry["weights"] = weights
+                return True
+        return False
+
+
+class Occurrence:
+    def __init__(self, slot, symbol, group, layers, port):
+        self.slot = slot
+        self.symbol = symbol
+        self.group = group
+        self.layers = layers
+        self.port = port
+        self.kind = None
+        self.required = None
+        self.loaded = False
+        self.rsp = None
+
+    @property
+    def key(self):
+        return (self.slot, self.symbol, self.group)
+
+
+class Bank:
+    """Stand-in of the downlink bank: switch events are applied in the order the unit sends them
+    (acc before occ in one cycle), commits are applied ahead of the events of the next cycle, the
+    answer comes OCC_RSP_LAT cycles after occ and the rows of a fetch that hit follow from
+    FETCH_LAT cycles on, row 0 first and the sideband row last."""
+
+    def __init__(self, dut):
         self.dut = dut
-        self.rng = rng
-        self.delay = delay
-        self.stall = stall
-        self.published = {}
-        self.commits = {}
-        self.history = {}
-        self.requests = []
-        self.pub_queue = []
+        self.versions = Versions()
+        self.events = []
+        self.drive = {}
+        self.commits = []
+        self.in_reset = False
 
-    def publish(self, weights, cycle=0):
-        """Queue a commit; pub_valid pulses in the given cycle, or as soon as possible."""
-        self.pub_queue.append((cycle, weights))
-
-    def version(self, group):
-        return self.commits.get(group, 0)
+    def commit(self, group, ver, weights):
+        self.commits.append((group, ver, weights))
 
     async def run(self):
         dut = self.dut
-        dut.pf_req_ready.value = 0
+        dut.occ_rsp_valid.value = 0
         dut.pf_row_valid.value = 0
-        dut.pub_valid.value = 0
-        pending = []
-        req = None
         while True:
             await RisingEdge(dut.clk)
-            if not int(dut.rst_n.value):
-                # the store shares the datapath reset, which clears its versions
-                pending = []
-                req = None
-                self.published.clear()
-                self.commits.clear()
-                self.pub_queue.clear()
-            if req is not None:
-                count, weights = self.published.get(req, (0, None))
-                rows = weights.rows() if weights else [self.rng.getrandbits(ROW_W)] * ROWS
-                self.requests.append((req, count))
-                # rows follow the running prefetch without a gap at the earliest
-                wait = max(0, self.rng.randint(*self.delay) - len(pending))
-                pending += [None] * wait + [(req, count, r, rows[r]) for r in range(ROWS)]
-            dut.pub_valid.value = 0
-            if self.pub_queue and self.pub_queue[0][0] <= now_cycle() and int(dut.rst_n.value):
-                _, weights = self.pub_queue.pop(0)
-                count = self.commits.get(weights.group, 0) + 1
-                self.commits[weights.group] = count
-                self.published[weights.group] = (count, weights)
-                self.history[(weights.group, count)] = weights
-                weights.used_ver = count
-                dut.pub_valid.value = 1
-                dut.pub.value = pack(PUB, {"group": weights.group, "ver": ver_word(count)})
-            dut.pf_row_valid.value = 0
-            if pending:
-                item = pending.pop(0)
-                if item is not None:
-                    group, count, row, data = item
-                    dut.pf_row_valid.value = 1
-                    dut.pf_row.value = pack(PF_ROW, {"group": group, "ver": ver_word(count),
-                                                     "row": row, "last": int(row == ROWS - 1),
-                                                     "data": data})
-            ready = int(len(pending) <= 1 and int(dut.rst_n.value)
-                        and self.rng.random() >= self.stall)
-            dut.pf_req_ready.value = ready
+            cycle = now_cycle()
+            drive = self.drive.pop(cycle, {})
+            dut.occ_rsp_valid.value = int("rsp" in drive)
+            dut.occ_rsp.value = drive.get("rsp", 0)
+            dut.pf_row_valid.value = int("row" in drive)
+            dut.pf_row.value = drive.get("row", 0)
             await ReadOnly()
-            req = None
-            if ready and int(dut.pf_req_valid.value):
-                req = int(dut.pf_req.value)
+            if not int(dut.rst_n.value):
+                # the bank shares the datapath reset, which clears every version
+                if not self.in_reset:
+                    self.events.append(("reset", cycle))
+                self.in_reset = True
+                self.versions.reset()
+                self.drive.clear()
+                self.commits.clear()
+                continue
+            self.in_reset = False
+            for group, ver, weights in self.commits:
+                self.versions.commit(group, ver, weights)
+            self.commits.clear()
+            if int(dut.acc_valid.value):
+                acc = unpack(SRS, int(dut.acc.value))
+                self.versions.acc(acc["group"], acc["slot"], acc["symbol"])
+                self.events.append(("acc", acc["group"], acc["slot"], acc["symbol"], cycle))
+            if int(dut.occ_valid.value):
+                occ = unpack(OCC, int(dut.occ.value))
+                entry = self.versions.occ(occ["group"], occ["slot"], occ["symbol"])
+                hit = bool(entry and entry["weights"])
+                ver = entry["ver"] if entry else None
+                rsp = {"hit": int(hit), "valid": int(entry is not None)}
+                if ver:
+                    rsp["slot"], rsp["symbol"] = ver
+                self.drive.setdefault(cycle + OCC_RSP_LAT, {})["rsp"] = pack(OCC_RSP, rsp)
+                if occ["fetch"] and hit:
+                    weights = entry["weights"]
+                    for r, data in enumerate(weights.rows()):
+                        row = pack(PF_ROW, {"group": occ["group"], "row": r,
+                                            "last": int(r == ROWS - 1), "data": data})
+                        self.drive.setdefault(cycle + FETCH_LAT + r, {})["row"] = row
+                self.events.append(("occ", occ["fetch"], occ["group"], occ["slot"],
+                                    occ["symbol"], cycle, (hit, ver, entry and entry["weights"])))
 
 
 class Bench:
@@ -252,19 +317,27 @@ class Bench:
         self.np_rng = np.random.default_rng(seed)
         self.n_prb = n_prb
         self.groups = (n_prb + 3) // 4
-        self.store = Store(dut, self.rng)
+        self.bank = Bank(dut)
+        self.ref = Versions()
         self.expected = []
         self.received = []
         self.ready_prob = 1.0
         self.missing_events = 0
         self.sat_events = []
-        self.sat_expected = []
         self.drop_events = []
         self.sent_at = {}
         self.latencies = []
         self.half0_latencies = []
         self.on_group_start = None
         self.layer_source = None
+        # port side: beats and SRS groups as presented, in port order, from the start-up reset
+        self.port_events = [("reset", 0)]
+        self.port_pending = {}
+        self.dl_sched = {}
+        self.srs_sched = {}
+        self.occurrence = None
+        self.last_fetch = None
+        self.occurrences = []
 
     def weights(self, group, layers, **kwargs):
         return Weights(self.np_rng, group, layers, **kwargs)
@@ -274,16 +347,70 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
         dut.dl_valid.value = 0
         dut.dl_beat.value = 0
+        dut.srs_valid.value = 0
+        dut.srs.value = 0
         dut.m_dl_ant_tready.value = 0
-        dut.ctrl.value = pack(CTRL, {"enable": 1, "n_prb": self.n_prb})
         dut.rst_n.value = 0
         dut.out_rst_n.value = 0
-        cocotb.start_soon(self.store.run())
+        cocotb.start_soon(self.bank.run())
+        cocotb.start_soon(self.driver())
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         dut.out_rst_n.value = 1
         cocotb.start_soon(self.monitor())
+
+    async def driver(self):
+        """Presents every beat DL_BEAT_LAT and every SRS group SRS_ACC_LAT cycles after its port
+        cycle, as ingress does, and settles each port cycle in port order."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = now_cycle()
+            self.settle(cycle - 1)
+            beat = self.dl_sched.pop(cycle, None)
+            srs = self.srs_sched.pop(cycle, None)
+            dut.dl_valid.value = int(beat is not None)
+            dut.dl_beat.value = beat if beat is not None else 0
+            dut.srs_valid.value = int(srs is not None)
+            dut.srs.value = srs if srs is not None else 0
+
+    def settle(self, port):
+        """An SRS group whose last beat was presented in the same cycle as a first beat counts
+        before it."""
+        events = self.port_pending.pop(port, [])
+        for kind, item in sorted(events, key=lambda e: e[0] != "srs"):
+            if kind == "srs":
+                group, slot, symbol = item
+                self.ref.acc(group, slot, symbol)
+                self.port_events.append(("acc", group, slot, symbol, port))
+            elif item is not None:
+                occ = item
+                required = self.ref.occ(occ.group, occ.slot, occ.symbol)
+                occ.required = required["ver"] if required else None
+                occ.loaded = bool(required and required["weights"])
+                if occ.layers == 0:
+                    occ.kind = "zero"
+                elif self.last_fetch is not None and port - self.last_fetch < OCC_SPACING:
+                    occ.kind = "spaced"
+                else:
+                    occ.kind = "fetch"
+                    self.last_fetch = port
+                self.port_events.append(("occ", int(occ.kind == "fetch"), occ.group, occ.slot,
+                                         occ.symbol, occ))
+
+    def send_srs(self, group, slot, symbol):
+        """An SRS group whose last channel-estimate beat is presented in this cycle."""
+        port = now_cycle()
+        self.port_pending.setdefault(port, []).append(("srs", (group, slot, symbol)))
+        self.srs_sched[port + SRS_ACC_LAT] = pack(SRS, {"group": group, "slot": slot,
+                                                        "symbol": symbol})
+
+    def commit(self, weights, ver):
+        """Loads a version's weights into the bank, and into the reference when it applies."""
+        weights.ver = ver
+        self.ref.commit(weights.group, ver, weights)
+        self.bank.commit(weights.group, ver, weights)
 
     async def monitor(self):
         dut = self.dut
@@ -312,74 +439,180 @@ class Bench:
             if evt["fifo_drop"]:
                 self.drop_events.append((evt["drop_slot"], evt["drop_symbol"], evt["drop_subc"]))
 
-    def expect(self, slot, symbol, subc, last, mode, weights, s_re, s_im, layers):
-        if mode == "any":
-            for half in (0, 1):
-                self.expected.append(("any", {"slot": slot, "symbol": symbol, "subc": subc,
-                                              "half": half, "last": int(last and half == 1),
-                                              "layers": layers, "s_re": s_re, "s_im": s_im}))
-            return
-        if mode == "use":
-            x_re, x_im, sat = weights.precode(s_re[:NUM_LAYER], s_im[:NUM_LAYER])
-        for half in (0, 1):
-            lo, hi = half * ANT_PER_BEAT, (half + 1) * ANT_PER_BEAT
-            if mode == "use":
-                data = pack_cplx(x_re[lo:hi], x_im[lo:hi])
-                half_sat = int(np.count_nonzero(sat[lo:hi]))
-                flags = (FLAG_PIVOT if weights.pivot else 0) | (FLAG_SAT if half_sat else 0)
-                ver = weights.used_ver % VER_COUNT
-                self.sat_expected.append(half_sat)
-            else:
-                data, ver = 0, 0
-                flags = FLAG_MISSING if mode == "missing" else 0
-            user = {"ver": ver, "flags": flags, "half": half, "subc": subc, "symbol": symbol,
-                    "slot": slot}
-            self.expected.append((data, user, int(last and half == 1)))
-
-    async def beat(self, slot, symbol, subc, layers, first, last, gap):
-        dut = self.dut
+    def present(self, port, slot, symbol, subc, layers, last):
+        """Records a layer beat presented at the port in cycle port and schedules it at the unit
+        DL_BEAT_LAT cycles later."""
         if self.layer_source:
             s_re, s_im = self.layer_source(subc)
         else:
             s_re = sample(self.np_rng, BEAT_LAYERS)
             s_im = sample(self.np_rng, BEAT_LAYERS)
-        tag = {"layers": layers, "sym_last": int(last), "grp_first": int(first),
-               "group": subc // SC_PER_GROUP, "subc": subc, "symbol": symbol, "slot": slot}
-        dut.dl_valid.value = 1
-        dut.dl_beat.value = (pack(TAG, tag) << (32 * BEAT_LAYERS)) | pack_cplx(s_re, s_im)
-        self.sent_at[(slot, symbol, subc)] = get_sim_time(unit="ns")
-        await RisingEdge(dut.clk)
-        dut.dl_valid.value = 0
-        for _ in range(gap - 1):
-            await RisingEdge(dut.clk)
-        return s_re, s_im
+        group = subc // SC_PER_GROUP
+        first = self.occurrence is None or self.occurrence.key != (slot, symbol, group)
+        if first:
+            self.occurrence = Occurrence(slot, symbol, group, layers, port)
+            self.occurrences.append(self.occurrence)
+        self.port_pending.setdefault(port, []).append(("beat",
+                                                       self.occurrence if first else None))
+        tag = {"layers": self.occurrence.layers, "sym_last": int(last), "grp_first": int(first),
+               "group": group, "subc": subc, "symbol": symbol, "slot": slot}
+        self.dl_sched[port + DL_BEAT_LAT] = ((pack(TAG, tag) << (32 * BEAT_LAYERS))
+                                             | pack_cplx(s_re, s_im))
+        self.sent_at[(slot, symbol, subc)] = port * PERIOD_NS
+        self.expected.append({"slot": slot, "symbol": symbol, "subc": subc, "last": int(last),
+                              "s_re": s_re, "s_im": s_im, "occ": self.occurrence})
 
-    async def symbol(self, slot, symbol, layers, modes, weights, gap=2, start=0, length=None):
-        """Stream one symbol; modes[g] is the expected occurrence of group g, and gap the number of
+    async def beat(self, slot, symbol, subc, layers, last, gap):
+        """Presents one layer beat at the port in this cycle and waits gap cycles."""
+        self.present(now_cycle(), slot, symbol, subc, layers, last)
+        for _ in range(gap):
+            await RisingEdge(self.dut.clk)
+
+    async def symbol(self, slot, symbol, layers, gap=2, start=0, length=None):
+        """Streams one symbol; layers[g] is the layer count of group g, and gap the number of
         cycles from one beat to the next (an int, or a (low, high) range)."""
         n_sc = 12 * self.n_prb
         end = n_sc if length is None else start + length
         for sc in range(start, end):
             group = sc // SC_PER_GROUP
-            w = weights.get(group)
             if sc % SC_PER_GROUP == 0 and self.on_group_start:
                 self.on_group_start(group, now_cycle())
             spacing = gap if isinstance(gap, int) else self.rng.randint(*gap)
-            s_re, s_im = await self.beat(slot, symbol, sc, layers[group],
-                                         sc % SC_PER_GROUP == 0, sc == n_sc - 1, spacing)
-            self.expect(slot, symbol, sc, sc == n_sc - 1, modes[group], w, s_re, s_im,
-                        layers[group])
+            await self.beat(slot, symbol, sc, layers[group], sc == n_sc - 1, spacing)
+
+    async def run_beats(self, slot, symbol, subcs, layers, gap=2):
+        """Presents the given subcarriers in order, gap cycles apart; layers maps group to count."""
+        n_sc = 12 * self.n_prb
+        for sc in subcs:
+            await self.beat(slot, symbol, sc, layers[sc // SC_PER_GROUP], sc == n_sc - 1, gap)
 
     async def drain(self, cycles=60):
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
 
-    def check(self):
-        assert len(self.received) == len(self.expected), \
-            f"{len(self.received)} beats received, {len(self.expected)} expected"
-        for i, (got, exp) in enumerate(zip(self.received, self.expected)):
+    def reset_begin(self, system=False):
+        """Asserts the datapath reset (and the system reset) after a clock edge. Beats and SRS
+        groups not yet at the unit are lost, and the port side starts again as after a reset: the
+        next beat starts an occurrence without a spacing constraint and every version is
+        cleared."""
+        dut = self.dut
+        dut.rst_n.value = 0
+        if system:
+            dut.out_rst_n.value = 0
+        self.settle(now_cycle() - 1)
+        self.port_events.append(("reset", now_cycle()))
+        self.ref.reset()
+        self.occurrence = None
+        self.last_fetch = None
+        self.dl_sched.clear()
+        self.srs_sched.clear()
+        self.port_pending.clear()
+        self.sent_at.clear()
+
+    async def reset_end(self, first=None):
+        """Releases the resets at the next clock edge. A beat given in first is presented at the
+        unit in the first cycle after the reset, so its port cycle lies inside the reset."""
+        if first:
+            port = now_cycle() + 1 - DL_BEAT_LAT
+            self.present(port, last=False, **first)
+            self.settle(port)
+        await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.dut.out_rst_n.value = 1
+
+    async def reset(self, cycles=3, system=False, first=None):
+        self.reset_begin(system)
+        for _ in range(cycles - 1):
+            await RisingEdge(self.dut.clk)
+        await self.reset_end(first)
+
+    def keep_outputs(self, kept):
+        """After a reset only the first kept output beats are expected, the last one possibly a
+        half 0 alone."""
+        full, odd = divmod(kept, 2)
+        self.expected = self.expected[:full + odd]
+        if odd:
+            self.expected[-1] = dict(self.expected[-1], halves=(0,))
+
+    def outcome(self, occ):
+        """(mode, weights, ver) of an occurrence: the bank's answer decides a fetching one."""
+        if occ.kind == "zero":
+            return "zero", None, None
+        if occ.kind == "spaced" or occ.rsp is None:
+            return "missing", None, None
+        hit, ver, weights = occ.rsp
+        return ("use", weights, ver) if hit else ("missing", None, None)
+
+    def expected_beats(self, info):
+        mode, weights, ver = self.outcome(info["occ"])
+        if mode == "use":
+            x_re, x_im, sat = weights.precode(info["s_re"][:NUM_LAYER], info["s_im"][:NUM_LAYER])
+        beats = []
+        for half in info.get("halves", (0, 1)):
+            lo, hi = half * ANT_PER_BEAT, (half + 1) * ANT_PER_BEAT
+            user = {"ver_slot": 0, "ver_symbol": 0, "flags": 0, "half": half,
+                    "subc": info["subc"], "symbol": info["symbol"], "slot": info["slot"]}
+            data, half_sat = 0, 0
+            if mode == "use":
+                data = pack_cplx(x_re[lo:hi], x_im[lo:hi])
+                half_sat = int(np.count_nonzero(sat[lo:hi]))
+                user["flags"] = (FLAG_PIVOT if weights.pivot else 0) | (FLAG_SAT if half_sat else 0)
+                user["ver_slot"], user["ver_symbol"] = ver
+            elif mode == "missing":
+                user["flags"] = FLAG_MISSING
+            beats.append((data, user, int(info["last"] and half == 1), half_sat))
+        return beats
+
+    def check_events(self):
+        """The bank saw the SRS groups and occurrences in port order, with the fetch flags of the
+        spacing rule, and answered each occurrence with the version the reference requires."""
+        segments = [[]]
+        resets = []
+        for event in self.port_events:
+            if event[0] == "reset":
+                segments.append([])
+                resets.append(event[1])
+            else:
+                segments[-1].append(event)
+        bank_segments = [[]]
+        for event in self.bank.events:
+            if event[0] == "reset":
+                bank_segments.append([])
+            else:
+                bank_segments[-1].append(event)
+        assert len(bank_segments) == len(segments), \
+            f"{len(bank_segments) - 1} resets at the bank, {len(segments) - 1} at the ports"
+        # events presented just before a reset may not reach the bank, every other one does
+        for port_seg, bank_seg, end in zip(segments, bank_segments, resets + [None]):
+            assert len(bank_seg) <= len(port_seg), \
+                f"{len(bank_seg)} events at the bank, {len(port_seg)} at the ports"
+            for event in port_seg[len(bank_seg):]:
+                port = event[5].port if event[0] == "occ" else event[4]
+                assert end is not None and port >= end - DL_BEAT_LAT - 2, \
+                    f"{event[:5]} presented in cycle {port} never reached the bank"
+            for i, (want, got) in enumerate(zip(port_seg, bank_seg)):
+                assert want[:5] == got[:5] if want[0] == "occ" else want[:4] == got[:4], \
+                    f"event {i}: bank saw {got[:5]}, the ports give {want[:5]}"
+                if want[0] == "occ":
+                    occ = want[5]
+                    occ.rsp = got[6]
+                    assert got[6][1] == occ.required, \
+                        f"event {i}: the bank answered version {got[6][1]}, " \
+                        f"required {occ.required}"
+
+    def check(self, exact_hits=True):
+        self.check_events()
+        if exact_hits:
+            for occ in self.occurrences:
+                if occ.kind == "fetch" and occ.rsp is not None:
+                    assert occ.rsp[0] == occ.loaded, \
+                        f"occurrence {occ.key}: hit {occ.rsp[0]}, the reference has {occ.loaded}"
+        expected = [b for info in self.expected for b in self.expected_beats(info)]
+        assert len(self.received) == len(expected), \
+            f"{len(self.received)} beats received, {len(expected)} expected"
+        for i, (got, exp) in enumerate(zip(self.received, expected)):
             g_data, g_user, g_last = got
-            e_data, e_user, e_last = exp
+            e_data, e_user, e_last, _ = exp
             assert g_user == e_user, f"beat {i}: tuser {g_user} expected {e_user}"
             assert g_last == e_last, f"beat {i}: tlast {g_last} expected {e_last}"
             if g_data != e_data:
@@ -388,6 +621,7 @@ class Bench:
                 raise AssertionError(f"beat {i} (subcarrier {e_user['subc']} half "
                                      f"{e_user['half']}): I {list(g_re)} Q {list(g_im)} "
                                      f"expected I {list(e_re)} Q {list(e_im)}")
+        return expected
 
     def check_latency(self):
         assert self.latencies, "no latency was measured"
@@ -397,13 +631,26 @@ class Bench:
             f"half-0 latencies {sorted(set(self.half0_latencies))}"
         assert HALF1_LATENCY <= LATENCY_LIMIT
 
+    def kinds(self):
+        """Outcome per occurrence in port order: zero, missing or the version used."""
+        self.check_events()
+        out = []
+        for occ in self.occurrences:
+            mode, _, ver = self.outcome(occ)
+            out.append(ver if mode == "use" else mode)
+        return out
 
-async def publish_all(tb, weights):
-    # a reset released in this cycle is seen by the store at the next edge
-    await RisingEdge(tb.dut.clk)
+
+async def load_versions(tb, weights, slot, symbol=0):
+    """Counts an SRS group of every group in weights, commits their weights and waits; the
+    versions activate at symbol + SWITCH of slot."""
     for w in weights.values():
-        tb.store.publish(w)
-    await tb.drain(len(weights) + 80)
+        tb.send_srs(w.group, slot, symbol)
+        await RisingEdge(tb.dut.clk)
+    await tb.drain(SRS_ACC_LAT + 10)
+    for w in weights.values():
+        tb.commit(w, (slot, symbol))
+    await tb.drain(10)
 
 
 @cocotb.test()
@@ -418,215 +665,257 @@ async def precoding_layer_counts(dut):
     weights[1].shift = 30
     weights[2].shift = 0
     weights[2].scale = 1
-    await publish_all(tb, weights)
-    await tb.drain(30)
+    await load_versions(tb, weights, slot=5)
 
     tb.ready_prob = 1.0
-    await tb.symbol(5, 0, layers, ["use"] * tb.groups, weights, gap=2)
-    await tb.symbol(5, 1, layers, ["use"] * tb.groups, weights, gap=(2, 5))
+    await tb.symbol(5, SWITCH, layers, gap=2)
+    await tb.symbol(5, SWITCH + 1, layers, gap=(2, 5))
     await tb.drain(80)
-    tb.check()
+    expected = tb.check()
     tb.check_latency()
     assert tb.missing_events == 0
-    assert tb.sat_events == [s for s in tb.sat_expected if s], "saturation counts differ"
-    assert sum(tb.sat_expected) > 0, "no saturation was exercised"
+    sat_expected = [b[3] for b in expected]
+    assert tb.sat_events == [s for s in sat_expected if s], "saturation counts differ"
+    assert sum(sat_expected) > 0, "no saturation was exercised"
+    assert set(tb.kinds()) == {(5, 0)}, tb.kinds()
     assert not tb.drop_events
     dut._log.info("layer counts %s, half-1 latency %d cycles on %d beats, %d saturated antennas",
-                  counts, HALF1_LATENCY, len(tb.latencies), sum(tb.sat_expected))
+                  counts, HALF1_LATENCY, len(tb.latencies), sum(sat_expected))
 
 
 @cocotb.test()
 async def missing_and_zero_layers(dut):
-    """Unpublished weights give zeros with the missing flag and one event per occurrence, zero
-    layers give zeros without a flag or event."""
+    """A group without a version gives zeros with the missing flag and one event per occurrence,
+    zero layers give zeros without a flag or event, and an occurrence with zero layers still
+    promotes its group's pending version."""
     tb = Bench(dut, n_prb=12, seed=5)
     await tb.start()
     # the groups after a saturating one must not report its saturation
     weights = {0: tb.weights(0, NUM_LAYER, shift=28), 2: tb.weights(2, NUM_LAYER, shift=28)}
-    await publish_all(tb, weights)
-    await tb.drain(30)
+    await load_versions(tb, weights, slot=2)
     layers = [NUM_LAYER, NUM_LAYER, 0]
-    await tb.symbol(2, 3, layers, ["use", "missing", "zero"], weights)
-    await tb.symbol(2, 4, layers, ["use", "missing", "zero"], weights, gap=3)
-    await tb.drain(60)
-    tb.check()
+    await tb.symbol(2, 4, layers)
+    assert tb.bank.versions.promotions == 2, "the zero-layer occurrence did not promote"
+    await tb.symbol(2, 5, [NUM_LAYER, NUM_LAYER, NUM_LAYER], gap=3)
+    await tb.drain(80)
+    expected = tb.check()
     tb.check_latency()
+    assert tb.kinds() == [(2, 0), "missing", "zero", (2, 0), "missing", (2, 0)], tb.kinds()
     assert tb.missing_events == 2, f"{tb.missing_events} missing events"
-    assert tb.sat_events == [s for s in tb.sat_expected if s], "saturation counts differ"
-    assert sum(tb.sat_expected) > 0, "no saturation was exercised"
+    sat_expected = [b[3] for b in expected]
+    assert tb.sat_events == [s for s in sat_expected if s], "saturation counts differ"
+    assert sum(sat_expected) > 0, "no saturation was exercised"
 
 
 @cocotb.test()
-async def republish_while_waiting(dut):
-    """Group 0 is awaited after reset and its publications are fetched again; a publication
-    inside a running group takes effect at its next occurrence."""
-    tb = Bench(dut, n_prb=8, seed=7)
+async def fetch_any_group(dut):
+    """With no awaited group, any group is fetched at its own first beat: group 2 first after
+    reset, group 0 after a gap, jumps backwards and forwards, and a symbol cut short."""
+    tb = Bench(dut, n_prb=16, seed=7)
     await tb.start()
+    weights = {g: tb.weights(g, max(NUM_LAYER - g, 1), pivot=g % 2) for g in range(tb.groups)}
+    await load_versions(tb, weights, slot=1)
+    layers = [w.layers for w in weights.values()]
+    await tb.symbol(1, 6, layers, start=2 * SC_PER_GROUP, length=SC_PER_GROUP)
+    await tb.drain(200)
+    await tb.symbol(1, 6, layers, start=0, length=20)
+    await tb.symbol(1, 6, layers, start=3 * SC_PER_GROUP + 10, length=30)
+    await tb.symbol(1, 6, layers, start=SC_PER_GROUP, length=15)
+    await tb.symbol(1, 7, layers, length=SC_PER_GROUP + 13)
+    await tb.symbol(1, 8, layers)
+    await tb.drain(80)
+    tb.check()
+    tb.check_latency()
+    assert tb.missing_events == 0
+    assert set(tb.kinds()) == {(1, 0)} and len(tb.kinds()) == 10, tb.kinds()
+
+
+@cocotb.test()
+async def spacing_rule(dut):
+    """First beats 22, 24 and 26 cycles after the last fetching one: only the one at 22 is
+    missing, fetches nothing and leaves the reference point where it was. Zero-layer and spaced
+    occurrences never fetch, and a fetching occurrence counts whether or not it hit."""
+    tb = Bench(dut, n_prb=40, seed=3)
+    await tb.start()
+    weights = {g: tb.weights(g, NUM_LAYER) for g in range(5)}
+    await load_versions(tb, weights, slot=3)
+    layers = [NUM_LAYER] * 5 + [0] + [NUM_LAYER] * (tb.groups - 6)
+
+    async def run(pattern):
+        """pattern: (group, beats, gap) per occurrence, so the next first beat comes beats * gap
+        cycles later."""
+        for group, beats, gap in pattern:
+            subcs = [group * SC_PER_GROUP + i for i in range(beats)]
+            await tb.run_beats(3, 6, subcs, layers, gap=gap)
+        await tb.drain(60)
+
+    # first beats at 0, 22 (spaced), 24, 48 and 74
+    await run([(0, 11, 2), (1, 1, 2), (2, 12, 2), (3, 13, 2), (4, 1, 2)])
+    # a spaced occurrence does not move the reference: 0, 22 (spaced), 24, 26 (spaced)
+    await run([(0, 11, 2), (1, 1, 2), (2, 1, 2), (3, 1, 2)])
+    # zero layers do not fetch: 0, 2 (zero), 22 (spaced), 24
+    await run([(0, 1, 2), (5, 10, 2), (1, 1, 2), (2, 1, 2)])
+    # 0, 2 (zero), 23 (spaced), 25
+    await run([(0, 1, 2), (5, 7, 3), (1, 1, 2), (2, 1, 2)])
+    # a fetch that finds no version still counts: 0 (missing), 22 (spaced), 24
+    await run([(6, 11, 2), (7, 1, 2), (0, 1, 2)])
+    await tb.drain(40)
+    tb.check()
+    tb.check_latency()
+    fetch_flags = [e[1] for e in tb.bank.events if e[0] == "occ"]
+    kinds = tb.kinds()
+    assert fetch_flags == [1, 0, 1, 1, 1,
+                           1, 0, 1, 0,
+                           1, 0, 0, 1,
+                           1, 0, 0, 1,
+                           1, 0, 1], fetch_flags
+    used = (3, 0)
+    assert kinds == [used, "missing", used, used, used,
+                     used, "missing", used, "missing",
+                     used, "zero", "missing", used,
+                     used, "zero", "missing", used,
+                     "missing", "missing", used], kinds
+    assert tb.missing_events == kinds.count("missing")
+
+
+@cocotb.test()
+async def bank_hit_and_miss(dut):
+    """A promoted version that is not loaded yet is missing with its version in the answer, the
+    same version committed as current is used from the next occurrence, and a commit of a version
+    that is neither current nor pending is discarded."""
+    tb = Bench(dut, n_prb=8, seed=9)
+    await tb.start()
+    w = {0: tb.weights(0, NUM_LAYER), 1: tb.weights(1, NUM_LAYER, pivot=1)}
+    tb.send_srs(0, 20, 0)
+    await RisingEdge(dut.clk)
+    tb.send_srs(1, 20, 1)
     await tb.drain(20)
-    w0 = tb.weights(0, NUM_LAYER)
-    w1 = tb.weights(1, max(NUM_LAYER // 2, 1))
-    tb.store.publish(w0)
-    tb.store.publish(w1)
-    await tb.drain(40)
-    # a second commit of group 0 while it is awaited
-    w0b = tb.weights(0, NUM_LAYER, pivot=1)
-    tb.store.publish(w0b)
-    await tb.drain(40)
-    weights = {0: w0b, 1: w1}
-    layers = [NUM_LAYER, w1.layers]
-    # group 1 is republished while group 0 streams, before group 1 starts
-    w1b = tb.weights(1, w1.layers)
-    task = cocotb.start_soon(tb.symbol(1, 0, layers, ["use", "use"], weights))
-    await tb.drain(40)
-    tb.store.publish(w1b)
-    weights[1] = w1b
-    await task
-    await tb.drain(10)
-    # group 1 is republished while it streams: its beats keep the loaded version
-    task = cocotb.start_soon(tb.symbol(1, 1, layers, ["use", "use"], {0: w0b, 1: w1b}))
-    await tb.drain(2 * SC_PER_GROUP + 20)
-    w1c = tb.weights(1, w1.layers)
-    tb.store.publish(w1c)
-    await task
-    await tb.drain(10)
-    await tb.symbol(1, 2, layers, ["use", "use"], {0: w0b, 1: w1c})
-    await tb.drain(60)
-    tb.check()
-    tb.check_latency()
-    assert tb.missing_events == 0
-    vers = sorted({(u["subc"] // SC_PER_GROUP, u["symbol"], u["ver"]) for _, u, _ in tb.received})
-    assert vers == [(0, 0, 2), (0, 1, 2), (0, 2, 2), (1, 0, 2), (1, 1, 2), (1, 2, 3)], vers
-    assert tb.store.requests[0] == (0, 0), "group 0 was not requested after reset"
-
-
-@cocotb.test()
-async def publication_at_first_beat(dut):
-    """A commit of group 1 published d cycles before its first beat, with the store idle: the loaded
-    version is used up to d = 2 (the rows have not started), the group is missing while the new
-    rows arrive, and the new version is used from d = ROWS + 3. A publication in the first-beat
-    cycle or inside the group takes effect at the next occurrence."""
-    tb = Bench(dut, n_prb=8, seed=31)
-    await tb.start()
-    weights = {0: tb.weights(0, NUM_LAYER), 1: tb.weights(1, NUM_LAYER)}
-    await publish_all(tb, weights)
-    await tb.drain(30)
-    # the new rows arrive from d = 3 and are complete from d = ROWS + 3
-    cases = [-5, 0, 1, 2, 3, ROWS // 2 + 3, ROWS + 2, ROWS + 3, 40]
+    tb.commit(w[1], (20, 1))
+    await tb.drain(20)
     layers = [NUM_LAYER, NUM_LAYER]
-    missing = 0
-    for symbol, d in enumerate(cases):
-        old = weights[1]
-        new = tb.weights(1, NUM_LAYER, pivot=symbol % 2)
-        if d <= 2:
-            mode, used = "use", old
-        elif d < ROWS + 3:
-            mode, used = "missing", old
-            missing += 1
-        else:
-            mode, used = "use", new
-
-        def schedule(group, cycle, new=new, d=d):
-            if group == 0:
-                tb.store.publish(new, cycle=cycle + 2 * SC_PER_GROUP - d)
-
-        tb.on_group_start = schedule
-        await tb.symbol(3, symbol, layers, ["use", mode], {0: weights[0], 1: used})
-        tb.on_group_start = None
-        weights[1] = new
-        await tb.drain(40)
-    await tb.drain(60)
+    # symbol 4: group 0 promoted but not loaded, group 1 still pending
+    await tb.symbol(20, 4, layers)
+    await tb.drain(40)
+    tb.commit(w[0], (20, 0))
+    stale = tb.weights(1, NUM_LAYER)
+    tb.commit(stale, (19, 9))
+    await tb.drain(40)
+    await tb.symbol(20, 5, layers)
+    await tb.drain(80)
     tb.check()
     tb.check_latency()
-    assert tb.missing_events == missing, f"{tb.missing_events} missing events, {missing} expected"
+    kinds = tb.kinds()
+    assert kinds == ["missing", "missing", (20, 0), (20, 1)], kinds
+    answers = [(e[6][0], e[6][1]) for e in tb.bank.events if e[0] == "occ"]
+    assert answers == [(False, (20, 0)), (False, None), (True, (20, 0)), (True, (20, 1))], answers
+    assert tb.missing_events == 2
 
 
 @cocotb.test()
-async def sideband_through_prefetch(dut):
-    """The last beats of a group keep their own pivot flag and version while the prefetch of the
-    group after the next one refills their buffer at full rate."""
-    tb = Bench(dut, n_prb=12, seed=43)
+async def acc_occ_order(dut):
+    """An SRS group whose last beat is presented in the same cycle as an occurrence's first
+    beat, or one cycle before it, counts first; one presented a cycle later counts after it. Group
+    1 has version (30, 0) current and (30, 1) pending and active; a newer SRS group (30, 5)
+    cancels the pending one when it counts first, so the occurrence keeps (30, 0), and otherwise
+    the occurrence promotes (30, 1)."""
+    tb = Bench(dut, n_prb=8, seed=21)
     await tb.start()
-    weights = {g: tb.weights(g, NUM_LAYER, pivot=int(g == 2)) for g in range(3)}
-    await publish_all(tb, weights)
-    weights[2] = tb.weights(2, NUM_LAYER, pivot=1)
-    await publish_all(tb, {2: weights[2]})
-    await tb.drain(30)
-    layers = [NUM_LAYER] * 3
-    await tb.symbol(11, 0, layers, ["use"] * 3, weights, gap=2)
-    await tb.drain(60)
+    layers = [NUM_LAYER, NUM_LAYER]
+    outcomes = []
+    for symbol, offset in zip((6, 7, 8, 9), (0, -1, 1, 2)):
+        await tb.drain(5)
+        await tb.reset()
+        await tb.drain(5)
+        old = tb.weights(1, NUM_LAYER)
+        pending = tb.weights(1, NUM_LAYER, pivot=1)
+        tb.send_srs(1, 30, 0)
+        await tb.drain(10)
+        tb.commit(old, (30, 0))
+        await tb.run_beats(30, 4, [SC_PER_GROUP], layers)
+        await tb.drain(30)
+        tb.send_srs(1, 30, 1)
+        await tb.drain(10)
+        tb.commit(pending, (30, 1))
+        await tb.drain(30)
+        first = now_cycle() + 10
+        srs_at = first + offset
+        for cycle in range(now_cycle(), first + 3):
+            if cycle == srs_at:
+                tb.send_srs(1, 30, 5)
+            if cycle == first:
+                task = cocotb.start_soon(tb.run_beats(30, symbol, range(SC_PER_GROUP,
+                                                                        SC_PER_GROUP + 6),
+                                                      layers))
+            await RisingEdge(dut.clk)
+        await task
+        await tb.drain(80)
+        outcomes.append(tb.kinds()[-1])
     tb.check()
     tb.check_latency()
-    assert tb.missing_events == 0
-    assert [w.used_ver for w in weights.values()] == [1, 1, 2]
+    assert outcomes == [(30, 0), (30, 0), (30, 1), (30, 1)], outcomes
+    assert tb.bank.versions.cancels == 2 and tb.ref.cancels == 2
 
 
 @cocotb.test()
-async def version_wrap(dut):
-    """A commit count that wraps to 0 keeps its valid bit, so its weights are used and the beats
-    carry version 0 without the missing flag."""
+async def version_on_output(dut):
+    """ver carries the SRS slot and symbol of the weights used: a version of slot 65,535 symbol
+    13 is used in slot 0 after the symbol count wraps, and a version of slot 0 symbol 0 gives ver
+    0 without the missing flag."""
     tb = Bench(dut, n_prb=8, seed=47)
     await tb.start()
-    await RisingEdge(dut.clk)
-    tb.store.commits[0] = VER_COUNT - 2
-    weights = {0: tb.weights(0, NUM_LAYER), 1: tb.weights(1, NUM_LAYER)}
-    await publish_all(tb, weights)
-    await tb.drain(30)
-    layers = [NUM_LAYER, NUM_LAYER]
-    await tb.symbol(13, 0, layers, ["use", "use"], weights)
-    for symbol in (1, 2):
-        weights[0] = tb.weights(0, NUM_LAYER, pivot=symbol % 2)
-        await publish_all(tb, {0: weights[0]})
-        await tb.drain(30)
-        await tb.symbol(13, symbol, layers, ["use", "use"], weights)
-    await tb.drain(60)
+    w0 = tb.weights(0, NUM_LAYER)
+    await load_versions(tb, {0: w0}, slot=65535, symbol=13)
+    layers = [NUM_LAYER, 0]
+    await tb.symbol(65535, 13, layers, length=SC_PER_GROUP)
+    await tb.symbol(0, SWITCH - 2, layers, length=SC_PER_GROUP)
+    await tb.symbol(0, SWITCH - 1, layers, length=SC_PER_GROUP)
+    w1 = tb.weights(0, NUM_LAYER, pivot=1)
+    await load_versions(tb, {0: w1}, slot=0, symbol=0)
+    await tb.symbol(0, SWITCH, layers, length=SC_PER_GROUP)
+    await tb.drain(80)
     tb.check()
     tb.check_latency()
-    assert tb.missing_events == 0
-    vers = [(u["symbol"], u["ver"], u["flags"] & FLAG_MISSING) for _, u, _ in tb.received
-            if u["subc"] == 0 and u["half"] == 0]
-    assert vers == [(0, VER_COUNT - 1, 0), (1, 0, 0), (2, 1, 0)], vers
+    assert tb.kinds() == ["missing", "missing", (65535, 13), (0, 0)], tb.kinds()
+    vers = [(u["symbol"], u["ver_slot"], u["ver_symbol"], u["flags"] & FLAG_MISSING)
+            for _, u, _ in tb.received if u["subc"] == 0 and u["half"] == 0]
+    assert vers == [(13, 0, 0, 1), (2, 0, 0, 1), (3, 65535, 13, 0), (4, 0, 0, 0)], vers
 
 
 @cocotb.test()
-async def group_mismatch(dut):
-    """A symbol cut short leaves group 1 in the next buffer, so group 0 of the next symbol finds
-    another group number and is missing; a jump into group 2 is missing too."""
-    tb = Bench(dut, n_prb=12, seed=13)
+async def buffers_at_full_rate(dut):
+    """Occurrences of 12 beats two cycles apart fetch every 24 cycles, the closest the spacing
+    rule allows, so each fetch refills the buffer of the occurrence two before it while the last
+    beats of the one before are still in the pipeline. Pivot flags and versions stay with their
+    own beats."""
+    tb = Bench(dut, n_prb=24, seed=43)
     await tb.start()
-    weights = {g: tb.weights(g, NUM_LAYER) for g in range(3)}
-    await publish_all(tb, weights)
-    await tb.drain(30)
-    layers = [NUM_LAYER] * 3
-    await tb.symbol(6, 0, layers, ["use", "use", "use"], weights, length=SC_PER_GROUP)
-    await tb.drain(40)
-    await tb.symbol(6, 1, layers, ["missing", "use", "use"], weights)
-    await tb.drain(40)
-    # skip group 1: the buffer holds group 1 when group 2 starts
-    await tb.symbol(6, 2, layers, ["use", "use", "missing"], weights, length=SC_PER_GROUP)
-    await tb.symbol(6, 2, layers, ["use", "use", "missing"], weights, start=2 * SC_PER_GROUP)
-    await tb.drain(60)
+    weights = {g: tb.weights(g, NUM_LAYER, pivot=int(g % 3 == 2)) for g in range(tb.groups)}
+    await load_versions(tb, weights, slot=11)
+    layers = [NUM_LAYER] * tb.groups
+    subcs = [g * SC_PER_GROUP + 36 + i for g in range(tb.groups) for i in range(12)]
+    await tb.run_beats(11, 4, subcs, layers)
+    await tb.drain(80)
     tb.check()
     tb.check_latency()
-    assert tb.missing_events == 2
+    assert tb.missing_events == 0
+    assert tb.kinds() == [(11, 0)] * tb.groups
 
 
 @cocotb.test()
 async def stall_while_streaming(dut):
     """Random tready while layer beats stream at full rate keeps every beat and its order."""
     tb = Bench(dut, n_prb=12, seed=17)
-    tb.store.delay = (1, 4)
-    tb.store.stall = 0.3
     await tb.start()
     weights = {g: tb.weights(g, NUM_LAYER) for g in range(tb.groups)}
-    await publish_all(tb, weights)
-    await tb.drain(30)
+    await load_versions(tb, weights, slot=4)
     tb.ready_prob = 0.7
     layers = [NUM_LAYER] * tb.groups
     for symbol in range(3):
-        await tb.symbol(4, symbol, layers, ["use"] * tb.groups, weights)
+        await tb.symbol(4, SWITCH + symbol, layers)
     tb.ready_prob = 1.0
     await tb.drain(400)
     tb.check()
+    assert tb.missing_events == 0
     assert not tb.drop_events
 
 
@@ -636,19 +925,18 @@ async def fifo_full_drops(dut):
     tb = Bench(dut, n_prb=24, seed=19)
     await tb.start()
     weights = {g: tb.weights(g, NUM_LAYER) for g in range(tb.groups)}
-    await publish_all(tb, weights)
-    await tb.drain(30)
+    await load_versions(tb, weights, slot=7)
     tb.ready_prob = 0.0
     layers = [NUM_LAYER] * tb.groups
-    await tb.symbol(7, 0, layers, ["use"] * tb.groups, weights)
-    await tb.drain(40)
-    total = len(tb.expected) // 2
-    dropped = tb.expected[2 * FIFO_SUBC::2]
+    await tb.symbol(7, SWITCH, layers)
+    await tb.drain(60)
+    total = len(tb.expected)
+    dropped = tb.expected[FIFO_SUBC:]
     assert len(tb.drop_events) == total - FIFO_SUBC, \
         f"{len(tb.drop_events)} drops for {total} subcarriers"
-    assert tb.drop_events == [(u["slot"], u["symbol"], u["subc"]) for _, u, _ in dropped]
+    assert tb.drop_events == [(e["slot"], e["symbol"], e["subc"]) for e in dropped]
     dut._log.info("first dropped %s, last dropped %s", tb.drop_events[0], tb.drop_events[-1])
-    tb.expected = tb.expected[:2 * FIFO_SUBC]
+    tb.expected = tb.expected[:FIFO_SUBC]
     tb.sent_at.clear()
     tb.ready_prob = 1.0
     await tb.drain(2 * FIFO_SUBC + 60)
@@ -657,8 +945,8 @@ async def fifo_full_drops(dut):
     # the FIFO is empty again and the latency is back to its constant
     tb.received, tb.expected = [], []
     tb.latencies, tb.half0_latencies = [], []
-    await tb.symbol(7, 1, layers, ["use"] * tb.groups, weights, length=2 * SC_PER_GROUP)
-    await tb.drain(60)
+    await tb.symbol(7, SWITCH + 1, layers, length=2 * SC_PER_GROUP)
+    await tb.drain(80)
     tb.check()
     tb.check_latency()
 
@@ -666,21 +954,23 @@ async def fifo_full_drops(dut):
 @cocotb.test()
 async def soft_reset_holds_offered_beat(dut):
     """A datapath reset keeps the offered beat until it is accepted and offers no other; a beat in
-    the first cycle after the reset is taken and is missing."""
+    the first cycle after the reset is taken and is missing, because the reset cleared every
+    version."""
     tb = Bench(dut, n_prb=4, seed=23)
     await tb.start()
     weights = {0: tb.weights(0, NUM_LAYER)}
-    await publish_all(tb, weights)
-    await tb.drain(30)
+    await load_versions(tb, weights, slot=8)
     tb.ready_prob = 0.0
-    await tb.symbol(8, 0, [NUM_LAYER], ["use"], weights, length=6)
-    await tb.drain(30)
+    await tb.symbol(8, SWITCH, [NUM_LAYER], length=6)
+    await tb.drain(60)
+    tb.check_events()
     assert int(dut.m_dl_ant_tvalid.value) == 1
+    first = tb.expected_beats(tb.expected[0])[0]
     held = (int(dut.m_dl_ant_tdata.value), int(dut.m_dl_ant_tuser.value),
             int(dut.m_dl_ant_tlast.value))
-    assert held[:2] == (tb.expected[0][0], pack(USER, tb.expected[0][1]))
+    assert held == (first[0], pack(USER, first[1]), first[2])
 
-    dut.rst_n.value = 0
+    tb.reset_begin()
     for _ in range(4):
         await RisingEdge(dut.clk)
         await ReadOnly()
@@ -690,148 +980,130 @@ async def soft_reset_holds_offered_beat(dut):
     # accepted during the reset, then nothing else is offered
     tb.ready_prob = 1.0
     await tb.drain(6)
-    assert len(tb.received) == 1 and tb.received[0] == tb.expected[0]
+    assert len(tb.received) == 1
     assert int(dut.m_dl_ant_tvalid.value) == 0
-    await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
+    tb.keep_outputs(1)
+    await tb.reset_end(first={"slot": 8, "symbol": SWITCH + 1, "subc": 0, "layers": NUM_LAYER})
 
-    # a beat in the first cycle after the reset: no weights are loaded yet
-    tb.expected = tb.expected[:1]
-    tb.sent_at.clear()
-    tb.latencies, tb.half0_latencies = [], []
-    await tb.symbol(8, 1, [NUM_LAYER], ["missing"], weights, length=4)
-    await publish_all(tb, weights)
-    await tb.drain(60)
-    await tb.symbol(8, 2, [NUM_LAYER], ["use"], weights)
-    await tb.drain(60)
+    await tb.symbol(8, SWITCH + 1, [NUM_LAYER], start=1, length=3)
+    await load_versions(tb, weights, slot=8, symbol=SWITCH + 1)
+    await tb.symbol(8, 2 * SWITCH + 1, [NUM_LAYER])
+    await tb.drain(80)
     tb.check()
     tb.check_latency()
     assert tb.missing_events == 1
+    assert tb.kinds() == [(8, 0), "missing", (8, SWITCH + 1)], tb.kinds()
 
 
 @cocotb.test()
 async def resets_in_traffic(dut):
-    """A system reset clears the output, a datapath reset while half 0 is offered keeps only that
-    beat, and the stream restarts cleanly after each."""
+    """A system reset with an occurrence in the input delay clears the output and loses the
+    occurrence; a datapath reset in mid-occurrence, with beats in the pipeline and in the input
+    delay and a half 0 offered, keeps only that beat. A beat in the first cycle after each reset
+    starts a new occurrence, which is missing."""
     tb = Bench(dut, n_prb=4, seed=29)
     await tb.start()
     weights = {0: tb.weights(0, NUM_LAYER)}
-    await publish_all(tb, weights)
-    await tb.drain(30)
+    await load_versions(tb, weights, slot=9)
     tb.ready_prob = 0.5
-    await tb.symbol(9, 0, [NUM_LAYER], ["use"], weights, length=10)
-    dut.rst_n.value = 0
-    dut.out_rst_n.value = 0
-    await RisingEdge(dut.clk)
+    await tb.symbol(9, SWITCH, [NUM_LAYER], length=10)
+    await tb.drain(DL_BEAT_LAT + 8)
+    tb.reset_begin(system=True)
     await ReadOnly()
     assert int(dut.m_dl_ant_tvalid.value) == 0
     assert int(dut.m_dl_ant_tdata.value) == 0 and int(dut.m_dl_ant_tuser.value) == 0
-    kept = len(tb.received)
-    assert tb.received == tb.expected[:kept]
+    assert not tb.received, "a beat left the input delay early"
     await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
-    dut.out_rst_n.value = 1
-    tb.expected = tb.expected[:kept]
-    tb.sent_at.clear()
+    tb.keep_outputs(0)
+    await tb.reset_end(first={"slot": 9, "symbol": SWITCH + 1, "subc": 0, "layers": NUM_LAYER})
     tb.ready_prob = 1.0
-    await tb.symbol(9, 1, [NUM_LAYER], ["missing"], weights, length=2)
-    await publish_all(tb, weights)
-    await tb.drain(40)
-    tb.latencies, tb.half0_latencies = [], []
-    await tb.symbol(9, 2, [NUM_LAYER], ["use"], weights)
-    await tb.drain(60)
+    await tb.symbol(9, SWITCH + 1, [NUM_LAYER], start=1, length=2)
+    await load_versions(tb, weights, slot=9, symbol=SWITCH + 1)
+    await tb.symbol(9, 2 * SWITCH + 1, [NUM_LAYER], length=20)
+    await tb.drain(80)
     tb.check()
     tb.check_latency()
+    assert tb.kinds()[-2:] == ["missing", (9, SWITCH + 1)], tb.kinds()
+    assert tb.missing_events == 1
 
-    # datapath reset while a half-0 beat is offered: its half 1 is lost with the FIFO
+    # beats 0 to 7 reach the FIFO, the later ones are in the input delay
     tb.ready_prob = 0.0
-    await tb.drain(2)
-    await tb.symbol(9, 3, [NUM_LAYER], ["use"], weights, length=3)
-    await tb.drain(30)
+    await tb.symbol(9, 2 * SWITCH + 2, [NUM_LAYER], length=30)
+    await tb.drain(DL_BEAT_LAT + 4)
+    tb.reset_begin()
+    await ReadOnly()
     assert int(dut.m_dl_ant_tvalid.value) == 1
     assert unpack(USER, int(dut.m_dl_ant_tuser.value))["half"] == 0
-    dut.rst_n.value = 0
-    await tb.drain(3)
-    dut.rst_n.value = 1
-    tb.expected = tb.expected[:len(tb.received) + 1]
-    tb.sent_at.clear()
+    kept = len(tb.received) + 1
+    await RisingEdge(dut.clk)
     tb.ready_prob = 1.0
-    await tb.drain(40)
-    await tb.symbol(9, 4, [NUM_LAYER], ["missing"], weights, length=2)
-    await publish_all(tb, weights)
-    await tb.drain(60)
-    await tb.symbol(9, 5, [NUM_LAYER], ["use"], weights, length=4)
-    await tb.drain(60)
+    await RisingEdge(dut.clk)
+    tb.keep_outputs(kept)
+    await tb.reset_end(first={"slot": 9, "symbol": 2 * SWITCH + 2, "subc": 40,
+                              "layers": NUM_LAYER})
+    await tb.drain(80)
     tb.check()
+    tb.check_latency()
+    assert tb.received[-3][1]["half"] == 0 and tb.received[-3][1]["subc"] == 0
+    assert tb.received[-1][1]["subc"] == 40 and tb.received[-1][1]["flags"] == FLAG_MISSING
+    assert tb.kinds()[-2:] == [(9, SWITCH + 1), "missing"], tb.kinds()
     assert tb.missing_events == 2
 
 
 @cocotb.test()
 async def random_traffic(dut):
-    """Random publications, layer counts, gaps, store delays and tready over a carrier with a
-    partial last group: every beat is either precoded with the weights of the version it carries
-    or flagged missing, the same for all beats of an occurrence, and zero layers give zeros."""
+    """Random SRS groups, commits, layer counts, jumps, gaps and tready over a carrier with a
+    partial last group: the bank sees every event in port order, every fetching occurrence gets
+    the version the reference requires, and every beat is precoded with the weights the bank
+    returned or flagged missing."""
     tb = Bench(dut, n_prb=10, seed=37)
-    tb.store.delay = (1, 4)
-    tb.store.stall = 0.2
     await tb.start()
+    slot = 12
 
-    async def publisher():
+    async def srs_source():
         while True:
-            await tb.drain(tb.rng.randint(20, 300))
+            await tb.drain(tb.rng.randint(20, 200))
             group = tb.rng.randrange(tb.groups)
-            tb.store.publish(tb.weights(group, tb.rng.randint(1, NUM_LAYER),
-                                        pivot=tb.rng.randint(0, 1)))
+            symbol = tb.rng.randrange(14)
+            tb.send_srs(group, slot, symbol)
+            weights = tb.weights(group, tb.rng.randint(1, NUM_LAYER), pivot=tb.rng.randint(0, 1))
+            await tb.drain(tb.rng.randint(1, 400))
+            tb.commit(weights, (slot, symbol))
 
     for group in range(tb.groups - 1):
-        tb.store.publish(tb.weights(group, NUM_LAYER))
-    await tb.drain(100)
-    task = cocotb.start_soon(publisher())
+        w = tb.weights(group, NUM_LAYER)
+        tb.send_srs(group, slot - 1, 0)
+        await RisingEdge(dut.clk)
+        await tb.drain(SRS_ACC_LAT + 8)
+        tb.commit(w, (slot - 1, 0))
+    await tb.drain(40)
+    task = cocotb.start_soon(srs_source())
     tb.ready_prob = 0.8
-    modes = ["any"] * tb.groups
-    for symbol in range(24):
+    n_sc = 12 * tb.n_prb
+    for symbol in range(14):
         layers = [tb.rng.choice([0, 1, NUM_LAYER // 2, NUM_LAYER, NUM_LAYER])
                   for _ in range(tb.groups)]
-        await tb.symbol(12 + symbol // 14, symbol % 14, layers, modes, {}, gap=(2, 4))
+        if tb.rng.random() < 0.3:
+            subcs = sorted(tb.rng.sample(range(n_sc), 40))
+        else:
+            subcs = range(n_sc)
+        for sc in subcs:
+            await tb.beat(slot, symbol, sc, layers[sc // SC_PER_GROUP], sc == n_sc - 1,
+                          tb.rng.randint(2, 4))
     task.cancel()
     tb.ready_prob = 1.0
     await tb.drain(300)
-
-    assert len(tb.received) == len(tb.expected), \
-        f"{len(tb.received)} beats received, {len(tb.expected)} expected"
-    occurrences = {}
-    for i, ((g_data, g_user, g_last), (_, info)) in enumerate(zip(tb.received, tb.expected)):
-        position = {k: info[k] for k in ("slot", "symbol", "subc", "half")}
-        assert {k: g_user[k] for k in position} == position, f"beat {i}: {g_user} for {position}"
-        assert g_last == info["last"], f"beat {i}: tlast {g_last}"
-        group = info["subc"] // SC_PER_GROUP
-        if info["layers"] == 0:
-            kind = "zero"
-            assert (g_data, g_user["flags"], g_user["ver"]) == (0, 0, 0), f"beat {i}: {g_user}"
-        elif g_user["flags"] & FLAG_MISSING:
-            kind = "missing"
-            assert (g_data, g_user["flags"], g_user["ver"]) == (0, FLAG_MISSING, 0), \
-                f"beat {i}: {g_user}"
-        else:
-            kind = g_user["ver"]
-            weights = tb.store.history.get((group, kind))
-            assert weights is not None, f"beat {i}: version {kind} of group {group} unknown"
-            x_re, x_im, sat = weights.precode(info["s_re"][:NUM_LAYER], info["s_im"][:NUM_LAYER])
-            lo, hi = info["half"] * ANT_PER_BEAT, (info["half"] + 1) * ANT_PER_BEAT
-            flags = (FLAG_PIVOT if weights.pivot else 0) | (FLAG_SAT if sat[lo:hi].any() else 0)
-            assert g_user["flags"] == flags, f"beat {i}: flags {g_user['flags']} expected {flags}"
-            assert g_data == pack_cplx(x_re[lo:hi], x_im[lo:hi]), \
-                f"beat {i}: data differs from version {kind} of group {group}"
-        key = (info["slot"], info["symbol"], group)
-        assert occurrences.setdefault(key, kind) == kind, \
-            f"beat {i}: {kind} inside an occurrence of {occurrences[key]}"
-    kinds = list(occurrences.values())
+    tb.check(exact_hits=False)
+    kinds = tb.kinds()
     missing = kinds.count("missing")
     used = len(kinds) - missing - kinds.count("zero")
     assert tb.missing_events == missing, f"{tb.missing_events} events, {missing} occurrences"
     assert used and missing and kinds.count("zero"), kinds
-    dut._log.info("%d occurrences used weights, %d missing, %d zero layers, %d publications",
-                  used, missing, kinds.count("zero"), len(tb.store.history))
+    spaced = sum(1 for occ in tb.occurrences if occ.kind == "spaced")
+    assert spaced, "the spacing rule was not met"
+    dut._log.info("%d occurrences used weights, %d missing (%d spaced), %d zero layers, "
+                  "%d promotions, %d cancels", used, missing, spaced, kinds.count("zero"),
+                  tb.bank.versions.promotions, tb.bank.versions.cancels)
 
 
 @cocotb.test()
@@ -849,8 +1121,7 @@ async def model_weights(dut):
         result = dl.dl_weights_for_group(group.h_re, group.h_im, group.layers, group.nvar,
                                          accuracy.DL_POWER_RESET, group=g)
         weights[g] = Weights.from_model(g, result["rows"])
-    await publish_all(tb, weights)
-    await tb.drain(30)
+    await load_versions(tb, weights, slot=10)
 
     for symbol, modulation in enumerate(["qpsk", "16qam"]):
         symbols = [accuracy.layer_symbols(group, SC_PER_GROUP, modulation) for group in groups]
@@ -860,10 +1131,10 @@ async def model_weights(dut):
             return s_re[subc % SC_PER_GROUP], s_im[subc % SC_PER_GROUP]
 
         tb.layer_source = source
-        await tb.symbol(10, symbol, counts, ["use"] * 3, weights)
+        await tb.symbol(10, SWITCH + symbol, counts)
     tb.layer_source = None
-    await tb.drain(60)
-    tb.check()
+    await tb.drain(80)
+    expected = tb.check()
     tb.check_latency()
-    assert any(data for data, _, _ in tb.expected), "every antenna is zero"
+    assert any(b[0] for b in expected), "every antenna is zero"
     dut._log.info("scale and shift per group %s", [(w.scale, w.shift) for w in weights.values()])
