@@ -26,6 +26,7 @@ dl_tag_t = Struct("dl_tag_t", [
     ("layers", 5), ("sym_last", 1), ("grp_first", 1), ("group", 7), ("subc", 12), ("symbol", 4),
     ("slot", 16)])
 dl_beat_t = Struct("dl_beat_t", [("tag", dl_tag_t), ("data", LAYER_BEAT_W)])
+srs_acc_t = Struct("srs_acc_t", [("group", 7), ("slot", 16), ("symbol", 4)])
 
 CE_NO_SLOT, CE_LENGTH, CE_SYMBOL, CE_LATE, CE_DISABLED, CE_GROUP = range(6)
 EVENT_KEYS = ["ul_drop", "ul_framing", "ul_length", "ul_lone", "ce_drop", "dl_drop", "dl_framing",
@@ -33,6 +34,10 @@ EVENT_KEYS = ["ul_drop", "ul_framing", "ul_length", "ul_lone", "ce_drop", "dl_dr
 UL_LATENCY = 5
 DL_LATENCY = 5
 JOB_LATENCY = 4
+# SRS_ACC_LAT: last CE beat to the SRS count, the cycle of a drop report had the group failed
+SRS_LATENCY = 4
+# an accepted beat reaches the allocation as a slot strobe two cycles after its port cycle
+SLOT_LATENCY = 2
 NUM_GROUPS_MAX = 69
 
 
@@ -41,21 +46,34 @@ def usable(mask):
     return bits[:2]
 
 
+def newer(m, n):
+    """Slot m is newer than slot n."""
+    return 1 <= (m - n) % 65536 <= 32767
+
+
 class AllocModel:
-    """Shadow, active and previous tables as the specification states them."""
+    """Shadow and the tables of the three newest slots as the specification states them."""
 
     def __init__(self):
         self.shadow = {}
         self.armed = False
-        self.active = None
-        self.prev = None
+        self.tables = []
         self.swaps = 0
         self.carries = 0
 
-    def boundary(self, slot):
-        if self.active is not None and self.active[0] == slot:
+    @property
+    def active(self):
+        return self.tables[0] if self.tables else None
+
+    def boundary(self, *slots):
+        """Accepted data beats of one cycle: at most one boundary, to the newest slot."""
+        causing = [s for s in slots if self.active is None or newer(s, self.active[0])]
+        if not causing:
             return
-        self.prev = self.active
+        slot = causing[0]
+        for other in causing[1:]:
+            if newer(other, slot):
+                slot = other
         if self.armed:
             entries = dict(self.shadow)
             self.armed = False
@@ -63,11 +81,11 @@ class AllocModel:
         else:
             entries = dict(self.active[1]) if self.active else {}
             self.carries += 1
-        self.active = (slot, entries)
+        self.tables = [(slot, entries)] + self.tables[:2]
 
     def table(self, slot):
-        for t in (self.active, self.prev):
-            if t is not None and t[0] == slot:
+        for t in self.tables:
+            if t[0] == slot:
                 return t[1]
         return None
 
@@ -225,6 +243,9 @@ class Tb:
         self.events = []
         self.swap_cycles = []
         self.carry_cycles = []
+        self.ul_slots = []
+        self.dl_slots = []
+        self.srs = []
         self.job_ready_p = 1.0
         self.free_queue = []
         self.rd_queue = []
@@ -234,7 +255,7 @@ class Tb:
         cocotb.start_soon(Clock(self.dut.clk, 2.71, "ns").start())
         d = self.dut
         for name in ["s_ul_ant_tvalid", "s_ce_tvalid", "s_dl_layer_tvalid", "alloc_wr_valid",
-                     "alloc_arm", "job_ready", "free_valid", "rd_req_valid"]:
+                     "alloc_rd_valid", "alloc_arm", "job_ready", "free_valid", "rd_req_valid"]:
             getattr(d, name).value = 0
         for name in ["s_ul_ant_tdata", "s_ul_ant_tuser", "s_ul_ant_tlast", "s_ce_tdata",
                      "s_ce_tuser", "s_ce_tlast", "s_dl_layer_tdata", "s_dl_layer_tuser",
@@ -260,13 +281,24 @@ class Tb:
                  entry["ul_nvar"] | entry["dl_reg"] << 16,
                  entry["dmrs_mask"] | entry["srs_mask"] << 16]
         for word, value in enumerate(words):
-            d.alloc_wr_valid.value = 1
+            # as olm_regs does: the merge read in a cycle free of the shadow copy, then the write
+            while int(d.alloc_busy.value) or int(d.alloc_swap.value):
+                await FallingEdge(d.clk)
+                self.cycle += 1
+            d.alloc_rd_valid.value = 1
             d.alloc_wr.value = alloc_wr_t.pack(group=group, word=word, data=value)
             await FallingEdge(d.clk)
             self.cycle += 1
-        d.alloc_wr_valid.value = 0
+            d.alloc_rd_valid.value = 0
+            d.alloc_wr_valid.value = 1
+            await FallingEdge(d.clk)
+            self.cycle += 1
+            d.alloc_wr_valid.value = 0
 
     async def arm(self):
+        while int(self.dut.alloc_busy.value) or int(self.dut.alloc_swap.value):
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
         self.dut.alloc_arm.value = 1
         await FallingEdge(self.dut.clk)
         self.cycle += 1
@@ -300,6 +332,12 @@ class Tb:
                 self.swap_cycles.append(self.cycle)
             if int(d.alloc_carry.value):
                 self.carry_cycles.append(self.cycle)
+            if int(d.ul_slot_valid.value):
+                self.ul_slots.append((self.cycle, int(d.ul_slot.value)))
+            if int(d.dl_slot_valid.value):
+                self.dl_slots.append((self.cycle, int(d.dl_slot.value)))
+            if int(d.srs_valid.value):
+                self.srs.append((self.cycle, srs_acc_t.unpack(int(d.srs.value))))
             if int(d.rd_rsp_valid.value):
                 self.rd_data.append(int(d.rd_rsp_data.value))
             if int(d.job_ready.value) and int(d.job_valid.value):
@@ -374,6 +412,7 @@ async def setup(dut, **kwargs):
     tb.ce_sent = []
     tb.ul_checked = 0
     tb.out_checked = 0
+    tb.ul_slots_checked = 0
     tb.exp_events = {"ul_framing": 0, "ul_lone": 0, "ul_length": 0}
     await tb.start()
     return tb
@@ -382,12 +421,14 @@ async def setup(dut, **kwargs):
 def check_ul(tb, model, framing):
     """Replay the beats sent since the last check through the models and compare."""
     expected = []
+    exp_slots = []
     for cycle, user, data, last in tb.ul_sent[tb.ul_checked:]:
         result = framing.beat(user["slot"], user["symbol"], user["subc"], user["half"], last)
         for k in ["framing", "lone", "length"]:
             tb.exp_events["ul_" + k] += int(result[k])
         if result["tag"] is None:
             continue
+        exp_slots.append((cycle + SLOT_LATENCY, user["slot"]))
         model.boundary(user["slot"])
         tag = dict(result["tag"])
         ent = model.entry(tag["slot"], tag["group"])
@@ -395,6 +436,9 @@ def check_ul(tb, model, framing):
         tag["req_ver"] = model.req_ver(tag["slot"], tag["symbol"], tag["group"])
         expected.append((cycle + UL_LATENCY, tag, data))
     tb.ul_checked = len(tb.ul_sent)
+    strobes = tb.ul_slots[tb.ul_slots_checked:]
+    tb.ul_slots_checked = len(tb.ul_slots)
+    assert strobes == exp_slots, (len(strobes), len(exp_slots), strobes[:4], exp_slots[:4])
     outputs = tb.ul_out[tb.out_checked:]
     tb.out_checked = len(tb.ul_out)
     assert len(outputs) == len(expected), (len(outputs), len(expected))
@@ -757,6 +801,21 @@ async def beats_before_datapath_reset(dut):
         await tb.run(4)
         assert len(tb.carry_cycles) + len(tb.swap_cycles) - before == boundaries, (slot, lead)
 
+    # and a layer beat likewise, with its slot strobe kept through the reset
+    for slot, lead, boundaries in ((8, 2, 1), (9, 1, 0)):
+        before = len(tb.carry_cycles) + len(tb.swap_cycles)
+        strobes = len(tb.dl_slots)
+        tb.dl_in += tb.dl_symbol(slot, 0, stop=1)
+        presented = tb.cycle
+        await tb.run(lead)
+        dut.dp_rst_n.value = 0
+        await tb.run(4)
+        dut.dp_rst_n.value = 1
+        await tb.run(4)
+        assert len(tb.carry_cycles) + len(tb.swap_cycles) - before == boundaries, (slot, lead)
+        wanted = [(presented + SLOT_LATENCY, slot)] if boundaries else []
+        assert tb.dl_slots[strobes:] == wanted, (slot, lead, tb.dl_slots[strobes:])
+
 
 @cocotb.test()
 async def ce_disabled_group(dut):
@@ -818,7 +877,8 @@ async def ce_disabled_group(dut):
 
 @cocotb.test()
 async def ce_lookup_at_boundary(dut):
-    """A CE group that starts with a slot boundary sees the tables before it, one cycle later after."""
+    """A CE group that starts with a slot boundary sees the tables before it, one cycle later
+    after, where the three newest slots still hold the slot before its own."""
     tb = await setup(dut, n_prb=4, seed=19)
     for slot, mask in [(29, 1 << 5), (30, 1 << 2), (31, (1 << 2) | (1 << 9))]:
         await tb.write_entry(0, entry(ul_layers=2, dmrs_mask=mask))
@@ -831,7 +891,7 @@ async def ce_lookup_at_boundary(dut):
     tb.ul_in += tb.ul_symbol(31, 0, n_sc=1)
     tb.ce_in += ce_group(tb, 30, 2, 0, 4)
     await tb.run(16)
-    # one cycle later: the CE of slot 31 no longer finds slot 30's table
+    # one cycle later: the CE of slot 31 finds slot 31's table and slot 30's before it
     tb.ul_in += tb.ul_symbol(32, 0, n_sc=1)
     tb.ce_in += [None] + ce_group(tb, 31, 2, 0, 4)
     await tb.run(16)
@@ -842,7 +902,7 @@ async def ce_lookup_at_boundary(dut):
     assert first["ver"] == dict(valid=1, slot=30, idx=0)
     assert first["prev_ver"] == dict(valid=1, slot=29, idx=0), first
     assert second["ver"] == dict(valid=1, slot=31, idx=0)
-    assert second["prev_ver"] == dict(valid=0, slot=0, idx=0), second
+    assert second["prev_ver"] == dict(valid=1, slot=30, idx=0), second
 
 
 @cocotb.test()
@@ -926,6 +986,7 @@ async def datapath_reset_in_mid_slot(dut):
     # the beats after the reset are tagged from slot 41's table and slot 40's before it
     tb.ul_checked = resume
     tb.out_checked = len([o for o in tb.ul_out if o[0] < tb.ul_sent[resume][0]])
+    tb.ul_slots_checked = len([o for o in tb.ul_slots if o[0] < tb.ul_sent[resume][0]])
     framing.reset()
     tb.exp_events = {k: sum(e[k] for c, e in tb.events if c < tb.ul_sent[resume][0])
                      for k in tb.exp_events}
@@ -959,25 +1020,39 @@ async def ul_full_carrier_groups(dut):
 
 
 def check_dl(tb, model, framing):
-    """Replay the layer beats and the slot boundaries since the last check, in cycle order."""
-    merged = [(c, 0, u) for c, u, _, _ in tb.ul_sent[tb.dl_ul_checked:]]
-    merged += [(item[0], 1, item) for item in tb.dl_sent[tb.dl_checked:]]
-    merged.sort(key=lambda m: (m[0], m[1]))
+    """Replay the layer beats and the slot boundaries since the last check, in cycle order.
+
+    Accepted beats of both streams cause boundaries, one per cycle, and a layer beat is looked
+    up after the boundary of its own cycle.
+    """
+    cycles = {}
+    for c, u, _, _ in tb.ul_sent[tb.dl_ul_checked:]:
+        cycles.setdefault(c, [None, None])[0] = u
+    for item in tb.dl_sent[tb.dl_checked:]:
+        cycles.setdefault(item[0], [None, None])[1] = item
     tb.dl_ul_checked = len(tb.ul_sent)
     tb.dl_checked = len(tb.dl_sent)
     expected = []
-    for cycle, kind, item in merged:
-        if kind == 0:
-            if item["subc"] < 12 * tb.n_prb:
-                model.boundary(item["slot"])
-            continue
-        _, enabled, user, data, last = item
-        result = framing.beat(cycle, enabled, user["slot"], user["symbol"], user["subc"], last)
-        tb.dl_exp["dl_drop"] += int(result["drop"])
-        tb.dl_exp["dl_framing"] += int(result["framing"])
-        if result["overflow"]:
-            tb.dl_exp_ov.append((user["slot"], user["symbol"], user["subc"]))
-        tag = result["tag"]
+    exp_slots = []
+    for cycle in sorted(cycles):
+        ul_user, item = cycles[cycle]
+        slots = []
+        if ul_user is not None and ul_user["subc"] < 12 * tb.n_prb:
+            slots.append(ul_user["slot"])
+        tag = None
+        if item is not None:
+            _, enabled, user, data, last = item
+            result = framing.beat(cycle, enabled, user["slot"], user["symbol"], user["subc"],
+                                  last)
+            tb.dl_exp["dl_drop"] += int(result["drop"])
+            tb.dl_exp["dl_framing"] += int(result["framing"])
+            if result["overflow"]:
+                tb.dl_exp_ov.append((user["slot"], user["symbol"], user["subc"]))
+            tag = result["tag"]
+            if tag is not None:
+                slots.append(tag["slot"])
+                exp_slots.append((cycle + SLOT_LATENCY, tag["slot"]))
+        model.boundary(*slots)
         if tag is None:
             continue
         if tag["grp_first"]:
@@ -992,6 +1067,10 @@ def check_dl(tb, model, framing):
         assert beat["data"] == data
         for key, value in tag.items():
             assert beat["tag"][key] == value, (key, beat["tag"][key], value, tag)
+    # every accepted layer beat, and no other, reaches the allocation as a slot strobe
+    strobes = tb.dl_slots[tb.dl_slots_checked:]
+    tb.dl_slots_checked = len(tb.dl_slots)
+    assert strobes == exp_slots, (len(strobes), len(exp_slots), strobes[:4], exp_slots[:4])
     events = [e for c, e in tb.events if c >= tb.dl_since]
     seen = {k: sum(e[k] for e in events) for k in tb.dl_exp}
     assert seen == tb.dl_exp, (seen, tb.dl_exp)
@@ -1007,6 +1086,7 @@ async def dl_setup(dut, **kwargs):
     tb.dl_checked = 0
     tb.dl_out_checked = 0
     tb.dl_held = 0
+    tb.dl_slots_checked = 0
     tb.dl_exp = {"dl_drop": 0, "dl_framing": 0}
     tb.dl_exp_ov = []
     tb.dl_since = 0
@@ -1018,6 +1098,7 @@ def dl_restart(tb, release):
     tb.dl_sent = [i for i in tb.dl_sent if i[0] >= release]
     tb.dl_checked = 0
     tb.dl_out_checked = len([o for o in tb.dl_out if o[0] < release])
+    tb.dl_slots_checked = len([s for s in tb.dl_slots if s[0] < release])
     tb.dl_ul_checked = len([u for u in tb.ul_sent if u[0] < release])
     tb.dl_exp = {k: 0 for k in tb.dl_exp}
     tb.dl_exp_ov = []
@@ -1063,11 +1144,22 @@ async def dl_tags_and_layers(dut):
     firsts = [(t["slot"], t["group"], t["layers"]) for _, t, _ in out if t["grp_first"]]
     assert firsts == [(61, 0, min(7, NUM_LAYER)), (61, 1, 1), (60, 0, min(4, NUM_LAYER)),
                       (60, 1, NUM_LAYER)], firsts
-    # a slot with no table gives a layer count of 0
-    tb.dl_in += tb.dl_symbol(63, 0, gap=1)
+    # an older slot that never had a table gives a layer count of 0, and causes no boundary
+    boundaries = len(tb.swap_cycles) + len(tb.carry_cycles)
+    tb.dl_in += tb.dl_symbol(50, 0, gap=1)
     await tb.run(len(tb.dl_in) + 10)
     out = check_dl(tb, model, framing)
     assert all(t["layers"] == 0 for _, t, _ in out)
+    assert len(tb.swap_cycles) + len(tb.carry_cycles) == boundaries
+
+    # a newer slot on the layer stream alone carries slot 61's table over
+    first = len(tb.dl_sent)
+    tb.dl_in += tb.dl_symbol(63, 0, gap=1)
+    await tb.run(len(tb.dl_in) + 10)
+    out = check_dl(tb, model, framing)
+    assert [t["layers"] for _, t, _ in out if t["grp_first"]] == [min(7, NUM_LAYER), 1]
+    assert len(tb.carry_cycles) == model.carries and len(tb.swap_cycles) == model.swaps
+    assert tb.carry_cycles[-1] == tb.dl_sent[first][0] + SLOT_LATENCY
 
 
 @cocotb.test()
@@ -1214,36 +1306,91 @@ async def dl_resync_after_resets(dut):
 
 @cocotb.test()
 async def dl_lookup_at_boundary(dut):
-    """The layer count is read at the occurrence's first beat, with the tables after a boundary
-    caused in the same cycle, and it holds when a boundary comes in mid-occurrence."""
+    """A layer beat of a new slot causes the boundary and reads the table after it, a beat of an
+    older slot reads the tables as they are in its own cycle, and the layer count holds when a
+    boundary comes in mid-occurrence."""
     tb, model, framing = await dl_setup(dut, n_prb=4, seed=67)
     await load_tables(tb, model, {0: entry(dl_layers=3), 1: entry(dl_layers=3)})
     tb.ul_in += tb.ul_symbol(80, 0, n_sc=1)
     await tb.run(12)
     await load_tables(tb, model, {0: entry(dl_layers=12), 1: entry(dl_layers=13)})
 
-    # slot 81 has no table yet when group 0 starts, the boundary comes in mid-occurrence
+    # the first layer beat of slot 81 makes the shadow active, and the antenna stream of slot 81
+    # that follows in mid-occurrence causes no boundary
+    swaps = len(tb.swap_cycles)
+    first = len(tb.dl_sent)
     tb.dl_in += tb.dl_symbol(81, 0, stop=60)
     tb.ul_in += [None] * 20 + tb.ul_symbol(81, 0, n_sc=1)
     await tb.run(len(tb.dl_in) + 10)
     out = check_dl(tb, model, framing)
-    assert all(t["layers"] == 0 for _, t, _ in out if t["group"] == 0)
-    assert all(t["layers"] == 13 for _, t, _ in out if t["group"] == 1)
+    assert all(t["layers"] == min(12, NUM_LAYER) for _, t, _ in out if t["group"] == 0)
+    assert all(t["layers"] == min(13, NUM_LAYER) for _, t, _ in out if t["group"] == 1)
+    assert len(tb.swap_cycles) == swaps + 1
+    assert tb.swap_cycles[-1] == tb.dl_sent[first][0] + SLOT_LATENCY
 
-    # the first beat of an occurrence in the boundary cycle itself sees the new table
+    # a beat of slot 81 in the cycle of the antenna boundary to 82 still finds slot 81's table
     await load_tables(tb, model, {0: entry(dl_layers=2)})
     tb.ul_in += tb.ul_symbol(82, 0, n_sc=1)
-    tb.dl_in += tb.dl_symbol(82, 1, stop=4)
+    tb.dl_in += tb.dl_symbol(81, 1, stop=4)
     await tb.run(20)
     out = check_dl(tb, model, framing)
-    assert out[0][1]["layers"] == 2, out[0][1]
-    # one cycle earlier, the tables before it
-    await load_tables(tb, model, {0: entry(dl_layers=9)})
-    tb.ul_in += [None] + tb.ul_symbol(83, 0, n_sc=1)
-    tb.dl_in += tb.dl_symbol(83, 1, stop=4)
+    assert out[0][1]["layers"] == min(12, NUM_LAYER), out[0][1]
+    tb.ul_in += tb.ul_symbol(83, 0, n_sc=1)
+    await tb.run(12)
+    # with the tables of 83, 82 and 81, a beat of slot 81 one cycle before the boundary to 84
+    # reads the tables before it
+    tb.ul_in += [None] + tb.ul_symbol(84, 0, n_sc=1)
+    tb.dl_in += tb.dl_symbol(81, 2, stop=4)
+    await tb.run(20)
+    out = check_dl(tb, model, framing)
+    assert out[0][1]["layers"] == min(12, NUM_LAYER), out[0][1]
+    # in the cycle of the boundary to 85 a beat of slot 82 reads the tables after it, without 82
+    tb.ul_in += tb.ul_symbol(85, 0, n_sc=1)
+    tb.dl_in += tb.dl_symbol(82, 2, stop=4)
     await tb.run(20)
     out = check_dl(tb, model, framing)
     assert out[0][1]["layers"] == 0, out[0][1]
+
+
+@cocotb.test()
+async def both_streams_one_boundary(dut):
+    """The first layer beat after reset makes a boundary, slots wrap, and beats of both streams
+    in one cycle make one boundary to the newer slot, with both slot strobes in that cycle."""
+    tb, model, framing = await dl_setup(dut, n_prb=4, seed=83)
+    await load_tables(tb, model, {0: entry(dl_layers=5), 1: entry(dl_layers=6)})
+    tb.dl_in += tb.dl_symbol(0xFFFF, 0, stop=2)
+    await tb.run(12)
+    assert tb.swap_cycles == [tb.dl_sent[0][0] + SLOT_LATENCY]
+    # from 65,535 to 0 is a newer slot
+    tb.dl_in += tb.dl_symbol(0, 0, stop=2)
+    await tb.run(12)
+    out = check_dl(tb, model, framing)
+    assert tb.carry_cycles == [tb.dl_sent[-2][0] + SLOT_LATENCY]
+    assert [t["layers"] for _, t, _ in out] == [min(5, NUM_LAYER)] * 4
+
+    # (2, 6): the antenna beat of slot 2 is processed after the layer beat's boundary, which drops
+    # slot 2's table
+    for ul_slot, dl_slot in ((2, 1), (3, 4), (5, 5), (2, 6), (7, 6)):
+        await load_tables(tb, model, {0: entry(dl_layers=ul_slot + 8)})
+        boundaries = len(tb.swap_cycles) + len(tb.carry_cycles)
+        tb.ul_in += tb.ul_symbol(ul_slot, 0, n_sc=1)[:1]
+        tb.dl_in += tb.dl_symbol(dl_slot, 3, stop=1)
+        await tb.run(12)
+        out = check_dl(tb, model, framing)
+        cycle = tb.ul_sent[-1][0]
+        assert tb.dl_sent[-1][0] == cycle
+        assert tb.ul_slots[-1] == (cycle + SLOT_LATENCY, ul_slot)
+        assert tb.dl_slots[-1] == (cycle + SLOT_LATENCY, dl_slot)
+        assert len(tb.swap_cycles) + len(tb.carry_cycles) == boundaries + 1, (ul_slot, dl_slot)
+        assert tb.swap_cycles[-1] == cycle + SLOT_LATENCY
+        assert model.active[0] == max(ul_slot, dl_slot)
+        # the layer beat reads the table of its own slot after the boundary
+        ent = model.entry(dl_slot, 0)
+        assert out[-1][1]["layers"] == (ent["dl_layers"] if ent else 0), (ul_slot, dl_slot)
+        ent = model.entry(ul_slot, 0)
+        assert tb.ul_out[-1][0] == cycle + UL_LATENCY
+        assert tb.ul_out[-1][1]["tag"]["layers"] == (ent["ul_layers"] if ent else 0), ul_slot
+    assert len(tb.swap_cycles) == model.swaps and len(tb.carry_cycles) == model.carries
 
 
 @cocotb.test()
@@ -1283,3 +1430,128 @@ async def dl_ce_reservation(dut):
     assert tb.jobs[-1][1]["group"] == 21 and tb.jobs[-1][1]["hslot"] == dl_slots[3]
     drops = ce_drops(tb)
     assert drops[-1] == (CE_NO_SLOT, 22, 1), drops
+
+
+def srs_expected(cases):
+    """SRS counts of the downlink groups that pass every check, from their last beat."""
+    return [(beats[-1][3] + SRS_LATENCY, dict(group=beats[0][0]["group"],
+                                              slot=beats[0][0]["slot"],
+                                              symbol=beats[0][0]["symbol"]))
+            for beats, cause in cases if cause is None and beats[0][0]["dir"] == 1]
+
+
+async def send_groups(tb, cases, gap=(0, 3)):
+    """Drive CE groups one after another, and note each beat's port cycle."""
+    for beats, _ in cases:
+        tb.ce_in += beats
+        tb.ce_in += [None] * tb.rng.randrange(*gap)
+    start = len(tb.ce_sent)
+    await tb.run(len(tb.ce_in) + 12)
+    sent = iter(tb.ce_sent[start:])
+    for i, (beats, cause) in enumerate(cases):
+        cases[i] = ([(u, d, l, next(sent)[0]) for u, d, l in beats], cause)
+
+
+@cocotb.test()
+async def srs_counts(dut):
+    """Every downlink CE group that becomes a job is counted once, SRS_ACC_LAT cycles after its
+    last beat, with the slot and symbol of its first beat, and no dropped group is counted."""
+    tb = await setup(dut, n_prb=9, seed=73)
+    table = {0: entry(ul_layers=2, dl_layers=3, dmrs_mask=1 << 2, srs_mask=(1 << 12) | (1 << 13)),
+             1: entry(ul_layers=1, dl_layers=1, dmrs_mask=1 << 2, srs_mask=1 << 11),
+             2: entry(ul_layers=1, dl_layers=0, srs_mask=1 << 13)}
+    for g, e in table.items():
+        await tb.write_entry(g, e)
+    await tb.arm()
+    tb.ul_in += tb.ul_symbol(20, 0, n_sc=2)
+    await tb.run(10)
+
+    # the sequencer takes no job: counting does not wait for it
+    tb.job_ready_p = 0.0
+    dl = 2 * table[0]["dl_layers"]
+    cases = [
+        (ce_group(tb, 20, 13, 0, dl, direction=1), None),
+        (ce_group(tb, 20, 11, 1, 2, direction=1), None),
+        (ce_group(tb, 20, 2, 0, 4), None),
+        (ce_group(tb, 20, 13, 0, dl - 1, direction=1), CE_LENGTH),
+        (ce_group(tb, 20, 13, 2, 2, direction=1), CE_LENGTH),
+        (ce_group(tb, 20, 10, 0, dl, direction=1), CE_SYMBOL),
+        (ce_group(tb, 20, 13, 3, 2, direction=1), CE_GROUP),
+        (ce_group(tb, 19, 13, 0, dl, direction=1), CE_LATE),
+        (ce_group(tb, 21, 13, 0, dl, direction=1), CE_LATE),
+        (ce_group(tb, 20, 12, 0, dl, direction=1), None),
+    ]
+    # five more downlink groups fill the downlink share of the H slots, the next finds none
+    cases += [(ce_group(tb, 20, 12 + k % 2, 0, dl, direction=1), None) for k in range(4)]
+    cases += [(ce_group(tb, 20, 11, 1, 2, direction=1), None)]
+    cases += [(ce_group(tb, 20, 13, 0, dl, direction=1), CE_NO_SLOT)]
+    await send_groups(tb, cases)
+    assert tb.srs == srs_expected(cases), "\n".join(map(str, [tb.srs, srs_expected(cases)]))
+    drops = ce_drops(tb)
+    exp_drops = [(cause, beats[0][0]["group"], beats[0][0]["dir"]) for beats, cause in cases
+                 if cause is not None]
+    assert drops == exp_drops, (drops, exp_drops)
+    # each count is in the cycle in which a drop would have been reported
+    drop_cycles = [c for c, e in tb.events if e["ce_drop"]]
+    exp_cycles = [beats[-1][3] + SRS_LATENCY for beats, cause in cases if cause is not None]
+    assert drop_cycles == exp_cycles, (drop_cycles, exp_cycles)
+
+    # the jobs are taken and their H slots freed
+    tb.job_ready_p = 1.0
+    await tb.run(30)
+    assert len(tb.jobs) == 9
+    for k, (_, job) in enumerate(tb.jobs):
+        tb.free_queue.append((tb.cycle + k, job["hslot"]))
+    await tb.run(20)
+
+    # a group with a beat received while disabled is not counted, the next one is
+    counted = len(tb.srs)
+    first = ce_group(tb, 20, 13, 0, dl, direction=1)
+    tb.ce_in += first[:2]
+    await tb.run(2)
+    tb.enable = 0
+    tb.set_ctrl()
+    tb.ce_in += first[2:3]
+    await tb.run(1)
+    tb.enable = 1
+    tb.set_ctrl()
+    tb.ce_in += first[3:]
+    await tb.run(12)
+    assert len(tb.srs) == counted
+    assert ce_drops(tb)[-1] == (CE_DISABLED, 0, 1)
+    cases = [(ce_group(tb, 20, 12, 0, dl, direction=1), None)]
+    await send_groups(tb, cases)
+    assert tb.srs[counted:] == srs_expected(cases)
+
+    # a downlink group whose first beat comes with the boundary of its own slot is late, one that
+    # starts a cycle after it is counted
+    cases = [(ce_group(tb, 22, 13, 0, dl, direction=1), CE_LATE)]
+    tb.ul_in += [None, None] + tb.ul_symbol(22, 0, n_sc=1)
+    tb.ce_in += [None, None]
+    await send_groups(tb, cases)
+    cases = [(ce_group(tb, 23, 12, 0, dl, direction=1), None)]
+    tb.ul_in += tb.ul_symbol(23, 0, n_sc=1)
+    tb.ce_in += [None]
+    await send_groups(tb, cases)
+    assert tb.srs[counted + 1:] == srs_expected(cases)
+    assert ce_drops(tb)[-1] == (CE_LATE, 0, 1)
+
+
+@cocotb.test()
+async def srs_lost_in_datapath_reset(dut):
+    """A downlink group whose count would fall in or after a datapath reset is never counted."""
+    tb = await setup(dut, n_prb=4, seed=79)
+    await tb.write_entry(0, entry(dl_layers=2, srs_mask=1 << 9))
+    await tb.arm()
+    tb.ul_in += tb.ul_symbol(30, 0, n_sc=1)
+    await tb.run(10)
+    for lead, counted in ((SRS_LATENCY, 1), (SRS_LATENCY - 1, 0), (1, 0)):
+        before = len(tb.srs)
+        tb.ce_in += ce_group(tb, 30, 9, 0, 4, direction=1)
+        await tb.run(4 + lead)
+        # asserted at the falling edge inside the cycle after lead cycles
+        dut.dp_rst_n.value = 0
+        await tb.run(3)
+        dut.dp_rst_n.value = 1
+        await tb.run(10)
+        assert len(tb.srs) - before == counted, (lead, tb.srs[before:])

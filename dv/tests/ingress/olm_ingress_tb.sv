@@ -11,6 +11,8 @@ module olm_ingress_tb
     input  logic                       [     $bits(alloc_wr_t)-1:0] alloc_wr,
     input  logic                                                    alloc_arm,
     output logic                                                    alloc_armed,
+    input  logic                                                    alloc_rd_valid,
+    output logic                                                    alloc_busy,
     output logic                                                    alloc_swap,
     output logic                                                    alloc_carry,
     input  logic                                                    s_ul_ant_tvalid,
@@ -35,6 +37,12 @@ module olm_ingress_tb
     input  logic                                                    free_valid,
     input  olm_cfg#(CFG)::job_idx_t                                 free_hslot,
     output logic                       [      $bits(ing_evt_t)-1:0] evt,
+    output logic                                                    ul_slot_valid,
+    output logic                       [                SLOT_W-1:0] ul_slot,
+    output logic                                                    dl_slot_valid,
+    output logic                       [                SLOT_W-1:0] dl_slot,
+    output logic                                                    srs_valid,
+    output logic                       [      $bits(srs_acc_t)-1:0] srs,
     input  logic                                                    rd_req_valid,
     output logic                                                    rd_req_ready,
     input  logic                       [olm_sizes(CFG).hbuf_aw-1:0] rd_req_addr,
@@ -42,8 +50,6 @@ module olm_ingress_tb
     output olm_cfg#(CFG)::ant_beat_t                                rd_rsp_data
 );
 
-  logic                                                   ul_slot_valid;
-  logic                      [                SLOT_W-1:0] ul_slot;
   logic                                                   ce_req_valid;
   alloc_req_t                                             ce_req;
   alloc_rsp_t                                             ce_rsp;
@@ -58,6 +64,7 @@ module olm_ingress_tb
   olm_cfg #(CFG)::ant_beat_t                              hbuf_wr_data;
   logic                      [                      31:0] rd_data_unused;
   ing_evt_t                                               evt_out;
+  srs_acc_t                                               srs_out;
 
   olm_alloc #(
       .CFG(CFG)
@@ -68,13 +75,16 @@ module olm_ingress_tb
       .wr           (alloc_wr_t'(alloc_wr)),
       .arm          (alloc_arm),
       .armed        (alloc_armed),
-      .rd_valid     (1'b0),
-      .rd           ('0),
+      .rd_valid     (alloc_rd_valid),
+      .rd           (alloc_wr_t'(alloc_wr)),
       .rd_data      (rd_data_unused),
       .ul_slot_valid(ul_slot_valid),
       .ul_slot      (ul_slot),
+      .dl_slot_valid(dl_slot_valid),
+      .dl_slot      (dl_slot),
       .swap         (alloc_swap),
       .carry        (alloc_carry),
+      .busy         (alloc_busy),
       .ce_req_valid (ce_req_valid),
       .ce_req       (ce_req),
       .ce_rsp       (ce_rsp),
@@ -120,6 +130,8 @@ module olm_ingress_tb
       .dl_alloc_rsp      (dl_rsp),
       .dl_valid          (dl_valid),
       .dl_beat           (dl_beat),
+      .dl_slot_valid     (dl_slot_valid),
+      .dl_slot           (dl_slot),
       .hbuf_wr_valid     (hbuf_wr_valid),
       .hbuf_wr_addr      (hbuf_wr_addr),
       .hbuf_wr_data      (hbuf_wr_data),
@@ -128,6 +140,8 @@ module olm_ingress_tb
       .job               (job),
       .free_valid        (free_valid),
       .free_hslot        (free_hslot),
+      .srs_valid         (srs_valid),
+      .srs               (srs_out),
       .evt               (evt_out)
   );
 
@@ -152,5 +166,6 @@ module olm_ingress_tb
   );
 
   assign evt = evt_out;
+  assign srs = srs_out;
 
 endmodule
