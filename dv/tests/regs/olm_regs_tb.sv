@@ -23,9 +23,14 @@ module olm_regs_tb
     input  olm_cfg#(CFG)::dlap_evt_t                          dlap_evt,
     input  logic                                              ws_ul_timeout,
     input  logic                     [           GROUP_W-1:0] ws_ul_timeout_group,
+    input  logic                     [$bits(dl_sw_evt_t)-1:0] dl_sw_evt,
     output logic                                              irq,
     input  logic                                              ul_slot_valid,
     input  logic                     [            SLOT_W-1:0] ul_slot,
+    input  logic                                              dl_slot_valid,
+    input  logic                     [            SLOT_W-1:0] dl_slot,
+    input  logic                                              busy_force,
+    output logic                                              alloc_busy,
     output logic                                              alloc_swap,
     output logic                                              alloc_carry,
     input  logic                                              ce_req_valid,
@@ -44,6 +49,7 @@ module olm_regs_tb
   alloc_rsp_t        ce_rsp_out;
   alloc_rsp_t        ul_rsp_unused;
   alloc_rsp_t        dl_rsp_unused;
+  logic              copy_busy;
 
   olm_regs #(
       .CFG(CFG)
@@ -66,6 +72,7 @@ module olm_regs_tb
       .alloc_wr           (alloc_wr),
       .alloc_arm          (alloc_arm),
       .alloc_armed        (alloc_armed),
+      .alloc_busy         (alloc_busy),
       .alloc_rd_valid     (alloc_rd_valid),
       .alloc_rd           (alloc_rd),
       .alloc_rd_data      (alloc_rd_data),
@@ -77,6 +84,7 @@ module olm_regs_tb
       .dlap_evt           (dlap_evt),
       .ws_ul_timeout      (ws_ul_timeout),
       .ws_ul_timeout_group(ws_ul_timeout_group),
+      .dl_sw_evt          (dl_sw_evt_t'(dl_sw_evt)),
       .irq                (irq)
   );
 
@@ -94,8 +102,11 @@ module olm_regs_tb
       .rd_data      (alloc_rd_data),
       .ul_slot_valid(ul_slot_valid),
       .ul_slot      (ul_slot),
+      .dl_slot_valid(dl_slot_valid),
+      .dl_slot      (dl_slot),
       .swap         (alloc_swap),
       .carry        (alloc_carry),
+      .busy         (copy_busy),
       .ce_req_valid (ce_req_valid),
       .ce_req       (alloc_req_t'(ce_req)),
       .ce_rsp       (ce_rsp_out),
@@ -107,7 +118,9 @@ module olm_regs_tb
       .dl_rsp       (dl_rsp_unused)
   );
 
-  assign ctrl   = ctrl_out;
-  assign ce_rsp = ce_rsp_out;
+  // the harness can also hold busy on its own, to reach every wait-state case
+  assign alloc_busy = copy_busy || busy_force;
+  assign ctrl       = ctrl_out;
+  assign ce_rsp     = ce_rsp_out;
 
 endmodule

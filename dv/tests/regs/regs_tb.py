@@ -37,13 +37,15 @@ dlap_evt_t = Struct("dlap_evt_t", [
     ("missing", 1), ("sat_count", DL_SAT_W), ("fifo_drop", 1), ("drop_slot", 16),
     ("drop_symbol", 4),
     ("drop_subc", 12)])
+dl_sw_evt_t = Struct("dl_sw_evt_t", [("promote", 1), ("cancel", 1)])
 alloc_req_t = Struct("alloc_req_t", [("slot", 16), ("group", 7)])
 alloc_rsp_t = Struct("alloc_rsp_t", [
     ("cur_hit", 1), ("cur", alloc_entry_t), ("prev_hit", 1), ("prev", alloc_entry_t)])
 
 RESET = {
-    0x000: 0x4F4C4D49, 0x004: 0x00010000, 0x008: HWCFG, 0x010: 0x01110000,
-    0x014: 0x00010000, 0x018: 0x00008000, 0x01C: 8, 0x020: 0x00008400, 0x030: 0, 0x034: 0, 0x038: 0,
+    0x000: 0x4F4C4D49, 0x004: 0x00010100, 0x008: HWCFG, 0x010: 0x01110000,
+    0x014: 0x00010000, 0x018: 0x00008000, 0x01C: 8, 0x020: 0x00008400, 0x024: 4, 0x030: 0,
+    0x034: 0, 0x038: 0,
     0x040: 0, 0x050: 0, 0x054: 0, 0x058: 0, 0x060: 0, 0x064: 0, 0x068: 0, 0x06C: 0, 0x070: 0,
     0x074: 0, 0x078: 0,
 }
@@ -57,8 +59,10 @@ COUNTERS_INDEX = {name: i for i, name in enumerate(COUNTERS)}
 DL_SAT_INDEX = 29
 DL_COUNTERS = {
     "DL_FRAMING": 0x180, "DL_OVERFLOW": 0x184, "DL_MISSING": 0x188, "DL_SAT": 0x18C,
-    "DL_FIFO_DROP": 0x190,
+    "DL_FIFO_DROP": 0x190, "DL_PROMOTE": 0x194, "DL_CANCEL": 0x198,
 }
+# storage index of the first of the two switch counters
+DL_PROMOTE_INDEX = 31
 CE_COUNT = 0x140
 DL_CE_COUNT = 0x160
 NUM_CAUSES = 6
@@ -69,9 +73,13 @@ ST = {name: 1 << i for i, name in enumerate(STATUS_BITS)}
 ST_ALL = (1 << len(STATUS_BITS)) - 1
 WINDOW = 0x400
 RW_MASKS = {0x010: 0x01FF0001, 0x014: 0x80FFFFFF, 0x018: 0x00FFFFFF, 0x01C: 0x1F,
-            0x020: 0xFFFF, 0x034: ST_ALL}
-UNMAPPED = [0x00C, 0x024, 0x02C, 0x03C, 0x044, 0x04C, 0x05C, 0x07C, 0x0FC, 0x138, 0x13C,
-            0x158, 0x15C, 0x178, 0x17C, 0x194, 0x1FC, 0x3FC, 0x850, 0x854, 0xA00, 0xFFC]
+            0x020: 0xFFFF, 0x024: 0xF, 0x034: ST_ALL}
+UNMAPPED = [0x00C, 0x028, 0x02C, 0x03C, 0x044, 0x04C, 0x05C, 0x07C, 0x0FC, 0x138, 0x13C,
+            0x158, 0x15C, 0x178, 0x17C, 0x19C, 0x1A0, 0x1FC, 0x200, 0x3FC, 0x850, 0x854, 0xA00,
+            0xFFC]
+DL_SWITCH = 0x024
+DL_SWITCH_MAX = 14
+ALLOC_CTRL = 0x040
 SOFT_RST_CYCLES = 16
 SOFT_RST_READ = 18
 
@@ -84,6 +92,9 @@ class Tb:
         self.carries = []
         self.irq = []
         self.soft = []
+        self.busy = []
+        self.window_writes = 0
+        self.arms = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2.71, "ns").start())
@@ -93,7 +104,8 @@ class Tb:
         self.dut.rst_n.value = 1
 
     async def step(self, psel=0, penable=0, pwrite=0, paddr=0, pwdata=0, pstrb=0, ing=None,
-                   seq=None, ulap=None, dlap=None, timeout=None, slot=None, ce_req=None):
+                   seq=None, ulap=None, dlap=None, timeout=None, slot=None, ce_req=None, sw=None,
+                   dl_slot=None, busy=0):
         """One cycle: drive the inputs, then sample the outputs of that cycle."""
         d = self.dut
         d.psel.value = psel
@@ -110,6 +122,10 @@ class Tb:
         d.ws_ul_timeout_group.value = timeout or 0
         d.ul_slot_valid.value = int(slot is not None)
         d.ul_slot.value = slot or 0
+        d.dl_slot_valid.value = int(dl_slot is not None)
+        d.dl_slot.value = dl_slot or 0
+        d.busy_force.value = busy
+        d.dl_sw_evt.value = dl_sw_evt_t.pack(sw or {})
         d.ce_req_valid.value = int(ce_req is not None)
         d.ce_req.value = alloc_req_t.pack(ce_req or {})
         await ReadOnly()
@@ -123,21 +139,42 @@ class Tb:
             self.carries.append(self.cycle)
         self.irq.append(out["irq"])
         self.soft.append(out["soft_rst"])
+        # the shadow is held from the swap pulse to the end of the copy
+        self.busy.append(int(d.alloc_busy.value) | int(d.alloc_swap.value))
+        regs = getattr(d, "u_tb", d).u_regs
+        self.window_writes += int(regs.alloc_wr_valid.value)
+        self.arms += int(regs.alloc_arm.value)
         await FallingEdge(d.clk)
         self.cycle += 1
         return out
 
-    async def xfer(self, addr, write=0, data=0, strb=0xF, during=None):
-        """One APB transfer; during maps phase 0 (setup), 1 (wait), 2 (completion) to inputs."""
+    async def xfer(self, addr, write=0, data=0, strb=0xF, during=None, limit=200):
+        """One APB transfer; during maps cycle k of the transfer (0 setup, 1 the first access
+        cycle, and so on) to extra inputs of that cycle.
+
+        A transfer has one wait state. A transfer to the allocation window and a write to
+        ALLOC_CTRL are held while the shadow is held, and then take their one wait state.
+        """
         during = during or {}
         bus = dict(psel=1, pwrite=write, paddr=addr, pwdata=data, pstrb=strb if write else 0)
         out = await self.step(penable=0, **bus, **during.get(0, {}))
         assert out["pready"] == 0
-        out = await self.step(penable=1, **bus, **during.get(1, {}))
-        assert out["pready"] == 0, "one wait state"
-        out = await self.step(penable=1, **bus, **during.get(2, {}))
-        assert out["pready"] == 1
+        shadow = WINDOW <= (addr & ~3) < WINDOW + 16 * NUM_GROUPS or (
+            write and (addr & ~3) == ALLOC_CTRL)
+        sampled = None
+        for k in range(1, limit):
+            out = await self.step(penable=1, **bus, **during.get(k, {}))
+            held = shadow and self.busy[-1]
+            if sampled is not None:
+                assert out["pready"] == 1, (hex(addr), k, "completes after its wait cycle")
+                break
+            assert out["pready"] == 0, (hex(addr), k)
+            if not held:
+                sampled = k
+        else:
+            raise AssertionError(f"transfer to {addr:#x} never completed")
         self.completion_cycle = self.cycle - 1
+        self.wait_states = k - 1
         return out["prdata"], out["pslverr"]
 
     async def read(self, addr, during=None):
@@ -197,16 +234,18 @@ async def reset_values_and_first_access(dut):
             assert await tb.read(WINDOW + 16 * g + 4 * w) == 0
     ctrl = (await tb.step())["ctrl"]
     assert ctrl == dict(enable=0, n_prb=273, pivot_thr=0x010000, pivot_skip=0,
-                        hold_timeout=0x8000, dl_inflight=8, dl_power=0x8400)
+                        hold_timeout=0x8000, dl_inflight=8, dl_power=0x8400, dl_switch=4)
 
     # reset in mid-operation clears what was written
     await tb.write(0x010, 0x00050001)
     await tb.write(0x034, ST_ALL)
-    await tb.idle(2, ing=dict(ul_drop=1, dl_overflow=1), dlap=dict(sat_count=2))
+    await tb.write(DL_SWITCH, 9)
+    await tb.idle(2, ing=dict(ul_drop=1, dl_overflow=1), dlap=dict(sat_count=2),
+                  sw=dict(promote=1, cancel=1))
     dut.rst_n.value = 0
     await tb.idle(2)
     dut.rst_n.value = 1
-    for addr in [0x010, 0x030, 0x034, 0x100, 0x184, 0x18C]:
+    for addr in [0x010, 0x024, 0x030, 0x034, 0x100, 0x184, 0x18C, 0x194, 0x198]:
         assert await tb.read(addr) == RESET.get(addr, 0), hex(addr)
 
 
@@ -249,6 +288,8 @@ async def read_write_and_strobes(dut):
                 new = (new & ~0x01FF0000) | (shadow[addr] & 0x01FF0000)
         if addr == 0x01C and new > NUM_JOB:
             new = NUM_JOB
+        if addr == DL_SWITCH and not 1 <= new <= DL_SWITCH_MAX:
+            new = shadow[addr]
         shadow[addr] = new
         for check in RW_MASKS:
             assert await tb.read(check) == shadow[check], (hex(check), hex(shadow[check]))
@@ -260,6 +301,7 @@ async def read_write_and_strobes(dut):
     assert ctrl["hold_timeout"] == shadow[0x018]
     assert ctrl["dl_inflight"] == shadow[0x01C]
     assert ctrl["dl_power"] == shadow[0x020]
+    assert ctrl["dl_switch"] == shadow[DL_SWITCH]
 
     # N_PRB edge values
     for value, expect in [(1, 1), (273, 273), (0, 273), (274, 273), (511, 273), (100, 100)]:
@@ -375,6 +417,8 @@ async def counters(dut):
         ("DL_MISSING", dict(dlap=dict(missing=1)), 1),
         ("DL_SAT", dict(dlap=dict(sat_count=min(33, DL_SAT_ALL))), min(33, DL_SAT_ALL)),
         ("DL_FIFO_DROP", dict(dlap=dict(fifo_drop=1)), 1),
+        ("DL_PROMOTE", dict(sw=dict(promote=1)), 1),
+        ("DL_CANCEL", dict(sw=dict(cancel=1)), 1),
     ]
     all_counters = dict(COUNTERS, **DL_COUNTERS)
     expect = {name: 0 for name in all_counters}
@@ -535,6 +579,9 @@ def entry_words(e):
             e["dmrs_mask"] | e["srs_mask"] << 16, 0]
 
 
+PREV_FIELDS = ("ul_layers", "dl_layers", "dmrs_mask")
+
+
 async def lookup(tb, slot, group):
     """Active-table contents through the CE lookup port, two cycles later."""
     await tb.step(ce_req=dict(slot=slot, group=group))
@@ -599,56 +646,76 @@ async def allocation_window(dut):
     shadow[68]["dl_layers"] = 0
     rsp = await lookup(tb, 101, 68)
     assert rsp["cur"] == before
-    assert rsp["prev_hit"] == 1 and rsp["prev"] == before
+    # the CE port reads only the layer counts and DMRS mask of the table before
+    assert rsp["prev_hit"] == 1
+    assert all(rsp["prev"][k] == before[k] for k in PREV_FIELDS), (rsp["prev"], before)
     assert await tb.read(WINDOW + 16 * 68) == min(5, NUM_LAYER)
     # and a boundary one cycle later takes the write
     await tb.write(0x040, 1)
     await tb.write(WINDOW + 16 * 68, 6 | 2 << 8)
     await tb.idle(2)
-    await tb.idle(1, slot=201)
+    await tb.idle(1, slot=102)
     shadow[68]["ul_layers"] = min(6, NUM_LAYER)
     shadow[68]["dl_layers"] = 2
-    rsp = await lookup(tb, 201, 68)
+    rsp = await lookup(tb, 102, 68)
     assert rsp["cur"] == shadow[68]
 
     # an arm two cycles before a boundary applies to it, and leaves the shadow disarmed
     swaps = len(tb.swaps)
     await tb.write(0x040, 1)
     await tb.idle(1)
-    await tb.idle(1, slot=102)
+    await tb.idle(1, slot=103)
     await tb.idle(1)
     assert len(tb.swaps) == swaps + 1
     assert await tb.read(0x040) == 0
-    rsp = await lookup(tb, 102, 68)
+    rsp = await lookup(tb, 103, 68)
     assert rsp["cur"] == shadow[68]
     # an arm one cycle later is kept for the next boundary
     carries = len(tb.carries)
     await tb.write(0x040, 1)
-    await tb.idle(1, slot=202)
+    await tb.idle(1, slot=104)
     await tb.idle(1)
     assert len(tb.carries) == carries + 1
     assert await tb.read(0x040) == 1
-    await tb.idle(1, slot=102)
+    await tb.idle(1, slot=105)
     await tb.idle(1)
     assert len(tb.swaps) == swaps + 2
     assert await tb.read(0x040) == 0
 
     # no armed shadow: the contents carry over, and the previous slot is reachable
     carries = len(tb.carries)
-    await tb.idle(1, slot=103)
+    await tb.idle(1, slot=106)
     await tb.idle(1)
     assert len(tb.carries) == carries + 1
-    rsp = await lookup(tb, 103, 68)
+    rsp = await lookup(tb, 106, 68)
     assert rsp["cur"] == shadow[68] and rsp["prev_hit"] == 1
-    rsp = await lookup(tb, 102, 0)
-    assert rsp["cur_hit"] == 1 and rsp["prev_hit"] == 0
-    rsp = await lookup(tb, 101, 0)
+    rsp = await lookup(tb, 105, 0)
+    assert rsp["cur_hit"] == 1
+    rsp = await lookup(tb, 103, 0)
     assert rsp["cur_hit"] == 0
 
     # the same slot again is no boundary
     swaps, carries = len(tb.swaps), len(tb.carries)
-    await tb.idle(3, slot=103)
+    await tb.idle(3, slot=106)
     assert (len(tb.swaps), len(tb.carries)) == (swaps, carries)
+
+    # the three newest slots keep their tables, and an older slot makes no boundary
+    rsp = await lookup(tb, 105, 0)
+    assert rsp["cur_hit"] == 1 and rsp["prev_hit"] == 1
+    rsp = await lookup(tb, 104, 0)
+    assert rsp["cur_hit"] == 1 and rsp["prev_hit"] == 0
+    await tb.idle(2, slot=104, dl_slot=105)
+    await tb.idle(2)
+    assert (len(tb.swaps), len(tb.carries)) == (swaps, carries)
+    # the layer stream makes boundaries as well, one with the antenna stream in one cycle
+    await tb.idle(1, dl_slot=107)
+    await tb.idle(1, slot=109, dl_slot=108)
+    await tb.idle(2)
+    assert (len(tb.swaps), len(tb.carries)) == (swaps, carries + 2)
+    rsp = await lookup(tb, 109, 68)
+    assert rsp["cur_hit"] == 1 and rsp["cur"] == shadow[68]
+    assert (await lookup(tb, 108, 68))["cur_hit"] == 0
+    assert (await lookup(tb, 106, 68))["cur_hit"] == 1
 
 
 @cocotb.test()
@@ -791,3 +858,178 @@ async def reads_at_slot_boundary(dut):
         slot += 1
         assert await tb.read(COUNTERS["CARRY"]) == int(offset <= 2), offset
     await tb.write(0x034, 0)
+
+
+@cocotb.test()
+async def dl_switch_register(dut):
+    """DL_SWITCH keeps writes of 1 to 14 only, honours the strobe and drives ctrl.dl_switch."""
+    tb = await setup(dut)
+    assert await tb.read(DL_SWITCH) == 4
+    value = 4
+    for data, strb in [(1, 0xF), (14, 0xF), (0, 0xF), (15, 0xF), (7, 0xF), (0xFFFFFFF3, 0xF),
+                       (0x10, 0xF), (5, 0xE), (9, 0x1), (0x0000000E, 0x1)]:
+        await tb.write(DL_SWITCH, data, strb)
+        new = data & 0xF if strb & 1 else value
+        if 1 <= new <= DL_SWITCH_MAX:
+            value = new
+        assert await tb.read(DL_SWITCH) == value, (hex(data), strb, value)
+        assert (await tb.step())["ctrl"]["dl_switch"] == value
+    # the value applies from the edge that ends the write
+    await tb.write(DL_SWITCH, 2)
+    assert (await tb.step())["ctrl"]["dl_switch"] == 2
+    # the soft reset keeps it
+    await tb.write(0x010, 0x01110002)
+    await tb.idle(SOFT_RST_READ + 2)
+    assert await tb.read(DL_SWITCH) == 2
+
+
+@cocotb.test()
+async def switch_counters(dut):
+    """DL_PROMOTE_CNT and DL_CANCEL_CNT: both in one cycle, clears, reads, the soft reset write
+    and saturation."""
+    tb = await setup(dut)
+    promote, cancel = DL_COUNTERS["DL_PROMOTE"], DL_COUNTERS["DL_CANCEL"]
+    rng = random.Random(17)
+    counts = [0, 0]
+    for _ in range(50):
+        p, c = rng.randrange(2), rng.randrange(2)
+        await tb.idle(1, sw=dict(promote=p, cancel=c))
+        counts[0] += p
+        counts[1] += c
+    assert await tb.read(promote) == counts[0]
+    assert await tb.read(cancel) == counts[1]
+    # neither counter sets a status bit
+    assert await tb.read(0x030) == 0
+
+    # a clear keeps an event of its completion cycle, the other counter is left alone
+    await tb.write(promote, 0, during={2: dict(sw=dict(promote=1, cancel=1))})
+    assert await tb.read(promote) == 1
+    assert await tb.read(cancel) == counts[1] + 1
+    await tb.write(cancel, 0, strb=0x8)
+    assert await tb.read(cancel) == 0
+    await tb.write(promote, 0, strb=0)
+    assert await tb.read(promote) == 1
+    # an event in the wait cycle of a read is counted after it
+    assert await tb.read(cancel, during={1: dict(sw=dict(cancel=1))}) == 0
+    assert await tb.read(cancel) == 1
+
+    # the soft reset write drops the events of its completion cycle only
+    await tb.write(0x010, 0x01110002, during={1: dict(sw=dict(promote=1)),
+                                              2: dict(sw=dict(promote=1, cancel=1))})
+    await tb.idle(SOFT_RST_READ + 2)
+    assert await tb.read(promote) == 2
+    assert await tb.read(cancel) == 1
+
+    # both stop at all ones
+    for index in (DL_PROMOTE_INDEX, DL_PROMOTE_INDEX + 1):
+        count_storage(dut)[index].value = 0xFFFFFFFE
+    await tb.idle(3, sw=dict(promote=1, cancel=1))
+    assert await tb.read(promote) == 0xFFFFFFFF
+    assert await tb.read(cancel) == 0xFFFFFFFF
+    await tb.write(promote, 0, during={2: dict(sw=dict(promote=1))})
+    assert await tb.read(promote) == 1
+
+
+@cocotb.test()
+async def shadow_wait_states(dut):
+    """Window transfers and ALLOC_CTRL writes wait while the shadow is held, once each, and
+    every other transfer keeps its one wait state."""
+    tb = await setup(dut)
+
+    def busy(first, last):
+        return {k: dict(busy=1) for k in range(first, last + 1)}
+
+    word = WINDOW + 16 * 9 + 4
+    await tb.write(word, 0x11112222)
+    writes = tb.window_writes
+
+    # a read held from its first access cycle: the wait cycle comes once the shadow is free
+    for cycles in (1, 2, 7, 80):
+        assert await tb.read(word, during=busy(1, cycles)) == 0x11112222
+        assert tb.wait_states == cycles + 1, (cycles, tb.wait_states)
+    # busy in the setup cycle alone does not hold a transfer
+    assert await tb.read(word, during=busy(0, 0)) == 0x11112222
+    assert tb.wait_states == 1
+
+    # a held write lands once, with its strobes merged into the word read in its wait cycle
+    await tb.write(word, 0xAAAABBBB, strb=0b0011, during=busy(0, 12))
+    assert tb.wait_states == 13
+    assert tb.window_writes == writes + 1
+    assert await tb.read(word) == 0x1111BBBB
+    await tb.write(word + 4, 0x1, during=busy(1, 3))
+    assert tb.window_writes == writes + 2
+    assert await tb.read(word + 4) == 0x1
+
+    # every other transfer keeps one wait state while the shadow is held
+    held = busy(0, 4)
+    for addr in (0x000, 0x010, DL_SWITCH, ALLOC_CTRL, 0x100, 0x194):
+        await tb.read(addr, during=held)
+        assert tb.wait_states == 1, hex(addr)
+    await tb.write(0x034, ST["CE_DROP"], during=held)
+    assert tb.wait_states == 1
+    assert await tb.read(0x034) == ST["CE_DROP"]
+    await tb.write(0x034, 0)
+    data, err = await tb.xfer(0x850, during=held)
+    assert err == 1 and data == 0 and tb.wait_states == 1
+
+    # an arm write is held as well and applies once: one swap, then a carry
+    arms = tb.arms
+    await tb.write(ALLOC_CTRL, 1, during=busy(1, 5))
+    assert tb.wait_states == 6 and tb.arms == arms + 1
+    assert await tb.read(ALLOC_CTRL) == 1
+    swaps, carries = len(tb.swaps), len(tb.carries)
+    await tb.idle(1, slot=40)
+    await tb.idle(4)
+    await tb.idle(1, slot=41)
+    await tb.idle(4)
+    assert (len(tb.swaps), len(tb.carries)) == (swaps + 1, carries + 1)
+
+    # a window write whose wait cycle meets the swap pulse waits, and lands in the shadow only
+    await tb.write(ALLOC_CTRL, 1)
+    await tb.write(word, 0x33334444, during={1: dict(slot=42)})
+    assert tb.wait_states >= 2
+    assert await tb.read(word) == 0x33334444
+    rsp = await lookup(tb, 42, 9)
+    assert rsp["cur_hit"] == 1
+    assert rsp["cur"]["ul_nvar"] == 0xBBBB and rsp["cur"]["dl_reg"] == 0x1111
+
+    # a reset while a transfer is held ends it, and the first transfer after it is not held
+    bus = dict(psel=1, pwrite=0, paddr=word)
+    await tb.step(penable=0, **bus)
+    for _ in range(3):
+        assert (await tb.step(penable=1, busy=1, **bus))["pready"] == 0
+    dut.rst_n.value = 0
+    await tb.idle(2)
+    dut.rst_n.value = 1
+    assert await tb.read(word) == 0
+    assert tb.wait_states == 1
+
+
+@cocotb.test()
+async def copy_after_swap(dut):
+    """After a swap the shadow copy holds window transfers and ALLOC_CTRL writes, then they
+    complete and land in the shadow only."""
+    tb = await setup(dut)
+    word = WINDOW + 16 * 68
+    await tb.write(word, 3 | 4 << 8)
+    await tb.write(ALLOC_CTRL, 1)
+    await tb.idle(3)
+    await tb.idle(1, slot=500)
+    start = tb.cycle
+    await tb.write(word, 1 | 1 << 8)
+    held = tb.wait_states
+    await tb.write(ALLOC_CTRL, 1)
+    copy = [c for c in range(start - 1, tb.cycle) if tb.busy[c]]
+    assert copy and copy == list(range(copy[0], copy[-1] + 1)) and len(copy) <= 81, copy
+    assert copy[0] == start - 1, "held from the swap pulse"
+    assert held >= 2, held
+    assert await tb.read(word) == 1 | 1 << 8
+    rsp = await lookup(tb, 500, 68)
+    assert rsp["cur"]["ul_layers"] == min(3, NUM_LAYER)
+    assert rsp["cur"]["dl_layers"] == min(4, NUM_LAYER)
+    # a read of ALLOC_CTRL is not held, and shows the arm for the next boundary
+    assert await tb.read(ALLOC_CTRL) == 1
+    await tb.idle(1, dl_slot=501)
+    await tb.idle(1)
+    rsp = await lookup(tb, 501, 68)
+    assert rsp["cur"]["ul_layers"] == 1 and rsp["cur"]["dl_layers"] == 1
