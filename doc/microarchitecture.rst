@@ -130,6 +130,50 @@ Unit boundaries
      - high while the shadow copy after a swap runs; olm_regs holds window transfers and writes
        of ``ALLOC_CTRL`` in their wait state from the swap pulse until it falls
 
+Ingress and register timing
+---------------------------
+
+Every input stream of olm_ingress passes an input register and a tag stage before it looks up
+the allocation, so a beat reaches olm_alloc as a slot strobe and, where it needs one, as a lookup
+in the same cycle, two cycles after its port cycle. Both data streams have the same depth. A beat
+that causes a boundary is therefore looked up after it, whichever stream caused it, and a beat of
+either stream presented one cycle earlier is looked up before it. The slot strobes are on the
+system reset, so a beat accepted in the cycle before a soft reset still makes its boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - cycles
+     - package constant
+   * - ``s_ul_ant`` or ``s_dl_layer`` beat to its slot strobe and lookup at olm_alloc
+     - 2
+     -
+   * - accepted ``s_dl_layer`` beat to ``dl_valid`` at olm_dlapply
+     - 5
+     - ``DL_BEAT_LAT``
+   * - ``s_ul_ant`` beat to ``ul_valid``
+     - 5
+     -
+   * - last ``s_ce`` beat of a group to its job post or drop report
+     - 4
+     -
+   * - last ``s_ce`` beat of a downlink group to ``srs_valid``
+     - 4
+     - ``SRS_ACC_LAT``
+
+A downlink group is counted in the cycle in which its drop would have been reported, from the
+same check that posts its job, and the job queue never refuses a post, so the count does not
+depend on the sequencer taking the job.
+
+olm_regs completes every transfer in the cycle after its wait cycle, in which read data are
+sampled and a window read is sent to olm_alloc. A transfer to the allocation window or a write of
+``ALLOC_CTRL`` does not take its wait cycle while ``swap`` or ``busy`` is high, and stays in the
+access phase until both are low. Its wait cycle is then the first cycle after the copy, and it
+completes in the next, so a window write always follows its merge read by one cycle and never
+reaches olm_alloc while the copy runs. The swap pulse is included because ``busy`` rises one
+cycle after it, and holding from the pulse keeps ``pready`` registered.
+
 Number formats at the unit boundaries
 -------------------------------------
 
