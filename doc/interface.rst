@@ -624,7 +624,8 @@ every table is zero and every valid bit is clear, so the first accepted beat of 
 causes a boundary, whatever its slot, and the block runs with the downlink stream alone.
 
 A beat of slot ``n`` is processed with the tables as they are after any boundary that the beat
-itself causes. The table of a slot is the slot table whose valid bit is set and whose slot number
+itself causes. A beat of either data stream presented in the same cycle as a beat of the other
+stream that causes a boundary is also processed with the tables after that boundary. The table of a slot is the slot table whose valid bit is set and whose slot number
 equals it. A stream or a CE group can therefore run up to two slots behind the newest slot of
 either stream and still find its tables: an ``s_ul_ant`` beat needs the tables of its own slot and
 of the slot before it (section Weight versions), and an ``s_dl_layer`` beat or a CE group needs the
@@ -1372,6 +1373,9 @@ Concurrent requests
      - the layer beat is looked up in the tables after the boundary
    * - beats of both data streams that would each cause a slot boundary
      - one boundary, to the newer slot
+   * - an ``s_ul_ant`` beat and an ``s_dl_layer`` beat that causes a slot boundary
+     - the ``s_ul_ant`` beat is processed with the tables after the boundary, as it would be with
+       a boundary of its own stream
    * - CE acceptance, the uplink version lookup and the downlink layer-count lookup on one slot's
        table
      - each is answered as if it were alone
