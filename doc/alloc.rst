@@ -68,8 +68,8 @@ takes the beat's slot and its contents as follows.
 Tables are read-only while they hold a slot, so two descriptors can share a bank. Four banks
 suffice because a swap needs a free bank while only three can be held: the old shadow's (now
 active) and those of old descriptors 0 and 1 (now 1 and 2). The bank of old descriptor 2 is free
-when no other descriptor names it, and it is never written before the cycle after the boundary,
-when every lookup already reads with the new descriptors.
+when no other descriptor names it. The copy writes it from the third cycle after the boundary, and
+every lookup from the boundary cycle on reads with the new descriptors.
 
 A swap during a copy can only meet a shadow that still equals the copy's source, because olm_regs
 holds window transfers and writes of ``ALLOC_CTRL`` from the swap pulse until ``busy`` falls. A
@@ -91,11 +91,13 @@ other, and the uplink slot is taken.
 Lookups
 -------
 
-A request in cycle n is registered, the descriptors of cycle n + 1 (after any boundary of cycle n)
-choose the bank of the requested slot and of the slot before it, and the replicas are read in
-that cycle. The response is the replicas' output in cycle n + 2, masked to zero for a missing
-table, a blank table, a group at or above 69 and an unwritten group of the first bank. In every
-other cycle the response is zero.
+The replicas are read in the cycle of the request, at the banks that the descriptors name after
+any boundary of that cycle (``olm_alloc_slots`` gives them as ``next_tables`` beside the
+registered ones). The read data are masked to zero for a missing table, a blank table, a group
+at or above 69 and an unwritten group of the first bank, and registered, so the response leaves a
+register two cycles after the request. In every other cycle the response is zero. A table is
+never written in the cycle in which a lookup can read it, because writes go only to the shadow's
+bank and a boundary that hands the shadow's bank to a table holds the write that meets it.
 
 .. list-table::
    :header-rows: 1

@@ -118,6 +118,7 @@ module olm_alloc
   logic                    arm_lag      [LAG];
   logic                    shadow_armed;
   table_t [NUM_TABLES-1:0] tables;
+  table_t [NUM_TABLES-1:0] next_tables;
   logic   [    BANK_W-1:0] shadow_bank;
   logic                    fresh;
 
@@ -134,6 +135,7 @@ module olm_alloc
       .carry        (carry),
       .shadow_armed (shadow_armed),
       .tables       (tables),
+      .next_tables  (next_tables),
       .shadow_bank  (shadow_bank),
       .fresh        (fresh)
   );
@@ -413,17 +415,17 @@ module olm_alloc
       .FULL   (1'b1),
       .PREV   (1'b1)
   ) u_ce_reader (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .tables   (tables),
-      .fresh    (fresh),
-      .written  (written),
-      .ram_we   (ram_we),
-      .ram_waddr(ram_waddr),
-      .ram_wdata(ram_wdata),
-      .req_valid(ce_req_valid),
-      .req      (ce_req),
-      .rsp      (ce_rsp)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .next_tables(next_tables),
+      .fresh      (fresh),
+      .written    (written),
+      .ram_we     (ram_we),
+      .ram_waddr  (ram_waddr),
+      .ram_wdata  (ram_wdata),
+      .req_valid  (ce_req_valid),
+      .req        (ce_req),
+      .rsp        (ce_rsp)
   );
 
   olm_alloc_reader #(
@@ -434,17 +436,17 @@ module olm_alloc
       .FULL   (1'b0),
       .PREV   (1'b1)
   ) u_ul_reader (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .tables   (tables),
-      .fresh    (fresh),
-      .written  (written),
-      .ram_we   (ram_we),
-      .ram_waddr(ram_waddr),
-      .ram_wdata(ram_wdata),
-      .req_valid(ul_req_valid),
-      .req      (ul_req),
-      .rsp      (ul_rsp)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .next_tables(next_tables),
+      .fresh      (fresh),
+      .written    (written),
+      .ram_we     (ram_we),
+      .ram_waddr  (ram_waddr),
+      .ram_wdata  (ram_wdata),
+      .req_valid  (ul_req_valid),
+      .req        (ul_req),
+      .rsp        (ul_rsp)
   );
 
   olm_alloc_reader #(
@@ -455,17 +457,17 @@ module olm_alloc
       .FULL   (1'b0),
       .PREV   (1'b0)
   ) u_dl_reader (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .tables   (tables),
-      .fresh    (fresh),
-      .written  (written),
-      .ram_we   (ram_we),
-      .ram_waddr(ram_waddr),
-      .ram_wdata(ram_wdata),
-      .req_valid(dl_req_valid),
-      .req      (dl_req),
-      .rsp      (dl_rsp)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .next_tables(next_tables),
+      .fresh      (fresh),
+      .written    (written),
+      .ram_we     (ram_we),
+      .ram_waddr  (ram_waddr),
+      .ram_wdata  (ram_wdata),
+      .req_valid  (dl_req_valid),
+      .req        (dl_req),
+      .rsp        (dl_rsp)
   );
 
 `ifndef SYNTHESIS
@@ -517,11 +519,15 @@ module olm_alloc
   assert property (@(posedge clk) disable iff (!rst_n)
     copy_write && !copy_capture |-> (32'(write_group) == GROUPS - 1));
 
-  // tables are read-only once they hold a slot
+  // tables are read-only once they hold a slot, also in the cycle that gives them one
   for (genvar t = 0; t < NUM_TABLES; t++) begin : g_write_checks
     a_table_read_only :
     assert property (@(posedge clk) disable iff (!rst_n)
       ram_we && tables[t].valid && !tables[t].blank |-> (tables[t].bank != shadow_bank));
+    a_new_table_read_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ram_we && next_tables[t].valid && !next_tables[t].blank |->
+        (next_tables[t].bank != shadow_bank));
   end
 `endif
 

@@ -20,7 +20,7 @@ module olm_alloc_reader
     // verilator lint_off SYNCASYNCNET
     input  logic                    rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  table_t [NUM_TABLES-1:0] tables,
+    input  table_t [NUM_TABLES-1:0] next_tables,
     input  logic                    fresh,
     input  logic   [    GROUPS-1:0] written,
     input  logic                    ram_we,
@@ -55,22 +55,8 @@ module olm_alloc_reader
     return AW'(32'(bank) * GROUPS + 32'(group));
   endfunction
 
-  logic req_valid_q;
-  req_t req_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_valid_q <= 1'b0;
-      req_q       <= '0;
-    end else begin
-      req_valid_q <= req_valid;
-      if (req_valid) begin
-        req_q <= req;
-      end
-    end
-  end
-
-  // tables of the requested slot and of the slot before it, after any boundary
+  // The replicas are read in the request cycle, with the descriptors as they are after any
+  // boundary of that cycle, so that the response can leave a register.
   logic [SLOT_W-1:0] older_slot;
   logic              cur_hit;
   logic              prev_hit;
@@ -79,7 +65,7 @@ module olm_alloc_reader
   logic [BANK_W-1:0] cur_bank;
   logic [BANK_W-1:0] prev_bank;
 
-  assign older_slot = req_q.slot - 1'b1;
+  assign older_slot = req.slot - 1'b1;
 
   always_comb begin
     cur_hit    = 1'b0;
@@ -89,52 +75,63 @@ module olm_alloc_reader
     cur_bank   = '0;
     prev_bank  = '0;
     for (int unsigned t = 0; t < NUM_TABLES; t++) begin
-      if (tables[t].valid && (tables[t].slot == req_q.slot)) begin
+      if (next_tables[t].valid && (next_tables[t].slot == req.slot)) begin
         cur_hit   = 1'b1;
-        cur_blank = tables[t].blank;
-        cur_bank  = tables[t].bank;
+        cur_blank = next_tables[t].blank;
+        cur_bank  = next_tables[t].bank;
       end
-      if (tables[t].valid && (tables[t].slot == older_slot)) begin
+      if (next_tables[t].valid && (next_tables[t].slot == older_slot)) begin
         prev_hit   = 1'b1;
-        prev_blank = tables[t].blank;
-        prev_bank  = tables[t].bank;
+        prev_blank = next_tables[t].blank;
+        prev_bank  = next_tables[t].bank;
       end
     end
   end
 
   // a group past the table, a blank table and an unwritten group of the first bank read as zero
   logic group_ok;
-  logic group_written;
   logic cur_read;
   logic prev_read;
-  logic cur_live;
-  logic prev_live;
 
-  assign group_ok      = 32'(req_q.group) < GROUPS;
-  assign group_written = group_ok && written[req_q.group[$clog2(GROUPS)-1:0]];
-  assign cur_read      = req_valid_q && cur_hit && !cur_blank && group_ok;
-  assign prev_read     = PREV && req_valid_q && prev_hit && !prev_blank && group_ok;
-  assign cur_live      = cur_read && (!fresh || (cur_bank != FIRST_BANK) || group_written);
-  assign prev_live     = prev_read && (!fresh || (prev_bank != FIRST_BANK) || group_written);
+  assign group_ok  = 32'(req.group) < GROUPS;
+  assign cur_read  = req_valid && cur_hit && !cur_blank && group_ok;
+  assign prev_read = PREV && req_valid && prev_hit && !prev_blank && group_ok;
 
-  logic cur_hit_q;
-  logic prev_hit_q;
-  logic cur_live_q;
-  logic prev_live_q;
+  logic                      cur_hit_q;
+  logic                      prev_hit_q;
+  logic                      cur_read_q;
+  logic                      prev_read_q;
+  logic [        BANK_W-1:0] cur_bank_q;
+  logic [        BANK_W-1:0] prev_bank_q;
+  logic [$clog2(GROUPS)-1:0] group_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_hit_q   <= 1'b0;
       prev_hit_q  <= 1'b0;
-      cur_live_q  <= 1'b0;
-      prev_live_q <= 1'b0;
+      cur_read_q  <= 1'b0;
+      prev_read_q <= 1'b0;
+      cur_bank_q  <= '0;
+      prev_bank_q <= '0;
+      group_q     <= '0;
     end else begin
-      cur_hit_q   <= req_valid_q && cur_hit;
-      prev_hit_q  <= PREV && req_valid_q && prev_hit;
-      cur_live_q  <= cur_live;
-      prev_live_q <= prev_live;
+      cur_hit_q   <= req_valid && cur_hit;
+      prev_hit_q  <= PREV && req_valid && prev_hit;
+      cur_read_q  <= cur_read;
+      prev_read_q <= prev_read;
+      if (req_valid) begin
+        cur_bank_q  <= cur_bank;
+        prev_bank_q <= prev_bank;
+        group_q     <= req.group[$clog2(GROUPS)-1:0];
+      end
     end
   end
+
+  logic cur_live;
+  logic prev_live;
+
+  assign cur_live  = cur_read_q && (!fresh || (cur_bank_q != FIRST_BANK) || written[group_q]);
+  assign prev_live = prev_read_q && (!fresh || (prev_bank_q != FIRST_BANK) || written[group_q]);
 
   // replicas, written with every other replica of the allocation
   entry_t cur_entry;
@@ -152,7 +149,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(ram_wdata),
         .re   (cur_read),
-        .raddr(bank_addr(cur_bank, req_q.group)),
+        .raddr(bank_addr(cur_bank, req.group)),
         .rdata(cur_data)
     );
 
@@ -169,7 +166,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(to_view(ram_wdata)),
         .re   (cur_read),
-        .raddr(bank_addr(cur_bank, req_q.group)),
+        .raddr(bank_addr(cur_bank, req.group)),
         .rdata(cur_data)
     );
 
@@ -188,7 +185,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(to_view(ram_wdata)),
         .re   (prev_read),
-        .raddr(bank_addr(prev_bank, req_q.group)),
+        .raddr(bank_addr(prev_bank, req.group)),
         .rdata(prev_data)
     );
 
@@ -198,36 +195,38 @@ module olm_alloc_reader
   end
 
   // the response exists in its own cycle only and is zero in every other
-  always_comb begin
-    rsp          = '0;
-    rsp.cur_hit  = cur_hit_q;
-    rsp.cur      = cur_live_q ? cur_entry : '0;
-    rsp.prev_hit = prev_hit_q;
-    rsp.prev     = prev_live_q ? prev_entry : '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp <= '0;
+    end else begin
+      rsp.cur_hit  <= cur_hit_q;
+      rsp.cur      <= cur_live ? cur_entry : '0;
+      rsp.prev_hit <= prev_hit_q;
+      rsp.prev     <= prev_live ? prev_entry : '0;
+    end
   end
 
 `ifndef SYNTHESIS
   a_answer_on_time :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##2 (rsp.cur_hit == $past(
-      cur_hit
+      cur_hit, 2
   )) && (rsp.prev_hit == $past(
-      PREV && prev_hit
+      PREV && prev_hit, 2
   )));
   a_no_answer :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(req_valid, 2) |-> (rsp == '0));
   a_layers_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cur_live_q |-> (32'(cur_entry.ul_layers) <= SZ.num_layer) &&
-                   (32'(cur_entry.dl_layers) <= SZ.num_layer));
+    (32'(rsp.cur.ul_layers) <= SZ.num_layer) && (32'(rsp.cur.dl_layers) <= SZ.num_layer));
   a_write_not_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     ram_we && cur_read |-> (ram_waddr != bank_addr(
-      cur_bank, req_q.group
+      cur_bank, req.group
   )));
   a_write_not_read_prev :
   assert property (@(posedge clk) disable iff (!rst_n)
     ram_we && prev_read |-> (ram_waddr != bank_addr(
-      prev_bank, req_q.group
+      prev_bank, req.group
   )));
 `endif
 

@@ -17,6 +17,7 @@ module olm_alloc_slots
     output logic                    carry,
     output logic                    shadow_armed,
     output table_t [NUM_TABLES-1:0] tables,
+    output table_t [NUM_TABLES-1:0] next_tables,
     output logic   [    BANK_W-1:0] shadow_bank,
     output logic                    fresh
 );
@@ -90,6 +91,17 @@ module olm_alloc_slots
     end
   end
 
+  // each table moves one place older, and the third newest is dropped
+  always_comb begin
+    next_tables = tables;
+    if (boundary) begin
+      for (int unsigned t = NUM_TABLES - 1; t > 0; t--) begin
+        next_tables[t] = tables[t-1];
+      end
+      next_tables[0] = new_table;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned t = 0; t < NUM_TABLES; t++) begin
@@ -97,13 +109,10 @@ module olm_alloc_slots
       end
       shadow_armed <= 1'b0;
       shadow_bank  <= FIRST_BANK;
-      fresh       <= 1'b1;
+      fresh        <= 1'b1;
     end else begin
+      tables <= next_tables;
       if (boundary) begin
-        for (int unsigned t = NUM_TABLES - 1; t > 0; t--) begin
-          tables[t] <= tables[t-1];
-        end
-        tables[0]    <= new_table;
         shadow_armed <= 1'b0;
       end else if (arm_now) begin
         shadow_armed <= 1'b1;
