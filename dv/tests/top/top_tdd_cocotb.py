@@ -484,7 +484,9 @@ async def close_srs(dut, name, counted_first, loaded, seed=7401):
     first, second = 400, 401
     dl_layers = layer_plan(groups, seed)
     ul_layers = layer_plan(groups, seed + 1)
-    plan.plan(first, ul_layers, dl_layers, dmrs=[12, 13], srs=[[2, 12, 13], [2, 12, 13], [2, 12]])
+    # one DMRS symbol only: with no antenna stream, the commit of a second DMRS would be held by
+    # the uplink hazard rule and hold every downlink job behind it
+    plan.plan(first, ul_layers, dl_layers, dmrs=[12], srs=[[2, 12, 13], [2, 12, 13], [2, 12]])
     plan.plan(second, ul_layers, dl_layers)
     expect = Expect(plan)
     with_b = [0, 1]
@@ -507,10 +509,10 @@ async def close_srs(dut, name, counted_first, loaded, seed=7401):
 
     def send_a():
         if loaded:
-            plan.ce(0, first, 12)
-            for group in range(groups):
-                plan.ce(1, first, 12, groups=[group])
-                plan.ce(0, first, 13, groups=[group])
+            plan.ce(0, first, 12, groups=[0, 1])
+            plan.ce(1, first, 12, groups=[0])
+            plan.ce(0, first, 12, groups=[2])
+            plan.ce(1, first, 12, groups=[1, 2])
         else:
             plan.ce(1, first, 12)
 
