@@ -763,6 +763,15 @@ async def counter_saturates(dut):
     await tb.idle(1, dlap=dict(sat_count=DL_SAT_ALL))
     await tb.idle(1)
     assert await tb.read(DL_COUNTERS["DL_SAT"]) == 0xFFFFFFFF
+    # and the switch counters, each alone
+    for index in (DL_PROMOTE_INDEX, DL_PROMOTE_INDEX + 1):
+        count_storage(dut)[index].value = 0xFFFFFFFE
+    await tb.idle(3, sw=dict(promote=1, cancel=1))
+    assert await tb.read(DL_COUNTERS["DL_PROMOTE"]) == 0xFFFFFFFF
+    assert await tb.read(DL_COUNTERS["DL_CANCEL"]) == 0xFFFFFFFF
+    await tb.write(DL_COUNTERS["DL_PROMOTE"], 0, during={2: dict(sw=dict(promote=1))})
+    assert await tb.read(DL_COUNTERS["DL_PROMOTE"]) == 1
+    assert await tb.read(DL_COUNTERS["DL_CANCEL"]) == 0xFFFFFFFF
 
 
 async def read_near_boundary(tb, addr, offset, slot):
@@ -885,8 +894,8 @@ async def dl_switch_register(dut):
 
 @cocotb.test()
 async def switch_counters(dut):
-    """DL_PROMOTE_CNT and DL_CANCEL_CNT: both in one cycle, clears, reads, the soft reset write
-    and saturation."""
+    """DL_PROMOTE_CNT and DL_CANCEL_CNT: both in one cycle, clears, reads and the soft reset
+    write."""
     tb = await setup(dut)
     promote, cancel = DL_COUNTERS["DL_PROMOTE"], DL_COUNTERS["DL_CANCEL"]
     rng = random.Random(17)
@@ -919,15 +928,6 @@ async def switch_counters(dut):
     await tb.idle(SOFT_RST_READ + 2)
     assert await tb.read(promote) == 2
     assert await tb.read(cancel) == 1
-
-    # both stop at all ones
-    for index in (DL_PROMOTE_INDEX, DL_PROMOTE_INDEX + 1):
-        count_storage(dut)[index].value = 0xFFFFFFFE
-    await tb.idle(3, sw=dict(promote=1, cancel=1))
-    assert await tb.read(promote) == 0xFFFFFFFF
-    assert await tb.read(cancel) == 0xFFFFFFFF
-    await tb.write(promote, 0, during={2: dict(sw=dict(promote=1))})
-    assert await tb.read(promote) == 1
 
 
 @cocotb.test()
