@@ -342,8 +342,10 @@ module olm_alloc
   logic                 capture_live;
   logic   [GROUP_W-1:0] write_group;
   entry_t               write_entry;
+  logic                 copy_group_written;
 
-  assign copy_start = swap && !busy;
+  assign copy_start         = swap && !busy;
+  assign copy_group_written = written[copy_group[GROUP_IDX_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,7 +368,7 @@ module olm_alloc
       end
       copy_capture <= copy_read;
       capture_group <= copy_group;
-      capture_live <= !fresh || (copy_source != FIRST_BANK) || written[copy_group[GROUP_IDX_W-1:0]];
+      capture_live <= !fresh || (copy_source != FIRST_BANK) || copy_group_written;
       copy_write <= copy_capture;
       write_group <= capture_group;
     end
