@@ -85,6 +85,43 @@ argument of both chains defaults to the reset value of ``PIVOT.THR``.
    * - ``power_scale(pmax, dl_power)``
      - scale and shift of the Power scale rule
 
+Port-level model
+----------------
+
+``olm_model.top`` holds ``TopModel``, the transaction-level model of ``olm_top`` at its ports that
+the top-level testbench replays (verification document, section Transaction-level model). Its
+slot and version rules are written from the interface specification, sections Slot boundary and
+Downlink versions, and rest on the helpers below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name (module ``top``)
+     - result
+   * - ``newer(slot, than)``
+     - true when ``slot`` is 1 to 32,767 slots ahead of ``than`` modulo 65,536
+   * - ``symbol_time(slot, symbol)``
+     - ``(14 slot + symbol) mod 917,504``
+   * - ``at_or_after(t, u)``
+     - true when ``(t - u) mod 917,504`` is below 458,752
+   * - ``Allocation``
+     - the shadow and the tables of the three newest slots, newest first; ``active`` is the
+       newest valid one, ``table(slot)`` the valid one with that slot number
+   * - ``TopModel.data_cycle(cycle, ul, dl)``
+     - the beats of both data streams in one cycle: the boundary to the newest slot among the
+       accepted beats that would cause one, then each beat with the tables after it
+   * - ``TopModel.dl_version_states(group)``
+     - the (current, pending) pairs that the group can be in, as ``DlVersion`` objects or None
+   * - ``TopModel.register_range(name)``
+     - the lowest and highest value of a counter that the model can only bound
+
+A ``DlVersion`` is one counted SRS group. It keeps its job, whose ``tag`` is the SRS slot and
+symbol and whose ``ver`` is the value of ``m_dl_ant_tuser.ver`` (slot above symbol). A downlink
+CE group that may have been dropped for ``NO_SLOT`` is counted in one branch and not in the
+other, so a group can be in more than one state, and ``DL_PROMOTE_CNT`` and ``DL_CANCEL_CNT``
+become ranges. Two SRS groups with the same tag are two versions to the model. Because the bank
+knows a version by its tag, an open occurrence may also use an earlier job of the same tag.
+
 Accuracy reference
 ------------------
 
@@ -693,3 +730,15 @@ are checked at both configurations. No test is skipped at either configuration.
    * - ``test_accuracy.py``
      - the accuracy target for the six target classes in both directions, 320 groups each, and
        no clamped downlink weight
+   * - ``test_model_tdd.py``
+     - the newer-slot rule and the symbol time with its half-range rule; boundaries from a layer
+       beat after ``rst_n``, from either stream and from both in one cycle, none from older,
+       active or unaccepted beats, the slot wrap; the three slot tables for CE groups, uplink
+       versions and downlink layer counts, ``LATE`` three slots behind; tables through both
+       resets; ``DL_SWITCH`` reset value and write rule; activation ``DL_SWITCH`` symbols after
+       the SRS at 1, 4 and 14, symbol-exact switching, cancellation, promotion after a gap and
+       across the wrap, promotion at zero-layer occurrences, an SRS group counted in the cycle of
+       a first beat; the loaded rule at 1,999 and 2,000 cycles, discarded and dropped versions;
+       the spacing rule and zero-layer occurrences that do not fetch; the soft reset clearing the
+       versions; the switch counters; the latency of 46 and 45 cycles, the ``ver`` bit positions
+       and ``VERSION`` 1.1.0; the register header against the register map

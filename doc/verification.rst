@@ -62,14 +62,16 @@ and the downlink latency from the layer beat to each of its two output beats.
 A run is scored after it ends. The drivers, the reset driver and the APB monitor log every beat,
 reset edge and completed write with its cycle. The model replays this log in cycle order, with
 the orders that the interface specification gives for requests in one cycle: a soft reset and an
-arm before the beats of their completion cycle, a CE group's first beat before an ``s_ul_ant``
-beat that causes a slot boundary, and every other register write after the beats.
+arm before the beats of their completion cycle, a CE group's first and last beats before a data
+beat that causes a slot boundary and before the first beat of an occurrence, the beats of both
+data streams of one cycle together, and every other register write after the beats. The APB
+monitor also counts the wait states of every transfer.
 
 Transaction-level model
 -----------------------
 
-``TopModel`` holds the registers, counters and status, the three allocation tables with the slot
-boundary rule, the ingress framing and pairing rules, the CE drop rules, the jobs with their
+``TopModel`` holds the registers, counters and status, the shadow and the tables of the three
+newest slots with the slot boundary rule, the ingress framing and pairing rules, the CE drop rules, the jobs with their
 weights, the required-version rule and the group occurrences of the detection unit with its
 prefetch order. It gives one expected output per complete input subcarrier, in input order, with
 its tags, ``tlast``, the occurrence it belongs to and, where weights are used, the detected
@@ -96,21 +98,44 @@ either:
 Commits publish in issue order and only the oldest can be held, so the model chains the hold
 bounds from one job to the next.
 
-On the downlink the model keeps the acceptance, framing and overflow rules of ``s_dl_layer``, the
-group occurrences with their layer count, the awaited group of the precoder and the commits of
-each group with their versions. The numbers of a downlink job and of the precoded antennas come
-from ``olm_model.dl`` (``dl_weights_for_group`` and ``precode``). At the first beat of an
-occurrence the model lists the commits that can be loaded:
+A slot boundary occurs at an accepted beat of either data stream whose slot is newer than the
+active table's (modulo 65,536, up to 32,767 ahead) and at any accepted beat while no table is
+valid. The accepted beats of one cycle are taken together: when both would cause a boundary, one
+boundary goes to the newer slot, and both beats are then looked up in the tables after it. The
+table of a slot is any of the three slot tables that is valid and carries its number, so the
+uplink version lookup finds slot ``n - 1``, and a CE group or a layer beat finds its slot, up to
+two slots behind the newest. The model does not predict the wait states of a window transfer
+held by the shadow copy. It applies every write at its completion cycle, and the APB monitor
+accepts up to 82 wait states on a window transfer or an ``ALLOC_CTRL`` write and exactly one on
+every other transfer.
 
-* Zero: the layer count is 0.
-* Missing for certain: the group is not the awaited one, or no commit of the group can have been
-  published before the first beat.
-* Weights for certain: exactly one commit can be loaded, because it was published at least
-  64 cycles before the first beat, no later commit can have been published before that beat, and
-  the group became awaited at least 64 cycles before it.
-* Either: every other case. The output may use any listed commit whose version range holds the
-  output's ``ver``, or be missing where no commit was certain, a publication fell inside the
-  64 cycles before the first beat, or the group became awaited late.
+On the downlink the model keeps the acceptance, framing and overflow rules of ``s_dl_layer``, the
+group occurrences with their layer count, and each group's current and pending version. The
+numbers of a downlink job and of the precoded antennas come from ``olm_model.dl``
+(``dl_weights_for_group`` and ``precode``). A downlink CE group that passes every check is counted
+at its last beat, and its version, tagged with the SRS slot and symbol, becomes pending and
+cancels a pending one. At the first beat of every occurrence, whatever its layer count, a pending
+version whose activation (SRS symbol plus ``DL_SWITCH``, symbols counted modulo 917,504 with the
+half-range rule) is at or before the occurrence's symbol becomes current. The occurrence then
+requires the current version:
+
+* Zero: the layer count is 0. The occurrence fetches nothing.
+* Missing for certain: the first beat comes fewer than 24 cycles after the first beat of the
+  last fetching occurrence (the spacing rule), the group has no current version, its job's
+  weights were discarded under ``PIVOT.SKIP``, or the job cannot have issued yet because
+  ``DL_INFLIGHT`` held it.
+* Weights for certain: the first beat comes 2,000 cycles or more after the last CE beat of the
+  required version.
+* Either: every other case. The output uses the required version, whose SRS slot and symbol it
+  must carry in ``ver``, or is missing.
+
+The 2,000-cycle bound holds at the sustained rate only. Where the CE groups around the job start
+less than 190 cycles apart, or ``DL_INFLIGHT`` is below 7, the model falls back to its own bound:
+the job commits no later than 2,000 cycles after the later of its last CE beat and the last uplink
+CE group that arrives before then, chained in issue order. A downlink group that may have found
+no H slot is counted in one branch of the version state and not in the other, and the
+occurrence is open between the versions of the branches. ``DL_PROMOTE_CNT`` and
+``DL_CANCEL_CNT`` are then checked against a range.
 
 A downlink job frees its H slot no sooner than the lower bound of the sequencer document, section
 Retire time: ``13 + G + F + C`` cycles after it can first issue, with the Gram latency ``G`` and
@@ -118,12 +143,9 @@ the FORM latency ``F`` that the Gram engine and weight formation documents give 
 antennas and layers, and ``C`` of one cycle, that of a DISCARD. This is 395 cycles at
 ``CFG_DEFAULT`` (185 and 196) and 99 at ``CFG_REDUCED`` (25 and 60), and it decides the certain
 ``NO_SLOT`` drops of a burst. The specification bounds the downlink publication only at the
-sustained CE rate, so the upper bound is an assumption of the model: a job publishes no later
-than 2,000 cycles after the later of its last CE beat and the last uplink CE group that arrives
-before then, chained in issue order. A downlink group that may have found no H slot makes the
-versions of the later commits of its group a range. A job posted while ``DL_INFLIGHT`` is 0
-cannot issue, so both bounds count from the write that makes ``DL_INFLIGHT`` non-zero, and the
-job holds its H slot until then.
+sustained CE rate, so the upper bound outside it is the model's own, as above. A job posted
+while ``DL_INFLIGHT`` is 0 cannot issue, so both bounds count from the write that makes
+``DL_INFLIGHT`` non-zero, and the job holds its H slot until then.
 
 Checks in every run
 -------------------
@@ -140,9 +162,12 @@ Checks in every run
 * Each accepted ``s_dl_layer`` beat yields half 0 and then half 1 on ``m_dl_ant``, in input order,
   with data, ``tlast``, flags and ``ver`` equal to the model's bit for bit. Beats of a missing or
   zero-layer occurrence are all zero apart from the missing flag, and every beat of an
-  occurrence uses the same commit. A run dropped at a full FIFO holds whole subcarriers.
+  occurrence uses the same version. A run dropped at a full FIFO holds whole subcarriers.
 * With ``m_dl_ant_tready`` held high, half 1 of every layer beat follows it by the specified
-  22 cycles and half 0 by 21, which keeps both within the 48 of the requirements.
+  46 cycles (45 at ``CFG_REDUCED``) and half 0 by one cycle less, which keeps both within the 48
+  of the requirements.
+* Every APB transfer has one wait state, except a window transfer or an ``ALLOC_CTRL`` write held
+  by the shadow copy, which has at most 82.
 * An offered output beat stays unchanged until accepted.
 * A cycle watchdog (400,000 cycles by default), a budget on every wait and a simulated-time
   limit on every test fail a run that hangs.
@@ -153,8 +178,10 @@ Tests
 Unless stated otherwise, tests run at reduced N_PRB with ``tready`` high and ``HOLD_TIMEOUT`` at
 its maximum, on fixed seeds. A symbol that follows a DMRS or SRS symbol is placed at least 2,600
 cycles after the CE group, which is the weight latency target plus the CE of a reduced carrier.
-Downlink layer beats are sent at one beat every two cycles, and every downlink test opens its
-slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table active.
+Downlink layer beats are sent at one beat every two cycles. The downlink tests of release 1.0
+open their slot with a short uplink symbol and, unless stated otherwise, set ``DL_SWITCH`` to 1,
+so that an SRS is used from the next symbol on, as the precoder used its latest weights before.
+Their expected versions are the SRS slot and symbol.
 
 .. list-table::
    :header-rows: 1
@@ -333,51 +360,56 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        ``STATUS.DL_DROP`` and ``irq``, their clearing
    * - ``dl_smoke``
      - dl_basic
-     - 8 PRBs, 16 and 4 layers, a downlink symbol before the SRS CE and two after it
-     - the first symbol missing, the others with version 1, latency, downlink counters,
-       ``RETIRE_DL_CNT``, ``WLAT_DL_MAX``
+     - 8 PRBs, 16 and 4 layers, ``DL_SWITCH`` at its reset value of 4, SRS in symbol 1, downlink
+       symbols 0, 2, 5 and 6
+     - symbols 0 and 2 missing, 5 and 6 with the version of the SRS, latency, downlink counters,
+       ``DL_PROMOTE_CNT``, ``DL_CANCEL_CNT``, ``RETIRE_DL_CNT``, ``WLAT_DL_MAX``
    * - ``dl_layer_counts``
      - dl_basic
      - 32 PRBs, two slots, downlink layer counts changing between adjacent groups, 0 included
-     - 14 layer counts with weights, zero occurrences, versions counted per group across the
-       slots, ``LENGTH`` drops of the zero-layer CE groups
+     - 14 layer counts with weights, zero occurrences, each slot's groups with the version of
+       that slot's SRS, ``LENGTH`` drops of the zero-layer CE groups
    * - ``dl_rank_deficient``
      - dl_basic
      - two rows on the same channel and colocated rows, pivot threshold at 1/100 of the
        diagonal, then a second SRS symbol with ``PIVOT.SKIP``
      - pivot flag on the outputs as in the model, ``PIVOT_CNT``, ``PIVOT_INFO`` with the
-       direction bit; with the skip policy the flagged groups keep version 1
+       direction bit; with the skip policy the flagged groups are missing from the activation of
+       the discarded version and the others use it
    * - ``dl_commit_in_group``
      - dl_basic
-     - 4 PRBs, group 0 streamed over about 2,000 cycles while a new commit of it is published
-     - every beat of that occurrence uses version 1, the next symbol version 2; cover: the commit
-       retired before the occurrence ended
+     - 4 PRBs, group 0 streamed over about 2,000 cycles while the SRS of symbol 2 is counted and
+       committed
+     - every beat of that occurrence uses the version of symbol 0, the next symbol that of
+       symbol 2; cover: the commit retired before the occurrence ended
    * - ``dl_after_reset_and_pause``
      - dl_basic
      - weights committed before the first downlink symbol after reset, again during a pause,
        and again after a soft reset
-     - the first groups after reset and after the pause use the waiting commits (versions 1
-       and 2), the count starts again at 1 after the soft reset
+     - the first groups after reset and after the pause use the waiting versions (SRS symbols 1
+       and 5), and after the soft reset only the SRS counted after it (symbol 9)
    * - ``dl_partial_273``
      - dl_stream
      - 273 PRBs, CE of groups 0, 66, 67 and 68, two downlink symbols without a gap
      - 69 occurrences, 12 subcarriers in group 68, ``tlast`` on half 1 of subcarrier 3,275,
-       cover: group 0 awaited inside the fetch window after the partial group
+       group 0 of the next symbol 24 cycles after the partial group fetches its weights
    * - ``dl_early_beats``
      - dl_stream
      - a beat inside group 0 and the first beat of group 1 sent one cycle early, then a symbol
        at one beat per cycle
      - 50 beats lost to overflow with no framing error, ``DL_OV_INFO`` on the last one, group 1
-       starts at subcarrier 49 with its weights
+       starts at subcarrier 49 with its weights, the symbol at one beat per cycle with weights
    * - ``dl_jump_and_short_symbol``
      - dl_stream
-     - a jump from group 0 into group 2, a symbol cut inside group 1
-     - group 2 after the jump and group 0 of the next symbol missing, ``DL_FRAMING_CNT`` of 2
+     - a jump from group 0 into group 2 after six beats, a symbol cut three beats into group 1
+       and the next symbol at once
+     - group 2 after the jump and group 0 of the next symbol missing by the spacing rule,
+       ``DL_FRAMING_CNT`` of 2
    * - ``dl_repeated_subcarrier``
      - dl_stream
      - a downlink symbol that goes back to the first subcarrier of group 1 and later jumps inside
        group 2
-     - neither starts a new occurrence, both groups keep version 1, ``DL_FRAMING_CNT`` of 2
+     - neither starts a new occurrence, both groups keep their version, ``DL_FRAMING_CNT`` of 2
    * - ``dl_burst``
      - dl_stream
      - 64 PRBs, 16 downlink CE groups back to back, then an uplink DMRS group
@@ -393,12 +425,12 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - ``rst_n`` for six cycles in mid-symbol while layers keep coming, an APB read in the first
        cycle after it
      - the read completes after one wait state with the reset value, the layer beats that
-       follow are counted in ``DL_DROP_CNT``, missing and then version 1 after reconfiguration
+       follow are counted in ``DL_DROP_CNT``, missing and then the new SRS after reconfiguration
    * - ``dl_soft_reset_mid_traffic``
      - dl_reset
      - soft reset in mid-symbol, an APB read and a layer beat in the first cycle after it
      - the read returns the kept ``RETIRE_DL_CNT``, the beat gives its two outputs, groups after
-       the reset are missing, the next commit is version 1
+       the reset are missing, the SRS counted after it is used
    * - ``dl_soft_reset_offered_beat``
      - dl_reset
      - soft reset while an ``m_dl_ant`` beat is offered and ``tready`` is low
@@ -434,8 +466,9 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        ``ALLOC_CTRL``, beats while ``ENABLE`` is 0
      - ``pslverr`` and a read of 0 on unmapped offsets, with no effect; reset values of every
        register and counter; field widths; ``N_PRB`` kept when strobes would make it 0; WC only
-       with a strobe set; W1C per bit and per byte; ``ARM`` cleared by no write; ``irq`` two
-       cycles after the ``IRQ_EN`` or ``STATUS`` write; one wait state on every transfer
+       with a strobe set; W1C per bit and per byte; ``ARM`` cleared by no write; ``DL_SWITCH``
+       kept on a write of 0 or above 14, through byte strobes; ``irq`` two cycles after the
+       ``IRQ_EN`` or ``STATUS`` write; one wait state on every transfer
    * - ``spec_register_random``
      - spec
      - 600 random reads and writes over the register map and the allocation window, with random
@@ -477,7 +510,8 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        later; window writes setting a layer count to 0 that complete 0, 1, 2, 3 and 5 cycles
        after a boundary beat
      - the arm in the boundary cycle swaps and the later one carries and stays armed; every
-       window write lands in the shadow only, so no CE group is dropped; ``SWAP_CNT``,
+       window write lands in the shadow only, so no CE group is dropped; the writes at 3 and 5
+       cycles are held by the swap's copy and those at 0 to 2 are not; ``SWAP_CNT``,
        ``CARRY_CNT``
    * - ``spec_version_rules``
      - spec_traffic
@@ -487,11 +521,11 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        across adjacent slots
    * - ``spec_unaccepted_beats_no_boundary``
      - spec_traffic
-     - beats of the next slot that are not accepted (a subcarrier out of range, a beat while
-       ``ENABLE`` is 0) and a layer beat of that slot, with its table armed, then a layer beat
-       one cycle before the boundary beat
-     - no boundary, the shadow still armed and ``SWAP_CNT`` unchanged; both layer beats are
-       zero-layer beats; the real boundary swaps
+     - beats of the next slot on both data streams that are not accepted (a subcarrier out of
+       range, a beat while ``ENABLE`` is 0), with its table armed, then a layer beat of that slot
+       one cycle before its first antenna beat
+     - no boundary, the shadow still armed and ``SWAP_CNT`` unchanged; the layer beat causes
+       the boundary itself and finds the new table (missing, not zero); the boundary swaps
    * - ``spec_fifo_capture_ranges``
      - spec_stream
      - both outputs stalled while twelve symbols stream, the status bits cleared, one more
@@ -507,8 +541,8 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
    * - ``spec_dl_enable_pause``
      - spec_stream
      - ``ENABLE`` at 0 for ten layer beats inside group 0 of a downlink symbol
-     - ``DL_DROP_CNT``, no framing error, the occurrence keeps its weights and the next group is
-       still awaited
+     - ``DL_DROP_CNT``, no framing error, the occurrence keeps its weights and the next group
+       fetches its own
    * - ``spec_dl_out_of_range``
      - spec_stream
      - layer beats of subcarrier 200 one cycle after accepted beats, inside a group and between
@@ -536,7 +570,7 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - the first antenna beat of the next slot, whose table has no downlink layers in group 0,
        in the middle of group 0 of a downlink symbol
      - the occurrence keeps the layer count of its first beat and its weights, group 1 after
-       the boundary finds the previous table, and group 0 of the new slot is a zero-layer
+       the boundary finds the table of its own slot, and group 0 of the new slot is a zero-layer
        occurrence
    * - ``spec_inflight_zero_slots``
      - spec
@@ -551,7 +585,9 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
      - eight downlink jobs posted and holding H slots while ``DL_INFLIGHT`` is 0, a soft reset,
        nine downlink groups and an uplink group, then ``DL_INFLIGHT`` at 8
      - the soft reset frees the slots, so eight groups are accepted and the ninth is
-       ``NO_SLOT``; ``RETIRE_DL_CNT`` of 8 and versions counted from 1 after the reset
+       ``NO_SLOT``; ``RETIRE_DL_CNT`` of 8; the four SRS groups of each group after the reset
+       cancel each other down to the last, which is promoted and used (``DL_CANCEL_CNT``,
+       ``DL_PROMOTE_CNT``)
    * - ``spec_ce_drop_priority``
      - spec
      - CE groups that meet two or three drop causes, a group whose later beats carry other tags
@@ -625,9 +661,9 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        new input after the reset delivered
    * - ``spec_old_ce_at_slot_boundary``
      - reduced_concurrent
-     - the CE group of slot n starting in the boundary cycle of slot n + 2 and one cycle later,
+     - the CE group of slot n starting in the boundary cycle of slot n + 3 and one cycle later,
        in both directions
-     - accepted in the boundary cycle, ``LATE`` one cycle later
+     - accepted in the boundary cycle from the third slot table, ``LATE`` one cycle later
    * - ``spec_enable_meets_ce``
      - reduced_concurrent
      - ``ENABLE`` written to 0 completing in the cycle of a CE group's last beat or the one
@@ -656,10 +692,11 @@ slot with a short uplink symbol, because only ``s_ul_ant`` makes a slot's table 
        the one at 5, no uplink retirement before them
    * - ``spec_dl_publication_meets_first_beat``
      - reduced_concurrent_jobs
-     - runs from ``rst_n`` with the same steps, two commits of a downlink group and the next
-       symbol's first layer beat 100 to 300 cycles after the second commit's last CE beat
-     - version 1 up to some offset and version 2 from at most 64 cycles later on, every beat of
-       an occurrence with one version
+     - runs from ``rst_n`` with the same steps, two SRS groups of a downlink group (symbols 0
+       and 2, ``DL_SWITCH`` at 1) and symbol 3's first layer beat 100 to 300, 1,995, 2,000 and
+       2,040 cycles after the second SRS group's last CE beat
+     - the version of symbol 2 or missing, never that of symbol 0, and the version of symbol 2
+       from 2,000 cycles on; cover: the commit lands within 300 cycles
    * - ``spec_release_meets_timeout``
      - reduced_concurrent_jobs
      - ``HOLD_TIMEOUT`` at 200, runs from ``rst_n`` with the same steps in which the reader
@@ -989,9 +1026,12 @@ the data, and when the data cannot be read or parsed. Verilator puts no coverage
 count as lines, and the instances of one module are summed.
 
 The test plan's cover points that can be seen at the ports and unit events are cover properties
-in ``dv/coverage/olm_top_cover.sv``, bound into ``olm_top`` in the coverage build only. The two
+in ``dv/coverage/olm_top_cover.sv``, bound into ``olm_top`` in the coverage build only. The
 occurrence points watch the tagged layer beats at the input of olm_dlapply, where an occurrence
-starts as in its tracker.
+starts as in its tracker. The boundary points follow the slot tables from the accepted beats at
+the data ports. The switch points follow each group's pending version from the downlink CE groups
+at ``s_ce`` (a group counts unless a downlink drop is reported three to five cycles after its last
+beat) and from the occurrences, taken two cycles late so that port order is kept.
 
 .. list-table::
    :header-rows: 1
@@ -1019,10 +1059,11 @@ starts as in its tracker.
    * - ``c_rst_n_in_traffic``, ``c_soft_reset_in_traffic``, ``c_soft_reset_offered_beat``
      - ``rst_n`` or a soft reset while antenna beats arrive, a soft reset while an uplink output
        is held
-   * - ``c_dl_out_weights``, ``c_dl_out_second_commit``, ``c_dl_out_missing``,
+   * - ``c_dl_out_weights``, ``c_dl_out_srs_slot_before``, ``c_dl_out_missing``,
        ``c_dl_out_zero_layers``, ``c_dl_out_pivot``, ``c_dl_out_tlast_273``
-     - an accepted downlink beat with weights, with commit 2, missing, with zero layers, with the
-       pivot flag, and with ``tlast`` on half 1 of subcarrier 3,275
+     - an accepted downlink beat with weights, with the version of an SRS of an earlier slot,
+       missing, with zero layers, with the pivot flag, and with ``tlast`` on half 1 of
+       subcarrier 3,275
    * - ``c_dl_out_held``, ``c_dl_fifo_drop``, ``c_dl_saturation``, ``c_dl_out_tlast_early``
      - a downlink beat held by ``tready``, a downlink FIFO drop, a beat with saturated antennas,
        ``tlast`` on an accepted beat below the last subcarrier of ``N_PRB``
@@ -1031,9 +1072,22 @@ starts as in its tracker.
    * - ``c_dl_commit_in_occurrence``
      - a beat of an occurrence after a downlink job of its group retired, the occurrence having
        started before the retirement (``dl_commit_in_group``)
-   * - ``c_dl_await_after_partial``
-     - the first beat of group 0 less than 64 cycles after the first beat of the partial last
-       group, so that group 0 is awaited inside the fetch window (``dl_partial_273``)
+   * - ``c_dl_promote``, ``c_dl_promote_after_gap``, ``c_dl_cancel_before_activation``
+     - a pending version promoted at an occurrence, promoted at least one slot after its
+       activation (a gap in the downlink stream), and a pending version cancelled by a newer SRS
+       group of its group
+   * - ``c_dl_spacing_missing``
+     - an occurrence with layers whose first beat comes fewer than 24 cycles after the last
+       fetching occurrence
+   * - ``c_boundary_ul``, ``c_boundary_dl``, ``c_boundary_both``, ``c_boundary_slot_wrap``
+     - a slot boundary caused by an antenna beat alone, by a layer beat alone, by beats of both
+       streams in one cycle, and one from slot 65,535 to a slot across the wrap
+   * - ``c_ce_two_slots_behind``, ``c_dl_beat_older_slot``
+     - the first beat of a CE group of the slot two behind the newest, while its table is held,
+       and an accepted layer beat of a slot older than the active one
+   * - ``c_window_held``
+     - a window transfer or an ``ALLOC_CTRL`` write in its second wait state or later, held by
+       the shadow copy
    * - ``c_dl_drop``, ``c_dl_framing``, ``c_dl_overflow``
      - each downlink stream event
    * - ``c_dl_rst_n_in_traffic``, ``c_dl_soft_reset_in_traffic``,
@@ -1064,7 +1118,9 @@ at elaboration.
      - 50 of 50
 
 The figures were measured by ``make coverage`` in a run of ``.ci/run`` on a clean clone at the
-default and reduced configurations together. The uncovered lines of the unit packages
+default and reduced configurations together, on release 1.0. No coverage run has been made on
+the RTL of release 1.1, so its new lines and the cover points of the slot boundaries, the
+downlink switch, the spacing rule and the shadow copy are not yet measured. The uncovered lines of the unit packages
 (``olm_wform_pkg``, ``olm_gram_pkg``, ``olm_inv_pkg``, ``olm_ram_pkg``) are size functions that are
 evaluated only during elaboration, so the line coverage of a run never counts them. The largest
 gaps in logic are arithmetic corner cases of olm_inv (the saturation and carry of ``half_round``,

@@ -186,9 +186,7 @@ module olm_top_cover
   ce_user_t                ce_head;
   ce_user_t                ce_user;
   logic                    srs_count;
-  logic                    srs_count_q;
   logic [     GROUP_W-1:0] count_group;
-  logic [     GROUP_W-1:0] count_group_q;
   logic [  SYM_TIME_W-1:0] count_time;
   logic [   OCC_DELAY-1:0] occ_start_pipe;
   dl_tag_t                 occ_tag_pipe [OCC_DELAY];
@@ -230,8 +228,6 @@ module olm_top_cover
     if (!rst_n) begin
       srs_last       <= '0;
       dl_drop_seen   <= '0;
-      srs_count_q    <= 1'b0;
-      count_group_q  <= '0;
       occ_start_pipe <= '0;
       for (int index = 0; index < COUNT_DELAY; index++) begin
         srs_group[index] <= '0;
@@ -254,8 +250,6 @@ module olm_top_cover
         srs_group[index] <= srs_group[index-1];
         srs_time[index]  <= srs_time[index-1];
       end
-      srs_count_q <= srs_count;
-      count_group_q <= count_group;
       occ_start_pipe <= {occ_start_pipe[OCC_DELAY-2:0], dl_start};
       occ_tag_pipe[0] <= dl_tag;
       for (int index = 1; index < OCC_DELAY; index++) begin
@@ -429,12 +423,8 @@ module olm_top_cover
   cover property (@(posedge clk) promote_late);
   c_dl_cancel_before_activation :
   cover property (@(posedge clk) cancel);
-  c_dl_srs_meets_first_beat :
-  cover property (@(posedge clk) srs_count_q && occ_start && (occ_tag.group == count_group_q));
   c_dl_spacing_missing :
   cover property (@(posedge clk) spaced_out);
-  c_dl_switch_max :
-  cover property (@(posedge clk) promote && (ctrl.dl_switch == SYM_W'(SYM_PER_SLOT)));
 
   // slot boundaries and tables
   c_boundary_ul :
@@ -443,8 +433,6 @@ module olm_top_cover
   cover property (@(posedge clk) dl_cause && !ul_cause && table_valid[0]);
   c_boundary_both :
   cover property (@(posedge clk) ul_cause && dl_cause);
-  c_boundary_first_dl :
-  cover property (@(posedge clk) dl_cause && !table_valid[0]);
   c_boundary_slot_wrap :
   cover property (@(posedge clk)
       (ul_cause || dl_cause) && table_valid[0] && (boundary_slot < table_slot[0]));
