@@ -462,3 +462,19 @@ def test_header_agrees_with_the_register_map():
     assert header.get("VERSION_RESET") == 0x00010100
     assert header.get("DL_SWITCH") == 0x024 and header.get("DL_SWITCH_RESET") == 4
     assert header.get("DL_PROMOTE_CNT") == 0x194 and header.get("DL_CANCEL_CNT") == 0x198
+
+
+def test_earlier_job_of_the_same_srs_may_be_used_while_open():
+    run = prepared(switch=1)
+    later(run, 100)
+    first = run.ce(100, 0, 0, seed=5)
+    run.cycle = first + 500
+    second = run.ce(100, 0, 0, seed=6)
+    run.model.dl_beat(second + 100, user_dl(100, 1, 0), 0, False)
+    occ = run.occurrence(100, 1)
+    assert occ.outcome == "either"
+    assert [job.cycle_last for job in occ.candidates] == [second, first]
+    assert run.model.register("DL_CANCEL_CNT") == 1
+    run.model.dl_beat(second + 2100, user_dl(100, 2, 0), 0, False)
+    occ = run.occurrence(100, 2)
+    assert occ.outcome == "weights" and occ.candidates[0].cycle_last == second
