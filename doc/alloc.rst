@@ -236,14 +236,16 @@ Measured with ``make synth DESIGN_TOP=olm_alloc`` (``TMPDIR=/tmp``) at ``CFG_DEF
    * - result
      - value
    * - standard cells, including the wrappers' glue
-     - 7,497
+     - 7,623
    * - macros
      - 24 ``fakeregfile_128x64`` (window and CE current replicas 6 each, four view replicas 3
        each)
    * - area
-     - 7,536 um², of which about 6,600 um² macros
+     - 7,577 um², of which about 6,600 um² macros
    * - worst setup slack at the slow corner
-     - 1,425 ps
+     - 799 ps, from ``dl_slot`` through the boundary to a replica's read enable
+   * - worst hold slack at the fast corner
+     - 31 ps
 
 Every replica is over the 4,096 bits that the RAM wrapper keeps in flops (276 x 70 and 276 x 24
 bits), so each becomes register-file macros. The sizes are the same at ``CFG_REDUCED``, whose
