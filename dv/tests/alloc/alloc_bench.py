@@ -55,12 +55,14 @@ class Bench:
         self.expect_rd = {}
         self.expect_rsp = {port: {} for port in PORTS}
         self.busy_prev = 0
+        self.busy_now = 0
         self.swap_prev = False
         self.copy_start = None
         self.write_cycles = set()
         self.errors = []
         self.seen = {"swap": 0, "carry": 0, "both": 0, "busy": 0, "swap_in_copy": 0,
-                     "held": 0, "rsp_hit": 0, "prev_hit": 0, "rd": 0, "wr": 0}
+                     "held": 0, "rsp_hit": 0, "prev_hit": 0, "rd": 0, "wr": 0,
+                     "rd_after_copy": 0}
 
     # setup
 
@@ -124,8 +126,9 @@ class Bench:
         self.at(cycle).setdefault("reqs", {})[port] = (slot, group)
 
     def transfer_allowed(self, cycle_plan):
-        """olm_regs stalls window and ALLOC_CTRL transfers in the swap cycle and during busy."""
-        if self.busy_prev or self.swap_prev:
+        """olm_regs takes no wait cycle of a window or ALLOC_CTRL transfer in the swap cycle or
+        while busy is high."""
+        if self.busy_now:
             return False
         return not self.model.predict_swap(self.cycle, cycle_plan.get("ul"), cycle_plan.get("dl"))
 
@@ -133,6 +136,9 @@ class Bench:
 
     async def step(self, hook=None):
         n = self.cycle
+        # busy of this cycle depends on registers only, so it is known once the edge has settled
+        await Timer(1, unit="ns")
+        self.busy_now = int(self.dut.busy.value)
         plan = self.plan.pop(n, {})
         if hook is not None:
             hook(self, n, plan)
@@ -164,6 +170,8 @@ class Bench:
         if read is not None:
             self.expect_rd[n + 1] = entry_word(self.model.window(n, read[0]), read[1])
             self.seen["rd"] += 1
+            if self.busy_prev:
+                self.seen["rd_after_copy"] += 1
         if write is not None:
             self.seen["wr"] += 1
             self.write_cycles.add(n)

@@ -362,4 +362,4 @@ async def random_traffic(dut):
         await bench.reset(bench.rng.randrange(1, 4))
     await bench.run(3000, traffic)
     bench.finish(swap=40, carry=40, both=10, swap_in_copy=1, rsp_hit=5000, prev_hit=1000,
-                 rd=500, wr=300, held=3)
+                 rd=500, wr=300, held=3, rd_after_copy=3)
