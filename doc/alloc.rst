@@ -73,8 +73,9 @@ every lookup from the boundary cycle on reads with the new descriptors.
 
 A swap during a copy can only meet a shadow that still equals the copy's source, because olm_regs
 holds window transfers and writes of ``ALLOC_CTRL`` from the swap pulse until ``busy`` falls. A
-second arm can therefore only come from a write of ``ARM`` that completed just before the first
-swap, and the new active table shares the source bank as it would after a carry.
+second arm can therefore only come from a write of ``ARM`` that reached the unit in the swap
+cycle or the one before, and the new active table shares the source bank as it would after a
+carry.
 
 Slot boundary
 -------------
@@ -140,9 +141,9 @@ Shadow copy
 -----------
 
 A swap that takes the shadow's bank starts the copy at its closing edge. The copy reads group
-``k`` of the source bank through the window replica in cycle ``k + 1`` after the boundary, keeps
+``k`` of the source bank through the window replica in cycle ``k + 1`` after the swap cycle, keeps
 it in a register, and writes it to the shadow's new bank in all replicas two cycles later. The
-last group is written 71 cycles after the boundary, and the held writes follow, one per cycle.
+last group is written 71 cycles after the swap cycle, and the held writes follow, one per cycle.
 ``busy`` is high from the cycle after the swap until the last of these writes, 73 cycles at
 most. Window reads and writes and arms cannot come while ``busy`` is high, which an assertion
 checks.
