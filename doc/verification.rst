@@ -778,6 +778,53 @@ and is the top-level subset of the mutant runs. The downlink entries are selecte
 failing test leaves its run in ``build/top_<entry>/<test>.run.pkl.gz`` for an offline replay of
 the model.
 
+Tests changed in release 1.1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Release 1.1 replaced the precoder's awaited group, its 64-cycle publication window and the commit
+count in ``ver`` with the SRS versions, the switch delay and the spacing rule, let either data
+stream cause a slot boundary, kept the tables of three slots and added wait states to window
+transfers during the shadow copy. The tests below followed one of those rules and were moved to
+the new one. Every other test kept its expectations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - change
+   * - every downlink test of release 1.0 except ``dl_smoke`` and ``random_mixed``
+     - ``DL_SWITCH`` set to 1, so that an SRS is used from the next symbol as the latest weights
+       were before; the expected version is the SRS slot and symbol instead of a commit count
+   * - ``dl_smoke``
+     - keeps ``DL_SWITCH`` at 4 and sends its symbols after the SRS in symbols 2, 5 and 6, the
+       first of them missing
+   * - ``dl_rank_deficient``
+     - the groups whose second SRS is discarded under ``PIVOT.SKIP`` are missing instead of
+       keeping the first version
+   * - ``dl_partial_273``, ``dl_early_beats``
+     - group 0 after the partial group and the symbol at one beat per cycle, open under the fetch
+       window, are now required with weights
+   * - ``dl_jump_and_short_symbol``
+     - the jump and the short symbol are made 12 and 6 cycles long, so that the groups after
+       them are missing by the spacing rule rather than for not being awaited
+   * - ``spec_dl_publication_meets_first_beat``
+     - checks the loaded rule (the new version or missing, the new version from 2,000 cycles on)
+       instead of a switch from the old version within 64 cycles
+   * - ``spec_unaccepted_beats_no_boundary``
+     - the layer beats that must cause no boundary are unaccepted ones, and the layer beat one
+       cycle before the antenna beat now causes the boundary itself
+   * - ``spec_old_ce_at_slot_boundary``
+     - the CE group of slot n meets the boundary of slot n + 3 instead of n + 2
+   * - ``spec_alloc_at_slot_boundary``, ``spec_reads_at_slot_boundary``
+     - window transfers whose access phase overlaps the swap's copy complete later, and are
+       required to
+   * - ``spec_register_map``, ``spec_register_random``, ``register_access``
+     - ``VERSION`` 1.1.0, ``DL_SWITCH`` at 0x024, the counters at 0x194 and 0x198 mapped
+   * - every test
+     - the downlink latency of 46 cycles (45 at ``CFG_REDUCED``), and one wait state on every
+       APB transfer that the shadow copy does not hold
+
 Reduced configuration
 ~~~~~~~~~~~~~~~~~~~~~
 
