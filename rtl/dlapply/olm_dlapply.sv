@@ -193,7 +193,7 @@ module olm_dlapply
   logic                      fetch_sent;
   logic                      row_we;
   ant_beat_t   [     NL-1:0] rd_weight;
-  logic        [NUM_BUF-1:0] buf_ready;
+  logic        [NUM_BUF-1:0] buf_hit;
   dl_ver_out_t [NUM_BUF-1:0] buf_ver;
   buf_side_t   [NUM_BUF-1:0] buf_side;
 
@@ -216,7 +216,7 @@ module olm_dlapply
       .rd_sel       (lane_q[1].sel),
       .rd_half      (lane_q[1].half),
       .rd_weight    (rd_weight),
-      .ready        (buf_ready),
+      .hit          (buf_hit),
       .ver          (buf_ver),
       .side         (buf_side)
   );
@@ -237,7 +237,7 @@ module olm_dlapply
   always_comb begin
     if (tag.layers == '0) begin
       start_mode = MODE_ZERO;
-    end else if (held.fetch && buf_ready[held.sel]) begin
+    end else if (held.fetch && buf_hit[held.sel]) begin
       start_mode = MODE_USE;
     end else begin
       start_mode = MODE_MISSING;

@@ -34,7 +34,7 @@ module olm_dlapply_wbuf
     output olm_cfg#(CFG)::ant_beat_t [SZ.num_layer-1:0] rd_weight,
 
     // state of both buffers
-    output logic        [NUM_BUF-1:0] ready,
+    output logic        [NUM_BUF-1:0] hit,
     output dl_ver_out_t [NUM_BUF-1:0] ver,
     output side_t       [NUM_BUF-1:0] side
 );
@@ -98,9 +98,9 @@ module olm_dlapply_wbuf
     end
   end
 
-  assign ready = hit_q;
-  assign ver   = ver_q;
-  assign side  = side_q;
+  assign hit  = hit_q;
+  assign ver  = ver_q;
+  assign side = side_q;
 
   // weight read
   for (genvar k = 0; k < NL; k++) begin : g_read
