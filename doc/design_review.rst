@@ -130,8 +130,9 @@ Second review
        committed, because a prefetch starts only when the preceding group starts.
      - medium
      - While olm_dlapply waits for a group's first beat it prefetches that group again on every
-       publication of it, and group 0 is awaited after either reset.
-     - ``dlapply``: ``republish_while_waiting``; ``top``: ``dl_after_reset_and_pause``
+       publication of it, and group 0 is awaited after either reset. Since release 1.1 the
+       precoder fetches every group after its first beat (row T2), which removes the case.
+     - ``dlapply``: ``fetch_any_group``; ``top``: ``dl_after_reset_and_pause``
    * - S6
      - A soft reset withdraws ``tvalid`` from an output beat that the receiver has not accepted.
      - high (protocol violation)
@@ -170,7 +171,7 @@ case worked cycle by cycle or reproduced in a scratch testbench.
      - Scale, shift, pivot flag and version are captured at the group's first beat and travel
        with every beat. The unit testbench's store follows the documented row timing at every
        layer count.
-     - ``dlapply``: ``sideband_through_prefetch`` (4 and 16 layers)
+     - ``dlapply``: ``buffers_at_full_rate`` (4 and 16 layers)
    * - D3
      - The selected power scale drove 64 multipliers straight from a multiplexer.
      - medium (timing risk)
@@ -189,8 +190,10 @@ case worked cycle by cycle or reproduced in a scratch testbench.
      - A group's commit count wraps to 0 after 65,536 commits and could have been read as
        missing weights.
      - low
-     - Missing weights are decided from the version's valid bit and the buffer state only.
-     - ``dlapply``: ``version_wrap``
+     - Missing weights are decided from the version's valid bit and the buffer state only. Since
+       release 1.1 the downlink version is the SRS slot and symbol, and a version of slot 0 symbol
+       0 is told from no version by the bank's hit.
+     - ``dlapply``: ``version_on_output``
 
 
 Release read-through
@@ -303,3 +306,74 @@ found at the reduced configuration could not occur at the default configuration.
      - medium (missing pivot flag)
      - The product is kept in 48 bits, as the inversion document's threshold requires.
      - ``top``: ``spec_pivot_threshold_range``
+
+Review of the TDD and downlink refresh change
+---------------------------------------------
+
+The change that lets the block run a TDD frame and refresh downlink weights within a slot was
+worked through with concrete cases before its RTL was written. Each case held for the plan of the
+change as it then stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - SRS A in symbol 12 and SRS B in symbol 13 of one slot for one group, ``DL_SWITCH`` 4. When
+       B's commit replaced A's pending version before the stream reached A's activation, symbol 2
+       of the next slot used the old version, and with B's commit delayed by uplink jobs it used
+       A, so the output depended on commit time. A commit of B meeting the promotion of A left A
+       current and on the free list.
+     - high (rule broken, timing-dependent output, live slot overwritten)
+     - Supersession is decided in port order: B counted before the stream reaches A's activation
+       cancels A, otherwise A is promoted first. The downlink bank keeps each group's current and
+       pending version, a promotion takes effect before a commit of the same cycle, and a current
+       or pending slot is never freed.
+     - ``top``: ``tdd_close_srs_cancel``, ``tdd_close_srs_cancel_loaded``,
+       ``tdd_close_srs_promote``, ``tdd_close_srs_promote_loaded``; ``wstore``: TDD_WSTORE_TESTS;
+       ``formal/wstore`` TDD_PROOFS
+   * - T2
+     - DDDSU frame, SRS of every group in symbol 13 of the special slot, ``DL_SWITCH`` 4. Group 0
+       of the next downlink symbol was prefetched before the gap for the expected next symbol,
+       kept the old version across the gap and came out missing in every frame. Loading the
+       newest version instead breaks a running stream whose next symbol still needs the old one.
+     - high (missed target every frame)
+     - olm_dlapply delays every layer beat by 24 cycles and fetches a group's rows after its first
+       beat has shown the slot and symbol. The downlink latency stays constant at 46 cycles.
+     - ``top``: ``tdd_frame``, ``tdd_gap_switch``, ``tdd_frame_273``; ``dlapply``: ``spacing_rule``, ``fetch_any_group``, ``acc_occ_order``,
+       ``buffers_at_full_rate``, ``bank_hit_and_miss``
+   * - T3
+     - A full SRS symbol at 273 PRBs with a downlink in-flight limit of 4 retires one job per 275
+       cycles, fills the H slots by group 40 and drops 9 groups, with commits 4,340 cycles late.
+     - high (missed target)
+     - ``DL_INFLIGHT`` keeps its reset value of 8, at which a full SRS symbol drops nothing.
+     - ``top``: ``tdd_srs_symbol_273``
+   * - T4
+     - The downlink stream leads by 13 symbols and SRS is in symbol 13 of uplink slot 4. When the
+       downlink enters slot 6, slot 4's table is gone, and the CE groups of that SRS still to come
+       (and any DMRS CE of symbol 13) are dropped as late.
+     - high (lost groups)
+     - olm_alloc keeps the tables of the three newest slots and the shadow, renamed at the
+       boundary, so a stream or CE group up to two slots behind the leading stream finds its
+       table.
+     - ``top``: ``tdd_lead_one_slot``; ``alloc``: TDD_ALLOC_TESTS
+   * - T5
+     - Uplink data in slot 3 symbol 13 while the CE of DMRS symbol 12 streams in: the uplink
+       reader's DMRS lookup and the CE lookup hit one table bank in the same cycle, with the
+       downlink layer-count lookup when the streams share a slot. One 1R1W read port cannot serve
+       them at a fixed latency.
+     - medium-high (wrong or missing weights)
+     - Every reader has its own replica of each bank, written together, so each keeps its fixed
+       latency.
+     - ``top``: ``tdd_three_lookups``; ``alloc``: TDD_ALLOC_D5
+   * - T6
+     - After ``rst_n`` no table is valid, and the newer-slot rule alone gives no boundary for a
+       first beat of slot 0.
+     - low
+     - Any accepted beat while no table is valid causes a boundary.
+     - ``top``: ``tdd_first_slot_zero``, ``tdd_slot_wrap``; ``alloc``: TDD_ALLOC_D6
