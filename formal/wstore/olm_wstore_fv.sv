@@ -13,6 +13,7 @@ module olm_wstore_fv
         gram_acc_w: 48,
         mant_w: 24,
         ws_slots: 4,
+        dl_ws_slots: 9,
         out_fifo_depth: 512,
         dl_inflight_default: 8
     },
@@ -34,11 +35,7 @@ module olm_wstore_fv
     input logic                       [  SYM_W-1:0] watch_symbol_in
 );
 
-`ifdef FV_DL
-  localparam dir_e DIR = DIR_DL;
-`else
   localparam dir_e DIR = DIR_UL;
-`endif
   localparam int unsigned NUM_GROUP = olm_sizes(CFG).max_group;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned SEQ_W = 6;
@@ -108,7 +105,6 @@ module olm_wstore_fv
       .timeout_group (timeout_group)
   );
 
-`ifndef FV_DL
   olm_wstore_hazard_check u_check (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -123,7 +119,6 @@ module olm_wstore_fv
       .rd_valid    (rd_valid),
       .rd_tag      (rd_tag)
   );
-`endif
 
   // sender side, valid and data held until accepted
   logic                        live_q;
@@ -179,7 +174,6 @@ module olm_wstore_fv
     end
   end
 
-`ifndef FV_DL
 `ifdef FV_COVER
   // reachability of the cases the proof is about
   logic held_release;
@@ -295,13 +289,13 @@ module olm_wstore_fv
   logic [SLOT_W-1:0] pos_diff;
 
   assign published = u_dut.ver_q[watch_group];
-  assign pos_diff = u_dut.g_ul.u_hazard.pos_slot_q - watch_slot;
-  assign reader_first = u_dut.g_ul.u_hazard.pos_valid_q &&
-      u_dut.g_ul.u_hazard.pos_slot_q == watch_slot &&
-      u_dut.g_ul.u_hazard.pos_symbol_q == watch_symbol && u_dut.g_ul.u_hazard.first_valid_q &&
-      u_dut.g_ul.u_hazard.first_group_q >= watch_group;
-  assign reader_past = u_dut.g_ul.u_hazard.pos_valid_q && ((pos_diff != '0 && !pos_diff[SLOT_W-1]) ||
-      (pos_diff == '0 && u_dut.g_ul.u_hazard.pos_symbol_q > watch_symbol));
+  assign pos_diff = u_dut.u_hazard.pos_slot_q - watch_slot;
+  assign reader_first = u_dut.u_hazard.pos_valid_q &&
+      u_dut.u_hazard.pos_slot_q == watch_slot &&
+      u_dut.u_hazard.pos_symbol_q == watch_symbol && u_dut.u_hazard.first_valid_q &&
+      u_dut.u_hazard.first_group_q >= watch_group;
+  assign reader_past = u_dut.u_hazard.pos_valid_q && ((pos_diff != '0 && !pos_diff[SLOT_W-1]) ||
+      (pos_diff == '0 && u_dut.u_hazard.pos_symbol_q > watch_symbol));
 
   f_same_hdr :
   assert property (@(posedge clk) !rst_n || u_check.hdr_q == u_dut.hdr_q);
@@ -317,179 +311,10 @@ module olm_wstore_fv
   assert property (@(posedge clk) !rst_n || !reader_past || u_check.seen_past_q);
   f_release_seen :
   assert property (@(posedge clk) !rst_n || u_dut.state_q != 2'd2 ||
-    !u_dut.g_ul.u_hazard.release_q ||
+    !u_dut.u_hazard.release_q ||
     u_dut.hdr_q.group != watch_group || u_dut.hdr_q.slot != watch_slot ||
     u_dut.hdr_q.symbol != watch_symbol || u_check.allowed);
 `endif
 
-`else
-  // downlink bank: the harness counts the commits of each group and tracks the table itself
-  logic                             rows_done;
-  logic                             rows_done_q;
-  logic                             rows_done_qq;
-  logic [  GROUP_W-1:0]             hdr_group_q;
-  logic [NUM_GROUP-1:0]             count_valid_q;
-  logic [NUM_GROUP-1:0][SLOT_W-1:0] count_q;
-  ver_t [NUM_GROUP-1:0]             expect_ver;
-  logic [NUM_GROUP-1:0]             table_ok;
-
-  assign rows_done = cm_row_valid && cm_row_ready && cm_row.last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rows_done_q   <= 1'b0;
-      rows_done_qq  <= 1'b0;
-      hdr_group_q   <= '0;
-      count_valid_q <= '0;
-      count_q       <= '0;
-    end else begin
-      rows_done_q  <= rows_done;
-      rows_done_qq <= rows_done_q;
-      if (cm_hdr_valid && cm_hdr_ready) begin
-        hdr_group_q <= cm_hdr.group;
-      end
-      if (rows_done_q) begin
-        count_valid_q[hdr_group_q] <= 1'b1;
-        count_q[hdr_group_q]       <= count_q[hdr_group_q] + 1'b1;
-      end
-    end
-  end
-
-  for (genvar g = 0; g < NUM_GROUP; g++) begin : g_expect
-    always_comb begin
-      expect_ver[g]       = '0;
-      expect_ver[g].valid = count_valid_q[g];
-      expect_ver[g].slot  = count_q[g];
-    end
-    assign table_ok[g] = u_dut.ver_q[g] == expect_ver[g] && (count_valid_q[g] || count_q[g] == '0);
-  end
-
-  // table and publication against the harness count
-  f_dl_table :
-  assert property (@(posedge clk) !rst_n || &table_ok);
-  f_dl_pub :
-  assert property (@(posedge clk) !rst_n || (pub_valid == rows_done_qq &&
-    cm_done_valid == rows_done_qq && !timeout_valid));
-  f_dl_pub_ver :
-  assert property (@(posedge clk) !rst_n || !pub_valid ||
-    (pub.group == hdr_group_q && pub.ver == expect_ver[hdr_group_q] &&
-    cm_done_status == CM_PUBLISHED));
-  f_dl_row_count :
-  assert property (@(posedge clk) !rst_n || u_dut.state_q != 2'd1 || u_dut.wr_row_q == row_count_q);
-  f_dl_group :
-  assert property (@(posedge clk)
-    !rst_n || u_dut.state_q == 2'd0 || u_dut.hdr_q.group == hdr_group_q);
-  f_dl_rows :
-  assert property (@(posedge clk) !rst_n || ((rows_done_q == (u_dut.state_q == 2'd2)) &&
-    (!rows_done_qq || u_dut.state_q != 2'd1)));
-
-`ifdef FV_COVER
-  // back-to-back commits of one group, a prefetch in the decision cycle, a header waiting for
-  // the held slot
-  c_second_version :
-  cover property (@(posedge clk) rst_n && pub_valid && pub.ver.slot == SLOT_W'(2));
-  c_pf_in_decision :
-  cover property (@(posedge clk) rst_n && u_dut.publish && pf_req_valid && pf_req_ready &&
-    pf_req.group == u_dut.hdr_q.group && u_dut.ver_q[pf_req.group].valid);
-  c_held :
-  cover property (@(posedge clk) rst_n && u_dut.held_valid && !cm_hdr_ready && cm_hdr_valid);
-  c_back_to_back :
-  cover property (@(posedge clk) rst_n && pub_valid && cm_hdr_valid && cm_hdr_ready &&
-    cm_hdr.group == pub.group);
-`endif
-
-`ifdef FV_DATA
-  // commits numbered at the header, rows tagged with the number and the row index
-  localparam int unsigned NUM_ROW = olm_sizes(CFG).ws_rows_per_slot;
-
-  logic [    SEQ_W-1:0]            seq_q;
-  logic [    SEQ_W-1:0]            cur_seq_q;
-  logic [NUM_GROUP-1:0][SEQ_W-1:0] table_seq_q;
-  logic [    SEQ_W-1:0]            rd_seq_q;
-  logic [    SEQ_W-1:0]            out_seq_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_q       <= '0;
-      cur_seq_q   <= '0;
-      table_seq_q <= '0;
-      rd_seq_q    <= '0;
-      out_seq_q   <= '0;
-    end else begin
-      if (cm_hdr_valid && cm_hdr_ready) begin
-        seq_q     <= seq_q + 1'b1;
-        cur_seq_q <= seq_q;
-      end
-      if (rows_done_q) begin
-        table_seq_q[hdr_group_q] <= cur_seq_q;
-      end
-      if (pf_req_valid && pf_req_ready) begin
-        rd_seq_q <= table_seq_q[pf_req.group];
-      end
-      out_seq_q <= rd_seq_q;
-    end
-  end
-
-  always_comb begin
-    assume (cm_row.data[TAG_W-1:0] == {cur_seq_q, 2'(row_count_q)});
-  end
-
-  // induction strengthening, every slot in use holds the tags of the commit it came from
-  logic [NUM_GROUP-1:0] mapped_ok;
-  logic [  NUM_ROW-1:0] commit_ok;
-  logic [  NUM_ROW-1:0] read_ok;
-  logic                 out_ok;
-
-  function automatic logic [TAG_W-1:0] tag_of(logic [SEQ_W-1:0] seq, int unsigned row);
-    return {seq, 2'(row)};
-  endfunction
-
-  function automatic logic [TAG_W-1:0] word(int unsigned slot, int unsigned row);
-    return u_dut.g_slice[0].u_ram.mem[slot*NUM_ROW+row];
-  endfunction
-
-  for (genvar g = 0; g < NUM_GROUP; g++) begin : g_mapped
-    assign mapped_ok[g] = !u_dut.ver_q[g].valid || (word(
-        u_dut.ptr_q[g], 0
-    ) == tag_of(
-        table_seq_q[g], 0
-    ) && word(
-        u_dut.ptr_q[g], 1
-    ) == tag_of(
-        table_seq_q[g], 1
-    ));
-  end
-
-  for (genvar r = 0; r < NUM_ROW; r++) begin : g_rows
-    assign commit_ok[r] = u_dut.state_q == 2'd0 ||
-        (u_dut.state_q == 2'd1 && u_dut.wr_row_q <= ROW_IDX_W'(r)) ||
-        word(
-        u_dut.new_slot_q, r
-    ) == tag_of(
-        cur_seq_q, r
-    );
-    assign read_ok[r] = !u_dut.rd_read || word(u_dut.rd_slot_q, r) == tag_of(rd_seq_q, r);
-  end
-
-  assign out_ok = !u_dut.out_valid_q || !u_dut.out_ver_q.valid || u_dut.g_slice[0].u_ram.tag_q == tag_of(
-      out_seq_q, 32'(u_dut.out_row_q)
-  );
-
-  f_mapped :
-  assert property (@(posedge clk) !rst_n || &mapped_ok);
-  f_commit :
-  assert property (@(posedge clk) !rst_n || &commit_ok);
-  f_read :
-  assert property (@(posedge clk) !rst_n || &read_ok);
-  f_out :
-  assert property (@(posedge clk) !rst_n || out_ok);
-  // every prefetch row carries the rows of the commit that was published when it was accepted
-  f_data :
-  assert property (@(posedge clk) !rst_n || !pf_row_valid || !pf_row.ver.valid ||
-    pf_row.data[TAG_W-1:0] == tag_of(
-      out_seq_q, 32'(pf_row.row)
-  ));
-`endif
-`endif
 
 endmodule

@@ -59,6 +59,12 @@ module olm_cfg_check
     );
   end
 
+  if (CFG.dl_ws_slots < 2 * olm_sizes(CFG).max_group + 3) begin : g_dl_slots
+    $error(
+        "olm_cfg_check: dl_ws_slots must hold a current and a pending version of every group, one commit, one held slot and three frees in flight"
+    );
+  end
+
   if (CFG.num_job < 4 || CFG.num_job > 16 || (CFG.num_job & (CFG.num_job - 1)) != 0) begin : g_job
     $error("olm_cfg_check: num_job must be 4, 8 or 16");
   end

@@ -56,6 +56,10 @@ module olm_wstore
     );
   end
 
+  if (DIR != DIR_UL) begin : g_dir_check
+    $error("olm_wstore: the downlink bank is olm_wstore_dl");
+  end
+
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_ROWS,
@@ -148,52 +152,25 @@ module olm_wstore
 
   logic hold_rule;
 
-  if (DIR == DIR_UL) begin : g_ul
-    olm_wstore_hazard #(
-        .tag_t(tag_t)
-    ) u_hazard (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .rd_valid    (rd_valid),
-        .rd_tag      (rd_tag),
-        .group       (hdr_q.group),
-        .slot        (hdr_q.slot),
-        .symbol      (hdr_q.symbol),
-        .prev_ver    (hdr_q.prev_ver),
-        .cur_ver     (cur_ver),
-        .hold_rule   (hold_rule),
-        .release_hold(release_hold)
-    );
+  olm_wstore_hazard #(
+      .tag_t(tag_t)
+  ) u_hazard (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_valid    (rd_valid),
+      .rd_tag      (rd_tag),
+      .group       (hdr_q.group),
+      .slot        (hdr_q.slot),
+      .symbol      (hdr_q.symbol),
+      .prev_ver    (hdr_q.prev_ver),
+      .cur_ver     (cur_ver),
+      .hold_rule   (hold_rule),
+      .release_hold(release_hold)
+  );
 
-    assign new_ver = hdr_q.ver;
-    assign expire = state_q == ST_HOLD && !release_hold && hold_timeout != '0 &&
-        hold_count_q >= hold_timeout;
-  end else begin : g_dl
-    // downlink version: number of commits of the group since reset
-    always_comb begin
-      new_ver       = '0;
-      new_ver.valid = 1'b1;
-      new_ver.slot  = cur_ver.valid ? cur_ver.slot + 1'b1 : SLOT_W'(1);
-    end
-
-    assign hold_rule = 1'b1;
-    assign release_hold = 1'b1;
-    assign expire = 1'b0;
-
-    // the reader position and the hold timeout only matter to the uplink bank
-    logic unused_dl;
-    assign unused_dl = ^{
-      hold_timeout,
-      rd_valid,
-      rd_tag,
-      hold_count_q,
-      hdr_q.ver,
-      hdr_q.prev_ver,
-      hdr_q.slot,
-      hdr_q.symbol,
-      cur_ver.idx
-    };
-  end
+  assign new_ver = hdr_q.ver;
+  assign expire = state_q == ST_HOLD && !release_hold && hold_timeout != '0 &&
+      hold_count_q >= hold_timeout;
 
   assign publish = state_q == ST_HOLD && release_hold;
 
@@ -464,7 +441,6 @@ module olm_wstore
   logic                                  last_out_last_q;
   logic                                  last_fire_q;
   logic                                  last_fire_qq;
-  logic                                  last_row_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,7 +450,6 @@ module olm_wstore
       last_out_valid_q <= 1'b0;
       last_fire_q      <= 1'b0;
       last_fire_qq     <= 1'b0;
-      last_row_done_q  <= 1'b0;
     end else begin
       last_live_q      <= 1'b1;
       last_publish_q   <= publish;
@@ -482,7 +457,6 @@ module olm_wstore
       last_out_valid_q <= pf_row_valid;
       last_fire_q      <= pf_fire;
       last_fire_qq     <= last_fire_q;
-      last_row_done_q  <= row_done;
     end
   end
 
@@ -512,11 +486,7 @@ module olm_wstore
   logic                 row_next_ok;
   logic                 row_first_ok;
   logic                 row_start_ok;
-  logic                 dl_now_ok;
-  logic                 dl_ver_ok;
-  logic                 dl_done_ok;
   logic [   SLICES-1:0] copy_ok;
-  ver_t                 dl_ver_next;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_copy
     assign copy_ok[s] = g_slice[s].busy == rd_busy_q && g_slice[s].read == rd_read &&
@@ -553,18 +523,6 @@ module olm_wstore
       pf_row.row == '0;
   assign row_start_ok = !last_live_q || !last_fire_qq || (pf_row_valid && pf_row.row == '0);
 
-  // downlink bank, publication in the first hold cycle with the commit count as version
-  always_comb begin
-    dl_ver_next = '0;
-    dl_ver_next.valid = 1'b1;
-    dl_ver_next.slot = last_ver_q[pub.group].valid ? last_ver_q[pub.group].slot + 1'b1 : SLOT_W'(1);
-  end
-
-  assign dl_now_ok = DIR != DIR_DL || !last_row_done_q || publish;
-  assign dl_ver_ok = DIR != DIR_DL || !last_live_q || !pub_valid || pub.ver == dl_ver_next;
-  assign dl_done_ok = DIR != DIR_DL || (!timeout_valid && !expire &&
-      (!cm_done_valid || cm_done_status == CM_PUBLISHED));
-
 `ifdef FORMAL
   // one-expression forms for the Yosys proof
   f_table :
@@ -593,12 +551,6 @@ module olm_wstore
   assert property (@(posedge clk) !rst_n || row_first_ok);
   f_row_start :
   assert property (@(posedge clk) !rst_n || row_start_ok);
-  f_dl_now :
-  assert property (@(posedge clk) !rst_n || dl_now_ok);
-  f_dl_ver :
-  assert property (@(posedge clk) !rst_n || dl_ver_ok);
-  f_dl_done :
-  assert property (@(posedge clk) !rst_n || dl_done_ok);
   f_copy :
   assert property (@(posedge clk) !rst_n || &copy_ok);
 `else
@@ -652,12 +604,6 @@ module olm_wstore
     timeout_valid |-> cm_done_valid && cm_done_status == CM_TIMEOUT && !pub_valid);
   a_done_kind :
   assert property (@(posedge clk) disable iff (!rst_n) cm_done_valid |-> pub_valid || timeout_valid);
-  a_dl_now :
-  assert property (@(posedge clk) disable iff (!rst_n) dl_now_ok);
-  a_dl_ver :
-  assert property (@(posedge clk) disable iff (!rst_n) dl_ver_ok);
-  a_dl_done :
-  assert property (@(posedge clk) disable iff (!rst_n) dl_done_ok);
 
   // slot ownership
   a_own :

@@ -67,13 +67,13 @@ module olm_wstore_dl
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
 
   typedef struct packed {
-    dl_ver_t                 cur_ver;
-    logic                    cur_load;
-    slot_idx_t               cur_slot;
-    dl_ver_t                 pend_ver;
-    logic [SYM_TIME_W-1:0]   pend_time;
-    logic                    pend_load;
-    slot_idx_t               pend_slot;
+    dl_ver_t               cur_ver;
+    logic                  cur_load;
+    slot_idx_t             cur_slot;
+    dl_ver_t               pend_ver;
+    logic [SYM_TIME_W-1:0] pend_time;
+    logic                  pend_load;
+    slot_idx_t             pend_slot;
   } entry_t;
 
   function automatic logic [SYM_TIME_W-1:0] sym_time(logic [SLOT_W-1:0] slot,
@@ -81,88 +81,88 @@ module olm_wstore_dl
     return SYM_TIME_W'({slot, 4'b0}) - SYM_TIME_W'({slot, 1'b0}) + SYM_TIME_W'(symbol);
   endfunction
 
-  state_e                                   state_q;
+  state_e                       state_q;
 
   // switch state
-  entry_t       [ NUM_GROUP-1:0]            table_q;
+  entry_t      [ NUM_GROUP-1:0] table_q;
 
   // events in port order
-  logic                                     acc_valid_q;
-  acc_t                                     acc_q;
-  logic         [SYM_TIME_W-1:0]            acc_time_q;
-  logic                                     occ_valid_q;
-  logic                                     occ_fetch_q;
-  logic         [   GROUP_W-1:0]            occ_group_q;
-  logic         [     REL_W-1:0]            occ_rel_q;
+  logic                         acc_valid_q;
+  acc_t                         acc_q;
+  logic        [SYM_TIME_W-1:0] acc_time_q;
+  logic                         occ_valid_q;
+  logic                         occ_fetch_q;
+  logic        [   GROUP_W-1:0] occ_group_q;
+  logic        [     REL_W-1:0] occ_rel_q;
 
-  entry_t                                   acc_old;
-  entry_t                                   acc_new;
-  logic                                     cancel;
-  entry_t                                   occ_old;
-  entry_t                                   occ_new;
-  logic signed  [    DIFF_W-1:0]            occ_diff;
-  logic                                     activated;
-  logic                                     promote;
-  logic                                     hit;
-  logic                                     fetch_start;
+  entry_t                       acc_old;
+  entry_t                       acc_new;
+  logic                         cancel;
+  entry_t                       occ_old;
+  entry_t                       occ_new;
+  logic signed [    DIFF_W-1:0] occ_diff;
+  logic                         activated;
+  logic                         promote;
+  logic                         hit;
+  logic                         fetch_start;
 
   // commit
-  logic         [   GROUP_W-1:0]            hdr_group_q;
-  logic         [    SLOT_W-1:0]            hdr_slot_q;
-  logic         [     SYM_W-1:0]            hdr_symbol_q;
-  slot_idx_t                                new_slot_q;
-  logic         [        AW-1:0]            wr_addr_q;
-  logic         [ ROW_IDX_W-1:0]            wr_row_q;
-  logic                                     hdr_fire;
-  logic                                     row_fire;
-  logic                                     row_done;
-  logic                                     land;
-  entry_t                                   land_old;
-  entry_t                                   land_base;
-  entry_t                                   land_new;
-  logic                                     land_promoted;
-  logic                                     land_pend_tag;
-  logic                                     land_cur_tag;
-  logic                                     land_pend;
-  logic                                     land_cur;
+  logic        [   GROUP_W-1:0] hdr_group_q;
+  logic        [    SLOT_W-1:0] hdr_slot_q;
+  logic        [     SYM_W-1:0] hdr_symbol_q;
+  slot_idx_t                    new_slot_q;
+  logic        [        AW-1:0] wr_addr_q;
+  logic        [ ROW_IDX_W-1:0] wr_row_q;
+  logic                         hdr_fire;
+  logic                         row_fire;
+  logic                         row_done;
+  logic                         land;
+  entry_t                       land_old;
+  entry_t                       land_base;
+  entry_t                       land_new;
+  logic                         land_promoted;
+  logic                         land_pend_tag;
+  logic                         land_cur_tag;
+  logic                         land_pend;
+  logic                         land_cur;
 
   // fetch
-  logic                                     fetch_q;
-  logic                                     rd_busy_q;
-  logic         [ ROW_IDX_W-1:0]            rd_row_q;
-  logic         [        AW-1:0]            rd_addr_q;
-  slot_idx_t                                rd_slot_q;
-  logic         [   GROUP_W-1:0]            rd_group_q;
-  logic         [    SLOT_W-1:0]            rd_ver_slot_q;
-  logic                                     rd_last;
-  logic                                     holding;
-  logic                                     out_valid_q;
-  logic         [   GROUP_W-1:0]            out_group_q;
-  logic         [    SLOT_W-1:0]            out_ver_slot_q;
-  logic         [ ROW_IDX_W-1:0]            out_row_q;
-  logic                                     out_last_q;
+  logic                         fetch_q;
+  logic                         rd_busy_q;
+  logic        [ ROW_IDX_W-1:0] rd_row_q;
+  logic        [        AW-1:0] rd_addr_q;
+  slot_idx_t                    rd_slot_q;
+  logic        [   GROUP_W-1:0] rd_group_q;
+  logic        [    SLOT_W-1:0] rd_ver_slot_q;
+  logic                         rd_last;
+  logic                         holding;
+  logic                         out_valid_q;
+  logic        [   GROUP_W-1:0] out_group_q;
+  logic        [    SLOT_W-1:0] out_ver_slot_q;
+  logic        [ ROW_IDX_W-1:0] out_row_q;
+  logic                         out_last_q;
 
   // free list
-  logic         [  NUM_FREE-1:0]            free_valid;
-  slot_idx_t    [  NUM_FREE-1:0]            free_slot;
-  logic         [  NUM_FREE-1:0]            free_valid_q;
-  slot_idx_t    [  NUM_FREE-1:0]            free_slot_q;
-  logic                                     pick_valid;
-  slot_idx_t                                pick_slot;
-  logic         [  NUM_SLOT-1:0]            free_mask;
-  logic                                     held_valid;
-  slot_idx_t                                held_slot;
+  logic        [  NUM_FREE-1:0] free_valid;
+  slot_idx_t   [  NUM_FREE-1:0] free_slot;
+  logic        [  NUM_FREE-1:0] free_valid_q;
+  slot_idx_t   [  NUM_FREE-1:0] free_slot_q;
+  logic                         pick_valid;
+  slot_idx_t                    pick_slot;
+  logic        [  NUM_SLOT-1:0] free_mask;
+  logic                         held_valid;
+  slot_idx_t                    held_slot;
 
   // ram port
-  logic         [        AW-1:0]            pick_addr;
-  logic         [        AW-1:0]            fetch_addr;
-  logic         [     ROW_W-1:0]            ram_rdata;
+  logic        [        AW-1:0] pick_addr;
+  logic        [        AW-1:0] fetch_addr;
+  logic        [     ROW_W-1:0] ram_rdata;
 
   // outputs
-  logic                                     rsp_valid_q;
-  rsp_t                                     rsp_q;
-  evt_t                                     evt_q;
-  logic                                     done_valid_q;
+  logic                         rsp_valid_q;
+  rsp_t                         rsp_q;
+  evt_t                         evt_q;
+  logic                         done_valid_q;
 
   // handshakes
   assign cm_hdr_ready = state_q == ST_IDLE && pick_valid;
@@ -192,7 +192,7 @@ module olm_wstore_dl
       if (occ_valid) begin
         occ_fetch_q <= occ.fetch;
         occ_group_q <= occ.group;
-        occ_rel_q <= REL_W'(sym_time(occ.slot, occ.symbol)) - REL_W'(dl_switch);
+        occ_rel_q   <= REL_W'(sym_time(occ.slot, occ.symbol)) - REL_W'(dl_switch);
       end
     end
   end
@@ -542,6 +542,19 @@ module olm_wstore_dl
     end
   end
 
+  // Every slot is free or in exactly one use. A landing commit adds one slot to the current,
+  // pending and in-flight ones, and each acc, promotion or commit of a cycle moves as many from
+  // the tables to the frees in flight as it takes, so that count exceeds two per group only in
+  // the cycle after a landing.
+  logic [$clog2(NUM_SLOT+1)-1:0] used_count;
+
+  always_comb begin
+    used_count = '0;
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      used_count = used_count + ($bits(used_count))'(cur_mask[s] || pend_mask[s] || flight_mask[s]);
+    end
+  end
+
   // last cycle's state
   logic                 live_q;
   logic                 last_occ_q;
@@ -590,6 +603,8 @@ module olm_wstore_dl
   // invariants
   logic [NUM_GROUP-1:0] entry_ok;
   logic                 own_ok;
+  logic                 account_ok;
+  logic                 count_ok;
   logic                 fetch_cur_ok;
   logic                 fetch_pend_ok;
   logic                 hold_free_ok;
@@ -614,8 +629,9 @@ module olm_wstore_dl
     assign entry_ok[g] = (table_q[g].cur_ver.valid || (!table_q[g].cur_load &&
         table_q[g].cur_ver == '0)) && (table_q[g].pend_ver.valid || (!table_q[g].pend_load &&
         table_q[g].pend_ver == '0)) && (!table_q[g].pend_ver.valid || table_q[g].pend_time ==
-        sym_time(table_q[g].pend_ver.slot, table_q[g].pend_ver.symbol)) &&
-        (!table_q[g].cur_load || 32'(table_q[g].cur_slot) < NUM_SLOT) &&
+        sym_time(
+        table_q[g].pend_ver.slot, table_q[g].pend_ver.symbol
+    )) && (!table_q[g].cur_load || 32'(table_q[g].cur_slot) < NUM_SLOT) &&
         (!table_q[g].pend_load || 32'(table_q[g].pend_slot) < NUM_SLOT);
   end
 
@@ -625,6 +641,10 @@ module olm_wstore_dl
       free_mask) == '0 && (commit_mask & (cur_mask | pend_mask | flight_mask | held_mask)) == '0 &&
       (flight_mask & (cur_mask | pend_mask | held_mask)) == '0 &&
       (held_mask & (cur_mask | pend_mask)) == '0;
+
+  assign account_ok = (cur_mask | pend_mask | commit_mask | flight_mask | held_mask | free_mask) ==
+      '1;
+  assign count_ok = 32'(used_count) <= 2 * NUM_GROUP + 32'(done_valid_q);
 
   // every fetch reads the slot of its group's current version, never a pending one
   assign fetch_cur_ok = !holding || (table_q[rd_group_q].cur_load &&
@@ -660,6 +680,10 @@ module olm_wstore_dl
   assert property (@(posedge clk) !rst_n || &entry_ok);
   f_own :
   assert property (@(posedge clk) !rst_n || own_ok);
+  f_account :
+  assert property (@(posedge clk) !rst_n || account_ok);
+  f_count :
+  assert property (@(posedge clk) !rst_n || count_ok);
   f_fetch_cur :
   assert property (@(posedge clk) !rst_n || fetch_cur_ok);
   f_fetch_pend :
@@ -720,12 +744,17 @@ module olm_wstore_dl
   a_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_ok);
   a_evt_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sw_evt.promote |-> $past(occ_valid, DL_OCC_RSP_LAT));
+  assert property (@(posedge clk) disable iff (!rst_n) sw_evt.promote |-> $past(
+      occ_valid, DL_OCC_RSP_LAT
+  ));
 
   // slot ownership
   a_own :
   assert property (@(posedge clk) disable iff (!rst_n) own_ok);
+  a_account :
+  assert property (@(posedge clk) disable iff (!rst_n) account_ok);
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_ok);
   a_fetch_cur :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_cur_ok);
   a_fetch_pend :
@@ -748,8 +777,9 @@ module olm_wstore_dl
   // fetch rows
   a_row_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    occ_valid ##DL_OCC_RSP_LAT occ_rsp_valid && occ_rsp.hit && $past(occ.fetch, DL_OCC_RSP_LAT)
-    |-> ##(DL_FETCH_LAT - DL_OCC_RSP_LAT) pf_row_valid && pf_row.row == '0);
+    occ_valid ##DL_OCC_RSP_LAT occ_rsp_valid && occ_rsp.hit && $past(
+      occ.fetch, DL_OCC_RSP_LAT
+  ) |-> ##(DL_FETCH_LAT-DL_OCC_RSP_LAT) pf_row_valid && pf_row.row == '0);
   a_row_next :
   assert property (@(posedge clk) disable iff (!rst_n) row_next_ok);
   a_row_first :

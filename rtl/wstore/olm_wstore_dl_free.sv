@@ -1,26 +1,26 @@
 module olm_wstore_dl_free
   import olm_pkg::*;
 #(
-    parameter int unsigned NUM_SLOT = 144,
-    parameter int unsigned NUM_FREE = 3,
+    parameter  int unsigned NUM_SLOT   = 144,
+    parameter  int unsigned NUM_FREE   = 3,
     localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOT)
 ) (
-    input  logic                                clk,
+    input  logic                                  clk,
     // verilator lint_off SYNCASYNCNET
     // the assertions' disable iff samples the reset, the logic uses it only asynchronously
-    input  logic                                rst_n,
+    input  logic                                  rst_n,
     // verilator lint_on SYNCASYNCNET
-    output logic                                pick_valid,
-    output logic [  SLOT_IDX_W-1:0]             pick_slot,
-    input  logic                                take_valid,
-    input  logic [    NUM_FREE-1:0]             free_valid,
-    input  logic [    NUM_FREE-1:0][SLOT_IDX_W-1:0] free_slot,
-    input  logic                                read_valid,
-    input  logic                                read_last,
-    input  logic [  SLOT_IDX_W-1:0]             read_slot,
-    output logic [    NUM_SLOT-1:0]             free_mask,
-    output logic                                held_valid,
-    output logic [  SLOT_IDX_W-1:0]             held_slot
+    output logic                                  pick_valid,
+    output logic [SLOT_IDX_W-1:0]                 pick_slot,
+    input  logic                                  take_valid,
+    input  logic [  NUM_FREE-1:0]                 free_valid,
+    input  logic [  NUM_FREE-1:0][SLOT_IDX_W-1:0] free_slot,
+    input  logic                                  read_valid,
+    input  logic                                  read_last,
+    input  logic [SLOT_IDX_W-1:0]                 read_slot,
+    output logic [  NUM_SLOT-1:0]                 free_mask,
+    output logic                                  held_valid,
+    output logic [SLOT_IDX_W-1:0]                 held_slot
 );
 
   logic [  NUM_SLOT-1:0] free_q;

@@ -3,7 +3,6 @@ module olm_wstore_tb
 #(
     parameter int unsigned NUM_GROUP = 69,
     parameter int unsigned NUM_SLOT = 75,
-    parameter bit DL = 1'b0,
     parameter bit REDUCED = 1'b0,
     localparam cfg_t BASE = REDUCED ? CFG_REDUCED : CFG_DEFAULT
 ) (
@@ -43,13 +42,11 @@ module olm_wstore_tb
   endfunction
 
   localparam cfg_t CFG = make_cfg();
-  localparam dir_e DIR = DL ? DIR_DL : DIR_UL;
 
   commit_status_e done_status;
 
   olm_wstore #(
-      .CFG(CFG),
-      .DIR(DIR)
+      .CFG(CFG)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -77,21 +74,19 @@ module olm_wstore_tb
 
   assign cm_done_status = done_status;
 
-  if (!DL) begin : g_check
-    olm_wstore_hazard_check u_check (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .watch_group (watch_group),
-        .watch_slot  (watch_slot),
-        .watch_symbol(watch_symbol),
-        .cm_hdr_valid(cm_hdr_valid),
-        .cm_hdr_ready(cm_hdr_ready),
-        .cm_hdr      (cm_hdr),
-        .pub_valid   (pub_valid),
-        .pub         (pub),
-        .rd_valid    (rd_valid),
-        .rd_tag      (rd_tag)
-    );
-  end
+  olm_wstore_hazard_check u_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .watch_group (watch_group),
+      .watch_slot  (watch_slot),
+      .watch_symbol(watch_symbol),
+      .cm_hdr_valid(cm_hdr_valid),
+      .cm_hdr_ready(cm_hdr_ready),
+      .cm_hdr      (cm_hdr),
+      .pub_valid   (pub_valid),
+      .pub         (pub),
+      .rd_valid    (rd_valid),
+      .rd_tag      (rd_tag)
+  );
 
 endmodule

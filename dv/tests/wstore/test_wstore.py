@@ -8,44 +8,29 @@ CHECK = [HERE.parents[2] / "formal" / "wstore" / "olm_wstore_hazard_check.sv",
          HERE / "olm_wstore_tb.sv"]
 
 
-def build(name, groups, slots, dl, tests, reduced=False):
+def build(name, groups, slots, tests, reduced=False):
     run(name, "olm_wstore_tb", FILES, "wstore_tests", HERE, extra_sources=CHECK,
-        parameters={"NUM_GROUP": groups, "NUM_SLOT": slots, "DL": int(dl),
-                    "REDUCED": int(reduced)}, testcase=tests,
-        extra_env={"WS_GROUPS": str(groups), "WS_SLOTS": str(slots), "WS_DL": str(int(dl)),
+        parameters={"NUM_GROUP": groups, "NUM_SLOT": slots, "REDUCED": int(reduced)},
+        testcase=tests,
+        extra_env={"WS_GROUPS": str(groups), "WS_SLOTS": str(slots),
                    "OLM_CFG": "CFG_REDUCED" if reduced else "CFG_DEFAULT"})
 
 
 ALL_UL = ["publish_and_prefetch", "commit_meets_prefetch", "reads_beat_writes", "hold_first_beat",
           "hold_history", "hold_moved_past", "hold_stale", "hold_timeout", "hold_timeout_in_turn",
           "reset_mid_commit", "random_traffic"]
-ALL_DL = ["publish_and_prefetch", "commit_meets_prefetch", "reads_beat_writes", "dl_versions",
-          "dl_back_to_back", "reset_mid_commit", "random_traffic"]
 
 
 def test_wstore_ul():
-    build("wstore_ul", 69, 75, False, ALL_UL)
+    build("wstore_ul", 69, 75, ALL_UL)
 
 
 def test_wstore_small():
-    build("wstore_small", 6, 7, False, ["free_list_pressure", "random_traffic"])
-
-
-def test_wstore_dl():
-    build("wstore_dl", 69, 75, True, ALL_DL)
-
-
-def test_wstore_dl_small():
-    build("wstore_dl_small", 6, 7, True, ["free_list_pressure", "dl_back_to_back",
-                                           "random_traffic"])
+    build("wstore_small", 6, 7, ["free_list_pressure", "random_traffic"])
 
 
 def test_wstore_reduced():
-    build("wstore_reduced", 69, 75, False, ALL_UL, reduced=True)
-
-
-def test_wstore_dl_reduced():
-    build("wstore_dl_reduced", 69, 75, True, ALL_DL, reduced=True)
+    build("wstore_reduced", 69, 75, ALL_UL, reduced=True)
 
 
 DL_FILES = [HERE / "olm_wstore_dl_tb.sv"]

@@ -12,8 +12,8 @@ from wstore_types import (HDR, PF_REQ, PF_ROW, PUB, ROW, ROW_W, ROWS, TAG, NO_VE
 
 class Commit:
     def __init__(self, group, ver, prev_ver=NO_VER, slot=0, symbol=0, start=0, data=None,
-                 rng=None, dl=False):
-        self.hdr = {"dir": int(dl), "group": group, "ver": ver, "prev_ver": prev_ver,
+                 rng=None):
+        self.hdr = {"dir": 0, "group": group, "ver": ver, "prev_ver": prev_ver,
                     "slot": slot, "symbol": symbol}
         rng = rng or random.Random(group)
         self.data = data or [rng.getrandbits(ROW_W) for _ in range(ROWS)]
@@ -23,12 +23,11 @@ class Commit:
 
 
 class Bench:
-    def __init__(self, dut, num_group, num_slot, dl=False, seed=1):
+    def __init__(self, dut, num_group, num_slot, seed=1):
         self.dut = dut
-        self.dl = dl
         self.num_group = num_group
         self.num_slot = num_slot
-        self.model = Model(num_group, num_slot, dl)
+        self.model = Model(num_group, num_slot)
         self.rng = random.Random(seed)
         self.commits = deque()
         self.commit = None

@@ -19,10 +19,9 @@ def slot_later(a, b):
 
 
 class Model:
-    def __init__(self, num_group, num_slot, dl):
+    def __init__(self, num_group, num_slot):
         self.num_group = num_group
         self.num_slot = num_slot
-        self.dl = dl
         self.cover = defaultdict(int)
         self.reset()
 
@@ -30,7 +29,6 @@ class Model:
         self.cycle = 0
         self.ver = [None] * self.num_group
         self.data = [None] * self.num_group
-        self.count = [0] * self.num_group
         self.used = 0
         self.free_prev = 0
         self.free_now = self.num_slot
@@ -97,12 +95,8 @@ class Model:
         # decision on the held commit
         publish = None
         if self.state == "hold":
-            if self.dl:
-                release = True
-                cause = ()
-            else:
-                cause = self._rule(c)
-                release = any(cause)
+            cause = self._rule(c)
+            release = any(cause)
             count = c - self.hold_start + 1
             timeout = s["hold_timeout"]
             if release:
@@ -142,11 +136,7 @@ class Model:
 
         if publish is not None:
             g = publish
-            if self.dl:
-                self.count[g] += 1
-                new_ver = {"valid": 1, "slot": self.count[g] & 0xFFFF, "idx": 0}
-            else:
-                new_ver = dict(self.hdr["ver"])
+            new_ver = dict(self.hdr["ver"])
             if self.ver[g] is not None:
                 held_by = None
                 if pf_fire and s["pf_req"]["group"] == g:

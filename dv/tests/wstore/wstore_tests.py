@@ -1,26 +1,18 @@
 """Unit tests of olm_wstore against the cycle model in wstore_model."""
 
 import os
-import random
 
 import cocotb
 
-import wstore_bench
-from wstore_bench import Bench
+from wstore_bench import Bench, Commit
 from wstore_types import NO_VER, ROWS, ver
 
 NUM_GROUP = int(os.environ.get("WS_GROUPS", "69"))
 NUM_SLOT = int(os.environ.get("WS_SLOTS", "75"))
-DL = os.environ.get("WS_DL", "0") == "1"
-
-
-def Commit(*args, **kwargs):
-    kwargs.setdefault("dl", DL)
-    return wstore_bench.Commit(*args, **kwargs)
 
 
 async def make_bench(dut, seed=1):
-    bench = Bench(dut, NUM_GROUP, NUM_SLOT, dl=DL, seed=seed)
+    bench = Bench(dut, NUM_GROUP, NUM_SLOT, seed=seed)
     await bench.start()
     return bench
 
@@ -40,7 +32,7 @@ async def publish_and_prefetch(dut):
     groups = [0, 1, 7, NUM_GROUP - 1]
     bench.pf_queue.append((0, 3))
     for i, g in enumerate(groups):
-        bench.commits.append(Commit(g, ver(100 + i, i & 1), dl=DL, rng=bench.rng))
+        bench.commits.append(Commit(g, ver(100 + i, i & 1), rng=bench.rng))
     await bench.drain()
     for g in groups + [3]:
         bench.pf_queue.append((0, g))
@@ -52,7 +44,7 @@ async def publish_and_prefetch(dut):
 
 async def publish_base(bench, group, version):
     """Publish a first version of a group; an invalid previous version releases it at once."""
-    bench.commits.append(Commit(group, version, dl=DL, rng=bench.rng))
+    bench.commits.append(Commit(group, version, rng=bench.rng))
     await bench.drain()
 
 
@@ -76,7 +68,7 @@ async def commit_meets_prefetch(dut):
     await publish_base(bench, group, ver(1))
     for off in range(-4, 44):
         start = bench.cycle + 3
-        bench.commits.append(Commit(group, ver(2 + off + 4, off & 1), start=start, dl=DL,
+        bench.commits.append(Commit(group, ver(2 + off + 4, off & 1), start=start,
                                     rng=bench.rng))
         bench.pf_queue.append((start + off, group))
         await bench.drain()
@@ -92,7 +84,7 @@ async def reads_beat_writes(dut):
     """Prefetches every ROWS + 7 cycles while commits stream their rows through the same port."""
     bench = await make_bench(dut, seed=3)
     for g in range(4):
-        bench.commits.append(Commit(10 + g, ver(20 + g), dl=DL, rng=bench.rng))
+        bench.commits.append(Commit(10 + g, ver(20 + g), rng=bench.rng))
     start = bench.cycle + 2
     for i in range(12):
         bench.pf_queue.append((start + (ROWS + 7) * i, 10 + (i % 4)))
@@ -287,65 +279,6 @@ async def free_list_pressure(dut):
 
 
 @cocotb.test()
-async def dl_versions(dut):
-    """The downlink bank publishes when the rows are written and counts commits per group."""
-    bench = await make_bench(dut, seed=10)
-    bench.hold_timeout = 3
-    for g in (2, 2, 5, 2):
-        bench.commits.append(Commit(g, NO_VER, dl=True, rng=bench.rng))
-    for i in range(0, 120, 7):
-        bench.rd_plan[bench.cycle + i] = beat(1, 3, 0)
-    await bench.drain()
-    for g in (2, 5, 9):
-        bench.pf_queue.append((bench.cycle, g))
-    await bench.drain()
-    bench.check()
-    vers = [(p["group"], p["ver"]["slot"]) for _, kind, p in bench.outputs if kind == "pub"]
-    assert vers == [(2, 1), (2, 2), (5, 1), (2, 3)]
-    assert bench.model.cover["timeout"] == 0
-    # the count starts again after a reset
-    await bench.reset(2)
-    bench.commits.append(Commit(2, NO_VER, dl=True, rng=bench.rng))
-    await bench.drain()
-    bench.check()
-    assert bench.outputs[-2][1] == "pub" and bench.outputs[-2][2]["ver"] == ver(1)
-
-
-@cocotb.test()
-async def dl_back_to_back(dut):
-    """Back-to-back commits of one group, each publication followed by a prefetch of the group."""
-    bench = await make_bench(dut, seed=14)
-    group = 3
-    other = 4 % NUM_GROUP
-    for _ in range(12):
-        bench.commits.append(Commit(group, NO_VER, rng=bench.rng))
-    bench.commits.append(Commit(other, NO_VER, rng=bench.rng))
-    for _ in range(6):
-        bench.commits.append(Commit(group, NO_VER, rng=bench.rng))
-    seen = 0
-    for _ in range(3000):
-        if not bench.busy():
-            break
-        await bench.tick()
-        ends = [(c, cm) for c, kind, cm in bench.hs if kind == "rows_done"]
-        for c, cm in ends[seen:]:
-            # prefetch in the decision cycle, the pub_valid cycle or the cycle after
-            bench.pf_queue.append((c + 1 + len(ends) % 3, cm.hdr["group"]))
-        seen = len(ends)
-    await bench.drain()
-    bench.check()
-    vers = [(p["group"], p["ver"]["slot"]) for _, kind, p in bench.outputs if kind == "pub"]
-    expect = [(group, n) for n in range(1, 13)] + [(other, 1)]
-    expect += [(group, n) for n in range(13, 19)]
-    assert vers == expect, vers
-    hdrs = [c for c, kind, *_ in bench.hs if kind == "hdr"]
-    done = [c for c, kind, _ in bench.outputs if kind == "done"]
-    assert all(h == d for h, d in zip(hdrs[1:], done)), "a header waited after cm_done_valid"
-    for name in ("old_slot_held", "pf_in_publication_cycle", "pf_in_pub_valid_cycle"):
-        assert bench.model.cover[name] > 0, f"case {name} not reached"
-
-
-@cocotb.test()
 async def reset_mid_commit(dut):
     """Reset during rows, during a hold and during a prefetch; access in the first cycle after."""
     bench = await make_bench(dut, seed=11)
@@ -359,15 +292,14 @@ async def reset_mid_commit(dut):
     await bench.drain()
     assert bench.model.pf_log[0][0] == 1 and bench.model.pf_log[0][2] is None
     assert [c for c, kind, *_ in bench.hs if kind == "hdr"][-1] == 1
-    if not DL:
-        # reset while a publication is held
-        bench.hold_timeout = 0
-        bench.commits.append(Commit(7, ver(2), prev_ver=ver(1), slot=2, symbol=0, rng=bench.rng))
-        await run_until(bench, lambda: held(bench))
-        await bench.reset(2)
-        bench.pf_queue.append((0, 7))
-        await bench.drain()
-        assert bench.model.pf_log[-1][2] is None
+    # reset while a publication is held
+    bench.hold_timeout = 0
+    bench.commits.append(Commit(7, ver(2), prev_ver=ver(1), slot=2, symbol=0, rng=bench.rng))
+    await run_until(bench, lambda: held(bench))
+    await bench.reset(2)
+    bench.pf_queue.append((0, 7))
+    await bench.drain()
+    assert bench.model.pf_log[-1][2] is None
     # reset while prefetch rows are returned
     await publish_base(bench, 12, ver(9))
     bench.pf_queue.append((bench.cycle, 12))
@@ -426,7 +358,7 @@ async def random_traffic(dut):
             sym = reader.symbol + rng.randrange(3)
             slot = reader.slot + sym // 14
             bench.commits.append(Commit(g, ver(version & 0xFFFF, version & 1), prev_ver=prev,
-                                        slot=slot & 0xFFFF, symbol=sym % 14, dl=DL, rng=rng))
+                                        slot=slot & 0xFFFF, symbol=sym % 14, rng=rng))
         await bench.tick()
         if bench.model.errors:
             break
@@ -435,6 +367,5 @@ async def random_traffic(dut):
     cover = bench.model.cover
     dut._log.info("cases reached: %s", dict(cover))
     assert sum(1 for o in bench.outputs if o[1] == "pub") > 20
-    if not DL:
-        for name in ("release_first", "release_past", "release_stale", "held"):
-            assert cover[name] > 0, f"case {name} not reached"
+    for name in ("release_first", "release_past", "release_stale", "held"):
+        assert cover[name] > 0, f"case {name} not reached"
