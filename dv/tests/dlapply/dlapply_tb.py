@@ -1058,35 +1058,53 @@ async def random_traffic(dut):
     returned or flagged missing."""
     tb = Bench(dut, n_prb=10, seed=37)
     await tb.start()
-    slot = 12
+    n_sc = 12 * tb.n_prb
+    position = {"time": 14 * 12}
+
+    async def commit_later(weights, ver):
+        await tb.drain(tb.rng.randint(1, 300))
+        tb.commit(weights, ver)
 
     async def srs_source():
+        """SRS groups of symbols around the stream's position, most of them committed later."""
         while True:
-            await tb.drain(tb.rng.randint(20, 200))
+            await tb.drain(tb.rng.randint(20, 500))
             group = tb.rng.randrange(tb.groups)
-            symbol = tb.rng.randrange(14)
-            tb.send_srs(group, slot, symbol)
-            weights = tb.weights(group, tb.rng.randint(1, NUM_LAYER), pivot=tb.rng.randint(0, 1))
-            await tb.drain(tb.rng.randint(1, 400))
-            tb.commit(weights, (slot, symbol))
+            ver = divmod(position["time"] + tb.rng.randint(-SWITCH, 1), 14)
+            tb.send_srs(group, *ver)
+            if tb.rng.random() < 0.85:
+                weights = tb.weights(group, tb.rng.randint(1, NUM_LAYER),
+                                     pivot=tb.rng.randint(0, 1))
+                cocotb.start_soon(commit_later(weights, ver))
+
+    def short_runs():
+        """Runs of 1 to 8 subcarriers of random groups, each subcarrier once."""
+        left = list(range(n_sc))
+        subcs = []
+        while len(subcs) < 40:
+            start = tb.rng.choice(left)
+            run = [sc for sc in range(start, start + tb.rng.randint(1, 8))
+                   if sc in left and sc // SC_PER_GROUP == start // SC_PER_GROUP]
+            for sc in run:
+                left.remove(sc)
+            subcs += run
+        return subcs
 
     for group in range(tb.groups - 1):
         w = tb.weights(group, NUM_LAYER)
-        tb.send_srs(group, slot - 1, 0)
+        tb.send_srs(group, 11, 0)
         await RisingEdge(dut.clk)
         await tb.drain(SRS_ACC_LAT + 8)
-        tb.commit(w, (slot - 1, 0))
+        tb.commit(w, (11, 0))
     await tb.drain(40)
     task = cocotb.start_soon(srs_source())
     tb.ready_prob = 0.8
-    n_sc = 12 * tb.n_prb
-    for symbol in range(14):
+    for time in range(14 * 12, 14 * 12 + 28):
+        position["time"] = time
+        slot, symbol = divmod(time, 14)
         layers = [tb.rng.choice([0, 1, NUM_LAYER // 2, NUM_LAYER, NUM_LAYER])
                   for _ in range(tb.groups)]
-        if tb.rng.random() < 0.3:
-            subcs = sorted(tb.rng.sample(range(n_sc), 40))
-        else:
-            subcs = range(n_sc)
+        subcs = short_runs() if tb.rng.random() < 0.4 else range(n_sc)
         for sc in subcs:
             await tb.beat(slot, symbol, sc, layers[sc // SC_PER_GROUP], sc == n_sc - 1,
                           tb.rng.randint(2, 4))
@@ -1101,6 +1119,7 @@ async def random_traffic(dut):
     assert used and missing and kinds.count("zero"), kinds
     spaced = sum(1 for occ in tb.occurrences if occ.kind == "spaced")
     assert spaced, "the spacing rule was not met"
+    assert tb.bank.versions.promotions and tb.bank.versions.cancels, "no switch was exercised"
     dut._log.info("%d occurrences used weights, %d missing (%d spaced), %d zero layers, "
                   "%d promotions, %d cancels", used, missing, spaced, kinds.count("zero"),
                   tb.bank.versions.promotions, tb.bank.versions.cancels)
