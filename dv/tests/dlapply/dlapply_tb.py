@@ -328,7 +328,6 @@ class Bench:
         self.sent_at = {}
         self.latencies = []
         self.half0_latencies = []
-        self.on_group_start = None
         self.layer_source = None
         # port side: beats and SRS groups as presented, in port order, from the start-up reset
         self.port_events = [("reset", 0)]
@@ -475,8 +474,6 @@ class Bench:
         end = n_sc if length is None else start + length
         for sc in range(start, end):
             group = sc // SC_PER_GROUP
-            if sc % SC_PER_GROUP == 0 and self.on_group_start:
-                self.on_group_start(group, now_cycle())
             spacing = gap if isinstance(gap, int) else self.rng.randint(*gap)
             await self.beat(slot, symbol, sc, layers[group], sc == n_sc - 1, spacing)
 
