@@ -59,7 +59,8 @@ def test_top_tdd_frame_reduced():
 def test_top_tdd_switch_reduced():
     run_tdd("tdd_switch_reduced", ["tdd_close_srs_cancel", "tdd_close_srs_cancel_loaded",
                                    "tdd_close_srs_promote", "tdd_close_srs_promote_loaded",
-                                   "tdd_switch_in_slot_4"], cfg="CFG_REDUCED")
+                                   "tdd_switch_in_slot_4", "tdd_commit_meets_promotion"],
+            cfg="CFG_REDUCED")
 
 
 def test_top_tdd_streams_reduced():

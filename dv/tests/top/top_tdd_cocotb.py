@@ -1167,3 +1167,53 @@ async def tdd_window_after_swap(dut):
                           f"the model's table gives {occ.layers} layers")
     await registers(env, model, report, ["SWAP_CNT", "CARRY_CNT", "DL_MISSING_CNT"], errors)
     require(errors)
+
+
+# design review D1: a commit that meets the promotion of its own version
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def tdd_commit_meets_promotion(dut):
+    """In each of many slots an SRS of both groups in symbol 2 activates at symbol 6, and the
+    first beat of symbol 6 follows the last CE beat by a delay swept a few cycles further each
+    slot, so that the commit lands before, with or after the promotion. The occurrence may use
+    the version or be missing, but symbols 0 and 1 of the next slot, 2,000 cycles on, must use it.
+    The commits outnumber the bank's slots, so a slot freed while its version is current would be
+    overwritten and show in the precoded values."""
+    env = await tdd_start(dut, "tdd_commit_meets_promotion", 600_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=4)
+    seed = 8301
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    rounds = 80
+    first = 1500
+    layers = layer_plan(groups, seed)
+    plan.plan(first, layers, layers, srs=[2])
+    for index in range(1, rounds + 1):
+        plan.plan(first + index, layers, layers, srs=[2], arm=False)
+    expect = Expect(plan)
+    await plan.program(first)
+    plan.start(env.cycle + 20)
+    for index in range(rounds + 1):
+        slot = first + index
+        plan.ready()
+        for symbol in (0, 1):
+            plan.dl(slot, symbol)
+            for group in range(groups):
+                expect.downlink(slot, symbol, group, (slot - 1, 2) if index else "missing")
+        if index == rounds:
+            break
+        ce = plan.ce(1, slot, 2)
+        plan.t = ce[-1].at + 20 + 9 * index
+        for symbol in (6, 7):
+            plan.dl(slot, symbol)
+            for group in range(groups):
+                expect.downlink(slot, symbol, group, (slot, 2))
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    await switch_counters(env, model, groups * rounds, 0, errors)
+    await ce_drop_counts(env, errors, {}, {})
+    await registers(env, model, report, ["DL_MISSING_CNT", "CARRY_CNT"], errors)
+    latency = await env.regs.read("WLAT_DL_MAX")
+    record("tdd_commit_meets_promotion_wlat_dl_max", latency)
+    require(errors)
