@@ -398,7 +398,7 @@ commit from that DMRS happens before (a), (b) or (c).
      - release by (a) and by (b) after a hold, a timeout, a header offered while a slot is held, a
        prefetch of an unpublished group
 
-The three tasks together take about 10 seconds on the development machine.
+The three tasks together take about 25 seconds of CPU time.
 
 Testbench
 ~~~~~~~~~
@@ -751,8 +751,8 @@ its activation. The bank's own invariants above prove that no current or pending
 free list and that no slot is freed while a fetch holds it.
 
 The harness keeps ``dl_switch`` constant (1 to 14) and the slot numbers of ``acc``, ``occ`` and
-the headers to 0 to 3 and 65,532 to 65,535, so that the symbol-time wrap is crossed, because
-bitwuzla and yices do not finish the symbol-time arithmetic on free 16-bit slots. The half-range
+the headers to 0 to 3 and 65,532 to 65,535, which still cross the symbol-time wrap. With free
+16-bit slots yices did not get past step 5 of the base case in ten minutes. The half-range
 boundary and the other slot numbers are covered by the unit tests.
 
 .. list-table::
@@ -769,6 +769,8 @@ boundary and the other slot numbers are covered by the unit tests.
      - a promotion meeting the commit of its version, a fetch whose slot is replaced and held, a
        loaded pending version cancelled, a held slot taken by the next header after its release,
        an ``acc`` promoted by an ``occ`` of the same cycle
+
+``prove`` takes about 55 seconds and ``cover`` about 30 seconds of CPU time.
 
 Downlink testbench
 ~~~~~~~~~~~~~~~~~~

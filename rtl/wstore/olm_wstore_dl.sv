@@ -211,7 +211,7 @@ module olm_wstore_dl
   end
 
   // Promotion compares the occurrence time less dl_switch with the pending SRS time. The
-  // difference lies between -SYM_TIME_MOD - 15 and SYM_TIME_MOD, and the activation is at or
+  // difference lies between -SYM_TIME_MOD - 14 and SYM_TIME_MOD, and the activation is at or
   // before the occurrence when the difference modulo SYM_TIME_MOD is below half the range.
   assign occ_old = (acc_valid_q && acc_q.group == occ_group_q) ? acc_new : table_q[occ_group_q];
   assign occ_diff = signed'(DIFF_W'(signed'(occ_rel_q))) - signed'(DIFF_W'(occ_old.pend_time));
@@ -305,24 +305,24 @@ module olm_wstore_dl
   (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= ST_IDLE;
+      state_q      <= ST_IDLE;
       hdr_group_q  <= '0;
       hdr_slot_q   <= '0;
       hdr_symbol_q <= '0;
-      new_slot_q <= '0;
-      wr_addr_q  <= '0;
-      wr_row_q   <= '0;
+      new_slot_q   <= '0;
+      wr_addr_q    <= '0;
+      wr_row_q     <= '0;
     end else begin
       case (state_q)
         ST_IDLE: begin
           if (hdr_fire) begin
-            state_q    <= ST_ROWS;
+            state_q      <= ST_ROWS;
             hdr_group_q  <= cm_hdr.group;
             hdr_slot_q   <= cm_hdr.slot;
             hdr_symbol_q <= cm_hdr.symbol;
-            new_slot_q <= pick_slot;
-            wr_addr_q  <= pick_addr;
-            wr_row_q   <= '0;
+            new_slot_q   <= pick_slot;
+            wr_addr_q    <= pick_addr;
+            wr_row_q     <= '0;
           end
         end
         ST_ROWS: begin
