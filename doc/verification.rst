@@ -642,7 +642,7 @@ Their expected versions are the SRS slot and symbol.
        the first capture register
    * - ``spec_soft_reset_meets_boundary``
      - reduced_concurrent
-     - an armed shadow and a boundary beat with a pair of layer beats one cycle apart, 2 and
+     - an armed shadow and a boundary beat with a pair of layer beats of the slot before, 2 and
        1 cycles before, in, 18 and 19 cycles after the completion cycle of a soft reset write,
        then the same slot again
      - a boundary for the beats before the completion cycle and from the 19th cycle on, none in
@@ -816,6 +816,9 @@ the new one. Every other test kept its expectations.
        cycle before the antenna beat now causes the boundary itself
    * - ``spec_old_ce_at_slot_boundary``
      - the CE group of slot n meets the boundary of slot n + 3 instead of n + 2
+   * - ``spec_soft_reset_meets_boundary``
+     - the pair of layer beats around the soft reset carries the slot before the new one, because
+       a layer beat of the new slot before the completion cycle would now cause the boundary
    * - ``spec_alloc_at_slot_boundary``, ``spec_reads_at_slot_boundary``
      - window transfers whose access phase overlaps the swap's copy complete later, and are
        required to

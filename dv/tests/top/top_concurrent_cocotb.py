@@ -292,7 +292,9 @@ async def spec_soft_reset_meets_boundary(dut):
         done = write_at(env, env.cycle + 10, CTRL, n_prb << 16 | 3)
         beat = up.data(slot, 0, done + offset, subcarriers=[0], send=False)[0]
         env.ul.send(beat)
-        layers = dl_beats(slot, 0, done + offset - 1, 2, spacing=1)
+        # the layer beats carry the slot before, so that only the antenna beat can cause the
+        # boundary
+        layers = dl_beats(slot - 1, 0, done + offset - 1, 2, spacing=1)
         env.dl.extend(layers)
         await env.until(done + SOFT_RST_CYCLES + 10)
         if beat.cycle != done + offset or transfer_at(env, done) is None:
