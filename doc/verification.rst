@@ -129,10 +129,14 @@ requires the current version:
 * Either: every other case. The output uses the required version, whose SRS slot and symbol it
   must carry in ``ver``, or is missing.
 
-The 2,000-cycle bound holds at the sustained rate only. Where the CE groups around the job start
-less than 190 cycles apart, or ``DL_INFLIGHT`` is below 7, the model falls back to its own bound:
-the job commits no later than 2,000 cycles after the later of its last CE beat and the last uplink
-CE group that arrives before then, chained in issue order. A downlink group that may have found
+The 2,000-cycle bound holds at the sustained rate only, and jobs retire in issue order, so an
+uplink publication held under the hazard rule delays every downlink job posted after it (sequencer
+document, Retire time). The model therefore takes the later of the 2,000 cycles and the end of the
+hold of every uplink job posted before the downlink job, and a hold whose release it has not seen
+counts as lasting until ``HOLD_TIMEOUT``. Where the CE groups around the job start less than 190
+cycles apart, or ``DL_INFLIGHT`` is below 7, the model falls back to its own bound: the job
+commits no later than 2,000 cycles after the later of its last CE beat and the last uplink CE
+group that arrives before then, or the end of that group's hold, chained in issue order. A downlink group that may have found
 no H slot is counted in one branch of the version state and not in the other, and the
 occurrence is open between the versions of the branches. ``DL_PROMOTE_CNT`` and
 ``DL_CANCEL_CNT`` are then checked against a range.
@@ -468,7 +472,8 @@ Their expected versions are the SRS slot and symbol.
        register and counter; field widths; ``N_PRB`` kept when strobes would make it 0; WC only
        with a strobe set; W1C per bit and per byte; ``ARM`` cleared by no write; ``DL_SWITCH``
        kept on a write of 0 or above 14, through byte strobes; ``irq`` two cycles after the
-       ``IRQ_EN`` or ``STATUS`` write; one wait state on every transfer
+       ``IRQ_EN`` or ``STATUS`` write; one wait state on every transfer, none of which meets a
+       shadow copy
    * - ``spec_register_random``
      - spec
      - 600 random reads and writes over the register map and the allocation window, with random
@@ -1079,9 +1084,11 @@ The test plan's cover points that can be seen at the ports and unit events are c
 in ``dv/coverage/olm_top_cover.sv``, bound into ``olm_top`` in the coverage build only. The
 occurrence points watch the tagged layer beats at the input of olm_dlapply, where an occurrence
 starts as in its tracker. The boundary points follow the slot tables from the accepted beats at
-the data ports. The switch points follow each group's pending version from the downlink CE groups
-at ``s_ce`` (a group counts unless a downlink drop is reported three to five cycles after its last
-beat) and from the occurrences, taken two cycles late so that port order is kept.
+the data ports. ``c_dl_promote`` and ``c_dl_cancel_before_activation`` count the downlink bank's
+switch events. For ``c_dl_promote_after_gap`` the cover module follows each group's pending
+version from the downlink CE groups at ``s_ce`` (a group counts unless a downlink drop is reported
+three to five cycles after its last beat) and from the occurrences, taken two cycles late so that
+port order is kept.
 
 .. list-table::
    :header-rows: 1

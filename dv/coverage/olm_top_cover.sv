@@ -34,6 +34,7 @@ module olm_top_cover
     input seq_evt_t                      seq_evt,
     input ulap_evt_t                     ulap_evt,
     input olm_cfg#(CFG)::dlap_evt_t      dlap_evt,
+    input dl_sw_evt_t                    dl_sw_evt,
     input logic                          ws_ul_timeout
 );
 
@@ -197,7 +198,6 @@ module olm_top_cover
   logic [  SYM_TIME_W-1:0] occ_time;
   logic [  SYM_TIME_W-1:0] activation;
   logic                    due;
-  logic                    cancel;
   logic                    promote;
   logic                    promote_late;
 
@@ -219,7 +219,6 @@ module olm_top_cover
   assign activation = time_add(pend_time[occ_tag.group], SYM_TIME_W'(ctrl.dl_switch));
   assign due = pend_valid[occ_tag.group] &&
       (time_sub(occ_time, activation) < SYM_TIME_W'(HALF_TIME));
-  assign cancel = srs_count && pend_valid[count_group];
   assign promote = occ_start && due;
   assign promote_late = promote &&
       (time_sub(occ_time, activation) >= SYM_TIME_W'(SYM_PER_SLOT));
@@ -418,11 +417,11 @@ module olm_top_cover
 
   // downlink switch
   c_dl_promote :
-  cover property (@(posedge clk) promote);
+  cover property (@(posedge clk) dl_sw_evt.promote);
   c_dl_promote_after_gap :
   cover property (@(posedge clk) promote_late);
   c_dl_cancel_before_activation :
-  cover property (@(posedge clk) cancel);
+  cover property (@(posedge clk) dl_sw_evt.cancel);
   c_dl_spacing_missing :
   cover property (@(posedge clk) spaced_out);
 
@@ -506,5 +505,6 @@ bind olm_top olm_top_cover #(
     .seq_evt          (seq_evt),
     .ulap_evt         (ulap_evt),
     .dlap_evt         (dlap_evt),
+    .dl_sw_evt        (dl_sw_evt),
     .ws_ul_timeout    (ws_ul_timeout)
 );

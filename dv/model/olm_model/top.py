@@ -299,6 +299,7 @@ class DlJob:
     publish_low: int = 0
     publish_high: int = 0
     issue_from: int = 0
+    held_until: int = 0
 
     @property
     def published(self):
@@ -844,7 +845,10 @@ class TopModel:
         self._dl_chain()
         if job.issue_from > max(cycle, job.cycle_last):
             return "missing"
-        bound = job.issue_from + WEIGHT_LATENCY if self._sustained(job) else job.publish_high
+        if self._sustained(job):
+            bound = max(job.issue_from + WEIGHT_LATENCY, job.held_until)
+        else:
+            bound = job.publish_high
         return "weights" if cycle >= bound else "either"
 
     @staticmethod
@@ -860,20 +864,27 @@ class TopModel:
         return h_re, h_im
 
     def _dl_chain(self):
-        """Commit bounds of the downlink jobs since the datapath reset, beyond the sustained rate.
+        """Commit bounds of the downlink jobs since the datapath reset.
 
         Downlink jobs retire in issue order behind every uplink job posted before they issue, so
-        each later uplink CE group pushes the upper bound out.
+        each later uplink CE group pushes the upper bound out, and an uplink publication held
+        under the hazard rule delays every job behind it (held_until).
         """
-        uplink = sorted(job.cycle_last for job in self.jobs if job.cycle_last >= self.dp_reset_cycle)
+        self._hold_chain()
+        live = set(map(id, self.jobs_live))
+        uplink = sorted((job.cycle_last, job.publish_by if id(job) in live
+                         else job.cycle_last + WEIGHT_LATENCY)
+                        for job in self.jobs if job.cycle_last >= self.dp_reset_cycle)
         previous_high = 0
         for job in self.dl_live:
             job.issue_from = self._dl_issue_from(job.cycle_last)
             job.publish_low = max(job.cycle_last + 4, job.issue_from)
-            high = job.issue_from + DL_WEIGHT_LATENCY
-            for posted in uplink:
+            job.held_until = max([end for posted, end in uplink if posted <= job.cycle_last],
+                                 default=0)
+            high = max(job.issue_from + DL_WEIGHT_LATENCY, job.held_until)
+            for posted, end in uplink:
                 if job.issue_from <= posted < high:
-                    high = max(high, posted + DL_WEIGHT_LATENCY)
+                    high = max(high, posted + DL_WEIGHT_LATENCY, end)
             job.publish_high = max(high, previous_high)
             previous_high = job.publish_high
 
