@@ -741,4 +741,6 @@ are checked at both configurations. No test is skipped at either configuration.
        a first beat; the loaded rule at 1,999 and 2,000 cycles, discarded and dropped versions;
        the spacing rule and zero-layer occurrences that do not fetch; the soft reset clearing the
        versions; the switch counters; the latency of 46 and 45 cycles, the ``ver`` bit positions
-       and ``VERSION`` 1.1.0; the register header against the register map
+       and ``VERSION`` 1.1.0; the register header against the register map; an earlier job of
+       the same SRS open as a candidate; a held uplink publication that keeps a downlink version
+       open until its release
