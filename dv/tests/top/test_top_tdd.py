@@ -35,6 +35,10 @@ def test_top_tdd_switch():
                            "tdd_close_srs_promote", "tdd_close_srs_promote_loaded"])
 
 
+def test_top_tdd_switch_order():
+    run_tdd("tdd_switch_order", ["tdd_srs_meets_occurrence", "tdd_promote_without_fetch"])
+
+
 def test_top_tdd_streams():
     run_tdd("tdd_streams", ["tdd_lead_one_slot", "tdd_three_lookups", "tdd_first_slot_zero",
                             "tdd_slot_wrap"])
@@ -50,6 +54,11 @@ def test_top_tdd_full_carrier():
     run_tdd("tdd_full", ["tdd_frame_273", "tdd_srs_symbol_273"])
 
 
+@pytest.mark.slow
+def test_top_tdd_commit_sweep():
+    run_tdd("tdd_commit_sweep", ["tdd_commit_meets_promotion"])
+
+
 # CFG_REDUCED
 
 def test_top_tdd_frame_reduced():
@@ -60,6 +69,11 @@ def test_top_tdd_switch_reduced():
     run_tdd("tdd_switch_reduced", ["tdd_close_srs_cancel", "tdd_close_srs_cancel_loaded",
                                    "tdd_close_srs_promote", "tdd_close_srs_promote_loaded",
                                    "tdd_switch_in_slot_4", "tdd_commit_meets_promotion"],
+            cfg="CFG_REDUCED")
+
+
+def test_top_tdd_switch_order_reduced():
+    run_tdd("tdd_switch_order_reduced", ["tdd_srs_meets_occurrence", "tdd_promote_without_fetch"],
             cfg="CFG_REDUCED")
 
 

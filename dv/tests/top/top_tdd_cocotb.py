@@ -1186,6 +1186,8 @@ async def tdd_commit_meets_promotion(dut):
     plan = Plan(env, n_prb, seed)
     groups = plan.groups
     rounds = 80
+    # the sweep spans the job latency, which is longer at the larger configuration
+    step = 9 if NUM_LAYER <= 4 else 20
     first = 1500
     layers = layer_plan(groups, seed)
     plan.plan(first, layers, layers, srs=[2])
@@ -1204,7 +1206,7 @@ async def tdd_commit_meets_promotion(dut):
         if index == rounds:
             break
         ce = plan.ce(1, slot, 2)
-        plan.t = ce[-1].at + 20 + 9 * index
+        plan.t = ce[-1].at + 20 + step * index
         for symbol in (6, 7):
             plan.dl(slot, symbol)
             for group in range(groups):
@@ -1216,4 +1218,128 @@ async def tdd_commit_meets_promotion(dut):
     await registers(env, model, report, ["DL_MISSING_CNT", "CARRY_CNT"], errors)
     latency = await env.regs.read("WLAT_DL_MAX")
     record("tdd_commit_meets_promotion_wlat_dl_max", latency)
+    require(errors)
+
+
+# an SRS group counted in the cycle of an occurrence's first beat
+
+@cocotb.test(timeout_time=500, timeout_unit="ms")
+async def tdd_srs_meets_occurrence(dut):
+    """SRS A of both groups in symbol 2 activates at symbol 6. SRS B of group 0 in symbol 3 has
+    its last CE beat a few cycles before, in or after the cycle of group 0's first beat in symbol
+    6, one offset per slot. B counted in that cycle or before cancels A, so symbol 6 keeps the
+    version before; B counted after it finds A promoted."""
+    env = await tdd_start(dut, "tdd_srs_meets_occurrence", 400_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=4)
+    seed = 8401
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    offsets = [60, -3, -2, -1, 0, 1, 2, 3]
+    first = 1900
+    layers = layer_plan(groups, seed)
+    for index in range(len(offsets) + 1):
+        plan.plan(first + index, layers, layers, srs=[2, 3], arm=index == 0)
+    expect = Expect(plan)
+    await plan.program(first)
+    plan.start(env.cycle + 20)
+    current = {0: "missing", 1: "missing"}
+    promoted = cancelled = 0
+    for index, offset in enumerate(offsets + [None]):
+        slot = first + index
+        plan.ready()
+        for symbol in (0, 1):
+            plan.dl(slot, symbol)
+            for group in range(groups):
+                expect.downlink(slot, symbol, group, current[group])
+        if offset is None:
+            break
+        plan.ce(1, slot, 2)
+        plan.ready()
+        occurrence = plan.t
+        beats = 2 * plan.entries[slot][0]["dl_layers"]
+        ce = plan.ce(1, slot, 3, groups=[0], at=occurrence + offset - (beats - 1))
+        if ce[-1].at != occurrence + offset:
+            raise AssertionError(f"test setup: the last CE beat is at {ce[-1].at}, not "
+                                 f"{occurrence + offset}")
+        plan.dl(slot, 6)
+        plan.dl(slot, 7)
+        plan.ready()
+        plan.dl(slot, 8)
+        expect.downlink(slot, 6, 0, current[0] if offset <= 0 else (slot, 2))
+        for symbol in (7, 8):
+            expect.downlink(slot, symbol, 0, (slot, 3))
+        for symbol in (6, 7, 8):
+            expect.downlink(slot, symbol, 1, (slot, 2))
+        promoted += 2 + int(offset > 0)
+        cancelled += int(offset <= 0)
+        current = {0: (slot, 3), 1: (slot, 2)}
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    await switch_counters(env, model, promoted, cancelled, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "CARRY_CNT"], errors)
+    require(errors)
+
+
+# promotion at occurrences that fetch nothing
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_promote_without_fetch(dut):
+    """A pending version is promoted at an occurrence made missing by the spacing rule (group 1
+    in slot 1800 symbol 10, 8 cycles after group 0) and at one with no layers (group 2 in slot
+    1801 symbol 1). A newer SRS counted right after each would cancel the version had it stayed
+    pending, so the following occurrences show whether it was promoted."""
+    env = await tdd_start(dut, "tdd_promote_without_fetch", 300_000)
+    n_prb = 12
+    await configure(env, n_prb, switch=4)
+    seed = 8501
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    x = 1800
+    layers = layer_plan(groups, seed)
+    plan.plan(x, layers, layers, srs=[1, 6, 11])
+    plan.plan(x + 1, layers, layers[:2] + [0])
+    plan.plan(x + 2, 0, layers, srs=[0])
+    expect = Expect(plan)
+    await plan.program(x)
+    plan.start(env.cycle + 20)
+
+    plan.dl(x, 0)
+    plan.dl(x, 1)
+    plan.ce(1, x, 1)
+    plan.ready()
+    plan.dl(x, 5)
+    plan.ce(1, x, 6)
+    plan.ready()
+    # group 0 holds four subcarriers, so group 1 starts 8 cycles after it
+    plan.dl(x, 10, subcarriers=[0, 1, 2, 3] + list(range(SC_PER_GROUP, 3 * SC_PER_GROUP)))
+    plan.ce(1, x, 11, groups=[1, 2])
+    plan.ready()
+    plan.dl(x, 12)
+    plan.dl(x + 1, 0)
+    plan.dl(x + 1, 1)
+    # the uplink stream opens slot 1802, whose SRS of group 2 follows the occurrence with no layers
+    plan.ul(x + 2, 0)
+    plan.ce(1, x + 2, 0, groups=[2])
+    plan.ready()
+    plan.dl(x + 2, 0)
+    plan.dl(x + 2, 1)
+    plan.ready()
+    plan.dl(x + 2, 4)
+    for group in range(groups):
+        for symbol in (0, 1):
+            expect.downlink(x, symbol, group, "missing")
+        expect.downlink(x, 5, group, (x, 1))
+        expect.downlink(x, 10, group, "missing" if group == 1 else (x, 6))
+        expect.downlink(x, 12, group, (x, 6))
+        expect.downlink(x + 1, 0, group, "zero" if group == 2 else (x, 6))
+        expect.downlink(x + 1, 1, group, {0: (x, 6), 1: (x, 11), 2: "zero"}[group])
+        for symbol in (0, 1):
+            expect.downlink(x + 2, symbol, group, {0: (x, 6), 1: (x, 11), 2: (x, 11)}[group])
+        expect.downlink(x + 2, 4, group, {0: (x, 6), 1: (x, 11), 2: (x + 2, 0)}[group])
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    await switch_counters(env, model, 3 * groups, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "DL_FRAMING_CNT", "SWAP_CNT",
+                                         "MISSING_CNT"], errors)
     require(errors)
