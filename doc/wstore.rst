@@ -833,8 +833,16 @@ the rule says was loaded.
 Downlink timing notes
 ~~~~~~~~~~~~~~~~~~~~~
 
-The decision cycle holds the longest path of the bank: a 69-to-1 multiplexer of the pending
-entry, a 22-bit subtraction and two constant compares, and the write enables of the group's entry
-and of the answer. The symbol times are formed in the cycle before, and the frees are applied one
-cycle later, so that neither the multiplication by 14 nor the slot decoders of the free list sit
-on that path. The downlink bank has not been synthesized.
+The decision cycle holds the longest internal path of the bank: a 69-to-1 multiplexer of the
+pending entry, a 22-bit subtraction and two constant compares, and the write enables of the
+group's entry and of the answer. The symbol times are formed in the cycle before, and the frees
+are applied one cycle later, so that neither the multiplication by 14 nor the slot decoders of the
+free list sit on that path.
+
+``make synth DESIGN_TOP=olm_wstore_dl NUM_CORES=1`` was run on the bank at the default
+configuration. It has 95,691 cells and 80 macros (fakeram7_256x256), and an area of
+230,707 um^2, nearly all of it macros. The worst setup slack at the slow corner is 1,389.9 ps, on
+the path from the input ``occ`` into ``occ_rel_q``, and the decision cycle from ``occ_group_q``
+into the switch table has 1,403.1 ps. The worst hold slack at the fast corner is 4.3 ps. The
+figures are taken before placement, with ideal clocks and no wire load (see the synthesis and
+timing document, section Flow).
