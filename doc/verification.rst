@@ -1066,6 +1066,12 @@ Open points
   window in which the old and the new value may apply. A job in progress is taken to use one
   value or the other as a whole. Each occurrence of the window may follow a different model,
   but the occurrences that use one job are not required to follow the same one.
+* A downlink occurrence whose first beat comes less than 2,000 cycles after the last CE beat of
+  its required version may be detected or missing, so a design that commits late within that
+  window passes. ``spec_dl_publication_meets_first_beat`` records where the outcome changes.
+* The interface specification knows a downlink version by its SRS slot and symbol. Two counted
+  SRS groups of one group with the same tag are two versions to the model, and an open
+  occurrence may use the weights of either job.
 * Layer counts and partial-group sizes have no cover point. The tests that drive them require
   them with their own checks.
 
