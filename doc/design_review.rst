@@ -46,8 +46,8 @@ First review
        version in one cycle, a prefetch latches the pointer at its start, and an old slot is
        freed only when no prefetch holds it.
      - ``wstore``: ``commit_meets_prefetch`` (48 relative timings, both directions),
-       ``free_list_pressure``; ``formal/wstore`` tasks ``prove``, ``data``, ``dl_prove`` and
-       ``dl_data``
+       ``free_list_pressure``; ``formal/wstore`` tasks ``prove`` and ``data`` (uplink), and
+       ``formal/wstore/wstore_dl.sby`` task ``prove`` (downlink, row T1)
    * - R4
      - First slot after reset, DMRS in symbol 2. The hold on each uplink commit ended only with a
        successful prefetch for that symbol, which cannot succeed with nothing stored, so the head
@@ -335,8 +335,10 @@ change as it then stood.
        pending version, a promotion takes effect before a commit of the same cycle, and a current
        or pending slot is never freed.
      - ``top``: ``tdd_close_srs_cancel``, ``tdd_close_srs_cancel_loaded``,
-       ``tdd_close_srs_promote``, ``tdd_close_srs_promote_loaded``; ``wstore``: TDD_WSTORE_TESTS;
-       ``formal/wstore`` TDD_PROOFS
+       ``tdd_close_srs_promote``, ``tdd_close_srs_promote_loaded``; ``wstore``: ``cancel_before_activation``,
+       ``cancel_after_activation``, ``acc_and_occ_same_cycle``, ``promote_meets_commit``,
+       ``commit_routes``, ``fetch_holds_replaced``;
+       ``formal/wstore/wstore_dl.sby`` task ``prove``
    * - T2
      - DDDSU frame, SRS of every group in symbol 13 of the special slot, ``DL_SWITCH`` 4. Group 0
        of the next downlink symbol was prefetched before the gap for the expected next symbol,

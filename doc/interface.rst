@@ -531,8 +531,9 @@ are presented at the ports:
 
 #. An SRS group is counted at the last beat of a downlink CE group that passes every check
    (section Channel-estimate groups) and so becomes a job. Its version becomes the group's pending
-   version. A pending version that it replaces is cancelled (counted in ``DL_CANCEL_CNT``) and
-   never becomes current. A dropped CE group is not counted, so the versions before it stay in
+   version, not yet loaded, even when the pending version it replaces has the same tag. A pending
+   version that it replaces is cancelled (counted in ``DL_CANCEL_CNT``) and never becomes
+   current. A dropped CE group is not counted, so the versions before it stay in
    force.
 #. At the first beat of an occurrence of the group in symbol t, a pending version whose
    activation is at or before t is promoted: it becomes the current version, and the group has
