@@ -5,6 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/olm_pkg.sv"
 lint_off -rule DECLFILENAME -file "*/olm_pkg.sv" -match "*CLASS name*"
 // the synchronizer chain output is the asynchronous reset of the logic it feeds, by design
 lint_off -rule SYNCASYNCNET -file "*/olm_rst_sync.sv"
-// the downlink bank never holds a publication, so its hold timeout never fires
 // olm_sizes reads only the configuration fields that set a size
 lint_off -rule UNUSEDSIGNAL -file "*/olm_pkg.sv" -match "*function variable*'cfg'*"
