@@ -49,6 +49,10 @@ def test_top_tdd_drops_and_resets():
                                  "tdd_rst_n_mid_refresh", "tdd_window_after_swap"])
 
 
+def test_top_tdd_random():
+    run_tdd("tdd_random", ["tdd_random_a"])
+
+
 @pytest.mark.slow
 def test_top_tdd_full_carrier():
     run_tdd("tdd_full", ["tdd_frame_273", "tdd_srs_symbol_273"])
@@ -81,3 +85,7 @@ def test_top_tdd_streams_reduced():
     run_tdd("tdd_streams_reduced", ["tdd_first_slot_zero", "tdd_slot_wrap",
                                     "tdd_soft_reset_mid_refresh", "tdd_rst_n_mid_refresh",
                                     "tdd_window_after_swap"], cfg="CFG_REDUCED")
+
+
+def test_top_tdd_random_reduced():
+    run_tdd("tdd_random_reduced", ["tdd_random_a", "tdd_random_b"], cfg="CFG_REDUCED")

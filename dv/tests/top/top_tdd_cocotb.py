@@ -8,7 +8,8 @@ from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
 
 from tb.drivers import Beat
 from tb.traffic import CE_GROUP_CYCLES, dl_user
-from top_cocotb import ce_drop_counts, finish, record, registers, require, soft_reset_at, start
+from top_cocotb import (ce_drop_counts, finish, model_drops, record, registers, require,
+                        soft_reset_at, start)
 
 import tdd_traffic as tt
 from tdd_traffic import READY_GAP, WEIGHT_LATENCY, Plan, activation, layer_plan
@@ -1343,3 +1344,91 @@ async def tdd_promote_without_fetch(dut):
     await registers(env, model, report, ["DL_MISSING_CNT", "DL_FRAMING_CNT", "SWAP_CNT",
                                          "MISSING_CNT"], errors)
     require(errors)
+
+
+# random TDD traffic against the model
+
+async def random_tdd(dut, name, seed, n_prb, slots=6):
+    """Random frames: each slot has a random run of downlink symbols, a guard and uplink symbols,
+    random layer counts (some zero), DMRS and SRS symbols, and DL_SWITCH is drawn once. The CE of
+    a symbol follows its data by zero to three symbols, so it can arrive after the next slot has
+    started. The model decides every outcome."""
+    rng = random.Random(seed)
+    env = await tdd_start(dut, name, 600_000)
+    switch = rng.randint(1, 14)
+    await configure(env, n_prb, switch=switch)
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    first = rng.randrange(65536)
+    layouts = []
+    table = None
+    for index in range(slots):
+        slot = (first + index) & 0xFFFF
+        downlink = rng.choice([14, 14, 10, 6, 0])
+        uplink = list(range(min(14, downlink + rng.choice([0, 2])), 14))
+        arm = index == 0 or rng.random() < 0.8
+        if arm:
+            ul_layers = [rng.choice([0, 1, 3, 8, 16]) for _ in range(groups)]
+            dl_layers = [rng.choice([0, 2, 5, 11, 16]) for _ in range(groups)]
+            dmrs = [sorted(rng.sample(uplink, min(len(uplink), rng.randint(0, 2))))
+                    for _ in range(groups)]
+            srs = [sorted(rng.sample(uplink or list(range(14)), rng.randint(0, 2)))
+                   for _ in range(groups)]
+            table = (ul_layers, dl_layers, dmrs, srs)
+        # a slot without an armed shadow carries the table before it
+        ul_layers, dl_layers, dmrs, srs = table
+        plan.plan(slot, ul_layers, dl_layers, dmrs=dmrs, srs=srs, arm=arm)
+        layouts.append((slot, downlink, uplink))
+    await plan.program(first)
+    plan.start(env.cycle + 20)
+    pending = []
+    for slot, downlink, uplink in layouts:
+        entries = plan.entries[slot]
+        for symbol in range(14):
+            if symbol < downlink:
+                plan.dl(slot, symbol, spacing=rng.choice([2, 2, 3]))
+            elif symbol in uplink:
+                plan.ul(slot, symbol, spacing=rng.choice([1, 1, 2]))
+            else:
+                plan.wait(200)
+            for direction, field in ((0, "dmrs_mask"), (1, "srs_mask")):
+                ce_groups = [g for g in range(groups) if entries[g][field] >> symbol & 1]
+                if ce_groups:
+                    pending.append([rng.randint(0, 3), direction, slot, symbol, ce_groups])
+            # uplink CE groups go in symbol order, because an older version published after a
+            # newer one replaces it in the uplink bank; SRS groups may overtake each other
+            uplink_held = False
+            for item in list(pending):
+                item[0] -= 1
+                if item[0] < 0 and not (item[1] == 0 and uplink_held):
+                    pending.remove(item)
+                    plan.ce(item[1], item[2], item[3], groups=item[4])
+                elif item[1] == 0:
+                    uplink_held = True
+    for item in pending:
+        plan.ce(item[1], item[2], item[3], groups=item[4])
+    await plan.run()
+    expect = Expect(plan)
+    model, report, errors = await close(env, plan, expect, wait=200)
+    outcomes = Counter(occ.outcome for occ in model.dl_occurrences)
+    dut._log.info(f"DL_SWITCH {switch}, downlink outcomes {dict(outcomes)}, switch events "
+                  f"{Counter(event[1] for event in model.switch_events)}")
+    for name_ in ("DL_PROMOTE_CNT", "DL_CANCEL_CNT"):
+        value = await env.regs.read(name_)
+        low, high = model.register_range(name_)
+        if not low <= value <= high:
+            errors.append(f"{name_} reads {value}, model {low} to {high}")
+    await ce_drop_counts(env, errors, *model_drops(model))
+    await registers(env, model, report, ["DL_MISSING_CNT", "MISSING_CNT", "SWAP_CNT", "CARRY_CNT",
+                                         "DL_FRAMING_CNT", "UL_FRAMING_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def tdd_random_a(dut):
+    await random_tdd(dut, "tdd_random_a", seed=8601, n_prb=12)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def tdd_random_b(dut):
+    await random_tdd(dut, "tdd_random_b", seed=8602, n_prb=7)
