@@ -1432,3 +1432,54 @@ async def tdd_random_a(dut):
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def tdd_random_b(dut):
     await random_tdd(dut, "tdd_random_b", seed=8602, n_prb=7)
+
+
+# slot boundaries from both streams in one cycle
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def tdd_boundary_both_streams(dut):
+    """The first beats of an uplink and a downlink symbol of slot 2001 in one cycle make one
+    boundary. An uplink beat that opens slot 2002 in the cycle of a layer beat of slot 2001 leaves
+    that beat on the table of 2001. Beats of slots 2004 (uplink) and 2003 (downlink) in one cycle
+    make one boundary to 2004, and slot 2003 never gets a table, so its layers count as 0."""
+    env = await tdd_start(dut, "tdd_boundary_both_streams", 200_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=4)
+    plan = Plan(env, n_prb, 8701)
+    tables = {2000: [3, 0], 2001: [0, 5], 2002: [4, 4], 2004: [2, 0]}
+    for slot, layers in tables.items():
+        plan.plan(slot, 0, list(layers))
+    expect = Expect(plan)
+    await plan.program(2000)
+    plan.start(env.cycle + 20)
+    gap = 400
+    steps = [((2000, 0), None), ((2001, 1), (2001, 0)), ((2001, 2), (2002, 0)),
+             ((2003, 0), (2004, 0)), ((2004, 1), None)]
+    starts = []
+    for (dl_slot, dl_symbol), uplink in steps:
+        at = plan.t
+        plan.dl(dl_slot, dl_symbol, at=at)
+        if uplink is not None:
+            plan.ul(*uplink, at=at)
+        starts.append(at)
+        plan.t = at + gap
+    for index, slot in ((1, 2001), (2, 2002), (3, 2004)):
+        await env.until(starts[index - 1] + 4)
+        await plan.program(slot)
+        if env.cycle >= starts[index] - 1:
+            raise AssertionError(f"test setup: slot {slot} programmed too late")
+    wanted = {(2000, 0): tables[2000], (2001, 1): tables[2001], (2001, 2): tables[2001],
+              (2003, 0): [0, 0], (2004, 1): tables[2004]}
+    for (slot, symbol), layers in wanted.items():
+        for group in range(plan.groups):
+            expect.downlink(slot, symbol, group, "missing" if layers[group] else "zero")
+    model, report, errors = await close(env, plan, expect)
+    for name, value in (("SWAP_CNT", 4), ("CARRY_CNT", 0)):
+        read = await env.regs.read(name)
+        if read != value:
+            errors.append(f"{name} reads {read}, expected {value}")
+    boundaries = [(cycle, slot) for cycle, slot, _, _ in model.boundaries]
+    if [slot for _, slot in boundaries] != [2000, 2001, 2002, 2004]:
+        errors.append(f"model: boundaries {boundaries}")
+    await registers(env, model, report, ["DL_MISSING_CNT", "SWAP_CNT", "MISSING_CNT"], errors)
+    require(errors)
