@@ -72,7 +72,7 @@ class Plan:
 
     # allocation
 
-    def plan(self, slot, ul_layers, dl_layers, dmrs=(), srs=(), arm=True):
+    def plan(self, slot, ul_layers, dl_layers, dmrs=(), srs=(), arm=True, kinds=None):
         """dmrs and srs: symbols for every group, or one list per group."""
         def per_group(value):
             if not value or isinstance(value[0], int):
@@ -82,7 +82,7 @@ class Plan:
         ul_layers = fit(ul_layers if isinstance(ul_layers, list) else [ul_layers] * self.groups)
         dl_layers = fit(dl_layers if isinstance(dl_layers, list) else [dl_layers] * self.groups)
         entries = self.up.plan(slot, layers=ul_layers, dmrs=per_group(dmrs))
-        self.down.plan(slot, dl_layers, per_group(srs), entries=entries)
+        self.down.plan(slot, dl_layers, per_group(srs), entries=entries, kinds=kinds)
         self.entries[slot] = entries
         self.arm[slot] = arm
         return entries

@@ -36,7 +36,8 @@ def test_top_tdd_switch():
 
 
 def test_top_tdd_switch_order():
-    run_tdd("tdd_switch_order", ["tdd_srs_meets_occurrence", "tdd_promote_without_fetch"])
+    run_tdd("tdd_switch_order", ["tdd_srs_meets_occurrence", "tdd_promote_without_fetch",
+                                 "tdd_pivot_skip_switch"])
 
 
 def test_top_tdd_streams():
@@ -77,8 +78,8 @@ def test_top_tdd_switch_reduced():
 
 
 def test_top_tdd_switch_order_reduced():
-    run_tdd("tdd_switch_order_reduced", ["tdd_srs_meets_occurrence", "tdd_promote_without_fetch"],
-            cfg="CFG_REDUCED")
+    run_tdd("tdd_switch_order_reduced", ["tdd_srs_meets_occurrence", "tdd_promote_without_fetch",
+                                         "tdd_pivot_skip_switch"], cfg="CFG_REDUCED")
 
 
 def test_top_tdd_streams_reduced():

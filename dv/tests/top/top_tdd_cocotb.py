@@ -12,7 +12,7 @@ from top_cocotb import (ce_drop_counts, finish, model_drops, record, registers, 
                         soft_reset_at, start)
 
 import tdd_traffic as tt
-from tdd_traffic import READY_GAP, WEIGHT_LATENCY, Plan, activation, layer_plan
+from tdd_traffic import READY_GAP, WEIGHT_LATENCY, Plan, activation, fit, layer_plan
 
 UL_LATENCY = 19 + -(-(ANT_PER_BEAT.bit_length() - 1) // 2)
 DL_LATENCY = 44 + -(-(NUM_LAYER.bit_length() - 1) // 2)
@@ -1482,4 +1482,43 @@ async def tdd_boundary_both_streams(dut):
     if [slot for _, slot in boundaries] != [2000, 2001, 2002, 2004]:
         errors.append(f"model: boundaries {boundaries}")
     await registers(env, model, report, ["DL_MISSING_CNT", "SWAP_CNT", "MISSING_CNT"], errors)
+    require(errors)
+
+
+# a version whose weights are discarded under PIVOT.SKIP
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_pivot_skip_switch(dut):
+    """SRS P of group 0 in slot 2101 comes from a rank-deficient channel and its weights are
+    discarded under PIVOT.SKIP. P is still promoted at its activation, so group 0 is missing from
+    there until Q of slot 2102 is promoted, while group 1 switches normally."""
+    env = await tdd_start(dut, "tdd_pivot_skip_switch", 300_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=4)
+    threshold = (1 << 23) // 100
+    await env.regs.write("PIVOT", threshold | 1 << 31)
+    seed = 8801
+    plan = Plan(env, n_prb, seed)
+    layers = fit([NUM_LAYER, 12])
+    for slot, kinds in ((2100, None), (2101, ["rank_deficient", "rayleigh"]), (2102, None)):
+        plan.plan(slot, layers, layers, srs=[1], kinds=kinds)
+    # no regularization, so that the pair of equal columns leaves a pivot below the threshold
+    plan.entries[2101][0]["dl_reg"] = 0
+    expect = Expect(plan)
+    history = defaultdict(list)
+    await plan.program(2100)
+    plan.start(env.cycle + 20)
+    dl_only(plan, expect, history, 4, [(2100, range(9), (1,)), (2101, range(9), (1,)),
+                                       (2102, range(9), (1,))])
+    # group 0 has no loaded weights from P's activation until Q's
+    for slot, symbol in [(2101, s) for s in range(5, 9)] + [(2102, s) for s in range(5)]:
+        expect.downlink(slot, symbol, 0, "missing")
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    flagged = {(job.slot, job.group) for job in model.dl_jobs if job.result["pivot_flag"]}
+    if flagged != {(2101, 0)}:
+        errors.append(f"test setup: the model flags the jobs {sorted(flagged)}, the test needs "
+                      "group 0 of slot 2101 alone")
+    await switch_counters(env, model, 3 * plan.groups, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "PIVOT_CNT"], errors)
     require(errors)
