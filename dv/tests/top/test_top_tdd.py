@@ -47,7 +47,8 @@ def test_top_tdd_streams():
 
 def test_top_tdd_drops_and_resets():
     run_tdd("tdd_drops_resets", ["tdd_srs_dropped", "tdd_soft_reset_mid_refresh",
-                                 "tdd_rst_n_mid_refresh", "tdd_window_after_swap"])
+                                 "tdd_rst_n_mid_refresh", "tdd_window_after_swap",
+                                 "tdd_soft_reset_mid_copy", "tdd_rst_n_mid_copy"])
 
 
 def test_top_tdd_random():
@@ -86,7 +87,8 @@ def test_top_tdd_streams_reduced():
     run_tdd("tdd_streams_reduced", ["tdd_first_slot_zero", "tdd_slot_wrap",
                                     "tdd_boundary_both_streams", "tdd_lead_one_slot",
                                     "tdd_soft_reset_mid_refresh", "tdd_rst_n_mid_refresh",
-                                    "tdd_window_after_swap"], cfg="CFG_REDUCED")
+                                    "tdd_window_after_swap", "tdd_soft_reset_mid_copy",
+                                    "tdd_rst_n_mid_copy"], cfg="CFG_REDUCED")
 
 
 def test_top_tdd_random_reduced():

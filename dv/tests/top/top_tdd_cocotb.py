@@ -1522,3 +1522,74 @@ async def tdd_pivot_skip_switch(dut):
     await switch_counters(env, model, 3 * plan.groups, 0, errors)
     await registers(env, model, report, ["DL_MISSING_CNT", "PIVOT_CNT"], errors)
     require(errors)
+
+
+# a reset in the middle of the shadow copy
+
+async def reset_mid_copy(dut, name, soft):
+    """A reset comes 40 cycles after a swap, while the shadow copy runs. The soft reset keeps the
+    tables, the shadow and its copy, so a window read in the first cycle after it returns the
+    programmed words; rst_n clears them, so the shadow reads 0. The next boundary then takes the
+    shadow as it reads."""
+    env = await tdd_start(dut, name, 100_000)
+    n_prb = 16
+    await configure(env, n_prb, switch=4)
+    plan = Plan(env, n_prb, 8901 + int(soft))
+    layers = [3, 0, 5, 0]
+    plan.plan(2200, 0, fit(layers), srs=[3])
+    plan.plan(2201, 0, fit(layers), srs=[3])
+    expect = Expect(plan)
+    await plan.program(2200)
+    boundary = env.cycle + 20
+    plan.start(boundary)
+    plan.dl(2200, 0)
+    errors = []
+    first_read = tt.window_address(0, 0)
+    # the missing event of the symbol's first occurrence is reported before the reset comes
+    if soft:
+        done = await soft_reset_at(env, boundary + 40)
+        first = done + SOFT_RST_CYCLES + 1
+    else:
+        env.reset.schedule(boundary + 40, 0)
+        env.reset.schedule(boundary + 46, 1)
+        first = boundary + 48
+    read_addr_at(env, first - 2, first_read)
+    await env.until(first + 120)
+    reads = [t for t in env.apb_monitor.transfers if t["cycle"] >= first and not t["write"]]
+    programmed = plan.words(2200)
+    wanted = programmed[0][0] if soft else 0
+    if not reads or reads[0]["rdata"] != wanted:
+        errors.append(f"window read in the first cycle after the reset: "
+                      f"{reads[0] if reads else None}, expected {wanted:#x}")
+    for group in range(plan.groups):
+        for word in range(3):
+            value = await env.regs.read_addr(tt.window_address(group, word))
+            wanted = programmed[group][word] if soft else 0
+            if value != wanted:
+                errors.append(f"shadow group {group} word {word} reads {value:#x} after the "
+                              f"reset, expected {wanted:#x}")
+    armed = await env.regs.read("ALLOC_CTRL")
+    if armed:
+        errors.append(f"ALLOC_CTRL reads {armed} after the swap and the reset")
+    if not soft:
+        await configure(env, n_prb, switch=4)
+        plan.shadow = [[0, 0, 0] for _ in range(plan.groups)]
+    await plan.program(2201)
+    plan.t = max(plan.t, env.cycle + 20)
+    plan.dl(2201, 0)
+    for group, count in enumerate(fit(layers)):
+        expect.downlink(2201, 0, group, "missing" if count else "zero")
+    model, report, errors2 = await close(env, plan, expect)
+    errors += errors2
+    await registers(env, model, report, ["SWAP_CNT", "CARRY_CNT", "DL_MISSING_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def tdd_soft_reset_mid_copy(dut):
+    await reset_mid_copy(dut, "tdd_soft_reset_mid_copy", soft=True)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def tdd_rst_n_mid_copy(dut):
+    await reset_mid_copy(dut, "tdd_rst_n_mid_copy", soft=False)
