@@ -1,6 +1,6 @@
 import random
 
-from olm_model.structs import NUM_LAYER, SC_PER_GROUP
+from olm_model.structs import NUM_LAYER
 from olm_model.top import alloc_words
 
 from tb.scenario import Downlink, Uplink
@@ -14,7 +14,7 @@ READY_GAP = 2600
 DL_SPACING = 2
 SYMBOL_IDLE = 40
 
-# registers that the register header may not list yet
+# register offsets
 DL_SWITCH = 0x024
 DL_PROMOTE_CNT = 0x194
 DL_CANCEL_CNT = 0x198
@@ -178,7 +178,3 @@ class Plan:
 def layer_plan(groups, seed, low=1):
     rng = random.Random(seed)
     return fit([rng.randint(low, 16) for _ in range(groups)])
-
-
-def group_of(subc):
-    return subc // SC_PER_GROUP

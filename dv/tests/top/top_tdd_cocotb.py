@@ -3,11 +3,9 @@ from collections import Counter, defaultdict
 
 import cocotb
 
-from olm_model.structs import ANT_PER_BEAT, MAX_GROUP, NUM_LAYER, SC_PER_GROUP
+from olm_model.structs import ANT_PER_BEAT, NUM_LAYER, SC_PER_GROUP
 from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
 
-from tb.drivers import Beat
-from tb.traffic import CE_GROUP_CYCLES, dl_user
 from top_cocotb import (ce_drop_counts, finish, model_drops, record, registers, require,
                         soft_reset_at, start)
 
@@ -16,7 +14,6 @@ from tdd_traffic import READY_GAP, WEIGHT_LATENCY, Plan, activation, fit, layer_
 
 UL_LATENCY = 19 + -(-(ANT_PER_BEAT.bit_length() - 1) // 2)
 DL_LATENCY = 44 + -(-(NUM_LAYER.bit_length() - 1) // 2)
-MS_PER_100K = 0.28
 RESULTS = {}
 
 
