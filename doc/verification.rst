@@ -1136,9 +1136,9 @@ port order is kept.
      - a beat of an occurrence after a downlink job of its group retired, the occurrence having
        started before the retirement (``dl_commit_in_group``)
    * - ``c_dl_promote``, ``c_dl_promote_after_gap``, ``c_dl_cancel_before_activation``
-     - a pending version promoted at an occurrence, promoted at least one slot after its
-       activation (a gap in the downlink stream), and a pending version cancelled by a newer SRS
-       group of its group
+     - a pending version promoted at an occurrence, promoted at the first occurrence after a
+       whole slot without layer beats (a gap in the downlink stream), and a pending version
+       cancelled by a newer SRS group of its group
    * - ``c_dl_spacing_missing``
      - an occurrence with layers whose first beat comes fewer than 24 cycles after the last
        fetching occurrence

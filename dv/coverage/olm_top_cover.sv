@@ -200,6 +200,8 @@ module olm_top_cover
   logic                    due;
   logic                    promote;
   logic                    promote_late;
+  logic                    prev_occ_valid;
+  logic [      SLOT_W-1:0] prev_occ_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,14 +222,17 @@ module olm_top_cover
   assign due = pend_valid[occ_tag.group] &&
       (time_sub(occ_time, activation) < SYM_TIME_W'(HALF_TIME));
   assign promote = occ_start && due;
-  assign promote_late = promote &&
-      (time_sub(occ_time, activation) >= SYM_TIME_W'(SYM_PER_SLOT));
+  // a gap of at least one whole slot without layer beats before the promoting occurrence
+  assign promote_late = promote && prev_occ_valid &&
+      (occ_tag.slot - prev_occ_slot >= SLOT_W'(2)) && slot_newer(occ_tag.slot, prev_occ_slot);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       srs_last       <= '0;
       dl_drop_seen   <= '0;
       occ_start_pipe <= '0;
+      prev_occ_valid <= 1'b0;
+      prev_occ_slot  <= '0;
       for (int index = 0; index < COUNT_DELAY; index++) begin
         srs_group[index] <= '0;
         srs_time[index]  <= '0;
@@ -250,6 +255,10 @@ module olm_top_cover
         srs_time[index]  <= srs_time[index-1];
       end
       occ_start_pipe <= {occ_start_pipe[OCC_DELAY-2:0], dl_start};
+      if (occ_start) begin
+        prev_occ_valid <= 1'b1;
+        prev_occ_slot  <= occ_tag.slot;
+      end
       occ_tag_pipe[0] <= dl_tag;
       for (int index = 1; index < OCC_DELAY; index++) begin
         occ_tag_pipe[index] <= occ_tag_pipe[index-1];
