@@ -1361,10 +1361,12 @@ async def random_tdd(dut, name, seed, n_prb, slots=6):
     table = None
     for index in range(slots):
         slot = (first + index) & 0xFFFF
-        downlink = rng.choice([14, 14, 10, 6, 0])
-        uplink = list(range(min(14, downlink + rng.choice([0, 2])), 14))
         arm = index == 0 or rng.random() < 0.8
+        # a slot that carries the table before it keeps that slot's symbols, so that DMRS
+        # symbols always carry uplink data
         if arm:
+            downlink = rng.choice([14, 14, 10, 6, 0])
+            uplink = list(range(min(14, downlink + rng.choice([0, 2])), 14))
             ul_layers = [rng.choice([0, 1, 3, 8, 16]) for _ in range(groups)]
             dl_layers = [rng.choice([0, 2, 5, 11, 16]) for _ in range(groups)]
             dmrs = [sorted(rng.sample(uplink, min(len(uplink), rng.randint(0, 2))))
