@@ -125,7 +125,7 @@ gate: venv
 # counter_saturates forces an RTL counter by its name, which the netlist does not have
 gate-regs: venv
 	$(PY) scripts/gate_sim.py test $(REGS_NETLIST) --toplevel olm_regs_tb \
-	  --sources rtl/common/olm_pkg.sv rtl/common/olm_ram_1r1w.sv rtl/alloc/olm_alloc_pkg.sv \
+	  --sources rtl/common/olm_pkg.sv rtl/common/olm_ram_pkg.sv rtl/common/olm_ram_1r1w.sv rtl/alloc/olm_alloc_pkg.sv \
 	  rtl/alloc/olm_alloc_slots.sv rtl/alloc/olm_alloc_reader.sv rtl/alloc/olm_alloc.sv \
 	  dv/tests/regs/olm_regs_tb.sv \
 	  --test-module regs_tb --test-dir dv/tests/regs --exclude counter_saturates \

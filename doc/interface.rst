@@ -614,7 +614,9 @@ valid, and ``STATUS.SLOT`` is set. After a swap or a carry the shadow holds the 
 before it.
 
 When beats of both streams are accepted in one cycle and both would cause a boundary, one boundary
-occurs, to the newer of the two slots (to that slot when both carry it). The other beat is then a
+occurs, to the newer of the two slots (to that slot when both carry it, and to the ``s_ul_ant``
+beat's slot when neither is newer, which happens only while no table is valid and the two slots
+are 32,768 apart). The other beat is then a
 beat of an older slot.
 
 Accepted means received while the datapath is out of reset and ``CTRL.ENABLE`` is 1, with a
