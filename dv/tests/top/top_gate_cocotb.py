@@ -14,7 +14,7 @@ N_PRB = 4
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def gate_mixed(dut):
     env = await start(dut)
-    await env.configure(n_prb=N_PRB)
+    await env.configure(n_prb=N_PRB, dl_switch=1)
     slot = 5000
     up, down = await plan_slot(env, N_PRB, slot, NUM_LAYER, [1], seed=5001, ul_layers=NUM_LAYER,
                                dmrs=[1])
@@ -36,7 +36,7 @@ async def gate_mixed(dut):
     model, report, errors = await finish(env)
     require_weights(model, {(slot, 2), (slot, 3)}, errors)
     require_dl(model, {(slot, 0)}, errors, "missing")
-    require_dl(model, {(slot, 2), (slot, 3)}, errors, "weights", version=1)
+    require_dl(model, {(slot, 2), (slot, 3)}, errors, "weights", version=(slot, 1))
     if not report.matched:
         errors.append("no m_ul_layer beat")
     await registers(env, model, report, ["MISSING_CNT", "DL_MISSING_CNT", "UL_SAT_CNT",
