@@ -52,7 +52,7 @@ def test_top_tdd_drops_and_resets():
 
 
 def test_top_tdd_random():
-    run_tdd("tdd_random", ["tdd_random_a"])
+    run_tdd("tdd_random", ["tdd_random_a", "tdd_random_c"])
 
 
 @pytest.mark.slow
@@ -92,4 +92,5 @@ def test_top_tdd_streams_reduced():
 
 
 def test_top_tdd_random_reduced():
-    run_tdd("tdd_random_reduced", ["tdd_random_a", "tdd_random_b"], cfg="CFG_REDUCED")
+    run_tdd("tdd_random_reduced", ["tdd_random_a", "tdd_random_b", "tdd_random_c"],
+            cfg="CFG_REDUCED")

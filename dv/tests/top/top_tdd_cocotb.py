@@ -1592,3 +1592,8 @@ async def tdd_soft_reset_mid_copy(dut):
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def tdd_rst_n_mid_copy(dut):
     await reset_mid_copy(dut, "tdd_rst_n_mid_copy", soft=False)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def tdd_random_c(dut):
+    await random_tdd(dut, "tdd_random_c", seed=8603, n_prb=20, slots=8)
