@@ -37,7 +37,8 @@ def test_top_tdd_switch():
 
 def test_top_tdd_switch_order():
     run_tdd("tdd_switch_order", ["tdd_srs_meets_occurrence", "tdd_promote_without_fetch",
-                                 "tdd_pivot_skip_switch"])
+                                 "tdd_pivot_skip_switch", "tdd_same_tag_settled",
+                                 "tdd_same_tag_back_to_back"])
 
 
 def test_top_tdd_streams():
@@ -80,7 +81,8 @@ def test_top_tdd_switch_reduced():
 
 def test_top_tdd_switch_order_reduced():
     run_tdd("tdd_switch_order_reduced", ["tdd_srs_meets_occurrence", "tdd_promote_without_fetch",
-                                         "tdd_pivot_skip_switch"], cfg="CFG_REDUCED")
+                                         "tdd_pivot_skip_switch", "tdd_same_tag_settled",
+                                         "tdd_same_tag_back_to_back"], cfg="CFG_REDUCED")
 
 
 def test_top_tdd_streams_reduced():

@@ -1597,3 +1597,64 @@ async def tdd_rst_n_mid_copy(dut):
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def tdd_random_c(dut):
     await random_tdd(dut, "tdd_random_c", seed=8603, n_prb=20, slots=8)
+
+
+# an SRS group counted twice with one tag
+
+async def same_tag_twice(dut, name, settled, seed):
+    """Group 0's SRS of slot 2300 symbol 2 is counted twice, with different estimates. The second
+    count cancels the first pending version and starts a new one with the same tag, which only a
+    commit after that count loads, so from the activation at symbol 6 group 0 must use the second
+    estimate's weights. With settled, the first job commits before the second count; otherwise
+    both commit after it."""
+    env = await tdd_start(dut, name, 200_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=4)
+    plan = Plan(env, n_prb, seed)
+    slot = 2300
+    layers = layer_plan(plan.groups, seed)
+    plan.plan(slot, layers, layers, srs=[2])
+    expect = Expect(plan)
+    await plan.program(slot)
+    plan.start(env.cycle + 20)
+    plan.dl(slot, 0)
+    plan.dl(slot, 1)
+    plan.ce(1, slot, 2)
+    if settled:
+        plan.ready()
+    traffic = plan.down.traffic
+    other = traffic.channel(layers[0], ("second estimate", slot, 2, 0))
+    at = max(plan.ce_free, plan.t)
+    beats = traffic.ce_group(slot, 2, 0, other, at, direction=1)
+    env.ce.extend(beats)
+    plan.ce_last[(1, slot, 2, 0)] = beats[-1].at
+    plan.ce_free = plan.ce_end = beats[-1].at + 2
+    plan.ready()
+    for symbol in (6, 7):
+        plan.dl(slot, symbol)
+    for group in range(plan.groups):
+        for symbol in (0, 1):
+            expect.downlink(slot, symbol, group, "missing")
+        for symbol in (6, 7):
+            expect.downlink(slot, symbol, group, (slot, 2))
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    for occ in model.dl_occurrences:
+        if occ.symbol in (6, 7) and occ.group == 0:
+            lasts = [job.cycle_last for job in occ.candidates]
+            if occ.outcome != "weights" or lasts != [beats[-1].cycle]:
+                errors.append(f"model: symbol {occ.symbol} group 0 is {occ.outcome} with jobs "
+                              f"ending at {lasts}, the test needs the second estimate's job")
+    await switch_counters(env, model, plan.groups, 1, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "RETIRE_DL_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def tdd_same_tag_settled(dut):
+    await same_tag_twice(dut, "tdd_same_tag_settled", settled=True, seed=9001)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def tdd_same_tag_back_to_back(dut):
+    await same_tag_twice(dut, "tdd_same_tag_back_to_back", settled=False, seed=9011)
