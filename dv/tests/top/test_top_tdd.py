@@ -43,7 +43,8 @@ def test_top_tdd_switch_order():
 
 def test_top_tdd_streams():
     run_tdd("tdd_streams", ["tdd_lead_one_slot", "tdd_three_lookups", "tdd_first_slot_zero",
-                            "tdd_slot_wrap", "tdd_boundary_both_streams"])
+                            "tdd_slot_wrap", "tdd_boundary_both_streams",
+                            "tdd_srs_meets_boundary"])
 
 
 def test_top_tdd_drops_and_resets():
@@ -87,7 +88,8 @@ def test_top_tdd_switch_order_reduced():
 
 def test_top_tdd_streams_reduced():
     run_tdd("tdd_streams_reduced", ["tdd_first_slot_zero", "tdd_slot_wrap",
-                                    "tdd_boundary_both_streams", "tdd_lead_one_slot",
+                                    "tdd_boundary_both_streams", "tdd_srs_meets_boundary",
+                                    "tdd_lead_one_slot",
                                     "tdd_soft_reset_mid_refresh", "tdd_rst_n_mid_refresh",
                                     "tdd_window_after_swap", "tdd_soft_reset_mid_copy",
                                     "tdd_rst_n_mid_copy"], cfg="CFG_REDUCED")

@@ -1658,3 +1658,48 @@ async def tdd_same_tag_settled(dut):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def tdd_same_tag_back_to_back(dut):
     await same_tag_twice(dut, "tdd_same_tag_back_to_back", settled=False, seed=9011)
+
+
+# an SRS group that starts around the slot boundary of its own slot
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_srs_meets_boundary(dut):
+    """The first CE beat of an SRS group of slot 2400 + k comes a cycle before, in, or a few cycles
+    after the cycle of the layer beat that opens that slot, one offset per slot. A group that
+    starts in the boundary cycle or before finds no table and is dropped as LATE, so the version
+    before stays in force at symbol 5; one that starts later is counted and used."""
+    env = await tdd_start(dut, "tdd_srs_meets_boundary", 300_000)
+    n_prb = 4
+    await configure(env, n_prb, switch=4)
+    seed = 9101
+    plan = Plan(env, n_prb, seed)
+    offsets = [5, -1, 0, 1, 2, 3]
+    first = 2400
+    layers = fit([6])
+    for index in range(len(offsets)):
+        plan.plan(first + index, layers, layers, srs=[0], arm=index == 0)
+    expect = Expect(plan)
+    await plan.program(first)
+    plan.start(env.cycle + 20)
+    current = "missing"
+    late = 0
+    for index, offset in enumerate(offsets):
+        slot = first + index
+        plan.ready()
+        boundary = plan.t
+        plan.dl(slot, 0)
+        expect.downlink(slot, 0, 0, current)
+        plan.ce(1, slot, 0, at=boundary + offset)
+        if offset <= 0:
+            late += 1
+        else:
+            current = (slot, 0)
+        plan.ready()
+        plan.dl(slot, 5)
+        expect.downlink(slot, 5, 0, current)
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    await ce_drop_counts(env, errors, {}, {"LATE": late})
+    await switch_counters(env, model, len(offsets) - late, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "CARRY_CNT"], errors)
+    require(errors)
