@@ -99,7 +99,9 @@ class Expect:
 
     def _allowed(self, first, ce_key, want):
         ce_last = self.plan.ce_last.get(ce_key)
-        if ce_last is None or first is None or first < ce_last + WEIGHT_LATENCY:
+        if ce_last is None:
+            raise AssertionError(f"test setup: no CE group {ce_key} for the version {want}")
+        if first is None or first < ce_last + WEIGHT_LATENCY:
             return {want, "missing"}
         return {want}
 
