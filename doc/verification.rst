@@ -1181,9 +1181,12 @@ at elaboration.
      - 50 of 50
 
 The figures were measured by ``make coverage`` in a run of ``.ci/run`` on a clean clone at the
-default and reduced configurations together, on release 1.0. No coverage run has been made on
-the RTL of release 1.1, so its new lines and the cover points of the slot boundaries, the
-downlink switch, the spacing rule and the shadow copy are not yet measured. The uncovered lines of the unit packages
+default and reduced configurations together, on release 1.0. On the RTL of release 1.1 only the
+coverage builds of the entries ``test_top``, ``test_top_spec``, ``test_top_spec_stream``,
+``test_top_spec_traffic``, ``test_top_dl_stream``, ``test_top_tdd_frame`` and
+``test_top_tdd_streams`` have been run. Together they hit every cover point of the slot
+boundaries, the downlink switch, the spacing rule and the shadow copy. The line and branch
+figures of release 1.1 are not measured. The uncovered lines of the unit packages
 (``olm_wform_pkg``, ``olm_gram_pkg``, ``olm_inv_pkg``, ``olm_ram_pkg``) are size functions that are
 evaluated only during elaboration, so the line coverage of a run never counts them. The largest
 gaps in logic are arithmetic corner cases of olm_inv (the saturation and carry of ``half_round``,
