@@ -493,7 +493,10 @@ holds for every beat of the occurrence:
      - 0
 
 A missing occurrence raises one downlink missing event, and an occurrence with L of 0 raises
-none. Antenna ``a`` of a precoded beat is computed from the stored weights of the group as given
+none. The event is raised when the occurrence's first beat leaves the input delay, about 30 cycles
+after it was presented, so a soft reset whose write completes fewer than 32 cycles after that
+first beat can drop the event with the beat, and one that completes later leaves it counted.
+Antenna ``a`` of a precoded beat is computed from the stored weights of the group as given
 in the weight formation document, with the layers of the beat as ``s_k``. Flag bit 2 is set on
 an output beat when the I or Q value of any of its 32 antennas saturated.
 
