@@ -96,7 +96,13 @@ either:
   scoreboard accepts both outcomes, but all subcarriers of the occurrence must agree.
 
 Commits publish in issue order and only the oldest can be held, so the model chains the hold
-bounds from one job to the next.
+bounds from one job to the next. A commit released from its hold, and every commit behind it,
+downlink commits included, takes up to 64 cycles to publish (the model's own bound: a commit of
+19 cycles, two prefetches of 17 cycles that take the RAM port from it, and the sequencer's
+hand-over). A later publication of another version of the group replaces the required one, for
+example when the CE of the second DMRS symbol comes before that of the first, so the occurrence
+is missing when that publication came at least 24 cycles before its first beat, and open when it
+may have come before it. A commit still held at the first beat replaces nothing.
 
 A slot boundary occurs at an accepted beat of either data stream whose slot is newer than the
 active table's (modulo 65,536, up to 32,767 ahead) and at any accepted beat while no table is

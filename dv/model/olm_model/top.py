@@ -24,6 +24,12 @@ DL_IN_DELAY = 24
 DL_LATENCY = 44 + -(-(structs.NUM_LAYER - 1).bit_length() // 2)
 H_SLOTS = structs.NUM_JOB
 PREFETCH_MARGIN = 24
+# Commits publish one after another in issue order, downlink commits among them, so a commit
+# released from its hold takes this long, and the next one behind it as long again for every
+# commit on the way. The figure is the model's own bound: the 19 cycles of a commit without
+# interference, two prefetches of 17 cycles that take the RAM port from it, and the sequencer's
+# hand-over to the next job.
+COMMIT_CYCLES = 64
 CE_CAUSES = {"NO_SLOT": 0, "LENGTH": 1, "SYMBOL": 2, "LATE": 3, "DISABLED": 4, "GROUP": 5}
 DL_CE_DROP_CNT = 0x160
 COUNTERS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "DL_DROP", "MISSING", "UL_SAT",
@@ -1199,35 +1205,66 @@ class TopModel:
                     occ.outcome = "weights"
                 else:
                     occ.outcome = "either"
+                replaced = self._replaced(job, cycle)
+                if replaced == "certain":
+                    occ.outcome = "missing"
+                    occ.reason = "a later publication of another version replaced it"
+                elif replaced == "possible" and occ.outcome == "weights":
+                    occ.outcome = "either"
         self.occurrences.append(occ)
         self.occurrence = occ
         self.awaited = 0 if group >= self.last_group else group + 1
         self.awaited_cycle = cycle
+
+    def _replaced(self, job, cycle):
+        """Whether a later commit of the group with another version (a CE group sent out of
+        symbol order, for example) replaced the job's version before the first beat: 'certain',
+        'possible' or None. A commit still held at the first beat cannot have."""
+        stored = self.store.get(job.group, [])
+        result = None
+        for other in stored[stored.index(job) + 1:]:
+            if other.version.key() == job.version.key() or other.cycle_last >= cycle:
+                continue
+            if other.state == "timeout" or other.release is None:
+                continue
+            if other.state == "published" and other.publish_by + PREFETCH_MARGIN <= cycle:
+                return "certain"
+            if max(other.cycle_last, other.release) < cycle:
+                result = "possible"
+        return result
 
     def _hold_chain(self):
         """Bounds the publication of every stored job.
 
         Commits publish in issue order and only the oldest can be held, so a held commit delays
         every later one. A job's hold starts between its last CE beat and the later of that beat
-        plus the weight latency and the end of the previous job's hold. A release not yet seen
-        counts as never.
+        plus the weight latency and the end of the previous job's hold, with the commits issued
+        between them on the way. A release not yet seen counts as never.
         """
         timeout = self.regs["HOLD_TIMEOUT"]
         never = 1 << 60
         previous_end = 0
+        previous_last = None
         for job in self.jobs_live:
             start_low = job.cycle_last
-            start_high = max(job.cycle_last + WEIGHT_LATENCY, previous_end)
+            start_high = job.cycle_last + WEIGHT_LATENCY
+            if previous_end:
+                between = sum(1 for other in self.dl_jobs
+                              if previous_last <= other.cycle_last < job.cycle_last)
+                start_high = max(start_high, previous_end + COMMIT_CYCLES * (1 + between))
+            previous_last = job.cycle_last
             release = job.release if job.release is not None else never
+            # a commit released by the reader still takes its own time to publish
+            committed = release + COMMIT_CYCLES if job.cycle_last < release < never else release
             if timeout and release > start_high + timeout - 1:
                 job.state = "timeout"
                 end = start_high + timeout
             elif not timeout or release <= start_low + timeout - 1:
                 job.state = "published"
-                end = max(start_high, release)
+                end = max(start_high, committed)
             else:
                 job.state = "maybe"
-                end = min(max(start_high, release), start_high + timeout)
+                end = min(max(start_high, committed), start_high + timeout)
             job.publish_by = end
             previous_end = end
 

@@ -499,3 +499,35 @@ def test_held_uplink_publication_delays_the_downlink_commit():
     run.model.dl_beat(last + 2600 + 100, user_dl(100, 5, 0), 0, False)
     assert run.model.jobs[-1].release == last + 2600
     assert run.occurrence(100, 5).outcome == "weights"
+
+
+def test_uplink_version_replaced_by_an_older_dmrs_published_later():
+    run = Run(ul_layers=LAYERS, dl_layers=0, srs=(), dmrs=(10, 11))
+    groups = [0, SC_PER_GROUP]
+    run.ul(200, 0, groups)
+    # the CE of DMRS 11 comes before that of DMRS 10, so (200, 0) replaces (200, 1)
+    run.ce(200, 11, 0, direction=0)
+    run.ce(200, 10, 0, direction=0)
+    run.ul(200, 12, groups, at=run.cycle + 3000)
+    occ = next(o for o in run.model.occurrences if (o.slot, o.symbol, o.group) == (200, 12, 0))
+    assert occ.version.key() == (200, 1)
+    assert occ.outcome == "missing" and "replaced" in occ.reason
+
+
+def test_released_holds_publish_one_after_another():
+    run = Run(ul_layers=LAYERS, dl_layers=0, srs=(), dmrs=(10, 11))
+    groups = [0, SC_PER_GROUP]
+    run.ul(299, 0, groups)
+    run.ce(299, 10, 0, direction=0)
+    run.ce(299, 11, 0, direction=0)
+    run.ul(299, 12, groups, at=run.cycle + 3000)
+    run.ul(300, 0, groups, at=run.cycle + 3000)
+    run.ce(300, 10, 0, direction=0)
+    run.ce(300, 11, 0, direction=0)
+    release = run.cycle + 3000
+    run.ul(300, 12, groups, at=release)
+    jobs = run.model.jobs[-2:]
+    run.model._hold_chain()
+    assert jobs[0].release == jobs[1].release == release
+    assert jobs[0].publish_by >= release + 64
+    assert jobs[1].publish_by >= jobs[0].publish_by + 64
