@@ -335,7 +335,8 @@ change as it then stood.
        pending version, a promotion takes effect before a commit of the same cycle, and a current
        or pending slot is never freed.
      - ``top``: ``tdd_close_srs_cancel``, ``tdd_close_srs_cancel_loaded``,
-       ``tdd_close_srs_promote``, ``tdd_close_srs_promote_loaded``; ``wstore``: ``cancel_before_activation``,
+       ``tdd_close_srs_promote``, ``tdd_close_srs_promote_loaded``,
+       ``tdd_commit_meets_promotion``; ``wstore``: ``cancel_before_activation``,
        ``cancel_after_activation``, ``acc_and_occ_same_cycle``, ``promote_meets_commit``,
        ``commit_routes``, ``fetch_holds_replaced``;
        ``formal/wstore/wstore_dl.sby`` task ``prove``
@@ -363,7 +364,7 @@ change as it then stood.
      - olm_alloc keeps the tables of the three newest slots and the shadow, renamed at the
        boundary, so a stream or CE group up to two slots behind the leading stream finds its
        table.
-     - ``top``: ``tdd_lead_one_slot``; ``alloc``: TDD_ALLOC_TESTS
+     - ``top``: ``tdd_lead_one_slot``; ``alloc``: ``swap_and_carry_chains``, ``random_traffic``
    * - T5
      - Uplink data in slot 3 symbol 13 while the CE of DMRS symbol 12 streams in: the uplink
        reader's DMRS lookup and the CE lookup hit one table bank in the same cycle, with the
@@ -372,10 +373,11 @@ change as it then stood.
      - medium-high (wrong or missing weights)
      - Every reader has its own replica of each bank, written together, so each keeps its fixed
        latency.
-     - ``top``: ``tdd_three_lookups``; ``alloc``: TDD_ALLOC_D5
+     - ``top``: ``tdd_three_lookups``; ``alloc``: ``four_readers_one_cycle``
    * - T6
      - After ``rst_n`` no table is valid, and the newer-slot rule alone gives no boundary for a
        first beat of slot 0.
      - low
      - Any accepted beat while no table is valid causes a boundary.
-     - ``top``: ``tdd_first_slot_zero``, ``tdd_slot_wrap``; ``alloc``: TDD_ALLOC_D6
+     - ``top``: ``tdd_first_slot_zero``, ``tdd_slot_wrap``; ``alloc``: ``first_beat_and_streams``,
+       ``first_beat_of_each_stream``, ``slot_wrap``
