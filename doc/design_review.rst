@@ -348,8 +348,9 @@ change as it then stood.
      - high (missed target every frame)
      - olm_dlapply delays every layer beat by 24 cycles and fetches a group's rows after its first
        beat has shown the slot and symbol. The downlink latency stays constant at 46 cycles.
-     - ``top``: ``tdd_frame``, ``tdd_gap_switch``, ``tdd_frame_273``; ``dlapply``: ``spacing_rule``, ``fetch_any_group``, ``acc_occ_order``,
-       ``buffers_at_full_rate``, ``bank_hit_and_miss``
+     - ``top``: ``tdd_frame``, ``tdd_gap_switch``, ``tdd_frame_273``; ``dlapply``:
+       ``spacing_rule``, ``fetch_any_group``, ``acc_occ_order``, ``buffers_at_full_rate``,
+       ``bank_hit_and_miss``
    * - T3
      - A full SRS symbol at 273 PRBs with a downlink in-flight limit of 4 retires one job per 275
        cycles, fills the H slots by group 40 and drops 9 groups, with commits 4,340 cycles late.
