@@ -36,8 +36,8 @@ def test_wstore_reduced():
 DL_FILES = [HERE / "olm_wstore_dl_tb.sv"]
 ALL_DL_BANK = ["promote_at_activation", "cancel_before_activation", "cancel_after_activation",
                "acc_and_occ_same_cycle", "promote_meets_commit", "commit_routes",
-               "symbol_time_wrap", "long_gap", "fetch_holds_replaced", "peak_slots",
-               "reset_mid_commit", "random_traffic"]
+               "symbol_time_wrap", "symbol_time_zero", "long_gap", "fetch_holds_replaced",
+               "peak_slots", "reset_mid_commit", "random_traffic"]
 
 
 def build_dl(name, groups, slots, tests, reduced=False):

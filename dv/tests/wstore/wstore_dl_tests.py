@@ -221,6 +221,26 @@ async def symbol_time_wrap(dut):
 
 
 @cocotb.test()
+async def symbol_time_zero(dut):
+    """Slot 0 symbol 0 as an occurrence before a wrapped activation, and as an SRS symbol."""
+    bench = await make_bench(dut, seed=11)
+    g = 7
+    await acc_now(bench, g, 0xFFFF, 12)
+    await bench.land(g, 0xFFFF, 12)
+    await occ_now(bench, g, 0, 0)
+    await occ_now(bench, g, 0, 2)
+    h = 8
+    await acc_now(bench, h, 0, 0)
+    await bench.land(h, 0, 0)
+    await occ_now(bench, h, 0, 3)
+    await occ_now(bench, h, 0, 4)
+    await bench.drain()
+    bench.check()
+    assert answers(bench, g) == [(False, None, False), (True, (0xFFFF, 12), True)]
+    assert answers(bench, h) == [(False, None, False), (True, (0, 0), True)]
+
+
+@cocotb.test()
 async def long_gap(dut):
     """A version whose activation passed in a gap of many slots is promoted at the next occurrence."""
     bench = await make_bench(dut, seed=8, switch=14)
