@@ -789,6 +789,139 @@ and is the top-level subset of the mutant runs. The downlink entries are selecte
 failing test leaves its run in ``build/top_<entry>/<test>.run.pkl.gz`` for an offline replay of
 the model.
 
+TDD frame and downlink switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of release 1.1 are in ``dv/tests/top/top_tdd_cocotb.py`` and run through
+``test_top_tdd.py``. Each derives the outcomes that the rules of the interface specification
+decide for its own stimulus and also scores every output against the model. An occurrence less
+than 2,000 cycles after the last CE beat of its version may be missing in both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 34 34
+
+   * - test
+     - entry
+     - stimulus
+     - checks and cover points
+   * - ``tdd_frame``
+     - tdd_frame
+     - three DDDSU frames at 14 PRBs, SRS in symbol 12 or 13 of the special slot, DMRS in the
+       special and uplink slots, each slot with its own table, a zero-layer group
+     - downlink slots use the SRS of the frame before, promotion at a zero-layer occurrence,
+       uplink versions across slots, boundaries from both streams, switch counters
+   * - ``tdd_gap_switch``
+     - tdd_frame
+     - SRS of every group in symbol 13 of the special slot, ``DL_SWITCH`` 4
+     - group 0 of the first downlink symbol after the gap uses the new version in every frame
+   * - ``tdd_switch_in_slot_4``, ``tdd_switch_in_slot_11``
+     - tdd_switch
+     - SRS of group 0 in symbol 2 and of group 1 in symbol 5 after an older SRS, ``DL_SWITCH`` 4
+       and 11, writes of 0 and 15 to ``DL_SWITCH``
+     - each group switches at its SRS symbol plus ``DL_SWITCH`` and the symbol before keeps the
+       older version; the register keeps its field
+   * - ``tdd_close_srs_cancel``, ``tdd_close_srs_promote`` and their ``_loaded`` twins
+     - tdd_switch
+     - SRS in symbols 2, 12 and 13 of one slot, the last counted before or after the stream
+       reaches the activation of the second; uplink CE groups that delay the downlink jobs
+     - cancellation leaves the older version until the newest activates, promotion uses each in
+       turn, the outputs do not depend on the commit times, ``DL_CANCEL_CNT``,
+       ``DL_PROMOTE_CNT``
+   * - ``tdd_srs_meets_occurrence``
+     - tdd_switch_order
+     - an SRS group whose last CE beat comes a few cycles before, in or after the first beat of
+       an occurrence of its group at the activation of an older pending version
+     - counted in that cycle or before, it cancels the pending version; counted later, it finds
+       it promoted
+   * - ``tdd_promote_without_fetch``
+     - tdd_switch_order
+     - pending versions at an occurrence made missing by the spacing rule and at a zero-layer
+       occurrence, each followed by a newer SRS
+     - both occurrences promote
+   * - ``tdd_pivot_skip_switch``
+     - tdd_switch_order
+     - an SRS of a rank-deficient channel discarded under ``PIVOT.SKIP``
+     - the group missing from its activation until the next version, the other group switching
+   * - ``tdd_same_tag_settled``, ``tdd_same_tag_back_to_back``
+     - tdd_switch_order
+     - one SRS counted twice with different estimates, the first job committed before or after
+       the second count
+     - the second estimate's weights from the activation on
+   * - ``tdd_lead_one_slot``
+     - tdd_streams
+     - the downlink stream two slots ahead of the CE of an SRS and a DMRS in symbol 13, and a CE
+       group three slots behind
+     - every CE group of the slot two behind accepted, promotion at each group's next
+       occurrence after its activation passed, the uplink uses that slot's DMRS, ``LATE`` three
+       slots behind
+   * - ``tdd_three_lookups``
+     - tdd_streams
+     - CE groups, uplink and downlink occurrences that start together, into the next slot
+     - every lookup answered as if alone, layer counts per group and slot in the outputs
+   * - ``tdd_first_slot_zero``
+     - tdd_streams
+     - a layer beat of slot 0 as the first beat after ``rst_n``, then the downlink alone
+     - a boundary at that beat, the block running on the downlink stream alone
+   * - ``tdd_slot_wrap``
+     - tdd_streams
+     - downlink alone through slots 65,534 to 1, SRS in slot 65,535 symbol 12 and slot 0
+       symbol 13
+     - activation across the slot wrap, the CE after the next slot started still found
+   * - ``tdd_boundary_both_streams``
+     - tdd_streams
+     - beats of both streams in one cycle of one slot, of two slots, and an uplink beat that
+       opens a slot with a layer beat of the slot before
+     - one boundary to the newer slot, the other beat on the tables after it
+   * - ``tdd_srs_meets_boundary``
+     - tdd_streams
+     - the first beat of an SRS group of slot n + k a cycle before, in or after the layer beat
+       that opens that slot
+     - ``LATE`` up to the boundary cycle, counted and used from the cycle after
+   * - ``tdd_srs_dropped``
+     - tdd_drops_resets
+     - a burst of SRS groups with eight ``NO_SLOT`` drops and one ``LENGTH`` drop
+     - the dropped groups keep their version, no cancellation
+   * - ``tdd_soft_reset_mid_refresh``, ``tdd_rst_n_mid_refresh``
+     - tdd_drops_resets
+     - either reset with a current and a pending version and jobs in flight, a layer beat and a
+       read in the first cycle after it
+     - every group missing until an SRS counted after the reset is promoted; ``DL_SWITCH`` kept
+       by the soft reset and back to 4 after ``rst_n``
+   * - ``tdd_window_after_swap``
+     - tdd_drops_resets
+     - window writes and reads, a read of ``ID`` and an ``ALLOC_CTRL`` write at offsets around
+       several swaps
+     - window transfers and the arm held by the copy, ``ID`` with one wait state, the written
+       counts taken at the next boundary
+   * - ``tdd_soft_reset_mid_copy``, ``tdd_rst_n_mid_copy``
+     - tdd_drops_resets
+     - either reset 40 cycles after a swap, during the copy
+     - the soft reset keeps the shadow, ``rst_n`` clears it, and the next boundary takes the
+       shadow as it reads
+   * - ``tdd_random_a``, ``tdd_random_b``, ``tdd_random_c``
+     - tdd_random
+     - random TDD slots (downlink run, guard, uplink run), layer counts, DMRS and SRS symbols,
+       ``DL_SWITCH`` drawn once, CE up to three symbols after its data, seeds 8601 to 8603
+     - every output against the model
+   * - ``tdd_frame_273``, ``tdd_srs_symbol_273``
+     - tdd_full
+     - one DDDSU frame at 273 PRBs, and a full-rate SRS symbol at one group per 190 cycles with
+       ``DL_INFLIGHT`` at its reset value
+     - no group dropped, every job within 2,000 cycles, every group of the activation symbol with
+       the new version
+   * - ``tdd_commit_meets_promotion``
+     - tdd_commit_sweep
+     - a commit swept across the promotion of its own version in many slots, more commits than
+       the bank has slots
+     - the version or missing at the promotion, the version 2,000 cycles on, no slot overwritten
+       while current
+
+The reduced configuration runs ``tdd_frame``, ``tdd_gap_switch``, the close-SRS and switch-order
+tests, ``tdd_switch_in_slot_4``, ``tdd_commit_meets_promotion``, the stream and reset tests
+except ``tdd_three_lookups`` and ``tdd_srs_dropped``, and the three random seeds, through the
+``_reduced`` entries of ``test_top_tdd.py``.
+
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
