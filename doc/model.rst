@@ -744,4 +744,5 @@ are checked at both configurations. No test is skipped at either configuration.
        and ``VERSION`` 1.1.0; the register header against the register map; an earlier job of
        the same SRS open as a candidate; a held uplink publication that keeps a downlink version
        open until its release; an uplink version replaced by a later publication of an earlier
-       DMRS symbol; held commits released together that publish one after another
+       DMRS symbol; held commits released together that publish one after another; a same-tag job
+       committed before the count that is no candidate

@@ -135,6 +135,13 @@ requires the current version:
 * Either: every other case. The output uses the required version, whose SRS slot and symbol it
   must carry in ``ver``, or is missing.
 
+A counted SRS group starts a pending version that is not loaded, even when it replaces one with
+the same tag. A commit of an earlier job with that tag loads it only when it may come after the
+count, so such a job is a further candidate of an open occurrence. The missing event of an
+occurrence is raised when its first beat leaves the input delay, so ``DL_MISSING_CNT`` may or may
+not count a missing occurrence whose first beat came fewer than 32 cycles before the completion
+of a soft reset write, and the register check takes both.
+
 The 2,000-cycle bound holds at the sustained rate only, and jobs retire in issue order, so an
 uplink publication held under the hazard rule delays every downlink job posted after it (sequencer
 document, Retire time). The model therefore takes the later of the 2,000 cycles and the end of the

@@ -3,6 +3,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from olm_model.top import DL_MISSING_EVENT_WINDOW
+
 from .streams import ANT_PER_BEAT, NUM_LAYER, unpack_samples
 
 MAX_LATENCY = 48
@@ -268,8 +270,14 @@ class DlScoreboard:
             if occ.first_cycle < since:
                 continue
             outcome = resolved.get(occ, (None,))[0]
+            # a soft reset soon after the first beat can drop the missing event
+            dropped = any(0 <= reset - occ.first_cycle < DL_MISSING_EVENT_WINDOW
+                          for reset in self.model.soft_resets)
             if outcome == "missing" or (outcome is None and occ.outcome == "missing"):
-                report.missing_occurrences += 1
+                if dropped:
+                    report.outcomes["open and not seen"] += 1
+                else:
+                    report.missing_occurrences += 1
             elif outcome is None and occ.outcome == "either":
                 report.outcomes["open and not seen"] += 1
         for exp, counted in self._sat_sources(report, expected, resolved):

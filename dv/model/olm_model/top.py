@@ -57,6 +57,9 @@ DL_SWITCH_MAX = SYM_PER_SLOT
 # downlink
 DL_H_SLOTS = H_SLOTS // 2
 DL_OCC_SPACING = 24
+# the missing event of an occurrence is raised when its first beat leaves the input delay, so a
+# soft reset completing fewer than this many cycles after the first beat can drop it
+DL_MISSING_EVENT_WINDOW = 32
 # the weight latency target holds at one CE group per 190 cycles over both directions with
 # DL_INFLIGHT at 7 or more
 SUSTAINED_GROUP_CYCLES = 190
@@ -405,6 +408,7 @@ class TopModel:
         self.uncertain_dl_jobs = 0
         self.boundaries = []
         self.switch_events = []
+        self.soft_resets = []
         self.epoch = 0
         self.log = []
         self._system_reset(0)
@@ -508,6 +512,7 @@ class TopModel:
             if soft:
                 self._datapath_reset(cycle)
                 self.datapath_reset_until = cycle + SOFT_RST_CYCLES + 1
+                self.soft_resets.append(cycle)
                 self.log.append((cycle, "soft reset"))
         elif addr == m.address("PIVOT"):
             self.regs["PIVOT"] = ((self.regs["PIVOT"] & ~mask) | (data & mask)) & 0x80FFFFFF
@@ -1041,13 +1046,16 @@ class TopModel:
             outcomes.append(("missing", None) if current is None
                             else (self._loaded(current.job, cycle), current.job))
         occ.candidates = [job for outcome, job in outcomes if outcome != "missing"]
-        # the bank knows a version by its tag, so an earlier job of the same SRS can have loaded
-        # it while the latest one is still open
+        # the bank knows a version by its tag, so a commit of an earlier job of the same SRS that
+        # comes after the count can load it while the latest one is still open
+        counted = {id(current.job): current.counted for current, _ in self.dl_version_states(group)
+                   if current is not None}
         for outcome, job in list(outcomes):
             if outcome == "either":
                 occ.candidates += [other for other in self.dl_live
                                    if other.group == group and other.tag == job.tag
-                                   and other.published and other.cycle_last < job.cycle_last]
+                                   and other.published and other.cycle_last < job.cycle_last
+                                   and other.publish_high >= counted[id(job)]]
         occ.candidates = [job for index, job in enumerate(occ.candidates)
                           if job not in occ.candidates[:index]]
         occ.allow_missing = any(outcome != "weights" for outcome, _ in outcomes)

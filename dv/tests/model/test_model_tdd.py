@@ -531,3 +531,16 @@ def test_released_holds_publish_one_after_another():
     assert jobs[0].release == jobs[1].release == release
     assert jobs[0].publish_by >= release + 64
     assert jobs[1].publish_by >= jobs[0].publish_by + 64
+
+
+def test_same_tag_commit_before_the_count_does_not_load_the_new_version():
+    run = prepared(switch=1)
+    later(run, 100)
+    first = run.ce(100, 0, 0, seed=5)
+    # the first job has committed for certain before the second count
+    run.cycle = first + 2500
+    second = run.ce(100, 0, 0, seed=6)
+    run.model.dl_beat(second + 100, user_dl(100, 1, 0), 0, False)
+    occ = run.occurrence(100, 1)
+    assert occ.outcome == "either"
+    assert [job.cycle_last for job in occ.candidates] == [second]
