@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
-.PHONY: all venv lint test model-reduced elab coverage mutants formal model accuracy synth pnr gate gate-regs gate-top clean
+.PHONY: all venv lint test model-reduced elab coverage mutants formal model accuracy synth pnr abstract gate gate-regs gate-top clean
 
 all: lint test elab
 
@@ -106,6 +106,10 @@ pnr:
 	$(ORFS) DESIGN_TOP=$(PNR_TOP) WORK_HOME=$(CURDIR)/build/pnr/$(PNR_TOP) finish
 	python3 syn/layout_summary.py build/pnr/$(PNR_TOP) $(PNR_TOP) $(FLOW_VARIANT)
 
+# LEF and Liberty views of a routed block, for the parents that place it as a macro
+abstract:
+	$(ORFS) DESIGN_TOP=$(PNR_TOP) WORK_HOME=$(CURDIR)/build/pnr/$(PNR_TOP) generate_abstract
+
 GATE_TOP     ?= olm_regs
 GATE_NETLIST ?= build/pnr/$(GATE_TOP)/results/asap7/$(GATE_TOP)/$(FLOW_VARIANT)/6_final.v
 REGS_NETLIST ?= build/pnr/olm_regs/results/asap7/olm_regs/$(FLOW_VARIANT)/6_final.v
@@ -118,9 +122,19 @@ GATE_DATA_olm_ingress = ul_beat ul_slot ce_alloc_req ul_alloc_req dl_alloc_req d
                         hbuf_wr_addr hbuf_wr_data job 'evt[45:35]' 'evt[31:0]'
 GATE_DATA            ?= $(GATE_DATA_$(GATE_TOP))
 
+# the routed netlists of the hardened blocks of a parent, as block:variant
+GATE_BLOCKS_olm_gram    = olm_cmul3:base
+GATE_BLOCKS_olm_ulapply = olm_cmul3:base
+GATE_BLOCKS_olm_dlapply = olm_cmul3:base
+GATE_BLOCKS_olm_inv     = olm_inv_lane:base
+GATE_BLOCKS_olm_wform   = olm_cmul3:coef
+GATE_BLOCKS            ?= $(GATE_BLOCKS_$(GATE_TOP))
+block_netlist = build/pnr/$(1)/results/asap7/$(1)/$(2)/6_final.v
+
 gate: venv
 	$(PY) scripts/gate_sim.py reset $(GATE_NETLIST) $(GATE_TOP) --work build/gate/$(GATE_TOP) \
-	  $(if $(strip $(GATE_DATA)),--data $(GATE_DATA))
+	  $(if $(strip $(GATE_DATA)),--data $(GATE_DATA)) \
+	  $(if $(strip $(GATE_BLOCKS)),--blocks $(foreach block,$(GATE_BLOCKS),$(call block_netlist,$(word 1,$(subst :, ,$(block))),$(word 2,$(subst :, ,$(block))))))
 
 # counter_saturates forces an RTL counter by its name, which the netlist does not have
 gate-regs: venv

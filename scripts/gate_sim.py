@@ -23,7 +23,7 @@ TEST = re.compile(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)")
 OR_WRITE = re.compile(r"<=\s*\(\s*(\w+)\s*\)\s*\|\s*\(\s*mem\[\w+\]\s*\)\s*;")
 
 
-def cell_models(netlist, work):
+def cell_models(netlists, work):
     # dff.v and empty.v are the flow's stand-ins for Verilator, the SEQ file holds the real flops
     models = sorted(CELLS.glob("asap7sc7p5t_*.v"))
     if not models:
@@ -32,7 +32,10 @@ def cell_models(netlist, work):
     # The macro models carry edge paths that Icarus cannot parse, so they are copied without
     # their specify blocks. Their write ORs the data into the old word, which leaves a word that
     # starts at X unknown, so it is made a plain write as in the macro's Liberty view.
-    for macro in sorted(set(MACRO.findall(netlist.read_text()))):
+    macros = set()
+    for netlist in netlists:
+        macros.update(MACRO.findall(netlist.read_text()))
+    for macro in sorted(macros):
         text = macro_model(macro)
         text = re.sub(r"\bspecify\b.*?\bendspecify\b", "", text, flags=re.S)
         text, writes = OR_WRITE.subn(r"<= \1;", text)
@@ -170,7 +173,13 @@ def check_reset(args):
     bench = args.work / "olm_gate_reset_tb.v"
     bench.write_text(reset_bench(args.top, ports, args.clock, args.reset, data))
     image = args.work / "olm_gate_reset_tb.vvp"
-    sources = [bench, args.netlist.resolve(), *cell_models(args.netlist, args.work)]
+    # hardened blocks are instances of their own routed netlists
+    blocks = [block.resolve() for block in args.blocks]
+    for block in blocks:
+        if not block.is_file():
+            raise SystemExit(f"no block netlist {block}")
+    netlists = [args.netlist.resolve(), *blocks]
+    sources = [bench, *netlists, *cell_models(netlists, args.work)]
     build = subprocess.run(["iverilog", "-g2012", "-o", str(image), "-s", "olm_gate_reset_tb",
                             *map(str, sources)], capture_output=True, text=True)
     print(compile_notices(build.stderr), file=sys.stderr)
@@ -187,7 +196,7 @@ def run_tests(args):
     from cocotb_tools.runner import get_runner
 
     args.work.mkdir(parents=True, exist_ok=True)
-    sources = [args.netlist.resolve(), *cell_models(args.netlist, args.work)]
+    sources = [args.netlist.resolve(), *cell_models([args.netlist], args.work)]
 
     # The testbench wrapper and the other units stay RTL, converted by Yosys because Icarus
     # does not read the package. Their registers start at zero, as Verilator randomizes them,
@@ -242,6 +251,8 @@ def main():
     reset.add_argument("--reset", default="rst_n")
     reset.add_argument("--data", nargs="*", default=[],
                        help="outputs or bit ranges (evt[25:0]) qualified by a valid, left unchecked")
+    reset.add_argument("--blocks", nargs="*", type=Path, default=[],
+                       help="routed netlists of the hardened blocks that the netlist instantiates")
 
     test = actions.add_parser("test", help="cocotb tests of a unit testbench on the netlist")
     test.add_argument("netlist", type=Path)

@@ -33,15 +33,22 @@ export OLM_TIMING_MODELS = olm_cmul3 olm_apply_tree olm_inv_lane
 OLM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
              fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 
-export ADDITIONAL_LEFS = $(foreach macro,$(OLM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(OLM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+OLM_MACRO_LIBS = $(foreach macro,$(OLM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# hardened blocks and the abstracts that their parents read
+include $(OLM_ROOT)/syn/blocks.mk
+
+export ADDITIONAL_LEFS = $(foreach macro,$(OLM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) \
+                         $(OLM_BLOCK_LEFS)
+export ADDITIONAL_LIBS = $(OLM_MACRO_LIBS)
+export ADDITIONAL_GDS  = $(OLM_BLOCK_GDS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # slow corner drives optimization, both corners are reported
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(OLM_MACRO_LIBS) $(OLM_BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(OLM_MACRO_LIBS) $(OLM_BLOCK_BC_LIBS)
 
 # floorplan
 export PLACE_DENSITY    ?= 0.60
@@ -55,8 +62,13 @@ export MACRO_PLACE_HALO  = 2 2
 #
 # A weight bank is 40 macros in eight slices of five, placed in columns by
 # syn/wstore_macros.tcl with channels of about 30 um at the die edges and 45 um between pairs.
+# At CFG_REDUCED it is one macro at the left core edge with its pins facing the logic.
 ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),olm_hbuf-reduced)
   export CORE_UTILIZATION ?= 40
+else ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),olm_wstore-reduced)
+  export CORE_UTILIZATION   ?= 40
+  export MACRO_PLACEMENT_TCL = $(OLM_ROOT)/syn/wstore_reduced_macros.tcl
+  export MACRO_ROWS_HALO_X   = 5
 else ifeq ($(DESIGN_NAME),olm_hbuf)
   export DIE_AREA            = 0 0 164.16 371.52
   export CORE_AREA           = 1.08 1.08 163.08 370.44

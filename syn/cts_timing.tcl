@@ -1,5 +1,8 @@
 # placement has buffered the reset nets, so recovery and removal are timed from here on
-unset_path_exceptions -to [all_registers -async_pins]
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] > 0} {
+  unset_path_exceptions -to $async_pins
+}
 
 # The register that drives or receives a port in a neighbouring unit sees a clock tree of about
 # the same depth as the registers of this block. From here on the port budgets of the SDC are

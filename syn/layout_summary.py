@@ -32,9 +32,14 @@ def main():
         raise SystemExit(f"no layout report {report}")
     text = report.read_text()
 
+    # a block without asynchronous pins has no recovery or removal check
     figures = {}
     for name, pattern in FIGURES.items():
         match = re.search(rf"^{pattern}$", text, re.M)
+        if not match and name.split()[0] in ("recovery", "removal") \
+                and re.search(rf"^{name} none$", text, re.M):
+            figures[name] = None
+            continue
         if not match:
             raise SystemExit(f"{report}: no {name} line with a number")
         figures[name] = float(match.group(1))
@@ -54,14 +59,17 @@ def main():
         memory = max(memory, int(kilobytes))
 
     for name, value in figures.items():
-        text = f"{value:.1f}" if name in CHECKS or "area" in name else f"{value:g}"
+        if value is None:
+            text = "none"
+        else:
+            text = f"{value:.1f}" if name in CHECKS or "area" in name else f"{value:g}"
         print(f"{name:14} {text}")
     print(f"{'wall time':14} {int(seconds // 3600)} h {int(seconds % 3600 // 60)} min "
           f"{int(seconds % 60)} s over {len(logs)} steps")
     print(f"{'peak memory':14} {memory / 1024 / 1024:.2f} GiB")
 
     failures = [name for name in ("unrouted nets", "DRC") if figures[name] != 0]
-    failures += [check for check in CHECKS if figures[check] < 0]
+    failures += [check for check in CHECKS if figures[check] is not None and figures[check] < 0]
     if failures:
         print("FAIL " + ", ".join(failures))
         return 1

@@ -14,3 +14,15 @@ foreach module [lsort [split [string trim [tee -q -s result.string select -list-
   yosys chtype -map $module $name
   yosys rename $module $name
 }
+
+# hardened blocks of this top stay as empty cells, filled by their abstracts in layout
+if {[info exists ::env(OLM_BLOCK_NAMES)]} {
+  foreach block $::env(OLM_BLOCK_NAMES) {
+    if {[llength [tee -q -s result.string select -list-mod $block]] == 0} {
+      error "no module $block to harden in $::env(DESIGN_NAME)"
+    }
+    yosys blackbox $block
+    # no cost of its own when the flow weighs which modules to keep
+    yosys setattr -mod -set gate_cost_equivalent 0 =$block
+  }
+}
