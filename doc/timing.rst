@@ -97,6 +97,13 @@ cell into its load). The three worst setup paths and the worst hold path follow 
    * - ``GATE_DATA``
      - empty
      - outputs of ``make gate`` read only with a valid, left out of its check
+   * - ``GATE_BLOCKS``
+     - ``GATE_BLOCKS_<module>`` in the Makefile
+     - hardened blocks of ``GATE_TOP`` as ``block:variant``, whose routed netlists ``make gate``
+       reads
+   * - ``OLM_BLOCKS``
+     - ``OLM_BLOCKS_<top>-<variant>`` in ``syn/blocks.mk``
+     - hardened blocks placed as macros in ``make pnr``, as ``block:variant``
    * - ``TOP_NETLIST``
      - the synthesized ``olm_top`` of variant ``reduced``
      - netlist of ``make gate-top``
@@ -725,11 +732,21 @@ Not measured
      - not run. The full-size ``olm_top`` row of commit ``b65585e`` reads the RTL from before the
        wider pivot threshold product, the soft reset events of ``olm_regs`` and the H reads of the
        padding steps (see Results).
-   * - ``make pnr`` on ``olm_top``, on any datapath unit and on ``olm_alloc``
+   * - ``make pnr`` on ``olm_top`` and on ``olm_alloc``
      - not run. Each is over 40,000 cells at full size and at ``CFG_REDUCED`` (see Layout).
-   * - detailed routing, extracted timing and ``make gate`` of ``olm_wstore``
+       ``olm_alloc`` is being moved into RAM wrappers.
+   * - ``make pnr`` on ``olm_inv``, ``olm_wform``, ``olm_ulapply`` and ``olm_dlapply`` at
+       ``CFG_REDUCED``
+     - not run. ``olm_inv``, ``olm_dlapply`` and ``olm_wform`` stay over 40,000 cells with their
+       blocks as macros, and their submodules were not laid out alone. ``olm_ulapply`` had no
+       machine time left (see Runs with hardened blocks).
+   * - ``make pnr`` on ``olm_apply_tree`` and on ``olm_cmul3`` (``coef``), ``make abstract`` of
+       ``olm_inv_lane``
+     - not run, or not finished (``olm_inv_lane``). The detailed routers of the units needed the
+       memory of the machine (see Runs with hardened blocks).
+   * - detailed routing, extracted timing and ``make gate`` of the full-size ``olm_wstore``
      - not finished. The detailed router needs over 10 GB, more than the machine had free beside
-       a synthesis of ``olm_top`` (see Runs).
+       other work (see Runs). The bank is laid out at ``CFG_REDUCED`` instead.
 
 ``olm_apply_tree`` is named in ``OLM_TIMING_MODELS`` but is below the size at which Yosys keeps
 a module, so it is flattened into ``olm_ulapply_array`` and ``olm_dlapply_array`` and mapped once
@@ -950,7 +967,9 @@ that count at ``CFG_REDUCED``. The datapath units stay between 81,622 and 385,53
 (``olm_gram``, for example, still holds 8 ``olm_cmul3`` multipliers of 7,396 cells each), and
 ``olm_alloc`` does not shrink, as its tables are sized by the carrier (its groups and PRBs) and
 not by antennas or layers. None of these six can be laid out under the rule of 40,000 cells, and
-at about 18 GB for 60,000 cells none of them fits the memory of this machine.
+at about 18 GB for 60,000 cells none of them fits the memory of this machine. The datapath units
+are therefore laid out one level down, with their repeated modules hardened as blocks (see
+Hardened blocks).
 
 ``olm_ingress`` and ``olm_hbuf`` are separate modules in ``olm_top`` and are laid out apart.
 Together they hold 50,867 cells at full size, so the pair is laid out at ``CFG_REDUCED``. The
@@ -1003,6 +1022,90 @@ in ``syn/config.mk``:
 The ports are placed by the flow on every edge. The first run used the macro placer at 40%
 utilization, which packed the macros into rows and columns 4 um apart with many pins facing a
 neighbour across that gap, and it failed in detailed placement (see Runs).
+
+At ``CFG_REDUCED`` a bank is one ``fakeram7_256x256``, which ``syn/wstore_reduced_macros.tcl``
+places at the left core edge, mirrored (MY) so that its pins face the logic, with rows ending
+5 um from it. Placed by the macro placer in the corner with its pins toward the die edge, every
+net of the macro crossed it on M6, the one horizontal layer free above it, and global routing
+did not converge (see Runs with hardened blocks).
+
+Hardened blocks
+~~~~~~~~~~~~~~~
+
+The datapath units are laid out one level down, as blocks inside blocks. Their repeated
+arithmetic modules are hardened with the flow's hierarchical mode: each is laid out alone, and
+an abstract of the routed block then stands in for it as a macro in its parent. The abstract is
+written by the flow's ``generate_abstract`` step and holds a LEF view and a Liberty timing model
+at each corner, with the setup and hold of every input and the clock-to-output delay of every
+output from the block's clock pin, its own clock tree included.
+
+.. code-block:: sh
+
+   make pnr PNR_TOP=olm_cmul3 NUM_CORES=2
+   make abstract PNR_TOP=olm_cmul3 NUM_CORES=2
+   make pnr PNR_TOP=olm_gram VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" \
+     FLOW_VARIANT=reduced NUM_CORES=2
+
+Blocks and parents use the same ``syn/config.mk`` and ``syn/constraint.sdc``. The settings of
+the blocks are kept in ``syn/blocks.mk``. A block has one parameter set for each flow variant,
+and its views are ``<block>.lef``, ``<block>_WC.lib`` and ``<block>_BC.lib`` in
+``build/pnr/<block>/results/asap7/<block>/<variant>/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - ``FLOW_VARIANT``
+     - parameters
+     - parents
+   * - ``olm_cmul3``
+     - ``base``
+     - ``AW`` 16, ``BW`` 16
+     - ``olm_gram``, ``olm_ulapply``, ``olm_dlapply``, at both sizes
+   * - ``olm_cmul3``
+     - ``coef``
+     - ``AW`` 32, ``BW`` 16
+     - ``olm_wform``, at both sizes
+   * - ``olm_inv_lane``
+     - ``base``
+     - none
+     - ``olm_inv``, at both sizes
+   * - ``olm_apply_tree``
+     - ``ul``
+     - ``N`` 32, ``IW`` 33
+     - ``olm_ulapply`` at full size
+   * - ``olm_apply_tree``
+     - ``dl``
+     - ``N`` 16, ``IW`` 33
+     - ``olm_dlapply`` at full size
+   * - ``olm_apply_tree``
+     - ``ul_reduced``
+     - ``N`` 4, ``IW`` 33
+     - ``olm_ulapply`` at ``CFG_REDUCED``
+
+The variants are configured for every parent, and ``olm_cmul3`` (``base``) is the one laid out
+so far (see Runs with hardened blocks). The full-size parents use the ``base`` and ``coef``
+multipliers and ``olm_inv_lane`` with the same parameters as the reduced ones, while
+``olm_apply_tree`` has a set of parameters for each size.
+
+A block routes on M2 to M5 and has a power grid of its own with M5 stripes, the platform's
+``BLOCK_grid_strategy.tcl``, so that M6 and M7 stay free above it. A parent names its blocks in
+``OLM_BLOCKS_<parent>-<variant>`` of ``syn/blocks.mk``, reads their LEF views and their Liberty
+views at each corner, and takes the power grid of ``syn/pdn_blocks.tcl``. That grid is the
+platform's M1, M2, M5 and M6 grid, and it connects the M5 stripes of a block from M6 and the M4
+pins of a RAM macro from M5, as before.
+
+The flow's own ``BLOCKS`` variable is not used, for two reasons. It lays out each block inside
+the work folder of every parent, and it expects Liberty views named after typical, fast and slow
+corners, while ``generate_abstract`` writes one view for each corner of ``CORNERS``. A block's
+Liberty view is also kept out of ``ADDITIONAL_LIBS``, because the flow then has slang black-box
+every instance of that cell with the instance's parameters, which Yosys rejects for a cell whose
+view declares none. The parent elaborates the block's RTL instead, and ``syn/module_names.tcl``
+turns the renamed module into an empty black box (``OLM_BLOCK_NAMES``) before synthesis. Only
+the layout steps read the block's views. ``make gate`` reads the routed netlist of every block
+of its top (``GATE_BLOCKS_<module>`` in the Makefile) with the parent's netlist. A block has no
+reset and only data outputs, so it has no reset check of its own and is simulated inside its
+parents.
 
 Runs
 ~~~~
@@ -1405,6 +1508,161 @@ held 10.3 GiB before it had routed the first tenth of its first iteration and wa
 so it needs a machine with well over 10 GB free, which this one did not have beside the
 synthesis of ``olm_top``. Its DRC, extracted timing and ``make gate`` are not known.
 
+Runs with hardened blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below read the RTL of commit ``095ef26`` with the block flow described under Hardened
+blocks, two at a time with 2 threads each, beside simulations of other work on the 8 cores.
+``olm_dlapply`` is that of this commit, before its longer input delay and new fetch path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``olm_cmul3`` (``base``)
+     - ``olm_wstore`` (uplink bank)
+   * - command
+     - ``make pnr PNR_TOP=olm_cmul3 NUM_CORES=2``, then ``make abstract PNR_TOP=olm_cmul3
+       NUM_CORES=2``
+     - ``make pnr PNR_TOP=olm_wstore VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED"
+       FLOW_VARIANT=reduced NUM_CORES=2``
+   * - configuration
+     - full size, ``AW`` 16 and ``BW`` 16
+     - ``CFG_REDUCED``, ``DIR_UL``
+   * - cells at synthesis, routed
+     - 7,396, 7,241
+     - 14,210, 14,183
+   * - cell area, macro area (um^2)
+     - 925.9, 0
+     - 1,966.3, 2,793.0
+   * - macros
+     - none
+     - 1 ``fakeram7_256x256``
+   * - die, utilization
+     - 50.1 x 50.1 um, 40.3%
+     - 11,681 um^2 core, 40.7%
+   * - routed nets
+     - 7,283 of 7,283
+     - 16,783 of 16,783
+   * - DRC
+     - 0
+     - 0
+   * - setup, recovery at ``WC``
+     - 1,303.4, none
+     - 1,074.9, 1,019.6
+   * - hold, removal at ``WC``
+     - 101.9, none
+     - 53.6, 65.5
+   * - setup, recovery at ``BC``
+     - 1,769.5, none
+     - 1,617.8, 1,570.2
+   * - hold, removal at ``BC``
+     - 50.0, none
+     - 22.8, 64.8
+   * - run time, memory
+     - 30 min 7 s, 2.64 GiB; abstract 20 s, 0.39 GiB
+     - 1 h 52 min 8 s, 6.18 GiB
+   * - ``make gate``
+     - not applicable, no reset and only data outputs (simulated inside its parents)
+     - every output known after reset but ``pf_row`` (``GATE_DATA_olm_wstore``), 6.5 s,
+       0.22 GB
+
+``olm_cmul3`` has no asynchronous pins, so it has no recovery or removal check, and
+``syn/layout_summary.py`` reports those checks as none. Its first run stopped in clock tree
+synthesis, because ``syn/cts_timing.tcl`` lifted the false path on an empty set of
+asynchronous pins, which OpenSTA refuses. The hook now lifts it only where such pins exist, and
+the run was continued from placement. Neither block needed hold repair, at clock tree synthesis
+or after global routing. Their ports were timed from ``a_im_q[0]`` (``olm_cmul3``) and
+``cm_done_status[0]`` (``olm_wstore``). The detailed router took 4 iterations on ``olm_cmul3``
+(1,110, 68, 13 and 0 violations) and 5 on ``olm_wstore`` (4,249, 461, 437, 10 and 0), the latter
+1 h 31 min of its run time at 6.2 GiB.
+
+The first run of the reduced weight bank used the macro placer, which put the macro in the
+lower left corner at (3.0, 3.1), mirrored (MX), with its pins 2 um from the die edge. Every net
+of the macro then crossed it on M6, global routing had overflow after 30 extra iterations, and
+it started 30 more with the clock's non-default rule removed. The run was stopped by hand after
+16 min in global routing, at 0.8 GiB. The second run, above, places the macro with
+``syn/wstore_reduced_macros.tcl`` (see Weight bank floorplan), and global routing needed one
+extra iteration. The full-size bank was not laid out again, because its detailed router needs
+over 10 GB and the machine was shared.
+
+``olm_gram`` at ``CFG_REDUCED`` (``make pnr PNR_TOP=olm_gram VERILOG_TOP_PARAMS="CFG
+olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced NUM_CORES=2``) is 24,228 cells and 3,497.0 um^2 at
+synthesis, with its 8 ``olm_cmul3`` as macros of the ``base`` block, so the unit is laid out
+whole. Its core is 58,852 um^2 at 40% utilization, most of it the eight blocks of 2,510 um^2
+each and their halos. Clock tree synthesis and global routing found no setup or hold violation,
+with the blocks timed by their models. The first detailed routing held 9.1 GiB at 20% of its
+first iteration, beside the router of the weight bank at 6 GiB, and was stopped by hand when
+the available memory of the machine fell to 1.5 GB. It was then started again from the global
+routing result.
+
+``olm_inv_lane`` (``make pnr PNR_TOP=olm_inv_lane NUM_CORES=2``) is 24,127 cells and
+3,067.9 um^2 at synthesis. It was placed at 40% utilization and passed clock tree synthesis with
+no repair (setup 509.9 at ``WC`` and hold 12.4 at ``BC``, with parasitics estimated from
+placement, ports timed from ``a0[0]``). It was stopped in global routing to leave the memory of
+the machine to the detailed router of ``olm_gram``. The two blocks are of the same size, the
+router of ``olm_gram`` held 9.1 GiB early in its first iteration, and only one such router fits
+beside other work. Its abstract does not
+exist, so ``olm_inv`` could not be laid out with it.
+
+The other reduced units were synthesized with their blocks as black boxes, to find what is left
+of each once its blocks are macros. Each run was the synthesis step of ``make synth``, by
+``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk DESIGN_TOP=<unit>
+WORK_HOME=build/syn/<unit> VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced
+NUM_CORES=2`` with the netlist as target. The timing step of ``make synth`` needs the Liberty
+view of every block, and ``olm_inv_lane`` has none. Cells are those of ``synth_stat.txt``, each
+module counted without its submodules and multiplied by its instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit at ``CFG_REDUCED``
+     - blocks as macros
+     - cells left
+     - largest parts (cells)
+     - Yosys wall time, memory
+   * - ``olm_gram``
+     - 8 ``olm_cmul3`` (``base``)
+     - 24,228
+     - ``olm_gram_norm`` 5,953, ``olm_gram_out`` 5,300, ``olm_gram_array`` 2,982
+     - see the ``olm_gram`` run
+   * - ``olm_inv``
+     - 4 ``olm_inv_lane``
+     - 98,488
+     - ``olm_inv_dp`` 28,958 of its own, 2 ``olm_inv_pivot`` with ``olm_recip`` 27,708,
+       2 ``olm_inv_coef`` 20,882, ``olm_inv_out`` 19,883
+     - 6 min 55 s, 0.29 GB
+   * - ``olm_dlapply``
+     - 8 ``olm_cmul3`` (``base``)
+     - 55,706
+     - ``olm_apply_scale`` 41,327, ``olm_apply_wbuf`` 5,228, ``olm_apply_fifo_out`` 4,190,
+       ``olm_dlapply`` 3,202 of its own
+     - 4 min 54 s, 0.29 GB
+   * - ``olm_wform``
+     - 16 ``olm_cmul3`` (``coef``)
+     - 172,205
+     - ``olm_wform_compute`` 47,930 with its 4 H copies of 10,903 (flops),
+       ``olm_wform_power`` 34,966 with ``olm_rsqrt``, ``olm_wform_input`` 27,659 with
+       ``olm_wform_bound``, ``olm_wform_side`` 24,191 with ``olm_recip``, ``olm_wform_mac``
+       16,984, ``olm_wform_result`` 10,291, ``olm_wform_pack`` 10,183
+     - 14 min 21 s, 0.54 GB
+
+``olm_gram`` is under 40,000 cells with its multipliers as macros and is laid out whole.
+``olm_inv`` is not, even with its lanes as macros. With ``olm_inv_coef`` and ``olm_inv_pivot``
+hardened as well, ``olm_inv_dp`` keeps 28,958 cells of its own and ``olm_inv_out`` 19,883, so
+the two are the submodules to lay out alone. ``olm_dlapply`` is not under 40,000 cells either.
+Its scale stage ``olm_apply_scale`` alone is 41,327 cells at the downlink's reduced parameters,
+one module whose repeated products are written inline, and the rest of the unit is 14,379.
+Laying it out needs ``olm_apply_scale`` split into a module per product group in the RTL, which
+can then be hardened like ``olm_cmul3``. ``olm_wform`` keeps 172,205 cells with its 16 multipliers as macros. Every one of its
+submodules is under 40,000 cells but ``olm_wform_compute``, whose four H copies stay flops at
+this size. With those copies hardened as well, ``olm_wform_compute``, ``olm_wform_power``,
+``olm_wform_input``, ``olm_wform_side``, ``olm_wform_mac`` (with its multipliers as macros),
+``olm_wform_result`` and ``olm_wform_pack`` are the submodules to lay out alone.
+``olm_ulapply`` was not synthesized in this form. At
+``CFG_REDUCED`` it is 97,586 cells with its 8 ``olm_cmul3`` of 7,396 each (see Layout), which
+leaves about 38,400 and would bring it under 40,000 with ``olm_cmul3`` alone.
+
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1502,6 +1760,16 @@ because it forces an RTL counter by its hierarchical name, which the netlist doe
      - the 9 tests other than ``counter_saturates`` pass, ``VERSION`` reads 1.0.0
      - not timed
      - not measured
+   * - ``make gate GATE_TOP=olm_wstore FLOW_VARIANT=reduced``
+     - routed ``olm_wstore`` at ``CFG_REDUCED``
+     - every output known after reset but ``pf_row``
+     - 6.5 s
+     - 0.22 GB
+   * - ``make gate GATE_TOP=olm_gram FLOW_VARIANT=reduced GATE_NETLIST=<synthesized netlist>``
+     - synthesized ``olm_gram`` at ``CFG_REDUCED``, with the routed ``olm_cmul3``
+     - every output known after reset but ``a``
+     - 27 s
+     - 0.79 GB
 
 The outputs left out are payloads read with a valid (``free_valid``, the command valids,
 ``evt.retire`` and the read response valids) or lookup results read at a fixed latency after a
@@ -1514,6 +1782,12 @@ register testbench now sets the configuration of ``olm_regs`` through a paramete
 routed module does not have, so ``scripts/gate_sim.py`` reads the testbench with that override
 dropped (``-Wno-undefined-param-override``). The testbench runs at its default configuration,
 the full size of the netlist.
+
+In the weight bank the prefetch row ``pf_row`` is left out, read with ``pf_row_valid``, and in
+``olm_gram`` the row ``a`` for the inversion, read with ``a_valid``. Without them the check fails
+on the same netlists with only that output unknown. The netlist of ``olm_gram`` instantiates
+its eight multipliers as cells, and ``make gate`` reads the routed netlist of ``olm_cmul3``
+(``GATE_BLOCKS_olm_gram``) for them.
 
 In ``olm_ingress`` the payloads left out are the beats, slot and job outputs, the three
 allocation requests, the H buffer write address and data, and the fields of ``evt`` that go with
