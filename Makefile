@@ -96,11 +96,13 @@ SYN_WORK      = $(CURDIR)/build/syn/$(DESIGN_TOP)
 
 # The flow's synth target is stopped at the netlist and the report runs in OpenSTA alone,
 # because OpenROAD builds a flat database of the whole block, which does not fit in memory.
+# Hardened blocks are synthesized with their parent here, and are macros only in make pnr.
 synth:
-	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(SYN_WORK) \
+	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(SYN_WORK) OLM_BLOCKS= \
 	  $(SYN_WORK)/results/asap7/$(DESIGN_TOP)/$(FLOW_VARIANT)/1_2_yosys.v
-	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(SYN_WORK) run OPENROAD_EXE=$(shell command -v sta) \
-	  RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=olm_timing_wc
+	$(ORFS) DESIGN_TOP=$(DESIGN_TOP) WORK_HOME=$(SYN_WORK) OLM_BLOCKS= run \
+	  OPENROAD_EXE=$(shell command -v sta) RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
+	  RUN_LOG_NAME_STEM=olm_timing_wc
 
 pnr:
 	$(ORFS) DESIGN_TOP=$(PNR_TOP) WORK_HOME=$(CURDIR)/build/pnr/$(PNR_TOP) finish

@@ -1083,10 +1083,12 @@ and its views are ``<block>.lef``, ``<block>_WC.lib`` and ``<block>_BC.lib`` in
      - ``N`` 4, ``IW`` 33
      - ``olm_ulapply`` at ``CFG_REDUCED``
 
-The variants are configured for every parent, and ``olm_cmul3`` (``base``) is the one laid out
-so far (see Runs with hardened blocks). The full-size parents use the ``base`` and ``coef``
-multipliers and ``olm_inv_lane`` with the same parameters as the reduced ones, while
-``olm_apply_tree`` has a set of parameters for each size.
+The full-size parents use the ``base`` and ``coef`` multipliers and ``olm_inv_lane`` with the
+same parameters as the reduced ones, while ``olm_apply_tree`` has a set of parameters for each
+size. Only the parents at ``CFG_REDUCED`` name their blocks in ``syn/blocks.mk``, none of them
+an ``olm_apply_tree``, and ``olm_cmul3`` (``base``) is the one block laid out so far (see Runs
+with hardened blocks). ``make synth`` empties ``OLM_BLOCKS``, so that a unit is synthesized and
+timed with the logic of its blocks, as in Results.
 
 A block routes on M2 to M5 and has a power grid of its own with M5 stripes, the platform's
 ``BLOCK_grid_strategy.tcl``, so that M6 and M7 stay free above it. A parent names its blocks in

@@ -1,8 +1,6 @@
-# Hardened blocks. Each is laid out alone by make pnr and make abstract, and its abstract (LEF,
-# and Liberty at WC and BC) stands in as a macro wherever its parent instantiates it. A block
-# keeps M6 and up free for its parent, which connects the block's M5 power stripes from M6.
 OLM_HARD_BLOCKS = olm_cmul3 olm_apply_tree olm_inv_lane
 
+# A block keeps M6 and up free for its parent, which reaches the block's M5 stripes from M6.
 ifneq ($(filter $(DESIGN_NAME),$(OLM_HARD_BLOCKS)),)
   export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
   export MAX_ROUTING_LAYER = M5
