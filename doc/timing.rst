@@ -1593,10 +1593,21 @@ olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced NUM_CORES=2``) is 24,228 cells and 3,
 synthesis, with its 8 ``olm_cmul3`` as macros of the ``base`` block, so the unit is laid out
 whole. Its core is 58,852 um^2 at 40% utilization, most of it the eight blocks of 2,510 um^2
 each and their halos. Clock tree synthesis and global routing found no setup or hold violation,
-with the blocks timed by their models. The first detailed routing held 9.1 GiB at 20% of its
-first iteration, beside the router of the weight bank at 6 GiB, and was stopped by hand when
-the available memory of the machine fell to 1.5 GB. It was then started again from the global
-routing result.
+with the blocks timed by their models. Global routing had no overflow after 5 extra iterations, with
+226,722 um of wire and 5% of the routing resource, and with its parasitics the worst setup slack
+was 1,031.7 at ``WC`` and the worst hold slack 17.0 at ``BC`` (35.8 at ``WC``). The first
+detailed routing held 9.1 GiB at 20% of its first iteration, beside the router of the weight
+bank at 6 GiB, and was stopped by hand when the available memory of the machine fell to 1.5 GB.
+
+The same command then continued the run from the global routing result. Its first iteration of
+detailed routing ended after 53 min 22 s with 6,197 violations, most of them end-of-line
+keep-out, recheck and short violations on M2 and M3, at a peak of 12.0 GiB. That is more than
+this work could take on the shared machine, and there was no time left for the later
+iterations, so the run was stopped at the start of the second iteration. The ``olm_gram``
+layout is therefore not finished, and its best figures are those of global routing above. Its
+DRC, extracted timing and ``make gate`` on the routed netlist are not known. The same command
+continues it from detailed routing, which needs about 12 GB and, judged by the weight bank,
+about two hours on two threads.
 
 ``olm_inv_lane`` (``make pnr PNR_TOP=olm_inv_lane NUM_CORES=2``) is 24,127 cells and
 3,067.9 um^2 at synthesis. It was placed at 40% utilization and passed clock tree synthesis with
