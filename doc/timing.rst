@@ -744,6 +744,9 @@ Not measured
        ``olm_inv_lane``
      - not run, or not finished (``olm_inv_lane``). The detailed routers of the units needed the
        memory of the machine (see Runs with hardened blocks).
+   * - detailed routing, extracted timing and ``make gate`` of ``olm_gram`` at ``CFG_REDUCED``
+     - not finished. The detailed router peaked at 12.0 GiB and was stopped after its first
+       iteration (see Runs with hardened blocks).
    * - detailed routing, extracted timing and ``make gate`` of the full-size ``olm_wstore``
      - not finished. The detailed router needs over 10 GB, more than the machine had free beside
        other work (see Runs). The bank is laid out at ``CFG_REDUCED`` instead.
@@ -1606,8 +1609,7 @@ this work could take on the shared machine, and there was no time left for the l
 iterations, so the run was stopped at the start of the second iteration. The ``olm_gram``
 layout is therefore not finished, and its best figures are those of global routing above. Its
 DRC, extracted timing and ``make gate`` on the routed netlist are not known. The same command
-continues it from detailed routing, which needs about 12 GB and, judged by the weight bank,
-about two hours on two threads.
+continues it from detailed routing, which needs about 12 GB.
 
 ``olm_inv_lane`` (``make pnr PNR_TOP=olm_inv_lane NUM_CORES=2``) is 24,127 cells and
 3,067.9 um^2 at synthesis. It was placed at 40% utilization and passed clock tree synthesis with
