@@ -1932,3 +1932,44 @@ from X and in the 4 cycles after it.
      - every output bit known after reset, with no output left out
      - 2 min 48 s
      - 10.6 GB (the Icarus compile)
+
+Synthesis of the units changed in release 1.1
+---------------------------------------------
+
+The units that release 1.1 rebuilt were synthesized at ``CFG_DEFAULT`` with ``make synth
+DESIGN_TOP=<module>`` (``TMPDIR=/tmp``) on the release RTL. Slack is before placement, as in
+Results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - macros
+     - setup slack at ``WC``
+     - hold slack at ``BC``
+   * - ``olm_alloc``
+     - 7,623
+     - 24 ``fakeregfile_128x64``
+     - 799
+     - 31
+   * - ``olm_wstore_dl``
+     - 95,691
+     - 80 ``fakeram7_256x256``
+     - 1,389.9
+     - 4.3
+   * - ``olm_dlapply``
+     - 4,691,894
+     - 9 ``fakeram7_256x256``, 13 ``fakeregfile_32x46``
+     - 663.7
+     - -1.9
+
+``olm_alloc`` holds the tables of the three newest slots and the shadow in four banks with one
+replica per reader, every replica over the 4,096 bits that the RAM wrapper keeps in flops, so the
+112,549 cells of release 1.0 become 7,623 cells and 24 register-file macros. Its worst setup path
+runs from ``dl_slot`` through the boundary decision to a replica's read enable. The worst path of
+``olm_wstore_dl`` outside its RAM port is the cycle that decides a promotion and a landing commit
+(1,403.1 ps of slack). The worst path of ``olm_dlapply`` is in the scale stage that release 1.0
+already had, and its 24-cycle input delay adds 13 register-file macros and no path among the 20
+worst. Its hold slack of -1.9 ps is the input-to-register case of the Hold section, which hold
+repair after clock tree synthesis is left to fix. ``olm_dlapply`` took 1 h 4 min.
