@@ -1643,3 +1643,164 @@ from X and in the 4 cycles after it.
      - every output bit known after reset, with no output left out
      - 2 min 48 s
      - 10.6 GB (the Icarus compile)
+
+Layouts of the units changed in release 1.1
+-------------------------------------------
+
+Release 1.1 changed three units that had been laid out or sized for layout before. ``olm_regs``
+gained the ``DL_SWITCH`` register, the promotion and cancellation counters of the downlink bank
+and wait states for shadow transfers during the copy. ``olm_alloc`` now keeps its three newest
+slot tables and the shadow in register files, with one replica for each reader, and the downlink
+weight bank is the new module ``olm_wstore_dl``. The runs below read the RTL of commit
+``37f63d0``, the first two at the default configuration, with the floorplan of the small units (40%
+utilization, the macro placer, ports on every edge) and the ports timed from the clock at one
+register of each block (see Constraints). No setting was added to ``syn/config.mk`` for them.
+Each ran alone among the layout runs of this section, beside one layout run of other units and
+the synthesis and test runs of other work, so their run times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``olm_regs``
+     - ``olm_alloc``
+   * - command
+     - ``make pnr PNR_TOP=olm_regs NUM_CORES=2``
+     - ``make pnr PNR_TOP=olm_alloc NUM_CORES=2``
+   * - cells at synthesis, routed
+     - 11,079, 11,036
+     - 7,623, 10,916 at global routing
+   * - cell area, macro area (um^2)
+     - 1,464.5, 0
+     - 1,213.0, 6,741.5 at global routing, tap and end cells included
+   * - macros
+     - none
+     - 24 ``fakeregfile_128x64``
+   * - utilization
+     - 41.1%
+     - 41.3%
+   * - routed nets
+     - 12,687 of 12,687
+     - not reached, 11,728 nets globally routed with no overflow
+   * - DRC
+     - 0
+     - not reached, 2,703 violations after the first iteration
+   * - setup, recovery at ``WC``
+     - 759.2, 997.9
+     - 418.8, 1,378.8 at global routing
+   * - hold, removal at ``WC``
+     - 82.5, 46.1
+     - not reported at global routing
+   * - setup, recovery at ``BC``
+     - 1,407.9, 1,630.0
+     - not reported at global routing
+   * - hold, removal at ``BC``
+     - 37.3, 50.5
+     - 0.5, 43.9 at global routing
+   * - run time, memory
+     - 54 min 7 s, 4.05 GiB
+     - 44 min 7 s to the stop, 6.10 GiB (the detailed router)
+
+``olm_regs`` routed with no DRC violation and no negative slack of any check at either corner.
+Its ports were timed from ``dl_inflight[0]``. No endpoint failed hold at clock tree synthesis or
+after global routing, so no hold buffer was added. The worst setup path runs from the input
+``paddr[8]`` through the address decode into the event counter ``u_events.count[592]``, and the
+worst recovery path from ``rst_n`` through nine buffers into ``u_events.count[987]``. The detailed
+router took 7 iterations (2,969 violations after the first, 322 after the second) and 42 min 55 s
+of the run time. Against the fourth run on the release 1.0 RTL (see Runs), the block has 728 more
+routed cells and gained 36.3 ps of setup slack at ``WC``, and its hold slack at ``BC`` is within
+0.1 ps of that run.
+
+The ``olm_alloc`` layout is not finished. Its 24 macros were placed by the macro placer on a core
+of 19,267 um^2, and placement, clock tree synthesis and global routing passed. Its ports were
+timed from ``arm_lag[0]``. Clock tree synthesis found 24 endpoints failing removal (worst -15.4,
+from ``rst_n`` into the response register ``u_ce_reader.rsp[1]``) and repaired them with one hold
+buffer. Global routing needed 3 extra iterations to clear its overflow and used 12.3% of the
+routing resource, with 179,540 um of wire. After it one endpoint failed hold and was repaired
+with 2 hold buffers. The slacks in the table are those after that repair, with parasitics
+estimated from global routing. The worst setup path runs from the input ``dl_slot[5]`` through the
+slot boundary into the read enable of a replica macro of the CE reader
+(``u_ce_reader.g_full.u_cur``), the path that synthesis named with 799 ps. The worst hold path,
+0.5 ps at ``BC``, is the register ``write_entry[21]`` into the write data of a macro of the same
+replica. The first iteration of the detailed router took 22 min 40 s and left 2,703 violations.
+The run was stopped at 20% of the second iteration, at 6.1 GiB, when the available memory of the
+machine stayed under 3 GB beside another layout run whose detailed router held 11.7 GB. A second
+run could not end within this session, so none was started. The routed netlist, its DRC, the
+extracted timing at both corners and ``make gate`` on it are therefore not known.
+
+The downlink bank ``olm_wstore_dl`` was not laid out. At the default configuration it has 95,691
+cells and 80 ``fakeram7_256x256`` at synthesis, over the 40,000 cells that a layout may have
+here, so it was started at ``CFG_REDUCED`` (144 slots of 3 rows of 256 bits) by
+
+.. code-block:: sh
+
+   make pnr PNR_TOP=olm_wstore_dl VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" \
+     FLOW_VARIANT=reduced NUM_CORES=2
+
+That variant takes the floorplan of the small units, as ``syn/config.mk`` gives a floorplan of
+its own only to ``olm_hbuf`` and ``olm_wstore``. At ``CFG_REDUCED`` the bank still has 60,746
+cells and 12,926.1 um^2 at synthesis, with 2 ``fakeram7_256x256``. The RAM is 579 cells and the
+free list 1,592, and the remaining 58,575 are the bank's own logic, chiefly the switch table of
+69 groups and its decision multiplexer, which are sized by the carrier and not by antennas or
+layers. The run was therefore stopped by hand in the floorplan step, 13 min 27 s after it
+started, as the bank is over 40,000 cells at either size. Yosys took 10 min 2 s and 0.28 GB.
+Timed at the floorplan with ideal clocks, the worst setup slack at ``WC`` is 1,365.8, from the
+input ``occ`` into ``occ_rel_q``, and the worst hold slack is 4.3, from the input ``cm_row`` into
+the write data of a macro.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+Run times and memory are those of ``/usr/bin/time`` around each command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - netlist
+     - result
+     - run time
+     - memory
+   * - ``make gate-regs REGS_NETLIST=<synthesized netlist>``
+     - synthesized ``olm_regs`` of the run above
+     - the 13 tests other than ``counter_saturates`` pass
+     - 12 min 2 s
+     - not measured
+   * - ``make gate GATE_TOP=olm_regs``
+     - routed ``olm_regs``
+     - every output known after reset, with no output left out
+     - 5.0 s
+     - 0.17 GB
+   * - ``make gate-regs``
+     - routed ``olm_regs``
+     - the 13 tests other than ``counter_saturates`` pass, ``VERSION`` reads 1.1.0
+     - 13 min 18 s
+     - 0.76 GB
+   * - ``make gate GATE_TOP=olm_alloc GATE_NETLIST=<synthesized netlist>``
+     - synthesized ``olm_alloc`` of the run above
+     - fails to compile in Icarus, 216 port errors at the 24 ``fakeregfile_128x64``
+     - 1.3 s
+     - 0.08 GB
+   * - ``scripts/gate_sim.py reset`` with ``--data ce_rsp ul_rsp dl_rsp``, and a corrected
+       ``fakeregfile_128x64`` model
+     - synthesized ``olm_alloc`` of the run above
+     - every other output known after reset
+     - 3.1 s
+     - 0.11 GB
+
+``scripts/gate_sim.py`` takes the platform's Verilog model of a macro whenever one exists. The
+models of ``fakeregfile_128x64`` and ``fakeregfile_64x64`` have the ports of a one-port RAM
+(``addr_in``, ``we_in``, ``wd_in``, ``ce_in``, ``clk``), while their LEF and Liberty views and the
+wrapper ``olm_ram_1r1w`` have a read and a write port, so no netlist with these macros compiles.
+The model of ``fakeregfile_32x46`` has the right ports but one ``end`` too many in its read
+process, so it does not compile either. The corrected model of the second row was made outside
+the repository, from that of ``fakeregfile_32x46`` resized to 128 x 64 with the read process
+mended. With it, a write address that is unknown during reset marks the whole array unknown, as
+the model's rule for unknown addresses has it. Only the responses, which are left out of the
+check, are read from the arrays, so the reset check still passes. ``scripts/gate_sim.py`` should
+resize the model of ``fakeregfile_32x46`` for every register file and mend its read process, so
+that ``make gate`` runs on ``olm_alloc`` and on the units with ``fakeregfile_32x46``.
+
+``make gate-regs`` reads ``olm_alloc`` as RTL, from its four sources and ``olm_ram_1r1w``, and
+built and ran on both netlists with the source list of the Makefile. The register testbench now
+has 14 tests, of which ``counter_saturates`` is left out as before.
