@@ -54,4 +54,4 @@ WF_RSP = Packed(("rob", JOB_W), ("op", 2), ("status", 2))
 EVT = Packed(("retire", 1), ("dir", 1), ("group", GROUP_W), ("latency", 16), ("pivot", 1),
              ("timeout", 1))
 CTRL = Packed(("enable", 1), ("n_prb", 9), ("pivot_thr", 24), ("pivot_skip", 1),
-              ("hold_timeout", 24), ("dl_inflight", 5), ("dl_power", 16))
+              ("hold_timeout", 24), ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", 4))
