@@ -16,6 +16,7 @@ module olm_gram_harness
         gram_acc_w: BASE.gram_acc_w,
         mant_w: BASE.mant_w,
         ws_slots: BASE.ws_slots,
+        dl_ws_slots: BASE.dl_ws_slots,
         out_fifo_depth: BASE.out_fifo_depth,
         dl_inflight_default: BASE.dl_inflight_default
     },
