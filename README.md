@@ -4,14 +4,36 @@ Olinda-MIMO is a 64-antenna, 16-layer massive-MIMO uplink MMSE detector and down
 zero-forcing precoder for one 100 MHz NR carrier at 30 kHz subcarrier spacing (273 PRBs), written
 in SystemVerilog for one clock at 368.64 MHz in ASAP7. It recomputes the weights of every 4-PRB
 group within each DMRS or SRS symbol, and detects or precodes every subcarrier with a constant
-latency. This is release 1.0.0, which the `VERSION` register reads as 0x00010000.
+latency. It runs a TDD frame, and switches each group's downlink precoder from one SRS to the next
+at an exact symbol. This is release 1.1.0, which the `VERSION` register reads as 0x00010100.
 
 ```
  s_ul_ant ──┐                                                      ┌─ olm_ulapply ─ FIFO ─ m_ul_layer
  s_ce ──────┼─ olm_ingress ─ olm_hbuf ─ olm_gram ─ olm_inv ─ olm_wform ─ olm_wstore ┤   (uplink bank)
- s_dl_layer ┘       │             \______________ olm_seq ______________/    olm_wstore ┴─ olm_dlapply ─ FIFO ─ m_dl_ant
+ s_dl_layer ┘       │             \______________ olm_seq ______________/ olm_wstore_dl ┴─ olm_dlapply ─ FIFO ─ m_dl_ant
  APB ─ olm_regs ─ olm_alloc                                                (downlink bank)
 ```
+
+## Release 1.1
+
+Release 1.1 adds SRS-driven downlink weight refresh within a slot, which also lets the block run a
+TDD frame:
+
+- Slot boundaries come from the first beat of a newer slot on either data stream, so the block
+  runs downlink-only slots and downlink-only operation after a reset.
+- olm_alloc keeps the tables of the three newest slots and the shadow as banks in register files,
+  renamed at the boundary, with one replica per reader. A stream or CE group may run up to two
+  slots behind the newest slot. It is 7,623 cells instead of 112,549 (`make synth`).
+- Downlink versions are tagged with the slot and symbol of their SRS and switch at an exact symbol,
+  `DL_SWITCH` (1 to 14, reset 4) symbols after the SRS. A newer SRS counted before an older one's
+  activation cancels it, in the order of the beats at the ports and never by commit time.
+- The downlink bank (`olm_wstore_dl`, 144 slots) keeps a current and a pending version of every
+  group, and a commit never waits for the precoder.
+- olm_dlapply delays every layer beat by 24 cycles and fetches a group's weights after its first
+  beat, so the first group after a gap in the stream gets the right version. The precoding latency
+  is 46 cycles (45 at `CFG_REDUCED`).
+- New registers `DL_SWITCH`, `DL_PROMOTE_CNT` and `DL_CANCEL_CNT`. A window transfer during the
+  shadow copy after a swap has wait states.
 
 ## Features
 
@@ -35,12 +57,15 @@ latency. This is release 1.0.0, which the `VERSION` register reads as 0x00010000
 - Weight formation with 128 complex MACs: uplink weights with per-layer row exponents, unbiasing
   gain and post-detection noise variance; downlink precoder with one group exponent and a power
   scale that brings the strongest antenna to `DL_POWER`.
-- Two versioned weight banks (75 slots for 69 groups each) with publication in one cycle. The
-  uplink bank holds a publication until the reader of the old version has passed; the downlink
-  bank publishes at once with a per-group commit count.
+- Two versioned weight banks with publication in one cycle. The uplink bank (75 slots for 69
+  groups) holds a publication until the reader of the old version has passed. The downlink bank
+  (144 slots) keeps a current and a pending version of every group, tagged with its SRS slot and
+  symbol, and promotes the pending one at its activation symbol.
 - Detection array and precoding array, each of 512 three-multiplier complex products with
   pipelined adder trees, rounding, saturation and saturation counters, and 512-entry elastic
   output FIFOs in SRAM with drop capture.
+- Allocation tables of the three newest slots and a shadow, swapped or carried at the slot
+  boundary that either data stream causes.
 - APB4 registers with allocation shadow tables swapped at the slot boundary, W1C status with
   interrupt enables, event counters and weight-latency monitors per direction, and CE group drops
   reported with their direction and counted per direction and cause. The C register
@@ -61,7 +86,7 @@ same literals by name (`OLM_CFG`).
 | complex MACs of the Gram, weight formation, detection and precoding arrays | 64, 128, 512, 512 | 8, 16, 8, 8 |
 | sample width, Gram accumulator, inversion mantissa | 16, 48, 24 bits | 16, 48, 24 bits |
 | PRBs, PRBs per group, groups | 273, 4, 69 | 273, 4, 69 |
-| job slots, weight-store slots, output FIFO depth | 16, 75, 512 | 16, 75, 512 |
+| job slots, uplink and downlink weight-store slots, output FIFO depth | 16, 75, 144, 512 | 16, 75, 144, 512 |
 
 `CFG_DEFAULT` is the product. `CFG_REDUCED` is the smallest build that keeps every unit and the
 two-beat subcarrier, because the uplink sideband row of `num_layer + 1` words of 64 bits must fit
@@ -111,7 +136,18 @@ that run counts on its own, with a skipped test counted as failed. A missing too
 The last line is `N passed, N failed`. How the builds, the proofs and the mutants are run is
 described in `doc/verification.rst` (Continuous integration).
 
-`.ci/run` was timed on clean clones with an empty HOME on a machine with 24 GiB, on all eight
+Release 1.1 was run once with `.ci/run` on a clean clone with an empty HOME on all eight cores
+(commit `4d2095a`), and the run had not finished when the release was handed over. Lint, elab and
+formal passed, formal in 1,151 s, most of it the eqy proofs of M47 and M49, which run one job
+each. Of the 247 tests of the coverage run, 242 had passed and none had failed after 26 minutes,
+with the last top-level TDD entries still running. The coverage verdict, the model tests at
+`CFG_REDUCED` and the mutants were not reached. The mutant rows drawn for release 1.1 were run
+alone (`scripts/mutants.py run --only`). All but M47 and M49 are killed, M56 by a downlink bank
+test added for it, and M47 and M49 are the eqy proofs that passed in `make formal`. An earlier run on commit `955e342` found four unit
+testbenches that packed the control struct or the configuration by hand and failed when the
+package grew; they were fixed in `d884741` and `4d2095a`.
+
+Release 1.0 was timed on clean clones with an empty HOME on a machine with 24 GiB, on all eight
 cores (commit `0623cab`) and on two (`taskset -c 6,7`, commit `4b86706`). Both runs ended with
 `325 passed, 0 failed`: the four steps, the 197 tests of the coverage run, the 122 model tests at
 `CFG_REDUCED`, the coverage verdict (97.9% of lines, 98.7% of branches, no cover point missed)
@@ -124,6 +160,7 @@ requirements set (Known issues).
 
 | cores | tree | venv | lint | elab | formal | coverage | mutants (42) | whole run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| 8 | `4d2095a`, release 1.1 | 45 s | 21 s | 120 s | 1,151 s | not finished (242 of 247 passed after 26 min) | not reached | not finished |
 | 8 | `0623cab` | 21 s | 15 s | 73 s | 138 s | 618 s (197 + 122 tests) | 123 s | 16 min 31 s |
 | 2 | `4b86706` | 27 s | 15 s | 97 s | 260 s | 1,243 s (197 + 122 tests) | 439 s | 34 min 45 s |
 | 8 | `d6561ac`, idle machine | 22 s | 13 s | 79 s | 247 s | 412 s (189 tests) | 143 s | 15 min 19 s |
@@ -134,12 +171,16 @@ requirements set (Known issues).
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | detection latency, last beat of a subcarrier to its output, `tready` high | constant, at most 48 cycles | 22 cycles on every output | `make test` (top-level tests) |
-| precoding latency, layer beat to its last antenna beat, `tready` high | constant, at most 48 cycles | 22 cycles on every output | `make test` (top-level downlink tests) |
-| detection and precoding latency at `CFG_REDUCED` | constant, at most 48 cycles | 20 and 21 cycles on every output | `make test` (`test_top_reduced_*`) |
+| precoding latency, layer beat to its last antenna beat, `tready` high | constant, at most 48 cycles | 46 cycles on every output, of which 24 are the input delay | `make test` (top-level downlink and TDD tests) |
+| detection and precoding latency at `CFG_REDUCED` | constant, at most 48 cycles | 20 and 45 cycles on every output | `make test` (`test_top_reduced_*`, `test_top_tdd_*_reduced`) |
 | uplink weight latency, one group per 190 cycles | at most 2,000 cycles | 978 cycles worst at 273 PRBs, 978 cycles with downlink CE groups interleaved at the same total rate | `make test` (`full_carrier`, `spec_mixed_weight_latency_190`) |
 | uplink weight latency with CE groups of both directions at twice that rate | none set | 1,443 cycles worst, with 36 of 69 downlink groups dropped as `NO_SLOT` | `make test` (`mixed_full_carrier`, `spec_mixed_weight_latency`) |
 | missing-weights events when data follow DMRS by one symbol | none | none at 48 and 273 PRBs, also with downlink jobs interleaved | `make test` |
 | full SRS symbol at 273 PRBs, 69 downlink groups | none dropped | none dropped, downlink weight latency at most 978 cycles, and 962 cycles with uplink CE groups interleaved | `make test` (`dl_full_carrier`, `spec_mixed_weight_latency_190`) |
+| full SRS symbol at 273 PRBs, one group per 190 cycles, `DL_INFLIGHT` at its reset value, each group used at its activation | every group committed within 2,000 cycles, none dropped | none dropped, `WLAT_DL_MAX` 978 cycles, no downlink missing event | `make test` (`tdd_srs_symbol_273`) |
+| downlink missing events where the data of a group's activation symbol come 2,000 cycles or more after its last SRS CE beat | none | none in DDDSU frames (3 frames at 14 PRBs and one at 273 PRBs), after the guard and uplink slots of each frame, within a slot and across slots | `make test` (`tdd_frame`, `tdd_frame_273`, `tdd_gap_switch`, `tdd_switch_in_slot_*`) |
+| version of every downlink output beat | the switch rule | bit for bit against the model in every top-level test, at both configurations | `make test` |
+| cells of `olm_alloc` (three slot tables and the shadow) | under 40,000 | 7,623 and 24 `fakeregfile_128x64` (release 1.0: 112,549) | `make synth DESIGN_TOP=olm_alloc` |
 | uplink groups within -40 dB of the float64 MMSE, 1,000 groups per class | at least 99% per class | Rayleigh 100.0%, line of sight 99.8%, Rayleigh with 20 dB spread 100.0%, line of sight with spread 99.8%, nearly colocated 99.3%, nearly colocated with spread 100.0% | `make accuracy` |
 | downlink groups within -40 dB of the float64 RZF, 1,000 groups per class | at least 99% per class | Rayleigh 99.9%, line of sight 100.0%, Rayleigh with spread 99.8%, line of sight with spread 100.0%, nearly colocated 99.7%, nearly colocated with spread 99.9% | `make accuracy` |
 | uplink groups within -40 dB, 10,000 groups per class | none set | line of sight with spread 99.97% (3 above), nearly colocated with spread 99.92% (8 above) | `make accuracy` |
@@ -147,8 +188,9 @@ requirements set (Known issues).
 | error vector of RTL outputs against the float64 references, nearly colocated and 20 dB spread groups | -40 dB | uplink -68.8 to -47.3 dB, downlink -69.4 to -54.6 dB, 16 groups each | `make test` (`test_top_accuracy_hard_classes`) |
 | olm_inv occupancy and latency | 160 and 640 cycles | 139 and at most 572 cycles | `make test` (`test_inv_rate`) |
 | olm_gram and olm_wform latency | 200 cycles each | 185 and 196 cycles | `make test` (unit tests) |
-| setup slack of the whole block at 368.64 MHz, slow corner (`WC`), before placement | 0 or more | +639.8 ps (commit `b65585e`) | `make synth DESIGN_TOP=olm_top` |
-| line and branch coverage of `rtl/`, test plan cover points | 90%, every point hit | 97.9% of lines, 98.7% of branches, 50 of 50 points | `make coverage` |
+| setup slack of the units changed in release 1.1, before placement | 0 or more | `olm_alloc` +799 ps, `olm_wstore_dl` +1,389.9 ps, `olm_dlapply` +663.7 ps | `make synth DESIGN_TOP=<module>` |
+| setup slack of the whole block at 368.64 MHz, slow corner (`WC`), before placement | 0 or more | +639.8 ps on the release 1.0 RTL (commit `b65585e`); not run on release 1.1 | `make synth DESIGN_TOP=olm_top` |
+| line and branch coverage of `rtl/`, test plan cover points | 90%, every point hit | release 1.0: 97.9% of lines, 98.7% of branches, 50 of 50 points; not measured on release 1.1 (the run did not finish) | `make coverage` |
 
 Worst groups, the error budget of each rounding stage and the rank-deficient class, which lies
 outside the target, are listed in `doc/model.rst`. Timing results per unit are in
@@ -162,19 +204,29 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 
 | unit | size | cells | macros | `make pnr` | `make gate` |
 | --- | --- | --- | --- | --- | --- |
-| `olm_regs` | full | 10,308 | none | routed, 0 DRC, no negative slack (worst +37.2 ps, hold at `BC`) | every output known after reset; the 9 register tests that run pass (`make gate-regs`) |
+| `olm_regs` (release 1.1) | full | 11,036 | none | routed, 0 DRC, no negative setup, hold, recovery or removal slack at `WC` or `BC` (worst +37.3 ps, hold at `BC`) | every output known after reset; the 13 register tests that run pass (`make gate-regs`) |
 | `olm_seq` | full | 14,865 | none | routed, 0 DRC, no negative setup, hold, recovery or removal slack at `WC` or `BC` (worst +30.6 ps, hold at `WC`) | every control output known after reset |
 | `olm_hbuf` | reduced | 871 | 1 `fakeram7_64x256` | routed, 0 DRC, no negative slack (worst +22.3 ps, hold at `BC`) | every control output known after reset |
-| `olm_wstore` (one bank) | full | 29,440 | 40 `fakeram7_256x256` | not finished: passes placement, clock tree synthesis and global routing with no overflow, stopped in detailed routing when memory ran out | not run |
 | `olm_ingress` | reduced | 16,705 | none | routed, 0 DRC, no negative slack (worst +27.6 ps, hold at `BC`) | every control output known after reset |
-| `olm_alloc` | reduced | 112,549 | none | not run, over 40,000 cells at either size | not run |
-| `olm_gram`, `olm_inv`, `olm_wform`, `olm_ulapply`, `olm_dlapply` | reduced | 81,622 to 385,535 | up to 2 | not run, over 40,000 cells | not run |
-| `olm_top` (synthesized netlist, `make synth`) | reduced | 1,064,779 | 6 `fakeram7_256x256`, 1 `fakeram7_64x256` | not run; setup +1,024.0 ps (`WC`), hold -1.9 ps (`BC`) before placement | every output known after reset; the mixed top-level test passes (`make gate-top`) |
+| `olm_wstore` (uplink bank) | reduced | 14,183 | 1 `fakeram7_256x256` | routed, 0 DRC, no negative setup, hold, recovery or removal slack (worst +22.8 ps, hold at `BC`) | every control output known after reset |
+| `olm_wstore` (uplink bank) | full | 29,440 | 40 `fakeram7_256x256` | not finished: passes placement, clock tree synthesis and global routing with no overflow, stopped in detailed routing when memory ran out (release 1.0) | not run |
+| `olm_cmul3` (hardened block, 16 x 16 bits) | full | 7,241 | none | routed, 0 DRC, no negative slack (worst +50.0 ps, hold at `BC`); abstract (LEF, Liberty at `WC` and `BC`) written | no reset or control output; checked inside its parents |
+| `olm_inv_lane` (hardened block) | full | 24,127 at synthesis | none | not finished: stopped in global routing (after clock tree synthesis setup +509.9 ps at `WC`, hold +12.4 ps at `BC`) | not run |
+| `olm_gram` | reduced | 24,228 at synthesis | 8 `olm_cmul3` blocks | not finished: passes global routing (setup +1,031.7 ps `WC`, hold +17.0 ps `BC`), detailed routing stopped after its first iteration with 6,197 violations at 12.0 GiB | synthesized netlist: every control output known after reset |
+| `olm_alloc` (release 1.1) | full | 7,623 at synthesis | 24 `fakeregfile_128x64` | not finished: passes placement, clock tree synthesis and global routing (worst +0.5 ps, hold at `BC`), stopped in detailed routing when memory ran short | not run; the platform's register-file models do not compile in Icarus |
+| `olm_wstore_dl` | reduced | 60,746 at synthesis | 2 `fakeram7_256x256` | not run, over 40,000 cells at either size | not run |
+| `olm_ulapply` | reduced | about 38,400 with `olm_cmul3` blocks | 8 `olm_cmul3` blocks | not run, no machine time | not run |
+| `olm_inv`, `olm_dlapply`, `olm_wform` | reduced | 98,488, 55,706 and 172,205 with their blocks | blocks | not run, still over 40,000 cells | not run |
+| `olm_top` (synthesized netlist, `make synth`, release 1.0) | reduced | 1,064,779 | 6 `fakeram7_256x256`, 1 `fakeram7_64x256` | not run; setup +1,024.0 ps (`WC`), hold -1.9 ps (`BC`) before placement | every output known after reset; the mixed top-level test passes (`make gate-top`) |
+
+The `olm_cmul3` block was laid out on the RTL of release 1.0, like the reduced uplink bank,
+`olm_gram` and `olm_inv_lane`, whose RTL release 1.1 does not change. `olm_regs` and `olm_alloc`
+read the release 1.1 RTL.
 
 ## Known issues
 
 None of the issues below corrupts data or stops the block: every one is an accuracy margin, a
-figure that misses its target or a run that was not made. VERSION reads 1.0.0.
+figure that misses its target or a run that was not made. VERSION reads 1.1.0.
 
 - Nearly colocated users have the least accuracy margin on the uplink: 99.3% of 1,000 groups
   within -40 dB (worst -29.4 dB), and the CI subset of 320 groups has three groups above
@@ -190,6 +242,11 @@ figure that misses its target or a run that was not made. VERSION reads 1.0.0.
 - At the reset value of `PIVOT.THR` (2^16), 6.0% of line-of-sight groups and 3.7% of
   line-of-sight groups with spread are flagged, all with condition numbers of 500 or more. No
   Rayleigh group is flagged, and the flag does not change the weights.
+- The full-size `olm_top` has not been synthesized on the RTL of release 1.1. `olm_alloc`,
+  `olm_wstore_dl` and `olm_dlapply` were synthesized alone at full size on it (`make synth`,
+  `doc/timing.rst`, Synthesis of the units changed in release 1.1) and meet the clock before
+  placement, `olm_dlapply` with the hold slack of -1.9 ps at a macro's write data that the Hold
+  section leaves to hold repair.
 - Full-size timing is known only before placement (`make synth`, `doc/timing.rst`). The whole
   block at `CFG_DEFAULT` (about 14.3 million cells, 107 `fakeram7_256x256` and 264
   `fakeregfile_32x46`) meets the clock with +639.8 ps at `WC` on commit `b65585e`, its worst
@@ -198,25 +255,41 @@ figure that misses its target or a run that was not made. VERSION reads 1.0.0.
   (`doc/timing.rst`, Hold). Three later RTL changes (a one-bit wider pivot threshold product in `olm_inv`,
   the events dropped by `olm_regs` in the completion cycle of a soft reset write, and H reads in
   `olm_wform_compute` that are constant at full size) were not synthesized at full size.
-- Layout (`make pnr`, `doc/timing.rst`) has been run on small units only. `olm_seq` and
-  `olm_regs` at full size and `olm_hbuf` and `olm_ingress` at `CFG_REDUCED` route with no DRC
-  violation and no negative setup, hold, recovery or removal slack at `WC` or `BC`, on the
-  RTL of `b65585e` with their ports timed from one of their registers. Their routed netlists leave
-  reset with every control output known in Icarus (`make gate`), and the routed `olm_regs`
-  passes 9 of the 10 register tests (`make gate-regs`, the tenth forces an RTL counter by name).
+- Layout (`make pnr`, `doc/timing.rst`) has been finished on small units only. `olm_seq` at
+  full size and `olm_hbuf` and `olm_ingress` at `CFG_REDUCED` route with no DRC violation and no
+  negative setup, hold, recovery or removal slack at `WC` or `BC`, on the RTL of `b65585e`, and
+  so do `olm_regs` at full size on the RTL of release 1.1, the uplink bank at `CFG_REDUCED` and
+  the hardened `olm_cmul3`, each with its ports timed from one of its registers. Their routed
+  netlists leave reset with every control output known in Icarus (`make gate`), and the routed
+  `olm_regs` passes 13 of the 14 register tests (`make gate-regs`, the fourteenth forces an RTL
+  counter by name).
 - `olm_hbuf` and `olm_ingress` together exceed 40,000 cells at full size, so both are laid out at
   `CFG_REDUCED`. The four full-size `olm_hbuf` runs did not finish: the last passed clock tree
   synthesis and global routing, and its detailed router needed about 14 GB.
-- The `olm_wstore` layout is not finished. With the macro placer it failed in detailed
-  placement, because a repeater over the packed macros had no row within reach. With its 40
-  macros in eight columns it passes placement, clock tree synthesis (7,327 hold buffers) and
-  global routing with no overflow, on 56,812 cells. Its detailed router held 10.3 GiB early in
-  its first iteration and was stopped twice for lack of memory beside a synthesis of `olm_top`.
-  Its DRC and timing after routing are unknown.
-- No datapath unit, no `olm_alloc` and no `olm_top` has been laid out. At `CFG_REDUCED` the
-  datapath units still synthesize to 81,622 (`olm_gram`) to 385,535 cells (`olm_wform`), and
-  `olm_alloc` to 112,549 cells at either size, all over the 40,000 cells that a layout may have
-  here.
+- The full-size uplink bank (`olm_wstore`) layout is not finished. With its 40 macros in eight
+  columns it passes placement, clock tree synthesis (7,327 hold buffers) and global routing with
+  no overflow, on 56,812 cells. Its detailed router needs over 10 GiB and was stopped twice for
+  lack of memory in release 1.0. It could not have the machine to itself in release 1.1 either,
+  so the bank is laid out at `CFG_REDUCED` instead, where it routes clean.
+- Layout one level down has reached one hardened block. `olm_cmul3` routes clean and stands as a
+  macro in the reduced `olm_gram`, `olm_ulapply` and `olm_dlapply`. `olm_inv_lane` was stopped in
+  global routing, and `olm_apply_tree` and the 32 x 16-bit `olm_cmul3` of `olm_wform` were not
+  run. The reduced `olm_gram` (24,228 cells with its blocks) passes global routing, and its
+  detailed router ended its first iteration with 6,197 violations at 12.0 GiB and was stopped.
+  `olm_ulapply` would come under 40,000 cells with its blocks but was not run. `olm_inv`,
+  `olm_dlapply` and `olm_wform` stay over 40,000 cells at `CFG_REDUCED` with their blocks as
+  macros, and their submodules were not laid out alone. `olm_dlapply` would need
+  `olm_apply_scale` split into a module per product group, an RTL change not made. No datapath
+  unit and no `olm_top` has a finished layout.
+- The `olm_alloc` layout of release 1.1 (7,623 cells, 24 register-file macros) is not finished.
+  It passes placement, clock tree synthesis and global routing with a hold slack of +0.5 ps at
+  `BC`, and its detailed router was stopped in its second iteration when the machine's memory ran
+  short beside another layout. `make gate` cannot compile a netlist with register-file macros,
+  because the platform's Verilog models of `fakeregfile_128x64` and `fakeregfile_64x64` have
+  one-port port lists and that of `fakeregfile_32x46` has a syntax error. A corrected model
+  outside the repository let the reset check pass on the synthesized `olm_alloc`.
+- `olm_wstore_dl` is 95,691 cells at full size and 60,746 at `CFG_REDUCED`, most of them its
+  switch table of 69 groups, and has not been laid out.
 - The synthesized netlist of `olm_top` at `CFG_REDUCED` passes the one top-level test run on it
   (`make gate-top`, `gate_mixed` in Icarus with every flop and macro starting at X, 29 minutes).
   It failed before at cycle 3,349 with an unknown `m_ul_layer` beat. The X came from the local H
@@ -233,22 +306,26 @@ figure that misses its target or a run that was not made. VERSION reads 1.0.0.
 - The slot boundary events of olm_alloc (swap and carry) are raised in the boundary cycle, so
   they reach the status bits and counters of olm_regs combinationally from the slot compare of
   the ingress register. That path has been timed only before placement, in the reduced
-  `olm_top` (`make synth`), where no path of the block has less than +1,024.0 ps at `WC`.
+  `olm_top` of release 1.0 (`make synth`), where no path of the block has less than +1,024.0 ps
+  at `WC`. In release 1.1 the swap also holds a window transfer of olm_regs in its wait state,
+  a second combinational path from the slot compare, into the APB ready and the window read; it
+  has not been timed across the two units.
 - The ports of a unit are timed from the clock at one of its own registers after clock tree
   synthesis, which stands for a neighbouring unit with a tree of the same depth. The boundary
   between two units has not been timed on a layout of both.
-- `.ci/run` takes 34 min 45 s on two cores (commit `4b86706`), against about half an hour.
-  Two rounds of cuts were made: ccache with one verilation thread, then sources named relative
-  to the tree, grouped compiles, one job pool for the proofs and the mutants ordered by their
-  test times (36 min 25 s before the second round, 31 min 32 s after it on 189 tests). The test
-  set then grew by 8 top-level tests and the 122 model tests at `CFG_REDUCED`, and the run needs
-  3,896 s of CPU time, so it cannot end under about 33 minutes on two cores. The C++ compile of
-  the coverage models is the largest part (about 1,050 s of CPU time). On eight cores it takes
-  16 min 31 s.
+- `.ci/run` misses the half hour on eight cores as well as two on release 1.1. On eight cores
+  `make formal` alone took 1,151 s, because the eqy proofs of M47 and M49 cover the whole
+  allocation with its register-file replicas (4,160 partitions) at one job each, and the test set
+  grew by about 50 tests, the TDD file's entries running one after another on one worker. The
+  release 1.1 run was not finished when the release was handed over (Continuous integration), so
+  its coverage figures and its end-to-end time are not known, and no two-core run was made.
+  Release 1.0 took 34 min 45 s on two cores and 16 min 31 s on eight.
 - Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value of
   `olm_gram` (M02, M31). `formal/gram` in `make formal` proves that neither value is read before
-  it is loaded after reset; eqy did not finish on them. M36 and M42 are proved equivalent by eqy
-  in `make formal`.
+  it is loaded after reset; eqy did not finish on them. M36, M42, M47 and M49 are proved
+  equivalent by eqy in `make formal`. M47 and M49 are reset values of `olm_alloc` that are never
+  read, and each proof takes about 17 minutes of CPU time on the whole allocation, which
+  lengthens `make formal`.
 - Mutant M36 was once reported as not run in CI. Its test failed before any check fired, while
   four mutants ran beside other work on the machine, and its log was not kept. The cause is not
   known. The four wform mutants M36, M39, M40 and M42 were run twice with the scripts of that
@@ -261,3 +338,14 @@ figure that misses its target or a run that was not made. VERSION reads 1.0.0.
 - The interface specification bounds the downlink publication (2,000 cycles) only at the
   sustained CE rate. The test plan's chained upper bound for faster bursts is a testbench
   assumption. Its lower bound on a downlink job's retirement is the sequencer document's.
+- Whether a downlink version is loaded is decided by the specification only from 2,000 cycles
+  after its last CE beat. Nearer than that, the scoreboard accepts the occurrence as loaded or
+  missing, so a design that commits late but within 2,000 cycles passes. The model also takes
+  its own bounds for the commit after a released uplink hold (64 cycles) and for CE groups faster
+  than one per 190 cycles (`doc/verification.rst`, open points).
+- A planted fault in a copy of the tree (a pending downlink version promoted one symbol after its
+  activation, a deliberate test bug) fails all six TDD switch tests at `CFG_REDUCED`. No other
+  fault was planted against the top-level TDD tests; the new mutant rows run the unit tests.
+- Once, a Verilator build of `olm_top` made by hand in a new build folder stopped with "double
+  free or corruption" before its test started, while a build of the same sources in another
+  folder ran. The cause was not found.
