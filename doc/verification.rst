@@ -929,6 +929,90 @@ tests, ``tdd_switch_in_slot_4``, ``tdd_commit_meets_promotion``, the stream and 
 except ``tdd_three_lookups`` and ``tdd_srs_dropped``, and the three random seeds, through the
 ``_reduced`` entries of ``test_top_tdd.py``.
 
+The probes in ``dv/tests/top/top_tdd_probe_cocotb.py`` run at ``CFG_REDUCED`` through the
+entries ``test_top_tdd_probe[<test>]`` of ``test_top_tdd_probe.py``, one simulation each. They
+were written from the interface specification for cases that the tests above leave out, and they
+score every output against the model and the outcome that the rules give, with the switch and
+drop counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 34 34
+
+   * - test
+     - entry
+     - stimulus
+     - checks and cover points
+   * - ``probe_dl_no_srs``
+     - tdd_probe
+     - the downlink alone through two slots with no SRS ever, zero-layer groups in each slot
+     - missing or zero by the layer count, ``DL_MISSING_CNT`` one per occurrence with layers,
+       ``STATUS.DL_MISSING``, no promotion
+   * - ``probe_last_uplink_srs_switch_1``, ``probe_last_uplink_srs_switch_14``
+     - tdd_probe
+     - SRS in symbol 13, the last of an uplink slot, before a downlink slot, ``DL_SWITCH`` 4
+       and then 1 or 14, the second across the slot wrap
+     - the switch at symbol 0 (first beat after the gap) or 13 of the downlink slot, the symbol
+       before on the older version although the new one is loaded
+   * - ``probe_switch_per_frame``
+     - tdd_probe
+     - four frames with ``DL_SWITCH`` 14, 1, 13 and 3 written between them and SRS in symbols
+       0, 13, 5 and 2
+     - activation at the SRS symbol plus the value written before its SRS, promotion after the
+       gap when the activation falls in the uplink slot
+   * - ``probe_consecutive_uplink_srs``
+     - tdd_probe
+     - SRS of a group in symbol 13 of two consecutive uplink slots with the downlink stream
+       silent, the promotion of the newer one swept over the commits of both, a round with the
+       older one committed first
+     - the older one cancelled and never used, the version before kept at symbol 2, the newer
+       one from symbol 3, ``DL_CANCEL_CNT``, ``DL_PROMOTE_CNT``
+   * - ``probe_dl_lag``
+     - tdd_probe
+     - the downlink stream two and then three slots behind the uplink stream, SRS CE groups of
+       the lagging slot before and after its table is dropped
+     - the table of its own slot two behind, L = 0 without a missing event three behind, a
+       promotion at that occurrence, ``LATE`` for the CE group, no cancellation
+   * - ``probe_ul_lag``
+     - tdd_probe
+     - the uplink stream one and two slots behind the downlink stream, DMRS in the slot before
+     - the DMRS of the slot before used one behind and missing two behind
+   * - ``probe_soft_reset_loaded_pending``
+     - tdd_probe
+     - soft reset with a current and a committed pending version, the first layer beat after it
+       in mid-symbol in its first cycle
+     - missing from that beat on, also at the pending version's activation, zero-layer groups
+       zero, no boundary, counters kept
+   * - ``probe_soft_reset_boundary_first_cycle``
+     - tdd_probe
+     - soft reset with an armed shadow, a layer beat of the next slot in the first cycle after
+       it, then an SRS CE group of the slot before
+     - a swap at that beat with the armed table, the kept table of the slot before found by the
+       CE group and its version used
+   * - ``probe_first_beat_older_slot``
+     - tdd_probe
+     - after ``rst_n`` a CE group first, then a layer beat of slot 40,000
+     - ``LATE`` without a boundary, then a boundary at a slot that is not newer than 0
+   * - ``probe_first_beats_apart``
+     - tdd_probe
+     - after ``rst_n`` the first beats of both streams in one cycle, slots 32,768 apart
+     - one boundary, to the antenna beat's slot, L = 0 for the other slot
+   * - ``probe_srs_out_of_order``
+     - tdd_probe
+     - the CE of SRS in symbol 9 counted before that of symbol 8
+     - port order: symbol 8 cancels symbol 9 and is used from its activation
+   * - ``probe_srs_meets_switch_boundary``
+     - tdd_probe
+     - ``DL_SWITCH`` 1 and SRS in symbol 13, the layer beat that opens the next slot two cycles
+       before to two cycles after the last CE beat
+     - counted in that cycle or before, promoted at symbol 0 (new version or missing), counted
+       later, the older version at symbol 0
+   * - ``probe_cancel_churn``
+     - tdd_probe
+     - 160 SRS groups with no layer beat between them, 158 cancelled versions, more than the
+       bank's 144 slots
+     - the last version loaded and used 2,000 cycles on, ``DL_CANCEL_CNT``, ``RETIRE_DL_CNT``
+
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
