@@ -1012,6 +1012,23 @@ drop counters.
      - 160 SRS groups with no layer beat between them, 158 cancelled versions, more than the
        bank's 144 slots
      - the last version loaded and used 2,000 cycles on, ``DL_CANCEL_CNT``, ``RETIRE_DL_CNT``
+   * - ``probe_soft_reset_splits_ce_group``
+     - tdd_probe
+     - soft reset with two beats of an SRS CE group before the completion cycle and two in the
+       first cycles after the reset
+     - the two after it dropped as ``LENGTH`` and reported, nothing counted, the group sent
+       again used from its activation
+   * - ``probe_back_to_back_one_prb``, ``probe_back_to_back_partial``
+     - tdd_probe
+     - layer symbols back to back at one beat every two cycles, at 1 PRB (one group of 12
+       subcarriers) and 9 PRBs (a last group of 12), a switch among them
+     - no occurrence missing, each group switching at its own symbol
+   * - ``probe_srs_meets_prefetch``
+     - tdd_probe
+     - the last CE beat of a newer SRS from 60 cycles before to 4 cycles after the first beat of
+       group 1 in a running symbol, at the activation of a loaded pending version
+     - counted in that cycle or before, the pending version cancelled and the current one
+       used; counted later, the pending one promoted and used
 
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

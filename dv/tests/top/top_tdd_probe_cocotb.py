@@ -1,5 +1,6 @@
 import cocotb
 
+from olm_model.structs import SC_PER_GROUP
 from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
 
 from top_cocotb import ce_drop_counts, record, registers, require, soft_reset_at
@@ -720,5 +721,185 @@ async def probe_cancel_churn(dut):
     await switch_counters(env, model, groups, groups * (counts - 1), errors)
     await ce_drop_counts(env, errors, {}, {})
     await read_check(env, "RETIRE_DL_CNT", groups * counts, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "RETIRE_DL_CNT"], errors)
+    require(errors)
+
+
+# a CE group split by the soft reset
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def probe_soft_reset_splits_ce_group(dut):
+    """O (symbol 1) is in use when the soft reset comes in the middle of an SRS CE group of
+    symbol 5: two of its four beats come before the completion cycle of the write and the other
+    two in the first two cycles after the reset. Those two start a new group, which is dropped
+    for its length and reported, so nothing is counted. The whole group sent again is counted
+    and used from symbol 9, and every group is missing in between."""
+    env = await tdd_start(dut, "probe_soft_reset_splits_ce_group", 150_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=4)
+    plan = Plan(env, n_prb, 9997)
+    groups = plan.groups
+    slot = 4000
+    layers = fit([2, 2])
+    plan.plan(slot, 0, layers, srs=[1, 5])
+    expect = Expect(plan)
+    await plan.program(slot)
+    plan.start(env.cycle + 20)
+    plan.dl(slot, 0)
+    plan.dl(slot, 1)
+    plan.ce(1, slot, 1)
+    plan.ready()
+    plan.dl(slot, 5)
+    for group in range(groups):
+        for symbol in (0, 1):
+            expect.downlink(slot, symbol, group, "missing")
+        expect.downlink(slot, 5, group, (slot, 1))
+
+    reset_tick = plan.t + DL_LATENCY + 20
+    completion = reset_tick + 3
+    first = completion + SOFT_RST_CYCLES + 1
+    split = plan.down.ce(slot, 5, 0, groups=[0], send=False)
+    if len(split) != 4:
+        raise AssertionError(f"test setup: the CE group has {len(split)} beats, not 4")
+    for beat, at in zip(split, (completion - 3, completion - 1, first, first + 1)):
+        beat.at = at
+    env.ce.extend(split)
+    await env.until(reset_tick - 10)
+    await soft_reset_at(env, reset_tick)
+
+    plan.t = first + 40
+    plan.dl(slot, 7)
+    plan.ce(1, slot, 5)
+    plan.ready()
+    plan.dl(slot, 9)
+    for group in range(groups):
+        expect.downlink(slot, 7, group, "missing")
+        expect.downlink(slot, 9, group, (slot, 5))
+    model, report, errors = await close(env, plan, expect)
+    await ce_drop_counts(env, errors, {}, {"LENGTH": 1})
+    await read_check(env, "CE_DROP_INFO", CE_CAUSES["LENGTH"] | 1 << 15, errors)
+    await switch_counters(env, model, 2 * groups, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "RETIRE_DL_CNT", "CE_DROP_INFO"],
+                    errors)
+    require(errors)
+
+
+# layer symbols back to back, each group a fetch of its own
+
+async def back_to_back(dut, name, n_prb, seed):
+    """O (symbol 0) is used from symbol 4 and N (symbol 5) from symbol 9. Symbols 6 to 11 are
+    sent back to back at one beat every two cycles, so that the first beat of a symbol follows
+    the last beat of the one before by two cycles, and every group, the partial last one too,
+    starts 24 cycles or more after the group before. No occurrence is missing, and each switches
+    at its own symbol."""
+    env = await tdd_start(dut, name, 150_000)
+    await configure(env, n_prb, switch=4)
+    plan = Plan(env, n_prb, seed)
+    groups = plan.groups
+    slot = 4100
+    layers = layer_plan(groups, seed)
+    plan.plan(slot, 0, layers, srs=[0, 5])
+    expect = Expect(plan)
+    await plan.program(slot)
+    plan.start(env.cycle + 20)
+    plan.dl(slot, 0)
+    plan.ce(1, slot, 0)
+    plan.ready()
+    plan.dl(slot, 4)
+    plan.dl(slot, 5)
+    plan.ce(1, slot, 5)
+    plan.ready()
+    for symbol in range(6, 12):
+        plan.dl(slot, symbol, idle=tt.DL_SPACING)
+    for group in range(groups):
+        expect.downlink(slot, 0, group, "missing")
+        for symbol in range(4, 12):
+            expect.downlink(slot, symbol, group, (slot, 5) if symbol >= 9 else (slot, 0))
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    sent = [beat.cycle for beat in env.dl.sent]
+    if any(b - a != tt.DL_SPACING for a, b in zip(sent[-6 * plan.subcarriers:],
+                                                 sent[-6 * plan.subcarriers + 1:])):
+        errors.append("test setup: symbols 6 to 11 are not back to back")
+    await read_check(env, "DL_MISSING_CNT", groups, errors)
+    await switch_counters(env, model, 2 * groups, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "DL_FRAMING_CNT",
+                                         "DL_OVERFLOW_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def probe_back_to_back_one_prb(dut):
+    # one group of 12 subcarriers, so a fetch starts every 24 cycles
+    await back_to_back(dut, "probe_back_to_back_one_prb", 1, seed=9998)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def probe_back_to_back_partial(dut):
+    # 9 PRBs: groups of 48, 48 and 12 subcarriers
+    await back_to_back(dut, "probe_back_to_back_partial", 9, seed=9999)
+
+
+# an SRS counted while the next group of a running symbol is being prefetched
+
+PREFETCH_OFFSETS = list(range(-60, 8, 4))
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def probe_srs_meets_prefetch(dut):
+    """Per round, in slot 4201 + k after its symbol 0: P (symbol 0) of group 1 is pending and
+    loaded, with its activation at symbol 4. The last CE beat of Q (symbol 1) of group 1 comes from 60 cycles
+    before to 4 cycles after group 1's first beat in symbol 4, while group 0 runs, one offset per
+    round. Counted in that cycle or before, Q cancels P and symbol 4 keeps the version before;
+    counted later, symbol 4 uses P. Q is used or missing in symbol 5."""
+    env = await tdd_start(dut, "probe_srs_meets_prefetch", 200_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=4)
+    seed = 9996
+    plan = Plan(env, n_prb, seed)
+    layers = layer_plan(plan.groups, seed)
+    first = 4200
+    plan.plan(first, 0, layers, srs=[0])
+    for index in range(len(PREFETCH_OFFSETS)):
+        plan.plan(first + 1 + index, 0, layers, srs=[[], [0, 1]])
+    expect = Expect(plan)
+    await plan.program(first)
+    plan.start(env.cycle + 20)
+    plan.dl(first, 0)
+    plan.ce(1, first, 0)
+    plan.ready()
+    plan.dl(first, 4)
+    for group in (0, 1):
+        expect.downlink(first, 0, group, "missing")
+        expect.downlink(first, 4, group, (first, 0))
+    current = (first, 0)
+    cancelled = 0
+    group_start = SC_PER_GROUP * tt.DL_SPACING
+    for index, offset in enumerate(PREFETCH_OFFSETS):
+        slot = first + 1 + index
+        plan.dl(slot, 0)
+        expect.downlink(slot, 0, 0, (first, 0))
+        expect.downlink(slot, 0, 1, current)
+        plan.ce(1, slot, 0, groups=[1])
+        plan.ready()
+        q_last = plan.t + group_start + offset
+        q_beats = plan.ce(1, slot, 1, groups=[1], at=q_last - (2 * layers[1] - 1))
+        if q_beats[-1].at != q_last:
+            raise AssertionError(f"test setup: Q's last CE beat at {q_beats[-1].at}, not "
+                                 f"{q_last}")
+        plan.dl(slot, 4)
+        plan.dl(slot, 5)
+        expect.downlink(slot, 4, 0, (first, 0))
+        expect.downlink(slot, 5, 0, (first, 0))
+        expect.downlink(slot, 4, 1, current if offset <= 0 else (slot, 0))
+        expect.downlink(slot, 5, 1, (slot, 1))
+        cancelled += int(offset <= 0)
+        current = (slot, 1)
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    rounds = len(PREFETCH_OFFSETS)
+    promoted = 2 + rounds + (rounds - cancelled)
+    await switch_counters(env, model, promoted, cancelled, errors)
+    await ce_drop_counts(env, errors, {}, {})
     await registers(env, model, report, ["DL_MISSING_CNT", "RETIRE_DL_CNT"], errors)
     require(errors)
