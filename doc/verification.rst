@@ -1029,6 +1029,11 @@ drop counters.
        group 1 in a running symbol, at the activation of a loaded pending version
      - counted in that cycle or before, the pending version cancelled and the current one
        used; counted later, the pending one promoted and used
+   * - ``probe_layer_count_changes``
+     - tdd_probe
+     - a version formed with 2 and 1 layers used in slots whose tables give 1 and 2, and 0
+     - the stored weights applied to every layer of the beat, bit for bit against the model,
+       zero with a loaded version when the layer count is 0
 
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

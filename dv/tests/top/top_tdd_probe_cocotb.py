@@ -903,3 +903,43 @@ async def probe_srs_meets_prefetch(dut):
     await ce_drop_counts(env, errors, {}, {})
     await registers(env, model, report, ["DL_MISSING_CNT", "RETIRE_DL_CNT"], errors)
     require(errors)
+
+
+# a version used in a slot whose layer counts differ from those of its SRS
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def probe_layer_count_changes(dut):
+    """SRS of slot 4300 symbol 1 with layer counts 2 and 1, used in slot 4301, whose table gives
+    the two groups 1 and 2 layers, and in 4302, which gives group 0 no layers. The precoder
+    applies the stored weights of the version to every layer of the beat, whatever the layer
+    count of the occurrence, so the outputs must match the model bit for bit, and a group with
+    no layers is zero although its version is loaded."""
+    env = await tdd_start(dut, "probe_layer_count_changes", 150_000)
+    n_prb = 8
+    await configure(env, n_prb, switch=4)
+    plan = Plan(env, n_prb, 9994)
+    tables = {4300: fit([2, 1]), 4301: fit([1, 2]), 4302: fit([0, 1])}
+    plan.plan(4300, 0, tables[4300], srs=[1])
+    for slot in (4301, 4302):
+        plan.plan(slot, 0, tables[slot])
+    expect = Expect(plan)
+    await plan.program(4300)
+    plan.start(env.cycle + 20)
+    plan.dl(4300, 0)
+    plan.dl(4300, 1)
+    plan.ce(1, 4300, 1)
+    plan.ready()
+    plan.dl(4300, 5)
+    plan.dl(4301, 0)
+    plan.dl(4302, 0)
+    for group in range(plan.groups):
+        for symbol in (0, 1):
+            expect.downlink(4300, symbol, group, "missing")
+        for slot, symbol in ((4300, 5), (4301, 0), (4302, 0)):
+            expect.downlink(slot, symbol, group,
+                            (4300, 1) if tables[slot][group] else "zero")
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+    await switch_counters(env, model, plan.groups, 0, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "DL_SAT_CNT"], errors)
+    require(errors)
