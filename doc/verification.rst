@@ -1034,6 +1034,12 @@ drop counters.
      - a version formed with 2 and 1 layers used in slots whose tables give 1 and 2, and 0
      - the stored weights applied to every layer of the beat, bit for bit against the model,
        zero with a loaded version when the layer count is 0
+   * - ``probe_soft_reset_after_missing_event``
+     - tdd_probe
+     - at 1 PRB a soft reset completing 33, 40 and 60 cycles after the first beat of a missing
+       occurrence, with its beats in the input delay or the precoder
+     - the missing event counted every time, the occurrence after each reset missing, no framing
+       error
 
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -26,7 +26,7 @@ PROBES = ["probe_dl_no_srs", "probe_last_uplink_srs_switch_1", "probe_last_uplin
           "probe_srs_meets_switch_boundary", "probe_soft_reset_boundary_first_cycle",
           "probe_cancel_churn", "probe_soft_reset_splits_ce_group", "probe_back_to_back_one_prb",
           "probe_back_to_back_partial", "probe_srs_meets_prefetch",
-          "probe_layer_count_changes"]
+          "probe_layer_count_changes", "probe_soft_reset_after_missing_event"]
 
 
 @pytest.mark.parametrize("name", PROBES)

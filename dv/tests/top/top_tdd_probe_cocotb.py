@@ -943,3 +943,47 @@ async def probe_layer_count_changes(dut):
     await switch_counters(env, model, plan.groups, 0, errors)
     await registers(env, model, report, ["DL_MISSING_CNT", "DL_SAT_CNT"], errors)
     require(errors)
+
+
+# a missing event raised before the soft reset
+
+MISSING_EVENT_OFFSETS = [33, 40, 60]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def probe_soft_reset_after_missing_event(dut):
+    """At 1 PRB a layer symbol is one occurrence of 12 beats, missing because no SRS was ever
+    sent. A soft reset completes 33, 40 and 60 cycles after the first beat of one symbol each,
+    while the beats are still in the input delay or the precoder. The missing event, raised when
+    the first beat leaves the input delay, is counted every time, and the symbol after each
+    reset is output as missing."""
+    env = await tdd_start(dut, "probe_soft_reset_after_missing_event", 100_000)
+    n_prb = 1
+    await configure(env, n_prb, switch=4)
+    plan = Plan(env, n_prb, 9992)
+    slot = 4400
+    plan.plan(slot, 0, fit([2]))
+    expect = Expect(plan)
+    await plan.program(slot)
+    plan.start(env.cycle + 20)
+    # each reset is followed by a symbol that is output, so that the beats lost to one reset
+    # end within its own epoch
+    for index, offset in enumerate(MISSING_EVENT_OFFSETS):
+        plan.t = max(plan.t, env.cycle + 20)
+        first = plan.t
+        plan.dl(slot, 2 * index)
+        await env.until(first + offset - 6)
+        done = await soft_reset_at(env, first + offset - 3)
+        if done != first + offset:
+            raise AssertionError(f"test setup: the write completes at {done}, not "
+                                 f"{first + offset}")
+        plan.t = done + SOFT_RST_CYCLES + 40
+        plan.dl(slot, 2 * index + 1)
+        expect.downlink(slot, 2 * index + 1, 0, "missing")
+        await env.until(plan.t + 100)
+    model, report, errors = await close(env, plan, expect)
+    await read_check(env, "DL_MISSING_CNT", 2 * len(MISSING_EVENT_OFFSETS), errors)
+    await read_check(env, "DL_FRAMING_CNT", 0, errors)
+    await read_check(env, "SWAP_CNT", 1, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "DL_FRAMING_CNT", "STATUS"], errors)
+    require(errors)
