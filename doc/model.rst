@@ -119,8 +119,12 @@ A ``DlVersion`` is one counted SRS group. It keeps its job, whose ``tag`` is the
 symbol and whose ``ver`` is the value of ``m_dl_ant_tuser.ver`` (slot above symbol). A downlink
 CE group that may have been dropped for ``NO_SLOT`` is counted in one branch and not in the
 other, so a group can be in more than one state, and ``DL_PROMOTE_CNT`` and ``DL_CANCEL_CNT``
-become ranges. Two SRS groups with the same tag are two versions to the model. Because the bank
-knows a version by its tag, an open occurrence may also use an earlier job of the same tag.
+become ranges. States with the same current and pending version are merged after every count and
+promotion, because the model reads a state only through these two versions. A run of SRS groups
+that may be dropped then adds one state per possible current version with every group instead of
+doubling the list, and ``TopModel(merge_states=False)`` keeps every branch for comparison. Two
+SRS groups with the same tag are two versions to the model. Because the bank knows a version by
+its tag, an open occurrence may also use an earlier job of the same tag.
 
 Accuracy reference
 ------------------
@@ -745,4 +749,6 @@ are checked at both configurations. No test is skipped at either configuration.
        the same SRS open as a candidate; a held uplink publication that keeps a downlink version
        open until its release; an uplink version replaced by a later publication of an earlier
        DMRS symbol; held commits released together that publish one after another; a same-tag job
-       committed before the count that is no candidate
+       committed before the count that is no candidate; the merged version states against every
+       branch over 30 SRS groups that may be dropped for ``NO_SLOT``, and the states over 120 such
+       groups

@@ -384,8 +384,9 @@ class TopModel:
     outcomes for it.
     """
 
-    def __init__(self, regmap=None):
+    def __init__(self, regmap=None, merge_states=True):
         self.map = regmap or RegisterMap()
+        self.merge_states = merge_states
         self.alloc = Allocation()
         self.regs = {}
         self.counters = {name: 0 for name in COUNTERS}
@@ -812,7 +813,19 @@ class TopModel:
             if any(cancels):
                 self.switch_open["DL_CANCEL"] += 1
                 self.switch_events.append((cycle, "DL_CANCEL", job.group, False))
-        self.dl_states[job.group] = counted
+        self.dl_states[job.group] = self._merged(counted)
+
+    def _merged(self, states):
+        """The states with every repeated (current, pending) pair left out, first ones kept.
+
+        A state is read only through its two versions, so equal pairs lead to equal outcomes.
+        Without the merge a run of SRS groups that may be dropped for NO_SLOT doubles the list
+        with every group.
+        """
+        if not self.merge_states:
+            return list(states)
+        return list({(id(current), id(pending)): (current, pending)
+                     for current, pending in states}.values())
 
     def _promote(self, cycle, slot, symbol, group):
         """A pending version whose activation is at or before the occurrence's symbol becomes
@@ -825,11 +838,9 @@ class TopModel:
         for current, pending in states:
             due = pending is not None and at_or_after(t, (pending.time + switch) % SYM_TIME_MOD)
             flags.append(due)
-            state = (pending, None) if due else (current, pending)
-            if state not in promoted:
-                promoted.append(state)
+            promoted.append((pending, None) if due else (current, pending))
         self._switch_count("DL_PROMOTE", flags, cycle, group)
-        self.dl_states[group] = promoted
+        self.dl_states[group] = self._merged(promoted)
         return any(flags)
 
     def _sustained(self, job):
@@ -1040,11 +1051,15 @@ class TopModel:
 
         # one outcome per possible current version
         outcomes = []
+        loaded = {}
         for current, _ in self.dl_version_states(group):
-            if current is not None and current not in occ.required:
+            if current is None:
+                outcomes.append(("missing", None))
+                continue
+            if current not in occ.required:
                 occ.required.append(current)
-            outcomes.append(("missing", None) if current is None
-                            else (self._loaded(current.job, cycle), current.job))
+                loaded[id(current)] = self._loaded(current.job, cycle)
+            outcomes.append((loaded[id(current)], current.job))
         occ.candidates = [job for outcome, job in outcomes if outcome != "missing"]
         # the bank knows a version by its tag, so a commit of an earlier job of the same SRS that
         # comes after the count can load it while the latest one is still open

@@ -7,8 +7,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from olm_model import channels, structs  # noqa: E402
 from olm_model.structs import NUM_LAYER, SC_PER_GROUP  # noqa: E402
-from olm_model.top import (DL_LATENCY, DL_OCC_SPACING, SOFT_RST_CYCLES, SYM_TIME_MOD,  # noqa: E402
-                           TopModel, alloc_words, at_or_after, newer, replay, symbol_time)
+from olm_model.top import (COUNTERS, DL_COUNTERS, DL_LATENCY, DL_MIN_JOB,  # noqa: E402
+                           DL_OCC_SPACING, SOFT_RST_CYCLES, SYM_TIME_MOD, TopModel, alloc_words,
+                           at_or_after, newer, replay, symbol_time)
 from tb.streams import ce_words  # noqa: E402
 
 LAYERS = min(2, NUM_LAYER)
@@ -29,8 +30,9 @@ def user_ce(slot, symbol, group, direction):
 class Run:
     """Events for the model in cycle order, as the testbench records them."""
 
-    def __init__(self, n_prb=8, dl_layers=LAYERS, ul_layers=0, srs=(0, 3, 12, 13), dmrs=(2,)):
-        self.model = TopModel()
+    def __init__(self, n_prb=8, dl_layers=LAYERS, ul_layers=0, srs=(0, 3, 12, 13), dmrs=(2,),
+                 merge_states=True):
+        self.model = TopModel(merge_states=merge_states)
         self.cycle = 10
         self.n_prb = n_prb
         self.write("CTRL", n_prb << 16 | 1)
@@ -544,3 +546,110 @@ def test_same_tag_commit_before_the_count_does_not_load_the_new_version():
     occ = run.occurrence(100, 1)
     assert occ.outcome == "either"
     assert [job.cycle_last for job in occ.candidates] == [second]
+
+
+# version states under possible NO_SLOT drops
+
+# CE groups this far apart leave fewer than eight downlink groups certain to hold an H slot
+# and eight that may still hold one, so every group after the eighth may be dropped
+SRS_GAP = DL_MIN_JOB // 4
+
+
+def srs_traffic(run, count, step, every=3, pause_at=None):
+    """SRS groups of groups 0 and 1, SRS_GAP cycles apart, with an occurrence of both groups
+    after every few of them; step is called after every CE group and every occurrence.
+
+    A pause before group pause_at lets every H slot free, and pauses before the next two
+    occurrences let them find their versions loaded.
+    """
+    srs = (0, 3, 12, 13)
+    position = 0
+    for index in range(count):
+        if pause_at is not None and index == pause_at:
+            later(run, 2500)
+        slot, symbol = 100 + position // 13, 1 + position % 13
+        group = 1 if index % 5 == 4 else 0
+        run.ce(slot, srs[index % len(srs)], group, seed=index, at=run.cycle + SRS_GAP)
+        step(run)
+        if index % every == every - 1:
+            if pause_at is not None and pause_at <= index < pause_at + 2 * every:
+                later(run, 2500)
+            run.dl(slot, symbol, [0, SC_PER_GROUP], at=run.cycle + 1, spacing=DL_OCC_SPACING + 6)
+            position += 1
+            step(run)
+
+
+def version_snapshot(model):
+    """Everything the model allows, with jobs named by their position in dl_jobs."""
+    jobs = {id(job): index for index, job in enumerate(model.dl_jobs)}
+
+    def job(version):
+        return None if version is None else jobs[id(version.job)]
+
+    states = {group: [(job(current), job(pending))
+                      for current, pending in model.dl_version_states(group)]
+              for group in (0, 1)}
+    occurrences = [(occ.slot, occ.symbol, occ.group, occ.first_cycle, occ.outcome, occ.reason,
+                    occ.allow_missing, occ.fetch, occ.promoted,
+                    [jobs[id(candidate)] for candidate in occ.candidates],
+                    [job(version) for version in occ.required])
+                   for occ in model.dl_occurrences]
+    registers = {name: model.register_range(f"{name}_CNT") for name in COUNTERS + DL_COUNTERS}
+    drops = [(group["cycle_last"], group["cause"], group["slot_uncertain"])
+             for group in model.ce_groups]
+    return states, occurrences, registers, list(model.switch_events), drops
+
+
+def test_merged_version_states_allow_the_same_outcomes_as_every_branch():
+    snapshots = {}
+    for merge in (True, False):
+        run = Run(merge_states=merge)
+        run.dl(100, 0, [0])
+        snapshots[merge] = []
+        srs_traffic(run, 30, lambda run: snapshots[merge].append(version_snapshot(run.model)),
+                    pause_at=20)
+    merged, unmerged = snapshots[True], snapshots[False]
+    assert len(merged) == len(unmerged)
+    for index, (kept, every) in enumerate(zip(merged, unmerged)):
+        for group in (0, 1):
+            assert len(set(kept[0][group])) == len(kept[0][group]), index
+            assert set(kept[0][group]) == set(every[0][group]), (index, group)
+        assert kept[1:] == every[1:], index
+
+    # the case holds every outcome, possible drops and branches that the merge joins
+    drops = merged[-1][4]
+    assert sum(uncertain for _, _, uncertain in drops) >= 10
+    outcomes = {occ[4] for occ in merged[-1][1]}
+    assert {"weights", "either", "missing"} <= outcomes
+    assert max(len(states) for snapshot in unmerged for states in snapshot[0].values()) >= 256
+    assert max(len(states) for snapshot in merged for states in snapshot[0].values()) <= 32
+    assert merged[-1][2]["DL_CANCEL"][0] < merged[-1][2]["DL_CANCEL"][1]
+    assert merged[-1][2]["DL_PROMOTE"][0] < merged[-1][2]["DL_PROMOTE"][1]
+
+
+def test_version_states_stay_few_over_a_long_run_of_possible_drops():
+    run = prepared()
+    largest = {0: 0, 1: 0}
+
+    def step(run):
+        for group in largest:
+            states = run.model.dl_version_states(group)
+            assert len(set(states)) == len(states)
+            largest[group] = max(largest[group], len(states))
+
+    srs_traffic(run, 120, step)
+    uncertain = [sum(job.uncertain for job in run.model.dl_jobs if job.group == group)
+                 for group in largest]
+    assert uncertain[0] >= 80 and uncertain[1] >= 20
+    # unmerged, a group's list has 2 ** uncertain states
+    for group, count in zip(largest, uncertain):
+        assert largest[group] <= (1 + count) ** 2
+
+    # a burst with no occurrence between its groups adds one state per possible current version
+    states = run.model.dl_version_states(0)
+    currents = len({id(current) for current, _ in states})
+    before = len(states)
+    for index in range(10):
+        run.ce(run.model.alloc.active.slot, 0, 0, seed=200 + index, at=run.cycle + SRS_GAP)
+        assert run.model.ce_groups[-1]["slot_uncertain"]
+        assert len(run.model.dl_version_states(0)) == before + (index + 1) * currents
