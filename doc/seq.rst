@@ -298,14 +298,15 @@ Dispatch
 --------
 
 Each program step has its own lane, so several jobs are dispatched at once and no table is searched.
-A lane (``olm_seq_lane``, placed three times) is a fetch pointer and a dispatch pointer into the
-reorder table, a fetch register and the valid bit of the unit's command register. The command fields
-are loaded by ``olm_seq`` when the lane's ``go`` is asserted. The GRAM lane follows the tail, the
-INV lane follows the GRAM lane's dispatch pointer and the FORM lane follows the INV lane's, so each
-lane takes jobs in issue order and never passes the lane before it. A lane fetches the instruction
-of its step for the job at its fetch pointer, waits in the fetch register until the instruction's
-operands are present, then loads the command register, which holds the command until the unit
-accepts it. The dispatch pointer advances at the command handshake.
+The lanes, the head lane and the three command registers are placed in ``olm_seq_dispatch``. A lane
+(``olm_seq_lane``, placed three times) is a fetch pointer and a dispatch pointer into the reorder
+table, a fetch register and the valid bit of the unit's command register. The command fields are
+loaded by ``olm_seq_dispatch`` when the lane's ``go`` is asserted. The GRAM lane follows the tail,
+the INV lane follows the GRAM lane's dispatch pointer and the FORM lane follows the INV lane's, so
+each lane takes jobs in issue order and never passes the lane before it. A lane fetches the
+instruction of its step for the job at its fetch pointer, waits in the fetch register until the
+instruction's operands are present, then loads the command register, which holds the command until
+the unit accepts it. The dispatch pointer advances at the command handshake.
 
 The head lane serves the reorder-table head only. It starts once the head's FORM command has been
 accepted, evaluates the branch at pc 3 when the inversion result is present, fetches the COMMIT or

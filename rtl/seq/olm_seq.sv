@@ -59,8 +59,6 @@ module olm_seq
   localparam int unsigned PW = IW + 1;
   localparam int unsigned CW = $clog2(N + 1);
   localparam int unsigned STAMP_W = $bits(evt.latency);
-  localparam int unsigned BW = $clog2(WF_FORM_DEPTH + 1);
-  localparam int unsigned ROM_PORTS = 5;
 
   // ready ports open one cycle after reset, so nothing is accepted while reset is active
   logic running;
@@ -185,265 +183,12 @@ module olm_seq
       .end_done   (end_done)
   );
 
-  // jobs seen through their H slots
-  logic [IW-1:0] gram_stage_idx;
-  logic [IW-1:0] inv_stage_idx;
-  logic [IW-1:0] wf_idx;
-  JOB_T          wf_job;
-  assign wf_job = slot_job[d_hslot[wf_idx]];
-
-  // microcode
-  logic               rom_dir [ROM_PORTS];
-  logic    [PC_W-1:0] rom_pc  [ROM_PORTS];
-  uinstr_t            rom_word[ROM_PORTS];
-
-  olm_seq_ucode #(
-      .PORTS(ROM_PORTS)
-  ) u_ucode (
-      .dir  (rom_dir),
-      .pc   (rom_pc),
-      .instr(rom_word)
-  );
-
-  function automatic logic operands_ready(
-      input need_t need, input logic [IW-1:0] idx, input logic [N-1:0] gram_flags,
-      input logic [N-1:0] inv_flags, input logic [N-1:0] form_flags, input logic [IW-1:0] head_at);
-    return (!need.gram || gram_flags[idx]) && (!need.inv || inv_flags[idx]) &&
-        (!need.form || form_flags[idx]) && (!need.head || (idx == head_at));
-  endfunction
-
-  // gram lane
-  logic   [PW-1:0] gram_fetch_ptr;
-  logic   [PW-1:0] gram_sent_ptr;
-  logic            gram_stage_valid;
-  need_t           gram_stage_need;
-  unit_e           gram_stage_unit;
-  wf_op_e          gram_stage_op;
-  logic            gram_go;
-  logic            gram_sent;
-
-  assign rom_dir[0] = slot_job[d_hslot[gram_fetch_ptr[IW-1:0]]].dir;
-  assign rom_pc[0]  = PC_GRAM;
-  assign gram_sent  = gram_cmd_valid && gram_cmd_ready;
-  assign gram_idle  = (gram_sent_ptr == tail);
-
-  olm_seq_lane #(
-      .CFG(CFG)
-  ) u_gram_lane (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .limit      (tail),
-      .fetch_ptr  (gram_fetch_ptr),
-      .word       (rom_word[0]),
-      .gram_done  (gram_done),
-      .inv_done   (inv_done),
-      .form_done  (form_done),
-      .head_idx   (head_idx),
-      .allow      (1'b1),
-      .claim      (1'b0),
-      .cmd_valid  (gram_cmd_valid),
-      .cmd_ready  (gram_cmd_ready),
-      .sent       (gram_sent),
-      .go         (gram_go),
-      .sent_ptr   (gram_sent_ptr),
-      .stage_valid(gram_stage_valid),
-      .stage_idx  (gram_stage_idx),
-      .stage_need (gram_stage_need),
-      .stage_unit (gram_stage_unit),
-      .stage_op   (gram_stage_op)
-  );
-
-  always_ff @(posedge clk) begin
-    if (gram_go) begin
-      gram_cmd         <= '0;
-      gram_cmd.rob     <= gram_stage_idx;
-      gram_cmd.hslot   <= slot_job[d_hslot[gram_stage_idx]].hslot;
-      gram_cmd.dir     <= slot_job[d_hslot[gram_stage_idx]].dir;
-      gram_cmd.layers  <= slot_job[d_hslot[gram_stage_idx]].layers;
-      gram_cmd.reg_val <= slot_job[d_hslot[gram_stage_idx]].reg_val;
-    end
-  end
-
-  // inv lane
-  logic   [PW-1:0] inv_fetch_ptr;
-  logic   [PW-1:0] inv_sent_ptr;
-  logic            inv_stage_valid;
-  need_t           inv_stage_need;
-  unit_e           inv_stage_unit;
-  wf_op_e          inv_stage_op;
-  logic            inv_go;
-  logic            inv_sent;
-
-  assign rom_dir[1] = slot_job[d_hslot[inv_fetch_ptr[IW-1:0]]].dir;
-  assign rom_pc[1]  = PC_INV;
-  assign inv_sent   = inv_cmd_valid && inv_cmd_ready;
-
-  olm_seq_lane #(
-      .CFG(CFG)
-  ) u_inv_lane (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .limit      (gram_sent_ptr),
-      .fetch_ptr  (inv_fetch_ptr),
-      .word       (rom_word[1]),
-      .gram_done  (gram_done),
-      .inv_done   (inv_done),
-      .form_done  (form_done),
-      .head_idx   (head_idx),
-      .allow      (1'b1),
-      .claim      (1'b0),
-      .cmd_valid  (inv_cmd_valid),
-      .cmd_ready  (inv_cmd_ready),
-      .sent       (inv_sent),
-      .go         (inv_go),
-      .sent_ptr   (inv_sent_ptr),
-      .stage_valid(inv_stage_valid),
-      .stage_idx  (inv_stage_idx),
-      .stage_need (inv_stage_need),
-      .stage_unit (inv_stage_unit),
-      .stage_op   (inv_stage_op)
-  );
-
-  always_ff @(posedge clk) begin
-    if (inv_go) begin
-      inv_cmd        <= '0;
-      inv_cmd.rob    <= inv_stage_idx;
-      inv_cmd.layers <= slot_job[d_hslot[inv_stage_idx]].layers;
-    end
-  end
-
-  // form lane and the head lane share the wform port
-  logic   [PW-1:0] form_fetch_ptr;
-  logic   [PW-1:0] form_sent_ptr;
-  logic            form_stage_valid;
-  logic   [IW-1:0] form_stage_idx;
-  need_t           form_stage_need;
-  unit_e           form_stage_unit;
-  wf_op_e          form_stage_op;
-  logic            form_go;
-  logic            form_room;
-  logic            form_sent;
-  logic            wf_sent;
-  logic            wf_load;
-  logic   [BW-1:0] forms_out;
-  logic            end_go;
-  logic            end_rsp;
-  logic            form_rsp;
-
-  assign rom_dir[2] = slot_job[d_hslot[form_fetch_ptr[IW-1:0]]].dir;
-  assign rom_pc[2] = PC_FORM;
-
-  // a form is offered only while the form queue of olm_wform has room, so a form held on the
-  // port can never block the commit that frees a result buffer
-  assign wf_sent = wf_cmd_valid && wf_cmd_ready;
-  assign wf_load = !wf_cmd_valid || wf_cmd_ready;
-  assign form_sent = wf_sent && (wf_cmd.op == WF_FORM);
-  assign form_room = (forms_out < BW'(WF_FORM_DEPTH));
-
-  olm_seq_lane #(
-      .CFG(CFG)
-  ) u_form_lane (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .limit      (inv_sent_ptr),
-      .fetch_ptr  (form_fetch_ptr),
-      .word       (rom_word[2]),
-      .gram_done  (gram_done),
-      .inv_done   (inv_done),
-      .form_done  (form_done),
-      .head_idx   (head_idx),
-      .allow      (form_room),
-      .claim      (end_go),
-      .cmd_valid  (wf_cmd_valid),
-      .cmd_ready  (wf_cmd_ready),
-      .sent       (form_sent),
-      .go         (form_go),
-      .sent_ptr   (form_sent_ptr),
-      .stage_valid(form_stage_valid),
-      .stage_idx  (form_stage_idx),
-      .stage_need (form_stage_need),
-      .stage_unit (form_stage_unit),
-      .stage_op   (form_stage_op)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      forms_out <= '0;
-    end else begin
-      forms_out <= forms_out + BW'(form_go) - BW'(form_rsp);
-    end
-  end
-
-  // head lane: branch on the pivot flag, then commit or discard
-  end_state_e end_state;
-  uinstr_t    end_instr;
-  logic       end_start;
-  logic       end_branch;
-  logic       taken;
-
-  assign end_start = (end_state == END_IDLE) && !rob_empty && (head != form_sent_ptr);
-  assign end_branch = (end_state == END_BRANCH) && operands_ready(
-      end_instr.need, head_idx, gram_done, inv_done, form_done, head_idx
-  );
-  assign end_go = (end_state == END_CMD) && wf_load && operands_ready(
-      end_instr.need, head_idx, gram_done, inv_done, form_done, head_idx
-  );
-  assign taken = end_instr.branch && ctrl.pivot_skip && d_inv[head_idx].pivot_flag;
-
-  assign rom_dir[3] = slot_job[d_hslot[head_idx]].dir;
-  assign rom_pc[3] = PC_BRANCH;
-  assign rom_dir[4] = slot_job[d_hslot[head_idx]].dir;
-  assign rom_pc[4] = taken ? end_instr.target : PC_BRANCH + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_state <= END_IDLE;
-    end else begin
-      unique case (end_state)
-        END_IDLE:   if (end_start) end_state <= END_BRANCH;
-        END_BRANCH: if (end_branch) end_state <= END_CMD;
-        END_CMD:    if (end_go) end_state <= END_WAIT;
-        END_WAIT:   if (retire) end_state <= END_IDLE;
-        default:    end_state <= END_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (end_start) begin
-      end_instr <= rom_word[3];
-    end else if (end_branch) begin
-      end_instr <= rom_word[4];
-    end
-  end
-
-  // wform command, head first
-  assign wf_idx = end_go ? head_idx : form_stage_idx;
-
-  always_ff @(posedge clk) begin
-    if (end_go || form_go) begin
-      wf_cmd            <= '0;
-      wf_cmd.rob        <= wf_idx;
-      wf_cmd.op         <= end_go ? end_instr.op : form_stage_op;
-      wf_cmd.hslot      <= wf_job.hslot;
-      wf_cmd.dir        <= wf_job.dir;
-      wf_cmd.group      <= wf_job.group;
-      wf_cmd.layers     <= wf_job.layers;
-      wf_cmd.reg_val    <= wf_job.reg_val;
-      wf_cmd.bexp       <= d_gram[wf_idx].bexp;
-      wf_cmd.slot       <= wf_job.slot;
-      wf_cmd.symbol     <= wf_job.symbol;
-      wf_cmd.ver        <= wf_job.ver;
-      wf_cmd.prev_ver   <= wf_job.prev_ver;
-      wf_cmd.pivot_flag <= d_inv[wf_idx].pivot_flag;
-      wf_cmd.pivot_mask <= d_inv[wf_idx].pivot_mask;
-    end
-  end
-
   // write arbiter, one response a cycle, wform first
   logic grant_gram;
   logic grant_inv;
   logic grant_wf;
+  logic end_rsp;
+  logic form_rsp;
 
   assign grant_wf       = running && wf_rsp_valid;
   assign grant_inv      = running && inv_rsp_valid && !wf_rsp_valid;
@@ -478,6 +223,46 @@ module olm_seq
     wr_wf   <= wf_rsp;
   end
 
+  // lanes, command registers and the head lane
+  olm_seq_dispatch #(
+      .CFG          (CFG),
+      .JOB_T        (JOB_T),
+      .GRAM_CMD_T   (GRAM_CMD_T),
+      .GRAM_RSP_T   (GRAM_RSP_T),
+      .INV_CMD_T    (INV_CMD_T),
+      .INV_RSP_T    (INV_RSP_T),
+      .WF_CMD_T     (WF_CMD_T),
+      .WF_FORM_DEPTH(WF_FORM_DEPTH)
+  ) u_dispatch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pivot_skip    (ctrl.pivot_skip),
+      .head          (head),
+      .tail          (tail),
+      .rob_count     (rob_count),
+      .rob_empty     (rob_empty),
+      .gram_idle     (gram_idle),
+      .retire        (retire),
+      .slot_job      (slot_job),
+      .d_hslot       (d_hslot),
+      .d_gram        (d_gram),
+      .d_inv         (d_inv),
+      .gram_done     (gram_done),
+      .inv_done      (inv_done),
+      .form_done     (form_done),
+      .end_done      (end_done),
+      .form_rsp      (form_rsp),
+      .gram_cmd_valid(gram_cmd_valid),
+      .gram_cmd_ready(gram_cmd_ready),
+      .gram_cmd      (gram_cmd),
+      .inv_cmd_valid (inv_cmd_valid),
+      .inv_cmd_ready (inv_cmd_ready),
+      .inv_cmd       (inv_cmd),
+      .wf_cmd_valid  (wf_cmd_valid),
+      .wf_cmd_ready  (wf_cmd_ready),
+      .wf_cmd        (wf_cmd)
+  );
+
   // retire
   logic                        head_dl;
   logic                        retire_dir;
@@ -486,7 +271,6 @@ module olm_seq
   logic                        retire_pivot;
   logic                        retire_tmo;
 
-  assign retire  = (end_state == END_WAIT) && end_done[head_idx];
   assign head_dl = (slot_job[d_hslot[head_idx]].dir == DIR_DL);
   assign dl_room = 32'(dl_count) < 32'(ctrl.dl_inflight);
 
@@ -561,9 +345,34 @@ module olm_seq
   end
 `endif
 
-  // per-entry program step and outstanding commands, for the checks only
-  localparam wf_op_e WF_OP_NONE = wf_op_e'(2'd3);
+  // dispatch state read by the checks
+  logic       [IW-1:0] gram_sent_idx;
+  logic       [IW-1:0] inv_sent_idx;
+  logic       [IW-1:0] form_sent_idx;
+  logic       [PW-1:0] span_gram_sent;
+  logic       [PW-1:0] span_inv_sent;
+  logic       [PW-1:0] span_form_sent;
+  logic                gram_sent;
+  logic                inv_sent;
+  logic                form_sent;
+  logic                wf_sent;
+  logic                end_cmd_waiting;
+  end_state_e          end_state;
 
+  assign gram_sent_idx   = u_dispatch.gram_sent_ptr[IW-1:0];
+  assign inv_sent_idx    = u_dispatch.inv_sent_ptr[IW-1:0];
+  assign form_sent_idx   = u_dispatch.form_sent_ptr[IW-1:0];
+  assign span_gram_sent  = u_dispatch.span_gram_sent;
+  assign span_inv_sent   = u_dispatch.span_inv_sent;
+  assign span_form_sent  = u_dispatch.span_form_sent;
+  assign gram_sent       = u_dispatch.gram_sent;
+  assign inv_sent        = u_dispatch.inv_sent;
+  assign form_sent       = u_dispatch.form_sent;
+  assign wf_sent         = u_dispatch.wf_sent;
+  assign end_cmd_waiting = u_dispatch.end_cmd_waiting;
+  assign end_state       = u_dispatch.end_state;
+
+  // per-entry program step and outstanding commands, for the checks only
   typedef enum logic [2:0] {
     STEP_POSTED,
     STEP_GRAM,
@@ -649,93 +458,9 @@ module olm_seq
     end
   end
 
-  // invariants that tie the lanes, the program steps and the results to the reorder table, the
-  // lanes never passing each other among them
-  logic [PW-1:0] span_gram_sent;
-  logic [PW-1:0] span_gram_fetch;
-  logic [PW-1:0] span_inv_sent;
-  logic [PW-1:0] span_inv_fetch;
-  logic [PW-1:0] span_form_sent;
-  logic [PW-1:0] span_form_fetch;
-  logic          end_cmd_waiting;
-  logic          form_cmd_waiting;
-  logic          inv_lanes;
-  logic          inv_lane_regs;
-  logic          inv_end_lane;
-  logic          inv_steps;
-  logic          inv_results;
-
-  assign span_gram_sent = gram_sent_ptr - head;
-  assign span_gram_fetch = gram_fetch_ptr - head;
-  assign span_inv_sent = inv_sent_ptr - head;
-  assign span_inv_fetch = inv_fetch_ptr - head;
-  assign span_form_sent = form_sent_ptr - head;
-  assign span_form_fetch = form_fetch_ptr - head;
-  assign end_cmd_waiting = wf_cmd_valid && (wf_cmd.op != WF_FORM);
-  assign form_cmd_waiting = wf_cmd_valid && (wf_cmd.op == WF_FORM);
-
-  assign inv_lanes = (span_form_sent <= span_form_fetch) &&
-      (span_form_fetch <= span_inv_sent) && (span_inv_sent <= span_inv_fetch) &&
-      (span_inv_fetch <= span_gram_sent) && (span_gram_sent <= span_gram_fetch) &&
-      (span_gram_fetch <= PW'(rob_count)) && (32'(rob_count) <= N);
-
-  assign inv_lane_regs =
-      (32'(span_gram_fetch - span_gram_sent) == 32'(gram_stage_valid) + 32'(gram_cmd_valid)) &&
-      (!gram_cmd_valid || (32'(gram_cmd.rob) == 32'(gram_sent_ptr[IW-1:0]))) &&
-      (!gram_stage_valid || (gram_stage_idx == IW'(gram_sent_ptr + PW'(gram_cmd_valid)))) &&
-      (32'(span_inv_fetch - span_inv_sent) == 32'(inv_stage_valid) + 32'(inv_cmd_valid)) &&
-      (!inv_cmd_valid || (32'(inv_cmd.rob) == 32'(inv_sent_ptr[IW-1:0]))) &&
-      (!inv_stage_valid || (inv_stage_idx == IW'(inv_sent_ptr + PW'(inv_cmd_valid)))) &&
-      (32'(span_form_fetch - span_form_sent) ==
-          32'(form_stage_valid) + 32'(form_cmd_waiting)) &&
-      (!form_cmd_waiting || ((32'(wf_cmd.rob) == 32'(form_sent_ptr[IW-1:0])) &&
-          gram_done[wf_rob] && inv_done[wf_rob])) &&
-      (!end_cmd_waiting || form_done[head_idx]) &&
-      (!form_stage_valid || ((form_stage_idx == IW'(form_sent_ptr + PW'(form_cmd_waiting))) &&
-          (form_stage_op == WF_FORM)));
-
-  // the fetch registers hold the words the ROM gives for their jobs
-  logic               check_dir [ROM_PORTS];
-  logic    [PC_W-1:0] check_pc  [ROM_PORTS];
-  uinstr_t            check_word[ROM_PORTS];
-  logic               inv_words;
-
-  olm_seq_ucode #(
-      .PORTS(ROM_PORTS)
-  ) u_ucode_check (
-      .dir  (check_dir),
-      .pc   (check_pc),
-      .instr(check_word)
-  );
-
-  assign check_dir[0] = slot_job[d_hslot[gram_stage_idx]].dir;
-  assign check_pc[0] = PC_GRAM;
-  assign check_dir[1] = slot_job[d_hslot[inv_stage_idx]].dir;
-  assign check_pc[1] = PC_INV;
-  assign check_dir[2] = slot_job[d_hslot[form_stage_idx]].dir;
-  assign check_pc[2] = PC_FORM;
-  assign check_dir[3] = slot_job[d_hslot[head_idx]].dir;
-  assign check_pc[3] = PC_BRANCH;
-  assign check_dir[4] = slot_job[d_hslot[head_idx]].dir;
-  assign check_pc[4]  = (check_word[3].branch && ctrl.pivot_skip && d_inv[head_idx].pivot_flag) ?
-      check_word[3].target : PC_BRANCH + 1'b1;
-
-  assign inv_words =
-      (!gram_stage_valid || ((gram_stage_need == check_word[0].need) &&
-          (gram_stage_unit == check_word[0].unit) && (gram_stage_op == check_word[0].op))) &&
-      (!inv_stage_valid || ((inv_stage_need == check_word[1].need) &&
-          (inv_stage_unit == check_word[1].unit) && (inv_stage_op == check_word[1].op))) &&
-      (!form_stage_valid || ((form_stage_need == check_word[2].need) &&
-          (form_stage_unit == check_word[2].unit) && (form_stage_op == check_word[2].op))) &&
-      ((end_state != END_BRANCH) || (end_instr == check_word[3])) &&
-      (!((end_state == END_CMD) || (end_state == END_WAIT)) ||
-          ((end_instr == check_word[4]) && inv_done[head_idx]));
-
-  assign inv_end_lane =
-      ((end_state == END_IDLE) || ((rob_count != '0) && (span_form_sent != '0))) &&
-      (!end_cmd_waiting || ((end_state == END_WAIT) && (32'(wf_cmd.rob) == 32'(head_idx)) &&
-          (wf_cmd.op != WF_OP_NONE))) &&
-      ((end_state != END_CMD) || ((end_instr.op != WF_FORM) && (end_instr.op != WF_OP_NONE)));
+  // program steps and results of the reorder-table entries
+  logic inv_steps;
+  logic inv_results;
 
   always_comb begin
     inv_steps   = 1'b1;
@@ -844,21 +569,6 @@ module olm_seq
 
 `ifndef FORMAL
   // handshakes
-  a_gram_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    gram_cmd_valid && !gram_cmd_ready |=> gram_cmd_valid && $stable(
-      gram_cmd
-  ));
-  a_inv_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    inv_cmd_valid && !inv_cmd_ready |=> inv_cmd_valid && $stable(
-      inv_cmd
-  ));
-  a_wf_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wf_cmd_valid && !wf_cmd_ready |=> wf_cmd_valid && $stable(
-      wf_cmd
-  ));
   a_gram_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     gram_rsp_valid && !gram_rsp_ready |=> gram_rsp_valid && $stable(
@@ -878,16 +588,16 @@ module olm_seq
   // each command is its job's next program step, in issue order at every unit
   a_gram_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gram_sent |-> (step_gram == STEP_POSTED) && (gram_rob == gram_sent_ptr[IW-1:0]) &&
+    gram_sent |-> (step_gram == STEP_POSTED) && (gram_rob == gram_sent_idx) &&
         (gram_cmd.hslot == slot_job[d_hslot[gram_rob]].hslot) &&
         (gram_cmd.dir == slot_job[d_hslot[gram_rob]].dir) &&
         (gram_cmd.layers == slot_job[d_hslot[gram_rob]].layers));
   a_inv_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    inv_sent |-> (step_inv == STEP_GRAM) && (inv_rob == inv_sent_ptr[IW-1:0]));
+    inv_sent |-> (step_inv == STEP_GRAM) && (inv_rob == inv_sent_idx));
   a_form_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    form_sent |-> (step_wf == STEP_INV) && (wf_rob == form_sent_ptr[IW-1:0]) &&
+    form_sent |-> (step_wf == STEP_INV) && (wf_rob == form_sent_idx) &&
         gram_done[wf_rob] && (wf_cmd.bexp == d_gram[wf_rob].bexp) && inv_done[wf_rob] &&
         (wf_cmd.pivot_flag == d_inv[wf_rob].pivot_flag) &&
         (wf_cmd.hslot == slot_job[d_hslot[wf_rob]].hslot));
@@ -895,11 +605,6 @@ module olm_seq
   assert property (@(posedge clk) disable iff (!rst_n)
     end_sent |-> (step_wf == STEP_FORM) && form_done[wf_rob] && inv_done[wf_rob] &&
         (wf_cmd.op == ((ctrl.pivot_skip && d_inv[wf_rob].pivot_flag) ? WF_DISCARD : WF_COMMIT)));
-  a_lane_units :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (!gram_go || (gram_stage_unit == UNIT_GRAM)) && (!inv_go || (inv_stage_unit == UNIT_INV)) &&
-        (!form_go || (form_stage_unit == UNIT_WFORM)) &&
-        (!end_go || ((end_instr.unit == UNIT_WFORM) && end_instr.last)));
 
   // responses match outstanding commands
   a_gram_rsp_known :
@@ -913,8 +618,6 @@ module olm_seq
     wf_rsp_valid |-> ((wf_rsp.op == WF_FORM) ? form_out[wf_rsp.rob[IW-1:0]] :
         end_out[wf_rsp.rob[IW-1:0]]));
 
-  a_wf_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) forms_out <= BW'(WF_FORM_DEPTH));
   a_issue_room :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !rob_full);
   a_dl_limit :
@@ -922,23 +625,12 @@ module olm_seq
     issue_valid && issue_dl |-> 32'(dl_count) < 32'(ctrl.dl_inflight));
 
   // structural invariants
-  a_inv_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_lanes);
-  a_inv_lane_regs :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_lane_regs);
-  a_inv_end_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_end_lane);
-  a_inv_words :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_words);
   a_inv_steps :
   assert property (@(posedge clk) disable iff (!rst_n) inv_steps);
   a_inv_results :
   assert property (@(posedge clk) disable iff (!rst_n) inv_results);
 
-  // retire order and commit at the head
-  a_commit_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wf_cmd_valid && (wf_cmd.op != WF_FORM) |-> !rob_empty && (wf_rob == head_idx));
+  // retire order and H slots
   a_retire_done :
   assert property (@(posedge clk) disable iff (!rst_n)
     retire |-> (step_head == STEP_END) && !end_out[head_idx]);
@@ -950,20 +642,14 @@ module olm_seq
   assert property (@(posedge clk) disable iff (!rst_n) inv_hslots);
 `else
   // one-expression forms for the proof
-  f_inv_lanes :
-  assert property (@(posedge clk) !rst_n || inv_lanes);
-  f_inv_lane_regs :
-  assert property (@(posedge clk) !rst_n || inv_lane_regs);
-  f_inv_end_lane :
-  assert property (@(posedge clk) !rst_n || inv_end_lane);
-  f_inv_words :
-  assert property (@(posedge clk) !rst_n || inv_words);
   f_inv_steps :
   assert property (@(posedge clk) !rst_n || inv_steps);
   f_inv_results :
   assert property (@(posedge clk) !rst_n || inv_results);
 
   // unit and ingress behaviour the proof relies on, checked as assertions in simulation
+  localparam wf_op_e WF_OP_NONE = wf_op_e'(2'd3);
+
   logic      gram_rsp_wait;
   logic      inv_rsp_wait;
   logic      wf_rsp_wait;
@@ -1006,20 +692,17 @@ module olm_seq
     !rst_n || !wf_rsp_valid || ((32'(wf_rsp.rob) < N) && ((wf_rsp.op == WF_FORM) ?
         form_out[wf_rsp.rob[IW-1:0]] :
         ((wf_rsp.op != WF_OP_NONE) && end_out[wf_rsp.rob[IW-1:0]]))));
-  f_commit_head :
-  assert property (@(posedge clk)
-    !rst_n || !wf_cmd_valid || (wf_cmd.op == WF_FORM) || (!rob_empty && (wf_rob == head_idx)));
   f_retire_done :
   assert property (@(posedge clk) !rst_n || !retire || ((step_head == STEP_END) && !end_out[head_idx]));
   f_gram_order :
   assert property (@(posedge clk)
-    !rst_n || !gram_sent || ((step_gram == STEP_POSTED) && (gram_rob == gram_sent_ptr[IW-1:0])));
+    !rst_n || !gram_sent || ((step_gram == STEP_POSTED) && (gram_rob == gram_sent_idx)));
   f_inv_order :
   assert property (@(posedge clk)
-    !rst_n || !inv_sent || ((step_inv == STEP_GRAM) && (inv_rob == inv_sent_ptr[IW-1:0])));
+    !rst_n || !inv_sent || ((step_inv == STEP_GRAM) && (inv_rob == inv_sent_idx)));
   f_form_order :
   assert property (@(posedge clk)
-    !rst_n || !form_sent || ((step_wf == STEP_INV) && (wf_rob == form_sent_ptr[IW-1:0])));
+    !rst_n || !form_sent || ((step_wf == STEP_INV) && (wf_rob == form_sent_idx)));
   f_end_step :
   assert property (@(posedge clk) !rst_n || !end_sent || (step_wf == STEP_FORM));
   f_free_once :
