@@ -373,7 +373,8 @@ the layer count of the group are zero, so those lanes add nothing.
 of the uplink detection: ``acc_a * scale`` is formed exactly, the rounding term is added (0 when
 ``shift`` is 0), the sum is shifted right arithmetically and clamped to [-32768, 32767]. I and Q
 are treated alike and independently. An antenna is saturated when its I or Q value, or both, was
-clamped. One ``olm_apply_scale`` instance covers the antennas of a half.
+clamped. One ``olm_apply_scale`` instance covers the antennas of a half, with one
+``olm_apply_scale_lane`` per antenna.
 
 Scale and shift are registered in four copies, one per 8 antennas, in the last adder tree stage
 (one copy when a beat has fewer than 8 antennas). Each bit then drives 16 multipliers of the first

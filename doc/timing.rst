@@ -1675,8 +1675,8 @@ hardened as well, ``olm_inv_dp`` keeps 28,958 cells of its own and ``olm_inv_out
 the two are the submodules to lay out alone. ``olm_dlapply`` is not under 40,000 cells either.
 Its scale stage ``olm_apply_scale`` alone is 41,327 cells at the downlink's reduced parameters,
 one module whose repeated products are written inline, and the rest of the unit is 14,379.
-Laying it out needs ``olm_apply_scale`` split into a module per product group in the RTL, which
-can then be hardened like ``olm_cmul3``. ``olm_wform`` keeps 172,205 cells with its 16 multipliers as macros. Every one of its
+The stage is now written as one ``olm_apply_scale_lane`` per antenna, a module with integer
+parameters only that can be hardened like ``olm_cmul3``. No lane has been laid out yet. ``olm_wform`` keeps 172,205 cells with its 16 multipliers as macros. Every one of its
 submodules is under 40,000 cells but ``olm_wform_compute``, whose four H copies stay flops at
 this size. With those copies hardened as well, ``olm_wform_compute``, ``olm_wform_power``,
 ``olm_wform_input``, ``olm_wform_side``, ``olm_wform_mac`` (with its multipliers as macros),

@@ -25,8 +25,10 @@ alone, because the precoder fetches each group after its first beat (downlink pr
 document). ``olm_apply_tree`` is the pipelined adder tree, ``olm_apply_scale`` the scale, rounding
 and saturation stage, ``olm_apply_tag`` forms the position, flags and version of an output beat
 and counts its saturated lanes, and ``olm_apply_fifo_out`` is the read register stage and output
-register of the FIFO. These four are shared with olm_dlapply. olm_ulapply decides whether the
-loaded weights can be used at the first beat and passes the result to the tracker.
+register of the FIFO. These four are shared with olm_dlapply. The scale stage instantiates one
+``olm_apply_scale_lane`` per layer, a module with integer parameters only, so that it can be
+hardened alone. olm_ulapply decides whether the loaded weights can be used at the first beat and
+passes the result to the tracker.
 
 Configuration
 -------------

@@ -1336,5 +1336,5 @@ figures of release 1.1 are not measured. The uncovered lines of the unit package
 (``olm_wform_pkg``, ``olm_gram_pkg``, ``olm_inv_pkg``, ``olm_ram_pkg``) are size functions that are
 evaluated only during elaboration, so the line coverage of a run never counts them. The largest
 gaps in logic are arithmetic corner cases of olm_inv (the saturation and carry of ``half_round``,
-the early returns of ``align``), the saturating returns of ``sat16`` in ``olm_apply_scale`` and
+the early returns of ``align``), the saturating returns of ``sat16`` in ``olm_apply_scale_lane`` and
 the ``END_BRANCH`` arm of the sequencer's end-state case.
