@@ -228,7 +228,7 @@ module olm_wstore_fv
   endfunction
 
   function automatic logic [TAG_W-1:0] word(int unsigned slot, int unsigned row);
-    return u_dut.g_slice[0].u_ram.mem[slot*NUM_ROW+row];
+    return u_dut.u_port.g_slice[0].u_ram.mem[slot*NUM_ROW+row];
   endfunction
 
   for (genvar g = 0; g < NUM_GROUP; g++) begin : g_mapped
@@ -258,7 +258,7 @@ module olm_wstore_fv
     );
   end
 
-  assign out_ok = !u_dut.out_valid_q || !u_dut.out_ver_q.valid || u_dut.g_slice[0].u_ram.tag_q == tag_of(
+  assign out_ok = !u_dut.out_valid_q || !u_dut.out_ver_q.valid || u_dut.u_port.g_slice[0].u_ram.tag_q == tag_of(
       u_dut.out_ver_q.slot, 32'(u_dut.out_row_q)
   );
 

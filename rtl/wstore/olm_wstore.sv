@@ -47,7 +47,6 @@ module olm_wstore
   localparam int unsigned ROW_IDX_W = SZ.ws_row_idx_w;
   localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(NUM_ROW - 1);
   localparam int unsigned SLICE_ANT = (SZ.num_ant < 8) ? SZ.num_ant : 8;
-  localparam int unsigned SLICE_W = SLICE_ANT * SZ.cplx_w;
   localparam int unsigned SLICES = SZ.num_ant / SLICE_ANT;
 
   if (SZ.max_group > 2 ** GROUP_W || SZ.ws_slots <= SZ.max_group) begin : g_slot_check
@@ -282,70 +281,29 @@ module olm_wstore
     pf_row.data  = ram_rdata;
   end
 
-  // One port, a prefetch read wins because cm_row_ready is low while it runs. The RAM is split
-  // into slices of SLICE_ANT antennas, and every slice has its own copies of the read and write
-  // addresses, of rd_busy_q, rd_read and the row state, so that no net reaches more than the
-  // macros of one slice. The copies take the same next state as the registers they copy.
+  // one port, a prefetch read wins because cm_row_ready is low while it runs
   assign pick_addr = AW'(pick_slot) * AW'(NUM_ROW);
   assign pf_addr   = AW'(ptr_q[pf_req.group]) * AW'(NUM_ROW);
 
-  for (genvar s = 0; s < SLICES; s++) begin : g_slice
-    logic          busy;
-    logic          read;
-    logic          rows;
-    logic [AW-1:0] rd_addr;
-    logic [AW-1:0] wr_addr;
-    logic          ram_en;
-    logic          ram_we;
-    logic [AW-1:0] ram_addr;
-
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        busy    <= 1'b0;
-        read    <= 1'b0;
-        rows    <= 1'b0;
-        rd_addr <= '0;
-        wr_addr <= '0;
-      end else begin
-        if (pf_fire) begin
-          busy    <= 1'b1;
-          read    <= ver_q[pf_req.group].valid;
-          rd_addr <= pf_addr;
-        end else if (rd_last) begin
-          busy <= 1'b0;
-          read <= 1'b0;
-        end else if (busy) begin
-          rd_addr <= rd_addr + 1'b1;
-        end
-        if (hdr_fire) begin
-          rows    <= 1'b1;
-          wr_addr <= pick_addr;
-        end else if (row_fire) begin
-          wr_addr <= wr_addr + 1'b1;
-          if (row_done) begin
-            rows <= 1'b0;
-          end
-        end
-      end
-    end
-
-    assign ram_we   = cm_row_valid && rows && !busy;
-    assign ram_en   = read || ram_we;
-    assign ram_addr = busy ? rd_addr : wr_addr;
-
-    olm_ram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(SLICE_W)
-    ) u_ram (
-        .clk  (clk),
-        .en   (ram_en),
-        .we   (ram_we),
-        .addr (ram_addr),
-        .wdata(cm_row.data[SLICE_W*s+:SLICE_W]),
-        .rdata(ram_rdata[SLICE_W*s+:SLICE_W])
-    );
-  end
+  olm_wstore_port #(
+      .CFG      (CFG),
+      .DEPTH    (DEPTH),
+      .READ_FLAG(1'b1)
+  ) u_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_start     (pf_fire),
+      .rd_start_read(ver_q[pf_req.group].valid),
+      .rd_start_addr(pf_addr),
+      .rd_last      (rd_last),
+      .wr_start     (hdr_fire),
+      .wr_start_addr(pick_addr),
+      .wr_valid     (cm_row_valid),
+      .wr_fire      (row_fire),
+      .wr_done      (row_done),
+      .wdata        (cm_row.data),
+      .rdata        (ram_rdata)
+  );
 
   // free list, an old slot that a prefetch still reads is released when that prefetch ends
   assign unmap_valid = publish && cur_ver.valid;
@@ -489,9 +447,9 @@ module olm_wstore
   logic [   SLICES-1:0] copy_ok;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_copy
-    assign copy_ok[s] = g_slice[s].busy == rd_busy_q && g_slice[s].read == rd_read &&
-        g_slice[s].rows == (state_q == ST_ROWS) && g_slice[s].rd_addr == rd_addr_q &&
-        g_slice[s].wr_addr == wr_addr_q;
+    assign copy_ok[s] = u_port.g_slice[s].busy == rd_busy_q &&
+        u_port.g_slice[s].read == rd_read && u_port.g_slice[s].rows == (state_q == ST_ROWS) &&
+        u_port.g_slice[s].rd_addr == rd_addr_q && u_port.g_slice[s].wr_addr == wr_addr_q;
   end
 
   for (genvar g = 0; g < NUM_GROUP; g++) begin : g_table
