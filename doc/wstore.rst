@@ -29,10 +29,10 @@ The bank holds 75 physical slots of 17 rows of 2,048 bits (1,275 rows, 2,611,200
 in every slice. Each slice has its own copies of the read and write addresses, of ``rd_busy_q``,
 of the read enable and of the row state of the commit, loaded with the same next state as the
 registers they copy, so that no register or gate of the port reaches more than the five macros of
-one slice. The slices and their copies are the RAM port ``olm_wstore_port``. An assertion in
-``olm_wstore`` checks in simulation and in the proof that every copy equals its register. Rows 0
-to 15 are the weight rows and row 16 is the sideband row, as described in the microarchitecture
-chapter. Beside the RAM there are three small tables in flops:
+one slice. The slices and their copies are the RAM port ``olm_wstore_port``, which the downlink
+bank uses as well. An assertion in ``olm_wstore`` checks in simulation and in the proof that every
+copy equals its register. Rows 0 to 15 are the weight rows and row 16 is the sideband row, as
+described in the microarchitecture chapter. Beside the RAM there are three small tables in flops:
 
 * the pointer table, which maps each of the 69 groups to its physical slot,
 * the version table, which holds the published version (``ver_t``) of each group,
@@ -491,7 +491,9 @@ never waits for the precoder.
 The bank holds 144 physical slots of 17 rows of 2,048 bits (2,448 rows, 5,013,504 bits) in eight
 ``olm_ram_sp`` slices of 8 antennas (256 bits), which the RAM wrapper builds from ten macros of
 256 x 256 each. Row ``r`` of slot ``s`` is at address ``17 s + r``. The slices have their own
-copies of the address and row-state registers, as in the uplink bank. The switch table is kept in
+copies of the address and row-state registers in an ``olm_wstore_port``, as in the uplink bank.
+The event registers, the switch table and the decisions of the switch are a module of their own,
+``olm_wstore_dl_switch``, so that the switch can be laid out alone. The switch table is kept in
 flops. It holds for every group:
 
 .. list-table::
@@ -700,10 +702,10 @@ the system reset and the soft reset both clear the versions.
 Downlink assertions
 ~~~~~~~~~~~~~~~~~~~
 
-Assertions at the end of ``olm_wstore_dl`` and ``olm_wstore_dl_free`` check the senders (header
-and row held until ready, groups in range, header direction, row order, fetch spacing) and these
-invariants, each written as concurrent SVA for Verilator and, except the sender checks, as a
-clocked one-expression ``assert property`` for the Yosys proof:
+Assertions at the end of ``olm_wstore_dl``, ``olm_wstore_dl_switch`` and ``olm_wstore_dl_free``
+check the senders (header and row held until ready, groups in range, header direction, row order,
+fetch spacing) and these invariants, each written as concurrent SVA for Verilator and, except the
+sender checks, as a clocked one-expression ``assert property`` for the Yosys proof:
 
 .. list-table::
    :header-rows: 1

@@ -358,7 +358,7 @@ module olm_wstore_dl_fv
 
 `ifdef FV_COVER
   c_promote_meets_commit :
-  cover property (@(posedge clk) rst_n && u_dut.land && u_dut.land_promoted && u_dut.land_cur);
+  cover property (@(posedge clk) rst_n && u_dut.land && u_dut.u_switch.land_promoted && u_dut.u_switch.land_cur);
   c_fetch_replaced :
   cover property (@(posedge clk) rst_n && u_dut.held_valid && pf_row_valid);
   c_cancel_loaded :
@@ -372,7 +372,7 @@ module olm_wstore_dl_fv
 `else
   // induction strengthening: the bank's table, RAM and pipeline against the reference
   function automatic logic [TAG_W-1:0] word(int unsigned slot, int unsigned row);
-    return u_dut.g_slice[0].u_ram.mem[slot*NUM_ROW+row];
+    return u_dut.u_port.g_slice[0].u_ram.mem[slot*NUM_ROW+row];
   endfunction
 
   logic [NUM_GROUP-1:0] table_ok;
@@ -384,10 +384,10 @@ module olm_wstore_dl_fv
   logic                 fetch_state_ok;
 
   for (genvar g = 0; g < NUM_GROUP; g++) begin : g_ref
-    assign table_ok[g] = u_dut.table_q[g].cur_ver == {cur_q[g].valid, cur_q[g].slot,
-        cur_q[g].symbol} && u_dut.table_q[g].cur_load == cur_q[g].load &&
-        u_dut.table_q[g].pend_ver == {pend_q[g].valid, pend_q[g].slot, pend_q[g].symbol} &&
-        u_dut.table_q[g].pend_load == pend_q[g].load && (cur_q[g].valid || cur_q[g] == '0) &&
+    assign table_ok[g] = u_dut.u_switch.table_q[g].cur_ver == {cur_q[g].valid, cur_q[g].slot,
+        cur_q[g].symbol} && u_dut.u_switch.table_q[g].cur_load == cur_q[g].load &&
+        u_dut.u_switch.table_q[g].pend_ver == {pend_q[g].valid, pend_q[g].slot, pend_q[g].symbol} &&
+        u_dut.u_switch.table_q[g].pend_load == pend_q[g].load && (cur_q[g].valid || cur_q[g] == '0) &&
         (pend_q[g].valid || pend_q[g] == '0) && (cur_q[g].load || cur_q[g].seq == '0) &&
         (pend_q[g].load || pend_q[g].seq == '0) && near_wrap(
         cur_q[g].slot
@@ -395,13 +395,13 @@ module olm_wstore_dl_fv
         pend_q[g].slot
     ) && cur_q[g].symbol < 4'd14 && pend_q[g].symbol < 4'd14;
     assign data_ok[g] = (!cur_q[g].load || (word(
-        u_dut.table_q[g].cur_slot, 0
+        u_dut.u_switch.table_q[g].cur_slot, 0
     ) == {cur_q[g].seq, 1'b0} && word(
-        u_dut.table_q[g].cur_slot, 1
+        u_dut.u_switch.table_q[g].cur_slot, 1
     ) == {cur_q[g].seq, 1'b1})) && (!pend_q[g].load || (word(
-        u_dut.table_q[g].pend_slot, 0
+        u_dut.u_switch.table_q[g].pend_slot, 0
     ) == {pend_q[g].seq, 1'b0} && word(
-        u_dut.table_q[g].pend_slot, 1
+        u_dut.u_switch.table_q[g].pend_slot, 1
     ) == {pend_q[g].seq, 1'b1}));
   end
 
@@ -413,11 +413,11 @@ module olm_wstore_dl_fv
     assign fetch_ok[r] = !u_dut.holding || word(u_dut.rd_slot_q, r) == {fetch_seq_q, ROW_IDX_W'(r)};
   end
 
-  assign event_ok = u_dut.acc_valid_q == acc_d_q && u_dut.occ_valid_q == occ_d_q &&
-      (!acc_d_q || (u_dut.acc_q == acc_d && u_dut.acc_time_q == time_of(
+  assign event_ok = u_dut.u_switch.acc_valid_q == acc_d_q && u_dut.u_switch.occ_valid_q == occ_d_q &&
+      (!acc_d_q || (u_dut.u_switch.acc_q == acc_d && u_dut.u_switch.acc_time_q == time_of(
       acc_d.slot, acc_d.symbol
-  ))) && (!occ_d_q || (u_dut.occ_group_q == occ_d.group && u_dut.occ_fetch_q == occ_d.fetch &&
-                       u_dut.occ_rel_q == (SYM_TIME_W + 1)'(time_of(
+  ))) && (!occ_d_q || (u_dut.u_switch.occ_group_q == occ_d.group && u_dut.u_switch.occ_fetch_q ==
+                       occ_d.fetch && u_dut.u_switch.occ_rel_q == (SYM_TIME_W + 1)'(time_of(
       occ_d.slot, occ_d.symbol
   )) - (SYM_TIME_W + 1)'(dl_switch))) && (occ_d.symbol < 4'd14) && (acc_d.symbol < 4'd14) &&
       occ_d.group < GROUP_W'(NUM_GROUP) && acc_d.group < GROUP_W'(NUM_GROUP) && near_wrap(
@@ -437,7 +437,7 @@ module olm_wstore_dl_fv
   assign fetch_state_ok = u_dut.fetch_q == fetch_pipe_q[0] &&
       u_dut.rd_busy_q == |fetch_pipe_q[NUM_ROW:1] && u_dut.out_valid_q == rows_due &&
       (!u_dut.rd_busy_q || u_dut.rd_row_q == ROW_IDX_W'(fetch_pipe_q[2])) &&
-      (!u_dut.out_valid_q || u_dut.g_slice[0].u_ram.tag_q == {fetch_seq_q, row_due}) &&
+      (!u_dut.out_valid_q || u_dut.u_port.g_slice[0].u_ram.tag_q == {fetch_seq_q, row_due}) &&
       ((fetch_pipe_q & (fetch_pipe_q - 1'b1)) == '0) && (fetch_pipe_q == '0 || 32'(gap_q) <= PIPE + 1) && (!fetch_pipe_q[0] || gap_q == 5'd2) &&
       (!fetch_pipe_q[1] || gap_q == 5'd3) && (!fetch_pipe_q[2] || gap_q == 5'd4) &&
       (!fetch_pipe_q[3] || gap_q == 5'd5) && (!fetch_pipe_q[4] || gap_q == 5'd6);

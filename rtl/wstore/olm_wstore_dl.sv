@@ -44,14 +44,8 @@ module olm_wstore_dl
   localparam int unsigned ROW_IDX_W = SZ.ws_row_idx_w;
   localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(NUM_ROW - 1);
   localparam int unsigned SLICE_ANT = (SZ.num_ant < 8) ? SZ.num_ant : 8;
-  localparam int unsigned SLICE_W = SLICE_ANT * SZ.cplx_w;
   localparam int unsigned SLICES = SZ.num_ant / SLICE_ANT;
   localparam int unsigned NUM_FREE = 3;
-  localparam int unsigned REL_W = SYM_TIME_W + 1;
-  localparam int unsigned DIFF_W = SYM_TIME_W + 2;
-  localparam logic signed [DIFF_W-1:0] TIME_HALF = DIFF_W'(SYM_TIME_MOD / 2);
-  localparam logic signed [DIFF_W-1:0] TIME_HALF_NEG = -DIFF_W'(SYM_TIME_MOD / 2);
-  localparam logic signed [DIFF_W-1:0] TIME_MOD_NEG = -DIFF_W'(SYM_TIME_MOD);
 
   // a current and a pending slot per group, one commit, one held slot and three frees in flight
   if (NUM_GROUP > 2 ** GROUP_W || NUM_SLOT < 2 * NUM_GROUP + 3) begin : g_slot_check
@@ -66,103 +60,67 @@ module olm_wstore_dl
 
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
 
-  typedef struct packed {
-    dl_ver_t               cur_ver;
-    logic                  cur_load;
-    slot_idx_t             cur_slot;
-    dl_ver_t               pend_ver;
-    logic [SYM_TIME_W-1:0] pend_time;
-    logic                  pend_load;
-    slot_idx_t             pend_slot;
-  } entry_t;
+  state_e                    state_q;
 
-  function automatic logic [SYM_TIME_W-1:0] sym_time(logic [SLOT_W-1:0] slot,
-                                                     logic [SYM_W-1:0] symbol);
-    return SYM_TIME_W'({slot, 4'b0}) - SYM_TIME_W'({slot, 1'b0}) + SYM_TIME_W'(symbol);
-  endfunction
-
-  state_e                       state_q;
-
-  // switch state
-  entry_t      [ NUM_GROUP-1:0] table_q;
-
-  // events in port order
-  logic                         acc_valid_q;
-  acc_t                         acc_q;
-  logic        [SYM_TIME_W-1:0] acc_time_q;
-  logic                         occ_valid_q;
-  logic                         occ_fetch_q;
-  logic        [   GROUP_W-1:0] occ_group_q;
-  logic        [     REL_W-1:0] occ_rel_q;
-
-  entry_t                       acc_old;
-  entry_t                       acc_new;
-  logic                         cancel;
-  entry_t                       occ_old;
-  entry_t                       occ_new;
-  logic signed [    DIFF_W-1:0] occ_diff;
-  logic                         activated;
-  logic                         promote;
-  logic                         hit;
-  logic                         fetch_start;
+  // switch decisions
+  logic                      cancel;
+  logic                      promote;
+  logic                      answer_valid;
+  logic      [  GROUP_W-1:0] answer_group;
+  dl_ver_t                   answer_ver;
+  slot_idx_t                 answer_slot;
+  logic                      hit;
+  logic                      fetch_start;
 
   // commit
-  logic        [   GROUP_W-1:0] hdr_group_q;
-  logic        [    SLOT_W-1:0] hdr_slot_q;
-  logic        [     SYM_W-1:0] hdr_symbol_q;
-  slot_idx_t                    new_slot_q;
-  logic        [        AW-1:0] wr_addr_q;
-  logic        [ ROW_IDX_W-1:0] wr_row_q;
-  logic                         hdr_fire;
-  logic                         row_fire;
-  logic                         row_done;
-  logic                         land;
-  entry_t                       land_old;
-  entry_t                       land_base;
-  entry_t                       land_new;
-  logic                         land_promoted;
-  logic                         land_pend_tag;
-  logic                         land_cur_tag;
-  logic                         land_pend;
-  logic                         land_cur;
+  logic      [  GROUP_W-1:0] hdr_group_q;
+  logic      [   SLOT_W-1:0] hdr_slot_q;
+  logic      [    SYM_W-1:0] hdr_symbol_q;
+  slot_idx_t                 new_slot_q;
+  logic      [       AW-1:0] wr_addr_q;
+  logic      [ROW_IDX_W-1:0] wr_row_q;
+  logic                      hdr_fire;
+  logic                      row_fire;
+  logic                      row_done;
+  logic                      land;
 
   // fetch
-  logic                         fetch_q;
-  logic                         rd_busy_q;
-  logic        [ ROW_IDX_W-1:0] rd_row_q;
-  logic        [        AW-1:0] rd_addr_q;
-  slot_idx_t                    rd_slot_q;
-  logic        [   GROUP_W-1:0] rd_group_q;
-  logic        [    SLOT_W-1:0] rd_ver_slot_q;
-  logic                         rd_last;
-  logic                         holding;
-  logic                         out_valid_q;
-  logic        [   GROUP_W-1:0] out_group_q;
-  logic        [    SLOT_W-1:0] out_ver_slot_q;
-  logic        [ ROW_IDX_W-1:0] out_row_q;
-  logic                         out_last_q;
+  logic                      fetch_q;
+  logic                      rd_busy_q;
+  logic      [ROW_IDX_W-1:0] rd_row_q;
+  logic      [       AW-1:0] rd_addr_q;
+  slot_idx_t                 rd_slot_q;
+  logic      [  GROUP_W-1:0] rd_group_q;
+  logic      [   SLOT_W-1:0] rd_ver_slot_q;
+  logic                      rd_last;
+  logic                      holding;
+  logic                      out_valid_q;
+  logic      [  GROUP_W-1:0] out_group_q;
+  logic      [   SLOT_W-1:0] out_ver_slot_q;
+  logic      [ROW_IDX_W-1:0] out_row_q;
+  logic                      out_last_q;
 
   // free list
-  logic        [  NUM_FREE-1:0] free_valid;
-  slot_idx_t   [  NUM_FREE-1:0] free_slot;
-  logic        [  NUM_FREE-1:0] free_valid_q;
-  slot_idx_t   [  NUM_FREE-1:0] free_slot_q;
-  logic                         pick_valid;
-  slot_idx_t                    pick_slot;
-  logic        [  NUM_SLOT-1:0] free_mask;
-  logic                         held_valid;
-  slot_idx_t                    held_slot;
+  logic      [ NUM_FREE-1:0] free_valid;
+  slot_idx_t [ NUM_FREE-1:0] free_slot;
+  logic      [ NUM_FREE-1:0] free_valid_q;
+  slot_idx_t [ NUM_FREE-1:0] free_slot_q;
+  logic                      pick_valid;
+  slot_idx_t                 pick_slot;
+  logic      [ NUM_SLOT-1:0] free_mask;
+  logic                      held_valid;
+  slot_idx_t                 held_slot;
 
   // ram port
-  logic        [        AW-1:0] pick_addr;
-  logic        [        AW-1:0] fetch_addr;
-  logic        [     ROW_W-1:0] ram_rdata;
+  logic      [       AW-1:0] pick_addr;
+  logic      [       AW-1:0] fetch_addr;
+  logic      [    ROW_W-1:0] ram_rdata;
 
   // outputs
-  logic                         rsp_valid_q;
-  rsp_t                         rsp_q;
-  evt_t                         evt_q;
-  logic                         done_valid_q;
+  logic                      rsp_valid_q;
+  rsp_t                      rsp_q;
+  evt_t                      evt_q;
+  logic                      done_valid_q;
 
   // handshakes
   assign cm_hdr_ready = state_q == ST_IDLE && pick_valid;
@@ -172,124 +130,36 @@ module olm_wstore_dl
   assign row_done = row_fire && wr_row_q == LAST_ROW;
   assign land = state_q == ST_LAND;
 
-  // event registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_valid_q <= 1'b0;
-      acc_q       <= '0;
-      acc_time_q  <= '0;
-      occ_valid_q <= 1'b0;
-      occ_fetch_q <= 1'b0;
-      occ_group_q <= '0;
-      occ_rel_q   <= '0;
-    end else begin
-      acc_valid_q <= acc_valid;
-      occ_valid_q <= occ_valid;
-      if (acc_valid) begin
-        acc_q      <= acc;
-        acc_time_q <= sym_time(acc.slot, acc.symbol);
-      end
-      if (occ_valid) begin
-        occ_fetch_q <= occ.fetch;
-        occ_group_q <= occ.group;
-        occ_rel_q   <= REL_W'(sym_time(occ.slot, occ.symbol)) - REL_W'(dl_switch);
-      end
-    end
-  end
-
-  // counted SRS group
-  assign acc_old = table_q[acc_q.group];
-  assign cancel  = acc_valid_q && acc_old.pend_ver.valid;
-
-  always_comb begin
-    acc_new                 = acc_old;
-    acc_new.pend_ver.valid  = 1'b1;
-    acc_new.pend_ver.slot   = acc_q.slot;
-    acc_new.pend_ver.symbol = acc_q.symbol;
-    acc_new.pend_time       = acc_time_q;
-    acc_new.pend_load       = 1'b0;
-  end
-
-  // Promotion compares the occurrence time less dl_switch with the pending SRS time. The
-  // difference lies between -SYM_TIME_MOD - 14 and SYM_TIME_MOD, and the activation is at or
-  // before the occurrence when the difference modulo SYM_TIME_MOD is below half the range.
-  assign occ_old = (acc_valid_q && acc_q.group == occ_group_q) ? acc_new : table_q[occ_group_q];
-  assign occ_diff = signed'(DIFF_W'(signed'(occ_rel_q))) - signed'(DIFF_W'(occ_old.pend_time));
-  assign activated = (occ_diff >= 0 && occ_diff < TIME_HALF) ||
-      (occ_diff >= TIME_MOD_NEG && occ_diff < TIME_HALF_NEG);
-  assign promote = occ_valid_q && occ_old.pend_ver.valid && activated;
-
-  always_comb begin
-    occ_new = occ_old;
-    if (promote) begin
-      occ_new.cur_ver   = occ_old.pend_ver;
-      occ_new.cur_load  = occ_old.pend_load;
-      occ_new.cur_slot  = occ_old.pend_slot;
-      occ_new.pend_ver  = '0;
-      occ_new.pend_time = '0;
-      occ_new.pend_load = 1'b0;
-    end
-  end
-
-  assign hit = occ_new.cur_ver.valid && occ_new.cur_load;
-  assign fetch_start = occ_valid_q && occ_fetch_q && hit;
-
-  // landing commit, after the acc and the promotion of its cycle
-  assign land_old = (acc_valid_q && acc_q.group == hdr_group_q) ? acc_new : table_q[hdr_group_q];
-  assign land_promoted = promote && occ_group_q == hdr_group_q;
-  assign land_base = land_promoted ? occ_new : land_old;
-  assign land_pend_tag = land_old.pend_ver.valid && land_old.pend_ver.slot == hdr_slot_q &&
-      land_old.pend_ver.symbol == hdr_symbol_q;
-  assign land_cur_tag = land_old.cur_ver.valid && land_old.cur_ver.slot == hdr_slot_q &&
-      land_old.cur_ver.symbol == hdr_symbol_q;
-  assign land_pend = land && land_pend_tag && !land_promoted;
-  assign land_cur = land && (land_promoted ? land_pend_tag : (land_cur_tag && !land_pend_tag));
-
-  always_comb begin
-    land_new = land_base;
-    if (land_pend) begin
-      land_new.pend_load = 1'b1;
-      land_new.pend_slot = new_slot_q;
-    end else if (land_cur) begin
-      land_new.cur_load = 1'b1;
-      land_new.cur_slot = new_slot_q;
-    end
-  end
-
-  // table write, the commit's entry carries the acc and promotion of its group
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_q <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GROUP; g++) begin
-        if (land && hdr_group_q == GROUP_W'(g)) begin
-          table_q[g] <= land_new;
-        end else if (occ_valid_q && occ_group_q == GROUP_W'(g)) begin
-          table_q[g] <= occ_new;
-        end else if (acc_valid_q && acc_q.group == GROUP_W'(g)) begin
-          table_q[g] <= acc_new;
-        end
-      end
-    end
-  end
+  olm_wstore_dl_switch #(
+      .CFG  (CFG),
+      .acc_t(acc_t),
+      .occ_t(occ_t)
+  ) u_switch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dl_switch    (dl_switch),
+      .acc_valid    (acc_valid),
+      .acc          (acc),
+      .occ_valid    (occ_valid),
+      .occ          (occ),
+      .land         (land),
+      .land_group   (hdr_group_q),
+      .land_slot    (hdr_slot_q),
+      .land_symbol  (hdr_symbol_q),
+      .land_new_slot(new_slot_q),
+      .cancel       (cancel),
+      .promote      (promote),
+      .answer_valid (answer_valid),
+      .answer_group (answer_group),
+      .answer_ver   (answer_ver),
+      .answer_slot  (answer_slot),
+      .hit          (hit),
+      .fetch_start  (fetch_start),
+      .free_valid   (free_valid),
+      .free_slot    (free_slot)
+  );
 
   // replaced slots, applied to the free list one cycle later
-  always_comb begin
-    free_valid[0] = cancel && acc_old.pend_load;
-    free_slot[0]  = acc_old.pend_slot;
-    free_valid[1] = promote && occ_old.cur_load;
-    free_slot[1]  = occ_old.cur_slot;
-    free_valid[2] = land;
-    free_slot[2]  = new_slot_q;
-    if (land_pend) begin
-      free_valid[2] = land_base.pend_load;
-      free_slot[2]  = land_base.pend_slot;
-    end else if (land_cur) begin
-      free_valid[2] = land_base.cur_load;
-      free_slot[2]  = land_base.cur_slot;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_valid_q <= '0;
@@ -354,9 +224,9 @@ module olm_wstore_dl
     end else begin
       fetch_q <= fetch_start && !holding;
       if (fetch_start && !holding) begin
-        rd_slot_q     <= occ_new.cur_slot;
-        rd_group_q    <= occ_group_q;
-        rd_ver_slot_q <= occ_new.cur_ver.slot;
+        rd_slot_q     <= answer_slot;
+        rd_group_q    <= answer_group;
+        rd_ver_slot_q <= answer_ver.slot;
       end
       if (fetch_q) begin
         rd_busy_q <= 1'b1;
@@ -401,65 +271,28 @@ module olm_wstore_dl
     pf_row.data      = ram_rdata;
   end
 
-  // One port, and a fetch read wins because cm_row_ready is low while it runs. Every slice of
-  // SLICE_ANT antennas has its own copies of the addresses, of rd_busy_q and of the row state,
-  // so that no net reaches more than the macros of one slice.
+  // one port, a fetch read wins because cm_row_ready is low while it runs
   assign pick_addr  = AW'(pick_slot) * AW'(NUM_ROW);
   assign fetch_addr = AW'(rd_slot_q) * AW'(NUM_ROW);
 
-  for (genvar s = 0; s < SLICES; s++) begin : g_slice
-    logic          busy;
-    logic          rows;
-    logic [AW-1:0] rd_addr;
-    logic [AW-1:0] wr_addr;
-    logic          ram_en;
-    logic          ram_we;
-    logic [AW-1:0] ram_addr;
-
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        busy    <= 1'b0;
-        rows    <= 1'b0;
-        rd_addr <= '0;
-        wr_addr <= '0;
-      end else begin
-        if (fetch_q) begin
-          busy    <= 1'b1;
-          rd_addr <= fetch_addr;
-        end else if (rd_last) begin
-          busy <= 1'b0;
-        end else if (busy) begin
-          rd_addr <= rd_addr + 1'b1;
-        end
-        if (hdr_fire) begin
-          rows    <= 1'b1;
-          wr_addr <= pick_addr;
-        end else if (row_fire) begin
-          wr_addr <= wr_addr + 1'b1;
-          if (row_done) begin
-            rows <= 1'b0;
-          end
-        end
-      end
-    end
-
-    assign ram_we   = cm_row_valid && rows && !busy;
-    assign ram_en   = busy || ram_we;
-    assign ram_addr = busy ? rd_addr : wr_addr;
-
-    olm_ram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(SLICE_W)
-    ) u_ram (
-        .clk  (clk),
-        .en   (ram_en),
-        .we   (ram_we),
-        .addr (ram_addr),
-        .wdata(cm_row.data[SLICE_W*s+:SLICE_W]),
-        .rdata(ram_rdata[SLICE_W*s+:SLICE_W])
-    );
-  end
+  olm_wstore_port #(
+      .CFG  (CFG),
+      .DEPTH(DEPTH)
+  ) u_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_start     (fetch_q),
+      .rd_start_read(1'b1),
+      .rd_start_addr(fetch_addr),
+      .rd_last      (rd_last),
+      .wr_start     (hdr_fire),
+      .wr_start_addr(pick_addr),
+      .wr_valid     (cm_row_valid),
+      .wr_fire      (row_fire),
+      .wr_done      (row_done),
+      .wdata        (cm_row.data),
+      .rdata        (ram_rdata)
+  );
 
   olm_wstore_dl_free #(
       .NUM_SLOT(NUM_SLOT),
@@ -488,9 +321,9 @@ module olm_wstore_dl
       evt_q        <= '0;
       done_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q   <= occ_valid_q;
+      rsp_valid_q   <= answer_valid;
       rsp_q.hit     <= hit;
-      rsp_q.ver     <= occ_new.cur_ver.valid ? occ_new.cur_ver : '0;
+      rsp_q.ver     <= answer_ver.valid ? answer_ver : '0;
       evt_q.promote <= promote;
       evt_q.cancel  <= cancel;
       done_valid_q  <= land;
@@ -520,13 +353,15 @@ module olm_wstore_dl
     held_mask   = '0;
     shared      = 1'b0;
     for (int g = 0; g < NUM_GROUP; g++) begin
-      if (table_q[g].cur_load) begin
-        shared = shared || cur_mask[table_q[g].cur_slot] || pend_mask[table_q[g].cur_slot];
-        cur_mask[table_q[g].cur_slot] = 1'b1;
+      if (u_switch.table_q[g].cur_load) begin
+        shared = shared || cur_mask[u_switch.table_q[g].cur_slot] ||
+            pend_mask[u_switch.table_q[g].cur_slot];
+        cur_mask[u_switch.table_q[g].cur_slot] = 1'b1;
       end
-      if (table_q[g].pend_load) begin
-        shared = shared || cur_mask[table_q[g].pend_slot] || pend_mask[table_q[g].pend_slot];
-        pend_mask[table_q[g].pend_slot] = 1'b1;
+      if (u_switch.table_q[g].pend_load) begin
+        shared = shared || cur_mask[u_switch.table_q[g].pend_slot] ||
+            pend_mask[u_switch.table_q[g].pend_slot];
+        pend_mask[u_switch.table_q[g].pend_slot] = 1'b1;
       end
     end
     for (int i = 0; i < NUM_FREE; i++) begin
@@ -559,7 +394,6 @@ module olm_wstore_dl
   logic                 live_q;
   logic                 last_occ_q;
   logic                 last_occ_qq;
-  logic [  GROUP_W-1:0] last_occ_group_q;
   logic                 last_out_valid_q;
   logic                 last_out_last_q;
   logic [ROW_IDX_W-1:0] last_out_row_q;
@@ -573,7 +407,6 @@ module olm_wstore_dl
       live_q           <= 1'b0;
       last_occ_q       <= 1'b0;
       last_occ_qq      <= 1'b0;
-      last_occ_group_q <= '0;
       last_out_valid_q <= 1'b0;
       last_out_last_q  <= 1'b0;
       last_out_row_q   <= '0;
@@ -585,7 +418,6 @@ module olm_wstore_dl
       live_q           <= 1'b1;
       last_occ_q       <= occ_valid;
       last_occ_qq      <= last_occ_q;
-      last_occ_group_q <= occ_group_q;
       last_out_valid_q <= pf_row_valid;
       last_out_last_q  <= pf_row.last;
       last_out_row_q   <= pf_row.row;
@@ -601,38 +433,27 @@ module olm_wstore_dl
   end
 
   // invariants
-  logic [NUM_GROUP-1:0] entry_ok;
-  logic                 own_ok;
-  logic                 account_ok;
-  logic                 count_ok;
-  logic                 fetch_cur_ok;
-  logic                 fetch_pend_ok;
-  logic                 hold_free_ok;
-  logic                 fetch_single_ok;
-  logic                 slot_ready_ok;
-  logic                 write_ok;
-  logic                 addr_ok;
-  logic                 range_ok;
-  logic                 rsp_ok;
-  logic                 row_next_ok;
-  logic                 row_first_ok;
-  logic [   SLICES-1:0] copy_ok;
+  logic              own_ok;
+  logic              account_ok;
+  logic              count_ok;
+  logic              fetch_cur_ok;
+  logic              fetch_pend_ok;
+  logic              hold_free_ok;
+  logic              fetch_single_ok;
+  logic              slot_ready_ok;
+  logic              write_ok;
+  logic              addr_ok;
+  logic              range_ok;
+  logic              rsp_ok;
+  logic              row_next_ok;
+  logic              row_first_ok;
+  logic [SLICES-1:0] copy_ok;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_copy
-    assign copy_ok[s] = g_slice[s].busy == rd_busy_q && g_slice[s].rows == (state_q == ST_ROWS) &&
-        (!rd_busy_q || g_slice[s].rd_addr == rd_addr_q) &&
-        (state_q != ST_ROWS || g_slice[s].wr_addr == wr_addr_q);
-  end
-
-  // an entry without a version holds no weights, and the pending time follows its tag
-  for (genvar g = 0; g < NUM_GROUP; g++) begin : g_entry
-    assign entry_ok[g] = (table_q[g].cur_ver.valid || (!table_q[g].cur_load &&
-        table_q[g].cur_ver == '0)) && (table_q[g].pend_ver.valid || (!table_q[g].pend_load &&
-        table_q[g].pend_ver == '0)) && (!table_q[g].pend_ver.valid || table_q[g].pend_time ==
-        sym_time(
-        table_q[g].pend_ver.slot, table_q[g].pend_ver.symbol
-    )) && (!table_q[g].cur_load || 32'(table_q[g].cur_slot) < NUM_SLOT) &&
-        (!table_q[g].pend_load || 32'(table_q[g].pend_slot) < NUM_SLOT);
+    assign copy_ok[s] = u_port.g_slice[s].busy == rd_busy_q &&
+        u_port.g_slice[s].rows == (state_q == ST_ROWS) &&
+        (!rd_busy_q || u_port.g_slice[s].rd_addr == rd_addr_q) &&
+        (state_q != ST_ROWS || u_port.g_slice[s].wr_addr == wr_addr_q);
   end
 
   // a current or pending slot, the commit's slot, a slot in flight to the free list and the
@@ -647,9 +468,9 @@ module olm_wstore_dl
   assign count_ok = 32'(used_count) <= 2 * NUM_GROUP + 32'(done_valid_q);
 
   // every fetch reads the slot of its group's current version, never a pending one
-  assign fetch_cur_ok = !holding || (table_q[rd_group_q].cur_load &&
-      table_q[rd_group_q].cur_slot == rd_slot_q) || (held_valid && held_slot == rd_slot_q) ||
-      flight_mask[rd_slot_q];
+  assign fetch_cur_ok = !holding || (u_switch.table_q[rd_group_q].cur_load &&
+      u_switch.table_q[rd_group_q].cur_slot == rd_slot_q) ||
+      (held_valid && held_slot == rd_slot_q) || flight_mask[rd_slot_q];
   assign fetch_pend_ok = !holding || !pend_mask[rd_slot_q];
 
   // no slot is freed while a fetch holds it
@@ -662,10 +483,8 @@ module olm_wstore_dl
   assign addr_ok = rd_row_q <= LAST_ROW && (state_q != ST_ROWS || (wr_row_q <= LAST_ROW &&
       wr_addr_q == AW'(new_slot_q) * AW'(NUM_ROW) + AW'(wr_row_q))) &&
       (!rd_busy_q || rd_addr_q == AW'(rd_slot_q) * AW'(NUM_ROW) + AW'(rd_row_q));
-  assign range_ok = (!acc_valid_q || 32'(acc_q.group) < NUM_GROUP) &&
-      (!occ_valid_q || 32'(occ_group_q) < NUM_GROUP) &&
-      (state_q == ST_IDLE || 32'(hdr_group_q) < NUM_GROUP) && 32'(new_slot_q) < NUM_SLOT &&
-      32'(rd_slot_q) < NUM_SLOT;
+  assign range_ok = (state_q == ST_IDLE || 32'(hdr_group_q) < NUM_GROUP) &&
+      32'(new_slot_q) < NUM_SLOT && 32'(rd_slot_q) < NUM_SLOT;
   assign rsp_ok = (occ_rsp_valid == last_occ_qq && (!occ_rsp_valid ||
       occ_rsp.ver.valid || (occ_rsp.ver == '0 && !occ_rsp.hit)));
   assign row_next_ok = !live_q || !last_out_valid_q || last_out_last_q || (pf_row_valid &&
@@ -676,8 +495,6 @@ module olm_wstore_dl
 
 `ifdef FORMAL
   // one-expression forms for the Yosys proof
-  f_entry :
-  assert property (@(posedge clk) !rst_n || &entry_ok);
   f_own :
   assert property (@(posedge clk) !rst_n || own_ok);
   f_account :
@@ -724,21 +541,11 @@ module olm_wstore_dl
   a_row_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     row_fire |-> cm_row.row == wr_row_q && cm_row.last == (wr_row_q == LAST_ROW));
-  a_acc_group :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> 32'(acc.group) < NUM_GROUP);
-  a_occ_group :
-  assert property (@(posedge clk) disable iff (!rst_n) occ_valid |-> 32'(occ.group) < NUM_GROUP);
   a_occ_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     occ_valid && occ.fetch && fetch_seen_q |-> 32'(fetch_gap_q) >= DL_OCC_SPACING);
 
   // switch state
-  a_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) &entry_ok);
-  a_promote :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    promote |=> table_q[last_occ_group_q].cur_ver.valid &&
-    !table_q[last_occ_group_q].pend_ver.valid);
   a_rsp_latency :
   assert property (@(posedge clk) disable iff (!rst_n) occ_valid |-> ##DL_OCC_RSP_LAT occ_rsp_valid);
   a_rsp :
