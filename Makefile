@@ -66,23 +66,28 @@ accuracy: venv
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --direction dl --groups 1000 --check
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --groups 10000 --kinds los_spread colocated_spread
 
-# Every sby task and every eqy run of the mutant table shares one pool of $(JOBS) jobs through make's
-# jobserver. The sequencer's proofs start first, because its dl_bmc task is the longest, and the eqy
-# runs next, so that the shorter tasks fill the end. -k lets every proof finish and report when
-# another one fails.
+# Every sby task and every partition of the eqy runs of the mutant table share one pool of $(JOBS)
+# jobs through make's jobserver. The eqy runs of one unit go one after another, because the few
+# partitions that hold a RAM's read data take gigabytes each, and two proofs of one unit at once
+# would hold them together. The eqy runs start first and the sequencer's proofs next, because their
+# chain and its dl_bmc task are the longest, so that the shorter tasks fill the end. -k lets every
+# proof finish and report when another one fails.
 EQUIVALENT  := $(shell awk -F'\t' '$$9 ~ /^proved equivalent by eqy/ {print $$1}' dv/mutants/table.tsv)
+EQY_UNITS   := $(shell awk -F'\t' '$$9 ~ /^proved equivalent by eqy/ {print $$2}' dv/mutants/table.tsv | sort -u)
 FIRST_PROOF := formal/seq/olm_seq.sby
 PROOFS      := $(wildcard formal/*/*.sby)
-FORMAL_RUNS := sby/$(FIRST_PROOF) $(EQUIVALENT:%=eqy/%) $(addprefix sby/,$(filter-out $(FIRST_PROOF),$(PROOFS)))
+FORMAL_RUNS := $(EQY_UNITS:%=eqy-unit/%) sby/$(FIRST_PROOF) $(addprefix sby/,$(filter-out $(FIRST_PROOF),$(PROOFS)))
 
 formal: venv
 	$(MAKE) -k -j $(JOBS) $(FORMAL_RUNS)
 
-.PHONY: $(PROOFS:%=sby/%) $(EQUIVALENT:%=eqy/%)
+.PHONY: $(PROOFS:%=sby/%) $(EQUIVALENT:%=eqy/%) $(EQY_UNITS:%=eqy-unit/%)
 $(PROOFS:%=sby/%): sby/%:
 	+sby -f $*
 $(EQUIVALENT:%=eqy/%): eqy/%:
-	$(PY) scripts/mutants.py prove --only $* --jobs 1
+	+$(PY) scripts/mutants.py prove --only $*
+$(EQY_UNITS:%=eqy-unit/%): eqy-unit/%:
+	+$(PY) scripts/mutants.py prove --units $*
 
 DESIGN_TOP ?= olm_top
 PNR_TOP    ?= olm_regs

@@ -1113,21 +1113,14 @@ files are compiled in two groups (``--output-groups 2``), which parses the runti
 times.
 
 ``make formal`` runs every sby task and the eqy proof of every mutant that the table gives as
-equivalent in one pool of jobs, one per core, through make's jobserver. The sequencer's ``dl_bmc``
-task takes longest and starts first.
-
-The model's own tests run a second time at ``CFG_REDUCED`` after the main run, in a pytest process
-of their own, because the model reads its configuration once at import. Their JUnit file is
-merged into the main run's file as a second test suite named ``CFG_REDUCED``
-(``scripts/junit_merge.py``), so each of them counts as well, and a missing or unreadable file
-fails the target. Every model test applies at both configurations and none is skipped. Each takes
-its sizes from the model's configuration. The three layer counts of the duplicate-user pivot test
-(2, 9 and 16) are one at ``CFG_REDUCED``, so the run holds 122 tests against 124 at ``CFG_DEFAULT``.
-It took 47 to 59 s of CPU time and 26 to 39 s on eight cores in three runs of
-``make model-reduced`` while the machine was loaded by other work (load average 13 to 19). More
-than half of it goes to the eight worker processes that each accuracy test starts. At
-``CFG_REDUCED`` the 320 groups of one class take about 0.6 s of CPU time in one process and 2.2 to
-3.1 s in eight.
+equivalent in one pool of jobs, one per core, through make's jobserver. eqy is called there without
+a job count, so the make that runs its partitions takes its jobs from the same pool. A proof of
+``olm_alloc`` has 4,160 partitions. Most of them take a fraction of a second, but the six that hold
+the read data of a register-file replica or of the window RAM are large. The largest took about
+four minutes and 3.4 GB in one run. The proofs of one unit therefore run one after another
+(``eqy-unit/<unit>``), so that two proofs of the same module never hold these partitions at once,
+and the proofs of different units run side by side. The eqy runs start first and the sequencer's
+``dl_bmc`` task next. A single proof still runs alone with ``make eqy/<id>``.
 
 Every testbench is verilated on one thread (``--verilate-jobs 1``), and cocotb's runner compiles
 its C++ with ``make -j`` at the smaller of 4 and the core count. The builds used to pass ``-j`` at

@@ -223,9 +223,10 @@ def proved(row):
     return row["waiver"].startswith(PROVED)
 
 
-def prove(jobs, only=None):
+def prove(jobs, only=None, units=None):
     """Runs eqy on the module of every row whose equivalence the table says eqy proves."""
-    rows = [row for row in read_table() if proved(row) and (not only or row["id"] in only)]
+    rows = [row for row in read_table() if proved(row) and (not units or row["unit"] in units)
+            and (not only or row["id"] in only)]
     missing = sorted(set(only or ()) - {row["id"] for row in rows})
     if missing:
         print(f"not rows that eqy proves: {' '.join(missing)}")
@@ -243,7 +244,9 @@ def prove(jobs, only=None):
         top = Path(row["file"]).stem
         config = work / f"{row['id']}.eqy"
         config.write_text(EQY_CONFIG.format(gold=ROOT, gate=work / "gate", top=top))
-        result = subprocess.run(["eqy", "-f", "-j", str(jobs), config.name], cwd=work,
+        # without -j the partitions' make takes its jobs from the jobserver of the calling make
+        jobs_option = [] if jobs is None else ["-j", str(jobs)]
+        result = subprocess.run(["eqy", "-f", *jobs_option, config.name], cwd=work,
                                 capture_output=True, text=True)
         (work / "eqy.log").write_text(result.stdout + result.stderr)
         status = "proved equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not proved"
@@ -441,18 +444,21 @@ def main():
     parser.add_argument("--count", type=int, default=TOTAL)
     parser.add_argument("--jobs", type=int, help="at most this many mutants, or eqy jobs, at a time")
     parser.add_argument("--only", nargs="*", help="mutant ids to run or prove")
-    parser.add_argument("--units", nargs="*", default=UNITS, help="units a draw takes lines from")
+    parser.add_argument("--units", nargs="*",
+                        help="units a draw takes lines from (all by default), or whose rows are proved")
     parser.add_argument("--since", help="a draw takes only lines added since this revision")
     args = parser.parse_args()
     if args.action == "draw":
-        draw(args.count, args.units, args.since)
+        draw(args.count, args.units or UNITS, args.since)
         return 0
     if args.action == "list":
         for c in candidates():
             print(c[0], c[1], c[2], c[3], c[6].strip())
         return 0
     if args.action == "prove":
-        return prove(args.jobs or usable_cores(), args.only)
+        if args.jobs is None and "--jobserver-auth" in os.environ.get("MAKEFLAGS", ""):
+            return prove(None, args.only, args.units)
+        return prove(args.jobs or usable_cores(), args.only, args.units)
     return run(args.jobs, args.only)
 
 
