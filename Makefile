@@ -34,8 +34,11 @@ MODEL_REDUCED = rm -f $(REDUCED_XML); \
                 OLM_CFG=CFG_REDUCED $(PY) -m pytest $(REDUCED_ARGS) dv/tests/model; reduced=$$?; \
                 $(if $(JUNIT_XML),$(PY) scripts/junit_merge.py $(JUNIT_XML) $(REDUCED_XML) || reduced=1;)
 
+# every simulation test is handed out on its own, in the order that dv/tests/conftest.py sets
+DIST = --dist loadgroup --no-loadscope-reorder
+
 test: venv
-	$(PY) -m pytest -n $(JOBS) --dist loadfile $(PYTEST_ARGS) dv/tests; tests=$$?; \
+	$(PY) -m pytest -n $(JOBS) $(DIST) $(PYTEST_ARGS) dv/tests; tests=$$?; \
 	$(MODEL_REDUCED) \
 	[ $$tests -eq 0 ] && [ $$reduced -eq 0 ]
 
@@ -51,7 +54,7 @@ COVERAGE_TESTS ?= dv/tests
 # the whole test set runs on the coverage builds, and a failing test still leaves a summary
 coverage: venv
 	rm -rf build/coverage
-	OLM_COVERAGE=$(CURDIR)/build/coverage/data $(PY) -m pytest -n $(JOBS) --dist loadfile \
+	OLM_COVERAGE=$(CURDIR)/build/coverage/data $(PY) -m pytest -n $(JOBS) $(DIST) \
 	  $(PYTEST_ARGS) $(COVERAGE_TESTS); tests=$$?; \
 	$(MODEL_REDUCED) \
 	$(PY) scripts/coverage.py build/coverage/data build/coverage; summary=$$?; \

@@ -1122,6 +1122,14 @@ four minutes and 3.4 GB in one run. The proofs of one unit therefore run one aft
 and the proofs of different units run side by side. The eqy runs start first and the sequencer's
 ``dl_bmc`` task next. A single proof still runs alone with ``make eqy/<id>``.
 
+The test set runs under ``--dist loadgroup``. Every simulation test is a group of its own, so the
+entries of a long file such as ``test_top_tdd.py`` spread over the workers, and the model's tests
+stay together by file. ``dv/tests/conftest.py`` hands the tests out in this order: the first test
+of each of the two shared top-level builds (the slow one first), then the unit testbenches and the
+model, then the remaining top-level tests with the slow ones first. Both top-level models are
+therefore built while the other workers run the short tests, and a worker that takes a top-level
+test later finds its model built.
+
 Every testbench is verilated on one thread (``--verilate-jobs 1``), and cocotb's runner compiles
 its C++ with ``make -j`` at the smaller of 4 and the core count. The builds used to pass ``-j`` at
 the core count, and a coverage run on eight cores once ended with ``160 passed, 1 failed``: the
