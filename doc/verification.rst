@@ -1130,6 +1130,22 @@ model, then the remaining top-level tests with the slow ones first. Both top-lev
 therefore built while the other workers run the short tests, and a worker that takes a top-level
 test later finds its model built.
 
+The top-level testbenches (``olm_top`` and the ``olm_top_reduced`` harness) make only the ports of
+the toplevel public, through a Verilator control file that ``dv/tb/sim.py`` writes into the build
+folder, instead of every signal with the runner's ``--public-flat-rw``. The top-level tests drive
+and read the ports alone, and the cover points of ``olm_top_cover`` are bound into the RTL, so
+neither needs an internal signal. With every signal public the model evaluates its combinational
+logic again after each write from the testbench. Without it the simulated times and results are
+the same, and line and branch counts in combinational blocks include only settled evaluations.
+In ``test_top_tdd_frame_reduced`` on its coverage build, run alone on two cores once with each
+build while the machine was loaded by other work (load average 17 to 21), the simulation took
+181 s with every signal public and 67 s with the ports alone. Every coverage point kept the same
+hit or miss except one branch of ``olm_seq.sv`` (line 804) that only an intermediate evaluation
+had reached. Six points in the functions of ``olm_alloc_pkg`` and ``olm_ram_pkg`` are not
+generated in these builds, so those lines are measured by the unit testbenches of the units that
+call them. The unit testbenches keep ``--public-flat-rw``, because some of their tests read
+internal signals.
+
 Every testbench is verilated on one thread (``--verilate-jobs 1``), and cocotb's runner compiles
 its C++ with ``make -j`` at the smaller of 4 and the core count. The builds used to pass ``-j`` at
 the core count, and a coverage run on eight cores once ended with ``160 passed, 1 failed``: the

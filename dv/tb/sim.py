@@ -2,6 +2,7 @@
 
 import fcntl
 import os
+import re
 from contextlib import contextmanager, nullcontext
 from pathlib import Path
 
@@ -9,6 +10,9 @@ from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
+
+# testbenches whose tests reach the toplevel's ports and nothing inside
+PORTS_ONLY = {"olm_top", "olm_top_reduced"}
 
 
 def read_filelist(path):
@@ -23,6 +27,22 @@ def read_filelist(path):
         else:
             files.append(path.parent / line)
     return files
+
+
+def read_ports(sources, module):
+    """Names of the ports of module, from its ANSI header."""
+    header = re.compile(rf"^\s*module\s+{module}\b(.*?)^\s*\);", re.DOTALL | re.MULTILINE)
+    for source in sources:
+        match = header.search(Path(source).read_text())
+        if match:
+            ports = []
+            for line in match[1].splitlines():
+                line = line.split("//")[0].strip().rstrip(",").strip()
+                if re.match(r"(input|output|inout)\b", line):
+                    ports.append(re.findall(r"\w+", line)[-1])
+            if ports:
+                return ports
+    raise RuntimeError(f"no ports of {module} found in the sources")
 
 
 @contextmanager
@@ -70,6 +90,18 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
     # The small .cpp files are compiled in two groups, to parse the headers fewer times.
     with lock:
         build_dir.mkdir(parents=True, exist_ok=True)
+        # Only the ports are made public where the tests touch nothing else. With the runner's
+        # --public-flat-rw every net may be written from outside, so the model evaluates its
+        # combinational logic again after each input write, which doubles the simulation time.
+        if toplevel in PORTS_ONLY:
+            control = build_dir / "ports.vlt"
+            rules = "".join(f'public_flat_rw -module "{toplevel}" -var "{port}"\n'
+                            for port in read_ports(sources, toplevel))
+            text = f"`verilator_config\n{rules}"
+            if not control.is_file() or control.read_text() != text:
+                control.write_text(text)
+            sources.append(control)
+            build_args = ["--no-public-flat-rw", *build_args]
         file_list = build_dir / "sources.f"
         listed = "".join(f"{os.path.relpath(source, ROOT)}\n" for source in sources)
         # rewritten only on a change, because its time would otherwise verilate the model again
