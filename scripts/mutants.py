@@ -456,9 +456,13 @@ def main():
             print(c[0], c[1], c[2], c[3], c[6].strip())
         return 0
     if args.action == "prove":
-        if args.jobs is None and "--jobserver-auth" in os.environ.get("MAKEFLAGS", ""):
-            return prove(None, args.only, args.units)
-        return prove(args.jobs or usable_cores(), args.only, args.units)
+        # under make the partitions take make's jobs, and one at a time where it runs without -j
+        jobs = args.jobs
+        if jobs is None and "MAKEFLAGS" in os.environ:
+            jobs = None if "--jobserver-auth" in os.environ["MAKEFLAGS"] else 1
+        elif jobs is None:
+            jobs = usable_cores()
+        return prove(jobs, args.only, args.units)
     return run(args.jobs, args.only)
 
 

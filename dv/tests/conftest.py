@@ -33,7 +33,8 @@ def _order(item, firsts):
 def pytest_collection_modifyitems(config, items):
     firsts = []
     for build in ("default", "reduced"):
-        same = [item for item in items if _is_top(item) and ("reduced" in item.name) == (build == "reduced")]
+        same = [item for item in items
+                if _is_top(item) and ("reduced" in item.name) == (build == "reduced")]
         same.sort(key=lambda item: item.get_closest_marker("slow") is None)
         firsts += same[:1]
     items.sort(key=lambda item: _order(item, firsts))
