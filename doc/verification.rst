@@ -1135,16 +1135,34 @@ the toplevel public, through a Verilator control file that ``dv/tb/sim.py`` writ
 folder, instead of every signal with the runner's ``--public-flat-rw``. The top-level tests drive
 and read the ports alone, and the cover points of ``olm_top_cover`` are bound into the RTL, so
 neither needs an internal signal. With every signal public the model evaluates its combinational
-logic again after each write from the testbench. Without it the simulated times and results are
+logic again after each write from the testbench. Without it the checks and the simulated times are
 the same, and line and branch counts in combinational blocks include only settled evaluations.
-In ``test_top_tdd_frame_reduced`` on its coverage build, run alone on two cores once with each
-build while the machine was loaded by other work (load average 17 to 21), the simulation took
-181 s with every signal public and 67 s with the ports alone. Every coverage point kept the same
-hit or miss except one branch of ``olm_seq.sv`` (line 804) that only an intermediate evaluation
-had reached. Six points in the functions of ``olm_alloc_pkg`` and ``olm_ram_pkg`` are not
-generated in these builds, so those lines are measured by the unit testbenches of the units that
-call them. The unit testbenches keep ``--public-flat-rw``, because some of their tests read
-internal signals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test, on its coverage build
+     - every signal public
+     - ports only
+   * - ``test_top_tdd_frame_reduced``
+     - 181 s
+     - 67 s
+   * - ``test_top_tdd_frame``
+     - 542 s
+     - 152 s
+
+Each test was run alone on two cores, once with each build, while the machine was loaded by other
+work (load average 16 to 21), and the times are cocotb's for the simulation. Both tests passed with
+both builds. Registers that are never reset start from different random values in the two builds,
+most likely because Verilator draws the values per variable and the builds keep different
+variables. In ``test_top_tdd_frame`` four of the 60 cover points changed between hit and missed
+(``c_fifo_drop``, ``c_ce_dl_drop`` and ``c_pivot_event`` hit once with the ports alone,
+``c_dl_fifo_drop`` hit once with every signal public), and 18 line and branch points did, most
+of them in ``olm_seq``, ``olm_wform_pack`` and ``olm_wform_side``. The coverage verdict counts
+the merged data of the whole test set. Six points in the functions of ``olm_alloc_pkg`` and
+``olm_ram_pkg`` are not generated in these builds, so those lines are measured by the unit
+testbenches that call them. The unit testbenches keep ``--public-flat-rw``, because some of their
+tests read internal signals.
 
 Every testbench is verilated on one thread (``--verilate-jobs 1``), and cocotb's runner compiles
 its C++ with ``make -j`` at the smaller of 4 and the core count. The builds used to pass ``-j`` at

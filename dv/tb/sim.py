@@ -92,7 +92,8 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
         build_dir.mkdir(parents=True, exist_ok=True)
         # Only the ports are made public where the tests touch nothing else. With the runner's
         # --public-flat-rw every net may be written from outside, so the model evaluates its
-        # combinational logic again after each input write, which doubles the simulation time.
+        # combinational logic again after each input write, which more than doubles the simulation
+        # time.
         if toplevel in PORTS_ONLY:
             control = build_dir / "ports.vlt"
             rules = "".join(f'public_flat_rw -module "{toplevel}" -var "{port}"\n'
