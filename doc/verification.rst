@@ -1128,9 +1128,11 @@ The test set runs under ``--dist loadgroup``. Every simulation test is a group o
 entries of a long file such as ``test_top_tdd.py`` spread over the workers, and the model's tests
 stay together by file. ``dv/tests/conftest.py`` hands the tests out in this order: the first test
 of each of the two shared top-level builds (the slow one first), then the unit testbenches and the
-model, then the remaining top-level tests with the slow ones first. Both top-level models are
-therefore built while the other workers run the short tests, and a worker that takes a top-level
-test later finds its model built.
+model, then the other tests of the reduced top level, then those of the full-size top level with
+the slow ones first. Both top-level models are therefore built while the other workers run the
+short tests. The reduced model is ready long before the full-size one (their coverage builds took
+about 4 and 17 minutes on two loaded cores), so its tests go first and do not wait behind tests
+that are blocked on the full-size build.
 
 The top-level testbenches (``olm_top`` and the ``olm_top_reduced`` harness) make only the ports of
 the toplevel public, through a Verilator control file that ``dv/tb/sim.py`` writes into the build

@@ -17,24 +17,31 @@ def _is_model(item):
     return Path(item.path).parent == TESTS / "model"
 
 
+def _is_reduced(item):
+    return "reduced" in item.name
+
+
 def _order(item, firsts):
     if item in firsts:
         return 0
     if not _is_top(item):
         return 1
-    return 2 if item.get_closest_marker("slow") else 3
+    if _is_reduced(item):
+        return 2
+    return 3 if item.get_closest_marker("slow") else 4
 
 
 # Under --dist loadgroup every simulation runs on its own, so that the entries of a long file
 # spread over the workers, and the model's tests stay together by file. The first test of each
 # shared top-level build starts at once, the slow one first, so that both builds are made while
-# the other workers run the unit testbenches and the model. The remaining top-level tests follow,
-# slow ones first.
+# the other workers run the unit testbenches and the model. The remaining tests of the reduced
+# build go next, because that model is ready long before the full-size one and its tests would
+# otherwise wait behind tests blocked on the full-size build. The full-size tests follow, slow
+# ones first.
 def pytest_collection_modifyitems(config, items):
     firsts = []
-    for build in ("default", "reduced"):
-        same = [item for item in items
-                if _is_top(item) and ("reduced" in item.name) == (build == "reduced")]
+    for reduced in (False, True):
+        same = [item for item in items if _is_top(item) and _is_reduced(item) == reduced]
         same.sort(key=lambda item: item.get_closest_marker("slow") is None)
         firsts += same[:1]
     items.sort(key=lambda item: _order(item, firsts))
