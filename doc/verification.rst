@@ -1117,7 +1117,7 @@ equivalent in one pool of jobs, one per core, through make's jobserver. eqy is c
 a job count, so the make that runs its partitions takes its jobs from the same pool. A proof of
 ``olm_alloc`` has 4,160 partitions. Most of them take a fraction of a second, but the six that hold
 the read data of a register-file replica or of the window RAM are large. The largest took four to
-six minutes and 3.4 GB in two runs, and at eight jobs the partitions of one proof held 5.5 GB at
+six minutes and 3.4 GB in two runs, and at eight jobs the partitions of one proof held 5.7 GB at
 most. The proofs of one unit therefore run one after another (``eqy-unit/<unit>``), so that two
 proofs of the same module never hold these partitions at once, and the proofs of different units
 run side by side. This puts the serial steps of each proof (reading both designs and
