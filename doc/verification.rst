@@ -1225,21 +1225,60 @@ files are compiled in two groups (``--output-groups 2``), which parses the runti
 times.
 
 ``make formal`` runs every sby task and the eqy proof of every mutant that the table gives as
-equivalent in one pool of jobs, one per core, through make's jobserver. The sequencer's ``dl_bmc``
-task takes longest and starts first.
+equivalent in one pool of jobs, one per core, through make's jobserver. eqy is called there without
+a job count, so the make that runs its partitions takes its jobs from the same pool. A proof of
+``olm_alloc`` has 4,160 partitions. Most of them take a fraction of a second, but the six that hold
+the read data of a register-file replica or of the window RAM are large. The largest took four to
+six minutes and 3.4 GB in two runs, and at eight jobs the partitions of one proof held 5.7 GB at
+most. The proofs of one unit therefore run one after another (``eqy-unit/<unit>``), so that two
+proofs of the same module never hold these partitions at once, and the proofs of different units
+run side by side. This puts the serial steps of each proof (reading both designs and
+partitioning, three to nine minutes on a loaded machine) one after another on the longest path. The eqy runs start first and the sequencer's
+``dl_bmc`` task next. A single proof still runs alone with ``make eqy/<id>``.
 
-The model's own tests run a second time at ``CFG_REDUCED`` after the main run, in a pytest process
-of their own, because the model reads its configuration once at import. Their JUnit file is
-merged into the main run's file as a second test suite named ``CFG_REDUCED``
-(``scripts/junit_merge.py``), so each of them counts as well, and a missing or unreadable file
-fails the target. Every model test applies at both configurations and none is skipped. Each takes
-its sizes from the model's configuration. The three layer counts of the duplicate-user pivot test
-(2, 9 and 16) are one at ``CFG_REDUCED``, so the run holds 122 tests against 124 at ``CFG_DEFAULT``.
-It took 47 to 59 s of CPU time and 26 to 39 s on eight cores in three runs of
-``make model-reduced`` while the machine was loaded by other work (load average 13 to 19). More
-than half of it goes to the eight worker processes that each accuracy test starts. At
-``CFG_REDUCED`` the 320 groups of one class take about 0.6 s of CPU time in one process and 2.2 to
-3.1 s in eight.
+The test set runs under ``--dist loadgroup``. Every simulation test is a group of its own, so the
+entries of a long file such as ``test_top_tdd.py`` spread over the workers, and the model's tests
+stay together by file. ``dv/tests/conftest.py`` hands the tests out in this order: the first test
+of each of the two shared top-level builds (the slow one first), then the unit testbenches and the
+model, then the other tests of the reduced top level, then those of the full-size top level with
+the slow ones first. Both top-level models are therefore built while the other workers run the
+short tests. The reduced model is ready long before the full-size one (their coverage builds took
+about 4 and 17 minutes on two loaded cores), so its tests go first and do not wait behind tests
+that are blocked on the full-size build.
+
+The top-level testbenches (``olm_top`` and the ``olm_top_reduced`` harness) make only the ports of
+the toplevel public, through a Verilator control file that ``dv/tb/sim.py`` writes into the build
+folder, instead of every signal with the runner's ``--public-flat-rw``. The top-level tests drive
+and read the ports alone, and the cover points of ``olm_top_cover`` are bound into the RTL, so
+neither needs an internal signal. With every signal public the model evaluates its combinational
+logic again after each write from the testbench. Without it the checks and the simulated times are
+the same, and line and branch counts in combinational blocks include only settled evaluations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test, on its coverage build
+     - every signal public
+     - ports only
+   * - ``test_top_tdd_frame_reduced``
+     - 181 s
+     - 67 s
+   * - ``test_top_tdd_frame``
+     - 542 s
+     - 152 s
+
+Each test was run alone on two cores, once with each build, while the machine was loaded by other
+work (load average 16 to 21), and the times are cocotb's for the simulation. Both tests passed with
+both builds. Registers that are never reset start from different random values in the two builds,
+most likely because Verilator draws the values per variable and the builds keep different
+variables. In ``test_top_tdd_frame`` four of the 60 cover points changed between hit and missed
+(``c_fifo_drop``, ``c_ce_dl_drop`` and ``c_pivot_event`` hit once with the ports alone,
+``c_dl_fifo_drop`` hit once with every signal public), and 18 line and branch points did, most
+of them in ``olm_seq``, ``olm_wform_pack`` and ``olm_wform_side``. The coverage verdict counts
+the merged data of the whole test set. Six points in the functions of ``olm_alloc_pkg`` and
+``olm_ram_pkg`` are not generated in these builds, so those lines are measured by the unit
+testbenches that call them. The unit testbenches keep ``--public-flat-rw``, because some of their
+tests read internal signals.
 
 Every testbench is verilated on one thread (``--verilate-jobs 1``), and cocotb's runner compiles
 its C++ with ``make -j`` at the smaller of 4 and the core count. The builds used to pass ``-j`` at
