@@ -75,6 +75,9 @@ FIRST_PROOF := formal/seq/olm_seq.sby
 PROOFS      := $(wildcard formal/*/*.sby)
 FORMAL_RUNS := sby/$(FIRST_PROOF) $(EQUIVALENT:%=eqy/%) $(addprefix sby/,$(filter-out $(FIRST_PROOF),$(PROOFS)))
 
+# a proof of the mutant table counts only while its eqy config still fails a pair that differs
+FORMAL_RUNS += eqy-check
+
 formal: venv
 	$(MAKE) -k -j $(JOBS) $(FORMAL_RUNS)
 
@@ -83,6 +86,10 @@ $(PROOFS:%=sby/%): sby/%:
 	+sby -f $*
 $(EQUIVALENT:%=eqy/%): eqy/%:
 	$(PY) scripts/mutants.py prove --only $* --jobs 1
+
+.PHONY: eqy-check
+eqy-check:
+	TMPDIR=/tmp $(PY) scripts/mutants.py check
 
 DESIGN_TOP ?= olm_top
 PNR_TOP    ?= olm_regs

@@ -191,7 +191,9 @@ def apply(row, work, parts=("rtl", "dv", "scripts", "sw", "formal")):
     return True
 
 
-# yosys sat settles most partitions in one call each, and sby takes those it cannot prove
+# Every partition goes to sby. The sat strategy of eqy is not used, because its yosys call finds no
+# model at all for the register pair in formal/eqy_check and so passes a pair that differs. The
+# check action runs this config on that pair and fails unless eqy finds the difference.
 EQY_CONFIG = """[gold]
 read_slang -F {gold}/rtl/olm_top.f --top {top} -D SYNTHESIS
 hierarchy -top {top}
@@ -208,15 +210,13 @@ prep -top {top}
 memory_map
 opt_clean
 
-[strategy sat]
-use sat
-depth 5
-
 [strategy sby]
 use sby
 depth 5
 engine smtbmc bitwuzla
 """
+
+CHECK_DIR = ROOT / "formal" / "eqy_check"
 
 
 def proved(row):
@@ -250,6 +250,31 @@ def prove(jobs, only=None):
         failures += status != "proved equivalent"
         print(f"{row['id']}\t{top}\t{status}")
     return 1 if failures else 0
+
+
+def check():
+    """Runs EQY_CONFIG on a pair that differs in one register; eqy must report the difference."""
+    work = ROOT / "build" / "eqy" / "check"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for side in ("gold", "gate"):
+        listing = work / side / "rtl" / "olm_top.f"
+        listing.parent.mkdir(parents=True)
+        listing.write_text(f"{CHECK_DIR / side}.sv\n")
+    config = work / "check.eqy"
+    config.write_text(EQY_CONFIG.format(gold=work / "gold", gate=work / "gate", top="olm_eqy_check"))
+    result = subprocess.run(["eqy", "-f", "-j", "1", config.name], cwd=work,
+                            capture_output=True, text=True)
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    if "DONE (PASS" in result.stdout:
+        print("eqy check: EQY_CONFIG proves a pair that is not equivalent")
+        return 1
+    if "DONE (FAIL" not in result.stdout or "partitions not equivalent" not in result.stdout:
+        print(f"eqy check: eqy gave no verdict, see {(work / 'eqy.log').relative_to(ROOT)}")
+        return 1
+    print("eqy check: EQY_CONFIG finds the difference in formal/eqy_check")
+    return 0
 
 
 def usable_cores():
@@ -437,7 +462,7 @@ def run(jobs, only=None):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "run", "list", "prove"])
+    parser.add_argument("action", choices=["draw", "run", "list", "prove", "check"])
     parser.add_argument("--count", type=int, default=TOTAL)
     parser.add_argument("--jobs", type=int, help="at most this many mutants, or eqy jobs, at a time")
     parser.add_argument("--only", nargs="*", help="mutant ids to run or prove")
@@ -453,6 +478,8 @@ def main():
         return 0
     if args.action == "prove":
         return prove(args.jobs or usable_cores(), args.only)
+    if args.action == "check":
+        return check()
     return run(args.jobs, args.only)
 
 
