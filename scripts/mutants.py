@@ -442,13 +442,16 @@ def run(jobs, only=None):
         elif status == "survived" and row["waiver"]:
             status += f" (waived: {row['waiver']})"
             waived += 1
-        elif status in ("no build", "line gone"):
+        elif status == "no build":
             status += " (row leaves the table)"
+        elif status == "line gone":
+            status += f" (the file no longer holds: {row['old']})"
+            failures += 1
         elif status != "killed":
             failures += 1
         print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{status}")
     for row in rows:
-        if results[row["id"]] not in ("killed", "survived"):
+        if results[row["id"]] not in ("killed", "survived", "line gone"):
             name = "lint.log" if results[row["id"]] == "no build" else "test.log"
             print()
             print("\n".join(log_tail(row["id"], name)))
