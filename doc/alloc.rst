@@ -159,6 +159,13 @@ being fresh when a swap gives it to the shadow again, because the copy then writ
 it before it is read. A read in the first cycle after ``rst_n``, also after a reset in the middle
 of a copy, therefore returns zero.
 
+The reset values of ``rd_answer`` and ``capture_live`` are never observed, because both are loaded
+at every edge. In the first cycle after ``rst_n`` the read path gives zero whichever source
+``rd_answer`` selects, since ``rd_entry_held``, ``rd_forward`` and ``rd_live`` still hold their
+reset values. ``capture_live`` is read only while ``copy_capture`` is set, which it is not in that
+cycle. ``formal/alloc`` proves both conditions by k-induction at depth 2 on the default
+configuration, and the same properties run as assertions in simulation.
+
 Ports
 -----
 

@@ -521,6 +521,23 @@ module olm_alloc
   assert property (@(posedge clk) disable iff (!rst_n)
     copy_write && !copy_capture |-> (32'(write_group) == GROUPS - 1));
 
+  // the reset values of rd_answer and capture_live are never observed
+  logic first_after_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_after_reset <= 1'b1;
+    end else begin
+      first_after_reset <= 1'b0;
+    end
+  end
+
+  a_rd_answer_unseen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    first_after_reset |-> rd_entry_held == '0 && !rd_forward && !rd_live);
+  a_capture_live_unseen :
+  assert property (@(posedge clk) disable iff (!rst_n) first_after_reset |-> !copy_capture);
+
   // tables are read-only once they hold a slot, also in the cycle that gives them one
   for (genvar t = 0; t < NUM_TABLES; t++) begin : g_write_checks
     a_table_read_only :
