@@ -1224,9 +1224,43 @@ except where the mutated line is, and only that part misses in the cache. The sm
 files are compiled in two groups (``--output-groups 2``), which parses the runtime headers fewer
 times.
 
-``make formal`` runs every sby task and the eqy proof of every mutant that the table gives as
-equivalent in one pool of jobs, one per core, through make's jobserver. The sequencer's ``dl_bmc``
-task takes longest and starts first.
+``make formal`` runs every sby task, the eqy proof of every mutant that the table gives as
+equivalent and the eqy check below in one pool of jobs, one per core, through make's jobserver.
+The sequencer's ``dl_bmc`` task takes longest and starts first.
+
+``scripts/mutants.py prove`` compares a mutant's module with the unchanged one and gives every
+partition to sby (``smtbmc bitwuzla``, depth 5). eqy's ``sat`` strategy is not used. Its yosys
+call (``sat -tempinduct -set-init-undef -set-def-formal``) finds no model at all for the
+partition of the pair in ``formal/eqy_check``, so it passes that pair although the gate's register
+takes an inverted operand. ``make eqy-check`` runs the configuration of ``prove`` on the same pair
+and fails unless eqy reports the partition not equivalent, so a proof counts only while the
+configuration still finds a known difference. The check took 2.5 s.
+
+Every surviving row of the mutant table says in its waiver what proves it harmless.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - mutated line
+     - proof
+   * - M02, M31
+     - reset values of ``run_half`` and ``half_dir`` in olm_gram
+     - ``formal/gram/gram.sby`` task ``prove`` shows that neither is read before it is loaded
+   * - M36
+     - comparison that selects the mantissa shift in olm_wform_side
+     - eqy in ``make formal`` (``eqy/M36``, 695 partitions)
+   * - M42
+     - comparison that selects saturation in olm_wform_bound
+     - eqy in ``make formal`` (``eqy/M42``, 163 partitions)
+   * - M47, M49
+     - reset values of ``rd_answer`` and ``capture_live`` in olm_alloc
+     - ``formal/alloc/alloc.sby`` task ``prove`` shows that neither is observed
+
+eqy cannot prove a mutated reset value. It cuts the design at every register that both sides
+name alike, and the partition of the mutated register compares that register itself, which
+differs while ``rst_n`` is low even where no port can show it. Such rows are proved by a property
+instead and count as waived, and ``make mutants`` fails when more than two rows are waived.
 
 The model's own tests run a second time at ``CFG_REDUCED`` after the main run, in a pytest process
 of their own, because the model reads its configuration once at import. Their JUnit file is
@@ -1289,7 +1323,9 @@ against 23.0 s, as Verilator reports it).
 and another mutant still runs. Each mutant runs only the test file or test case named in its row.
 Its ``test.log`` is kept in ``build/mutants/<id>``, and the rest of its copy is deleted. A mutant
 whose test fails before any check fires, or that runs past 15 minutes, is listed with the last
-30 lines of its log and counts as a failure. It is not run again, because a repeat that passes
+30 lines of its log and counts as a failure. A row whose old text is no longer at its line or
+anywhere else in its file exactly once is listed as ``line gone`` with that text and counts as a
+failure too, until the row is moved to the new line or leaves the table. It is not run again, because a repeat that passes
 would hide a crash of its build. The mutants of the tests that took longest in the last test run (``build/test-results.xml``) start
 first, and one mutant of every test starts before the second of any, so that the later mutants of
 a test find its unchanged C++ in ccache.
