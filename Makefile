@@ -81,6 +81,9 @@ FIRST_PROOF := formal/seq/olm_seq.sby
 PROOFS      := $(wildcard formal/*/*.sby)
 FORMAL_RUNS := $(EQY_UNITS:%=eqy-unit/%) sby/$(FIRST_PROOF) $(addprefix sby/,$(filter-out $(FIRST_PROOF),$(PROOFS)))
 
+# a proof of the mutant table counts only while its eqy config still fails a pair that differs
+FORMAL_RUNS += eqy-check
+
 formal: venv
 	$(MAKE) -k -j $(JOBS) $(FORMAL_RUNS)
 
@@ -91,6 +94,10 @@ $(EQUIVALENT:%=eqy/%): eqy/%:
 	+$(PY) scripts/mutants.py prove --only $*
 $(EQY_UNITS:%=eqy-unit/%): eqy-unit/%:
 	+$(PY) scripts/mutants.py prove --units $*
+
+.PHONY: eqy-check
+eqy-check:
+	TMPDIR=/tmp $(PY) scripts/mutants.py check
 
 DESIGN_TOP ?= olm_top
 PNR_TOP    ?= olm_regs
