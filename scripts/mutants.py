@@ -217,10 +217,17 @@ engine smtbmc bitwuzla
 """
 
 CHECK_DIR = ROOT / "formal" / "eqy_check"
+ROW_CONFIG_DIR = ROOT / "formal" / "eqy"
 
 
 def proved(row):
     return row["waiver"].startswith(PROVED)
+
+
+def row_config(mutant_id):
+    """Sections of formal/eqy/<id>.eqy that eqy reads after EQY_CONFIG for that row alone."""
+    path = ROW_CONFIG_DIR / f"{mutant_id}.eqy"
+    return "\n" + path.read_text() if path.exists() else ""
 
 
 def prove(jobs, only=None):
@@ -242,13 +249,53 @@ def prove(jobs, only=None):
             continue
         top = Path(row["file"]).stem
         config = work / f"{row['id']}.eqy"
-        config.write_text(EQY_CONFIG.format(gold=ROOT, gate=work / "gate", top=top))
+        config.write_text(EQY_CONFIG.format(gold=ROOT, gate=work / "gate", top=top) + row_config(row["id"]))
         result = subprocess.run(["eqy", "-f", "-j", str(jobs), config.name], cwd=work,
                                 capture_output=True, text=True)
         (work / "eqy.log").write_text(result.stdout + result.stderr)
         status = "proved equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not proved"
         failures += status != "proved equivalent"
         print(f"{row['id']}\t{top}\t{status}")
+    return 1 if failures else 0
+
+
+# For every row proved through its own formal/eqy sections, a reset value that a port shows in the
+# first cycle after reset, and the names that its check leaves out of the match besides the row's.
+# refute runs the row's config on the unchanged design with that value and fails unless eqy finds
+# the difference.
+OBSERVABLE = {
+    "M47": ("rd_entry_held <= '0;", "rd_entry_held <= '1;", ["rd_entry_held", "rd_entry"]),
+    "M49": ("copy_capture  <= 1'b0;", "copy_capture  <= 1'b1;", ["copy_capture", "copy_idle"]),
+}
+
+
+def refute(jobs, only=None):
+    """Runs the eqy config of a row on the design with a reset value that a port shows."""
+    rows = [row for row in read_table() if row["id"] in OBSERVABLE and (not only or row["id"] in only)]
+    failures = 0
+    for row in rows:
+        old, new, names = OBSERVABLE[row["id"]]
+        work = ROOT / "build" / "eqy" / f"{row['id']}-observable"
+        if work.exists():
+            shutil.rmtree(work)
+        shutil.copytree(ROOT / "rtl", work / "gate" / "rtl")
+        target = work / "gate" / row["file"]
+        text = target.read_text()
+        if text.count(old) != 1:
+            print(f"{row['id']}\tobservable line gone")
+            failures += 1
+            continue
+        target.write_text(text.replace(old, new))
+        top = Path(row["file"]).stem
+        extra = f"\n[match {top}]\n" + "".join(f"gold-nomatch {name}\n" for name in names)
+        config = work / f"{row['id']}.eqy"
+        config.write_text(EQY_CONFIG.format(gold=ROOT, gate=work / "gate", top=top) + row_config(row["id"]) + extra)
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), config.name], cwd=work,
+                                capture_output=True, text=True)
+        (work / "eqy.log").write_text(result.stdout + result.stderr)
+        found = "DONE (FAIL" in result.stdout and "partitions not equivalent" in result.stdout
+        failures += not found
+        print(f"{row['id']}\t{new.strip()}\t{'difference found' if found else 'difference not found'}")
     return 1 if failures else 0
 
 
@@ -465,7 +512,7 @@ def run(jobs, only=None):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "run", "list", "prove", "check"])
+    parser.add_argument("action", choices=["draw", "run", "list", "prove", "check", "refute"])
     parser.add_argument("--count", type=int, default=TOTAL)
     parser.add_argument("--jobs", type=int, help="at most this many mutants, or eqy jobs, at a time")
     parser.add_argument("--only", nargs="*", help="mutant ids to run or prove")
@@ -483,6 +530,8 @@ def main():
         return prove(args.jobs or usable_cores(), args.only)
     if args.action == "check":
         return check()
+    if args.action == "refute":
+        return refute(args.jobs or usable_cores(), args.only)
     return run(args.jobs, args.only)
 
 
