@@ -1311,6 +1311,36 @@ the merged data of the whole test set. Six points in the functions of ``olm_allo
 testbenches that call them. The unit testbenches keep ``--public-flat-rw``, because some of their
 tests read internal signals.
 
+A row can be given its own eqy sections in ``formal/eqy/<id>.eqy``, which ``prove`` appends to the
+common configuration. Those of M47 and M49 leave the mutated register out of the match, so that it
+is compared only through the nets it drives, up to the ports of olm_alloc, and merge the top-level
+nets of olm_alloc into one partition and the slot tables into another. A merged partition
+compares every matched net inside it and cuts only at its boundary. With these sections the
+partition that holds the mutated register was proved equivalent for both rows, in 60 to 75 s
+each, but no whole run was finished. The run still has 3,240 partitions, almost all of them words
+and logic of the register-file replicas, and sby finished about one a second on two jobs, so the
+table keeps both rows waived. Merging the replicas as well made their partitions too large for
+sby to reach depth 5 within several minutes.
+
+``scripts/mutants.py refute`` runs the sections of M47 on the unchanged design with
+``rd_entry_held`` reset to all ones, and those of M49 with ``copy_capture`` reset to 1, each with
+that register also left out of the match, and fails unless eqy reports a partition not
+equivalent. The partition that holds the register failed at ``rd_data`` and at ``busy``
+respectively. It is not part of ``make formal``.
+
+The model's own tests run a second time at ``CFG_REDUCED`` after the main run, in a pytest process
+of their own, because the model reads its configuration once at import. Their JUnit file is
+merged into the main run's file as a second test suite named ``CFG_REDUCED``
+(``scripts/junit_merge.py``), so each of them counts as well, and a missing or unreadable file
+fails the target. Every model test applies at both configurations and none is skipped. Each takes
+its sizes from the model's configuration. The three layer counts of the duplicate-user pivot test
+(2, 9 and 16) are one at ``CFG_REDUCED``, so the run holds 122 tests against 124 at ``CFG_DEFAULT``.
+It took 47 to 59 s of CPU time and 26 to 39 s on eight cores in three runs of
+``make model-reduced`` while the machine was loaded by other work (load average 13 to 19). More
+than half of it goes to the eight worker processes that each accuracy test starts. At
+``CFG_REDUCED`` the 320 groups of one class take about 0.6 s of CPU time in one process and 2.2 to
+3.1 s in eight.
+
 Every testbench is verilated on one thread (``--verilate-jobs 1``), and cocotb's runner compiles
 its C++ with ``make -j`` at the smaller of 4 and the core count. The builds used to pass ``-j`` at
 the core count, and a coverage run on eight cores once ended with ``160 passed, 1 failed``: the
