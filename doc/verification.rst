@@ -1260,12 +1260,14 @@ Every surviving row of the mutant table says in its waiver what proves it harmle
      - eqy in ``make formal`` (``eqy/M42``, 163 partitions)
    * - M47, M49
      - reset values of ``rd_answer`` and ``capture_live`` in olm_alloc
-     - ``formal/alloc/alloc.sby`` task ``prove`` shows that neither is observed
+     - eqy in ``make formal`` (``eqy/M47`` and ``eqy/M49``, 3,240 partitions each, with the row's
+       own sections), and ``formal/alloc/alloc.sby`` task ``prove`` as properties
 
-eqy cannot prove a mutated reset value. It cuts the design at every register that both sides
-name alike, and the partition of the mutated register compares that register itself, which
-differs while ``rst_n`` is low even where no port can show it. Such rows are proved by a property
-instead and count as waived, and ``make mutants`` fails when more than two rows are waived.
+With the common configuration eqy cannot prove a mutated reset value. It cuts the design at every
+register that both sides name alike, and the partition of the mutated register compares that
+register itself, which differs while ``rst_n`` is low even where no port can show it. The rows of
+such a value carry sections of their own (below). ``make mutants`` fails when more than two rows
+are waived.
 
 The test set runs under ``--dist loadgroup``. Every simulation test is a group of its own, so the
 entries of a long file such as ``test_top_tdd.py`` spread over the workers, and the model's tests
@@ -1315,18 +1317,17 @@ A row can be given its own eqy sections in ``formal/eqy/<id>.eqy``, which ``prov
 common configuration. Those of M47 and M49 leave the mutated register out of the match, so that it
 is compared only through the nets it drives, up to the ports of olm_alloc, and merge the top-level
 nets of olm_alloc into one partition and the slot tables into another. A merged partition
-compares every matched net inside it and cuts only at its boundary. With these sections the
-partition that holds the mutated register was proved equivalent for both rows, in 60 to 75 s
-each, but no whole run was finished. The run still has 3,240 partitions, almost all of them words
-and logic of the register-file replicas, and sby finished about one a second on two jobs, so the
-table keeps both rows waived. Merging the replicas as well made their partitions too large for
-sby to reach depth 5 within several minutes.
+compares every matched net inside it and cuts only at its boundary. The partition that holds the
+mutated register takes 45 to 75 s. The run has 3,240 partitions, almost all of them words and
+logic of the register-file replicas, which sby proves at about one a second on two jobs, so these
+two proofs are the longest part of ``make formal``. Merging the replicas as well made their
+partitions too large for sby to reach depth 5 within several minutes.
 
 ``scripts/mutants.py refute`` runs the sections of M47 on the unchanged design with
 ``rd_entry_held`` reset to all ones, and those of M49 with ``copy_capture`` reset to 1, each with
 that register also left out of the match, and fails unless eqy reports a partition not
 equivalent. The partition that holds the register failed at ``rd_data`` and at ``busy``
-respectively. It is not part of ``make formal``.
+respectively, and the runs were stopped there. It is not part of ``make formal``.
 
 The model's own tests run a second time at ``CFG_REDUCED`` after the main run, in a pytest process
 of their own, because the model reads its configuration once at import. Their JUnit file is
