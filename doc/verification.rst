@@ -1260,8 +1260,8 @@ Every surviving row of the mutant table says in its waiver what proves it harmle
      - eqy in ``make formal`` (``eqy/M42``, 163 partitions)
    * - M47, M49
      - reset values of ``rd_answer`` and ``capture_live`` in olm_alloc
-     - eqy in ``make formal`` (``eqy/M47`` and ``eqy/M49``, 3,240 partitions each, with the row's
-       own sections), and ``formal/alloc/alloc.sby`` task ``prove`` as properties
+     - eqy in ``make formal`` (``eqy/M47`` and ``eqy/M49``, with the row's own sections and cut),
+       and ``formal/alloc/alloc.sby`` task ``prove`` as properties
 
 With the common configuration eqy cannot prove a mutated reset value. It cuts the design at every
 register that both sides name alike, and the partition of the mutated register compares that
@@ -1314,20 +1314,23 @@ testbenches that call them. The unit testbenches keep ``--public-flat-rw``, beca
 tests read internal signals.
 
 A row can be given its own eqy sections in ``formal/eqy/<id>.eqy``, which ``prove`` appends to the
-common configuration. Those of M47 and M49 leave the mutated register out of the match, so that it
-is compared only through the nets it drives, up to the ports of olm_alloc, and merge the top-level
-nets of olm_alloc into one partition and the slot tables into another. A merged partition
-compares every matched net inside it and cuts only at its boundary. The partition that holds the
-mutated register takes 45 to 75 s. The run has 3,240 partitions, almost all of them words and
-logic of the register-file replicas, which sby proves at about one a second on two jobs, so these
-two proofs are the longest part of ``make formal``. Merging the replicas as well made their
-partitions too large for sby to reach depth 5 within several minutes.
+common configuration, and yosys commands in ``formal/eqy/<id>.cut``, which both designs run after
+``proc``, read with their hierarchy kept. Those of M47 and M49 leave the mutated register out of
+the match, so that it is compared only through the nets it drives, up to the ports of olm_alloc.
+They merge the register's neighbours into one partition (``rd_*`` for M47, ``copy_*`` and
+``write_*`` for M49), so that the registers that decide whether the mutated value is read start
+from their own reset values instead of being cut. The cut turns the three readers and the window
+RAM into black boxes (``blackbox`` and ``expose -evert``). The mutant does not touch them, so their
+outputs are shared by both sides and their inputs are compared. This leaves 517 and 529
+partitions instead of 3,240, most of them single bits of the reader responses. The partition that
+holds the mutated register took 35 s (M47) and 17 s (M49) on a loaded machine.
 
-``scripts/mutants.py refute`` runs the sections of M47 on the unchanged design with
-``rd_entry_held`` reset to all ones, and those of M49 with ``copy_capture`` reset to 1, each with
+``scripts/mutants.py refute`` runs the configuration of M47 on the unchanged design with
+``rd_entry_held`` reset to all ones, and that of M49 with ``copy_capture`` reset to 1, each with
 that register also left out of the match, and fails unless eqy reports a partition not
-equivalent. The partition that holds the register failed at ``rd_data`` and at ``busy``
-respectively, and the runs were stopped there. It is not part of ``make formal``.
+equivalent. With the cut and the merges above, the partition that holds the mutated register
+failed for both, so the configuration finds a reset value that a port shows. It is not part of
+``make formal``.
 
 The model's own tests run a second time at ``CFG_REDUCED`` after the main run, in a pytest process
 of their own, because the model reads its configuration once at import. Their JUnit file is

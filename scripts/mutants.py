@@ -195,18 +195,18 @@ def apply(row, work, parts=("rtl", "dv", "scripts", "sw", "formal")):
 # model at all for the register pair in formal/eqy_check and so passes a pair that differs. The
 # check action runs this config on that pair and fails unless eqy finds the difference.
 EQY_CONFIG = """[gold]
-read_slang -F {gold}/rtl/olm_top.f --top {top} -D SYNTHESIS
+read_slang -F {gold}/rtl/olm_top.f --top {top} -D SYNTHESIS{read_options}
 hierarchy -top {top}
 proc -norom
-prep -top {top}
+{cut}prep -top {top}
 memory_map
 opt_clean
 
 [gate]
-read_slang -F {gate}/rtl/olm_top.f --top {top} -D SYNTHESIS
+read_slang -F {gate}/rtl/olm_top.f --top {top} -D SYNTHESIS{read_options}
 hierarchy -top {top}
 proc -norom
-prep -top {top}
+{cut}prep -top {top}
 memory_map
 opt_clean
 
@@ -224,10 +224,20 @@ def proved(row):
     return row["waiver"].startswith(PROVED)
 
 
-def row_config(mutant_id):
-    """Sections of formal/eqy/<id>.eqy that eqy reads after EQY_CONFIG for that row alone."""
-    path = ROW_CONFIG_DIR / f"{mutant_id}.eqy"
-    return "\n" + path.read_text() if path.exists() else ""
+def row_config(mutant_id, gold, gate, top):
+    """EQY_CONFIG for one row, with the row's own files in formal/eqy where it has them.
+
+    <id>.eqy holds sections that eqy reads after the common ones. <id>.cut holds yosys commands
+    that both designs run after proc, read with their hierarchy kept, to cut modules that the
+    mutant does not touch out of the proof as black boxes, their outputs shared by both sides and
+    their inputs compared.
+    """
+    cut_path = ROW_CONFIG_DIR / f"{mutant_id}.cut"
+    sections_path = ROW_CONFIG_DIR / f"{mutant_id}.eqy"
+    cut = cut_path.read_text() if cut_path.exists() else ""
+    config = EQY_CONFIG.format(gold=gold, gate=gate, top=top, cut=cut,
+                               read_options=" --keep-hierarchy" if cut else "")
+    return config + ("\n" + sections_path.read_text() if sections_path.exists() else "")
 
 
 def prove(jobs, only=None, units=None):
@@ -250,8 +260,7 @@ def prove(jobs, only=None, units=None):
             continue
         top = Path(row["file"]).stem
         config = work / f"{row['id']}.eqy"
-        config.write_text(EQY_CONFIG.format(gold=ROOT, gate=work / "gate", top=top)
-                          + row_config(row["id"]))
+        config.write_text(row_config(row["id"], ROOT, work / "gate", top))
         # without -j the partitions' make takes its jobs from the jobserver of the calling make
         jobs_option = [] if jobs is None else ["-j", str(jobs)]
         result = subprocess.run(["eqy", "-f", *jobs_option, config.name], cwd=work,
@@ -293,7 +302,7 @@ def refute(jobs, only=None):
         top = Path(row["file"]).stem
         extra = f"\n[match {top}]\n" + "".join(f"gold-nomatch {name}\n" for name in names)
         config = work / f"{row['id']}.eqy"
-        config.write_text(EQY_CONFIG.format(gold=ROOT, gate=work / "gate", top=top) + row_config(row["id"]) + extra)
+        config.write_text(row_config(row["id"], ROOT, work / "gate", top) + extra)
         result = subprocess.run(["eqy", "-f", "-j", str(jobs), config.name], cwd=work,
                                 capture_output=True, text=True)
         (work / "eqy.log").write_text(result.stdout + result.stderr)
@@ -314,7 +323,8 @@ def check():
         listing.parent.mkdir(parents=True)
         listing.write_text(f"{CHECK_DIR / side}.sv\n")
     config = work / "check.eqy"
-    config.write_text(EQY_CONFIG.format(gold=work / "gold", gate=work / "gate", top="olm_eqy_check"))
+    config.write_text(EQY_CONFIG.format(gold=work / "gold", gate=work / "gate", top="olm_eqy_check",
+                                        cut="", read_options=""))
     result = subprocess.run(["eqy", "-f", "-j", "1", config.name], cwd=work,
                             capture_output=True, text=True)
     (work / "eqy.log").write_text(result.stdout + result.stderr)

@@ -3,7 +3,12 @@
 [match olm_alloc]
 gold-nomatch rd_answer
 
-# one partition for the top-level nets and one for the slot tables
+# the read answer in one partition, and the nets at each black box in one partition per box
 [partition olm_alloc]
-merge /[^.]*/
-merge u_slots.*
+merge /rd_.*/
+merge /u_ce_reader\..*/
+merge /u_ul_reader\..*/
+merge /u_dl_reader\..*/
+merge /u_window\..*/
+merge /window_.*/
+merge /ram_.*/
