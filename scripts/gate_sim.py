@@ -11,6 +11,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
 CELLS = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
+LIBS = FLOW_HOME / "platforms" / "asap7" / "lib" / "NLDM"
 PERIOD_NS = 2.713
 RESET_CYCLES = 8
 CHECK_CYCLES = 4
@@ -20,7 +21,53 @@ PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;")
 REG = re.compile(r"^(\s*reg (?:\[\d+:\d+\] )?\S+) ?;$", re.M)
 MACRO = re.compile(r"^\s*(fakeram7_\w+|fakeregfile_\w+)\s", re.M)
 TEST = re.compile(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)")
-OR_WRITE = re.compile(r"<=\s*\(\s*(\w+)\s*\)\s*\|\s*\(\s*mem\[\w+\]\s*\)\s*;")
+LIB_GROUP = re.compile(r"(\w+)\s*\(\s*\"?(\w*)\"?\s*\)\s*\{")
+
+# A macro kind is told by its pins. The one-port RAM reads the old word in a write cycle, and so
+# does the register file at one address, as the RAM wrapper expects. A write with an unknown
+# enable, or an unknown address while enabled, makes every word unknown, and a cycle without a
+# read leaves the read data unknown.
+MACRO_KINDS = {
+    "one-port RAM": {
+        "pins": {"clk", "ce_in", "we_in", "addr_in", "wd_in", "rd_out"},
+        "address": "addr_in",
+        "data": "rd_out",
+        "body": [
+            "  always @(posedge clk) begin",
+            "    if (ce_in !== 1'b0 && we_in !== 1'b0 &&",
+            "        (ce_in !== 1'b1 || we_in !== 1'b1 || ^addr_in === 1'bx))",
+            "      for (word = 0; word < $size(mem); word = word + 1) mem[word] <= 'x;",
+            "    else if (ce_in && we_in)",
+            "      mem[addr_in] <= wd_in;",
+            "    if (ce_in === 1'b1)",
+            "      rd_out <= mem[addr_in];",
+            "    else",
+            "      rd_out <= 'x;",
+            "  end",
+        ],
+    },
+    "register file": {
+        "pins": {"rclk", "ren_in", "raddr_in", "rdata_out",
+                 "wclk", "wen_in", "waddr_in", "wdata_in", "wmask_in"},
+        "address": "raddr_in",
+        "data": "rdata_out",
+        "body": [
+            "  always @(posedge wclk) begin",
+            "    if (wen_in !== 1'b0 && (wen_in !== 1'b1 || ^waddr_in === 1'bx))",
+            "      for (word = 0; word < $size(mem); word = word + 1) mem[word] <= 'x;",
+            "    else if (wen_in)",
+            "      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);",
+            "  end",
+            "",
+            "  always @(posedge rclk) begin",
+            "    if (ren_in === 1'b1)",
+            "      rdata_out <= mem[raddr_in];",
+            "    else",
+            "      rdata_out <= 'x;",
+            "  end",
+        ],
+    },
+}
 
 
 def cell_models(netlists, work):
@@ -29,42 +76,84 @@ def cell_models(netlists, work):
     if not models:
         raise SystemExit(f"no cell models in {CELLS}")
 
-    # The macro models carry edge paths that Icarus cannot parse, so they are copied without
-    # their specify blocks. Their write ORs the data into the old word, which leaves a word that
-    # starts at X unknown, so it is made a plain write as in the macro's Liberty view.
     macros = set()
     for netlist in netlists:
         macros.update(MACRO.findall(netlist.read_text()))
     for macro in sorted(macros):
-        text = macro_model(macro)
-        text = re.sub(r"\bspecify\b.*?\bendspecify\b", "", text, flags=re.S)
-        text, writes = OR_WRITE.subn(r"<= \1;", text)
-        if writes != 1:
-            raise SystemExit(f"no write of one form in the model of {macro}")
-        copy = work / f"{macro}.v"
-        copy.write_text(text)
-        models.append(copy)
+        model = work / f"{macro}.v"
+        model.write_text(macro_model(macro))
+        models.append(model)
     return models
 
 
-def macro_model(macro):
-    model = CELLS.parent / f"{macro}.v"
-    if model.is_file():
-        return model.read_text()
+def liberty_groups(text):
+    """Kind, name and body of each group at the top level of a Liberty text."""
+    position = 0
+    while match := LIB_GROUP.search(text, position):
+        depth = 1
+        end = match.end()
+        while depth:
+            end = min((text.find(brace, end) for brace in "{}" if text.find(brace, end) >= 0),
+                      default=-1)
+            if end < 0:
+                raise SystemExit("unbalanced braces in a Liberty view")
+            depth += 1 if text[end] == "{" else -1
+            end += 1
+        yield match.group(1), match.group(2), text[match.end():end - 1]
+        position = end
 
-    # fakeram7_64x256 has only a port list in the platform, so the model of another size of
-    # the same kind is resized
-    kind, depth, width = re.fullmatch(r"(\w+?)_(\d+)x(\d+)", macro).groups()
-    others = sorted(CELLS.parent.glob(f"{kind}_*x*.v"))
-    if not others:
-        raise SystemExit(f"no model of {macro} in {CELLS.parent}")
-    text = re.sub(rf"\b{others[0].stem}\b", macro, others[0].read_text())
-    for name, value in (("BITS", width), ("WORD_DEPTH", depth),
-                        ("ADDR_WIDTH", (int(depth) - 1).bit_length())):
-        text, count = re.subn(rf"parameter {name} = \d+;", f"parameter {name} = {value};", text)
-        if count != 1:
-            raise SystemExit(f"cannot resize {others[0].name} to {macro}")
-    return text
+
+def liberty_pins(macro):
+    """Direction and width of every pin of a macro, from its Liberty view."""
+    path = LIBS / f"{macro}.lib"
+    if not path.is_file():
+        raise SystemExit(f"no Liberty view of {macro} in {LIBS}")
+    library = next((body for kind, _, body in liberty_groups(path.read_text()) if kind == "library"), "")
+    widths = {}
+    pins = {}
+    for kind, name, body in liberty_groups(library):
+        if kind == "type":
+            widths[name] = int(re.search(r"bit_width\s*:\s*(\d+)", body).group(1))
+        elif kind == "cell" and name == macro:
+            for pin_kind, pin, pin_body in liberty_groups(body):
+                if pin_kind not in ("pin", "bus"):
+                    continue
+                direction = re.search(r"direction\s*:\s*(\w+)", pin_body).group(1)
+                width = 1
+                if pin_kind == "bus":
+                    width = widths[re.search(r"bus_type\s*:\s*(\w+)", pin_body).group(1)]
+                pins[pin] = (direction, width)
+    if not pins:
+        raise SystemExit(f"no pins of {macro} in {path}")
+    return pins
+
+
+def macro_model(macro):
+    # The platform's own models do not all compile (one-port pins on a register file, a stray
+    # end), and they OR the write data into the old word, which keeps a word that starts at X
+    # unknown. A plain model is written instead from the pins of the macro's Liberty view.
+    pins = liberty_pins(macro)
+    depth, bits = map(int, re.fullmatch(r"\w+?_(\d+)x(\d+)", macro).groups())
+    kind = next((kind for kind in MACRO_KINDS.values() if kind["pins"] == set(pins)), None)
+    if kind is None:
+        raise SystemExit(f"{macro} has pins {sorted(pins)} of no known macro kind")
+    if pins[kind["data"]][1] != bits or (depth - 1).bit_length() != pins[kind["address"]][1]:
+        raise SystemExit(f"pins of {macro} do not match {depth} words of {bits} bits")
+
+    lines = [f"module {macro} ("]
+    lines.append(",\n".join(f"  {name}" for name in pins))
+    lines.append(");")
+    for name, (direction, width) in pins.items():
+        vector = f" [{width - 1}:0]" if width > 1 else ""
+        declaration = "output reg" if direction == "output" else "input"
+        lines.append(f"  {declaration}{vector} {name};")
+    lines.append("")
+    lines.append(f"  reg [{bits - 1}:0] mem[0:{depth - 1}];")
+    lines.append("  integer word;")
+    lines.append("")
+    lines += kind["body"]
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
 
 
 def top_ports(netlist, top):
