@@ -736,20 +736,21 @@ Not measured
      - not run. It is over 40,000 cells at full size and at ``CFG_REDUCED`` (see Layout).
    * - detailed routing, extracted timing and ``make gate`` of ``olm_alloc``
      - not finished. The release 1.1 allocation (7,623 cells) passes global routing, and its
-       detailed router was stopped in its second iteration when the machine's memory ran short
-       (see Layouts of the units changed in release 1.1).
+       detailed router was stopped in its second iteration when the machine's memory ran short,
+       on two attempts (see Layouts of the units changed in release 1.1 and Layouts one level
+       down).
    * - layout of ``olm_wstore_dl``
      - not run. It is 95,691 cells at full size and 60,746 at ``CFG_REDUCED``, most of them its
        switch table of 69 groups, which the carrier sizes.
    * - ``make pnr`` on ``olm_inv``, ``olm_wform``, ``olm_ulapply`` and ``olm_dlapply`` at
        ``CFG_REDUCED``
      - not run. ``olm_inv``, ``olm_dlapply`` and ``olm_wform`` stay over 40,000 cells with their
-       blocks as macros, and their submodules were not laid out alone. ``olm_ulapply`` had no
-       machine time left (see Runs with hardened blocks).
-   * - ``make pnr`` on ``olm_apply_tree`` and on ``olm_cmul3`` (``coef``), ``make abstract`` of
-       ``olm_inv_lane``
-     - not run, or not finished (``olm_inv_lane``). The detailed routers of the units needed the
-       memory of the machine (see Runs with hardened blocks).
+       blocks as macros, and their submodules were not laid out alone. ``olm_ulapply`` was
+       started and not finished (see Layouts one level down).
+   * - ``make pnr`` on ``olm_apply_tree`` (``ul`` and ``dl``) and on ``olm_cmul3`` (``coef``)
+     - not run. The detailed routers of the units needed the memory of the machine (see Runs
+       with hardened blocks). ``olm_inv_lane`` and ``olm_apply_tree`` (``ul_reduced``) are laid
+       out (see Layouts one level down).
    * - detailed routing, extracted timing and ``make gate`` of ``olm_gram`` at ``CFG_REDUCED``
      - not finished. The detailed router peaked at 12.0 GiB and was stopped after its first
        iteration (see Runs with hardened blocks).
@@ -1096,8 +1097,9 @@ and its views are ``<block>.lef``, ``<block>_WC.lib`` and ``<block>_BC.lib`` in
 The full-size parents use the ``base`` and ``coef`` multipliers and ``olm_inv_lane`` with the
 same parameters as the reduced ones, while ``olm_apply_tree`` has a set of parameters for each
 size. Only the parents at ``CFG_REDUCED`` name their blocks in ``syn/blocks.mk``, none of them
-an ``olm_apply_tree``, and ``olm_cmul3`` (``base``) is the one block laid out so far (see Runs
-with hardened blocks). ``make synth`` empties ``OLM_BLOCKS``, so that a unit is synthesized and
+an ``olm_apply_tree``. ``olm_cmul3`` (``base``), ``olm_inv_lane`` and ``olm_apply_tree``
+(``ul_reduced``) are laid out, with their abstracts (see Runs with hardened blocks and Layouts one
+level down). ``make synth`` empties ``OLM_BLOCKS``, so that a unit is synthesized and
 timed with the logic of its blocks, as in Results.
 
 A block routes on M2 to M5 and has a power grid of its own with M5 stripes, the platform's
@@ -1690,12 +1692,15 @@ Gate-level simulation
 
 ``scripts/gate_sim.py`` simulates a netlist in Icarus Verilog 13 with the flow's ASAP7 cell
 models (``platforms/asap7/verilog/stdcell``), whose flops are primitives that start at X. Icarus
-does not use their specify blocks, so the simulation has zero delay. Macros are simulated with the
-platform's models, copied without their specify blocks because Icarus cannot parse their edge
-paths. Their write ORs the data into the old word, which would leave every word that starts at X
-unknown, so the copy writes the word as the macro's Liberty view does. The platform has only a
-port list for ``fakeram7_64x256``, so its model is the one-port RAM model of another size,
-resized.
+does not use their specify blocks, so the simulation has zero delay. Each macro is simulated
+with a model that ``scripts/gate_sim.py`` writes from the pins of the macro's Liberty view. The
+platform's own models cannot be used, because the register files have the port list of a
+one-port RAM, ``fakeregfile_32x46`` has one ``end`` too many, ``fakeram7_64x256`` has only a port
+list, and a write ORs the data into the old word, which would leave every word that starts at X
+unknown. A model is a one-port RAM or a register file, told by its pins. A read of the address
+written in the same cycle returns the old word, as the RAM wrappers expect. A write with an
+unknown enable, or with an unknown address while enabled, makes every word unknown, and the read
+data are unknown after a cycle without a read.
 
 ``make gate GATE_TOP=<module>`` reads the routed netlist of that module (``GATE_NETLIST`` can
 name another). Every input but ``clk`` and ``rst_n`` is held at 0, ``rst_n`` is asserted from
@@ -2125,8 +2130,8 @@ Run times and memory are those of ``/usr/bin/time`` around each command.
      - 3.1 s
      - 0.11 GB
 
-``scripts/gate_sim.py`` takes the platform's Verilog model of a macro whenever one exists. The
-models of ``fakeregfile_128x64`` and ``fakeregfile_64x64`` have the ports of a one-port RAM
+At the time of these runs ``scripts/gate_sim.py`` took the platform's Verilog model of a macro
+whenever one existed. The models of ``fakeregfile_128x64`` and ``fakeregfile_64x64`` have the ports of a one-port RAM
 (``addr_in``, ``we_in``, ``wd_in``, ``ce_in``, ``clk``), while their LEF and Liberty views and the
 wrapper ``olm_ram_1r1w`` have a read and a write port, so no netlist with these macros compiles.
 The model of ``fakeregfile_32x46`` has the right ports but one ``end`` too many in its read
@@ -2134,10 +2139,277 @@ process, so it does not compile either. The corrected model of the second row wa
 the repository, from that of ``fakeregfile_32x46`` resized to 128 x 64 with the read process
 mended. With it, a write address that is unknown during reset marks the whole array unknown, as
 the model's rule for unknown addresses has it. Only the responses, which are left out of the
-check, are read from the arrays, so the reset check still passes. ``scripts/gate_sim.py`` should
-resize the model of ``fakeregfile_32x46`` for every register file and mend its read process, so
-that ``make gate`` runs on ``olm_alloc`` and on the units with ``fakeregfile_32x46``.
+check, are read from the arrays, so the reset check still passes. ``scripts/gate_sim.py`` now
+writes every macro model itself (see Gate-level simulation), and the reset check compiles and
+passes on the same netlist with those models (see Layouts one level down).
 
 ``make gate-regs`` reads ``olm_alloc`` as RTL, from its four sources and ``olm_ram_1r1w``, and
 built and ran on both netlists with the source list of the Makefile. The register testbench now
 has 14 tests, of which ``counter_saturates`` is left out as before.
+
+Layouts one level down
+----------------------
+
+The runs below continue the hardened blocks of the datapath units (see Hardened blocks) and the
+allocation layout of release 1.1. Every run read the RTL of commit ``37f63d0``, the RTL of release
+1.1, and ran with 3 threads. At most two layout runs ran at a time, beside a full-size ``make
+synth`` of ``olm_top`` (Yosys at about 7 GB) and the builds, tests and proofs of other work, with
+a load average of 18 to 26 on the 8 cores. Their run times are therefore upper bounds, and the
+detailed routers got less than one core each on average. Cells at synthesis are those of
+``synth_stat.txt``, with a hardened block counted as one cell, and the other figures are those of
+``syn/layout_summary.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``olm_cmul3`` (``base``)
+     - ``olm_inv_lane``
+     - ``olm_apply_tree`` (``ul_reduced``)
+     - ``olm_alloc``
+     - ``olm_ulapply``
+   * - command
+     - ``make pnr PNR_TOP=olm_cmul3 NUM_CORES=3``, then ``make abstract PNR_TOP=olm_cmul3``
+     - ``make pnr PNR_TOP=olm_inv_lane NUM_CORES=3``, then ``make abstract
+       PNR_TOP=olm_inv_lane NUM_CORES=3``
+     - ``make pnr PNR_TOP=olm_apply_tree FLOW_VARIANT=ul_reduced NUM_CORES=3``, then ``make
+       abstract`` with the same variables
+     - ``make pnr PNR_TOP=olm_alloc NUM_CORES=3``
+     - ``make pnr PNR_TOP=olm_ulapply VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED"
+       FLOW_VARIANT=reduced NUM_CORES=3``
+   * - configuration
+     - ``AW`` 16, ``BW`` 16
+     - full size
+     - ``N`` 4, ``IW`` 33
+     - ``CFG_DEFAULT``
+     - ``CFG_REDUCED``
+   * - cells at synthesis, routed
+     - 7,396, 7,241
+     - 24,127, 23,465
+     - 609, 780
+     - 7,623, 10,916 at global routing
+     - 38,441, not reached
+   * - macros
+     - none
+     - none
+     - none
+     - 24 ``fakeregfile_128x64``
+     - 8 ``olm_cmul3`` (``base``), 2 ``fakeram7_256x256``
+   * - cell area (um^2), utilization
+     - 925.9, 40.3%
+     - 3,071.9, 40.1%
+     - 97.6, 47.0%
+     - 1,213.0, 41.3% at global routing
+     - core of 76,770 um^2 at 40%
+   * - routed nets
+     - 7,283 of 7,283
+     - 23,553 of 23,553
+     - 910 of 910
+     - not reached
+     - not reached
+   * - DRC
+     - 0
+     - 0
+     - 0
+     - not reached, 2,703 violations after the first iteration
+     - not reached
+   * - setup, recovery at ``WC``
+     - 1,303.4, none
+     - 493.3, none
+     - 1,530.1, none
+     - 418.8 at global routing, recovery not reported
+     - 777.3 after detailed placement
+   * - hold, removal at ``WC``
+     - 101.9, none
+     - 34.0, none
+     - 90.1, none
+     - not reached
+     - not reached
+   * - setup, recovery at ``BC``
+     - 1,769.5, none
+     - 1,668.7, none
+     - 1,872.2, none
+     - not reached
+     - not reached
+   * - hold, removal at ``BC``
+     - 50.0, none
+     - 23.9, none
+     - 71.7, none
+     - not reported at global routing
+     - not reached
+   * - run time, memory
+     - 1 h 22 min 24 s, 2.87 GiB; abstract 48 s, 0.39 GiB
+     - 1 h 33 min 1 s, 7.07 GiB; abstract 43 s, 0.62 GiB
+     - 5 min 26 s, 1.33 GiB; abstract 16 s, 0.29 GiB
+     - 2 h 5 min 38 s to the stop, 6.52 GiB (the detailed router)
+     - 43 min 39 s to clock tree synthesis, 1.14 GiB
+   * - result
+     - routed, no DRC violation, no negative slack; abstract written
+     - routed, no DRC violation, no negative slack; abstract written
+     - routed, no DRC violation, no negative slack; abstract written
+     - not finished, stopped at 20% of the second detailed routing iteration
+     - not finished, held in clock tree synthesis
+
+A block has no asynchronous pins, so it has no recovery or removal check, which the summary
+reports as none.
+
+``olm_cmul3`` gave the same figures as its run on the RTL of ``095ef26`` (see Runs with hardened
+blocks), with its ports timed from ``a_im_q[0]`` and four detailed routing iterations (1,110,
+68, 13 and 0 violations). The detailed router took 1 h 0 min 16 s of its run time. Its abstract is the one that ``olm_gram``, ``olm_ulapply`` and
+``olm_dlapply`` place at ``CFG_REDUCED``.
+
+``olm_inv_lane`` routed on this second attempt, with no DRC violation and no negative slack at
+either corner, and its abstract exists, so ``olm_inv`` can now place its four lanes as macros.
+Its ports were timed from ``a0[0]``, and no endpoint failed hold at clock tree synthesis or after
+global routing, so no hold buffer was added. Global routing had no overflow, with 117,168 um of
+wire and 16.4% of the routing resource, and a worst setup slack of 437.1 at ``WC`` with its
+parasitics. The detailed router took six iterations (4,621, 471, 282, 25, 3 and 0 violations) in
+1 h 5 min 36 s, and its peak of 7.07 GiB is the peak of the run. The worst setup path runs from
+``c0[2]`` to ``rr1[0][72]`` at both corners, and the worst hold endpoint is ``a0[13]`` at ``WC``
+and ``a5[0]`` at ``BC``. Synthesis timed the same lane alone with 802.9 before placement (see
+Worst paths).
+
+``olm_apply_tree`` at ``ul_reduced`` is the adder tree of four products of ``olm_ulapply`` at
+``CFG_REDUCED``. It routed clean, with its ports timed from ``out_data[0]``, no hold repair and
+four detailed routing iterations (87, 5, 4 and 0 violations). Its core is small, so the flow's
+tap and end cells raise its utilization to 47.0%. ``syn/blocks.mk`` does not yet name it as a
+block of ``olm_ulapply``, so its abstract has no parent.
+
+The ``olm_alloc`` layout is not finished. Synthesis, floorplan, placement, clock tree synthesis
+and global routing gave the figures of the earlier attempt (see Layouts of the units changed in
+release 1.1), with the ports timed from ``arm_lag[0]``, 24 endpoints failing removal at clock
+tree synthesis repaired with one hold buffer, 179,540 um of wire and 2 hold buffers after global
+routing. The first iteration of the detailed router again ended with 2,703 violations, after
+1 h 8 min 45 s, three times its time on the earlier attempt. The router was stopped at 20% of
+the second iteration, 1 h 33 min 54 s after it started, when the available memory of the
+machine fell under 1.2 GB. The same command then resumed the run from the global routing
+result, with nothing in the design or settings changed, and its detailed router was still in
+its first iteration when this was written. Its routed netlist, DRC, extracted timing and ``make
+gate`` are therefore not known.
+
+``olm_ulapply`` at ``CFG_REDUCED`` is 38,441 cells with its 8 multipliers as ``olm_cmul3``
+macros, under the 40,000 cells of a unit layout, and this is its first run. The macro placer put
+the 8 blocks and the two FIFO macros on a core of 76,770 um^2, and placement ended with a worst
+setup slack of 777.3 at ``WC``, with parasitics estimated from placement. The run was held in
+clock tree synthesis after 43 min 39 s of steps, at 0.8 GB, to leave the machine to other work, and it had
+not gone further by the end of this work. Its routing, DRC, timing after routing and ``make
+gate`` are not known. The reduced ``olm_gram`` of 24,228 cells needed 12.0 GiB in its first
+detailed routing iteration (see Runs with hardened blocks), so ``olm_ulapply`` can be expected to
+need more than that.
+
+Gate-level runs one level down
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/gate_sim.py`` now writes each macro model from the pins of the macro's Liberty view
+(see Gate-level simulation), so a netlist with register files compiles in Icarus. Run times and
+memory are those of ``/usr/bin/time`` around each command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - netlist
+     - result
+     - run time
+     - memory
+   * - ``scripts/gate_sim.py reset <netlist> olm_alloc --data ce_rsp ul_rsp dl_rsp``
+     - synthesized ``olm_alloc`` of the run above (``1_2_yosys.v``), 24 ``fakeregfile_128x64``
+     - every checked output known after reset; the same without ``--data``
+     - 3.0 s
+     - 0.11 GB
+   * - ``make gate GATE_TOP=olm_alloc``
+     - routed ``olm_alloc``
+     - not run, the layout is not finished
+     -
+     -
+   * - ``make gate GATE_TOP=olm_ulapply FLOW_VARIANT=reduced``
+     - routed ``olm_ulapply`` at ``CFG_REDUCED``
+     - not run, the layout is not finished
+     -
+     -
+
+``olm_cmul3``, ``olm_inv_lane`` and ``olm_apply_tree`` have no reset and only data outputs, so
+they have no reset check of their own and are simulated inside their parents.
+
+Reduced ``olm_top`` on the RTL of release 1.1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist that ``make gate-top`` reads was made again on the RTL of commit ``37f63d0`` by the
+command of Reduced ``olm_top`` above, with ``NUM_CORES=2``, beside the layout runs of this
+section and the full-size synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cells
+     - area (um^2)
+     - macros
+     - setup slack at ``WC``
+     - total negative slack at ``WC``
+     - hold slack at ``BC``
+     - Yosys wall time
+     - Yosys peak memory
+     - ``make synth`` wall time
+     - ``make synth`` peak memory
+   * - 1,010,924
+     - 158,193.8
+     - 7 ``fakeram7_256x256``, 1 ``fakeram7_64x256``, 24 ``fakeregfile_128x64``
+     - 1,072.3
+     - 0.0
+     - -1.9
+     - 1 h 6 min 19 s
+     - 1.48 GB
+     - 1 h 10 min 27 s
+     - 2.24 GB
+
+Against the netlist of release 1.0 (1,064,779 cells), the allocation tables have moved into the
+24 register files, and the downlink bank and its switch table have been added. The worst setup
+path runs from ``u_wform.u_side/u_recip/tag[1][363]`` to ``u_wform.u_side/s5_nv_high[42]``,
+depth 33. The hold slack is a register that drives the write data of an ``olm_dlapply`` FIFO
+macro, the case described under Hold. The peak memory of ``make synth`` is the largest resident
+size of one process of the run, as ``/usr/bin/time`` reports it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - design
+     - result
+     - run time
+     - memory
+   * - ``scripts/gate_sim.py test <netlist> --toplevel olm_top --test-module top_gate_cocotb
+       --test-dir dv/tests/top --env OLM_CFG=CFG_REDUCED --exclude gate_mixed --work
+       build/gate/top``
+     - the netlist above
+     - not finished when this was written
+     -
+     -
+   * - ``make gate-top``
+     - the netlist above
+     - not run
+     -
+     -
+   * - ``scripts/gate_sim.py test`` with the same arguments and no ``--exclude``
+     - the RTL written out by Yosys, every register and RAM word starting at X
+     - ``gate_mixed`` and ``gate_tdd`` pass
+     - 6 min 17 s
+     - 0.23 GB
+   * - ``gate_mixed`` and ``gate_tdd`` in Verilator, through the harness of the reduced top-level
+       tests, ``+verilator+rand+reset+2``
+     - the RTL
+     - both pass, in 10.8 us and 14.7 us of simulated time
+     - 3 min 4 s with the build
+     - 0.41 GB
+
+The first row is the command of ``make gate-top`` with ``gate_mixed`` left out. ``make gate-top``
+runs both tests in one simulation, about an hour on this netlist, and its Icarus compile needs
+about 10.6 GB. That much memory was free only late in these runs, which left time for one
+test, so ``gate_tdd``, which had never run on a netlist, was run alone.
+``gate_mixed`` has not been run on this netlist. It passed on the netlist of release 1.0 (see
+Reduced ``olm_top``).
+
+The RTL of the third row was written out by Yosys after ``read_slang`` with ``SYNTHESIS`` and
+``OLM_ASAP7`` defined and ``CFG`` set to ``CFG_REDUCED``, then ``proc``, ``memory -nomap`` and
+``bwmuxmap``, with the initial values dropped as the flow drops them. The macros are the models
+of ``scripts/gate_sim.py``. This run uses the same testbench and the same start from X as the
+netlist run, in a few minutes instead of about an hour, but it does not replace the netlist run.
