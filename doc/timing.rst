@@ -2241,13 +2241,13 @@ detailed routers got less than one core each on average. Cells at synthesis are 
      - 1 h 22 min 24 s, 2.87 GiB; abstract 48 s, 0.39 GiB
      - 1 h 33 min 1 s, 7.07 GiB; abstract 43 s, 0.62 GiB
      - 5 min 26 s, 1.33 GiB; abstract 16 s, 0.29 GiB
-     - 2 h 5 min 38 s to the stop, 6.52 GiB (the detailed router)
+     - 2 h 5 min 38 s to the first stop, 6.52 GiB; resumed detailed router 26 min 32 s, 6.54 GiB
      - 43 min 39 s to clock tree synthesis, 1.14 GiB
    * - result
      - routed, no DRC violation, no negative slack; abstract written
      - routed, no DRC violation, no negative slack; abstract written
      - routed, no DRC violation, no negative slack; abstract written
-     - not finished, stopped at 20% of the second detailed routing iteration
+     - not finished, stopped twice at 20% of the second detailed routing iteration
      - not finished, held in clock tree synthesis
 
 A block has no asynchronous pins, so it has no recovery or removal check, which the summary
@@ -2283,9 +2283,13 @@ routing. The first iteration of the detailed router again ended with 2,703 viola
 1 h 8 min 45 s, three times its time on the earlier attempt. The router was stopped at 20% of
 the second iteration, 1 h 33 min 54 s after it started, when the available memory of the
 machine fell under 1.2 GB. The same command then resumed the run from the global routing
-result, with nothing in the design or settings changed, and its detailed router was still in
-its first iteration when this was written. Its routed netlist, DRC, extracted timing and ``make
-gate`` are therefore not known.
+result, with nothing in the design or settings changed, on a less loaded machine. The first
+iteration ended with the same 2,703 violations after 18 min 25 s, and the router was stopped
+again at 20% of the second iteration, 26 min 32 s after it started, at 6.54 GiB, when the
+available memory fell under 1.2 GB beside the full-size synthesis and the work of others. Both
+stops came at the same point, early in the second iteration, with the router at about 6.5 GiB.
+There was no time for a third start. Its routed netlist, DRC, extracted timing and ``make gate`` are
+therefore not known.
 
 ``olm_ulapply`` at ``CFG_REDUCED`` is 38,441 cells with its 8 multipliers as ``olm_cmul3``
 macros, under the 40,000 cells of a unit layout, and this is its first run. The macro placer put
