@@ -2154,8 +2154,7 @@ The runs below continue the hardened blocks of the datapath units (see Hardened 
 allocation layout of release 1.1. Every run read the RTL of commit ``37f63d0``, the RTL of release
 1.1, and ran with 3 threads. At most two layout runs ran at a time, beside a full-size ``make
 synth`` of ``olm_top`` (Yosys at about 7 GB) and the builds, tests and proofs of other work, with
-a load average of 18 to 26 on the 8 cores. Their run times are therefore upper bounds, and the
-detailed routers got less than one core each on average. Cells at synthesis are those of
+a load average of 11 to 26 on the 8 cores, so their run times are upper bounds. Cells at synthesis are those of
 ``synth_stat.txt``, with a hardened block counted as one cell, and the other figures are those of
 ``syn/layout_summary.py``.
 
@@ -2385,9 +2384,10 @@ size of one process of the run, as ``/usr/bin/time`` reports it.
        --test-dir dv/tests/top --env OLM_CFG=CFG_REDUCED --exclude gate_mixed --work
        build/gate/top``
      - the netlist above
-     - not finished when this was written
-     -
-     -
+     - ``gate_tdd`` passes, every output beat of both streams equal to the model, with the
+       version of every downlink beat, the switch counters and the other registers it checks
+     - 52 min 8 s, of which 46 min 55 s simulation
+     - 9.87 GB (the Icarus compile)
    * - ``make gate-top``
      - the netlist above
      - not run
@@ -2409,8 +2409,9 @@ The first row is the command of ``make gate-top`` with ``gate_mixed`` left out. 
 runs both tests in one simulation, about an hour on this netlist, and its Icarus compile needs
 about 10.6 GB. That much memory was free only late in these runs, which left time for one
 test, so ``gate_tdd``, which had never run on a netlist, was run alone.
-``gate_mixed`` has not been run on this netlist. It passed on the netlist of release 1.0 (see
-Reduced ``olm_top``).
+``gate_tdd`` therefore passes on a netlist from X, with the SRS of the S slot promoted at symbol
+0 of the D slot and the SRS of the U slot at symbol 3. ``gate_mixed`` has not been run on this
+netlist. It passed on the netlist of release 1.0 (see Reduced ``olm_top``).
 
 The RTL of the third row was written out by Yosys after ``read_slang`` with ``SYNTHESIS`` and
 ``OLM_ASAP7`` defined and ``CFG`` set to ``CFG_REDUCED``, then ``proc``, ``memory -nomap`` and
