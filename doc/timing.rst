@@ -729,9 +729,13 @@ Not measured
    * - item
      - reason
    * - ``make synth`` on ``olm_top`` after the last RTL changes
-     - not run. The full-size ``olm_top`` row of commit ``b65585e`` reads the RTL from before the
+     - not finished. The full-size ``olm_top`` row of commit ``b65585e`` reads the RTL from before the
        wider pivot threshold product, the soft reset events of ``olm_regs`` and the H reads of the
-       padding steps (see Results).
+       padding steps (see Results). ``make synth DESIGN_TOP=olm_top NUM_CORES=4`` on commit
+       ``cd188fb`` (the RTL of release 1.1) ran for 3 h 50 min beside layout runs, proofs and
+       tests and was stopped at hand-over in Yosys (7.2 GB), in ABC on the second parameter set of
+       ``olm_apply_scale``. The first set had taken ABC about 80 minutes. The timing step was not
+       reached.
    * - ``make pnr`` on ``olm_top``
      - not run. It is over 40,000 cells at full size and at ``CFG_REDUCED`` (see Layout).
    * - detailed routing, extracted timing and ``make gate`` of ``olm_alloc``

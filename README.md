@@ -35,6 +35,33 @@ TDD frame:
 - New registers `DL_SWITCH`, `DL_PROMOTE_CNT` and `DL_CANCEL_CNT`. A window transfer during the
   shadow copy after a swap has wait states.
 
+## Changes on main since release 1.1
+
+These change no port, register or cycle of the block, and `VERSION` still reads 1.1.0.
+
+- The mutant proofs are sound. eqy's `sat` strategy was found to pass pairs of designs that
+  differ (a register loading `a + b` against one loading `a + ~b`), so every partition of a
+  mutant proof now goes to sby, and `make formal` fails unless the same configuration still finds
+  the difference in such a pair (`formal/eqy_check`). M36 and M42 are proved again this way.
+  M47 and M49, reset values of olm_alloc that no port shows, are proved at the ports of olm_alloc
+  with sections of their own (`formal/eqy`), and a mutant whose line is gone now fails the run.
+- Four modules were split out, each proved equivalent to the code it replaces by eqy with the
+  sby strategy at both configurations, with the unit's tests and formal proofs passing:
+  `olm_seq_dispatch` (the sequencer's lanes and command registers), `olm_wstore_port` (the sliced
+  RAM port of both weight banks), `olm_wstore_dl_switch` (the downlink bank's switch table) and
+  `olm_apply_scale_lane` (one lane of the scale stage, which can be hardened alone).
+- 20 top-level probes of the TDD frame and the downlink switch at `CFG_REDUCED`
+  (`dv/tests/top/test_top_tdd_probe.py`), written from the specification alone. All pass.
+- The reference model merges equal downlink version states, which grew twofold with every SRS
+  group that might still be dropped.
+- CI hands out every simulation test on its own (`--dist loadgroup`), makes only the ports of the
+  top-level testbenches public in Verilator, and lets the eqy proofs take their jobs from the
+  jobserver of `make formal`.
+- `olm_inv_lane` and the uplink `olm_apply_tree` of `CFG_REDUCED` are laid out as hardened
+  blocks, the gate-level runner writes its macro models from the macros' Liberty pins, so that
+  netlists with register files compile, and the reduced `olm_top` netlist of release 1.1 passes
+  a gate-level TDD test (Layout, Known issues).
+
 ## Features
 
 - Uplink antenna, channel-estimate and downlink layer streams on AXI4-Stream without backpressure,
@@ -136,16 +163,30 @@ that run counts on its own, with a skipped test counted as failed. A missing too
 The last line is `N passed, N failed`. How the builds, the proofs and the mutants are run is
 described in `doc/verification.rst` (Continuous integration).
 
-Release 1.1 was run once with `.ci/run` on a clean clone with an empty HOME on all eight cores
-(commit `4d2095a`), and the run had not finished when the release was handed over. Lint, elab and
-formal passed, formal in 1,151 s, most of it the eqy proofs of M47 and M49, which run one job
-each. Of the 247 tests of the coverage run, 242 had passed and none had failed after 26 minutes,
-with the last top-level TDD entries still running. The coverage verdict, the model tests at
-`CFG_REDUCED` and the mutants were not reached. The mutant rows drawn for release 1.1 were run
-alone (`scripts/mutants.py run --only`). All but M47 and M49 are killed, M56 by a downlink bank
-test added for it, and M47 and M49 are the eqy proofs that passed in `make formal`. An earlier run on commit `955e342` found four unit
-testbenches that packed the control struct or the configuration by hand and failed when the
-package grew; they were fixed in `d884741` and `4d2095a`.
+The tree of this README's RTL and tests (commit `4defed2`) passed `.ci/run` on a clean clone
+with an empty HOME, on eight cores of a machine that also ran a full-size synthesis and layout
+runs: `434 passed, 0 failed` in 2,438 s. Formal took 892 s with every eqy proof given to sby
+(M36, M42, M47 and M49 proved equivalent, and the configuration check failing its known pair as it
+must), coverage 1,059 s (269 tests on the coverage builds, then 159 model tests at
+`CFG_REDUCED`, 98.1% of lines, 98.9% of branches, 60 of 60 cover points) and mutants 279 s (48
+killed, 2 waived, 4 proved equivalent, of 54). The commits after it change only the README and
+`doc/timing.rst`. No two-core run was made.
+
+Release 1.1 (commit `ccc1653`) passed `.ci/run` in 3,983 s (66 min) on the eight cores of the
+machine it was submitted from. That run's step times and coverage figures were not reported back.
+A run of the same tests on a clean clone of an earlier tree (commit `4d2095a`) had not finished at
+hand-over: lint, elab and formal passed, formal in 1,151 s, most of it the eqy proofs of M47 and
+M49 at one job each.
+
+After release 1.1 the test set runs under `--dist loadgroup`, the top-level testbenches make only
+their ports public, and the eqy partitions take their jobs from the jobserver of `make formal`
+(`doc/verification.rst`, Continuous integration). On a clean clone of those changes alone (commit
+`f80c169`, before the mutant proofs were made sound), on eight cores of a machine loaded by
+synthesis and layout runs (load average 9 to 37), `.ci/run` ended with `410 passed, 0 failed` in
+5,430 s: formal 2,057 s, coverage 2,416 s (247 tests, then 157 model tests at `CFG_REDUCED`,
+98.1% of lines, 98.9% of branches, 60 of 60 cover points) and mutants 718 s (48 killed, 2 waived,
+4 proved equivalent, of 54). Run alone on two cores, the coverage build of `test_top_tdd_frame`
+took 152 s of simulation with only the ports public against 542 s before.
 
 Release 1.0 was timed on clean clones with an empty HOME on a machine with 24 GiB, on all eight
 cores (commit `0623cab`) and on two (`taskset -c 6,7`, commit `4b86706`). Both runs ended with
@@ -158,8 +199,11 @@ and took 3,896 s of CPU time. The eight-core run had the machine to itself. The 
 runs on older trees, kept for comparison. The two-core time is over the half hour that the
 requirements set (Known issues).
 
-| cores | tree | venv | lint | elab | formal | coverage | mutants (42) | whole run |
+| cores | tree | venv | lint | elab | formal | coverage | mutants (rows) | whole run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| 8 | `4defed2`, loaded by synthesis and layouts | 52 s | 20 s | 129 s | 892 s | 1,059 s (269 + 159 tests) | 279 s (54) | 40 min 38 s |
+| 8 | `f80c169`, loaded (load average 9 to 37) | 45 s | 25 s | 161 s | 2,057 s | 2,416 s (247 + 157 tests) | 718 s (54) | 90 min 30 s |
+| 8 | `ccc1653`, release 1.1, on the submitting machine | not reported | not reported | not reported | not reported | not reported | not reported | 66 min 23 s |
 | 8 | `4d2095a`, release 1.1 | 45 s | 21 s | 120 s | 1,151 s | not finished (242 of 247 passed after 26 min) | not reached | not finished |
 | 8 | `0623cab` | 21 s | 15 s | 73 s | 138 s | 618 s (197 + 122 tests) | 123 s | 16 min 31 s |
 | 2 | `4b86706` | 27 s | 15 s | 97 s | 260 s | 1,243 s (197 + 122 tests) | 439 s | 34 min 45 s |
@@ -189,8 +233,8 @@ requirements set (Known issues).
 | olm_inv occupancy and latency | 160 and 640 cycles | 139 and at most 572 cycles | `make test` (`test_inv_rate`) |
 | olm_gram and olm_wform latency | 200 cycles each | 185 and 196 cycles | `make test` (unit tests) |
 | setup slack of the units changed in release 1.1, before placement | 0 or more | `olm_alloc` +799 ps, `olm_wstore_dl` +1,389.9 ps, `olm_dlapply` +663.7 ps | `make synth DESIGN_TOP=<module>` |
-| setup slack of the whole block at 368.64 MHz, slow corner (`WC`), before placement | 0 or more | +639.8 ps on the release 1.0 RTL (commit `b65585e`); not run on release 1.1 | `make synth DESIGN_TOP=olm_top` |
-| line and branch coverage of `rtl/`, test plan cover points | 90%, every point hit | release 1.0: 97.9% of lines, 98.7% of branches, 50 of 50 points; not measured on release 1.1 (the run did not finish) | `make coverage` |
+| setup slack of the whole block at 368.64 MHz, slow corner (`WC`), before placement | 0 or more | +639.8 ps on the release 1.0 RTL (commit `b65585e`); not finished on release 1.1 (Known issues) | `make synth DESIGN_TOP=olm_top` |
+| line and branch coverage of `rtl/`, test plan cover points | 90%, every point hit | 98.1% of lines, 98.9% of branches, 60 of 60 points (release 1.0: 97.9%, 98.7%, 50 of 50) | `make coverage` |
 
 Worst groups, the error budget of each rounding stage and the rank-deficient class, which lies
 outside the target, are listed in `doc/model.rst`. Timing results per unit are in
@@ -210,18 +254,22 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 | `olm_ingress` | reduced | 16,705 | none | routed, 0 DRC, no negative slack (worst +27.6 ps, hold at `BC`) | every control output known after reset |
 | `olm_wstore` (uplink bank) | reduced | 14,183 | 1 `fakeram7_256x256` | routed, 0 DRC, no negative setup, hold, recovery or removal slack (worst +22.8 ps, hold at `BC`) | every control output known after reset |
 | `olm_wstore` (uplink bank) | full | 29,440 | 40 `fakeram7_256x256` | not finished: passes placement, clock tree synthesis and global routing with no overflow, stopped in detailed routing when memory ran out (release 1.0) | not run |
-| `olm_cmul3` (hardened block, 16 x 16 bits) | full | 7,241 | none | routed, 0 DRC, no negative slack (worst +50.0 ps, hold at `BC`); abstract (LEF, Liberty at `WC` and `BC`) written | no reset or control output; checked inside its parents |
-| `olm_inv_lane` (hardened block) | full | 24,127 at synthesis | none | not finished: stopped in global routing (after clock tree synthesis setup +509.9 ps at `WC`, hold +12.4 ps at `BC`) | not run |
+| `olm_cmul3` (hardened block, 16 x 16 bits) | full | 7,241 | none | routed, 0 DRC, no negative slack (worst +50.0 ps, hold at `BC`); abstract (LEF, Liberty at `WC` and `BC`) written; laid out again on the release 1.1 RTL with the same figures | no reset or control output; checked inside its parents |
+| `olm_inv_lane` (hardened block) | full | 23,465 | none | routed on the second attempt, 0 DRC, no negative slack (worst +23.9 ps, hold at `BC`); abstract written | no reset or control output; checked inside its parent |
+| `olm_apply_tree` (hardened block, 4 products of 33 bits, the uplink tree at `CFG_REDUCED`) | full | 780 | none | routed, 0 DRC, no negative slack (worst +71.7 ps, hold at `BC`); abstract written, not yet named as a block of `olm_ulapply` | no reset or control output |
 | `olm_gram` | reduced | 24,228 at synthesis | 8 `olm_cmul3` blocks | not finished: passes global routing (setup +1,031.7 ps `WC`, hold +17.0 ps `BC`), detailed routing stopped after its first iteration with 6,197 violations at 12.0 GiB | synthesized netlist: every control output known after reset |
-| `olm_alloc` (release 1.1) | full | 7,623 at synthesis | 24 `fakeregfile_128x64` | not finished: passes placement, clock tree synthesis and global routing (worst +0.5 ps, hold at `BC`), stopped in detailed routing when memory ran short | not run; the platform's register-file models do not compile in Icarus |
-| `olm_wstore_dl` | reduced | 60,746 at synthesis | 2 `fakeram7_256x256` | not run, over 40,000 cells at either size | not run |
-| `olm_ulapply` | reduced | about 38,400 with `olm_cmul3` blocks | 8 `olm_cmul3` blocks | not run, no machine time | not run |
+| `olm_alloc` (release 1.1) | full | 7,623 at synthesis, 10,916 at global routing | 24 `fakeregfile_128x64` | not finished: passes clock tree synthesis and global routing (setup +418.8 ps at `WC`), 2,703 violations after the first detailed routing iteration; stopped three times in detailed routing when the machine's memory ran short | reset check passes on the synthesized netlist with the new macro models; routed netlist not available |
+| `olm_wstore_dl` | reduced | 60,746 at synthesis | 2 `fakeram7_256x256` | not run, over 40,000 cells at either size; its switch table is now a module of its own (`olm_wstore_dl_switch`), not laid out alone | not run |
+| `olm_ulapply` | reduced | 38,441 with its blocks | 8 `olm_cmul3` blocks, 2 `fakeram7_256x256` | not finished: first run, setup +777.3 ps at `WC` after placement, held in clock tree synthesis to leave the machine to the CI run | not run |
 | `olm_inv`, `olm_dlapply`, `olm_wform` | reduced | 98,488, 55,706 and 172,205 with their blocks | blocks | not run, still over 40,000 cells | not run |
 | `olm_top` (synthesized netlist, `make synth`, release 1.0) | reduced | 1,064,779 | 6 `fakeram7_256x256`, 1 `fakeram7_64x256` | not run; setup +1,024.0 ps (`WC`), hold -1.9 ps (`BC`) before placement | every output known after reset; the mixed top-level test passes (`make gate-top`) |
+| `olm_top` (synthesized netlist, `make synth`, release 1.1) | reduced | 1,010,924 | 7 `fakeram7_256x256`, 1 `fakeram7_64x256`, 24 `fakeregfile_128x64` | not run; setup +1,072.3 ps (`WC`), hold -1.9 ps (`BC`) before placement | the TDD test `gate_tdd` passes bit for bit against the model (47 min in Icarus); `gate_mixed` not run on this netlist |
 
-The `olm_cmul3` block was laid out on the RTL of release 1.0, like the reduced uplink bank,
-`olm_gram` and `olm_inv_lane`, whose RTL release 1.1 does not change. `olm_regs` and `olm_alloc`
-read the release 1.1 RTL.
+The layouts of `olm_regs`, `olm_alloc`, `olm_cmul3` (again), `olm_inv_lane`, `olm_apply_tree`
+and `olm_ulapply` and the release 1.1 netlist of the reduced `olm_top` read the RTL of release
+1.1. The other rows read the RTL of release 1.0, which release 1.1 does not change for those
+units. The four modules split out after release 1.1 are proved equivalent to the code they replace,
+and no layout has been made of them since.
 
 ## Known issues
 
@@ -242,11 +290,18 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
 - At the reset value of `PIVOT.THR` (2^16), 6.0% of line-of-sight groups and 3.7% of
   line-of-sight groups with spread are flagged, all with condition numbers of 500 or more. No
   Rayleigh group is flagged, and the flag does not change the weights.
-- The full-size `olm_top` has not been synthesized on the RTL of release 1.1. `olm_alloc`,
-  `olm_wstore_dl` and `olm_dlapply` were synthesized alone at full size on it (`make synth`,
+- The full-size `olm_top` has not been synthesized on the RTL of release 1.1. One run
+  (`make synth DESIGN_TOP=olm_top NUM_CORES=4`, on commit `cd188fb`, whose RTL is that of release
+  1.1) was started at the start of this work and had not finished at hand-over: after 3 h 50 min,
+  beside layout runs, proofs and tests, Yosys (7.2 GB) was still in ABC on the second of the two
+  `olm_apply_scale` parameter sets, which it had reached after about 80 minutes on the first, so
+  the slow-corner timing step (about 14.4 GB) was not reached. `olm_alloc`, `olm_wstore_dl` and
+  `olm_dlapply` were synthesized alone at full size on release 1.1 (`make synth`,
   `doc/timing.rst`, Synthesis of the units changed in release 1.1) and meet the clock before
   placement, `olm_dlapply` with the hold slack of -1.9 ps at a macro's write data that the Hold
-  section leaves to hold repair.
+  section leaves to hold repair. The reduced `olm_top` of release 1.1 meets the clock before
+  placement with +1,072.3 ps at `WC` (`make synth DESIGN_TOP=olm_top
+  VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced`).
 - Full-size timing is known only before placement (`make synth`, `doc/timing.rst`). The whole
   block at `CFG_DEFAULT` (about 14.3 million cells, 107 `fakeram7_256x256` and 264
   `fakeregfile_32x46`) meets the clock with +639.8 ps at `WC` on commit `b65585e`, its worst
@@ -269,29 +324,40 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
 - The full-size uplink bank (`olm_wstore`) layout is not finished. With its 40 macros in eight
   columns it passes placement, clock tree synthesis (7,327 hold buffers) and global routing with
   no overflow, on 56,812 cells. Its detailed router needs over 10 GiB and was stopped twice for
-  lack of memory in release 1.0. It could not have the machine to itself in release 1.1 either,
-  so the bank is laid out at `CFG_REDUCED` instead, where it routes clean.
-- Layout one level down has reached one hardened block. `olm_cmul3` routes clean and stands as a
-  macro in the reduced `olm_gram`, `olm_ulapply` and `olm_dlapply`. `olm_inv_lane` was stopped in
-  global routing, and `olm_apply_tree` and the 32 x 16-bit `olm_cmul3` of `olm_wform` were not
-  run. The reduced `olm_gram` (24,228 cells with its blocks) passes global routing, and its
-  detailed router ended its first iteration with 6,197 violations at 12.0 GiB and was stopped.
-  `olm_ulapply` would come under 40,000 cells with its blocks but was not run. `olm_inv`,
-  `olm_dlapply` and `olm_wform` stay over 40,000 cells at `CFG_REDUCED` with their blocks as
-  macros, and their submodules were not laid out alone. `olm_dlapply` would need
-  `olm_apply_scale` split into a module per product group, an RTL change not made. No datapath
-  unit and no `olm_top` has a finished layout.
-- The `olm_alloc` layout of release 1.1 (7,623 cells, 24 register-file macros) is not finished.
-  It passes placement, clock tree synthesis and global routing with a hold slack of +0.5 ps at
-  `BC`, and its detailed router was stopped in its second iteration when the machine's memory ran
-  short beside another layout. `make gate` cannot compile a netlist with register-file macros,
-  because the platform's Verilog models of `fakeregfile_128x64` and `fakeregfile_64x64` have
-  one-port port lists and that of `fakeregfile_32x46` has a syntax error. A corrected model
-  outside the repository let the reset check pass on the synthesized `olm_alloc`.
+  lack of memory in release 1.0. It could not have the machine to itself in release 1.1 or
+  after it, beside the full-size synthesis, so the bank is laid out at `CFG_REDUCED` instead,
+  where it routes clean.
+- Layout one level down has reached three hardened blocks, and no datapath unit. `olm_cmul3`,
+  `olm_inv_lane` (on its second attempt) and the uplink `olm_apply_tree` of `CFG_REDUCED` route
+  with no DRC violation and no negative slack at `WC` or `BC`, and their abstracts stand as
+  macros for their parents. The tightest is the hold slack of `olm_inv_lane`, +23.9 ps at `BC`.
+  The 32 x 16-bit `olm_cmul3` of `olm_wform`, the full-size `olm_apply_tree` variants and the new
+  `olm_apply_scale_lane` were not laid out. The reduced `olm_gram` (24,228 cells with its blocks)
+  passes global routing, and its detailed router ended its first iteration with 6,197 violations
+  at 12.0 GiB and was stopped, in release 1.1. The reduced `olm_ulapply` (38,441 cells with 8
+  `olm_cmul3` blocks) was placed (setup +777.3 ps at `WC`) and then held in clock tree synthesis
+  to leave the machine to the CI run; its detailed router can be expected to need more than the
+  12 GiB of `olm_gram`. `olm_inv`, `olm_dlapply` and `olm_wform` stay over 40,000 cells at
+  `CFG_REDUCED` with their blocks as macros, and their submodules (`olm_inv_dp` and
+  `olm_inv_out`, the scale lanes of `olm_dlapply`, `olm_wform_compute`) were not laid out alone.
+  No datapath unit and no `olm_top` has a finished layout.
+- The `olm_alloc` layout of release 1.1 (7,623 cells, 24 register-file macros) is not finished
+  after two attempts in this work and one in release 1.1. It passes placement, clock tree
+  synthesis and global routing (setup +418.8 ps at `WC`, 10,916 cells), and its detailed router
+  ends the first iteration with 2,703 violations. Each time it was stopped early in the second
+  iteration at about 6.5 GiB, when the machine's available memory fell under 1.2 GB beside a
+  full-size synthesis and other runs. Its routed netlist, extracted timing and `make gate` are not
+  known. `scripts/gate_sim.py` now writes every macro model from the macro's Liberty pins, because
+  the platform's models of the register files do not compile, and the reset check passes on the
+  synthesized `olm_alloc` with those models.
 - `olm_wstore_dl` is 95,691 cells at full size and 60,746 at `CFG_REDUCED`, most of them its
   switch table of 69 groups, and has not been laid out.
-- The synthesized netlist of `olm_top` at `CFG_REDUCED` passes the one top-level test run on it
-  (`make gate-top`, `gate_mixed` in Icarus with every flop and macro starting at X, 29 minutes).
+- The synthesized netlist of `olm_top` at `CFG_REDUCED` of release 1.0 passes the one top-level
+  test run on it (`make gate-top`, `gate_mixed` in Icarus with every flop and macro starting at X,
+  29 minutes), and the netlist of release 1.1 passes `gate_tdd`, an S, U and D slot with the
+  downlink refresh at symbol 3 of the D slot (47 minutes). `gate_mixed` was not run on the
+  release 1.1 netlist, because `make gate-top` runs both tests in one simulation of about an hour
+  whose Icarus compile needs about 10 GB.
   It failed before at cycle 3,349 with an unknown `m_ul_layer` beat. The X came from the local H
   copy of `olm_wform_compute`, whose words past the last column pair are never written below 16
   layers but were read in the padding steps of every row. Their coefficient is zero, so the
@@ -313,19 +379,23 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
 - The ports of a unit are timed from the clock at one of its own registers after clock tree
   synthesis, which stands for a neighbouring unit with a tree of the same depth. The boundary
   between two units has not been timed on a layout of both.
-- `.ci/run` misses the half hour on eight cores as well as two on release 1.1. On eight cores
-  `make formal` alone took 1,151 s, because the eqy proofs of M47 and M49 cover the whole
-  allocation with its register-file replicas (4,160 partitions) at one job each, and the test set
-  grew by about 50 tests, the TDD file's entries running one after another on one worker. The
-  release 1.1 run was not finished when the release was handed over (Continuous integration), so
-  its coverage figures and its end-to-end time are not known, and no two-core run was made.
-  Release 1.0 took 34 min 45 s on two cores and 16 min 31 s on eight.
+- `.ci/run` misses the half hour. Release 1.1 passed in 66 min on eight cores, and the current
+  tree in 40 min 38 s on eight cores of a loaded machine (Continuous integration), of which
+  formal took 15 min and coverage 18 min. No two-core run was made since release 1.0 (34 min 45 s
+  then). The formal step's CPU time (about 45 CPU-minutes before the mutant proofs went to sby)
+  alone keeps two cores well over the half hour.
 - Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value of
   `olm_gram` (M02, M31). `formal/gram` in `make formal` proves that neither value is read before
-  it is loaded after reset; eqy did not finish on them. M36, M42, M47 and M49 are proved
-  equivalent by eqy in `make formal`. M47 and M49 are reset values of `olm_alloc` that are never
-  read, and each proof takes about 17 minutes of CPU time on the whole allocation, which
-  lengthens `make formal`.
+  it is loaded after reset. eqy was not run on them with its partitions given to sby, and with
+  the common configuration it would compare the mutated register itself while `rst_n` is low, as
+  it did for M47 and M49.
+- Until the mutant proofs gave every partition to sby, M36, M42, M47 and M49 counted as proved
+  equivalent by a configuration whose `sat` strategy passes designs that differ, so those rows
+  were not proved in releases 1.0 and 1.1. M36 and M42 are now proved by sby alone. M47 and M49
+  failed there, because eqy compared the mutated register in reset, and are proved at the ports of
+  olm_alloc with the sections in `formal/eqy`, which cut the unchanged readers and window RAM
+  out as black boxes (about 520 partitions each instead of 3,240).
+  Equivalence claims of earlier refactors made with the old configuration were not checked again.
 - Mutant M36 was once reported as not run in CI. Its test failed before any check fired, while
   four mutants ran beside other work on the machine, and its log was not kept. The cause is not
   known. The four wform mutants M36, M39, M40 and M42 were run twice with the scripts of that
@@ -349,3 +419,14 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
 - Once, a Verilator build of `olm_top` made by hand in a new build folder stopped with "double
   free or corruption" before its test started, while a build of the same sources in another
   folder ran. The cause was not found.
+- The reference model keeps every pair of possible current and pending downlink versions of a
+  group. Merging equal pairs keeps the list polynomial, but under a sustained overload of one
+  group, where many SRS groups may each still be dropped as `NO_SLOT`, it still reaches about a
+  thousand states (1,015 in a model test of 120 such groups). A replay of CE groups a few cycles
+  apart used 19.6 GB before the merge.
+- The specification promotes a pending downlink version at every occurrence of its group. A
+  group that occurs twice in one symbol (a jump back in the subcarrier index) with an SRS counted
+  between the two occurrences would use two versions in one symbol, which the rule that a switch
+  is exact to the symbol does not allow for. No test drives it, and the specification does not
+  say which version wins. Changing `DL_SWITCH` while a version is pending is not specified either.
+- The top-level TDD probes run at `CFG_REDUCED` only, and no mutant was run against them.
