@@ -732,17 +732,12 @@ Not measured
      - not finished. The full-size ``olm_top`` row of commit ``b65585e`` reads the RTL from before the
        wider pivot threshold product, the soft reset events of ``olm_regs`` and the H reads of the
        padding steps (see Results). ``make synth DESIGN_TOP=olm_top NUM_CORES=4`` on commit
-       ``cd188fb`` (the RTL of release 1.1) ran for 3 h 50 min beside layout runs, proofs and
-       tests and was stopped at hand-over in Yosys (7.2 GB), in ABC on the second parameter set of
-       ``olm_apply_scale``. The first set had taken ABC about 80 minutes. The timing step was not
-       reached.
+       ``cd188fb`` (the RTL of release 1.1) ran for 4 h 28 min beside layout runs, proofs and
+       tests and was stopped at hand-over in Yosys (7.3 GB), in ABC on ``olm_dlapply_array``. The
+       two parameter sets of ``olm_apply_scale`` had taken ABC about 80 and 50 minutes. The timing
+       step was not reached.
    * - ``make pnr`` on ``olm_top``
      - not run. It is over 40,000 cells at full size and at ``CFG_REDUCED`` (see Layout).
-   * - detailed routing, extracted timing and ``make gate`` of ``olm_alloc``
-     - not finished. The release 1.1 allocation (7,623 cells) passes global routing, and its
-       detailed router was stopped in its second iteration when the machine's memory ran short,
-       on two attempts (see Layouts of the units changed in release 1.1 and Layouts one level
-       down).
    * - layout of ``olm_wstore_dl``
      - not run. It is 95,691 cells at full size and 60,746 at ``CFG_REDUCED``, most of them its
        switch table of 69 groups, which the carrier sizes.
@@ -2190,7 +2185,7 @@ a load average of 11 to 26 on the 8 cores, so their run times are upper bounds. 
      - 7,396, 7,241
      - 24,127, 23,465
      - 609, 780
-     - 7,623, 10,916 at global routing
+     - 7,623, 7,844
      - 38,441, not reached
    * - macros
      - none
@@ -2202,43 +2197,43 @@ a load average of 11 to 26 on the 8 cores, so their run times are upper bounds. 
      - 925.9, 40.3%
      - 3,071.9, 40.1%
      - 97.6, 47.0%
-     - 1,213.0, 41.3% at global routing
+     - 1,033.4 and 6,741.5 of macros, 40.4%
      - core of 76,770 um^2 at 40%
    * - routed nets
      - 7,283 of 7,283
      - 23,553 of 23,553
      - 910 of 910
-     - not reached
+     - 11,732 of 11,732
      - not reached
    * - DRC
      - 0
      - 0
      - 0
-     - not reached, 2,703 violations after the first iteration
+     - 0 on the third start
      - not reached
    * - setup, recovery at ``WC``
      - 1,303.4, none
      - 493.3, none
      - 1,530.1, none
-     - 418.8 at global routing, recovery not reported
+     - 491.3, 1,458.5
      - 777.3 after detailed placement
    * - hold, removal at ``WC``
      - 101.9, none
      - 34.0, none
      - 90.1, none
-     - not reached
+     - 51.4, 53.3
      - not reached
    * - setup, recovery at ``BC``
      - 1,769.5, none
      - 1,668.7, none
      - 1,872.2, none
-     - not reached
+     - 1,234.2, 1,826.8
      - not reached
    * - hold, removal at ``BC``
      - 50.0, none
      - 23.9, none
      - 71.7, none
-     - not reported at global routing
+     - 4.8, 47.3
      - not reached
    * - run time, memory
      - 1 h 22 min 24 s, 2.87 GiB; abstract 48 s, 0.39 GiB
@@ -2250,7 +2245,8 @@ a load average of 11 to 26 on the 8 cores, so their run times are upper bounds. 
      - routed, no DRC violation, no negative slack; abstract written
      - routed, no DRC violation, no negative slack; abstract written
      - routed, no DRC violation, no negative slack; abstract written
-     - not finished, stopped twice at 20% of the second detailed routing iteration
+     - routed on the third start, no DRC violation, no negative slack; the first two stopped at
+       20% of the second detailed routing iteration
      - not finished, held in clock tree synthesis
 
 A block has no asynchronous pins, so it has no recovery or removal check, which the summary
@@ -2278,7 +2274,7 @@ four detailed routing iterations (87, 5, 4 and 0 violations). Its core is small,
 tap and end cells raise its utilization to 47.0%. ``syn/blocks.mk`` does not yet name it as a
 block of ``olm_ulapply``, so its abstract has no parent.
 
-The ``olm_alloc`` layout is not finished. Synthesis, floorplan, placement, clock tree synthesis
+The first two starts of the ``olm_alloc`` layout did not finish. Synthesis, floorplan, placement, clock tree synthesis
 and global routing gave the figures of the earlier attempt (see Layouts of the units changed in
 release 1.1), with the ports timed from ``arm_lag[0]``, 24 endpoints failing removal at clock
 tree synthesis repaired with one hold buffer, 179,540 um of wire and 2 hold buffers after global
@@ -2291,8 +2287,13 @@ iteration ended with the same 2,703 violations after 18 min 25 s, and the router
 again at 20% of the second iteration, 26 min 32 s after it started, at 6.54 GiB, when the
 available memory fell under 1.2 GB beside the full-size synthesis and the work of others. Both
 stops came at the same point, early in the second iteration, with the router at about 6.5 GiB.
-There was no time for a third start. Its routed netlist, DRC, extracted timing and ``make gate`` are
-therefore not known.
+A third start, the same command with ``NUM_CORES=6`` on a machine with less load, resumed from
+the same global routing result with nothing in the design or settings changed. Its detailed
+router ended the first iteration with 1,654 violations and reached 0 after its later iterations,
+and the layout meets the release criteria: every net routed, no DRC violation and no negative
+setup, hold, recovery or removal slack at ``WC`` or ``BC``. The worst slack is the hold slack of
++4.8 ps at ``BC``. The whole flow reported 58 min 55 s over its steps and a peak of 7.73 GiB, and
+the resumed part took 27 min 31 s.
 
 ``olm_ulapply`` at ``CFG_REDUCED`` is 38,441 cells with its 8 multipliers as ``olm_cmul3``
 macros, under the 40,000 cells of a unit layout, and this is its first run. The macro placer put
@@ -2325,10 +2326,10 @@ memory are those of ``/usr/bin/time`` around each command.
      - 3.0 s
      - 0.11 GB
    * - ``make gate GATE_TOP=olm_alloc``
-     - routed ``olm_alloc``
-     - not run, the layout is not finished
-     -
-     -
+     - routed ``olm_alloc`` of the third start, 24 ``fakeregfile_128x64``
+     - every checked output known after reset
+     - 3.4 s
+     - not measured
    * - ``make gate GATE_TOP=olm_ulapply FLOW_VARIANT=reduced``
      - routed ``olm_ulapply`` at ``CFG_REDUCED``
      - not run, the layout is not finished

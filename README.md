@@ -57,8 +57,8 @@ These change no port, register or cycle of the block, and `VERSION` still reads 
 - CI hands out every simulation test on its own (`--dist loadgroup`), makes only the ports of the
   top-level testbenches public in Verilator, and lets the eqy proofs take their jobs from the
   jobserver of `make formal`.
-- `olm_inv_lane` and the uplink `olm_apply_tree` of `CFG_REDUCED` are laid out as hardened
-  blocks, the gate-level runner writes its macro models from the macros' Liberty pins, so that
+- `olm_alloc` is laid out at full size, `olm_inv_lane` and the uplink `olm_apply_tree` of
+  `CFG_REDUCED` as hardened blocks, the gate-level runner writes its macro models from the macros' Liberty pins, so that
   netlists with register files compile, and the reduced `olm_top` netlist of release 1.1 passes
   a gate-level TDD test (Layout, Known issues).
 
@@ -258,7 +258,7 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 | `olm_inv_lane` (hardened block) | full | 23,465 | none | routed on the second attempt, 0 DRC, no negative slack (worst +23.9 ps, hold at `BC`); abstract written | no reset or control output; checked inside its parent |
 | `olm_apply_tree` (hardened block, 4 products of 33 bits, the uplink tree at `CFG_REDUCED`) | full | 780 | none | routed, 0 DRC, no negative slack (worst +71.7 ps, hold at `BC`); abstract written, not yet named as a block of `olm_ulapply` | no reset or control output |
 | `olm_gram` | reduced | 24,228 at synthesis | 8 `olm_cmul3` blocks | not finished: passes global routing (setup +1,031.7 ps `WC`, hold +17.0 ps `BC`), detailed routing stopped after its first iteration with 6,197 violations at 12.0 GiB | synthesized netlist: every control output known after reset |
-| `olm_alloc` (release 1.1) | full | 7,623 at synthesis, 10,916 at global routing | 24 `fakeregfile_128x64` | not finished: passes clock tree synthesis and global routing (setup +418.8 ps at `WC`), 2,703 violations after the first detailed routing iteration; stopped three times in detailed routing when the machine's memory ran short | reset check passes on the synthesized netlist with the new macro models; routed netlist not available |
+| `olm_alloc` (release 1.1) | full | 7,844 | 24 `fakeregfile_128x64` | routed on a third start, 0 DRC, no negative setup, hold, recovery or removal slack at `WC` or `BC` (worst +4.8 ps, hold at `BC`) | every control output known after reset (`make gate`, with the macro models written from the Liberty pins) |
 | `olm_wstore_dl` | reduced | 60,746 at synthesis | 2 `fakeram7_256x256` | not run, over 40,000 cells at either size; its switch table is now a module of its own (`olm_wstore_dl_switch`), not laid out alone | not run |
 | `olm_ulapply` | reduced | 38,441 with its blocks | 8 `olm_cmul3` blocks, 2 `fakeram7_256x256` | not finished: first run, setup +777.3 ps at `WC` after placement, held in clock tree synthesis to leave the machine to the CI run | not run |
 | `olm_inv`, `olm_dlapply`, `olm_wform` | reduced | 98,488, 55,706 and 172,205 with their blocks | blocks | not run, still over 40,000 cells | not run |
@@ -292,9 +292,9 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
   Rayleigh group is flagged, and the flag does not change the weights.
 - The full-size `olm_top` has not been synthesized on the RTL of release 1.1. One run
   (`make synth DESIGN_TOP=olm_top NUM_CORES=4`, on commit `cd188fb`, whose RTL is that of release
-  1.1) was started at the start of this work and had not finished at hand-over: after 3 h 50 min,
-  beside layout runs, proofs and tests, Yosys (7.2 GB) was still in ABC on the second of the two
-  `olm_apply_scale` parameter sets, which it had reached after about 80 minutes on the first, so
+  1.1) was started at the start of this work and stopped unfinished at hand-over: after 4 h 28
+  min, beside layout runs, proofs and tests, Yosys (7.3 GB) was in ABC on `olm_dlapply_array`,
+  past the two `olm_apply_scale` parameter sets, which had taken ABC about 80 and 50 minutes, so
   the slow-corner timing step (about 14.4 GB) was not reached. `olm_alloc`, `olm_wstore_dl` and
   `olm_dlapply` were synthesized alone at full size on release 1.1 (`make synth`,
   `doc/timing.rst`, Synthesis of the units changed in release 1.1) and meet the clock before
@@ -341,15 +341,13 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
   `CFG_REDUCED` with their blocks as macros, and their submodules (`olm_inv_dp` and
   `olm_inv_out`, the scale lanes of `olm_dlapply`, `olm_wform_compute`) were not laid out alone.
   No datapath unit and no `olm_top` has a finished layout.
-- The `olm_alloc` layout of release 1.1 (7,623 cells, 24 register-file macros) is not finished
-  after two attempts in this work and one in release 1.1. It passes placement, clock tree
-  synthesis and global routing (setup +418.8 ps at `WC`, 10,916 cells), and its detailed router
-  ends the first iteration with 2,703 violations. Each time it was stopped early in the second
-  iteration at about 6.5 GiB, when the machine's available memory fell under 1.2 GB beside a
-  full-size synthesis and other runs. Its routed netlist, extracted timing and `make gate` are not
-  known. `scripts/gate_sim.py` now writes every macro model from the macro's Liberty pins, because
-  the platform's models of the register files do not compile, and the reset check passes on the
-  synthesized `olm_alloc` with those models.
+- The `olm_alloc` layout of release 1.1 routes clean only on its third start in this work. The
+  release 1.1 attempt and the first two starts here were stopped early in the second detailed
+  routing iteration at about 6.5 GiB when the machine's memory ran short beside a full-size
+  synthesis. The third resumed from the same global routing result with nothing changed and
+  finished with 0 DRC, but its hold slack at `BC` is only +4.8 ps. `scripts/gate_sim.py` now
+  writes every macro model from the macro's Liberty pins, because the platform's models of the
+  register files do not compile.
 - `olm_wstore_dl` is 95,691 cells at full size and 60,746 at `CFG_REDUCED`, most of them its
   switch table of 69 groups, and has not been laid out.
 - The synthesized netlist of `olm_top` at `CFG_REDUCED` of release 1.0 passes the one top-level
