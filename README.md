@@ -169,8 +169,9 @@ runs: `434 passed, 0 failed` in 2,438 s. Formal took 892 s with every eqy proof 
 (M36, M42, M47 and M49 proved equivalent, and the configuration check failing its known pair as it
 must), coverage 1,059 s (269 tests on the coverage builds, then 159 model tests at
 `CFG_REDUCED`, 98.1% of lines, 98.9% of branches, 60 of 60 cover points) and mutants 279 s (48
-killed, 2 waived, 4 proved equivalent, of 54). The commits after it change only the README and
-`doc/timing.rst`. No two-core run was made.
+killed, 2 waived, 4 proved equivalent, of 54). The commits after it change only the README,
+`doc/timing.rst` and the gate-level runner `scripts/gate_sim.py`, which CI does not run. No
+two-core run was made.
 
 Release 1.1 (commit `ccc1653`) passed `.ci/run` in 3,983 s (66 min) on the eight cores of the
 machine it was submitted from. That run's step times and coverage figures were not reported back.
