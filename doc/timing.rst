@@ -2065,9 +2065,8 @@ slot boundary into the read enable of a replica macro of the CE reader
 0.5 ps at ``BC``, is the register ``write_entry[21]`` into the write data of a macro of the same
 replica. The first iteration of the detailed router took 22 min 40 s and left 2,703 violations.
 The run was stopped at 20% of the second iteration, at 6.1 GiB, when the available memory of the
-machine stayed under 3 GB beside another layout run whose detailed router held 11.7 GB. A second
-run could not end within this session, so none was started. The routed netlist, its DRC, the
-extracted timing at both corners and ``make gate`` on it are therefore not known.
+machine stayed under 3 GB beside another layout run whose detailed router held 11.7 GB. No second
+run was started for release 1.1. The layout was finished later (see Layouts one level down).
 
 The downlink bank ``olm_wstore_dl`` was not laid out. At the default configuration it has 95,691
 cells and 80 ``fakeram7_256x256`` at synthesis, over the 40,000 cells that a layout may have
