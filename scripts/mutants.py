@@ -240,6 +240,16 @@ def row_config(mutant_id, gold, gate, top):
     return config + ("\n" + sections_path.read_text() if sections_path.exists() else "")
 
 
+def run_eqy(work, config, jobs):
+    """Runs eqy on config in work, keeps its output in eqy.log and returns it."""
+    # without -j the partitions' make takes its jobs from the jobserver of the calling make
+    jobs_option = [] if jobs is None else ["-j", str(jobs)]
+    result = subprocess.run(["eqy", "-f", *jobs_option, config.name], cwd=work,
+                            capture_output=True, text=True)
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    return result
+
+
 def prove(jobs, only=None, units=None):
     """Runs eqy on the module of every row whose equivalence the table says eqy proves."""
     rows = [row for row in read_table() if proved(row) and (not units or row["unit"] in units)
@@ -261,11 +271,7 @@ def prove(jobs, only=None, units=None):
         top = Path(row["file"]).stem
         config = work / f"{row['id']}.eqy"
         config.write_text(row_config(row["id"], ROOT, work / "gate", top))
-        # without -j the partitions' make takes its jobs from the jobserver of the calling make
-        jobs_option = [] if jobs is None else ["-j", str(jobs)]
-        result = subprocess.run(["eqy", "-f", *jobs_option, config.name], cwd=work,
-                                capture_output=True, text=True)
-        (work / "eqy.log").write_text(result.stdout + result.stderr)
+        result = run_eqy(work, config, jobs)
         status = "proved equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not proved"
         failures += status != "proved equivalent"
         print(f"{row['id']}\t{top}\t{status}")
@@ -303,9 +309,7 @@ def refute(jobs, only=None):
         extra = f"\n[match {top}]\n" + "".join(f"gold-nomatch {name}\n" for name in names)
         config = work / f"{row['id']}.eqy"
         config.write_text(row_config(row["id"], ROOT, work / "gate", top) + extra)
-        result = subprocess.run(["eqy", "-f", "-j", str(jobs), config.name], cwd=work,
-                                capture_output=True, text=True)
-        (work / "eqy.log").write_text(result.stdout + result.stderr)
+        result = run_eqy(work, config, jobs)
         found = "DONE (FAIL" in result.stdout and "partitions not equivalent" in result.stdout
         failures += not found
         print(f"{row['id']}\t{new.strip()}\t{'difference found' if found else 'difference not found'}")
@@ -325,9 +329,7 @@ def check():
     config = work / "check.eqy"
     config.write_text(EQY_CONFIG.format(gold=work / "gold", gate=work / "gate", top="olm_eqy_check",
                                         cut="", read_options=""))
-    result = subprocess.run(["eqy", "-f", "-j", "1", config.name], cwd=work,
-                            capture_output=True, text=True)
-    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    result = run_eqy(work, config, 1)
     if "DONE (PASS" in result.stdout:
         print("eqy check: EQY_CONFIG proves a pair that is not equivalent")
         return 1
