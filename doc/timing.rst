@@ -778,7 +778,9 @@ pins is lifted before clock tree synthesis (see Constraints). After the flow's f
 ``make pnr`` ends with ``syn/layout_summary.py``, which reads that report and the logs of the
 flow's steps and prints the figures below. It fails when the report lacks a line that it needs
 or a line holds no number, when a step log has no wall time (the step did not end), and when a
-net is left unrouted, a router DRC violation is left or any slack is negative.
+net is left unrouted, a router DRC violation is left, a port lacks a minimum or a maximum delay
+or any slack is negative. Recovery and removal may be reported as none only in a block without
+asynchronous pins.
 
 .. list-table::
    :header-rows: 1
@@ -793,6 +795,9 @@ net is left unrouted, a router DRC violation is left or any slack is negative.
      - signal nets with two or more pins that have a routed wire, of all such nets
    * - DRC
      - violations left in the detailed router's last report (``5_route_drc.rpt``)
+   * - port delays
+     - input ports other than the clock and output ports without a minimum or a maximum delay
+       in the constraints at the end of the flow, as ``write_sdc`` gives them
    * - setup, recovery
      - worst slack of the setup checks (output ports included) and of the recovery checks, at
        ``WC`` and at ``BC``, with the extracted parasitics

@@ -67,6 +67,59 @@ if {[file exists $drc_file]} {
   puts $file "router DRC violations unknown, no $drc_file"
 }
 
+# ports without a minimum or a maximum delay, from the constraints as they stand after the flow
+set port_sdc [file join $::env(OBJECTS_DIR) olm_layout_ports.sdc]
+write_sdc $port_sdc
+set sdc [open $port_sdc r]
+regsub -all {\\\n} [read $sdc] { } constraints
+close $sdc
+set delays [dict create]
+foreach line [split $constraints "\n"] {
+  if {![regexp {^set_(input|output)_delay } $line]} {
+    continue
+  }
+  foreach {kind values} {limits {min max} edges {rise fall}} {
+    set $kind {}
+    foreach value $values {
+      if {[string match "* -$value *" $line]} {
+        lappend $kind $value
+      }
+    }
+    if {[llength [set $kind]] == 0} {
+      set $kind $values
+    }
+  }
+  foreach {match names} [regexp -all -inline {get_ports \{([^\}]*)\}} $line] {
+    foreach name $names {
+      foreach limit $limits {
+        foreach edge $edges {
+          dict set delays "$name $limit $edge" 1
+        }
+      }
+    }
+  }
+}
+foreach limit {min max} {
+  set missing($limit) {}
+  foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+    set name [get_full_name $port]
+    if {![dict exists $delays "$name $limit rise"] || ![dict exists $delays "$name $limit fall"]} {
+      lappend missing($limit) $name
+    }
+  }
+}
+puts $file "ports without a minimum delay [llength $missing(min)]"
+foreach name [lrange $missing(min) 0 19] {
+  puts $file "  no minimum delay $name"
+}
+puts $file "ports without a maximum delay [llength $missing(max)]"
+foreach name [lrange $missing(max) 0 19] {
+  puts $file "  no maximum delay $name"
+}
+
+# a block with asynchronous pins must report recovery and removal
+puts $file "asynchronous pins [llength [all_registers -async_pins]]"
+
 # worst slack of each check at each corner, "none" where no path ends in such a check
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {

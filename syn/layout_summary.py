@@ -17,6 +17,9 @@ FIGURES = {
     "signal nets": rf"signal nets {NUMBER}",
     "unrouted nets": rf"unrouted nets {NUMBER}",
     "DRC": rf"router DRC violations {NUMBER}",
+    "unset min delays": rf"ports without a minimum delay {NUMBER}",
+    "unset max delays": rf"ports without a maximum delay {NUMBER}",
+    "async pins": rf"asynchronous pins {NUMBER}",
     **{check: rf"{check} {NUMBER}" for check in CHECKS},
 }
 ELAPSED = re.compile(r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\."
@@ -32,7 +35,6 @@ def main():
         raise SystemExit(f"no layout report {report}")
     text = report.read_text()
 
-    # a block without asynchronous pins has no recovery or removal check
     figures = {}
     for name, pattern in FIGURES.items():
         match = re.search(rf"^{pattern}$", text, re.M)
@@ -43,6 +45,12 @@ def main():
         if not match:
             raise SystemExit(f"{report}: no {name} line with a number")
         figures[name] = float(match.group(1))
+
+    # only a block without asynchronous pins may have no recovery or removal check
+    untimed = [name for name in CHECKS if figures[name] is None]
+    if untimed and figures["async pins"] != 0:
+        raise SystemExit(f"{report}: {figures['async pins']:g} asynchronous pins, "
+                         f"but no path for {', '.join(untimed)}")
 
     # every step of the flow logs its wall time and peak memory on its last line
     logs = sorted((work / "logs" / "asap7" / top / variant).glob("[0-9]_*.log"))
@@ -63,17 +71,19 @@ def main():
             text = "none"
         else:
             text = f"{value:.1f}" if name in CHECKS or "area" in name else f"{value:g}"
-        print(f"{name:14} {text}")
-    print(f"{'wall time':14} {int(seconds // 3600)} h {int(seconds % 3600 // 60)} min "
+        print(f"{name:16} {text}")
+    print(f"{'wall time':16} {int(seconds // 3600)} h {int(seconds % 3600 // 60)} min "
           f"{int(seconds % 60)} s over {len(logs)} steps")
-    print(f"{'peak memory':14} {memory / 1024 / 1024:.2f} GiB")
+    print(f"{'peak memory':16} {memory / 1024 / 1024:.2f} GiB")
 
-    failures = [name for name in ("unrouted nets", "DRC") if figures[name] != 0]
+    failures = [name for name in ("unrouted nets", "DRC", "unset min delays", "unset max delays")
+                if figures[name] != 0]
     failures += [check for check in CHECKS if figures[check] is not None and figures[check] < 0]
     if failures:
         print("FAIL " + ", ".join(failures))
         return 1
-    print("PASS every net routed, no DRC violation, no negative slack")
+    print("PASS every net routed, no DRC violation, no negative slack, "
+          "minimum and maximum delays on every port")
     return 0
 
 
