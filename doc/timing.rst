@@ -777,10 +777,12 @@ pins is lifted before clock tree synthesis (see Constraints). After the flow's f
 
 ``make pnr`` ends with ``syn/layout_summary.py``, which reads that report and the logs of the
 flow's steps and prints the figures below. It fails when the report lacks a line that it needs
-or a line holds no number, when a step log has no wall time (the step did not end), and when a
-net is left unrouted, a router DRC violation is left, a port lacks a minimum or a maximum delay
-or any slack is negative. Recovery and removal may be reported as none only in a block without
-asynchronous pins.
+or a line holds no number, when the log of floorplan, global placement, clock tree synthesis,
+global routing, detailed routing or the final report is missing, when a step log has no wall
+time (the step did not end) or records that the step exited with an error or was killed, and
+when a net is left unrouted, a router DRC violation is left, a port lacks a minimum or a maximum
+delay or any slack is negative, a slack printed as -0.0 included. Recovery and removal may be
+reported as none only in a block without asynchronous pins.
 
 .. list-table::
    :header-rows: 1

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Figures of one layout run, read from its layout report and step logs, and its verdict."""
 
+import math
 import re
 import sys
 from pathlib import Path
@@ -24,6 +25,8 @@ FIGURES = {
 }
 ELAPSED = re.compile(r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\."
                      r".*Peak memory: ([0-9]+)KB", re.M)
+ABORTED = re.compile(r"^Command (exited with non-zero status|terminated by signal) [0-9]+$", re.M)
+STEPS = ("2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
 
 
 def main():
@@ -54,12 +57,19 @@ def main():
 
     # every step of the flow logs its wall time and peak memory on its last line
     logs = sorted((work / "logs" / "asap7" / top / variant).glob("[0-9]_*.log"))
-    if not logs:
-        raise SystemExit(f"no step logs of {top} in {work}")
+    missing = [step for step in STEPS if step not in (log.stem for log in logs)]
+    if missing:
+        raise SystemExit(f"no step log of {', '.join(missing)} for {top} in {work}")
     seconds = 0.0
     memory = 0
     for log in logs:
-        match = ELAPSED.search(log.read_text())
+        # GNU time prints the wall time of a failed or killed step too, and the flow still
+        # renames its log, so the exit status is checked as well
+        log_text = log.read_text()
+        aborted = ABORTED.search(log_text)
+        if aborted:
+            raise SystemExit(f"{log}: {aborted.group(0)}")
+        match = ELAPSED.search(log_text)
         if not match:
             raise SystemExit(f"{log}: no elapsed time")
         hours, minutes, secs, kilobytes = match.groups()
@@ -76,9 +86,11 @@ def main():
           f"{int(seconds % 60)} s over {len(logs)} steps")
     print(f"{'peak memory':16} {memory / 1024 / 1024:.2f} GiB")
 
+    # a slack printed as -0.0 is still negative
     failures = [name for name in ("unrouted nets", "DRC", "unset min delays", "unset max delays")
                 if figures[name] != 0]
-    failures += [check for check in CHECKS if figures[check] is not None and figures[check] < 0]
+    failures += [check for check in CHECKS
+                 if figures[check] is not None and math.copysign(1, figures[check]) < 0]
     if failures:
         print("FAIL " + ", ".join(failures))
         return 1
