@@ -1995,11 +1995,13 @@ repair after clock tree synthesis is left to fix. ``olm_dlapply`` took 1 h 4 min
 Layouts of the units changed in release 1.1
 -------------------------------------------
 
-Release 1.1 changed three units that had been laid out or sized for layout before. ``olm_regs``
+Release 1.1 rebuilt three units that had been laid out or sized for layout before. ``olm_regs``
 gained the ``DL_SWITCH`` register, the promotion and cancellation counters of the downlink bank
 and wait states for shadow transfers during the copy. ``olm_alloc`` now keeps its three newest
 slot tables and the shadow in register files, with one replica for each reader, and the downlink
-weight bank is the new module ``olm_wstore_dl``. The runs below read the RTL of commit
+weight bank is the new module ``olm_wstore_dl``. Release 1.1 also changed ``olm_seq``,
+``olm_ingress`` and the uplink ``olm_wstore``, whose layouts (see Runs and Runs with hardened
+blocks) read earlier RTL and were not made again. The runs below read the RTL of commit
 ``37f63d0``, the first two at the default configuration, with the floorplan of the small units (40%
 utilization, the macro placer, ports on every edge) and the ports timed from the clock at one
 register of each block (see Constraints). No setting was added to ``syn/config.mk`` for them.
@@ -2157,7 +2159,8 @@ Layouts one level down
 
 The runs below continue the hardened blocks of the datapath units (see Hardened blocks) and the
 allocation layout of release 1.1. Every run read the RTL of commit ``37f63d0``, the RTL of release
-1.1, and ran with 3 threads. At most two layout runs ran at a time, beside a full-size ``make
+1.1, and ran with 3 threads, except the third start of ``olm_alloc``, which ran with 6 from
+detailed routing on. At most two layout runs ran at a time, beside a full-size ``make
 synth`` of ``olm_top`` (Yosys at about 7 GB) and the builds, tests and proofs of other work, with
 a load average of 11 to 26 on the 8 cores, so their run times are upper bounds. Cells at synthesis are those of
 ``synth_stat.txt``, with a hardened block counted as one cell, and the other figures are those of
@@ -2178,7 +2181,8 @@ a load average of 11 to 26 on the 8 cores, so their run times are upper bounds. 
        PNR_TOP=olm_inv_lane NUM_CORES=3``
      - ``make pnr PNR_TOP=olm_apply_tree FLOW_VARIANT=ul_reduced NUM_CORES=3``, then ``make
        abstract`` with the same variables
-     - ``make pnr PNR_TOP=olm_alloc NUM_CORES=3``
+     - ``make pnr PNR_TOP=olm_alloc NUM_CORES=3``, resumed from detailed routing with
+       ``NUM_CORES=6``
      - ``make pnr PNR_TOP=olm_ulapply VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED"
        FLOW_VARIANT=reduced NUM_CORES=3``
    * - configuration
@@ -2245,7 +2249,8 @@ a load average of 11 to 26 on the 8 cores, so their run times are upper bounds. 
      - 1 h 22 min 24 s, 2.87 GiB; abstract 48 s, 0.39 GiB
      - 1 h 33 min 1 s, 7.07 GiB; abstract 43 s, 0.62 GiB
      - 5 min 26 s, 1.33 GiB; abstract 16 s, 0.29 GiB
-     - 2 h 5 min 38 s to the first stop, 6.52 GiB; resumed detailed router 26 min 32 s, 6.54 GiB
+     - 2 h 5 min 38 s to the first stop, 6.52 GiB; resumed detailed router 26 min 32 s, 6.54 GiB;
+       third start 27 min 31 s, 7.73 GiB
      - 43 min 39 s to clock tree synthesis, 1.14 GiB
    * - result
      - routed, no DRC violation, no negative slack; abstract written
@@ -2276,9 +2281,10 @@ Worst paths).
 
 ``olm_apply_tree`` at ``ul_reduced`` is the adder tree of four products of ``olm_ulapply`` at
 ``CFG_REDUCED``. It routed clean, with its ports timed from ``out_data[0]``, no hold repair and
-four detailed routing iterations (87, 5, 4 and 0 violations). Its core is small, so the flow's
-tap and end cells raise its utilization to 47.0%. ``syn/blocks.mk`` does not yet name it as a
-block of ``olm_ulapply``, so its abstract has no parent.
+four detailed routing iterations (87, 5, 4 and 0 violations). Its core was sized for 40% of the
+85.0 um^2 of synthesis, and the 132 input and 35 output buffers that placement adds bring the
+routed cell area to 97.6 um^2 and the utilization to 47.0%. ``syn/blocks.mk`` does not yet name
+it as a block of ``olm_ulapply``, so its abstract has no parent.
 
 The first two starts of the ``olm_alloc`` layout did not finish. Synthesis, floorplan, placement, clock tree synthesis
 and global routing gave the figures of the earlier attempt (see Layouts of the units changed in
@@ -2295,11 +2301,11 @@ available memory fell under 1.2 GB beside the full-size synthesis and the work o
 stops came at the same point, early in the second iteration, with the router at about 6.5 GiB.
 A third start, the same command with ``NUM_CORES=6`` on a machine with less load, resumed from
 the same global routing result with nothing in the design or settings changed. Its detailed
-router ended the first iteration with 1,654 violations and reached 0 after its later iterations,
-and the layout meets the release criteria: every net routed, no DRC violation and no negative
-setup, hold, recovery or removal slack at ``WC`` or ``BC``. The worst slack is the hold slack of
-+4.8 ps at ``BC``. The whole flow reported 58 min 55 s over its steps and a peak of 7.73 GiB, and
-the resumed part took 27 min 31 s.
+router ended the first iteration with the same 2,703 violations, and its six later iterations
+left 199, 123, 4, 1, 1 and 0. The layout meets the release criteria: every net routed, no DRC
+violation and no negative setup, hold, recovery or removal slack at ``WC`` or ``BC``. The worst
+slack is the hold slack of +4.8 ps at ``BC``. The whole flow reported 58 min 55 s over its steps
+and a peak of 7.73 GiB, and the resumed part took 27 min 31 s.
 
 ``olm_ulapply`` at ``CFG_REDUCED`` is 38,441 cells with its 8 multipliers as ``olm_cmul3``
 macros, under the 40,000 cells of a unit layout, and this is its first run. The macro placer put
@@ -2372,9 +2378,9 @@ section and the full-size synthesis.
      - 0.0
      - -1.9
      - 1 h 6 min 19 s
-     - 1.48 GB
+     - 1.51 GB
      - 1 h 10 min 27 s
-     - 2.24 GB
+     - 2.29 GB
 
 Against the netlist of release 1.0 (1,064,779 cells), the allocation tables have moved into the
 24 register files, and the downlink bank and its switch table have been added. The worst setup
@@ -2398,7 +2404,7 @@ size of one process of the run, as ``/usr/bin/time`` reports it.
      - ``gate_tdd`` passes, every output beat of both streams equal to the model, with the
        version of every downlink beat, the switch counters and the other registers it checks
      - 52 min 8 s, of which 46 min 55 s simulation
-     - 9.87 GB (the Icarus compile)
+     - 10.1 GB (the Icarus compile)
    * - ``make gate-top``
      - the netlist above
      - not run
@@ -2414,7 +2420,7 @@ size of one process of the run, as ``/usr/bin/time`` reports it.
      - the RTL
      - both pass, in 10.8 us and 14.7 us of simulated time
      - 3 min 4 s with the build
-     - 0.41 GB
+     - 0.42 GB
 
 The first row is the command of ``make gate-top`` with ``gate_mixed`` left out. ``make gate-top``
 runs both tests in one simulation, about an hour on this netlist, and its Icarus compile needs
