@@ -267,10 +267,12 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 | `olm_top` (synthesized netlist, `make synth`, release 1.1) | reduced | 1,010,924 | 7 `fakeram7_256x256`, 1 `fakeram7_64x256`, 24 `fakeregfile_128x64` | not run; setup +1,072.3 ps (`WC`), hold -1.9 ps (`BC`) before placement | the TDD test `gate_tdd` passes bit for bit against the model (47 min in Icarus); `gate_mixed` not run on this netlist |
 
 The layouts of `olm_regs`, `olm_alloc`, `olm_cmul3` (again), `olm_inv_lane`, `olm_apply_tree`
-and `olm_ulapply` and the release 1.1 netlist of the reduced `olm_top` read the RTL of release
-1.1. The other rows read the RTL of release 1.0, which release 1.1 does not change for those
-units. The four modules split out after release 1.1 are proved equivalent to the code they replace,
-and no layout has been made of them since.
+and `olm_ulapply`, the synthesis of `olm_wstore_dl` and the release 1.1 netlist of the reduced
+`olm_top` read the RTL of release 1.1. The other rows read earlier RTL, and `doc/timing.rst`
+gives the commit of each run. Release 1.1 changed `olm_seq`, `olm_ingress`, the uplink
+`olm_wstore` and `olm_dlapply` after those runs, and their rows were not made again. The four
+modules split out after release 1.1 are proved equivalent to the code they replace, and no layout
+has been made of them since.
 
 ## Known issues
 
@@ -344,11 +346,11 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
   No datapath unit and no `olm_top` has a finished layout.
 - The `olm_alloc` layout of release 1.1 routes clean only on its third start in this work. The
   release 1.1 attempt and the first two starts here were stopped early in the second detailed
-  routing iteration at about 6.5 GiB when the machine's memory ran short beside a full-size
-  synthesis. The third resumed from the same global routing result with nothing changed and
-  finished with 0 DRC, but its hold slack at `BC` is only +4.8 ps. `scripts/gate_sim.py` now
-  writes every macro model from the macro's Liberty pins, because the platform's models of the
-  register files do not compile.
+  routing iteration at 6.1 to 6.5 GiB when the machine's memory ran short beside other layout
+  runs and a full-size synthesis. The third resumed from the same global routing result with
+  nothing changed but the thread count (6 instead of 3) and finished with 0 DRC, but its hold
+  slack at `BC` is only +4.8 ps. `scripts/gate_sim.py` now writes every macro model from the
+  macro's Liberty pins, because the platform's models of the register files do not compile.
 - `olm_wstore_dl` is 95,691 cells at full size and 60,746 at `CFG_REDUCED`, most of them its
   switch table of 69 groups, and has not been laid out.
 - The synthesized netlist of `olm_top` at `CFG_REDUCED` of release 1.0 passes the one top-level
