@@ -244,7 +244,7 @@ outside the target, are listed in `doc/model.rst`. Timing results per unit are i
 ### Layout
 
 A unit of 40,000 cells or fewer is laid out at full size (`make pnr PNR_TOP=<module>`), and a
-larger one at `CFG_REDUCED`. Cells are those of the routed block, or of `make synth` where the
+larger one at `CFG_REDUCED`. Cells are those of the routed block, or of synthesis where the
 unit was not routed. Every figure and run is in `doc/timing.rst`.
 
 | unit | size | cells | macros | `make pnr` | `make gate` |
@@ -260,7 +260,7 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 | `olm_apply_tree` (hardened block, 4 products of 33 bits, the uplink tree at `CFG_REDUCED`) | full | 780 | none | routed, 0 DRC, no negative slack (worst +71.7 ps, hold at `BC`); abstract written, not yet named as a block of `olm_ulapply` | no reset or control output |
 | `olm_gram` | reduced | 24,228 at synthesis | 8 `olm_cmul3` blocks | not finished: passes global routing (setup +1,031.7 ps `WC`, hold +17.0 ps `BC`), detailed routing stopped after its first iteration with 6,197 violations at 12.0 GiB | synthesized netlist: every control output known after reset |
 | `olm_alloc` (release 1.1) | full | 7,844 | 24 `fakeregfile_128x64` | routed on a third start, 0 DRC, no negative setup, hold, recovery or removal slack at `WC` or `BC` (worst +4.8 ps, hold at `BC`) | every control output known after reset (`make gate`, with the macro models written from the Liberty pins) |
-| `olm_wstore_dl` | reduced | 60,746 at synthesis | 2 `fakeram7_256x256` | not run, over 40,000 cells at either size; its switch table is now a module of its own (`olm_wstore_dl_switch`), not laid out alone | not run |
+| `olm_wstore_dl` | reduced | 60,746 at synthesis | 2 `fakeram7_256x256` | stopped by hand in the floorplan step, over 40,000 cells at either size; its switch table is now a module of its own (`olm_wstore_dl_switch`), not laid out alone | not run |
 | `olm_ulapply` | reduced | 38,441 with its blocks | 8 `olm_cmul3` blocks, 2 `fakeram7_256x256` | not finished: first run, setup +777.3 ps at `WC` after placement, held in clock tree synthesis to leave the machine to the CI run | not run |
 | `olm_inv`, `olm_dlapply`, `olm_wform` | reduced | 98,488, 55,706 and 172,205 with their blocks | blocks | not run, still over 40,000 cells | not run |
 | `olm_top` (synthesized netlist, `make synth`, release 1.0) | reduced | 1,064,779 | 6 `fakeram7_256x256`, 1 `fakeram7_64x256` | not run; setup +1,024.0 ps (`WC`), hold -1.9 ps (`BC`) before placement | every output known after reset; the mixed top-level test passes (`make gate-top`) |
