@@ -1041,6 +1041,103 @@ drop counters.
      - the missing event counted every time, the occurrence after each reset missing, no framing
        error
 
+Specification probes
+~~~~~~~~~~~~~~~~~~~~
+
+The probes in ``dv/tests/top/top_spec_probe_cocotb.py`` run at ``CFG_REDUCED`` through the
+entries ``test_top_spec_probe[<test>]`` of ``test_top_spec_probe.py``, one simulation each. They
+were written from the interface specification for the rules outside the TDD frame that the tests
+above exercise least. Each scores every output against the model and also checks the outcome
+that the rules give for its own stimulus, with the counters that the rule names. Where the model
+counts a retirement that a reset makes impossible, the probe checks the counter against its own
+figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 34 34
+
+   * - test
+     - entry
+     - stimulus
+     - checks and cover points
+   * - ``probe_ul_back_to_back_partial``
+     - spec_probe
+     - N_PRB 1, 3, 5, 9 and 13, four symbols back to back at one beat per cycle, at 13 PRBs a
+       group without CE and a zero-layer group between groups with weights, a CE group one
+       above the last group
+     - every group with weights, missing or zero by the rules, so group 0 follows a last group
+       of 24 beats with its weights; ``tlast`` on the last subcarrier only; no framing, length
+       or lone report; ``GROUP`` drops
+   * - ``probe_ul_273_back_to_back``
+     - spec_probe
+     - 273 PRBs, CE of every group with layers, two symbols back to back at one beat per cycle,
+       group 67 with no layers
+     - group 68 (12 subcarriers) after a zero-layer occurrence and group 0 after group 68 with
+       weights, ``tlast`` on subcarrier 3,275, ``MISSING_CNT`` from the DMRS symbol only
+   * - ``probe_full_rate_ready``
+     - spec_probe
+     - 13 symbols on both data streams at their full rates, ``m_ul_layer_tready`` random with
+       800 cycles low and 800 cycles high in every second cycle, ``m_dl_ant_tready`` low for
+       300 cycles
+     - every output once and in order with no drop while at least 300 uplink and 250
+       downlink beats are held, no FIFO drop counted or reported, both directions with weights
+   * - ``probe_ul_version_expiry``
+     - spec_probe
+     - three slots: two DMRS of group 0 and ``ul_layers`` written as 31 in the first, a DMRS
+       whose CE never comes, one layer for weights of two and a group with no layers in the
+       second, no DMRS in the third
+     - the layer count stored as ``num_layer``; the first slot's last version used in the
+       second up to its own DMRS and missing after it; both layers of the two-layer weights
+       detected; zero although weights are loaded; every group of the third slot missing
+   * - ``probe_publish_mid_occurrence``
+     - spec_probe
+     - one group, a symbol at one beat every 24 cycles during which the CE of its DMRS ends, and
+       in the next slot a CE of a later DMRS held through such a symbol and released by the
+       next one
+     - both slow occurrences on the version before on every subcarrier and the next symbol on
+       the new one; ``RETIRE_UL_CNT`` at the end of each slow symbol (retired, and not while
+       held); ``WLAT_MAX`` at least the hold
+   * - ``probe_soft_reset_held_publication``
+     - spec_probe
+     - ``HOLD_TIMEOUT`` of 3,000, the CE of a second DMRS held, a soft reset 400 cycles later,
+       then that CE again
+     - no ``TIMEOUT`` event, ``TIMEOUT_CNT`` or ``TIMEOUT_INFO`` after the time-out would have
+       passed; the held jobs never retire (``RETIRE_UL_CNT`` of 2 before and 4 at the end);
+       missing until the CE sent again is published, then its version
+   * - ``probe_soft_reset_jobs_in_flight``
+     - spec_probe
+     - 64 PRBs, 16 one-layer CE groups back to back holding every H slot, a soft reset 8 cycles
+       after the last, 16 groups with other estimates from the first cycle after it
+     - no CE drop, ``RETIRE_UL_CNT`` of 0 after the reset and 16 at the end, the next symbol
+       detected with the second estimates
+   * - ``probe_accuracy_spread``
+     - spec_probe
+     - 64 PRBs, two users 20 dB apart in every group, Rayleigh and line of sight, the strong
+       user at 0 and 30 dB SNR
+     - error vector of every group's detected layers at most -40 dB against the float64 MMSE
+       reference
+   * - ``probe_ul_tlast_on_half0``
+     - spec_probe
+     - ``s_ul_ant_tlast`` on the half 0 of the last subcarrier, the next symbol from the cycle
+       after its half 1
+     - every subcarrier detected, no ``m_ul_layer_tlast`` in that symbol, ``UL_FRAMING_CNT`` of
+       2, ``UL_LENGTH_CNT`` of 1, no lone beat
+   * - ``probe_register_writes_in_traffic``
+     - spec_probe
+     - four symbols with an out-of-range beat each, and during them writes to ``CTRL`` with
+       reserved bits and an ``N_PRB`` of 511, ``DL_SWITCH`` with a field of 0, all ones to
+       ``IRQ_EN`` and every read-only register, ``STATUS`` and a counter with no strobe, the
+       reserved ``STATUS`` bits, then one W1C bit and one counter byte
+     - ``N_PRB`` and ``DL_SWITCH`` kept, the traffic unchanged, read-only registers (``HWCFG``
+       0x10450208) unchanged, ``IRQ_EN`` of 18 bits, only the last two writes clear,
+       ``IRQ_PENDING`` and ``irq``, framing and length counts
+   * - ``probe_alloc_fields_per_slot``
+     - spec_probe
+     - two slots with the same estimates and ``ul_nvar`` and ``dl_reg`` 8 times larger in the
+       second, the CE of the first slot's symbol 13 after the second slot has opened
+     - the late CE groups formed with their own slot's fields and the second slot's with its
+       own, in both directions; a setup check that the fields change the weights
+
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
