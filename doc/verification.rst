@@ -1137,6 +1137,13 @@ figure.
        second, the CE of the first slot's symbol 13 after the second slot has opened
      - the late CE groups formed with their own slot's fields and the second slot's with its
        own, in both directions; a setup check that the fields change the weights
+   * - ``probe_ul_ce_out_of_order``
+     - spec_probe
+     - DMRS in symbols 2 and 7, the CE of symbol 7 before that of symbol 2, which comes for
+       group 0 after the reader has passed symbol 8, then the CE of symbol 7 of group 0 again
+     - symbol 8 on version (n, 1); the late CE published at once, so group 0 of symbol 9 is
+       missing and group 1 keeps (n, 1); (n, 1) again after the CE is sent again;
+       ``MISSING_CNT`` of 5, ``RETIRE_UL_CNT`` of 4
 
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

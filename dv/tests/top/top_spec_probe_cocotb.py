@@ -753,3 +753,54 @@ async def probe_alloc_fields_per_slot(dut):
                                          "RETIRE_DL_CNT", "SWAP_CNT"], errors)
     await ce_drop_counts(env, errors, {}, {})
     require(errors)
+
+
+# channel estimates of one slot out of symbol order
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def probe_ul_ce_out_of_order(dut):
+    """DMRS in symbols 2 and 7, and the CE of symbol 7 comes first, so symbol 8 uses version
+    (n, 1). The CE of symbol 2 for group 0 then comes after symbol 8 and is published at once,
+    because the reader has passed symbol 2. It replaces the one version that the bank keeps for
+    the group, so group 0 of symbol 9 is missing while group 1 keeps (n, 1), until the CE of
+    symbol 7 is sent again."""
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    slot = 6300
+    up = Uplink(env, n_prb, seed=6300)
+    up.plan(slot, layers=fit([2, 1]), dmrs=[2, 7])
+    await up.program(slot)
+    errors = []
+
+    t = env.cycle + 20
+    up.data(slot, 2, t)
+    t += 400
+    up.data(slot, 7, t)
+    up.ce(slot, 7, t + 10)
+    t += 10 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP
+    up.data(slot, 8, t)
+    late = up.ce(slot, 2, t + 300, groups=[0])
+    t = late[-1].at + SYMBOL_GAP
+    up.data(slot, 9, t)
+    again = up.ce(slot, 7, t + 300, groups=[0])
+    up.data(slot, 10, again[-1].at + SYMBOL_GAP)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+
+    wanted = {(slot, 2, 0): "missing", (slot, 2, 1): "missing",
+              (slot, 7, 0): "missing", (slot, 7, 1): "missing",
+              (slot, 8, 0): (slot, 1), (slot, 8, 1): (slot, 1),
+              (slot, 9, 0): "missing", (slot, 9, 1): (slot, 1),
+              (slot, 10, 0): (slot, 1), (slot, 10, 1): (slot, 1)}
+    expect_ul(env, wanted, errors)
+    for occ in model.occurrences:
+        rule = wanted.get((occ.slot, occ.symbol, occ.group))
+        if rule is not None and occ.outcome != ("missing" if rule == "missing" else "weights"):
+            errors.append(f"symbol {occ.symbol} group {occ.group}: the model gives "
+                          f"'{occ.outcome}' ({occ.reason}), the rules give {rule}")
+    await reads_as(env, "RETIRE_UL_CNT", 4, errors)
+    await reads_as(env, "MISSING_CNT", 5, errors)
+    await registers(env, model, report, ["MISSING_CNT", "RETIRE_UL_CNT", "TIMEOUT_CNT"], errors)
+    await ce_drop_counts(env, errors, {})
+    require(errors)
