@@ -33,6 +33,34 @@ async def configure(env, n_prb, switch=None, dl_inflight=None):
         await env.regs.write_addr(tt.DL_SWITCH, switch)
 
 
+async def tdd_plan(dut, name, limit, n_prb, seed, switch=4):
+    env = await tdd_start(dut, name, limit)
+    await configure(env, n_prb, switch=switch)
+    return env, Plan(env, n_prb, seed)
+
+
+async def begin(plan, slot):
+    """Writes the table of the first slot and opens the timeline 20 cycles later."""
+    expect = Expect(plan)
+    await plan.program(slot)
+    plan.start(plan.env.cycle + 20)
+    return expect
+
+
+def first_version(plan, expect, slot):
+    """Symbols 0 and 1, then the SRS of symbol 1 (O), which symbol 5 uses once it is loaded."""
+    plan.dl(slot, 0)
+    plan.dl(slot, 1)
+    plan.ce(1, slot, 1)
+    plan.ready()
+    plan.dl(slot, 5)
+    for group in range(plan.groups):
+        zero = not plan.entries[slot][group]["dl_layers"]
+        for symbol in (0, 1):
+            expect.downlink(slot, symbol, group, "zero" if zero else "missing")
+        expect.downlink(slot, 5, group, "zero" if zero else (slot, 1))
+
+
 def read_addr_at(env, tick, address):
     env.schedule(tick, lambda: env.regs.master.read_nowait(address))
 
@@ -237,15 +265,12 @@ async def tdd_frames(dut, name, n_prb, frames, srs_of, seed, first_slot, d_symbo
     """DDDSU frames: three downlink slots, a special slot with downlink symbols 0 to 9, a guard
     and uplink symbols 12 and 13 (DMRS in 12, SRS in 12 or 13 per group), and an uplink slot
     with DMRS in u_dmrs. Each slot has its own table, armed after the boundary before it."""
-    env = await tdd_start(dut, name, limit)
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, name, limit, n_prb, seed)
     groups = plan.groups
     ul_layers = layer_plan(groups, seed)
     dl_layers = layer_plan(groups, seed + 1)
     zero = groups - 1 if zero_group and groups > 1 else None
     srs = [[srs_of(group)] for group in range(groups)]
-    expect = Expect(plan)
     for frame in range(frames + int(tail)):
         slots = frame_slots(first_slot, frame)
         for index in range(3):
@@ -257,8 +282,7 @@ async def tdd_frames(dut, name, n_prb, frames, srs_of, seed, first_slot, d_symbo
         plan.plan(slots[3], ul_layers, dl_layers, dmrs=[12], srs=srs)
         plan.plan(slots[4], ul_layers, dl_layers, dmrs=list(u_dmrs))
 
-    await plan.program(frame_slots(first_slot, 0)[0])
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, frame_slots(first_slot, 0)[0])
     for frame in range(frames + int(tail)):
         slots = frame_slots(first_slot, frame)
         previous = frame_slots(first_slot, frame - 1)[3] if frame else None
@@ -394,9 +418,7 @@ async def switch_in_slot(dut, name, switch, seed):
     """SRS of group 0 in symbol 2 and of group 1 in symbol 5 of slot X, after an older SRS in
     symbol 1 of slot X - 1. Each group switches at its SRS symbol + DL_SWITCH, and the symbol
     before uses the older version."""
-    env = await tdd_start(dut, name, 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=switch)
+    env, plan = await tdd_plan(dut, name, 200_000, 8, seed, switch=switch)
     before = await env.regs.read_addr(tt.DL_SWITCH)
     errors = []
     # writes of 0 and 15 leave the field unchanged
@@ -405,16 +427,13 @@ async def switch_in_slot(dut, name, switch, seed):
     after = await env.regs.read_addr(tt.DL_SWITCH)
     if before != switch or after != switch:
         errors.append(f"DL_SWITCH reads {before:#x} and {after:#x}, expected {switch}")
-    plan = Plan(env, n_prb, seed)
     old, slot, after_slot = 500 + 20 * switch, 501 + 20 * switch, 502 + 20 * switch
     layers = layer_plan(plan.groups, seed)
     plan.plan(old, layers, layers, srs=[1])
     plan.plan(slot, layers, layers, srs=[[2], [5]])
     plan.plan(after_slot, layers, layers)
-    expect = Expect(plan)
     history = {0: [], 1: []}
-    await plan.program(old)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, old)
 
     def symbols(slot_, numbers, srs=None):
         for symbol in numbers:
@@ -476,10 +495,7 @@ async def close_srs(dut, name, counted_first, loaded, seed=7401):
     symbol 2 and B at symbol 3. With loaded, uplink CE groups between and before the downlink
     ones delay the downlink jobs, and the outputs must not change.
     """
-    env = await tdd_start(dut, name, 200_000)
-    n_prb = 12
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, name, 200_000, 12, seed)
     groups = plan.groups
     first, second = 400, 401
     dl_layers = layer_plan(groups, seed)
@@ -488,10 +504,8 @@ async def close_srs(dut, name, counted_first, loaded, seed=7401):
     # the uplink hazard rule and hold every downlink job behind it
     plan.plan(first, ul_layers, dl_layers, dmrs=[12], srs=[[2, 12, 13], [2, 12, 13], [2, 12]])
     plan.plan(second, ul_layers, dl_layers)
-    expect = Expect(plan)
     with_b = [0, 1]
-    await plan.program(first)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, first)
 
     # O is used from symbol 6
     for symbol in range(2):
@@ -604,16 +618,12 @@ async def srs_symbol(dut, name, n_prb, seed):
     """SRS of every group in symbol 2, one group per 190 cycles, with DL_INFLIGHT at its reset
     value. No group is dropped, every job commits within 2,000 cycles, and every group of the
     activation symbol 6 uses the new version."""
-    env = await tdd_start(dut, name, 400_000)
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, name, 400_000, n_prb, seed)
     groups = plan.groups
     slot = 600
     layers = layer_plan(groups, seed)
     plan.plan(slot, layers, layers, srs=[2])
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, slot)
     plan.dl(slot, 1, idle=0)
     ce = plan.ce(1, slot, 2, at=plan.slot_first[slot] + 20)
     # the activation symbol starts where its last group is 2,000 cycles behind its CE
@@ -664,11 +674,8 @@ async def tdd_lead_one_slot(dut):
     each group's next occurrence, and the uplink of slot 601 uses the DMRS of slot 600. A CE
     group of slot 599, no longer among the three newest tables, is dropped as LATE and changes
     nothing."""
-    env = await tdd_start(dut, "tdd_lead_one_slot", 300_000)
-    n_prb = 12
-    await configure(env, n_prb, switch=4)
     seed = 7601
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "tdd_lead_one_slot", 300_000, 12, seed)
     groups = plan.groups
     dl_layers = layer_plan(groups, seed)
     ul_layers = layer_plan(groups, seed + 1)
@@ -676,9 +683,7 @@ async def tdd_lead_one_slot(dut):
     plan.plan(600, ul_layers, dl_layers, dmrs=[13], srs=[13])
     plan.plan(601, ul_layers, dl_layers)
     plan.plan(602, ul_layers, dl_layers)
-    expect = Expect(plan)
-    await plan.program(599)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, 599)
 
     for symbol in range(11):
         plan.dl(599, symbol)
@@ -732,11 +737,8 @@ async def tdd_three_lookups(dut):
     192 cycles in slot 700, and on into slot 701 while the CE of slot 700 still streams, with
     the CE start swept over a few cycles either side. Layer counts differ per group and slot,
     some zero, so a lookup of the wrong entry or slot shows in the outputs."""
-    env = await tdd_start(dut, "tdd_three_lookups", 300_000)
-    n_prb = 16
-    await configure(env, n_prb, switch=4)
     seed = 7701
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "tdd_three_lookups", 300_000, 16, seed)
     groups = plan.groups
     period = 192
     tables = {
@@ -745,9 +747,7 @@ async def tdd_three_lookups(dut):
     }
     for slot, (ul_layers, dl_layers, dmrs, srs) in tables.items():
         plan.plan(slot, list(ul_layers), list(dl_layers), dmrs=dmrs, srs=srs)
-    expect = Expect(plan)
-    await plan.program(700)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, 700)
 
     # both data streams at one group per 192 cycles, starting in the same cycle
     offsets = [-2, -1, 0, 1, 2, 3]
@@ -830,19 +830,14 @@ async def tdd_first_slot_zero(dut):
     """After rst_n the first beat, a layer beat of slot 0, causes a boundary although slot 0 is
     not newer than the zero slot number of the tables, and the block then runs on the downlink
     alone through slots 0 to 2, with SRS in slot 0 symbol 2 and slot 1 symbol 12."""
-    env = await tdd_start(dut, "tdd_first_slot_zero", 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
     seed = 7801
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "tdd_first_slot_zero", 200_000, 8, seed)
     layers = layer_plan(plan.groups, seed)
     plan.plan(0, layers, layers, srs=[2])
     plan.plan(1, layers, layers, srs=[12])
     plan.plan(2, layers, layers)
-    expect = Expect(plan)
     history = defaultdict(list)
-    await plan.program(0)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, 0)
     dl_only(plan, expect, history, 4, [(0, range(14), (2,)), (1, range(14), (12,)),
                                        (2, range(6), ())])
     await plan.run()
@@ -863,20 +858,15 @@ async def tdd_slot_wrap(dut):
     """Downlink alone through slots 65,534, 65,535, 0 and 1. SRS N in slot 65,535 symbol 12
     activates at slot 0 symbol 2 across the wrap, and its CE arrives after slot 0 has started.
     SRS M in slot 0 symbol 13 activates at slot 1 symbol 3."""
-    env = await tdd_start(dut, "tdd_slot_wrap", 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
     seed = 7901
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "tdd_slot_wrap", 200_000, 8, seed)
     layers = layer_plan(plan.groups, seed)
     plan.plan(65534, layers, layers, srs=[5])
     plan.plan(65535, layers, layers, srs=[12])
     plan.plan(0, layers, layers, srs=[13])
     plan.plan(1, layers, layers)
-    expect = Expect(plan)
     history = defaultdict(list)
-    await plan.program(65534)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, 65534)
     dl_only(plan, expect, history, 4, [(65534, range(14), (5,)), (65535, range(13), ())])
 
     # the CE of symbol 12 comes after the first beat of slot 0
@@ -911,18 +901,13 @@ async def tdd_srs_dropped(dut):
     for groups 0 to 15, four cycles apart, has groups 8 to 15 dropped as NO_SLOT, and N of group
     16 is dropped for its length. The dropped groups keep O, the others switch to N at symbol 10,
     and nothing is cancelled."""
-    env = await tdd_start(dut, "tdd_srs_dropped", 300_000)
-    n_prb = 68
-    await configure(env, n_prb, switch=4)
     seed = 8001
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "tdd_srs_dropped", 300_000, 68, seed)
     groups = plan.groups
     burst = 16
     layers = [1] * burst + [2]
     plan.plan(900, layers, layers, srs=[1, 6])
-    expect = Expect(plan)
-    await plan.program(900)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, 900)
     plan.dl(900, 0)
     plan.dl(900, 1)
     plan.ce(1, 900, 1)
@@ -971,18 +956,14 @@ async def reset_mid_refresh(dut, name, soft):
     missing, also where N would have activated, until N2 (symbol 9), counted after the reset, is
     promoted. DL_SWITCH is 3 before the reset, which the soft reset keeps and rst_n returns
     to 4."""
-    env = await tdd_start(dut, name, 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=3)
     seed = 8101 + int(soft)
-    plan = Plan(env, n_prb, seed)
+    n_prb = 8
+    env, plan = await tdd_plan(dut, name, 200_000, n_prb, seed, switch=3)
     groups = plan.groups
     slot = 1100
     layers = layer_plan(groups, seed)
     plan.plan(slot, layers, layers, srs=[1, 5, 9])
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, slot)
     plan.dl(slot, 0)
     plan.dl(slot, 1)
     plan.ce(1, slot, 1)
@@ -1084,19 +1065,14 @@ async def tdd_window_after_swap(dut):
     ALLOC_CTRL.ARM start at a sweep of offsets around each of several swaps. The window
     transfers that meet the copy complete after wait states, the read returns the written
     value, ID keeps its one wait state, and the next boundary takes the written counts."""
-    env = await tdd_start(dut, "tdd_window_after_swap", 200_000)
-    n_prb = 4
-    await configure(env, n_prb, switch=4)
     seed = 8201
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "tdd_window_after_swap", 200_000, 4, seed)
     offsets = [-6, -4, -3, -2, -1, 0, 1, 2, 3, 5, 8, 20, 60]
     counts = [3, 0, 7, 0, 16, 1, 0, 5, 0, 2, 9, 0, 4, 6]
     slots = [1300 + index for index in range(len(offsets) + 1)]
     for slot, layers in zip(slots, counts):
         plan.plan(slot, layers, layers)
-    expect = Expect(plan)
-    await plan.program(slots[0])
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, slots[0])
     spacing = 400
     base = plan.t
     for index, slot in enumerate(slots):
@@ -1179,11 +1155,8 @@ async def tdd_commit_meets_promotion(dut):
     the version or be missing, but symbols 0 and 1 of the next slot, 2,000 cycles on, must use it.
     The commits outnumber the bank's slots, so a slot freed while its version is current would be
     overwritten and show in the precoded values."""
-    env = await tdd_start(dut, "tdd_commit_meets_promotion", 600_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
     seed = 8301
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "tdd_commit_meets_promotion", 600_000, 8, seed)
     groups = plan.groups
     rounds = 80
     # the sweep spans the job latency, which is longer at the larger configuration
@@ -1193,9 +1166,7 @@ async def tdd_commit_meets_promotion(dut):
     plan.plan(first, layers, layers, srs=[2])
     for index in range(1, rounds + 1):
         plan.plan(first + index, layers, layers, srs=[2], arm=False)
-    expect = Expect(plan)
-    await plan.program(first)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, first)
     for index in range(rounds + 1):
         slot = first + index
         plan.ready()
@@ -1229,20 +1200,15 @@ async def tdd_srs_meets_occurrence(dut):
     its last CE beat a few cycles before, in or after the cycle of group 0's first beat in symbol
     6, one offset per slot. B counted in that cycle or before cancels A, so symbol 6 keeps the
     version before; B counted after it finds A promoted."""
-    env = await tdd_start(dut, "tdd_srs_meets_occurrence", 400_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
     seed = 8401
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "tdd_srs_meets_occurrence", 400_000, 8, seed)
     groups = plan.groups
     offsets = [60, -3, -2, -1, 0, 1, 2, 3]
     first = 1900
     layers = layer_plan(groups, seed)
     for index in range(len(offsets) + 1):
         plan.plan(first + index, layers, layers, srs=[2, 3], arm=index == 0)
-    expect = Expect(plan)
-    await plan.program(first)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, first)
     current = {0: "missing", 1: "missing"}
     promoted = cancelled = 0
     for index, offset in enumerate(offsets + [None]):
@@ -1289,26 +1255,17 @@ async def tdd_promote_without_fetch(dut):
     in slot 1800 symbol 10, 8 cycles after group 0) and at one with no layers (group 2 in slot
     1801 symbol 1). A newer SRS counted right after each would cancel the version had it stayed
     pending, so the following occurrences show whether it was promoted."""
-    env = await tdd_start(dut, "tdd_promote_without_fetch", 300_000)
-    n_prb = 12
-    await configure(env, n_prb, switch=4)
     seed = 8501
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "tdd_promote_without_fetch", 300_000, 12, seed)
     groups = plan.groups
     x = 1800
     layers = layer_plan(groups, seed)
     plan.plan(x, layers, layers, srs=[1, 6, 11])
     plan.plan(x + 1, layers, layers[:2] + [0])
     plan.plan(x + 2, 0, layers, srs=[0])
-    expect = Expect(plan)
-    await plan.program(x)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, x)
 
-    plan.dl(x, 0)
-    plan.dl(x, 1)
-    plan.ce(1, x, 1)
-    plan.ready()
-    plan.dl(x, 5)
+    first_version(plan, expect, x)
     plan.ce(1, x, 6)
     plan.ready()
     # group 0 holds four subcarriers, so group 1 starts 8 cycles after it
@@ -1327,9 +1284,6 @@ async def tdd_promote_without_fetch(dut):
     plan.ready()
     plan.dl(x + 2, 4)
     for group in range(groups):
-        for symbol in (0, 1):
-            expect.downlink(x, symbol, group, "missing")
-        expect.downlink(x, 5, group, (x, 1))
         expect.downlink(x, 10, group, "missing" if group == 1 else (x, 6))
         expect.downlink(x, 12, group, (x, 6))
         expect.downlink(x + 1, 0, group, "zero" if group == 2 else (x, 6))
@@ -1353,10 +1307,8 @@ async def random_tdd(dut, name, seed, n_prb, slots=6):
     a symbol follows its data by zero to three symbols, so it can arrive after the next slot has
     started. The model decides every outcome."""
     rng = random.Random(seed)
-    env = await tdd_start(dut, name, 600_000)
     switch = rng.randint(1, 14)
-    await configure(env, n_prb, switch=switch)
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, name, 600_000, n_prb, seed, switch=switch)
     groups = plan.groups
     first = rng.randrange(65536)
     layouts = []
@@ -1380,8 +1332,7 @@ async def random_tdd(dut, name, seed, n_prb, slots=6):
         ul_layers, dl_layers, dmrs, srs = table
         plan.plan(slot, ul_layers, dl_layers, dmrs=dmrs, srs=srs, arm=arm)
         layouts.append((slot, downlink, uplink))
-    await plan.program(first)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, first)
     pending = []
     for slot, downlink, uplink in layouts:
         entries = plan.entries[slot]
@@ -1409,7 +1360,6 @@ async def random_tdd(dut, name, seed, n_prb, slots=6):
     for item in pending:
         plan.ce(item[1], item[2], item[3], groups=item[4])
     await plan.run()
-    expect = Expect(plan)
     model, report, errors = await close(env, plan, expect, wait=200)
     outcomes = Counter(occ.outcome for occ in model.dl_occurrences)
     dut._log.info(f"DL_SWITCH {switch}, downlink outcomes {dict(outcomes)}, switch events "
@@ -1443,16 +1393,11 @@ async def tdd_boundary_both_streams(dut):
     boundary. An uplink beat that opens slot 2002 in the cycle of a layer beat of slot 2001 leaves
     that beat on the table of 2001. Beats of slots 2004 (uplink) and 2003 (downlink) in one cycle
     make one boundary to 2004, and slot 2003 never gets a table, so its layers count as 0."""
-    env = await tdd_start(dut, "tdd_boundary_both_streams", 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 8701)
+    env, plan = await tdd_plan(dut, "tdd_boundary_both_streams", 200_000, 8, 8701)
     tables = {2000: [3, 0], 2001: [0, 5], 2002: [4, 4], 2004: [2, 0]}
     for slot, layers in tables.items():
         plan.plan(slot, 0, list(layers))
-    expect = Expect(plan)
-    await plan.program(2000)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, 2000)
     gap = 400
     steps = [((2000, 0), None), ((2001, 1), (2001, 0)), ((2001, 2), (2002, 0)),
              ((2003, 0), (2004, 0)), ((2004, 1), None)]
@@ -1493,22 +1438,16 @@ async def tdd_pivot_skip_switch(dut):
     """SRS P of group 0 in slot 2101 comes from a rank-deficient channel and its weights are
     discarded under PIVOT.SKIP. P is still promoted at its activation, so group 0 is missing from
     there until Q of slot 2102 is promoted, while group 1 switches normally."""
-    env = await tdd_start(dut, "tdd_pivot_skip_switch", 300_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
+    env, plan = await tdd_plan(dut, "tdd_pivot_skip_switch", 300_000, 8, 8801)
     threshold = (1 << 23) // 100
     await env.regs.write("PIVOT", threshold | 1 << 31)
-    seed = 8801
-    plan = Plan(env, n_prb, seed)
     layers = fit([NUM_LAYER, 12])
     for slot, kinds in ((2100, None), (2101, ["rank_deficient", "rayleigh"]), (2102, None)):
         plan.plan(slot, layers, layers, srs=[1], kinds=kinds)
     # no regularization, so that the pair of equal columns leaves a pivot below the threshold
     plan.entries[2101][0]["dl_reg"] = 0
-    expect = Expect(plan)
     history = defaultdict(list)
-    await plan.program(2100)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, 2100)
     dl_only(plan, expect, history, 4, [(2100, range(9), (1,)), (2101, range(9), (1,)),
                                        (2102, range(9), (1,))])
     # group 0 has no loaded weights from P's activation until Q's
@@ -1532,17 +1471,13 @@ async def reset_mid_copy(dut, name, soft):
     tables, the shadow and its copy, so a window read in the first cycle after it returns the
     programmed words; rst_n clears them, so the shadow reads 0. The next boundary then takes the
     shadow as it reads."""
-    env = await tdd_start(dut, name, 100_000)
     n_prb = 16
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 8901 + int(soft))
+    env, plan = await tdd_plan(dut, name, 100_000, n_prb, 8901 + int(soft))
     layers = [3, 0, 5, 0]
     plan.plan(2200, 0, fit(layers), srs=[3])
     plan.plan(2201, 0, fit(layers), srs=[3])
-    expect = Expect(plan)
-    await plan.program(2200)
-    boundary = env.cycle + 20
-    plan.start(boundary)
+    expect = await begin(plan, 2200)
+    boundary = plan.t
     plan.dl(2200, 0)
     errors = []
     first_read = tt.window_address(0, 0)
@@ -1609,16 +1544,11 @@ async def same_tag_twice(dut, name, settled, seed):
     commit after that count loads, so from the activation at symbol 6 group 0 must use the second
     estimate's weights. With settled, the first job commits before the second count; otherwise
     both commit after it."""
-    env = await tdd_start(dut, name, 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, name, 200_000, 8, seed)
     slot = 2300
     layers = layer_plan(plan.groups, seed)
     plan.plan(slot, layers, layers, srs=[2])
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, slot)
     plan.dl(slot, 0)
     plan.dl(slot, 1)
     plan.ce(1, slot, 2)
@@ -1670,19 +1600,14 @@ async def tdd_srs_meets_boundary(dut):
     after the cycle of the layer beat that opens that slot, one offset per slot. A group that
     starts in the boundary cycle or before finds no table and is dropped as LATE, so the version
     before stays in force at symbol 5; one that starts later is counted and used."""
-    env = await tdd_start(dut, "tdd_srs_meets_boundary", 300_000)
-    n_prb = 4
-    await configure(env, n_prb, switch=4)
     seed = 9101
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "tdd_srs_meets_boundary", 300_000, 4, seed)
     offsets = [5, -1, 0, 1, 2, 3]
     first = 2400
     layers = fit([6])
     for index in range(len(offsets)):
         plan.plan(first + index, layers, layers, srs=[0], arm=index == 0)
-    expect = Expect(plan)
-    await plan.program(first)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, first)
     current = "missing"
     late = 0
     for index, offset in enumerate(offsets):

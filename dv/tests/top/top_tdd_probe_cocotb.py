@@ -6,9 +6,9 @@ from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
 from top_cocotb import ce_drop_counts, record, registers, require, soft_reset_at
 
 import tdd_traffic as tt
-from tdd_traffic import Plan, fit, layer_plan
-from top_tdd_cocotb import (DL_LATENCY, Expect, close, configure, dl_seen, switch_counters,
-                            tdd_start)
+from tdd_traffic import fit, layer_plan
+from top_tdd_cocotb import (DL_LATENCY, begin, close, dl_seen, first_version, switch_counters,
+                            tdd_plan)
 
 
 async def read_check(env, name, wanted, errors):
@@ -33,15 +33,10 @@ def newest_active(history, slot, symbol):
 async def probe_dl_no_srs(dut):
     """Downlink alone through slots 3000 and 3001 with no SRS ever. Every occurrence with layers
     is missing and raises one event, one with no layers is zero, and nothing is promoted."""
-    env = await tdd_start(dut, "probe_dl_no_srs", 100_000)
-    n_prb = 12
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9501)
+    env, plan = await tdd_plan(dut, "probe_dl_no_srs", 100_000, 12, 9501)
     plan.plan(3000, 0, fit([2, 0, 1]))
     plan.plan(3001, 0, fit([0, 1, 2]))
-    expect = Expect(plan)
-    await plan.program(3000)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, 3000)
     missing = 0
     for slot, symbols in ((3000, range(3)), (3001, range(2))):
         for symbol in symbols:
@@ -70,10 +65,7 @@ async def uplink_srs_frames(dut, name, frames, seed, first):
     the data. The downlink slot after it sends all 14 symbols, well after the new version is
     loaded, so that only the switch rule decides where it is used. DL_SWITCH is written before
     each frame's SRS, while no version is pending. Slot numbers are taken modulo 65,536."""
-    env = await tdd_start(dut, name, 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=frames[0][0])
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, name, 200_000, 8, seed, switch=frames[0][0])
     groups = plan.groups
     layers = layer_plan(groups, seed)
     slots = [((first + 2 * index) & 0xFFFF, (first + 2 * index + 1) & 0xFFFF)
@@ -81,10 +73,8 @@ async def uplink_srs_frames(dut, name, frames, seed, first):
     for (uplink, downlink), (_, srs_symbol) in zip(slots, frames):
         plan.plan(uplink, 0, layers, srs=[srs_symbol])
         plan.plan(downlink, 0, layers)
-    expect = Expect(plan)
     history = {group: [] for group in range(groups)}
-    await plan.program(first)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, first)
     errors = []
     for index, ((uplink, downlink), (switch, srs_symbol)) in enumerate(zip(slots, frames)):
         if index:
@@ -168,11 +158,8 @@ async def probe_consecutive_uplink_srs(dut):
     one offset per round, over the commits of the cancelled A, of A of group 1 and of B. A last
     round sends symbol 2 after B is counted, which must keep the version before B, and one
     more has A committed before B is counted."""
-    env = await tdd_start(dut, "probe_consecutive_uplink_srs", 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
     seed = 9701
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "probe_consecutive_uplink_srs", 200_000, 8, seed)
     groups = plan.groups
     layers = layer_plan(groups, seed)
     first = 3300
@@ -184,9 +171,7 @@ async def probe_consecutive_uplink_srs(dut):
         # the downlink slot carries the table of U + 1, so that it needs no programming
         plan.plan(base + 2, 0, layers, arm=False)
         plan.entries[base + 2] = [dict(entry) for entry in b_only]
-    expect = Expect(plan)
-    await plan.program(first)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, first)
     before = "missing"
     for index, offset in enumerate(rounds):
         base = first + 3 * index
@@ -238,17 +223,12 @@ async def probe_dl_lag(dut):
     CE group of 3200 is dropped as LATE. N of slot 3201 symbol 1, counted next, must find M
     current and not cancel it, so symbols 0 to 4 of 3201 use M. Each slot's layer counts
     differ, some zero, so a lookup in the wrong table shows."""
-    env = await tdd_start(dut, "probe_dl_lag", 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9801)
+    env, plan = await tdd_plan(dut, "probe_dl_lag", 200_000, 8, 9801)
     tables = {3200: ([2, 1], [2, 4]), 3201: ([2, 0], [1]), 3202: ([0, 1], []),
               3203: ([2, 1], [])}
     for slot, (layers, srs) in tables.items():
         plan.plan(slot, 0, fit(layers), srs=srs)
-    expect = Expect(plan)
-    await plan.program(3200)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, 3200)
     groups = plan.groups
     errors = []
 
@@ -315,34 +295,22 @@ async def probe_soft_reset_loaded_pending(dut):
     the symbol runs on from there. Every group with layers is then missing, also at N's
     activation (symbol 9), and the group with no layers stays zero, because the tables are kept
     and no boundary occurs. N2 (symbol 9), counted after the reset, is used from symbol 13."""
-    env = await tdd_start(dut, "probe_soft_reset_loaded_pending", 200_000)
-    n_prb = 12
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9901)
+    env, plan = await tdd_plan(dut, "probe_soft_reset_loaded_pending", 200_000, 12, 9901)
     groups = plan.groups
     slot = 3400
     layers = fit([2, 0, 1])
     plan.plan(slot, 0, layers, srs=[1, 5, 9])
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, slot)
 
     def want(group, version):
         return "zero" if not layers[group] else version
 
-    plan.dl(slot, 0)
-    plan.dl(slot, 1)
-    plan.ce(1, slot, 1)
-    plan.ready()
-    plan.dl(slot, 5)
+    first_version(plan, expect, slot)
     plan.ce(1, slot, 5)
     plan.ready()
     plan.dl(slot, 6)
     for group in range(groups):
-        for symbol in (0, 1):
-            expect.downlink(slot, symbol, group, want(group, "missing"))
-        for symbol in (5, 6):
-            expect.downlink(slot, symbol, group, want(group, (slot, 1)))
+        expect.downlink(slot, 6, group, want(group, (slot, 1)))
     reset_tick = plan.t + DL_LATENCY + 20
     errors = []
     await env.until(reset_tick - 10)
@@ -387,17 +355,12 @@ async def probe_first_beat_older_slot(dut):
     boundary. The first layer beat, of slot 40,000 (not newer than the zero slot number of the
     cleared tables), then causes the boundary. The SRS of symbol 2, sent again, is counted and
     used from symbol 6, and slot 40,001 causes the next boundary."""
-    env = await tdd_start(dut, "probe_first_beat_older_slot", 150_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9951)
+    env, plan = await tdd_plan(dut, "probe_first_beat_older_slot", 150_000, 8, 9951)
     slot = 40000
     layers = layer_plan(plan.groups, 9951)
     plan.plan(slot, 0, layers, srs=[2])
     plan.plan(slot + 1, 0, [layers[0], 0])
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, slot)
     errors = []
     early = plan.ce(1, slot, 2, groups=[0], at=plan.t)
     plan.t = early[-1].at + 40
@@ -430,16 +393,11 @@ async def probe_first_beats_apart(dut):
     50,000 and a layer beat of slot 17,232, 32,768 apart so that neither is newer. One boundary
     occurs, to the antenna beat's slot, and the layer symbol of 17,232 finds no table (L = 0,
     zeros without a missing event). A layer symbol of 50,000 then finds the table."""
-    env = await tdd_start(dut, "probe_first_beats_apart", 150_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9961)
+    env, plan = await tdd_plan(dut, "probe_first_beats_apart", 150_000, 8, 9961)
     ul_slot, dl_slot = 50000, 50000 - 32768
     layers = fit([1, 2])
     plan.plan(ul_slot, layers, layers)
-    expect = Expect(plan)
-    await plan.program(ul_slot)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, ul_slot)
     at = plan.t
     plan.ul(ul_slot, 0, at=at)
     plan.dl(dl_slot, 0, at=at)
@@ -472,22 +430,14 @@ async def probe_srs_out_of_order(dut):
     of A (symbol 8), both before the stream reaches symbol 12. Port order decides: A replaces and
     cancels the pending B although B has the newer tag, so A is used from its activation at
     symbol 12 and B never."""
-    env = await tdd_start(dut, "probe_srs_out_of_order", 150_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9971)
+    env, plan = await tdd_plan(dut, "probe_srs_out_of_order", 150_000, 8, 9971)
     slot = 3500
     layers = layer_plan(plan.groups, 9971)
     plan.plan(slot, 0, layers, srs=[1, 8, 9])
     plan.plan(slot + 1, 0, layers)
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
-    plan.dl(slot, 0)
-    plan.dl(slot, 1)
-    plan.ce(1, slot, 1)
-    plan.ready()
-    for symbol in range(5, 10):
+    expect = await begin(plan, slot)
+    first_version(plan, expect, slot)
+    for symbol in range(6, 10):
         plan.dl(slot, symbol)
     plan.ce(1, slot, 9)
     plan.ce(1, slot, 8)
@@ -496,9 +446,7 @@ async def probe_srs_out_of_order(dut):
         plan.dl(slot, symbol)
     plan.dl(slot + 1, 0)
     for group in range(plan.groups):
-        for symbol in (0, 1):
-            expect.downlink(slot, symbol, group, "missing")
-        for symbol in (5, 6, 7, 8, 9, 11):
+        for symbol in (6, 7, 8, 9, 11):
             expect.downlink(slot, symbol, group, (slot, 1))
         for symbol in (12, 13):
             expect.downlink(slot, symbol, group, (slot, 8))
@@ -520,20 +468,15 @@ async def probe_ul_lag(dut):
     slot behind, an antenna symbol of 3601 still finds the table of 3600 and uses its DMRS. Two
     slots behind, the table of 3600 is the fourth newest and gone, so the same group is missing,
     although the weights are still loaded."""
-    env = await tdd_start(dut, "probe_ul_lag", 150_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
     seed = 9981
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "probe_ul_lag", 150_000, 8, seed)
     groups = plan.groups
     ul_layers = layer_plan(groups, seed)
     dl_layers = fit([1, 0])
     plan.plan(3600, ul_layers, dl_layers, dmrs=[12])
     for slot in (3601, 3602, 3603):
         plan.plan(slot, ul_layers, dl_layers)
-    expect = Expect(plan)
-    await plan.program(3600)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, 3600)
     plan.ul(3600, 12)
     plan.ce(0, 3600, 12)
     plan.ready()
@@ -574,11 +517,9 @@ async def probe_srs_meets_switch_boundary(dut):
     then missing or N but never the version before; counted after it, symbol 0 keeps the
     version before and symbol 1 promotes N. Group 1 starts later and always promotes at
     symbol 0."""
-    env = await tdd_start(dut, "probe_srs_meets_switch_boundary", 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=1)
     seed = 9991
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "probe_srs_meets_switch_boundary", 200_000, 8, seed,
+                               switch=1)
     groups = plan.groups
     layers = layer_plan(groups, seed)
     first = 3700
@@ -586,9 +527,7 @@ async def probe_srs_meets_switch_boundary(dut):
     for index in range(len(rounds)):
         plan.plan(first + 2 * index, 0, layers, srs=[13])
         plan.plan(first + 2 * index + 1, 0, layers)
-    expect = Expect(plan)
-    await plan.program(first)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, first)
     current = "missing"
     for index, offset in enumerate(rounds):
         uplink, downlink = first + 2 * index, first + 2 * index + 1
@@ -630,31 +569,18 @@ async def probe_soft_reset_boundary_first_cycle(dut):
     table, whose layer counts differ from those of 3800. Every version is gone, but the tables
     are kept, so an SRS CE group of slot 3800 symbol 9 sent after the reset still finds its
     table and is used from symbol 4 of 3801."""
-    env = await tdd_start(dut, "probe_soft_reset_boundary_first_cycle", 150_000)
-    n_prb = 12
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9993)
+    env, plan = await tdd_plan(dut, "probe_soft_reset_boundary_first_cycle", 150_000, 12, 9993)
     groups = plan.groups
     slot = 3800
     layers = {slot: fit([2, 1, 0]), slot + 1: fit([0, 1, 2])}
     plan.plan(slot, 0, layers[slot], srs=[1, 9])
     plan.plan(slot + 1, 0, layers[slot + 1])
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, slot)
 
     def want(at_slot, group, version):
         return "zero" if not layers[at_slot][group] else version
 
-    plan.dl(slot, 0)
-    plan.dl(slot, 1)
-    plan.ce(1, slot, 1)
-    plan.ready()
-    plan.dl(slot, 5)
-    for group in range(groups):
-        for symbol in (0, 1):
-            expect.downlink(slot, symbol, group, want(slot, group, "missing"))
-        expect.downlink(slot, 5, group, want(slot, group, (slot, 1)))
+    first_version(plan, expect, slot)
     await env.until(plan.slot_first[slot] + 4)
     await plan.program(slot + 1)
     errors = []
@@ -696,17 +622,12 @@ async def probe_cancel_churn(dut):
     every count but the first cancels the pending version before it. The 158 cancelled commits
     outnumber the 144 slots of the bank, so a slot that a cancelled commit failed to free would
     leave the last version unloaded. Symbol 13, 2,000 cycles after the last count, must use it."""
-    env = await tdd_start(dut, "probe_cancel_churn", 120_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9995)
+    env, plan = await tdd_plan(dut, "probe_cancel_churn", 120_000, 8, 9995)
     groups = plan.groups
     slot = 3900
     counts = 80
     plan.plan(slot, 0, layer_plan(groups, 9995), srs=list(range(10)))
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, slot)
     plan.dl(slot, 0)
     for index in range(counts):
         plan.ce(1, slot, index % 10, period=300, at=plan.ce_free + 298)
@@ -734,26 +655,13 @@ async def probe_soft_reset_splits_ce_group(dut):
     two in the first two cycles after the reset. Those two start a new group, which is dropped
     for its length and reported, so nothing is counted. The whole group sent again is counted
     and used from symbol 9, and every group is missing in between."""
-    env = await tdd_start(dut, "probe_soft_reset_splits_ce_group", 150_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9997)
+    env, plan = await tdd_plan(dut, "probe_soft_reset_splits_ce_group", 150_000, 8, 9997)
     groups = plan.groups
     slot = 4000
     layers = fit([2, 2])
     plan.plan(slot, 0, layers, srs=[1, 5])
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
-    plan.dl(slot, 0)
-    plan.dl(slot, 1)
-    plan.ce(1, slot, 1)
-    plan.ready()
-    plan.dl(slot, 5)
-    for group in range(groups):
-        for symbol in (0, 1):
-            expect.downlink(slot, symbol, group, "missing")
-        expect.downlink(slot, 5, group, (slot, 1))
+    expect = await begin(plan, slot)
+    first_version(plan, expect, slot)
 
     reset_tick = plan.t + DL_LATENCY + 20
     completion = reset_tick + 3
@@ -792,16 +700,12 @@ async def back_to_back(dut, name, n_prb, seed):
     the last beat of the one before by two cycles, and every group, the partial last one too,
     starts 24 cycles or more after the group before. No occurrence is missing, and each switches
     at its own symbol."""
-    env = await tdd_start(dut, name, 150_000)
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, name, 150_000, n_prb, seed)
     groups = plan.groups
     slot = 4100
     layers = layer_plan(groups, seed)
     plan.plan(slot, 0, layers, srs=[0, 5])
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, slot)
     plan.dl(slot, 0)
     plan.ce(1, slot, 0)
     plan.ready()
@@ -852,19 +756,14 @@ async def probe_srs_meets_prefetch(dut):
     before to 4 cycles after group 1's first beat in symbol 4, while group 0 runs, one offset per
     round. Counted in that cycle or before, Q cancels P and symbol 4 keeps the version before;
     counted later, symbol 4 uses P. Q is used or missing in symbol 5."""
-    env = await tdd_start(dut, "probe_srs_meets_prefetch", 200_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
     seed = 9996
-    plan = Plan(env, n_prb, seed)
+    env, plan = await tdd_plan(dut, "probe_srs_meets_prefetch", 200_000, 8, seed)
     layers = layer_plan(plan.groups, seed)
     first = 4200
     plan.plan(first, 0, layers, srs=[0])
     for index in range(len(PREFETCH_OFFSETS)):
         plan.plan(first + 1 + index, 0, layers, srs=[[], [0, 1]])
-    expect = Expect(plan)
-    await plan.program(first)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, first)
     plan.dl(first, 0)
     plan.ce(1, first, 0)
     plan.ready()
@@ -914,28 +813,17 @@ async def probe_layer_count_changes(dut):
     applies the stored weights of the version to every layer of the beat, whatever the layer
     count of the occurrence, so the outputs must match the model bit for bit, and a group with
     no layers is zero although its version is loaded."""
-    env = await tdd_start(dut, "probe_layer_count_changes", 150_000)
-    n_prb = 8
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9994)
+    env, plan = await tdd_plan(dut, "probe_layer_count_changes", 150_000, 8, 9994)
     tables = {4300: fit([2, 1]), 4301: fit([1, 2]), 4302: fit([0, 1])}
     plan.plan(4300, 0, tables[4300], srs=[1])
     for slot in (4301, 4302):
         plan.plan(slot, 0, tables[slot])
-    expect = Expect(plan)
-    await plan.program(4300)
-    plan.start(env.cycle + 20)
-    plan.dl(4300, 0)
-    plan.dl(4300, 1)
-    plan.ce(1, 4300, 1)
-    plan.ready()
-    plan.dl(4300, 5)
+    expect = await begin(plan, 4300)
+    first_version(plan, expect, 4300)
     plan.dl(4301, 0)
     plan.dl(4302, 0)
     for group in range(plan.groups):
-        for symbol in (0, 1):
-            expect.downlink(4300, symbol, group, "missing")
-        for slot, symbol in ((4300, 5), (4301, 0), (4302, 0)):
+        for slot, symbol in ((4301, 0), (4302, 0)):
             expect.downlink(slot, symbol, group,
                             (4300, 1) if tables[slot][group] else "zero")
     await plan.run()
@@ -957,15 +845,10 @@ async def probe_soft_reset_after_missing_event(dut):
     while the beats are still in the input delay or the precoder. The missing event, raised when
     the first beat leaves the input delay, is counted every time, and the symbol after each
     reset is output as missing."""
-    env = await tdd_start(dut, "probe_soft_reset_after_missing_event", 100_000)
-    n_prb = 1
-    await configure(env, n_prb, switch=4)
-    plan = Plan(env, n_prb, 9992)
+    env, plan = await tdd_plan(dut, "probe_soft_reset_after_missing_event", 100_000, 1, 9992)
     slot = 4400
     plan.plan(slot, 0, fit([2]))
-    expect = Expect(plan)
-    await plan.program(slot)
-    plan.start(env.cycle + 20)
+    expect = await begin(plan, slot)
     # each reset is followed by a symbol that is output, so that the beats lost to one reset
     # end within its own epoch
     for index, offset in enumerate(MISSING_EVENT_OFFSETS):
