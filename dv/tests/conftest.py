@@ -9,6 +9,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 TESTS = Path(__file__).resolve().parent
 
 
+def pytest_configure(config):
+    config.addinivalue_line("markers", "build(cfg): the shared top-level build, by its "
+                            "configuration, that a top-level test runs on")
+
+
 def _is_top(item):
     return Path(item.path).parent == TESTS / "top"
 
@@ -17,8 +22,12 @@ def _is_model(item):
     return Path(item.path).parent == TESTS / "model"
 
 
+# a test without a build marker is placed by its name
 def _is_reduced(item):
-    return "reduced" in item.name
+    marker = item.get_closest_marker("build")
+    if marker is None:
+        return "reduced" in item.name
+    return marker.args[0] == "CFG_REDUCED"
 
 
 def _order(item, firsts):
