@@ -113,7 +113,13 @@ Downlink versions, and rest on the helpers below.
    * - ``TopModel.dl_version_states(group)``
      - the (current, pending) pairs that the group can be in, as ``DlVersion`` objects or None
    * - ``TopModel.register_range(name)``
-     - the lowest and highest value of a counter that the model can only bound
+     - the lowest and highest value of a counter that the model can only bound, and of
+       ``WLAT_MAX`` and ``WLAT_DL_MAX``
+   * - ``TopModel.status_bits()``
+     - ``STATUS`` as far as the model can tell it, and the mask of the bits it cannot
+   * - ``Retirement``
+     - one retirement or discard, placed between two cycles, with the cycle of the datapath
+       reset that ends its epoch
 
 A ``DlVersion`` is one counted SRS group. It keeps its job, whose ``tag`` is the SRS slot and
 symbol and whose ``ver`` is the value of ``m_dl_ant_tuser.ver`` (slot above symbol). A downlink
@@ -125,6 +131,13 @@ that may be dropped then adds one state per possible current version with every 
 doubling the list, and ``TopModel(merge_states=False)`` keeps every branch for comparison. Two
 SRS groups with the same tag are two versions to the model. Because the bank knows a version by
 its tag, an open occurrence may also use an earlier job of the same tag.
+
+Retirements and discards are kept as ``Retirement`` records. The records of a datapath epoch are
+fixed when a soft reset ends it, because the jobs in flight are then forgotten, and the records of
+the running epoch are formed again at every read. A counter of retirements or discards is the
+number of records that fall at or after its last clear and, for a closed epoch, at or before the
+reset. ``register`` gives such a counter only when its range holds one value. A CE drop waits
+for its report 4 cycles after the group's last beat, and a soft reset before then discards it.
 
 Accuracy reference
 ------------------
@@ -752,3 +765,10 @@ are checked at both configurations. No test is skipped at either configuration.
        committed before the count that is no candidate; the merged version states against every
        branch over 30 SRS groups that may be dropped for ``NO_SLOT``, and the states over 120 such
        groups
+   * - ``test_model_retire.py``
+     - retirements of both directions counted once each, none of the jobs cut off by a soft reset
+       before their lower bound, all of those retired before it, a range between, a clear before
+       the retirements and one after a soft reset, a held publication cut off before its
+       time-out and one timed out before the reset, ``STATUS.TIMEOUT`` cleared, a downlink job
+       that cannot issue, a soft reset 1 to 6 cycles after the last beat of a dropped CE group,
+       and a ``STATUS.CE_DROP`` clear before and after the report

@@ -38,6 +38,8 @@ DL_COUNTERS = ["DL_FRAMING", "DL_OVERFLOW", "DL_MISSING", "DL_SAT", "DL_FIFO_DRO
                "DL_PROMOTE", "DL_CANCEL"]
 # switch counters that the model may only bound, because an SRS group can count or not
 SWITCH_COUNTERS = ("DL_PROMOTE", "DL_CANCEL")
+# registers that the model bounds from the retirements and discards of jobs
+RANGED = ("RETIRE_UL_CNT", "RETIRE_DL_CNT", "PIVOT_CNT", "TIMEOUT_CNT", "WLAT_MAX", "WLAT_DL_MAX")
 STATUS_BITS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "CE_DROP", "DL_DROP", "MISSING",
                "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT", "DL_FRAMING",
                "DL_OVERFLOW", "DL_MISSING", "DL_FIFO_DROP", "DL_SAT"]
@@ -74,6 +76,16 @@ SUSTAINED_INFLIGHT = 7
 UNIT_LATENCY = {(64, 16): (185, 196), (8, 2): (25, 60)}
 DL_MIN_JOB = 13 + sum(UNIT_LATENCY[(structs.NUM_ANT, structs.NUM_LAYER)]) + 1
 DL_WEIGHT_LATENCY = 2000
+# A job retires after the COMMIT or DISCARD response that follows its publication or discard.
+# The model allows this many cycles for it on top of its own publication bound.
+RETIRE_CYCLES = 8
+# ingress posts a job, and reports a CE drop, this many cycles after the group's last beat
+POST_CYCLES = 4
+NEVER = 1 << 60
+# counters and status bits that count retirements or discards, each with the cycle of its last
+# clear
+RETIRE_COUNTS = ("RETIRE_UL", "RETIRE_DL", "PIVOT", "TIMEOUT", "WLAT_MAX", "WLAT_DL_MAX",
+                 "STATUS.PIVOT", "STATUS.TIMEOUT")
 
 
 
@@ -260,6 +272,8 @@ class Job:
     publish_by: int = 0
     uncertain: bool = False
     cycle_first: int = 0
+    hold_high: int = 0
+    epoch: int = 0
 
 
 @dataclass(eq=False)
@@ -309,6 +323,7 @@ class DlJob:
     publish_high: int = 0
     issue_from: int = 0
     held_until: int = 0
+    epoch: int = 0
 
     @property
     def published(self):
@@ -324,6 +339,36 @@ class DlJob:
     def ver(self):
         """m_dl_ant_tuser.ver of outputs that use this job's weights."""
         return self.slot << structs.SYM_W | self.symbol
+
+
+@dataclass
+class Retirement:
+    """A job's retirement or a publication's discard, somewhere in cycles low to high. It counts
+    in a register when it comes at or after the register's last clear, and before the datapath
+    reset at end (None while the datapath has not been reset since)."""
+    direction: int
+    low: int
+    high: int
+    certain: bool
+    end: int | None
+    post: int = 0
+    pivot: bool = False
+
+    def counts(self, since):
+        """(certainly, possibly) in a register last cleared in cycle since."""
+        end = NEVER if self.end is None else self.end
+        possible = self.low < NEVER and max(self.low, since) <= min(self.high, end)
+        certain = (possible and self.certain and self.low >= since and self.high < NEVER
+                   and self.high <= end)
+        return certain, possible
+
+    def latency(self):
+        """Lowest and highest WLAT value: from the post handshake to the retirement, both
+        included, modulo 2^16."""
+        high = self.high - self.post + 1
+        if high > 0xFFFF:
+            return 0, 0xFFFF
+        return DL_MIN_JOB + 1, high
 
 
 @dataclass(eq=False)
@@ -412,11 +457,16 @@ class TopModel:
         self.soft_resets = []
         self.epoch = 0
         self.log = []
+        self.retirements = []
+        self.discards = []
+        self.reports = []
+        self.cleared = {}
         self._system_reset(0)
 
     # registers
 
     def _system_reset(self, cycle):
+        self.reports = []
         self.regs = {
             "CTRL": self.map.reset("CTRL") & ~0x3,
             "PIVOT": self.map.reset("PIVOT"),
@@ -443,8 +493,20 @@ class TopModel:
         self.rst_low = False
         self.datapath_reset_until = cycle
         self._datapath_reset(cycle)
+        self.retirements = []
+        self.discards = []
+        self.reports = []
+        self.cleared = {name: cycle for name in RETIRE_COUNTS}
 
     def _datapath_reset(self, cycle):
+        """Jobs in flight are forgotten, so those that cannot have retired by this cycle never
+        do, and a CE drop not yet reported is lost."""
+        self._report(cycle)
+        self.reports = []
+        if self.epoch:
+            retirements, discards = self._epoch_events(cycle)
+            self.retirements += retirements
+            self.discards += discards
         self.epoch += 1
         self.store = {}
         self.jobs_live = []
@@ -502,6 +564,7 @@ class TopModel:
         else:
             mask = MASK32
         m = self.map
+        self._report(cycle - 1)
         if addr == m.address("CTRL"):
             old = self.regs["CTRL"]
             new = (old & ~mask) | (data & mask)
@@ -521,6 +584,9 @@ class TopModel:
             self.regs["HOLD_TIMEOUT"] = ((self.regs["HOLD_TIMEOUT"] & ~mask) | (data & mask)) & 0xFFFFFF
         elif addr == m.address("STATUS"):
             self.status &= ~(data & mask)
+            for name in ("PIVOT", "TIMEOUT"):
+                if (data & mask) >> STATUS_BITS.index(name) & 1:
+                    self.cleared[f"STATUS.{name}"] = cycle
         elif addr == m.address("IRQ_EN"):
             self.regs["IRQ_EN"] = ((self.regs["IRQ_EN"] & ~mask) | (data & mask)) & \
                 ((1 << len(STATUS_BITS)) - 1)
@@ -546,6 +612,11 @@ class TopModel:
             if strb:
                 name = COUNTERS[(addr - m.counter("UL_DROP")) // 4]
                 self.counters[name] = 0
+                if name in self.cleared:
+                    self.cleared[name] = cycle
+        elif addr in (m.address("WLAT_MAX"), m.address("WLAT_DL_MAX")):
+            if strb:
+                self.cleared["WLAT_MAX" if addr == m.address("WLAT_MAX") else "WLAT_DL_MAX"] = cycle
         elif m.address("CE_DROP_CNT", 0) <= addr < m.address("CE_DROP_CNT", len(CE_CAUSES)):
             if strb:
                 self.ce_drop_counts[(addr - m.address("CE_DROP_CNT", 0)) // 4] = 0
@@ -566,20 +637,19 @@ class TopModel:
             return self.regs[name]
         if name[:-4] in self.switch_open and self.switch_open[name[:-4]]:
             return None
+        if name in RANGED:
+            low, high = self.register_range(name)
+            return low if low == high else None
         if name == "DL_OV_INFO":
             return self.dl_ov_info
-        if name == "RETIRE_DL_CNT" and self.uncertain_dl_jobs:
-            return None
         if name == "STATUS":
-            return self.status
+            return self.status_bits()[0]
         if name == "IRQ_PENDING":
-            return self.status & self.regs["IRQ_EN"]
+            return self.status_bits()[0] & self.regs["IRQ_EN"]
         if name == "ALLOC_CTRL":
             return int(self.alloc.armed)
         if name == "CE_DROP_INFO":
-            return self.ce_drop_info
-        if name == "RETIRE_UL_CNT" and self.uncertain_jobs:
-            return None
+            return self._reported()[1]
         if name.endswith("_CNT") and name[:-4] in self.counters:
             return self.counters[name[:-4]]
         if name == "HWCFG":
@@ -593,8 +663,124 @@ class TopModel:
         if name[:-4] in self.switch_open:
             low = self.counters[name[:-4]]
             return low, min(MASK32, low + self.switch_open[name[:-4]])
+        if name in RANGED:
+            return self._retire_range(name)
         value = self.register(name)
         return value, value
+
+    def status_bits(self):
+        """STATUS as far as the model knows it, and the mask of the bits it cannot tell."""
+        retirements, discards = self._retire_events()
+        status, unknown = self._reported()[0], 0
+        for name, events in (("PIVOT", [event for event in retirements if event.pivot]),
+                             ("TIMEOUT", discards)):
+            low, high = self._count(events, self.cleared[f"STATUS.{name}"])
+            bit = 1 << STATUS_BITS.index(name)
+            if low:
+                status |= bit
+            elif high:
+                unknown |= bit
+        return status, unknown
+
+    # retirements and discards
+
+    def _epoch_events(self, end=None):
+        """Retirements and discards of the jobs since the last datapath reset, which comes at
+        end, or has not come when end is None.
+
+        Jobs retire in issue order, the uplink ones in post order, so each bound of an uplink
+        job is at least that of the one before. A held publication cannot end before its release
+        or its time-out, whatever follows.
+        """
+        self._hold_chain()
+        self._dl_chain()
+        timeout = self.regs["HOLD_TIMEOUT"]
+        live = set(map(id, self.jobs_live))
+        retirements, discards = [], []
+        low = high = 0
+        for job in self.jobs:
+            if job.epoch != self.epoch:
+                continue
+            post = job.cycle_last + POST_CYCLES
+            low = max(low + 1, post + DL_MIN_JOB)
+            if id(job) in live:
+                release = NEVER if job.release is None else job.release
+                low = max(low, min(release, job.cycle_last + timeout - 1 if timeout else NEVER))
+                high = max(high + 1, job.publish_by + RETIRE_CYCLES)
+                if job.state != "published":
+                    discards.append(Retirement(0, job.cycle_last + timeout - 1,
+                                               job.hold_high + timeout,
+                                               job.state == "timeout" and not job.uncertain, end))
+            else:
+                high = max(high + COMMIT_CYCLES, job.cycle_last + WEIGHT_LATENCY + RETIRE_CYCLES)
+            retirements.append(Retirement(0, low, high, not job.uncertain, end, post,
+                                          bool(job.result["pivot_flag"])))
+        for job in self.dl_live:
+            if job.issue_from >= NEVER:
+                low = high = NEVER
+            else:
+                low, high = job.issue_from + DL_MIN_JOB, job.publish_high + RETIRE_CYCLES
+            retirements.append(Retirement(1, low, high, not job.uncertain, end,
+                                          job.cycle_last + POST_CYCLES,
+                                          bool(job.result["pivot_flag"])))
+        return retirements, discards
+
+    def _retire_events(self):
+        retirements, discards = self._epoch_events()
+        return self.retirements + retirements, self.discards + discards
+
+    @staticmethod
+    def _count(events, since):
+        low = high = 0
+        for event in events:
+            certain, possible = event.counts(since)
+            low += certain
+            high += possible
+        return min(MASK32, low), min(MASK32, high)
+
+    def _retire_range(self, name):
+        retirements, discards = self._retire_events()
+        if name == "TIMEOUT_CNT":
+            return self._count(discards, self.cleared["TIMEOUT"])
+        if name == "PIVOT_CNT":
+            return self._count([event for event in retirements if event.pivot],
+                               self.cleared["PIVOT"])
+        direction = int("DL" in name)
+        events = [event for event in retirements if event.direction == direction]
+        if name.startswith("RETIRE"):
+            return self._count(events, self.cleared[name[:-4]])
+        low = high = 0
+        for event in events:
+            certain, possible = event.counts(self.cleared[name])
+            latency_low, latency_high = event.latency()
+            if certain:
+                low = max(low, latency_low)
+            if possible:
+                high = max(high, latency_high)
+        return low, high
+
+    # CE drop reports
+
+    def _reported(self):
+        """STATUS and CE_DROP_INFO with the drops still to be reported."""
+        status, info = self.status, self.ce_drop_info
+        for _, code, group, direction, _ in self.reports:
+            status |= 1 << STATUS_BITS.index("CE_DROP")
+            info = code | (group & 0x7F) << 8 | direction << 15
+        return status, info
+
+    def _report(self, cycle):
+        """Counts the CE drops reported up to the end of the cycle."""
+        due = [report for report in self.reports if report[0] <= cycle]
+        if not due:
+            return
+        self.reports = [report for report in self.reports if report[0] > cycle]
+        for _, code, group, direction, open_cause in due:
+            counts = self.dl_ce_drop_counts if direction else self.ce_drop_counts
+            counts[code] = min(MASK32, counts[code] + 1)
+            self.ce_drop_info = code | (group & 0x7F) << 8 | direction << 15
+            self._event("CE_DROP")
+            self.dl_cause_open += open_cause
 
     def rst(self, cycle, level):
         if not level:
@@ -710,16 +896,11 @@ class TopModel:
         self.ce_groups.append(record)
         holder = ce.get("holder")
         if cause is not None:
-            code = CE_CAUSES[cause]
-            counts = self.dl_ce_drop_counts if tags["dir"] else self.ce_drop_counts
-            counts[code] = min(MASK32, counts[code] + 1)
-            self.ce_drop_info = code | (tags["group"] & 0x7F) << 8 | tags["dir"] << 15
-            self._event("CE_DROP")
+            self.reports.append((ce["cycle_last"] + POST_CYCLES, CE_CAUSES[cause], tags["group"],
+                                 tags["dir"], int(ce["slot_uncertain"] and tags["dir"])))
             self.log.append((ce["cycle_last"], f"CE dropped {cause} {tags}"))
             if holder is not None:
-                holder["free_low"] = holder["free_high"] = ce["cycle_last"] + 4
-            if ce["slot_uncertain"] and tags["dir"]:
-                self.dl_cause_open += 1
+                holder["free_low"] = holder["free_high"] = ce["cycle_last"] + POST_CYCLES
             return
         if tags["dir"]:
             self._dl_job(ce, table.entries[tags["group"]], holder)
@@ -745,13 +926,11 @@ class TopModel:
                 or before is None or self._latest_job(tags["group"], before) is None:
             job.release = ce["cycle_last"]
         job.uncertain = ce["slot_uncertain"]
+        job.epoch = self.epoch
         self.jobs.append(job)
         if job.uncertain:
             self.uncertain_jobs += 1
-        else:
-            self.counters["RETIRE_UL"] = min(MASK32, self.counters["RETIRE_UL"] + 1)
         if result["pivot_flag"]:
-            self._event("PIVOT")
             self.pivot_info = tags["group"] & 0x7F
         if result["published"]:
             self.store.setdefault(tags["group"], []).append(job)
@@ -768,17 +947,15 @@ class TopModel:
                             pivot_thr=pivot & 0xFFFFFF, pivot_skip=pivot >> 31,
                             group=tags["group"])
         job = DlJob(tags["group"], tags["slot"], tags["symbol"], ce["cycle_first"],
-                    ce["cycle_last"], layers, result, uncertain=ce["slot_uncertain"])
+                    ce["cycle_last"], layers, result, uncertain=ce["slot_uncertain"],
+                    epoch=self.epoch)
         if holder is not None:
             holder["job"] = job
         self.dl_jobs.append(job)
         self.dl_live.append(job)
         if job.uncertain:
             self.uncertain_dl_jobs += 1
-        else:
-            self.counters["RETIRE_DL"] = min(MASK32, self.counters["RETIRE_DL"] + 1)
         if result["pivot_flag"]:
-            self._event("PIVOT")
             self.pivot_info = tags["group"] & 0x7F | 1 << 15
         self.log.append((ce["cycle_last"], f"downlink job {tags}"))
         self._count_srs(ce["cycle_last"], job, certain=not job.uncertain)
@@ -1276,6 +1453,7 @@ class TopModel:
                               if previous_last <= other.cycle_last < job.cycle_last)
                 start_high = max(start_high, previous_end + COMMIT_CYCLES * (1 + between))
             previous_last = job.cycle_last
+            job.hold_high = start_high
             release = job.release if job.release is not None else never
             # a commit released by the reader still takes its own time to publish
             committed = release + COMMIT_CYCLES if job.cycle_last < release < never else release
@@ -1293,9 +1471,7 @@ class TopModel:
 
     def timeouts(self):
         """Discarded publications: (certain, possible)."""
-        self._hold_chain()
-        states = [job.state for job in self.jobs_live if job.cycle_last >= self.counters_since]
-        return states.count("timeout"), states.count("timeout") + states.count("maybe")
+        return self.register_range("TIMEOUT_CNT")
 
     def _latest_job(self, group, version):
         for job in reversed(self.store.get(group, [])):
@@ -1316,6 +1492,9 @@ class TopModel:
 
     def finish(self):
         """Computes the detected values of every expected output that may use weights."""
+        self._report(NEVER)
+        for name in ("RETIRE_UL", "RETIRE_DL", "PIVOT", "TIMEOUT"):
+            self.counters[name] = self.register_range(f"{name}_CNT")[0]
         for occ in self.occurrences:
             if occ.job is None or not occ.outputs:
                 continue

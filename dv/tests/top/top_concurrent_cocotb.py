@@ -1205,12 +1205,8 @@ def count_range(models, name):
     """The lowest and highest value of a counter over the models."""
     values = []
     for model in models.values():
-        if name == "TIMEOUT_CNT":
-            values += list(model.timeouts())
-        elif name in ("RETIRE_UL_CNT", "RETIRE_DL_CNT"):
-            low = model.counters[name[:-4]]
-            values += [low, low + (model.uncertain_dl_jobs if "DL" in name
-                                   else model.uncertain_jobs)]
+        if name in ("TIMEOUT_CNT", "RETIRE_UL_CNT", "RETIRE_DL_CNT", "PIVOT_CNT"):
+            values += list(model.register_range(name))
         elif name.startswith("CE_DROP_CNT") or name.startswith("DL_CE_DROP_CNT"):
             cause = CE_CAUSES[name.split(":")[1]]
             counts = model.dl_ce_drop_counts if name.startswith("DL") else model.ce_drop_counts
