@@ -164,6 +164,29 @@ sustained CE rate, so the upper bound outside it is the model's own, as above. A
 while ``DL_INFLIGHT`` is 0 cannot issue, so both bounds count from the write that makes
 ``DL_INFLIGHT`` non-zero, and the job holds its H slot until then.
 
+``RETIRE_UL_CNT``, ``RETIRE_DL_CNT`` and ``PIVOT_CNT`` count jobs when they retire, and
+``TIMEOUT_CNT`` counts publications when they are discarded, so the model places each of these
+events between two cycles. A job retires no sooner than the lower bound above, counted from its
+post 4 cycles after the last CE beat, and no sooner than the release or the time-out of its own
+held publication or the retirement of the uplink job posted before it. It retires no later than
+8 cycles after the model's publication bound. A discard lies between ``HOLD_TIMEOUT`` cycles
+after the last CE beat and the end of the hold in the model's chain. A soft reset forgets the
+jobs in flight, so an event counts when it comes at or before the completion cycle of the soft
+reset write, and at or after the completion cycle of the counter's last clear. A job that can
+retire on either side of a reset or a clear makes the counter a range. ``WLAT_MAX`` and
+``WLAT_DL_MAX`` are bounded from the same jobs, below by the lower bound of any job that has
+certainly retired and above by the upper bound of any job that may have. ``STATUS.PIVOT`` and
+``STATUS.TIMEOUT`` follow the counters, and a bit that the model cannot decide is left out of the
+``STATUS`` and ``IRQ_PENDING`` checks. A CE drop is reported 4 cycles after the group's last
+beat, so the drop of a group that ended fewer than 4 cycles before the completion cycle of a soft
+reset write is not counted, and a ``STATUS.CE_DROP`` clear that completes before the report
+leaves the bit set.
+
+The register check of the top-level tests (``registers`` in ``top_cocotb.py``) takes the missing,
+saturation and FIFO drop bits of ``STATUS`` and their counters from the scoreboards, the other
+bits and counters from the model, and expects ``IRQ_PENDING`` to be that ``STATUS`` masked with
+``IRQ_EN``.
+
 Checks in every run
 -------------------
 
@@ -1048,9 +1071,7 @@ The probes in ``dv/tests/top/top_spec_probe_cocotb.py`` run at ``CFG_REDUCED`` t
 entries ``test_top_spec_probe[<test>]`` of ``test_top_spec_probe.py``, one simulation each. They
 were written from the interface specification for the rules outside the TDD frame that the tests
 above exercise least. Each scores every output against the model and also checks the outcome
-that the rules give for its own stimulus, with the counters that the rule names. Where the model
-counts a retirement that a reset makes impossible, the probe checks the counter against its own
-figure.
+that the rules give for its own stimulus, with the counters that the rule names.
 
 .. list-table::
    :header-rows: 1
@@ -1102,14 +1123,16 @@ figure.
      - ``HOLD_TIMEOUT`` of 3,000, the CE of a second DMRS held, a soft reset 400 cycles later,
        then that CE again
      - no ``TIMEOUT`` event, ``TIMEOUT_CNT`` or ``TIMEOUT_INFO`` after the time-out would have
-       passed; the held jobs never retire (``RETIRE_UL_CNT`` of 2 before and 4 at the end);
-       missing until the CE sent again is published, then its version
+       passed; the held jobs never retire (``RETIRE_UL_CNT`` of 2 before and 4 at the end, the
+       model giving exactly these counts); ``WLAT_MAX`` within the model's range; missing until
+       the CE sent again is published, then its version
    * - ``probe_soft_reset_jobs_in_flight``
      - spec_probe
      - 64 PRBs, 16 one-layer CE groups back to back holding every H slot, a soft reset 8 cycles
        after the last, 16 groups with other estimates from the first cycle after it
-     - no CE drop, ``RETIRE_UL_CNT`` of 0 after the reset and 16 at the end, the next symbol
-       detected with the second estimates
+     - no CE drop, ``RETIRE_UL_CNT`` of 0 after the reset and 16 at the end (the model giving
+       exactly 16), ``WLAT_MAX`` within the model's range, the next symbol detected with the
+       second estimates
    * - ``probe_accuracy_spread``
      - spec_probe
      - 64 PRBs, two users 20 dB apart in every group, Rayleigh and line of sight, the strong
@@ -1130,7 +1153,8 @@ figure.
        reserved ``STATUS`` bits, then one W1C bit and one counter byte
      - ``N_PRB`` and ``DL_SWITCH`` kept, the traffic unchanged, read-only registers (``HWCFG``
        0x10450208) unchanged, ``IRQ_EN`` of 18 bits, only the last two writes clear,
-       ``IRQ_PENDING`` and ``irq``, framing and length counts
+       ``STATUS`` and ``IRQ_PENDING`` as in the model with ``irq`` high, framing and length
+       counts
    * - ``probe_alloc_fields_per_slot``
      - spec_probe
      - two slots with the same estimates and ``ul_nvar`` and ``dl_reg`` 8 times larger in the

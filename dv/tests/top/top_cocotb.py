@@ -12,8 +12,8 @@ from olm_model import reference, structs
 from olm_model.formats import ufloat16_encode
 from olm_model.structs import (MAX_GROUP, MAX_PRB, NUM_LAYER, OUT_FIFO_DEPTH, PRB_PER_GROUP,
                                SC_PER_PRB)
-from olm_model.top import (CE_CAUSES, DL_LATENCY, H_SLOTS, SOFT_RST_CYCLES, STATUS_BITS,
-                           UL_LATENCY)
+from olm_model.top import (CE_CAUSES, DL_LATENCY, H_SLOTS, RANGED, SOFT_RST_CYCLES,
+                           STATUS_BITS, UL_LATENCY)
 
 from tb.drivers import Beat
 from tb.env import TopEnv
@@ -96,6 +96,19 @@ def dl_latency_errors(dl):
     return errors
 
 
+def expected_status(model, report, dl):
+    """STATUS from the model and the scoreboards, and the mask of bits that may read either
+    way."""
+    status, unknown = model.status_bits()
+    status |= (int(report.missing_occurrences > 0) << 6
+               | int(report.saturated_layers + report.dropped_saturated > 0) << 10
+               | int(any(gap.fifo for gap in report.gaps)) << 9
+               | int(dl.missing_occurrences > 0) << 15
+               | int(any(gap.fifo for gap in dl.gaps)) << 16
+               | int(dl.saturated_layers > 0) << 17)
+    return status & ~unknown, unknown
+
+
 async def registers(env, model, report, names, errors):
     """Reads registers and compares them with the model."""
     dl = env.dl_report
@@ -124,30 +137,16 @@ async def registers(env, model, report, names, errors):
                     errors.append(f"UL_SAT_CNT reads {value}, model {wanted} to "
                                   f"{wanted + report.dropped_open}")
                 continue
-        elif name == "RETIRE_DL_CNT" and model.uncertain_dl_jobs:
-            low = model.counters["RETIRE_DL"]
-            if not low <= value <= low + model.uncertain_dl_jobs:
-                errors.append(f"RETIRE_DL_CNT reads {value}, model {low} to "
-                              f"{low + model.uncertain_dl_jobs}")
-            continue
-        elif name in ("DL_PROMOTE_CNT", "DL_CANCEL_CNT"):
+        elif name in RANGED or name in ("DL_PROMOTE_CNT", "DL_CANCEL_CNT"):
             low, high = model.register_range(name)
             if not low <= value <= high:
                 errors.append(f"{name} reads {value}, model {low} to {high}")
             continue
-        elif name == "RETIRE_UL_CNT" and model.uncertain_jobs:
-            low = model.counters["RETIRE_UL"]
-            if not low <= value <= low + model.uncertain_jobs:
-                errors.append(f"RETIRE_UL_CNT reads {value}, model {low} to "
-                              f"{low + model.uncertain_jobs}")
-            continue
-        elif name == "STATUS":
-            wanted = (model.register("STATUS") | int(report.missing_occurrences > 0) << 6
-                      | int(report.saturated_layers + report.dropped_saturated > 0) << 10
-                      | int(any(gap.fifo for gap in report.gaps)) << 9
-                      | int(dl.missing_occurrences > 0) << 15
-                      | int(any(gap.fifo for gap in dl.gaps)) << 16
-                      | int(dl.saturated_layers > 0) << 17)
+        elif name in ("STATUS", "IRQ_PENDING"):
+            wanted, unknown = expected_status(model, report, dl)
+            if name == "IRQ_PENDING":
+                wanted &= model.register("IRQ_EN")
+            value &= ~unknown
         else:
             wanted = model.register(name)
         if wanted is None:

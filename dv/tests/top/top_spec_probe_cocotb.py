@@ -9,8 +9,9 @@ from tb.drivers import Beat
 from tb.monitor import ReadyPattern
 from tb.scenario import Downlink, Uplink
 from tb.traffic import CE_GROUP_CYCLES, ul_user
-from top_cocotb import (SYMBOL_GAP, ce_drop_counts, finish, fit, record, registers, require,
-                        require_weights, soft_reset_at, start, ul_error_vectors)
+from top_cocotb import (SYMBOL_GAP, ce_drop_counts, expected_status, finish, fit, record,
+                        registers, require, require_weights, soft_reset_at, start,
+                        ul_error_vectors)
 from top_dl_cocotb import require_dl
 from top_spec_cocotb import READ_ONLY, REGISTERS, alloc_address, read_addr_at, write_at
 from top_tdd_cocotb import dl_seen, ul_seen
@@ -51,6 +52,12 @@ def expect_ul(env, wanted, errors):
 
 def tlast_keys(env):
     return [beat.key for beat in env.monitor.beats if beat.last]
+
+
+def model_gives(model, name, wanted, errors):
+    """The model's figure must be the one that the rules give for the probe's stimulus."""
+    if model.register_range(name) != (wanted, wanted):
+        errors.append(f"model: {name} {model.register_range(name)}, the rules give {wanted}")
 
 
 async def reads_as(env, name, wanted, errors):
@@ -445,13 +452,14 @@ async def probe_soft_reset_held_publication(dut):
         errors.append(f"RETIRE_UL_CNT before the soft reset {[tr['rdata'] for tr in reads]}, "
                       f"expected [2] with the commits of symbol 6 held")
     # the jobs of symbol 1 and those of symbol 6 sent after the reset
-    await reads_as(env, "RETIRE_UL_CNT", 2 * up.groups, errors)
-    await reads_as(env, "TIMEOUT_CNT", 0, errors)
+    model_gives(model, "RETIRE_UL_CNT", 2 * up.groups, errors)
+    model_gives(model, "TIMEOUT_CNT", 0, errors)
     await reads_as(env, "TIMEOUT_INFO", 0, errors)
     status = await env.regs.read("STATUS")
     if status & TIMEOUT_BIT:
         errors.append(f"STATUS {status:#x} reports a time-out")
-    await registers(env, model, report, ["MISSING_CNT", "SWAP_CNT"], errors)
+    await registers(env, model, report, ["RETIRE_UL_CNT", "TIMEOUT_CNT", "PIVOT_CNT", "WLAT_MAX",
+                                         "STATUS", "MISSING_CNT", "SWAP_CNT"], errors)
     await ce_drop_counts(env, errors, {})
     require(errors)
 
@@ -491,9 +499,10 @@ async def probe_soft_reset_jobs_in_flight(dut):
              if not tr["write"] and tr["addr"] == env.regs.address("RETIRE_UL_CNT")]
     if reads[:1] != [0]:
         errors.append(f"RETIRE_UL_CNT {reads[:1]} right after the soft reset, expected 0")
-    await reads_as(env, "RETIRE_UL_CNT", up.groups, errors)
+    model_gives(model, "RETIRE_UL_CNT", up.groups, errors)
     await ce_drop_counts(env, errors, {})
-    await registers(env, model, report, ["MISSING_CNT", "UL_FRAMING_CNT"], errors)
+    await registers(env, model, report, ["RETIRE_UL_CNT", "PIVOT_CNT", "WLAT_MAX", "STATUS",
+                                         "MISSING_CNT", "UL_FRAMING_CNT"], errors)
     require(errors)
 
 
@@ -655,13 +664,13 @@ async def probe_register_writes_in_traffic(dut):
     # symbol 4 only, after the clear
     await reads_as(env, "UL_FRAMING_CNT", 1, errors)
     await reads_as(env, "UL_LENGTH_CNT", 4, errors)
-    status = await env.regs.read("STATUS")
-    pending = await env.regs.read("IRQ_PENDING")
-    if pending != status or not int(dut.irq.value):
-        errors.append(f"IRQ_PENDING {pending:#x} with STATUS {status:#x}, irq {int(dut.irq.value)}")
-    await registers(env, model, report, ["CTRL", "DL_SWITCH", "IRQ_EN", "STATUS",
+    await registers(env, model, report, ["CTRL", "DL_SWITCH", "IRQ_EN", "STATUS", "IRQ_PENDING",
                                          "UL_FRAMING_CNT", "UL_LENGTH_CNT", "MISSING_CNT"],
                     errors)
+    status, _ = expected_status(model, report, env.dl_report)
+    if not status or not int(dut.irq.value):
+        errors.append(f"irq {int(dut.irq.value)} with every STATUS bit enabled and STATUS "
+                      f"{status:#x} expected")
     require(errors)
 
 
