@@ -2164,7 +2164,7 @@ a load average of 11 to 26 on the 8 cores, so their run times are upper bounds. 
      - ``olm_inv_lane``
      - ``olm_apply_tree`` (``ul_reduced``)
      - ``olm_alloc``
-     - ``olm_ulapply``
+     - ``olm_ulapply`` (first attempt)
    * - command
      - ``make pnr PNR_TOP=olm_cmul3 NUM_CORES=3``, then ``make abstract PNR_TOP=olm_cmul3``
      - ``make pnr PNR_TOP=olm_inv_lane NUM_CORES=3``, then ``make abstract
@@ -2246,7 +2246,7 @@ a load average of 11 to 26 on the 8 cores, so their run times are upper bounds. 
      - routed, no DRC violation, no negative slack; abstract written
      - routed on the third start, no DRC violation, no negative slack; the first two stopped at
        20% of the second detailed routing iteration
-     - not finished, held in clock tree synthesis
+     - not finished, stopped in clock tree synthesis to leave the machine to the CI run
 
 A block has no asynchronous pins, so it has no recovery or removal check, which the summary
 reports as none.
@@ -2303,6 +2303,112 @@ not gone further by the end of this work. Its routing, DRC, timing after routing
 gate`` are not known. The reduced ``olm_gram`` of 24,228 cells needed 12.0 GiB in its first
 detailed routing iteration (see Runs with hardened blocks), so ``olm_ulapply`` can be expected to
 need more than that.
+
+Second ``olm_ulapply`` layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reduced ``olm_ulapply`` was laid out again on the RTL of commit ``0a288fa``, in which
+``olm_apply_scale`` is one ``olm_apply_scale_lane`` per layer (proved equivalent to the code it
+replaces by eqy). The command and settings are those of the first attempt. The 8 multipliers are
+the routed ``base`` block of the table above, whose work folder was copied instead of being laid
+out again, because ``git diff 67c06bf 0a288fa -- rtl/common/olm_cmul3.sv`` is empty. The run
+shared the machine with the full-size synthesis of ``olm_top`` (Yosys at 5.7 GB), the layout of
+another unit, and the proofs and tests of other work. Figures marked as after global routing
+come from the flow's global routing report and from the same checks as ``syn/layout_report.tcl``
+run on ``5_1_grt.odb`` with global routing parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``olm_ulapply`` (second attempt)
+   * - command
+     - ``make pnr PNR_TOP=olm_ulapply VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED"
+       FLOW_VARIANT=reduced NUM_CORES=3``, run twice
+   * - RTL
+     - ``0a288fa``
+   * - cells at synthesis, routed
+     - 38,076, not reached
+   * - macros
+     - 8 ``olm_cmul3`` (``base``), 2 ``fakeram7_256x256``
+   * - core, utilization
+     - 76,650 um^2, 40%
+   * - routed nets
+     - not reached (40,004 nets globally routed, no overflow)
+   * - DRC
+     - not reached (1,454 violations at 40% of the first detailed routing iteration)
+   * - setup, recovery at ``WC``
+     - 683.2, 1,118.1 after global routing
+   * - hold, removal at ``WC``
+     - 35.8, 40.1 after global routing
+   * - setup, recovery at ``BC``
+     - 1,527.7, 1,582.1 after global routing
+   * - hold, removal at ``BC``
+     - 10.2, 42.2 after global routing
+   * - ``make gate``
+     - not run, no routed netlist (the synthesized netlist passes the same reset check)
+   * - result
+     - not finished, stopped twice in the first detailed routing iteration for lack of memory
+
+The wall time and peak memory of each stage are those that the flow logs for its steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - wall time
+     - peak memory
+   * - synthesis
+     - 2 min 22 s
+     - 0.40 GiB
+   * - floorplan and macro placement
+     - 2 min 55 s
+     - 0.48 GiB
+   * - placement
+     - 26 min 43 s
+     - 1.14 GiB
+   * - clock tree synthesis
+     - 2 min 33 s
+     - 0.93 GiB
+   * - global routing
+     - 15 min 24 s
+     - 1.75 GiB
+   * - detailed routing, first start
+     - 21 min 49 s, stopped at 40% of the first iteration
+     - 15.77 GiB
+   * - detailed routing, second start
+     - 18 min 5 s, stopped at 10% of the first iteration
+     - 9.69 GiB
+
+Placement ended with a worst setup slack of 773.8 at ``WC``, with parasitics estimated from
+placement. The ports were timed from ``entry[186]``. Clock tree synthesis built a tree of 293
+buffers, 5 to 6 levels deep to the 4,143 registers and 2 levels to the 10 macros. The macro clock pins
+are reached earlier than the registers (a setup skew of 159.5 ps from a register to a FIFO
+macro), which the setup slack absorbs. Repair after clock tree synthesis found no setup
+violation and 9 hold endpoints, fixed with 9 hold buffers. Global routing had no overflow after
+2 extra iterations, with 376,401 um of wire and 6.5% of the routing resource, and needed no
+repair. After global routing the worst setup path runs from ``stage_q[188]`` to
+``u_scale.g_layer[0].u_lane/part_hi_re[41]`` at ``WC``, and the worst hold path from
+``stage_q[136]`` to ``stage_q[97]`` at ``BC``.
+
+The detailed router did not fit beside the other work on the machine. In the first start it grew
+from 1.7 GiB after track assignment to 8.4 GiB at 10% of the first iteration and 14.8 GiB at
+20%, and held about that up to 40%, where it had 1,454 violations. The memory watchdog of the
+machine stopped it there, 21 min 49 s after the step began, when the available memory fell to
+1.0 GB. The same command then resumed the run from the global routing result with nothing
+changed, beside the detailed router of another layout at 5 GB. It was stopped by hand at 10% of
+the first iteration, at 9.7 GiB, when the available memory fell to 2.5 GB, to avoid having the
+watchdog stop the proofs and tests of other work before it. The layout therefore has no routed
+netlist, DRC count or timing after routing. The same command resumes it from global routing and
+needs about 17 GB of free memory, more than the machine has beside the full-size synthesis.
+
+The reset check from X was run on the synthesized netlist of this run with the routed
+``olm_cmul3`` netlist, by ``make gate GATE_TOP=olm_ulapply FLOW_VARIANT=reduced
+GATE_NETLIST=build/pnr/olm_ulapply/results/asap7/olm_ulapply/reduced/1_2_yosys.v``. Every checked
+output is known after reset (26 s, 0.9 GB). The drop position of ``evt`` (``evt[31:0]``) is
+not checked, because ``olm_regs`` reads it only with ``evt.fifo_drop``, and it is the only
+output that stays unknown when every bit is checked. Note that the check holds ``out_rst_n`` low
+throughout, so the output FIFO stays in reset.
 
 Gate-level runs one level down
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
