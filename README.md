@@ -52,6 +52,21 @@ These change no port, register or cycle of the block, and `VERSION` still reads 
   `olm_apply_scale_lane` (one lane of the scale stage, which can be hardened alone).
 - 20 top-level probes of the TDD frame and the downlink switch at `CFG_REDUCED`
   (`dv/tests/top/test_top_tdd_probe.py`), written from the specification alone. All pass.
+- 12 top-level probes of other rules of the interface specification at `CFG_REDUCED`
+  (`dv/tests/top/test_top_spec_probe.py`), also written from the specification alone: partial
+  last groups and 273 PRBs at one beat per cycle, the output FIFOs near their limit, version
+  expiry, a publication landing within an occurrence, soft reset with held and running jobs,
+  users 20 dB apart, `tlast` on the first half, register access during traffic, the allocation
+  fields of a late CE and an earlier CE published after a later one. All pass.
+- The reference model counts job retirements, publication discards and CE drop reports at the
+  cycles they happen, so that jobs lost in a soft reset no longer count as retired. The same
+  fault was also in `PIVOT_CNT`, `TIMEOUT_CNT` (whose check always expected 0) and the CE drop
+  counts. The register check expects `IRQ_PENDING` from the whole expected `STATUS`.
+- The top-level tests declare their build with a `build` marker, by which CI orders them, and the
+  TDD tests share their set-up.
+- The layout summary fails a run with a port that lacks a minimum or a maximum delay, with
+  recovery or removal untimed in a block with asynchronous pins, with a step that was killed or
+  whose log is missing, and with a slack printed as -0.0.
 - The reference model merges equal downlink version states, which grew twofold with every SRS
   group that might still be dropped.
 - CI hands out every simulation test on its own (`--dist loadgroup`), makes only the ports of the
