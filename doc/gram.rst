@@ -254,4 +254,6 @@ The reset values of ``half_dir`` and ``run_half`` are never read. A start reads 
 half that a command has loaded since reset, and ``run_half`` is read only while ``run`` is set,
 which a start loads. ``formal/gram`` proves both by k-induction at depth 4 on the default
 configuration, assuming that the H buffer answers only during a load, and the same properties run
-as assertions in simulation.
+as assertions in simulation. The assumption is needed for ``half_dir`` alone. The loader counts
+answers that arrive while no load runs, so enough of them mark a free half loaded, and the next
+start reads the reset value of its ``half_dir``.

@@ -1237,9 +1237,10 @@ with ``make eqy/<id>``.
 partition to sby (``smtbmc bitwuzla``, depth 5). eqy's ``sat`` strategy is not used. Its yosys
 call (``sat -tempinduct -set-init-undef -set-def-formal``) finds no model at all for the
 partition of the pair in ``formal/eqy_check``, so it passes that pair although the gate's register
-takes an inverted operand. ``make eqy-check`` runs the configuration of ``prove`` on the same pair
-and fails unless eqy reports the partition not equivalent, so a proof counts only while the
-configuration still finds a known difference. The check took 2.5 s.
+takes an inverted operand. ``make eqy-check`` runs the configuration of ``prove`` on the same pair,
+and again with every strategy that a row's own sections add (below), and fails unless eqy reports
+the partition not equivalent each time, so a proof counts only while its configuration still finds
+a known difference. The three runs took 3.6 s.
 
 Every surviving row of the mutant table says in its waiver what proves it harmless.
 
@@ -1249,9 +1250,14 @@ Every surviving row of the mutant table says in its waiver what proves it harmle
    * - row
      - mutated line
      - proof
-   * - M02, M31
-     - reset values of ``run_half`` and ``half_dir`` in olm_gram
-     - ``formal/gram/gram.sby`` task ``prove`` shows that neither is read before it is loaded
+   * - M02
+     - reset value of ``run_half`` in olm_gram
+     - eqy in ``make formal`` (``eqy/M02``, with the row's own sections and cut), and
+       ``formal/gram/gram.sby`` task ``prove`` as a property
+   * - M31
+     - reset value of ``half_dir`` in olm_gram
+     - waived, ``formal/gram/gram.sby`` task ``prove`` shows that it is not read before it is
+       loaded while the H buffer answers only requests
    * - M36
      - comparison that selects the mantissa shift in olm_wform_side
      - eqy in ``make formal`` (``eqy/M36``, 695 partitions)
@@ -1325,12 +1331,34 @@ outputs are shared by both sides and their inputs are compared. This leaves 517 
 partitions instead of 3,240, most of them single bits of the reader responses. The partition that
 holds the mutated register took 35 s (M47) and 17 s (M49) on a loaded machine.
 
+The sections of M02 leave ``run_half``, its next value and the H store read addresses that it
+feeds out of the match. Between reset and the first start, ``run_half`` reaches the read address
+of every H store while no store is read. The cut therefore keeps each store a black box but forces
+its read address to zero while ``re`` is low, in both designs. The read data of a store after a
+cycle without a read are undefined in the behavioural model, and olm_gram uses read data only
+after a read, so the forced address hides nothing that a port can show. The array, the normalization and the result
+stage are black boxes as well. The sequence registers, the halves and the read enables and
+addresses form one partition, in which the two values of ``run_half`` stay apart for as long as no
+command arrives. No induction depth covers that, so this partition goes to ``abc pdr``, which
+proved it in 4 s. The other 38 partitions hold registers that are compared at every step and are
+proved by an induction of depth 2 (``smtbmc bitwuzla``). The largest, the 2,048-bit ``hold_row``,
+took 15 s at depth 2 and 80 s at depth 5. ``scripts/mutants.py prove --only M02 --jobs 2`` took
+1 min 54 s on a loaded machine.
+
+M31 cannot be proved at the ports of olm_gram, because a port shows it there. ``olm_hbuf_load``
+counts H buffer answers even while no load runs, so answers without a request end a load that was
+never started, and the free half is marked loaded. The next start reads the ``half_dir`` of that
+half at its reset value, and the direction sets the sign of every imaginary part of the result
+rows. olm_hbuf answers only requests, and ``formal/gram`` assumes the same, so within the block the
+value is never read. The row stays waived, the only one.
+
 ``scripts/mutants.py refute`` runs the configuration of M47 on the unchanged design with
-``rd_entry_held`` reset to all ones, and that of M49 with ``copy_capture`` reset to 1, each with
-that register also left out of the match, and fails unless eqy reports a partition not
-equivalent. With the cut and the merges above, the partition that holds the mutated register
-failed for both, so the configuration finds a reset value that a port shows. It is not part of
-``make formal``.
+``rd_entry_held`` reset to all ones, that of M49 with ``copy_capture`` reset to 1 and that of M02
+with ``run`` reset to 1, each with that register (and for M02 its next value and ``run_last``) also
+left out of the match, and fails unless eqy reports a partition not equivalent. With the cut and
+the merges above, the partition that holds the mutated register failed for all three, for M02 in
+``abc pdr``, so the configuration finds a reset value that a port shows. The run of M02 took
+1 min 53 s. It is not part of ``make formal``.
 
 The model's own tests run a second time at ``CFG_REDUCED`` after the main run, in a pytest process
 of their own, because the model reads its configuration once at import. Their JUnit file is

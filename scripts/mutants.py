@@ -193,7 +193,8 @@ def apply(row, work, parts=("rtl", "dv", "scripts", "sw", "formal")):
 
 # Every partition goes to sby. The sat strategy of eqy is not used, because its yosys call finds no
 # model at all for the register pair in formal/eqy_check and so passes a pair that differs. The
-# check action runs this config on that pair and fails unless eqy finds the difference.
+# check action runs this config, and every strategy that a row's own sections add, on that pair and
+# fails unless eqy finds the difference with each.
 EQY_CONFIG = """[gold]
 read_slang -F {gold}/rtl/olm_top.f --top {top} -D SYNTHESIS{read_options}
 hierarchy -top {top}
@@ -285,6 +286,7 @@ def prove(jobs, only=None, units=None):
 OBSERVABLE = {
     "M47": ("rd_entry_held <= '0;", "rd_entry_held <= '1;", ["rd_entry_held", "rd_entry"]),
     "M49": ("copy_capture  <= 1'b0;", "copy_capture  <= 1'b1;", ["copy_capture", "copy_idle"]),
+    "M02": ("run      <= 1'b0;", "run      <= 1'b1;", ["run", "run_next", "run_last"]),
 }
 
 
@@ -316,28 +318,53 @@ def refute(jobs, only=None):
     return 1 if failures else 0
 
 
+def row_strategies():
+    """Strategy sections of the rows' own eqy files, by row and name, without their partition picks."""
+    strategies = {}
+    for path in sorted(ROW_CONFIG_DIR.glob("*.eqy")):
+        name = None
+        for line in path.read_text().splitlines():
+            header = re.fullmatch(r"\[strategy (\S+)\]", line.strip())
+            if header:
+                name = f"{path.stem}-{header.group(1)}"
+                strategies[name] = [line]
+            elif line.startswith("["):
+                name = None
+            elif name and line.strip() and not line.startswith("#") \
+                    and line.split()[0] not in ("pin", "apply", "noapply"):
+                strategies[name].append(line)
+    return {name: "\n".join(lines) + "\n" for name, lines in strategies.items()}
+
+
 def check():
-    """Runs EQY_CONFIG on a pair that differs in one register; eqy must report the difference."""
-    work = ROOT / "build" / "eqy" / "check"
-    if work.exists():
-        shutil.rmtree(work)
-    work.mkdir(parents=True)
-    for side in ("gold", "gate"):
-        listing = work / side / "rtl" / "olm_top.f"
-        listing.parent.mkdir(parents=True)
-        listing.write_text(f"{CHECK_DIR / side}.sv\n")
-    config = work / "check.eqy"
-    config.write_text(EQY_CONFIG.format(gold=work / "gold", gate=work / "gate", top="olm_eqy_check",
-                                        cut="", read_options=""))
-    result = run_eqy(work, config, 1)
-    if "DONE (PASS" in result.stdout:
-        print("eqy check: EQY_CONFIG proves a pair that is not equivalent")
-        return 1
-    if "DONE (FAIL" not in result.stdout or "partitions not equivalent" not in result.stdout:
-        print(f"eqy check: eqy gave no verdict, see {(work / 'eqy.log').relative_to(ROOT)}")
-        return 1
-    print("eqy check: EQY_CONFIG finds the difference in formal/eqy_check")
-    return 0
+    """Runs EQY_CONFIG, and every strategy of a row's own sections, on a pair that differs in one
+    register; eqy must report the difference each time."""
+    common = EQY_CONFIG[:EQY_CONFIG.index("[strategy sby]")]
+    configs = {"EQY_CONFIG": EQY_CONFIG}
+    configs.update({name: common + section for name, section in row_strategies().items()})
+    failures = 0
+    for name, template in configs.items():
+        work = ROOT / "build" / "eqy" / "check" / name
+        if work.exists():
+            shutil.rmtree(work)
+        work.mkdir(parents=True)
+        for side in ("gold", "gate"):
+            listing = work / side / "rtl" / "olm_top.f"
+            listing.parent.mkdir(parents=True)
+            listing.write_text(f"{CHECK_DIR / side}.sv\n")
+        config = work / "check.eqy"
+        config.write_text(template.format(gold=work / "gold", gate=work / "gate", top="olm_eqy_check",
+                                          cut="", read_options=""))
+        result = run_eqy(work, config, 1)
+        if "DONE (PASS" in result.stdout:
+            print(f"eqy check: {name} proves a pair that is not equivalent")
+            failures += 1
+        elif "DONE (FAIL" not in result.stdout or "partitions not equivalent" not in result.stdout:
+            print(f"eqy check: {name} gave no verdict, see {(work / 'eqy.log').relative_to(ROOT)}")
+            failures += 1
+        else:
+            print(f"eqy check: {name} finds the difference in formal/eqy_check")
+    return 1 if failures else 0
 
 
 def usable_cores():

@@ -44,7 +44,8 @@ These change no port, register or cycle of the block, and `VERSION` still reads 
   mutant proof now goes to sby, and `make formal` fails unless the same configuration still finds
   the difference in such a pair (`formal/eqy_check`). M36 and M42 are proved again this way.
   M47 and M49, reset values of olm_alloc that no port shows, are proved at the ports of olm_alloc
-  with sections of their own (`formal/eqy`), and a mutant whose line is gone now fails the run.
+  with sections of their own (`formal/eqy`), and so is M02 at the ports of olm_gram, which leaves
+  one waived mutant. A mutant whose line is gone now fails the run.
 - Four modules were split out, each proved equivalent to the code it replaces by eqy with the
   sby strategy at both configurations, with the unit's tests and formal proofs passing:
   `olm_seq_dispatch` (the sequencer's lanes and command registers), `olm_wstore_port` (the sliced
@@ -383,11 +384,12 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
   formal took 15 min and coverage 18 min. No two-core run was made since release 1.0 (34 min 45 s
   then). The formal step's CPU time (about 45 CPU-minutes before the mutant proofs went to sby)
   alone keeps two cores well over the half hour.
-- Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value of
-  `olm_gram` (M02, M31). `formal/gram` in `make formal` proves that neither value is read before
-  it is loaded after reset. eqy was not run on them with its partitions given to sby, and with
-  the common configuration it would compare the mutated register itself while `rst_n` is low, as
-  it did for M47 and M49.
+- One mutant survives and is waived in `dv/mutants/table.tsv`, M31, the reset value of
+  `half_dir` in `olm_gram`. A port of olm_gram shows it when the H buffer answers without a
+  request, which olm_hbuf never does, so eqy cannot prove it at the unit's ports. `formal/gram` in
+  `make formal` proves that the value is not read before it is loaded while the H buffer answers
+  only requests. M02, the other reset value of olm_gram that was waived, is proved at the ports of
+  olm_gram with sections of its own (`doc/verification.rst`, Continuous integration).
 - Until the mutant proofs gave every partition to sby, M36, M42, M47 and M49 counted as proved
   equivalent by a configuration whose `sat` strategy passes designs that differ, so those rows
   were not proved in releases 1.0 and 1.1. M36 and M42 are now proved by sby alone. M47 and M49
