@@ -1349,7 +1349,9 @@ M31 cannot be proved at the ports of olm_gram, because a port shows it there. ``
 counts H buffer answers even while no load runs, so answers without a request end a load that was
 never started, and the free half is marked loaded. The next start reads the ``half_dir`` of that
 half at its reset value, and the direction sets the sign of every imaginary part of the result
-rows. olm_hbuf answers only requests, and ``formal/gram`` assumes the same, so within the block the
+rows. With the assumption of ``formal/gram`` that the H buffer answers only during a load removed,
+a bounded run of its files at ``CFG_REDUCED`` with ``f_dir_loaded`` as the only assertion
+(``mode bmc``, depth 20) fails it at step 6, after four answers and no command. olm_hbuf answers only requests, so within the block the
 value is never read. The row stays waived, the only one.
 
 ``scripts/mutants.py refute`` runs the configuration of M47 on the unchanged design with
