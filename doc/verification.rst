@@ -1430,6 +1430,115 @@ would hide a crash of its build. The mutants of the tests that took longest in t
 first, and one mutant of every test starts before the second of any, so that the later mutants of
 a test find its unchanged C++ in ccache.
 
+Refactors proved by eqy
+-----------------------
+
+A module split out of a unit without a change at the unit's ports is proved equivalent to the unit
+at the revision before the split. ``formal/eqy_refactor.py`` exports ``rtl/`` at both revisions
+into ``build/eqy-refactor/<name>``, reads the unit at the given parameters in both and runs eqy
+with the configuration of ``scripts/mutants.py prove``, so every partition goes to sby
+(``smtbmc bitwuzla``, depth 5). It stops eqy after 20 minutes, and only a run in which eqy reports
+every partition equivalent counts. A cut file for each design and extra eqy sections can be given
+as for a mutant row. The uplink scale stage at the default configuration, for example, is run as:
+
+.. code-block:: sh
+
+   formal/eqy_refactor.py cd188fb 7965f44 olm_apply_scale \
+       --param CFG=olm_pkg::CFG_DEFAULT --param IN_W=39 --param N=16
+
+The four splits made after release 1.1 were first checked with a configuration that tried yosys
+``sat`` on every partition before sby, which passes pairs that differ. They were run again at two
+jobs each, mostly two proofs at a time, on a machine loaded by synthesis and layout runs, with
+these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - split (commit, against its parent)
+     - unit and parameters
+     - partitions
+     - result
+   * - ``olm_apply_scale_lane`` (``7965f44``, ``cd188fb``)
+     - ``olm_apply_scale``, uplink at ``CFG_DEFAULT`` (``IN_W`` 39, ``N`` 16)
+     - 17
+     - proved equivalent in 154 s
+   * -
+     - ``olm_apply_scale``, downlink at ``CFG_DEFAULT`` (``IN_W`` 37, ``N`` 32)
+     - 33
+     - proved equivalent in 329 s
+   * -
+     - ``olm_apply_scale``, uplink at ``CFG_REDUCED`` (``IN_W`` 36, ``N`` 2)
+     - 3
+     - proved equivalent in 10 s
+   * -
+     - ``olm_apply_scale``, downlink at ``CFG_REDUCED`` (``IN_W`` 34, ``N`` 4)
+     - 5
+     - proved equivalent in 21 s
+   * - ``olm_seq_dispatch`` (``62c29ed``, ``cd188fb``)
+     - ``olm_seq`` at ``CFG_DEFAULT``
+     - 3,053
+     - stopped after 20 min with 1,135 proved and 11 unknown
+   * -
+     - ``olm_seq`` at ``CFG_REDUCED``
+     - 3,053
+     - stopped after 20 min with 1,580 proved and 11 unknown
+   * -
+     - ``olm_seq`` at ``CFG_DEFAULT``, moved names matched
+     - 967
+     - proved equivalent in 536 s
+   * -
+     - ``olm_seq`` at ``CFG_REDUCED``, moved names matched
+     - 967
+     - proved equivalent in 494 s
+   * - ``olm_wstore_port`` (``0b26c4b``, ``cd188fb``)
+     - ``olm_wstore`` at ``CFG_REDUCED``, RAM cut out
+     - 1,556
+     - proved equivalent, stopped after 20 min with 1,432 proved and none failed, and the other 124
+       proved in 5 min 23 s when eqy continued in the same folder (``eqy -c``)
+   * -
+     - ``olm_wstore`` at ``CFG_DEFAULT``
+     - not run
+     - not run
+   * - ``olm_wstore_dl_switch`` and ``olm_wstore_port`` (``8391efe``, ``0b26c4b``)
+     - ``olm_wstore_dl`` at ``CFG_REDUCED``, RAM cut out
+     - 2,199
+     - stopped after 6 min with 626 proved and 18 not equivalent
+   * -
+     - ``olm_wstore_dl`` at ``CFG_DEFAULT``
+     - not run
+     - not run
+
+The 11 unknown partitions of ``olm_seq`` are the GRAM and INV command outputs, their valid bits
+and ``retire``. The split moves the lane and command registers into ``u_dispatch`` under their old
+names, which eqy does not match by default, so those outputs are compared through the moved state,
+and an induction of depth 5 does not close it. The proofs match each old name to its name under
+``u_dispatch`` and merge the register file bits into three partitions, with these sections:
+
+.. code-block:: ini
+
+   [match olm_seq]
+   final-gold-match *
+   final-gold-match /(.*)/ u_dispatch.\1
+
+   [partition olm_seq]
+   merge /(slot_job|slot_stamp)/
+   merge /u_issue\.(slot_job|slot_stamp|job)/
+   merge /(d_inv|d_gram|d_hslot)/
+
+The split of the weight banks also renames the RAM of each slice (``u_port``). Read without a
+cut, ``olm_wstore`` compared the RAM words of the two designs unmatched, and eqy was stopped in its
+partition step after 6 minutes. The runs in the table keep each RAM a black box. Both designs run
+``blackbox olm_ram_sp*``, ``flatten`` and ``expose -evert`` on the RAM cells, and the gate renames
+``u_port.g_slice[0].u_ram`` to ``g_slice[0].u_ram`` before the expose, so that both designs have
+the same ports. The extra section matches every ``g_slice`` name to its ``u_port`` name
+(``gold-match /(g_slice\[.*)/ u_port.\1``). For the downlink bank every other name is also matched
+to its name under ``u_switch``, after the names that both designs share. The 18 partitions that
+failed there (``acc_new``, ``free_slot``, ``free_slot_q`` and ``land_old``) all cut one net at two
+names. Bit 0 of ``free_slot`` is ``acc_old.pend_slot`` in both designs, and the gate's partition
+of ``acc_new`` takes that bit from the name ``free_slot`` while the gold's takes it from
+``acc_old``, so the two inputs are left free and differ. The differences were not examined further,
+and that split is not proved. The full-size banks were not run.
+
 Open points
 -----------
 

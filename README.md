@@ -46,11 +46,14 @@ These change no port, register or cycle of the block, and `VERSION` still reads 
   M47 and M49, reset values of olm_alloc that no port shows, are proved at the ports of olm_alloc
   with sections of their own (`formal/eqy`), and so is M02 at the ports of olm_gram, which leaves
   one waived mutant. A mutant whose line is gone now fails the run.
-- Four modules were split out, each proved equivalent to the code it replaces by eqy with the
-  sby strategy at both configurations, with the unit's tests and formal proofs passing:
+- Four modules were split out, with the unit's tests and formal proofs passing:
   `olm_seq_dispatch` (the sequencer's lanes and command registers), `olm_wstore_port` (the sliced
   RAM port of both weight banks), `olm_wstore_dl_switch` (the downlink bank's switch table) and
-  `olm_apply_scale_lane` (one lane of the scale stage, which can be hardened alone).
+  `olm_apply_scale_lane` (one lane of the scale stage, which can be hardened alone). eqy with
+  every partition given to sby proves the scale lane at the uplink and downlink parameters of both
+  configurations, the sequencer split at both configurations and the uplink bank's split at
+  `CFG_REDUCED` equivalent to the code they replace. The downlink bank's split is not proved
+  (Known issues).
 - 20 top-level probes of the TDD frame and the downlink switch at `CFG_REDUCED`
   (`dv/tests/top/test_top_tdd_probe.py`), written from the specification alone. All pass.
 - The reference model merges equal downlink version states, which grew twofold with every SRS
@@ -270,8 +273,9 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 The layouts of `olm_regs`, `olm_alloc`, `olm_cmul3` (again), `olm_inv_lane`, `olm_apply_tree`
 and `olm_ulapply` and the release 1.1 netlist of the reduced `olm_top` read the RTL of release
 1.1. The other rows read the RTL of release 1.0, which release 1.1 does not change for those
-units. The four modules split out after release 1.1 are proved equivalent to the code they replace,
-and no layout has been made of them since.
+units. The modules split out after release 1.1 are proved equivalent to the code they replace,
+except in the downlink bank and the full-size uplink bank (Known issues), and no layout has been
+made of them since.
 
 ## Known issues
 
@@ -396,7 +400,14 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
   failed there, because eqy compared the mutated register in reset, and are proved at the ports of
   olm_alloc with the sections in `formal/eqy`, which cut the unchanged readers and window RAM
   out as black boxes (about 520 partitions each instead of 3,240).
-  Equivalence claims of earlier refactors made with the old configuration were not checked again.
+- The split of `olm_wstore_dl_switch` and `olm_wstore_port` out of the downlink bank is not proved
+  equivalent to the code it replaces, and the split of `olm_wstore_port` out of the uplink bank is
+  proved at `CFG_REDUCED` only. The four splits after release 1.1 were first checked with a
+  configuration that tried yosys `sat` on each partition, which passes designs that differ. With
+  every partition given to sby (`formal/eqy_refactor.py`), the downlink bank at `CFG_REDUCED`,
+  with its RAM cut out, failed 18 partitions that cut one net at two names, and the full-size banks
+  were not run (`doc/verification.rst`, Refactors proved by eqy). The scale lane and the
+  sequencer split are proved at both configurations.
 - Mutant M36 was once reported as not run in CI. Its test failed before any check fired, while
   four mutants ran beside other work on the machine, and its log was not kept. The cause is not
   known. The four wform mutants M36, M39, M40 and M42 were run twice with the scripts of that
