@@ -1446,8 +1446,9 @@ as for a mutant row. The uplink scale stage at the default configuration, for ex
    formal/eqy_refactor.py cd188fb 7965f44 olm_apply_scale \
        --param CFG=olm_pkg::CFG_DEFAULT --param IN_W=39 --param N=16
 
-The four splits made after release 1.1 were first checked with a configuration that tried yosys
-``sat`` on every partition before sby, which passes pairs that differ. They were run again at two
+The four splits made after release 1.1 were first claimed equivalent while the configuration of
+the mutant proofs tried yosys ``sat`` on every partition before sby, which passes pairs that
+differ. They were run again at two
 jobs each, mostly two proofs at a time, on a machine loaded by synthesis and layout runs, with
 these results.
 

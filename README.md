@@ -402,12 +402,12 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
   out as black boxes (about 520 partitions each instead of 3,240).
 - The split of `olm_wstore_dl_switch` and `olm_wstore_port` out of the downlink bank is not proved
   equivalent to the code it replaces, and the split of `olm_wstore_port` out of the uplink bank is
-  proved at `CFG_REDUCED` only. The four splits after release 1.1 were first checked with a
-  configuration that tried yosys `sat` on each partition, which passes designs that differ. With
-  every partition given to sby (`formal/eqy_refactor.py`), the downlink bank at `CFG_REDUCED`,
-  with its RAM cut out, failed 18 partitions that cut one net at two names, and the full-size banks
-  were not run (`doc/verification.rst`, Refactors proved by eqy). The scale lane and the
-  sequencer split are proved at both configurations.
+  proved at `CFG_REDUCED` only. The four splits after release 1.1 were first claimed equivalent
+  while the eqy configuration of the mutant proofs tried yosys `sat` on each partition, which
+  passes designs that differ. With every partition given to sby (`formal/eqy_refactor.py`), the
+  downlink bank at `CFG_REDUCED`, with its RAM cut out, failed 18 partitions that cut one net at
+  two names, and the full-size banks were not run (`doc/verification.rst`, Refactors proved by
+  eqy). The scale lane and the sequencer split are proved at both configurations.
 - Mutant M36 was once reported as not run in CI. Its test failed before any check fired, while
   four mutants ran beside other work on the machine, and its log was not kept. The cause is not
   known. The four wform mutants M36, M39, M40 and M42 were run twice with the scripts of that
