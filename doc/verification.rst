@@ -1331,28 +1331,27 @@ outputs are shared by both sides and their inputs are compared. This leaves 517 
 partitions instead of 3,240, most of them single bits of the reader responses. The partition that
 holds the mutated register took 35 s (M47) and 17 s (M49) on a loaded machine.
 
-The sections of M02 leave ``run_half``, its next value and the H store read addresses that it
-feeds out of the match. Between reset and the first start, ``run_half`` reaches the read address
-of every H store while no store is read. The cut therefore keeps each store a black box but forces
-its read address to zero while ``re`` is low, in both designs. The read data of a store after a
-cycle without a read are undefined in the behavioural model, and olm_gram uses read data only
-after a read, so the forced address hides nothing that a port can show. The array, the normalization and the result
-stage are black boxes as well. The sequence registers, the halves and the read enables and
-addresses form one partition, in which the two values of ``run_half`` stay apart for as long as no
-command arrives. No induction depth covers that, so this partition goes to ``abc pdr``, which
-proved it in 4 s. The other 38 partitions hold registers that are compared at every step and are
-proved by an induction of depth 2 (``smtbmc bitwuzla``). The largest, the 2,048-bit ``hold_row``,
-took 15 s at depth 2 and 80 s at depth 5. ``scripts/mutants.py prove --only M02 --jobs 2`` took
-1 min 54 s on a loaded machine.
+The sections of M02 leave ``run_half``, its next value and the H store read addresses that it feeds
+out of the match. Between reset and the first start, ``run_half`` reaches the read address of every
+H store while no store is read. The cut therefore keeps each store a black box but forces its read
+address to zero while ``re`` is low, in both designs. The read data of a store after a cycle without
+a read are undefined in the behavioural model, and olm_gram uses read data only after a read, so the
+forced address hides nothing that a port can show. The array, the normalization and the result stage
+are black boxes as well. The sequence registers, the halves and the read enables and addresses form
+one partition, in which the two values of ``run_half`` stay apart for as long as no command arrives.
+No induction depth covers that, so this partition goes to ``abc pdr``, which proved it in 4 s. The
+other 38 partitions hold registers that are compared at every step and are proved by an induction of
+depth 2 (``smtbmc bitwuzla``). The largest, the 2,048-bit ``hold_row``, took 15 s at depth 2 and 80
+s at depth 5. ``scripts/mutants.py prove --only M02 --jobs 2`` took 1 min 54 s on a loaded machine.
 
 M31 cannot be proved at the ports of olm_gram, because a port shows it there. ``olm_hbuf_load``
 counts H buffer answers even while no load runs, so answers without a request end a load that was
 never started, and the free half is marked loaded. The next start reads the ``half_dir`` of that
-half at its reset value, and the direction sets the sign of every imaginary part of the result
-rows. With the assumption of ``formal/gram`` that the H buffer answers only during a load removed,
-a bounded run of its files at ``CFG_REDUCED`` with ``f_dir_loaded`` as the only assertion
-(``mode bmc``, depth 20) fails it at step 6, after four answers and no command. olm_hbuf answers only requests, so within the block the
-value is never read. The row stays waived, the only one.
+half at its reset value, and the direction sets the sign of every imaginary part of the result rows.
+With the assumption of ``formal/gram`` that the H buffer answers only during a load removed, a
+bounded run of its files at ``CFG_REDUCED`` with ``f_dir_loaded`` as the only assertion (``mode
+bmc``, depth 20) fails it at step 6, after four answers and no command. olm_hbuf answers only
+requests, so within the block the value is never read. The row stays waived, the only one.
 
 ``scripts/mutants.py refute`` runs the configuration of M47 on the unchanged design with
 ``rd_entry_held`` reset to all ones, that of M49 with ``copy_capture`` reset to 1 and that of M02
