@@ -1504,6 +1504,11 @@ these results.
      - 2,199
      - stopped after 6 min with 626 proved and 18 not equivalent
    * -
+     - ``olm_wstore_dl`` at ``CFG_REDUCED``, RAM cut out, names of one net left out of the match
+     - 2,099
+     - stopped after 20 min with 1,268 proved, and again after 24 more min in the same folder
+       (``eqy -c``) with 1,742 proved, none failed
+   * -
      - ``olm_wstore_dl`` at ``CFG_DEFAULT``
      - not run
      - not run
@@ -1525,19 +1530,22 @@ and an induction of depth 5 does not close it. The proofs match each old name to
    merge /u_issue\.(slot_job|slot_stamp|job)/
    merge /(d_inv|d_gram|d_hslot)/
 
-The split of the weight banks also renames the RAM of each slice (``u_port``). Read without a
-cut, ``olm_wstore`` compared the RAM words of the two designs unmatched, and eqy was stopped in its
+The split of the weight banks also renames the RAM of each slice (``u_port``). Read without a cut,
+``olm_wstore`` compared the RAM words of the two designs unmatched, and eqy was stopped in its
 partition step after 6 minutes. The runs in the table keep each RAM a black box. Both designs run
 ``blackbox olm_ram_sp*``, ``flatten`` and ``expose -evert`` on the RAM cells, and the gate renames
-``u_port.g_slice[0].u_ram`` to ``g_slice[0].u_ram`` before the expose, so that both designs have
-the same ports. The extra section matches every ``g_slice`` name to its ``u_port`` name
-(``gold-match /(g_slice\[.*)/ u_port.\1``). For the downlink bank every other name is also matched
-to its name under ``u_switch``, after the names that both designs share. The 18 partitions that
-failed there (``acc_new``, ``free_slot``, ``free_slot_q`` and ``land_old``) all cut one net at two
-names. Bit 0 of ``free_slot`` is ``acc_old.pend_slot`` in both designs, and the gate's partition
-of ``acc_new`` takes that bit from the name ``free_slot`` while the gold's takes it from
-``acc_old``, so the two inputs are left free and differ. The differences were not examined further,
-and that split is not proved. The full-size banks were not run.
+``u_port.g_slice[0].u_ram`` to ``g_slice[0].u_ram`` before the expose, so that both designs have the
+same ports. The extra section matches every ``g_slice`` name to its ``u_port`` name (``gold-match
+/(g_slice\[.*)/ u_port.\1``). For the downlink bank every other name is also matched to its name
+under ``u_switch``, after the names that both designs share. The 18 partitions that failed there
+(``acc_new``, ``free_slot``, ``free_slot_q`` and ``land_old``) lie at nets that carry two names.
+Only the partition of bit 0 of ``acc_new`` was examined. Bit 0 of ``free_slot`` is
+``acc_old.pend_slot`` in both designs, and the gate's partition takes that bit from the name
+``free_slot`` while the gold's takes it from ``acc_old``, so the two inputs are left free and
+differ. The second run leaves ``free_slot``, ``acc_new``, ``acc_old``, ``occ_old`` and ``land_old``
+out of the match (``gold-nomatch /(free_slot|acc_new|acc_old|occ_old|land_old)/``), so that no
+partition is cut at them. It was stopped with 357 partitions not run, so that split is not proved.
+The full-size banks were not run.
 
 Open points
 -----------

@@ -405,9 +405,11 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
   proved at `CFG_REDUCED` only. The four splits after release 1.1 were first claimed equivalent
   while the eqy configuration of the mutant proofs tried yosys `sat` on each partition, which
   passes designs that differ. With every partition given to sby (`formal/eqy_refactor.py`), the
-  downlink bank at `CFG_REDUCED`, with its RAM cut out, failed 18 partitions that cut one net at
-  two names, and the full-size banks were not run (`doc/verification.rst`, Refactors proved by
-  eqy). The scale lane and the sequencer split are proved at both configurations.
+  downlink bank at `CFG_REDUCED`, with its RAM cut out, failed 18 partitions at nets with two
+  names, and with those names left out of the match it was stopped after 44 minutes with 1,742 of
+  2,099 partitions proved and none failed. The full-size banks were not run
+  (`doc/verification.rst`, Refactors proved by eqy). The scale lane and the sequencer split are
+  proved at both configurations.
 - Mutant M36 was once reported as not run in CI. Its test failed before any check fired, while
   four mutants ran beside other work on the machine, and its log was not kept. The cause is not
   known. The four wform mutants M36, M39, M40 and M42 were run twice with the scripts of that
