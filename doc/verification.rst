@@ -1365,9 +1365,10 @@ with ``make eqy/<id>``.
 partition to sby (``smtbmc bitwuzla``, depth 5). eqy's ``sat`` strategy is not used. Its yosys
 call (``sat -tempinduct -set-init-undef -set-def-formal``) finds no model at all for the
 partition of the pair in ``formal/eqy_check``, so it passes that pair although the gate's register
-takes an inverted operand. ``make eqy-check`` runs the configuration of ``prove`` on the same pair
-and fails unless eqy reports the partition not equivalent, so a proof counts only while the
-configuration still finds a known difference. The check took 2.5 s.
+takes an inverted operand. ``make eqy-check`` runs the configuration of ``prove`` on the same pair,
+and again with every strategy that a row's own sections add (below), and fails unless eqy reports
+the partition not equivalent each time, so a proof counts only while its configuration still finds
+a known difference. The three runs took 3.6 s.
 
 Every surviving row of the mutant table says in its waiver what proves it harmless.
 
@@ -1377,9 +1378,14 @@ Every surviving row of the mutant table says in its waiver what proves it harmle
    * - row
      - mutated line
      - proof
-   * - M02, M31
-     - reset values of ``run_half`` and ``half_dir`` in olm_gram
-     - ``formal/gram/gram.sby`` task ``prove`` shows that neither is read before it is loaded
+   * - M02
+     - reset value of ``run_half`` in olm_gram
+     - eqy in ``make formal`` (``eqy/M02``, with the row's own sections and cut), and
+       ``formal/gram/gram.sby`` task ``prove`` as a property
+   * - M31
+     - reset value of ``half_dir`` in olm_gram
+     - waived, ``formal/gram/gram.sby`` task ``prove`` shows that it is not read before it is
+       loaded while the H buffer answers only requests
    * - M36
      - comparison that selects the mantissa shift in olm_wform_side
      - eqy in ``make formal`` (``eqy/M36``, 695 partitions)
@@ -1453,12 +1459,35 @@ outputs are shared by both sides and their inputs are compared. This leaves 517 
 partitions instead of 3,240, most of them single bits of the reader responses. The partition that
 holds the mutated register took 35 s (M47) and 17 s (M49) on a loaded machine.
 
+The sections of M02 leave ``run_half``, its next value and the H store read addresses that it feeds
+out of the match. Between reset and the first start, ``run_half`` reaches the read address of every
+H store while no store is read. The cut therefore keeps each store a black box but forces its read
+address to zero while ``re`` is low, in both designs. The read data of a store after a cycle without
+a read are undefined in the behavioural model, and olm_gram uses read data only after a read, so the
+forced address hides nothing that a port can show. The array, the normalization and the result stage
+are black boxes as well. The sequence registers, the halves and the read enables and addresses form
+one partition, in which the two values of ``run_half`` stay apart for as long as no command arrives.
+No induction depth covers that, so this partition goes to ``abc pdr``, which proved it in 4 s. The
+other 38 partitions hold registers that are compared at every step and are proved by an induction of
+depth 2 (``smtbmc bitwuzla``). The largest, the 2,048-bit ``hold_row``, took 15 s at depth 2 and 80
+s at depth 5. ``scripts/mutants.py prove --only M02 --jobs 2`` took 1 min 54 s on a loaded machine.
+
+M31 cannot be proved at the ports of olm_gram, because a port shows it there. ``olm_hbuf_load``
+counts H buffer answers even while no load runs, so answers without a request end a load that was
+never started, and the free half is marked loaded. The next start reads the ``half_dir`` of that
+half at its reset value, and the direction sets the sign of every imaginary part of the result rows.
+With the assumption of ``formal/gram`` that the H buffer answers only during a load removed, a
+bounded run of its files at ``CFG_REDUCED`` with ``f_dir_loaded`` as the only assertion (``mode
+bmc``, depth 20) fails it at step 6, after four answers and no command. olm_hbuf answers only
+requests, so within the block the value is never read. The row stays waived, the only one.
+
 ``scripts/mutants.py refute`` runs the configuration of M47 on the unchanged design with
-``rd_entry_held`` reset to all ones, and that of M49 with ``copy_capture`` reset to 1, each with
-that register also left out of the match, and fails unless eqy reports a partition not
-equivalent. With the cut and the merges above, the partition that holds the mutated register
-failed for both, so the configuration finds a reset value that a port shows. It is not part of
-``make formal``.
+``rd_entry_held`` reset to all ones, that of M49 with ``copy_capture`` reset to 1 and that of M02
+with ``run`` reset to 1, each with that register (and for M02 its next value and ``run_last``) also
+left out of the match, and fails unless eqy reports a partition not equivalent. With the cut and
+the merges above, the partition that holds the mutated register failed for all three, for M02 in
+``abc pdr``, so the configuration finds a reset value that a port shows. The run of M02 took
+1 min 53 s. It is not part of ``make formal``.
 
 The model's own tests run a second time at ``CFG_REDUCED`` after the main run, in a pytest process
 of their own, because the model reads its configuration once at import. Their JUnit file is
@@ -1527,6 +1556,124 @@ failure too, until the row is moved to the new line or leaves the table. It is n
 would hide a crash of its build. The mutants of the tests that took longest in the last test run (``build/test-results.xml``) start
 first, and one mutant of every test starts before the second of any, so that the later mutants of
 a test find its unchanged C++ in ccache.
+
+Refactors proved by eqy
+-----------------------
+
+A module split out of a unit without a change at the unit's ports is proved equivalent to the unit
+at the revision before the split. ``formal/eqy_refactor.py`` exports ``rtl/`` at both revisions
+into ``build/eqy-refactor/<name>``, reads the unit at the given parameters in both and runs eqy
+with the configuration of ``scripts/mutants.py prove``, so every partition goes to sby
+(``smtbmc bitwuzla``, depth 5). It stops eqy after 20 minutes, and only a run in which eqy reports
+every partition equivalent counts. A cut file for each design and extra eqy sections can be given
+as for a mutant row. The uplink scale stage at the default configuration, for example, is run as:
+
+.. code-block:: sh
+
+   formal/eqy_refactor.py cd188fb 7965f44 olm_apply_scale \
+       --param CFG=olm_pkg::CFG_DEFAULT --param IN_W=39 --param N=16
+
+The four splits made after release 1.1 were first claimed equivalent while the configuration of
+the mutant proofs tried yosys ``sat`` on every partition before sby, which passes pairs that
+differ. They were run again at two
+jobs each, mostly two proofs at a time, on a machine loaded by synthesis and layout runs, with
+these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - split (commit, against its parent)
+     - unit and parameters
+     - partitions
+     - result
+   * - ``olm_apply_scale_lane`` (``7965f44``, ``cd188fb``)
+     - ``olm_apply_scale``, uplink at ``CFG_DEFAULT`` (``IN_W`` 39, ``N`` 16)
+     - 17
+     - proved equivalent in 154 s
+   * -
+     - ``olm_apply_scale``, downlink at ``CFG_DEFAULT`` (``IN_W`` 37, ``N`` 32)
+     - 33
+     - proved equivalent in 329 s
+   * -
+     - ``olm_apply_scale``, uplink at ``CFG_REDUCED`` (``IN_W`` 36, ``N`` 2)
+     - 3
+     - proved equivalent in 10 s
+   * -
+     - ``olm_apply_scale``, downlink at ``CFG_REDUCED`` (``IN_W`` 34, ``N`` 4)
+     - 5
+     - proved equivalent in 21 s
+   * - ``olm_seq_dispatch`` (``62c29ed``, ``cd188fb``)
+     - ``olm_seq`` at ``CFG_DEFAULT``
+     - 3,053
+     - stopped after 20 min with 1,135 proved and 11 unknown
+   * -
+     - ``olm_seq`` at ``CFG_REDUCED``
+     - 3,053
+     - stopped after 20 min with 1,580 proved and 11 unknown
+   * -
+     - ``olm_seq`` at ``CFG_DEFAULT``, moved names matched
+     - 967
+     - proved equivalent in 536 s
+   * -
+     - ``olm_seq`` at ``CFG_REDUCED``, moved names matched
+     - 967
+     - proved equivalent in 494 s
+   * - ``olm_wstore_port`` (``0b26c4b``, ``cd188fb``)
+     - ``olm_wstore`` at ``CFG_REDUCED``, RAM cut out
+     - 1,556
+     - proved equivalent, stopped after 20 min with 1,432 proved and none failed, and the other 124
+       proved in 5 min 23 s when eqy continued in the same folder (``eqy -c``)
+   * -
+     - ``olm_wstore`` at ``CFG_DEFAULT``
+     - not run
+     - not run
+   * - ``olm_wstore_dl_switch`` and ``olm_wstore_port`` (``8391efe``, ``0b26c4b``)
+     - ``olm_wstore_dl`` at ``CFG_REDUCED``, RAM cut out
+     - 2,199
+     - stopped after 6 min with 626 proved and 18 not equivalent
+   * -
+     - ``olm_wstore_dl`` at ``CFG_REDUCED``, RAM cut out, names of one net left out of the match
+     - 2,099
+     - stopped after 20 min with 1,268 proved, and again after 24 more min in the same folder
+       (``eqy -c``) with 1,742 proved, none failed
+   * -
+     - ``olm_wstore_dl`` at ``CFG_DEFAULT``
+     - not run
+     - not run
+
+The 11 unknown partitions of ``olm_seq`` are the GRAM and INV command outputs, their valid bits
+and ``retire``. The split moves the lane and command registers into ``u_dispatch`` under their old
+names, which eqy does not match by default, so those outputs are compared through the moved state,
+and an induction of depth 5 does not close it. The proofs match each old name to its name under
+``u_dispatch`` and merge the register file bits into three partitions, with these sections:
+
+.. code-block:: ini
+
+   [match olm_seq]
+   final-gold-match *
+   final-gold-match /(.*)/ u_dispatch.\1
+
+   [partition olm_seq]
+   merge /(slot_job|slot_stamp)/
+   merge /u_issue\.(slot_job|slot_stamp|job)/
+   merge /(d_inv|d_gram|d_hslot)/
+
+The split of the weight banks also renames the RAM of each slice (``u_port``). Read without a cut,
+``olm_wstore`` compared the RAM words of the two designs unmatched, and eqy was stopped in its
+partition step after 6 minutes. The runs in the table keep each RAM a black box. Both designs run
+``blackbox olm_ram_sp*``, ``flatten`` and ``expose -evert`` on the RAM cells, and the gate renames
+``u_port.g_slice[0].u_ram`` to ``g_slice[0].u_ram`` before the expose, so that both designs have the
+same ports. The extra section matches every ``g_slice`` name to its ``u_port`` name (``gold-match
+/(g_slice\[.*)/ u_port.\1``). For the downlink bank every other name is also matched to its name
+under ``u_switch``, after the names that both designs share. The 18 partitions that failed there
+(``acc_new``, ``free_slot``, ``free_slot_q`` and ``land_old``) lie at nets that carry two names.
+Only the partition of bit 0 of ``acc_new`` was examined. Bit 0 of ``free_slot`` is
+``acc_old.pend_slot`` in both designs, and the gate's partition takes that bit from the name
+``free_slot`` while the gold's takes it from ``acc_old``, so the two inputs are left free and
+differ. The second run leaves ``free_slot``, ``acc_new``, ``acc_old``, ``occ_old`` and ``land_old``
+out of the match (``gold-nomatch /(free_slot|acc_new|acc_old|occ_old|land_old)/``), so that no
+partition is cut at them. It was stopped with 357 partitions not run, so that split is not proved.
+The full-size banks were not run.
 
 Open points
 -----------

@@ -44,12 +44,16 @@ These change no port, register or cycle of the block, and `VERSION` still reads 
   mutant proof now goes to sby, and `make formal` fails unless the same configuration still finds
   the difference in such a pair (`formal/eqy_check`). M36 and M42 are proved again this way.
   M47 and M49, reset values of olm_alloc that no port shows, are proved at the ports of olm_alloc
-  with sections of their own (`formal/eqy`), and a mutant whose line is gone now fails the run.
-- Four modules were split out, each proved equivalent to the code it replaces by eqy with the
-  sby strategy at both configurations, with the unit's tests and formal proofs passing:
+  with sections of their own (`formal/eqy`), and so is M02 at the ports of olm_gram, which leaves
+  one waived mutant. A mutant whose line is gone now fails the run.
+- Four modules were split out, with the unit's tests and formal proofs passing:
   `olm_seq_dispatch` (the sequencer's lanes and command registers), `olm_wstore_port` (the sliced
   RAM port of both weight banks), `olm_wstore_dl_switch` (the downlink bank's switch table) and
-  `olm_apply_scale_lane` (one lane of the scale stage, which can be hardened alone).
+  `olm_apply_scale_lane` (one lane of the scale stage, which can be hardened alone). eqy with
+  every partition given to sby proves the scale lane at the uplink and downlink parameters of both
+  configurations, the sequencer split at both configurations and the uplink bank's split at
+  `CFG_REDUCED` equivalent to the code they replace. The downlink bank's split is not proved
+  (Known issues).
 - 20 top-level probes of the TDD frame and the downlink switch at `CFG_REDUCED`
   (`dv/tests/top/test_top_tdd_probe.py`), written from the specification alone. All pass.
 - 12 top-level probes of other rules of the interface specification at `CFG_REDUCED`
@@ -285,9 +289,9 @@ The layouts of `olm_regs`, `olm_alloc`, `olm_cmul3` (again), `olm_inv_lane`, `ol
 and `olm_ulapply`, the synthesis of `olm_wstore_dl` and the release 1.1 netlist of the reduced
 `olm_top` read the RTL of release 1.1. The other rows read earlier RTL, and `doc/timing.rst`
 gives the commit of each run. Release 1.1 changed `olm_seq`, `olm_ingress`, the uplink
-`olm_wstore` and `olm_dlapply` after those runs, and their rows were not made again. The four
-modules split out after release 1.1 are proved equivalent to the code they replace, and no layout
-has been made of them since.
+`olm_wstore` and `olm_dlapply` after those runs, and their rows were not made again. The modules
+split out after release 1.1 are proved equivalent to the code they replace, except in the
+downlink bank and the full-size uplink bank (Known issues).
 
 ## Known issues
 
@@ -400,18 +404,28 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
   formal took 15 min and coverage 18 min. No two-core run was made since release 1.0 (34 min 45 s
   then). The formal step's CPU time (about 45 CPU-minutes before the mutant proofs went to sby)
   alone keeps two cores well over the half hour.
-- Two mutants survive and are waived in `dv/mutants/table.tsv`, each a reset value of
-  `olm_gram` (M02, M31). `formal/gram` in `make formal` proves that neither value is read before
-  it is loaded after reset. eqy was not run on them with its partitions given to sby, and with
-  the common configuration it would compare the mutated register itself while `rst_n` is low, as
-  it did for M47 and M49.
+- One mutant survives and is waived in `dv/mutants/table.tsv`, M31, the reset value of
+  `half_dir` in `olm_gram`. A port of olm_gram shows it when the H buffer answers without a
+  request, which olm_hbuf never does, so eqy cannot prove it at the unit's ports. `formal/gram` in
+  `make formal` proves that the value is not read before it is loaded while the H buffer answers
+  only requests. M02, the other reset value of olm_gram that was waived, is proved at the ports of
+  olm_gram with sections of its own (`doc/verification.rst`, Continuous integration).
 - Until the mutant proofs gave every partition to sby, M36, M42, M47 and M49 counted as proved
   equivalent by a configuration whose `sat` strategy passes designs that differ, so those rows
   were not proved in releases 1.0 and 1.1. M36 and M42 are now proved by sby alone. M47 and M49
   failed there, because eqy compared the mutated register in reset, and are proved at the ports of
   olm_alloc with the sections in `formal/eqy`, which cut the unchanged readers and window RAM
   out as black boxes (about 520 partitions each instead of 3,240).
-  Equivalence claims of earlier refactors made with the old configuration were not checked again.
+- The split of `olm_wstore_dl_switch` and `olm_wstore_port` out of the downlink bank is not proved
+  equivalent to the code it replaces, and the split of `olm_wstore_port` out of the uplink bank is
+  proved at `CFG_REDUCED` only. The four splits after release 1.1 were first claimed equivalent
+  while the eqy configuration of the mutant proofs tried yosys `sat` on each partition, which
+  passes designs that differ. With every partition given to sby (`formal/eqy_refactor.py`), the
+  downlink bank at `CFG_REDUCED`, with its RAM cut out, failed 18 partitions at nets with two
+  names, and with those names left out of the match it was stopped after 44 minutes with 1,742 of
+  2,099 partitions proved and none failed. The full-size banks were not run
+  (`doc/verification.rst`, Refactors proved by eqy). The scale lane and the sequencer split are
+  proved at both configurations.
 - Mutant M36 was once reported as not run in CI. Its test failed before any check fired, while
   four mutants ran beside other work on the machine, and its log was not kept. The cause is not
   known. The four wform mutants M36, M39, M40 and M42 were run twice with the scripts of that
