@@ -1355,9 +1355,9 @@ times.
 ``make formal`` runs every sby task, the eqy proof of every mutant that the table gives as
 equivalent and the eqy check below in one pool of jobs, one per core, through make's jobserver.
 eqy is called there without a job count, so the make that runs its partitions takes its jobs from
-the same pool. The proofs of one unit run one after another (``eqy-unit/<unit>``), because the few
-partitions that hold the read data of a RAM take gigabytes each (a proof of the whole
-``olm_alloc`` held 5.7 GB at eight jobs), and the proofs of different units run side by side. The
+the same pool. The proofs of one unit run one after another (``eqy-unit/<unit>``), and the proofs
+of different units run side by side. Before the per-row cuts of M47 and M49, a proof of the whole
+``olm_alloc`` held 5.7 GB at eight jobs in the partitions that hold a RAM's read data. The
 eqy runs start first and the sequencer's ``dl_bmc`` task next. A single proof still runs alone
 with ``make eqy/<id>``.
 
