@@ -1,4 +1,4 @@
-OLM_HARD_BLOCKS = olm_cmul3 olm_apply_tree olm_inv_lane
+OLM_HARD_BLOCKS = olm_cmul3 olm_apply_tree olm_inv_lane olm_apply_scale_lane
 
 # A block keeps M6 and up free for its parent, which reaches the block's M5 stripes from M6.
 ifneq ($(filter $(DESIGN_NAME),$(OLM_HARD_BLOCKS)),)
@@ -15,6 +15,8 @@ else ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),olm_apply_tree-dl)
   export VERILOG_TOP_PARAMS = N 16 IW 33
 else ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),olm_apply_tree-ul_reduced)
   export VERILOG_TOP_PARAMS = N 4 IW 33
+else ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),olm_apply_scale_lane-dl)
+  export VERILOG_TOP_PARAMS = IN_W 37
 endif
 
 # blocks of each parent, as block:variant
