@@ -1092,14 +1092,21 @@ and its views are ``<block>.lef``, ``<block>_WC.lib`` and ``<block>_BC.lib`` in
      - ``ul_reduced``
      - ``N`` 4, ``IW`` 33
      - ``olm_ulapply`` at ``CFG_REDUCED``
+   * - ``olm_apply_scale_lane``
+     - ``dl``
+     - ``IN_W`` 37
+     - ``olm_dlapply`` at full size
 
 The full-size parents use the ``base`` and ``coef`` multipliers and ``olm_inv_lane`` with the
-same parameters as the reduced ones, while ``olm_apply_tree`` has a set of parameters for each
-size. Only the parents at ``CFG_REDUCED`` name their blocks in ``syn/blocks.mk``, none of them
-an ``olm_apply_tree``. ``olm_cmul3`` (``base``), ``olm_inv_lane`` and ``olm_apply_tree``
-(``ul_reduced``) are laid out, with their abstracts (see Runs with hardened blocks and Layouts one
-level down). ``make synth`` empties ``OLM_BLOCKS``, so that a unit is synthesized and
-timed with the logic of its blocks, as in Results.
+same parameters as the reduced ones, while ``olm_apply_tree`` and ``olm_apply_scale_lane`` have a
+set of parameters for each size. The scale lane takes ``IN_W`` from the accumulator width of its
+parent: 37 in ``olm_dlapply`` and 39 in ``olm_ulapply`` at full size, 34 and 36 at
+``CFG_REDUCED``. The ``dl`` lane is the only one with a variant. Only the parents at ``CFG_REDUCED`` name
+their blocks in ``syn/blocks.mk``, none of them an ``olm_apply_tree`` or a scale lane.
+``olm_cmul3`` (``base``), ``olm_inv_lane``, ``olm_apply_tree`` (``ul_reduced``) and
+``olm_apply_scale_lane`` (``dl``) are laid out, with their abstracts (see Runs with hardened
+blocks and Layouts one level down). ``make synth`` empties ``OLM_BLOCKS``, so that a unit is
+synthesized and timed with the logic of its blocks, as in Results.
 
 A block routes on M2 to M5 and has a power grid of its own with M5 stripes, the platform's
 ``BLOCK_grid_strategy.tcl``, so that M6 and M7 stay free above it. A parent names its blocks in
@@ -2337,6 +2344,181 @@ memory are those of ``/usr/bin/time`` around each command.
 
 ``olm_cmul3``, ``olm_inv_lane`` and ``olm_apply_tree`` have no reset and only data outputs, so
 they have no reset check of their own and are simulated inside their parents.
+
+Runs on the RTL of ``0a288fa``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below read the RTL of commit ``0a288fa``, which moves the switch table of
+``olm_wstore_dl`` into ``olm_wstore_dl_switch`` and the scale of one lane of ``olm_apply_scale``
+into ``olm_apply_scale_lane``. The layouts ran one at a time with 2 threads, beside a full-size
+``make synth`` of ``olm_top``, a layout run of other work and its tests and proofs, so their run
+times are upper bounds. Cells at synthesis are those of ``synth_stat.txt``. The layout figures
+are those of ``syn/layout_summary.py``, and the run times and memory of ``make synth``,
+``make abstract`` and ``make gate`` are those of ``/usr/bin/time``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``olm_wstore_dl_switch``
+     - ``olm_apply_scale_lane`` (``dl``)
+     - ``olm_inv_out``
+     - ``olm_inv_pivot``
+   * - command
+     - ``make synth DESIGN_TOP=olm_wstore_dl_switch NUM_CORES=2``, and the same with
+       ``VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced``
+     - ``make pnr PNR_TOP=olm_apply_scale_lane FLOW_VARIANT=dl NUM_CORES=2``, then ``make
+       abstract`` with the same variables
+     - ``make pnr PNR_TOP=olm_inv_out VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED"
+       FLOW_VARIANT=reduced NUM_CORES=2``
+     - ``make pnr PNR_TOP=olm_inv_pivot VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED"
+       FLOW_VARIANT=reduced NUM_CORES=2``
+   * - RTL commit
+     - ``0a288fa``
+     - ``0a288fa``
+     - ``0a288fa``
+     - ``0a288fa``
+   * - configuration
+     - ``CFG_DEFAULT`` and ``CFG_REDUCED``, one netlist
+     - ``IN_W`` 37, full size
+     - ``CFG_REDUCED``
+     - ``CFG_REDUCED``
+   * - cells at synthesis, routed
+     - 58,352, not laid out
+     - 11,171, 10,800
+     - 19,844, 19,383
+     - 13,924, 13,635
+   * - macros
+     - none
+     - none
+     - none
+     - none
+   * - cell area (um^2), utilization
+     - 7,016.2 at synthesis
+     - 1,293.2, 39.7%
+     - 2,755.3, 40.8%
+     - 1,799.0, 40.1%
+   * - routed nets
+     - not laid out
+     - 10,876 of 10,876
+     - 19,534 of 19,534
+     - 13,788 of 13,788
+   * - DRC
+     - not laid out
+     - 0
+     - 0
+     - 0
+   * - setup, recovery at ``WC``
+     - 562.9 at synthesis with ideal clocks, recovery not timed
+     - 751.8, none
+     - 1,199.1, 1,954.4
+     - 1,124.3, 2,129.4
+   * - hold, removal at ``WC``
+     - not timed
+     - 42.4, none
+     - 38.3, 55.5
+     - 37.3, 46.9
+   * - setup, recovery at ``BC``
+     - not timed
+     - 1,514.4, none
+     - 1,728.9, 2,064.0
+     - 1,865.7, 2,145.7
+   * - hold, removal at ``BC``
+     - 36.9 at synthesis with ideal clocks, removal not timed
+     - 43.0, none
+     - 29.6, 47.1
+     - 25.2, 47.7
+   * - run time, memory
+     - 17 min 45 s and 7 min 34 s, 0.51 GiB each
+     - 46 min 55 s, 3.57 GiB; abstract 45 s, 0.43 GiB
+     - 1 h 23 min 4 s, 6.53 GiB
+     - 31 min 21 s, 4.31 GiB
+   * - ``make gate``
+     - synthesized netlist at full size: every output known after reset, no output left out
+     - not run, no reset and only data outputs
+     - routed netlist: every checked output known after reset
+     - routed netlist: every checked output known after reset
+   * - result
+     - not laid out, over 40,000 cells at either size
+     - routed, no DRC violation, no negative slack; abstract written
+     - routed, no DRC violation, no negative slack
+     - routed, no DRC violation, no negative slack
+
+``olm_wstore_dl_switch`` reads the configuration only through its group count (69) and its
+slot count (144), which ``CFG_REDUCED`` keeps, and both syntheses gave the same cells, area and
+slacks. Its 58,352 cells are mostly the 69 table entries (5,597 flops in all) and the read
+multiplexers of the counted, occurring and landing groups. The switch is over the 40,000 cells
+of a layout at either size and was not laid out. At synthesis its worst setup path runs from
+the input ``land_group[0]`` through the landing read multiplexer to the output
+``free_slot[21]`` (depth 23), and its worst path into a register also starts at
+``land_group[0]`` and ends in the table (1,016.7). The synthesized full-size netlist leaves reset
+with every output known in Icarus, with no output left out, in 36 s and 0.70 GiB (``make gate
+GATE_TOP=olm_wstore_dl_switch GATE_NETLIST=<its 1_2_yosys.v>``). The Makefile therefore has no
+``GATE_DATA`` line for it.
+
+The ``dl`` scale lane is the lane that ``olm_dlapply`` places 32 times at full size. Its ports
+were timed from ``biased_im[0]``. No endpoint failed hold at clock tree synthesis or after global
+routing, and global routing had no overflow with 45,120 um of wire. The detailed router took four
+iterations (2,004, 135, 73 and 0 violations) in 30 min 38 s, and its 3.57 GiB is the peak of the
+run. The worst setup path runs from the input ``scale[12]`` to ``part_hi_im[45]``. No parent
+names the lane in ``syn/blocks.mk`` yet.
+
+``olm_inv`` at ``CFG_REDUCED`` was synthesized with its lanes by ``make synth DESIGN_TOP=olm_inv
+VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced NUM_CORES=2`` in 16 min 34 s
+and 0.58 GiB, to 194,089 cells. The cells of one instance of each module are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instances
+     - cells of one instance
+   * - ``olm_inv``, outside its submodules
+     - 1
+     - 1,105
+   * - ``olm_inv_dp``, outside its submodules
+     - 1
+     - 29,023
+   * - ``olm_inv_lane``, in ``olm_inv_dp``
+     - 4
+     - 23,851
+   * - ``olm_inv_pivot`` with its ``olm_recip``, in ``olm_inv_dp``
+     - 2
+     - 13,854
+   * - ``olm_inv_coef``, in ``olm_inv_dp``
+     - 2
+     - 10,441
+   * - ``olm_inv_out``
+     - 1
+     - 19,967
+
+With its four lanes as blocks, ``olm_inv_dp`` still has 77,613 cells, over the 40,000 cells of a
+layout. It would come under that only with its two ``olm_inv_coef`` and two ``olm_inv_pivot``
+hardened as well, which leaves 29,023 cells and eight blocks, and this was not done. The largest
+submodules under 40,000 cells are therefore ``olm_inv_out`` and ``olm_inv_pivot``, which were
+laid out alone. Neither contains a lane. The Yosys step of each ran just ahead of ``make pnr``
+through the flow's ``synth`` target, in the same work folder and with the same variables, and
+the run time above counts it.
+
+``olm_inv_out`` routed clean, with its ports timed from ``ainv_valid``. No endpoint failed hold
+at clock tree synthesis or after global routing, so no hold buffer was added, and global routing
+had no overflow with 113,769 um of wire. The detailed router took five iterations (4,801, 508,
+253, 1 and 0 violations) in 1 h 4 min 57 s, and its 6.53 GiB is the peak of the run.
+The worst setup path runs from the input ``in_rows[184]`` to ``s1_exp[0][6]``, and the worst
+hold path at ``BC`` from ``s1_rob[3]`` to ``s2_entry[276]``. Its ``ainv`` output is the read
+data of its row buffer, read only with ``ainv_valid``, and is left out of the reset check
+(``GATE_DATA_olm_inv_out``). Without that, the synthesized netlist fails the check on ``ainv``
+alone, as the buffer starts at X.
+
+``olm_inv_pivot`` routed clean, with its ports timed from ``a_ctx[0]``, no hold buffer and no
+overflow in global routing (50,491 um of wire). The detailed router took four iterations (1,392,
+114, 29 and 0 violations) in 21 min 9 s, and its 4.31 GiB is the peak of the run. The worst setup
+path at ``WC`` runs inside ``olm_recip``, from ``r1_5[0]`` to ``p6[49]``, and the worst hold path
+at ``BC`` from ``stage_f[2]`` into the seed of the reciprocal. The outputs ``r``, ``r_ctx`` and
+``r_row`` leave the reciprocal pipeline, which has no reset, and are read only with ``r_valid``,
+so they are left out of the reset check (``GATE_DATA_olm_inv_pivot``). Without that, the
+synthesized netlist shows them at X in the last cycle of reset and the first after it, and every
+other output known. The flag outputs stay in the check.
 
 Reduced ``olm_top`` on the RTL of release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
