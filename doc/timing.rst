@@ -1101,8 +1101,9 @@ The full-size parents use the ``base`` and ``coef`` multipliers and ``olm_inv_la
 same parameters as the reduced ones, while ``olm_apply_tree`` and ``olm_apply_scale_lane`` have a
 set of parameters for each size. The scale lane takes ``IN_W`` from the accumulator width of its
 parent: 37 in ``olm_dlapply`` and 39 in ``olm_ulapply`` at full size, 34 and 36 at
-``CFG_REDUCED``. The ``dl`` lane is the only one with a variant. Only the parents at ``CFG_REDUCED`` name
-their blocks in ``syn/blocks.mk``, none of them an ``olm_apply_tree`` or a scale lane.
+``CFG_REDUCED``. The ``dl`` lane is the only one with a variant. Only the parents at
+``CFG_REDUCED`` name their blocks in ``syn/blocks.mk``, none of them an ``olm_apply_tree`` or a
+scale lane.
 ``olm_cmul3`` (``base``), ``olm_inv_lane``, ``olm_apply_tree`` (``ul_reduced``) and
 ``olm_apply_scale_lane`` (``dl``) are laid out, with their abstracts (see Runs with hardened
 blocks and Layouts one level down). ``make synth`` empties ``OLM_BLOCKS``, so that a unit is
