@@ -334,6 +334,17 @@ other runs, two or three at a time.
      - 2.06 GB
      - about 1 min 40 s
      - 2.84 GB
+   * - ``olm_top`` (full block, commit ``0a288fa``)
+     - about 14.3 million
+     - 2,279,548
+     - 147 ``fakeram7_256x256``, 277 ``fakeregfile_32x46``, 24 ``fakeregfile_128x64``
+     - 895.4
+     - 0.0
+     - -2.3
+     - 2 h 54 min 41 s
+     - 6.04 GB
+     - about 9 min
+     - not measured, 9.6 GB resident after 5 min
    * - ``olm_top`` (full block, commit ``b65585e``)
      - about 14.3 million
      - 2,164,562
@@ -368,11 +379,27 @@ other runs, two or three at a time.
      - about 6 min
      - 6.7 GB
 
+The ``olm_top`` (full block, commit ``0a288fa``) row was measured by ``make synth
+DESIGN_TOP=olm_top NUM_CORES=3`` on the RTL of that commit, which is the RTL of release 1.1 with
+the four modules split out after it (``olm_seq_dispatch``, ``olm_wstore_port``,
+``olm_wstore_dl_switch`` and ``olm_apply_scale_lane``), and includes the three changes that the
+``b65585e`` row below leaves out. It ran beside two layouts and the proofs and tests of other
+work. Because the scale stage is now one module per layer, ABC maps one lane per parameter set
+instead of the whole stage, and the run reached the end of ABC in about 2 h 45 min where the run
+of ``cd188fb`` had not passed ``olm_dlapply_array`` after 4 h 28 min. The worst setup path is in
+the exponent bound of ``olm_wform`` (from ``u_input/u_bound/x_im[1][25]`` to
+``u_input/u_bound/im_lo[9][35]``, depth 39, longest stage 99.5 ps), and the scale multiply of
+``olm_dlapply`` is no longer among the 20 worst paths. The ports (``clk_io``) have +1,601.1 ps.
+The hold slack is the register that drives the write data of an ``olm_inv_out`` pair macro with
+ideal clocks (``u_inv/u_out/s2_entry[0]`` to ``wdata_in[0]``), the case described under Hold.
+The timing step was not run under ``/usr/bin/time``, so its wall time is taken from the process
+list and its peak memory was not measured.
+
 The ``olm_top`` (full block, commit ``b65585e``) row was measured by ``make synth
 DESIGN_TOP=olm_top NUM_CORES=3`` on the whole block at 16 layers and 64 antennas, on the RTL
 after the configuration struct, the register copies near the RAM macros and the 32-bit Gram and
 inverse rows, beside layout runs, a reduced synthesis of ``olm_top`` and test runs. Three RTL
-changes came after it and were not synthesized at full size: the pivot threshold product of
+changes came after it, which the ``0a288fa`` row includes: the pivot threshold product of
 ``olm_inv`` one bit wider (48 bits), the events that ``olm_regs`` drops in the completion cycle of
 a soft reset write, and the H reads of the padding steps of ``olm_wform_compute``, which are
 constant at full size. The worst path is the scale multiply of ``olm_dlapply`` (from
@@ -728,14 +755,6 @@ Not measured
 
    * - item
      - reason
-   * - ``make synth`` on ``olm_top`` after the last RTL changes
-     - not finished. The full-size ``olm_top`` row of commit ``b65585e`` reads the RTL from before the
-       wider pivot threshold product, the soft reset events of ``olm_regs`` and the H reads of the
-       padding steps (see Results). ``make synth DESIGN_TOP=olm_top NUM_CORES=4`` on commit
-       ``cd188fb`` (the RTL of release 1.1) ran for 4 h 28 min beside layout runs, proofs and
-       tests and was stopped at hand-over in Yosys (7.3 GB), in ABC on ``olm_dlapply_array``. The
-       two parameter sets of ``olm_apply_scale`` had taken ABC about 80 and 50 minutes. The timing
-       step was not reached.
    * - ``make pnr`` on ``olm_top``
      - not run. It is over 40,000 cells at full size and at ``CFG_REDUCED`` (see Layout).
    * - layout of ``olm_wstore_dl``
@@ -744,8 +763,10 @@ Not measured
    * - ``make pnr`` on ``olm_inv``, ``olm_wform``, ``olm_ulapply`` and ``olm_dlapply`` at
        ``CFG_REDUCED``
      - not run. ``olm_inv``, ``olm_dlapply`` and ``olm_wform`` stay over 40,000 cells with their
-       blocks as macros, and their submodules were not laid out alone. ``olm_ulapply`` was
-       started and not finished (see Layouts one level down).
+       blocks as macros. Of their submodules, ``olm_inv_out``, ``olm_inv_pivot`` and the downlink
+       ``olm_apply_scale_lane`` are laid out alone (Runs on the RTL of ``0a288fa``), and
+       ``olm_inv_dp``, ``olm_inv_coef`` and ``olm_wform_compute`` are not. ``olm_ulapply`` was
+       started twice and not finished (see Layouts one level down).
    * - ``make pnr`` on ``olm_apply_tree`` (``ul`` and ``dl``) and on ``olm_cmul3`` (``coef``)
      - not run. The detailed routers of the units needed the memory of the machine (see Runs
        with hardened blocks). ``olm_inv_lane`` and ``olm_apply_tree`` (``ul_reduced``) are laid

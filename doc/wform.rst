@@ -395,10 +395,11 @@ synthesized at ``CFG_REDUCED`` by ``make synth DESIGN_TOP=olm_wform VERILOG_TOP_
 olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced NUM_CORES=2`` (338,131 cells, 43,571 um^2). It has no
 failing path, a worst setup slack of 800.5 ps from the input ``ctrl`` (``dl_power``) into the power
 scale product, and a worst hold slack of 30.8 ps. These figures are taken before placement, with
-ideal clocks and no wire load. ``olm_wform_mac`` and the whole unit at the default configuration
-were not synthesized after these changes. The figures and the macro count of the ``A^-1`` row store were
-taken with 24-bit ``A^-1`` rows. The 32-bit rows, their 53-bit sums and the rounding of downlink
-rows in ``olm_wform_input`` have not been synthesized.
+ideal clocks and no wire load. The figures and the macro count of the ``A^-1`` row store above
+were taken with 24-bit ``A^-1`` rows. The unit at the default configuration, with the 32-bit rows,
+their 53-bit sums and the rounding of downlink rows, was synthesized as part of the full-size
+``olm_top`` (timing document, Results, the row of commit ``0a288fa``), where the worst path of the
+whole block is in the bound pipeline of ``olm_wform_input`` at +895.4 ps.
 
 Uplink arithmetic
 -----------------
