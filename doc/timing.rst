@@ -2495,7 +2495,10 @@ into ``olm_apply_scale_lane``. The layouts ran one at a time with 2 threads, bes
 ``make synth`` of ``olm_top``, a layout run of other work and its tests and proofs, so their run
 times are upper bounds. Cells at synthesis are those of ``synth_stat.txt``. The layout figures
 are those of ``syn/layout_summary.py``, and the run times and memory of ``make synth``,
-``make abstract`` and ``make gate`` are those of ``/usr/bin/time``.
+``make abstract`` and ``make gate`` are those of ``/usr/bin/time``. The three layouts ended
+before the layout report counted ports without a minimum or a maximum delay, so their final
+report step was run again with the same ``make pnr`` command after its log was moved aside. The
+summary then passes each of them with every port given both delays, and with the same figures.
 
 .. list-table::
    :header-rows: 1
