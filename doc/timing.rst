@@ -2193,7 +2193,12 @@ detailed routing on. At most two layout runs ran at a time, beside a full-size `
 synth`` of ``olm_top`` (Yosys at about 7 GB) and the builds, tests and proofs of other work, with
 a load average of 11 to 26 on the 8 cores, so their run times are upper bounds. Cells at synthesis are those of
 ``synth_stat.txt``, with a hardened block counted as one cell, and the other figures are those of
-``syn/layout_summary.py``.
+``syn/layout_summary.py``. These layouts ended before the layout report counted the ports without
+a minimum or a maximum delay. The final report step of ``olm_cmul3``, ``olm_inv_lane``,
+``olm_apply_tree`` and ``olm_alloc`` was later run again on copies of their work folders, through
+the flow's ``run`` target with a script that loads ``6_final.odb`` and its parasitics and sources
+``syn/layout_report.tcl``. The summary passes each of them with every port given both delays and
+with the figures below.
 
 .. list-table::
    :header-rows: 1

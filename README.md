@@ -253,7 +253,7 @@ requirements set (Known issues).
 | olm_inv occupancy and latency | 160 and 640 cycles | 139 and at most 572 cycles | `make test` (`test_inv_rate`) |
 | olm_gram and olm_wform latency | 200 cycles each | 185 and 196 cycles | `make test` (unit tests) |
 | setup slack of the units changed in release 1.1, before placement | 0 or more | `olm_alloc` +799 ps, `olm_wstore_dl` +1,389.9 ps, `olm_dlapply` +663.7 ps | `make synth DESIGN_TOP=<module>` |
-| setup slack of the whole block at 368.64 MHz, slow corner (`WC`), before placement | 0 or more | +639.8 ps on the release 1.0 RTL (commit `b65585e`); not finished on release 1.1 (Known issues) | `make synth DESIGN_TOP=olm_top` |
+| setup slack of the whole block at 368.64 MHz, slow corner (`WC`), before placement | 0 or more | +895.4 ps on the RTL of commit `0a288fa` (release 1.1 with four modules split out, equivalent); hold -2.3 ps at `BC` at a macro's write data with ideal clocks (Known issues) | `make synth DESIGN_TOP=olm_top` |
 | line and branch coverage of `rtl/`, test plan cover points | 90%, every point hit | 98.1% of lines, 98.9% of branches, 60 of 60 points (release 1.0: 97.9%, 98.7%, 50 of 50) | `make coverage` |
 
 Worst groups, the error budget of each rounding stage and the rank-deficient class, which lies
@@ -280,15 +280,22 @@ unit was not routed. Every figure and run is in `doc/timing.rst`.
 | `olm_gram` | reduced | 24,228 at synthesis | 8 `olm_cmul3` blocks | not finished: passes global routing (setup +1,031.7 ps `WC`, hold +17.0 ps `BC`), detailed routing stopped after its first iteration with 6,197 violations at 12.0 GiB | synthesized netlist: every control output known after reset |
 | `olm_alloc` (release 1.1) | full | 7,844 | 24 `fakeregfile_128x64` | routed on a third start, 0 DRC, no negative setup, hold, recovery or removal slack at `WC` or `BC` (worst +4.8 ps, hold at `BC`) | every control output known after reset (`make gate`, with the macro models written from the Liberty pins) |
 | `olm_wstore_dl` | reduced | 60,746 at synthesis | 2 `fakeram7_256x256` | stopped by hand in the floorplan step, over 40,000 cells at either size; its switch table is now a module of its own (`olm_wstore_dl_switch`), not laid out alone | not run |
-| `olm_ulapply` | reduced | 38,441 with its blocks | 8 `olm_cmul3` blocks, 2 `fakeram7_256x256` | not finished: first run, setup +777.3 ps at `WC` after placement, held in clock tree synthesis to leave the machine to the CI run | not run |
-| `olm_inv`, `olm_dlapply`, `olm_wform` | reduced | 98,488, 55,706 and 172,205 with their blocks | blocks | not run, still over 40,000 cells | not run |
+| `olm_ulapply` | reduced | 38,076 at synthesis (second attempt) | 8 `olm_cmul3` blocks, 2 `fakeram7_256x256` | not finished after two attempts: the first stopped in clock tree synthesis (setup +777.3 ps at `WC` after placement); the second passed clock tree synthesis and global routing with no overflow (setup +683.2 ps `WC`, hold +10.2 ps `BC` after global routing), and its detailed router was stopped twice in the first iteration for lack of memory (15.8 GiB at 40%) | not run on a routed netlist; the synthesized netlist has every control output known after reset |
+| `olm_apply_scale_lane` (hardened block, `IN_W` 37, a lane of `olm_dlapply`) | full | 10,800 | none | routed, 0 DRC, no negative slack (worst +42.4 ps, hold at `WC`); abstract written, not yet named as a block of `olm_dlapply` | no reset or control output |
+| `olm_inv_out` (submodule of `olm_inv`) | reduced | 19,383 | none | routed, 0 DRC, no negative setup, hold, recovery or removal slack at `WC` or `BC` (worst +29.6 ps, hold at `BC`) | every control output known after reset |
+| `olm_inv_pivot` (submodule of `olm_inv`) | reduced | 13,635 | none | routed, 0 DRC, no negative setup, hold, recovery or removal slack at `WC` or `BC` (worst +25.2 ps, hold at `BC`) | every control output known after reset |
+| `olm_wstore_dl_switch` (submodule of `olm_wstore_dl`) | full, the same netlist as reduced | 58,352 at synthesis | none | not run, over 40,000 cells at either size | synthesized netlist: every output known after reset |
+| `olm_inv`, `olm_dlapply`, `olm_wform` | reduced | 98,488, 55,706 and 172,205 with their blocks | blocks | not run, still over 40,000 cells; `olm_inv_dp` is 77,613 cells with its lanes as blocks | not run |
+| `olm_top` (synthesized netlist, `make synth`, commit `0a288fa`) | full | about 14.3 million | 147 `fakeram7_256x256`, 277 `fakeregfile_32x46`, 24 `fakeregfile_128x64` | not run; setup +895.4 ps (`WC`), hold -2.3 ps (`BC`) before placement | not run |
 | `olm_top` (synthesized netlist, `make synth`, release 1.0) | reduced | 1,064,779 | 6 `fakeram7_256x256`, 1 `fakeram7_64x256` | not run; setup +1,024.0 ps (`WC`), hold -1.9 ps (`BC`) before placement | every output known after reset; the mixed top-level test passes (`make gate-top`) |
 | `olm_top` (synthesized netlist, `make synth`, release 1.1) | reduced | 1,010,924 | 7 `fakeram7_256x256`, 1 `fakeram7_64x256`, 24 `fakeregfile_128x64` | not run; setup +1,072.3 ps (`WC`), hold -1.9 ps (`BC`) before placement | the TDD test `gate_tdd` passes bit for bit against the model (47 min in Icarus); `gate_mixed` not run on this netlist |
 
 The layouts of `olm_regs`, `olm_alloc`, `olm_cmul3` (again), `olm_inv_lane`, `olm_apply_tree`
 and `olm_ulapply`, the synthesis of `olm_wstore_dl` and the release 1.1 netlist of the reduced
-`olm_top` read the RTL of release 1.1. The other rows read earlier RTL, and `doc/timing.rst`
-gives the commit of each run. Release 1.1 changed `olm_seq`, `olm_ingress`, the uplink
+`olm_top` read the RTL of release 1.1, and the rows of the second `olm_ulapply` attempt, the
+scale lane, `olm_inv_out`, `olm_inv_pivot`, the switch table and the full-size `olm_top` read
+the RTL of commit `0a288fa`, which is that of main. The other rows read earlier RTL, and
+`doc/timing.rst` gives the commit of each run. Release 1.1 changed `olm_seq`, `olm_ingress`, the uplink
 `olm_wstore` and `olm_dlapply` after those runs, and their rows were not made again. The modules
 split out after release 1.1 are proved equivalent to the code they replace, except in the
 downlink bank and the full-size uplink bank (Known issues).
@@ -312,26 +319,15 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
 - At the reset value of `PIVOT.THR` (2^16), 6.0% of line-of-sight groups and 3.7% of
   line-of-sight groups with spread are flagged, all with condition numbers of 500 or more. No
   Rayleigh group is flagged, and the flag does not change the weights.
-- The full-size `olm_top` has not been synthesized on the RTL of release 1.1. One run
-  (`make synth DESIGN_TOP=olm_top NUM_CORES=4`, on commit `cd188fb`, whose RTL is that of release
-  1.1) was started at the start of this work and stopped unfinished at hand-over: after 4 h 28
-  min, beside layout runs, proofs and tests, Yosys (7.3 GB) was in ABC on `olm_dlapply_array`,
-  past the two `olm_apply_scale` parameter sets, which had taken ABC about 80 and 50 minutes, so
-  the slow-corner timing step (about 14.4 GB) was not reached. `olm_alloc`, `olm_wstore_dl` and
-  `olm_dlapply` were synthesized alone at full size on release 1.1 (`make synth`,
-  `doc/timing.rst`, Synthesis of the units changed in release 1.1) and meet the clock before
-  placement, `olm_dlapply` with the hold slack of -1.9 ps at a macro's write data that the Hold
-  section leaves to hold repair. The reduced `olm_top` of release 1.1 meets the clock before
-  placement with +1,072.3 ps at `WC` (`make synth DESIGN_TOP=olm_top
-  VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced`).
 - Full-size timing is known only before placement (`make synth`, `doc/timing.rst`). The whole
-  block at `CFG_DEFAULT` (about 14.3 million cells, 107 `fakeram7_256x256` and 264
-  `fakeregfile_32x46`) meets the clock with +639.8 ps at `WC` on commit `b65585e`, its worst
-  path the scale multiply of `olm_dlapply`, and its hold slack is -2.3 ps at `BC` with ideal
-  clocks at a macro's write data, a path that is left to hold repair after clock tree synthesis
-  (`doc/timing.rst`, Hold). Three later RTL changes (a one-bit wider pivot threshold product in `olm_inv`,
-  the events dropped by `olm_regs` in the completion cycle of a soft reset write, and H reads in
-  `olm_wform_compute` that are constant at full size) were not synthesized at full size.
+  block at `CFG_DEFAULT` on the RTL of main (commit `0a288fa`: about 14.3 million cells, 147
+  `fakeram7_256x256`, 277 `fakeregfile_32x46` and 24 `fakeregfile_128x64`) meets the clock with
+  +895.4 ps at `WC`, its worst path in the exponent bound of `olm_wform`, and its hold slack is
+  -2.3 ps at `BC` with ideal clocks at a macro's write data, a path that is left to hold repair
+  after clock tree synthesis (`doc/timing.rst`, Hold). The run (`make synth DESIGN_TOP=olm_top
+  NUM_CORES=3`) took 2 h 55 min in Yosys at 6.0 GB and about 9 minutes of timing, whose peak
+  memory was not measured. An earlier run on the RTL of release 1.1 (commit `cd188fb`) was
+  stopped unfinished after 4 h 28 min, before the scale stage was one module per lane.
 - Layout (`make pnr`, `doc/timing.rst`) has been finished on small units only. `olm_seq` at
   full size and `olm_hbuf` and `olm_ingress` at `CFG_REDUCED` route with no DRC violation and no
   negative setup, hold, recovery or removal slack at `WC` or `BC`, on the RTL of `b65585e`, and
@@ -349,19 +345,39 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
   lack of memory in release 1.0. It could not have the machine to itself in release 1.1 or
   after it, beside the full-size synthesis, so the bank is laid out at `CFG_REDUCED` instead,
   where it routes clean.
-- Layout one level down has reached three hardened blocks, and no datapath unit. `olm_cmul3`,
-  `olm_inv_lane` (on its second attempt) and the uplink `olm_apply_tree` of `CFG_REDUCED` route
-  with no DRC violation and no negative slack at `WC` or `BC`, and their abstracts stand as
-  macros for their parents. The tightest is the hold slack of `olm_inv_lane`, +23.9 ps at `BC`.
-  The 32 x 16-bit `olm_cmul3` of `olm_wform`, the full-size `olm_apply_tree` variants and the new
-  `olm_apply_scale_lane` were not laid out. The reduced `olm_gram` (24,228 cells with its blocks)
-  passes global routing, and its detailed router ended its first iteration with 6,197 violations
-  at 12.0 GiB and was stopped, in release 1.1. The reduced `olm_ulapply` (38,441 cells with 8
-  `olm_cmul3` blocks) was placed (setup +777.3 ps at `WC`) and then held in clock tree synthesis
-  to leave the machine to the CI run; its detailed router can be expected to need more than the
-  12 GiB of `olm_gram`. `olm_inv`, `olm_dlapply` and `olm_wform` stay over 40,000 cells at
-  `CFG_REDUCED` with their blocks as macros, and their submodules (`olm_inv_dp` and
-  `olm_inv_out`, the scale lanes of `olm_dlapply`, `olm_wform_compute`) were not laid out alone.
+- Layout one level down has reached four hardened blocks and two submodules of `olm_inv`, and no
+  datapath unit. `olm_cmul3`, `olm_inv_lane` (on its second attempt), the uplink
+  `olm_apply_tree` of `CFG_REDUCED` and the downlink `olm_apply_scale_lane` route with no DRC
+  violation and no negative slack at `WC` or `BC`, and their abstracts stand as macros for their
+  parents. `olm_inv_out` and `olm_inv_pivot` at `CFG_REDUCED` route clean too. The tightest is the
+  hold slack of `olm_inv_lane`, +23.9 ps at `BC`. These misses stand after two attempts or for
+  lack of memory on this machine (24 GB):
+  - The reduced `olm_ulapply` (38,076 cells with 8 `olm_cmul3` blocks) has no routed netlist
+    after two attempts. The second passed clock tree synthesis and global routing with no
+    overflow and no negative slack (setup +683.2 ps at `WC`, hold +10.2 ps at `BC` after global
+    routing), and its detailed router reached 15.8 GiB at 40% of its first iteration, with 1,454
+    violations, before the memory watchdog stopped it. It resumes from global routing with the
+    same command once about 17 GB are free.
+  - The reduced `olm_gram` (24,228 cells with its blocks) passes global routing, and its detailed
+    router ended its first iteration with 6,197 violations at 12.0 GiB and was stopped, in
+    release 1.1. It was not started again.
+  - `olm_inv`, `olm_dlapply` and `olm_wform` stay over 40,000 cells at `CFG_REDUCED` with their
+    blocks as macros. `olm_inv_dp` is still 77,613 cells with its four lanes as blocks and would
+    need its `olm_inv_coef` and `olm_inv_pivot` instances hardened too (29,023 cells left).
+    `olm_dlapply` does not yet place the scale lane block, and `olm_wform_compute` and the
+    32 x 16-bit `olm_cmul3` of `olm_wform` were not laid out.
+  - `olm_wstore_dl_switch`, the switch table of `olm_wstore_dl`, is 58,352 cells at either size,
+    because the carrier's 69 groups and 144 slots size it and `CFG_REDUCED` keeps both, so it
+    cannot be laid out under 40,000 cells without splitting the RTL.
+  - The full-size `olm_apply_tree` variants, the uplink scale lane (`IN_W` 39) and the reduced
+    lane widths have no layout.
+  - The layouts of `olm_cmul3`, `olm_inv_lane`, `olm_apply_tree` and `olm_alloc` ended before the
+    layout report counted port delays. Their final report step was run again on copies of their
+    work folders, through the flow's `run` target with the flow's final report script and
+    `syn/layout_report.tcl`, outside any make target of the project, and the summary passes each
+    with every port given both delays and the same figures.
+  - `make gate` drives every input but `rst_n` low, so a unit with a second reset
+    (`out_rst_n` of `olm_ulapply`) keeps that part in reset during the check.
   No datapath unit and no `olm_top` has a finished layout.
 - The `olm_alloc` layout of release 1.1 routes clean only on its third start in this work. The
   release 1.1 attempt and the first two starts here were stopped early in the second detailed
