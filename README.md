@@ -80,6 +80,9 @@ These change no port, register or cycle of the block, and `VERSION` still reads 
   `CFG_REDUCED` as hardened blocks, the gate-level runner writes its macro models from the macros' Liberty pins, so that
   netlists with register files compile, and the reduced `olm_top` netlist of release 1.1 passes
   a gate-level TDD test (Layout, Known issues).
+- The full-size `olm_top` is synthesized and timed on the RTL of main (+895.4 ps at `WC` before
+  placement), the downlink `olm_apply_scale_lane` is a hardened block, and `olm_inv_out` and
+  `olm_inv_pivot` are laid out alone at `CFG_REDUCED` (Layout, Known issues).
 
 ## Features
 
