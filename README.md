@@ -185,15 +185,14 @@ that run counts on its own, with a skipped test counted as failed. A missing too
 The last line is `N passed, N failed`. How the builds, the proofs and the mutants are run is
 described in `doc/verification.rst` (Continuous integration).
 
-The tree of this README's RTL and tests (commit `4defed2`) passed `.ci/run` on a clean clone
-with an empty HOME, on eight cores of a machine that also ran a full-size synthesis and layout
-runs: `434 passed, 0 failed` in 2,438 s. Formal took 892 s with every eqy proof given to sby
-(M36, M42, M47 and M49 proved equivalent, and the configuration check failing its known pair as it
-must), coverage 1,059 s (269 tests on the coverage builds, then 159 model tests at
-`CFG_REDUCED`, 98.1% of lines, 98.9% of branches, 60 of 60 cover points) and mutants 279 s (48
-killed, 2 waived, 4 proved equivalent, of 54). The commits after it change only the README,
-`doc/timing.rst` and the gate-level runner `scripts/gate_sim.py`, which CI does not run. No
-two-core run was made.
+The tree of this README's RTL and tests (commit `1e3a793`) passed `.ci/run` on a clean clone
+with an empty HOME, on eight cores of a machine that ran nothing else of weight: `478 passed, 0
+failed` in 27 min 0 s. Formal took 389 s with every eqy proof given to sby (M02, M36, M42, M47
+and M49 proved equivalent, and the configuration check failing its known pair with every
+strategy a row adds, as it must), coverage 901 s (297 tests on the coverage builds, then 175
+model tests at `CFG_REDUCED`, 98.1% of lines, 98.9% of branches, 60 of 60 cover points) and
+mutants 165 s (48 killed, 1 waived, 5 proved equivalent, of 54). The commits after it change
+only the README, `doc/timing.rst` and `doc/wform.rst`. No two-core run was made.
 
 Release 1.1 (commit `ccc1653`) passed `.ci/run` in 3,983 s (66 min) on the eight cores of the
 machine it was submitted from. That run's step times and coverage figures were not reported back.
@@ -224,6 +223,7 @@ requirements set (Known issues).
 
 | cores | tree | venv | lint | elab | formal | coverage | mutants (rows) | whole run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| 8 | `1e3a793` | 37 s | 19 s | 103 s | 389 s | 901 s (297 + 175 tests) | 165 s (54) | 27 min 0 s |
 | 8 | `4defed2`, loaded by synthesis and layouts | 52 s | 20 s | 129 s | 892 s | 1,059 s (269 + 159 tests) | 279 s (54) | 40 min 38 s |
 | 8 | `f80c169`, loaded (load average 9 to 37) | 45 s | 25 s | 161 s | 2,057 s | 2,416 s (247 + 157 tests) | 718 s (54) | 90 min 30 s |
 | 8 | `ccc1653`, release 1.1, on the submitting machine | not reported | not reported | not reported | not reported | not reported | not reported | 66 min 23 s |
@@ -418,11 +418,10 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
 - The ports of a unit are timed from the clock at one of its own registers after clock tree
   synthesis, which stands for a neighbouring unit with a tree of the same depth. The boundary
   between two units has not been timed on a layout of both.
-- `.ci/run` misses the half hour. Release 1.1 passed in 66 min on eight cores, and the current
-  tree in 40 min 38 s on eight cores of a loaded machine (Continuous integration), of which
-  formal took 15 min and coverage 18 min. No two-core run was made since release 1.0 (34 min 45 s
-  then). The formal step's CPU time (about 45 CPU-minutes before the mutant proofs went to sby)
-  alone keeps two cores well over the half hour.
+- `.ci/run` meets the half hour on eight cores (27 min 0 s on an otherwise idle machine) but has
+  not been timed on two cores since release 1.0 (34 min 45 s then, over the half hour). The test
+  set has grown since, so a two-core run can be expected to miss the half hour. Release 1.1
+  passed in 66 min and the tree of `4defed2` in 40 min 38 s, both on eight loaded cores.
 - One mutant survives and is waived in `dv/mutants/table.tsv`, M31, the reset value of
   `half_dir` in `olm_gram`. A port of olm_gram shows it when the H buffer answers without a
   request, which olm_hbuf never does, so eqy cannot prove it at the unit's ports. `formal/gram` in
