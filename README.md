@@ -192,7 +192,11 @@ and M49 proved equivalent, and the configuration check failing its known pair wi
 strategy a row adds, as it must), coverage 901 s (297 tests on the coverage builds, then 175
 model tests at `CFG_REDUCED`, 98.1% of lines, 98.9% of branches, 60 of 60 cover points) and
 mutants 165 s (48 killed, 1 waived, 5 proved equivalent, of 54). The commits after it change
-only the README, `doc/timing.rst` and `doc/wform.rst`. No two-core run was made.
+only the README, `doc/timing.rst` and `doc/wform.rst`. A two-core run of the README's tree
+(`taskset -c 6,7 .ci/run`, commit `ca6d057`, same RTL and tests) had not finished at hand-over:
+lint, elab and formal (1,232 s) passed and coverage (1,746 s, 297 and 175 tests, 98.1% of lines,
+98.9% of branches, 60 of 60 cover points) passed, and the mutants had run for over 7 minutes,
+which puts the whole run past 60 minutes.
 
 Release 1.1 (commit `ccc1653`) passed `.ci/run` in 3,983 s (66 min) on the eight cores of the
 machine it was submitted from. That run's step times and coverage figures were not reported back.
@@ -224,6 +228,7 @@ requirements set (Known issues).
 | cores | tree | venv | lint | elab | formal | coverage | mutants (rows) | whole run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | 8 | `1e3a793` | 37 s | 19 s | 103 s | 389 s | 901 s (297 + 175 tests) | 165 s (54) | 27 min 0 s |
+| 2 | `ca6d057` | 31 s | 19 s | 105 s | 1,232 s | 1,746 s (297 + 175 tests) | not finished at hand-over | over 60 min |
 | 8 | `4defed2`, loaded by synthesis and layouts | 52 s | 20 s | 129 s | 892 s | 1,059 s (269 + 159 tests) | 279 s (54) | 40 min 38 s |
 | 8 | `f80c169`, loaded (load average 9 to 37) | 45 s | 25 s | 161 s | 2,057 s | 2,416 s (247 + 157 tests) | 718 s (54) | 90 min 30 s |
 | 8 | `ccc1653`, release 1.1, on the submitting machine | not reported | not reported | not reported | not reported | not reported | not reported | 66 min 23 s |
@@ -418,10 +423,10 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
 - The ports of a unit are timed from the clock at one of its own registers after clock tree
   synthesis, which stands for a neighbouring unit with a tree of the same depth. The boundary
   between two units has not been timed on a layout of both.
-- `.ci/run` meets the half hour on eight cores (27 min 0 s on an otherwise idle machine) but has
-  not been timed on two cores since release 1.0 (34 min 45 s then, over the half hour). The test
-  set has grown since, so a two-core run can be expected to miss the half hour. Release 1.1
-  passed in 66 min and the tree of `4defed2` in 40 min 38 s, both on eight loaded cores.
+- `.ci/run` meets the half hour on eight cores (27 min 0 s on an otherwise idle machine) and
+  misses it on two: a two-core run (`taskset -c 6,7`) took 52 min to the end of coverage, formal
+  1,232 s and coverage 1,746 s, and its mutants had not finished at hand-over. Release 1.1 passed
+  in 66 min and the tree of `4defed2` in 40 min 38 s, both on eight loaded cores.
 - One mutant survives and is waived in `dv/mutants/table.tsv`, M31, the reset value of
   `half_dir` in `olm_gram`. A port of olm_gram shows it when the H buffer answers without a
   request, which olm_hbuf never does, so eqy cannot prove it at the unit's ports. `formal/gram` in
