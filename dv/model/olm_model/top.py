@@ -341,6 +341,10 @@ class DlJob:
         return self.slot << structs.SYM_W | self.symbol
 
 
+def ce_drop_info(code, group, direction):
+    return code | (group & 0x7F) << 8 | direction << 15
+
+
 @dataclass
 class Retirement:
     """A job's retirement or a publication's discard, somewhere in cycles low to high. It counts
@@ -766,7 +770,7 @@ class TopModel:
         status, info = self.status, self.ce_drop_info
         for _, code, group, direction, _ in self.reports:
             status |= 1 << STATUS_BITS.index("CE_DROP")
-            info = code | (group & 0x7F) << 8 | direction << 15
+            info = ce_drop_info(code, group, direction)
         return status, info
 
     def _report(self, cycle):
@@ -778,7 +782,7 @@ class TopModel:
         for _, code, group, direction, open_cause in due:
             counts = self.dl_ce_drop_counts if direction else self.ce_drop_counts
             counts[code] = min(MASK32, counts[code] + 1)
-            self.ce_drop_info = code | (group & 0x7F) << 8 | direction << 15
+            self.ce_drop_info = ce_drop_info(code, group, direction)
             self._event("CE_DROP")
             self.dl_cause_open += open_cause
 
