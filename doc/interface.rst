@@ -88,7 +88,7 @@ Ports
    * - ``m_ul_layer_tdata``
      - out
      - 512
-     - 16 layers of 16-bit I and Q
+     - 16 layers of 16-bit I and Q, or the LLRs of a K-best group
    * - ``m_ul_layer_tuser``
      - out
      - 570
@@ -182,10 +182,22 @@ rules are the same at every configuration, with the sizes below in place of the 
      - 1,024
      - 128
      - ``ant_per_beat``
-   * - ``s_dl_layer_tdata``, ``m_ul_layer_tdata`` (32 bits per layer)
+   * - ``s_dl_layer_tdata`` (32 bits per layer)
      - 512
      - 64
      - ``num_layer``
+   * - ``m_ul_layer_tdata``, the larger of 32 ``num_layer`` and 128 K-best layers
+     - 512
+     - 256
+     - ``num_layer``, ``kbest_layers``
+   * - K-best layers, at most min(``kbest_layers``, ``num_layer``)
+     - 4
+     - 2
+     - ``kbest_layers``
+   * - K-best survivors K and children C of each survivor
+     - 8, 4
+     - 8, 4
+     - ``kbest_survivors``, ``kbest_children``
    * - ``m_ul_layer_tuser`` (58 bits and 32 per layer)
      - 570
      - 122
@@ -301,7 +313,8 @@ Each ``tuser`` is a packed struct of ``olm_pkg`` whose first field is the most s
      - DMRS index of the version of the weights used
    * - [39:32]
      - ``flags``
-     - bit 0 missing weights, bit 1 pivot, bit 2 saturation, bits 7 to 3 zero
+     - bit 0 missing weights, bit 1 pivot, bit 2 saturation, bit 3 LLR (K-best), bits 7 to 4
+       zero
    * - [31:20]
      - ``subc``
      - subcarrier, copied from the input
@@ -387,9 +400,11 @@ Every subcarrier whose two beats arrive as a pair (half 0, then half 1 of the sa
 and subcarrier in the next accepted beat) gives exactly one ``m_ul_layer`` beat, in input order.
 ``m_ul_layer_tlast`` is set on the output of a subcarrier whose half-1 beat carried
 ``s_ul_ant_tlast``. With ``m_ul_layer_tready`` held high, the output follows the half-1 beat by
-a fixed number of cycles, whatever the layer count, load or weight state. The latency is
-``19 + ceil(log2(ant_per_beat) / 2)`` cycles, 22 at ``CFG_DEFAULT`` and 20 at ``CFG_REDUCED``,
-because the adder tree of the detection array has one stage for every two levels. Outputs go
+a fixed number of cycles, whatever the layer count, detector, load or weight state. The latency is
+``19 + ceil(log2(ant_per_beat) / 2) + KBEST_DEPTH`` cycles, 46 at ``CFG_DEFAULT`` and 44 at
+``CFG_REDUCED``, because the adder tree of the detection array has one stage for every two
+levels, and every beat passes the ``KBEST_DEPTH`` (24) cycles of the K-best search or of the
+delay beside it. Outputs go
 through a 512-entry FIFO, so ``tready`` may be low for a while without loss. When 512 beats are held, each
 further beat is dropped and reported. A beat accepted at ``m_ul_layer`` is held until the end of
 that cycle, so a beat that reaches a full FIFO in the same cycle is dropped.
@@ -414,7 +429,39 @@ With weights in use, ``ver`` is their version, flag bit 1 (pivot) is set when th
 with a pivot below ``PIVOT.THR``, and flag bit 2 (saturation) is set when any layer below the
 layer count saturated. Layers at or above the layer count with which the weights were formed are
 output as zero with zero gain and noise variance. On missing-weights and zero-layer beats, flag
-bits 1 and 2 are 0.
+bits 1, 2 and 3 are 0.
+
+K-best groups
+~~~~~~~~~~~~~
+
+A group is detected by a K-best tree search when the version of its weights in use was formed
+for the K-best detector (``det`` of the allocation entry at CE acceptance, below) with 1 to 4
+layers. Its beats carry log-likelihood ratios (LLRs) instead of equalized symbols, with flag bit 3
+set, zero gains and noise variances, and ``ver``, flag bits 0 to 2 and the tags as for a linear
+group. Every other group, and every missing-weights or zero-layer beat, is output as in the
+previous section. The latency is the same for both detectors.
+
+The LLRs of a subcarrier are 16-bit two's complement words, 8 per layer, word ``8k + b`` in bits
+``[16w+15:16w]`` with ``w = 8k + b`` holding bit ``b`` of the label of layer ``k``. Bit ``b`` is
+b(b) of the modulation mapping of 3GPP TS 38.211 (Section 5.1), so bits 0 to Qm - 1 of a layer of
+modulation order Qm are used. Words of unused bits and of layers at or above the layer count are
+0. At ``CFG_DEFAULT`` the 32 words fill the 512-bit beat. At ``CFG_REDUCED`` the 16 words fill
+the 256-bit beat, whose low 64 bits hold the two layers of a linear group.
+
+The LLR of a bit is the smallest metric of the search's survivors whose label has the bit at 1
+minus the smallest metric of those with the bit at 0, so a positive LLR favours 0. The metric is
+the max-log metric ``||y - H s||^2 / sigma^2`` up to a constant, with ``sigma^2`` the group's
+``ul_nvar``, and the K-best document fixes its format, the search and every rounding. A bit with
+no survivor on one side gets ``LLR_CLIP`` with the sign of the side that has one, and every LLR
+is clamped to [-``LLR_CLIP``, ``LLR_CLIP``].
+
+The modulation orders of a group occurrence are taken from the ``mods`` field of the group's
+allocation entry in the table of the slot of the occurrence's first beat, the table in which that
+beat's required version is looked up (section Weight versions). They are not bound to the weight
+version, so data before a slot's first DMRS symbol use the previous slot's weights with the new
+slot's modulation orders. When that slot has no table, the layer count is 0 and the beats are
+zeros. Flag bit 2 of a K-best beat is set when the equalized estimate of a layer below the layer
+count saturated at the input of the search.
 
 Weight versions
 ~~~~~~~~~~~~~~~
@@ -598,6 +645,13 @@ table.
    * - ``srs_mask``
      - 14 bits
      - bit ``s`` set when symbol ``s`` carries SRS for the group
+   * - ``det``
+     - 0 or 1
+     - uplink detector, 0 linear, 1 K-best (groups of 1 to 4 layers)
+   * - ``mods[k]``
+     - 0 to 3
+     - modulation order of uplink layer ``k`` (0 to 3) of a K-best group: 0 QPSK, 1 16-QAM,
+       2 64-QAM, 3 256-QAM
 
 A ``ufloat16_t`` value is ``mant * 2^exp`` in units of the channel-estimate LSB squared, with
 ``exp`` in bits [15:11] and ``mant`` in bits [10:0].
@@ -645,7 +699,7 @@ tables holds it. The CE of a DMRS or SRS in the last symbols of a slot, which ar
 next slot has started on either stream, therefore still finds its allocation. A group that passes every check becomes a
 weight job of its direction (``dir`` of its first beat).
 
-An uplink job uses the group's ``ul_layers`` and ``ul_nvar``, and its weights are published in the
+An uplink job uses the group's ``ul_layers``, ``ul_nvar`` and ``det``, and its weights are published in the
 uplink bank within 2,000 cycles of the group's last beat, or later when the weight store holds the
 publication under its hazard rule (weight store document, section Uplink hazard rule).
 
@@ -707,6 +761,13 @@ exhaust the slots.
 
 Required-version lookups of ``s_ul_ant`` beats use the table of the beat's own slot and the table
 before it, as described under Weight versions.
+
+The detector of an uplink group is taken with its layer count from the same table, and it stays
+bound to the weight version that the job publishes. An accepted uplink group with ``det`` at 1 and
+1 to 4 layers is a K-best job and increments ``KBEST_CNT`` when it is accepted (4 cycles after its
+last beat, with the CE drop reports). One with ``det`` at 1 and more than 4 layers is a linear job
+instead, and sets ``STATUS.KBEST_LINEAR`` and increments ``KBEST_LINEAR_CNT`` at the same point.
+Dropped groups count in neither. ``det`` of a downlink group is ignored.
 
 Registers
 ---------
@@ -791,6 +852,11 @@ Register map
      - 0x00000004
      - [3:0] activation delay of a downlink version in symbols, 1 to 14, a write of 0 or of more
        than 14 leaves the field unchanged
+   * - 0x028
+     - ``LLR_CLIP``
+     - RW
+     - 0x00007FFF
+     - [14:0] largest LLR magnitude of a K-best group, in LLR units
    * - 0x030
      - ``STATUS``
      - W1C
@@ -876,7 +942,7 @@ Register map
      - WC
      - 0x00000000
      - dropped downlink CE groups of cause code ``c`` at 0x160 + 4c
-   * - 0x180 to 0x198
+   * - 0x180 to 0x1A0
      - downlink event counters
      - WC
      - 0x00000000
@@ -1006,6 +1072,9 @@ Status and interrupts
    * - 17
      - ``DL_SAT``
      - a downlink output value saturates
+   * - 18
+     - ``KBEST_LINEAR``
+     - an uplink CE group marked K-best with more than 4 layers is accepted as a linear job
 
 ``irq`` is high while ``IRQ_PENDING`` is not zero, one cycle after the ``STATUS`` or ``IRQ_EN``
 change that causes it.
@@ -1092,6 +1161,12 @@ Counters are 32 bits wide and stop at 0xFFFFFFFF.
    * - 0x198
      - ``DL_CANCEL_CNT``
      - pending downlink versions cancelled by a newer SRS group of the same group
+   * - 0x19C
+     - ``KBEST_CNT``
+     - accepted uplink CE groups marked K-best with 1 to 4 layers
+   * - 0x1A0
+     - ``KBEST_LINEAR_CNT``
+     - accepted uplink CE groups marked K-best with more than 4 layers
 
 ``WLAT_MAX`` holds the largest latency of a retired uplink job since it was last cleared, and
 ``WLAT_DL_MAX`` that of a retired downlink job. The latency is counted by the sequencer in cycles,
@@ -1139,8 +1214,11 @@ The window reads and writes the shadow table. Word ``w`` of group ``g`` (0 to 68
      - [29:16]
      - ``srs_mask``
    * - 3
-     - none
-     - reads 0, writes ignored
+     - [0]
+     - ``det``
+   * - 3
+     - [9:8], [11:10], [13:12], [15:14]
+     - ``mods[0]`` to ``mods[3]``
 
 Software writes the entries of the next slot into the shadow and then writes 1 to
 ``ALLOC_CTRL.ARM``. The next slot boundary makes them active. Writing 0 to ``ARM`` does nothing,
@@ -1275,9 +1353,12 @@ Errors and events
    * - downlink output FIFO full
      - subcarrier dropped, both output beats
      - ``DL_FIFO_DROP``, ``DL_FIFO_FIRST``, ``DL_FIFO_LAST``, ``DL_FIFO_DROP_CNT``
-   * - uplink output saturation
+   * - uplink output saturation, or a saturated search input of a K-best layer
      - saturated to [-32768, 32767]
      - ``UL_SAT``, ``UL_SAT_CNT``, flag bit 2
+   * - uplink CE group marked K-best with more than 4 layers
+     - detected linearly
+     - ``KBEST_LINEAR``, ``KBEST_LINEAR_CNT``
    * - downlink output saturation
      - saturated to [-32768, 32767]
      - ``DL_SAT``, ``DL_SAT_CNT``, flag bit 2
@@ -1459,7 +1540,7 @@ Latency
    * - path
      - cycles
    * - half-1 beat at ``s_ul_ant`` to its output at ``m_ul_layer`` (``tready`` high)
-     - 22
+     - 46
    * - accepted beat at ``s_dl_layer`` to its half-1 output at ``m_dl_ant`` (``tready`` high)
      - 46
    * - last beat of a CE group at ``s_ce`` to its job posting at the sequencer, when the

@@ -15,6 +15,9 @@ package olm_pkg;
     int unsigned dl_ws_slots;
     int unsigned out_fifo_depth;
     int unsigned dl_inflight_default;
+    int unsigned kbest_layers;
+    int unsigned kbest_survivors;
+    int unsigned kbest_children;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -30,7 +33,10 @@ package olm_pkg;
       ws_slots: 75,
       dl_ws_slots: 144,
       out_fifo_depth: 512,
-      dl_inflight_default: 8
+      dl_inflight_default: 8,
+      kbest_layers: 4,
+      kbest_survivors: 8,
+      kbest_children: 4
   };
 
   // Smallest build that keeps every unit and the two-beat subcarrier. The uplink
@@ -49,7 +55,10 @@ package olm_pkg;
       ws_slots: 75,
       dl_ws_slots: 144,
       out_fifo_depth: 512,
-      dl_inflight_default: 8
+      dl_inflight_default: 8,
+      kbest_layers: 4,
+      kbest_survivors: 8,
+      kbest_children: 4
   };
 
   // interface field widths, fixed by the port and register layouts
@@ -93,6 +102,31 @@ package olm_pkg;
   localparam int unsigned FLAG_MISSING = 0;
   localparam int unsigned FLAG_PIVOT = 1;
   localparam int unsigned FLAG_SAT = 2;
+  localparam int unsigned FLAG_LLR = 3;
+
+  // K-best detection: LLR words of 16 bits, eight per layer, one per bit of 256-QAM
+  localparam int unsigned LLR_W = 16;
+  localparam int unsigned LLR_PER_LAYER = 8;
+  localparam int unsigned LLR_CLIP_W = 15;
+  localparam logic [LLR_CLIP_W-1:0] LLR_CLIP_RESET = 15'h7fff;
+  localparam int unsigned KBEST_MAX_LAYERS = 4;
+  // cycles of the search, and of the linear path's delay beside it
+  localparam int unsigned KBEST_DEPTH = 24;
+
+  typedef enum logic {
+    DET_LINEAR = 1'b0,
+    DET_KBEST  = 1'b1
+  } det_e;
+
+  // modulation order of a layer, 2 (mod + 1) bits per symbol
+  typedef enum logic [1:0] {
+    MOD_QPSK   = 2'd0,
+    MOD_QAM16  = 2'd1,
+    MOD_QAM64  = 2'd2,
+    MOD_QAM256 = 2'd3
+  } mod_e;
+
+  typedef mod_e [KBEST_MAX_LAYERS-1:0] mods_t;
 
   // number formats
   // ufloat16: integer value mant * 2^exp, used for noise variance and regularization
@@ -169,6 +203,8 @@ package olm_pkg;
 
   // allocation
   typedef struct packed {
+    mods_t                   mods;
+    logic                    det;
     logic [SYM_PER_SLOT-1:0] srs_mask;
     logic [SYM_PER_SLOT-1:0] dmrs_mask;
     ufloat16_t               dl_reg;
@@ -196,8 +232,9 @@ package olm_pkg;
     alloc_entry_t prev;
   } alloc_rsp_t;
 
-  // uplink beat from ingress to the detection path
+  // uplink beat from ingress to the detection path, mods from the table of the beat's slot
   typedef struct packed {
+    mods_t               mods;
     ver_t                req_ver;
     logic [LAYERS_W-1:0] layers;
     logic                pair_ok;
@@ -304,6 +341,7 @@ package olm_pkg;
     logic [4:0]       dl_inflight;
     ufloat16_t        dl_power;
     logic [SYM_W-1:0] dl_switch;
+    logic [LLR_CLIP_W-1:0] llr_clip;
   } ctrl_t;
 
   // events towards the register block, one cycle each
@@ -316,6 +354,8 @@ package olm_pkg;
     logic [2:0]         ce_cause;
     logic [GROUP_W-1:0] ce_group;
     logic               ce_dir;
+    logic               kbest_accept;
+    logic               kbest_linear;
     logic               dl_drop;
     logic               dl_framing;
     logic               dl_overflow;
@@ -362,6 +402,11 @@ package olm_pkg;
     int unsigned cplx_w;
     int unsigned ant_beat_w;
     int unsigned layer_beat_w;
+    int unsigned kbest_layers;
+    int unsigned kbest_survivors;
+    int unsigned kbest_children;
+    int unsigned llr_words;
+    int unsigned ul_out_w;
     int unsigned sc_per_group;
     int unsigned max_group;
     int unsigned num_job;
@@ -399,6 +444,11 @@ package olm_pkg;
     s.cplx_w           = 2 * s.sample_w;
     s.ant_beat_w       = s.ant_per_beat * s.cplx_w;
     s.layer_beat_w     = s.num_layer * s.cplx_w;
+    s.kbest_layers     = (cfg.kbest_layers < s.num_layer) ? cfg.kbest_layers : s.num_layer;
+    s.kbest_survivors  = cfg.kbest_survivors;
+    s.kbest_children   = cfg.kbest_children;
+    s.llr_words        = LLR_PER_LAYER * s.kbest_layers;
+    s.ul_out_w         = (s.llr_words * LLR_W > s.layer_beat_w) ? s.llr_words * LLR_W : s.layer_beat_w;
     s.sc_per_group     = cfg.prb_per_group * SC_PER_PRB;
     s.max_group        = (cfg.max_prb + cfg.prb_per_group - 1) / cfg.prb_per_group;
     s.num_job          = cfg.num_job;
@@ -436,6 +486,7 @@ package olm_pkg;
 
     typedef logic [SZ.ant_beat_w-1:0] ant_beat_t;
     typedef logic [SZ.layer_beat_w-1:0] layer_beat_t;
+    typedef logic [SZ.ul_out_w-1:0] ul_out_beat_t;
     typedef logic [SZ.num_layer-1:0] layer_mask_t;
     typedef logic [SZ.job_w-1:0] job_idx_t;
 
@@ -468,6 +519,7 @@ package olm_pkg;
       ver_t                prev_ver;
       logic [LAYERS_W-1:0] layers;
       ufloat16_t           reg_val;
+      logic                det;
     } job_t;
 
     typedef struct packed {
@@ -509,6 +561,7 @@ package olm_pkg;
       ver_t                    prev_ver;
       logic                    pivot_flag;
       layer_mask_t             pivot_mask;
+      logic                    det;
     } wform_cmd_t;
 
     typedef struct packed {
@@ -550,7 +603,8 @@ package olm_pkg;
 
     // uplink sideband row, one 64-bit entry per layer and one group word
     typedef struct packed {
-      logic [63-1-LAYERS_W-GROUP_W-SZ.num_layer:0] rsvd;
+      logic [63-2-LAYERS_W-GROUP_W-SZ.num_layer:0] rsvd;
+      logic                                        det;
       logic                                        pivot_flag;
       logic [LAYERS_W-1:0]                         layers;
       logic [GROUP_W-1:0]                          group;
