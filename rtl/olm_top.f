@@ -6,6 +6,7 @@
 -F inv/olm_inv.f
 -F wform/olm_wform.f
 -F wstore/olm_wstore.f
+-F kbest/olm_kbest.f
 -F apply/olm_apply.f
 -F ulapply/olm_ulapply.f
 -F dlapply/olm_dlapply.f
