@@ -47,13 +47,14 @@ module olm_apply_wbuf
 );
 
   localparam int unsigned NL = SZ.num_layer;
-  localparam int unsigned ROWS = SZ.ws_rows_per_slot;
-  localparam int unsigned SIDE_ROW = SZ.ws_side_row;
+  localparam int unsigned ROWS = SZ.ul_ws_rows_per_slot;
+  // the last row of a run completes the sideband, the sideband row or the record row after it
+  localparam int unsigned SIDE_ROW = ROWS - 1;
 
-  // The sideband row of a run comes NL + 1 cycles after a swap at the earliest. A unit that reads
-  // the sideband of a beat's buffer up to SIDE_READ cycles after the beat, later than that, gets
-  // the row held in a register until the beats of the buffer have passed.
-  localparam bit SIDE_HOLD = SIDE_READ > NL + 2;
+  // The last row of a run comes ROWS cycles after a swap at the earliest. A unit that reads the
+  // sideband of a beat's buffer up to SIDE_READ cycles after the beat, later than that, gets the
+  // sideband held in a register until the beats of the buffer have passed.
+  localparam bit SIDE_HOLD = SIDE_READ > ROWS + 1;
 
   // storage, packed so that synthesis keeps it in flops
   logic  [NUM_BUF-1:0][     NL-1:0][SZ.ws_row_w-1:0] weight_q;

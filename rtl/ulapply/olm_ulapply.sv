@@ -10,7 +10,7 @@ module olm_ulapply
     input logic  rst_n,
     input logic  out_rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // only the PRB count is used here
+    // only the PRB count and the LLR clip are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input ctrl_t ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -31,7 +31,7 @@ module olm_ulapply
     // detected layers
     output logic                          m_ul_layer_tvalid,
     input  logic                          m_ul_layer_tready,
-    output olm_cfg#(CFG)::layer_beat_t    m_ul_layer_tdata,
+    output olm_cfg#(CFG)::ul_out_beat_t   m_ul_layer_tdata,
     output olm_cfg#(CFG)::ul_layer_user_t m_ul_layer_tuser,
     output logic                          m_ul_layer_tlast,
 
@@ -60,10 +60,18 @@ module olm_ulapply
   localparam int unsigned SCALE_LAT = 3;
   localparam int unsigned STAGE_ACC = 1 + CMUL_LAT + TREE_LAT + 1;
   localparam int unsigned STAGE_OUT = STAGE_ACC + SCALE_LAT;
-  localparam int unsigned STAGE_WRITE = STAGE_OUT + 1;
+  localparam int unsigned STAGE_WRITE = STAGE_OUT + KBEST_DEPTH + 1;
+  localparam int unsigned KL = SZ.kbest_layers;
+  localparam int unsigned DELAY_SLOTS = 16;
+  localparam int unsigned DELAY_IDX_W = $clog2(DELAY_SLOTS);
 
   if (SZ.num_ant != BEATS_PER_SC * NA) begin : g_beat_check
     $error("olm_ulapply: num_ant must be two beats of ant_per_beat antennas");
+  end
+
+  // the linear delay reuses a slot after DELAY_SLOTS output beats, at least two cycles apart
+  if (2 * DELAY_SLOTS <= KBEST_DEPTH) begin : g_delay_check
+    $error("olm_ulapply: the linear delay needs more slots for KBEST_DEPTH");
   end
 
   if ($bits(ul_side_layer_t) * (NL + 1) > SZ.ws_row_w) begin : g_side_check
@@ -77,22 +85,33 @@ module olm_ulapply
   end
 
   typedef struct packed {
-    logic              valid;
-    logic              out;
-    logic              half;
-    logic              last;
-    mode_e             mode;
-    logic              sel;
-    logic [SLOT_W-1:0] slot;
-    logic [SYM_W-1:0]  symbol;
-    logic [SC_W-1:0]   subc;
+    logic                                  valid;
+    logic                                  out;
+    logic                                  half;
+    logic                                  last;
+    mode_e                                 mode;
+    logic                                  sel;
+    logic [olm_kbest_pkg::QUEUE_IDX_W-1:0] rec_index;
+    logic [SLOT_W-1:0]                     slot;
+    logic [SYM_W-1:0]                      symbol;
+    logic [SC_W-1:0]                       subc;
   } stage_t;
 
+  typedef olm_cfg#(CFG)::ul_out_beat_t out_beat_t;
+  typedef olm_cfg#(CFG)::kbest_rec_t kbest_rec_t;
+
   typedef struct packed {
-    logic        last;
-    user_t       user;
-    layer_beat_t data;
+    logic      last;
+    user_t     user;
+    out_beat_t data;
   } entry_t;
+
+  // a linear beat on its way past the search
+  typedef struct packed {
+    logic             kbest;
+    logic [SAT_W-1:0] sat_count;
+    entry_t           entry;
+  } delayed_t;
 
   // sideband kept with each weight buffer
   typedef struct packed {
@@ -102,6 +121,8 @@ module olm_ulapply
   } side_layer_t;
 
   typedef struct packed {
+    kbest_rec_t           rec;
+    logic                 det;
     ver_t                 ver;
     logic                 pivot;
     logic [LAYERS_W-1:0]  layers;
@@ -159,25 +180,46 @@ module olm_ulapply
   /* verilator lint_off UNUSEDSIGNAL */
   side_row_t side_row;
   /* verilator lint_on UNUSEDSIGNAL */
+  side_t     side_fields;
   side_t     side_in;
 
   assign side_row = side_row_t'(pf_row.data);
 
   always_comb begin
-    side_in.ver    = pf_row.ver;
-    side_in.pivot  = side_row.grp.pivot_flag;
-    side_in.layers = side_row.grp.layers;
+    side_fields.rec    = kbest_rec_t'(pf_row.data[SZ.ws_rec_lsb+:$bits(kbest_rec_t)]);
+    side_fields.det    = side_row.grp.det;
+    side_fields.ver    = pf_row.ver;
+    side_fields.pivot  = side_row.grp.pivot_flag;
+    side_fields.layers = side_row.grp.layers;
     for (int k = 0; k < NL; k++) begin
-      side_in.layer[k].shift          = side_row.layer[k].shift;
-      side_in.layer[k].scale          = side_row.layer[k].scale;
-      side_in.layer[k].gain_nvar.gain = side_row.layer[k].gain;
-      side_in.layer[k].gain_nvar.nvar = side_row.layer[k].nvar;
+      side_fields.layer[k].shift          = side_row.layer[k].shift;
+      side_fields.layer[k].scale          = side_row.layer[k].scale;
+      side_fields.layer[k].gain_nvar.gain = side_row.layer[k].gain;
+      side_fields.layer[k].gain_nvar.nvar = side_row.layer[k].nvar;
+    end
+  end
+
+  // where the record has a row of its own, the sideband row is held until the record row comes
+  if (SZ.ws_rec_row == SZ.ws_side_row) begin : g_rec_in_side
+    assign side_in = side_fields;
+  end else begin : g_rec_row
+    side_t side_held;
+
+    always_ff @(posedge clk) begin
+      if (row_we && (32'(row_we_idx) == SZ.ws_side_row)) begin
+        side_held <= side_fields;
+      end
+    end
+
+    always_comb begin
+      side_in     = side_held;
+      side_in.rec = side_fields.rec;
     end
   end
 
   // weight buffers and prefetch
   ant_beat_t [NL-1:0] rd_weight;
-  stage_t             stage_q   [1:STAGE_WRITE];
+  stage_t             stage_q   [1:STAGE_OUT];
   ant_beat_t          sample_q;
   logic               side_busy;
 
@@ -212,30 +254,51 @@ module olm_ulapply
       .side        (side)
   );
 
+  // record of an occurrence, captured at its first output beat
+  logic                                  rec_capture;
+  logic                                  occ_captured;
+  logic [olm_kbest_pkg::QUEUE_IDX_W-1:0] occ_index;
+  logic [olm_kbest_pkg::QUEUE_IDX_W-1:0] rec_index;
+
+  assign rec_capture = ul_valid && tag.half && tag.pair_ok && (start || !occ_captured);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occ_captured <= 1'b0;
+      occ_index    <= '0;
+    end else if (ul_valid) begin
+      occ_captured <= rec_capture || (occ_captured && !start);
+      if (rec_capture) begin
+        occ_index <= rec_index;
+      end
+    end
+  end
+
   // beat markers
   stage_t stage_in;
 
   always_comb begin
-    stage_in        = '0;
-    stage_in.valid  = ul_valid;
-    stage_in.out    = ul_valid && tag.half && tag.pair_ok;
-    stage_in.half   = tag.half;
-    stage_in.last   = tag.sym_last;
-    stage_in.mode   = beat_mode;
-    stage_in.sel    = beat_sel;
-    stage_in.slot   = tag.slot;
-    stage_in.symbol = tag.symbol;
-    stage_in.subc   = tag.subc;
+    stage_in           = '0;
+    stage_in.valid     = ul_valid;
+    stage_in.out       = ul_valid && tag.half && tag.pair_ok;
+    stage_in.half      = tag.half;
+    stage_in.last      = tag.sym_last;
+    stage_in.mode      = beat_mode;
+    stage_in.sel       = beat_sel;
+    stage_in.rec_index = rec_capture ? rec_index : occ_index;
+    stage_in.slot      = tag.slot;
+    stage_in.symbol    = tag.symbol;
+    stage_in.subc      = tag.subc;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 1; i <= STAGE_WRITE; i++) begin
+      for (int i = 1; i <= STAGE_OUT; i++) begin
         stage_q[i] <= '0;
       end
     end else begin
       stage_q[1] <= stage_in;
-      for (int i = 2; i <= STAGE_WRITE; i++) begin
+      for (int i = 2; i <= STAGE_OUT; i++) begin
         stage_q[i] <= stage_q[i-1];
       end
     end
@@ -301,17 +364,20 @@ module olm_ulapply
 
   // output beat and sideband
   mode_e              out_mode;
+  // the record went into the search queue at the occurrence's first output beat
+  /* verilator lint_off UNUSEDSIGNAL */
   side_t              out_side;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   [   NL-1:0] layer_on;
+  logic               kbest_on;
   user_t              out_user;
   entry_t             entry;
-  entry_t             entry_q;
-  logic               entry_valid_q;
   logic   [SAT_W-1:0] sat_count;
-  logic   [SAT_W-1:0] sat_count_q;
 
   assign out_mode = stage_q[STAGE_OUT].mode;
   assign out_side = side[stage_q[STAGE_OUT].sel];
+  assign kbest_on = (out_mode == MODE_USE) && out_side.det && (out_side.layers != '0) &&
+                    (32'(out_side.layers) <= KL);
 
   always_comb begin
     for (int k = 0; k < NL; k++) begin
@@ -335,15 +401,93 @@ module olm_ulapply
       .sat_count(sat_count)
   );
 
+  // a K-best beat keeps the tag and flags, and its LLRs replace the layers after the search
   always_comb begin
-    entry      = '0;
-    entry.last = stage_q[STAGE_OUT].last;
-    entry.user = out_user;
+    entry                      = '0;
+    entry.last                 = stage_q[STAGE_OUT].last;
+    entry.user                 = out_user;
+    entry.user.flags[FLAG_LLR] = kbest_on;
     for (int k = 0; k < NL; k++) begin
-      if (layer_on[k]) begin
+      if (layer_on[k] && !kbest_on) begin
         entry.data[k*SZ.cplx_w+:SZ.cplx_w] = scaled[k*SZ.cplx_w+:SZ.cplx_w];
         entry.user.side[k]                 = out_side.layer[k].gain_nvar;
       end
+    end
+  end
+
+  // K-best search on the scaled estimates of the leading layers
+  logic      [KL-1:0][SZ.cplx_w-1:0] search_est;
+  logic                              search_valid;
+  out_beat_t                         search_llr;
+
+  assign search_est = scaled[KL*SZ.cplx_w-1:0];
+
+  olm_kbest #(
+      .CFG(CFG)
+  ) u_kbest (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .llr_clip  (ctrl.llr_clip),
+      .rec_valid (rec_capture),
+      .rec       (side[beat_sel].rec),
+      .rec_mods  (tag.mods),
+      .rec_layers(side[beat_sel].layers),
+      .rec_index (rec_index),
+      .in_valid  (stage_q[STAGE_OUT].out),
+      .in_index  (stage_q[STAGE_OUT].rec_index),
+      .in_est    (search_est),
+      .out_valid (search_valid),
+      .out_llr   (search_llr)
+  );
+
+  // linear beats wait beside the search in a ring of slots
+  logic     [DELAY_IDX_W-1:0]                  delay_slot;
+  logic     [  KBEST_DEPTH:1]                  delay_valid_q;
+  logic     [KBEST_DEPTH-1:1][DELAY_IDX_W-1:0] delay_slot_q;
+  delayed_t                                    delayed_in;
+  delayed_t                                    delayed_out;
+
+  assign delayed_in = '{kbest: kbest_on, sat_count: sat_count, entry: entry};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_slot    <= '0;
+      delay_valid_q <= '0;
+    end else begin
+      if (stage_q[STAGE_OUT].out) begin
+        delay_slot <= delay_slot + 1'b1;
+      end
+      delay_valid_q <= {delay_valid_q[KBEST_DEPTH-1:1], stage_q[STAGE_OUT].out};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    delay_slot_q <= {delay_slot_q[KBEST_DEPTH-2:1], delay_slot};
+  end
+
+  olm_ram_1r1w #(
+      .DEPTH(DELAY_SLOTS),
+      .WIDTH($bits(delayed_t))
+  ) u_delay (
+      .clk  (clk),
+      .we   (stage_q[STAGE_OUT].out),
+      .waddr(delay_slot),
+      .wdata(delayed_in),
+      .re   (delay_valid_q[KBEST_DEPTH-1]),
+      .raddr(delay_slot_q[KBEST_DEPTH-1]),
+      .rdata(delayed_out)
+  );
+
+  // output select by the detector the beat carried
+  entry_t             entry_out;
+  entry_t             entry_q;
+  logic               entry_valid_q;
+  logic   [SAT_W-1:0] sat_count_q;
+
+  always_comb begin
+    entry_out = delayed_out.entry;
+    if (delayed_out.kbest) begin
+      entry_out.data = search_llr;
     end
   end
 
@@ -352,14 +496,14 @@ module olm_ulapply
       entry_valid_q <= 1'b0;
       sat_count_q   <= '0;
     end else begin
-      entry_valid_q <= stage_q[STAGE_OUT].out;
-      sat_count_q   <= stage_q[STAGE_OUT].out ? sat_count : '0;
+      entry_valid_q <= delay_valid_q[KBEST_DEPTH];
+      sat_count_q   <= delay_valid_q[KBEST_DEPTH] ? delayed_out.sat_count : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_q[STAGE_OUT].out) begin
-      entry_q <= entry;
+    if (delay_valid_q[KBEST_DEPTH]) begin
+      entry_q <= entry_out;
     end
   end
 
@@ -432,6 +576,9 @@ module olm_ulapply
   a_constant_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
     entry_valid_q |-> (entry_q.user.subc == shadow_subc[STAGE_WRITE-1]));
+
+  a_search_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) search_valid == delay_valid_q[KBEST_DEPTH]);
 
   // the weight rows are read in stage 1
   a_weight_row_hazard :

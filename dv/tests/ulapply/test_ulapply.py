@@ -3,7 +3,7 @@ from pathlib import Path
 from tb.sim import run
 
 HERE = Path(__file__).resolve().parent
-FILELISTS = ["common/olm_common.f", "apply/olm_apply.f", "ulapply/olm_ulapply.f"]
+FILELISTS = ["common/olm_common.f", "kbest/olm_kbest.f", "apply/olm_apply.f", "ulapply/olm_ulapply.f"]
 
 
 def test_ulapply():
