@@ -5,17 +5,19 @@ olm_ulapply multiplies every uplink antenna beat by the weights of its group and
 detected layer beat per subcarrier to ``m_ul_layer``. It contains two weight buffers in flops, the
 prefetch control that fills them from the uplink weight store, an array of complex multipliers
 (``num_layer`` by ``ant_per_beat``, 512 at the default configuration) with one pipelined adder tree
-per layer, the scale, rounding and saturation stage, and an elastic output FIFO in SRAM.
+per layer, the scale, rounding and saturation stage, the K-best search (olm_kbest, K-best
+detection document) with the delay of the linear beats beside it, and an elastic output FIFO in
+SRAM.
 
 .. code-block:: text
 
-   ul_beat ─ input ─ 512 x olm_cmul3 ─ adder trees ─ two-beat sum ─ scale ─ FIFO ─ m_ul_layer
-               │          │                                          │
-   pf_row ─ weight buffers (current, next) ─────── sideband ─────────┘
-   pub ──── prefetch control ─ pf_req
+   ul_beat ─ input ─ 512 x olm_cmul3 ─ adder trees ─ two-beat sum ─ scale ─┬─ olm_kbest ──┬─ FIFO ─ m_ul_layer
+               │          │                                       │     └─ delay ring ─┘
+   pf_row ─ weight buffers (current, next) ─────── sideband ──────┘
+   pub ──── prefetch control ─ pf_req            record ─ olm_kbest queue
 
 The pipeline up to the FIFO write has a fixed length and never stalls. Its timing depends neither
-on the data, nor on the layer count, the weight state or the FIFO fill.
+on the data, nor on the layer count, the detector, the weight state or the FIFO fill.
 
 Six pieces sit in ``rtl/apply``. ``olm_apply_wbuf`` holds the two weight buffers and the
 prefetch control. It keeps with each buffer the sideband that the unit decodes from the sideband
@@ -57,9 +59,13 @@ Its stream, row and sideband types are those of ``olm_cfg#(CFG)`` and its sizes 
      - 512
      - 8
    * - rows per prefetch
-     - ``num_layer + 1``
+     - ``ul_ws_rows_per_slot``
      - 17
-     - 3
+     - 4
+   * - output beat
+     - ``ul_out_w``
+     - 512 bits
+     - 256 bits
    * - output FIFO
      - ``out_fifo_depth`` beats
      - 512
@@ -69,9 +75,9 @@ Its stream, row and sideband types are those of ``olm_cfg#(CFG)`` and its sizes 
      - 3
      - 1
    * - latency
-     - 14 cycles and the adder tree stages
-     - 17
-     - 15
+     - 14 cycles, the adder tree stages and ``KBEST_DEPTH``
+     - 41
+     - 39
 
 Elaboration stops with ``$error`` when ``num_ant`` is not two beats of ``ant_per_beat``, when
 ``ant_per_beat`` is not a power of two, when the sideband row of ``num_layer + 1`` words of 64
@@ -102,7 +108,8 @@ Ports
    * - ``ctrl``
      - in
      - ``ctrl_t``
-     - run-time control, only ``n_prb`` is used and it must not change while traffic runs
+     - run-time control, only ``n_prb`` and ``llr_clip`` are used, and ``n_prb`` must not change
+       while traffic runs
    * - ``ul_valid``, ``ul_beat``
      - in
      - ``olm_cfg#(CFG)::ul_beat_t``
@@ -114,7 +121,7 @@ Ports
    * - ``pf_row_valid``, ``pf_row``
      - in
      - ``olm_cfg#(CFG)::pf_row_t``
-     - ``num_layer + 1`` rows per accepted request, no ready
+     - ``ul_ws_rows_per_slot`` rows per accepted request, no ready
    * - ``pub_valid``, ``pub``
      - in
      - ``pub_t``
@@ -122,7 +129,7 @@ Ports
    * - ``m_ul_layer_tvalid``, ``m_ul_layer_tready``, ``m_ul_layer_tdata``, ``m_ul_layer_tuser``,
        ``m_ul_layer_tlast``
      - out, in, out, out, out
-     - ``olm_cfg#(CFG)::layer_beat_t`` in ``tdata``, ``olm_cfg#(CFG)::ul_layer_user_t`` in
+     - ``olm_cfg#(CFG)::ul_out_beat_t`` in ``tdata``, ``olm_cfg#(CFG)::ul_layer_user_t`` in
        ``tuser``
      - detected layers, AXI4-Stream
    * - ``evt``
@@ -142,7 +149,7 @@ below is the cycle in which the second beat of a subcarrier (half 1) is presente
    * - cycle
      - step
    * - 0
-     - group occurrence check, weight buffer selection
+     - group occurrence check, weight buffer selection, record capture for the search
    * - 1
      - input register, weights read from the selected buffer
    * - 2 to 5
@@ -154,15 +161,20 @@ below is the cycle in which the second beat of a subcarrier (half 1) is presente
      - sum of the two beats of the subcarrier
    * - 10 to 12
      - scale multiply, rounding term, shift and saturation
-   * - 13
-     - output beat and sideband assembled, written to the FIFO
-   * - 14 to 16
+   * - 12
+     - estimates presented to olm_kbest (its cycle 0), linear beat and sideband assembled and
+       written to the delay ring
+   * - 13 to 36
+     - K-best search (olm_kbest cycles 1 to 24), linear beat read from the ring in cycle 35
+   * - 37
+     - output beat selected by the carried detector, written to the FIFO
+   * - 38 to 40
      - FIFO read, read register, output register
-   * - 17
+   * - 41
      - ``m_ul_layer_tvalid`` is high with the beat
 
-The latency from the half-1 beat on ``ul_beat`` to its beat on ``m_ul_layer`` is exactly 17 cycles
-when ``m_ul_layer_tready`` is high. With ``tready`` high the FIFO is drained faster than it is
+The latency from the half-1 beat on ``ul_beat`` to its beat on ``m_ul_layer`` is exactly 41 cycles
+(17 plus ``KBEST_DEPTH``) when ``m_ul_layer_tready`` is high, whatever the detector. With ``tready`` high the FIFO is drained faster than it is
 filled (at most one output beat every two cycles), so every output beat finds the FIFO empty.
 After a stall the held beats leave at one per cycle, and a beat written behind them waits for
 them.
@@ -196,9 +208,12 @@ Weight buffers and prefetch
 The unit keeps two buffers of 17 rows. One is current and is used by the beats of the running
 group occurrence. The other is the next buffer, which the prefetch fills. Rows 0 to 15 hold the
 weights of the 16 layers and row 16 the sideband (``ul_side_row_t``), of which only the scale,
-shift, gain and noise variance of each layer and the layer count and pivot flag of the group word
-are kept. Each buffer also holds the group number and version of the rows that were loaded into
-it. The next buffer is complete when all 17 rows of one response have been written.
+shift, gain and noise variance of each layer, the layer count, pivot flag and detector (``det``)
+of the group word, and the K-best record are kept. The record is in the sideband row at
+``CFG_DEFAULT`` and in row 3, after the sideband row, at ``CFG_REDUCED`` (K-best detection
+document, section Factor record). Each buffer also holds the group number and version of the rows
+that were loaded into it. The next buffer is complete when all rows of one response have been
+written.
 
 The prefetch reads one group from the weight store. A request is offered on ``pf_req`` with the
 group and is held until ``pf_req_ready``. For every accepted request the store returns rows 0 to 16
@@ -227,14 +242,16 @@ The group to prefetch (the awaited group) is set as follows:
 
 The sideband of a buffer is read up to the output stage (cycle 12), so the last beats of an
 occurrence still read it after the first beat of the next occurrence has given their buffer to
-the prefetch. The sideband row of that prefetch arrives ``num_layer + 1`` cycles after the first
-beat at the earliest, which is late enough at 16 layers. Where it is not (``CFG_REDUCED``), the
-buffers hold the row in a register until no output beat before the output stage reads the next
-buffer, and write it then. The next buffer is complete from the cycle after its sideband is
-written.
+the prefetch. The buffer's sideband is written with the last row of the run, the sideband row
+or, where the record has a row of its own, the record row, whose sideband fields are taken from
+the sideband row of the run before it. That last row arrives ``ul_ws_rows_per_slot`` cycles after
+the first beat at the earliest, which is late enough at 16 layers. Where it is not
+(``CFG_REDUCED``), the buffers hold the sideband in a register until no output beat before the
+output stage reads the next buffer, and write it then. The next buffer is complete from the cycle
+after its sideband is written.
 
-For a group to be used, row 16 of its prefetch must have arrived at least one cycle before the
-group's first beat is presented. A row that arrives in the same cycle as the first beat also
+For a group to be used, the last row of its prefetch must have arrived at least one cycle before
+the group's first beat is presented. A row that arrives in the same cycle as the first beat also
 prevents the switch, because it is still written into the next buffer. The request is offered in
 the cycle after the previous group's first beat, so a group of 24 back-to-back beats leaves the
 store 22 cycles for the handshake and 17 rows.
@@ -280,45 +297,80 @@ Exactly one output beat is produced for every half-1 beat with ``pair_ok`` set. 
 half-1 beats without ``pair_ok`` produce none. A half-0 beat that is not followed by its half 1 is
 discarded. Beats leave in input order.
 
-``m_ul_layer_tdata`` holds 16 layers of 16-bit I and Q, layer ``k`` with I in bits
-``[32k+15:32k]`` and Q in ``[32k+31:32k+16]``. ``m_ul_layer_tlast`` is the ``sym_last`` tag of the
+``m_ul_layer_tdata`` is ``ul_out_w`` bits wide. A linear beat holds its layers of 16-bit I and Q,
+layer ``k`` with I in bits ``[32k+15:32k]`` and Q in ``[32k+31:32k+16]``, and zero above them. A
+K-best beat holds the LLR words of olm_kbest. ``m_ul_layer_tlast`` is the ``sym_last`` tag of the
 half-1 beat. ``m_ul_layer_tuser`` is ``ul_layer_user_t``:
 
 .. list-table::
    :header-rows: 1
 
    * - field
-     - weights used
+     - weights used, linear
+     - weights used, K-best
      - missing weights
      - zero layers
    * - ``slot``, ``symbol``, ``subc``
      - from the tag of the half-1 beat
      - same
      - same
+     - same
    * - ``flags[FLAG_MISSING]``
+     - 0
      - 0
      - 1
      - 0
    * - ``flags[FLAG_PIVOT]``
      - ``pivot_flag`` of the sideband group word
+     - same
      - 0
      - 0
    * - ``flags[FLAG_SAT]``
      - 1 when a layer below the layer count saturated
+     - same, at the input of the search
+     - 0
+     - 0
+   * - ``flags[FLAG_LLR]``
+     - 0
+     - 1
      - 0
      - 0
    * - other flag bits
      - 0
      - 0
      - 0
+     - 0
    * - ``ver``
      - version of the loaded weights
+     - same
      - 0
      - 0
    * - ``side[k].gain``, ``side[k].nvar``
      - from the sideband for ``k`` below the layer count, else 0
      - 0
      - 0
+     - 0
+
+K-best groups
+-------------
+
+An occurrence whose weights are used is K-best when its sideband group word has ``det`` set and a
+layer count of 1 to ``KL`` (4 at ``CFG_DEFAULT``, 2 at ``CFG_REDUCED``). Every other occurrence is
+linear. Both kinds have the same latency, because every scaled beat enters olm_kbest and is also
+written into a delay ring, and the output stage takes the LLRs or the linear beat by the detector
+that the beat carried from its output stage.
+
+The record of an occurrence is captured into the search queue (``rec_valid``) with its first output
+beat, the first half-1 beat with ``pair_ok``, in the cycle in which that beat is presented. The
+capture reads the record and layer count of the buffer that the beat selects and the modulation
+orders of the beat's tag, which are those of the occurrence's first beat because the slot does
+not change within an occurrence. Every output beat of the occurrence carries the queue index to
+the search input. The capture is made for every occurrence, also a missing, zero-layer or linear
+one, whose search output is then not used.
+
+The delay ring holds 16 beats in ``olm_ram_1r1w``. A beat is written in the cycle in which it
+reaches the output stage and read ``KBEST_DEPTH - 1`` cycles later, and output beats are at least
+two cycles apart, so a slot is written again only after its beat has left.
 
 Output FIFO
 -----------
@@ -345,17 +397,18 @@ Events
    * - ``missing``
      - one pulse at the first beat of a missing-weights occurrence, in cycle 1 of that beat
    * - ``sat_count``
-     - number of saturated layers (I or Q, below the layer count) of an output beat, in cycle 14
+     - number of saturated layers (I or Q, below the layer count) of an output beat, in cycle 38
        of its half-1 beat, also when the beat is dropped, and 0 in every other cycle
    * - ``fifo_drop``, ``drop_slot``, ``drop_symbol``, ``drop_subc``
-     - one pulse per dropped beat with its position, in cycle 14 of its half-1 beat
+     - one pulse per dropped beat with its position, in cycle 38 of its half-1 beat
 
 Cycle numbers are those of the pipeline table.
 
 Resets
 ------
 
-``rst_n`` clears the pipeline, the weight buffer state, the prefetch control and the FIFO. The
+``rst_n`` clears the pipeline, the weight buffer state, the prefetch control, the search and its
+record queue (K-best detection document, section Resets), the delay ring's pointers and the FIFO. The
 output register of ``m_ul_layer`` (``tvalid`` and its payload) is reset by ``out_rst_n`` only. A
 beat that is offered on ``m_ul_layer`` when ``rst_n`` is asserted alone is held until it is
 accepted, because AXI4-Stream forbids withdrawing ``tvalid``. No other beat is offered until the
@@ -379,10 +432,11 @@ Assertions
 ----------
 
 The RTL checks in simulation that ``m_ul_layer`` and ``pf_req`` hold valid and payload until ready,
-that every half-1 beat with ``pair_ok`` and no other beat reaches the FIFO write exactly 13 cycles
+that every half-1 beat with ``pair_ok`` and no other beat reaches the FIFO write exactly 37 cycles
 after it was presented (a delay line of input markers, independent of the pipeline's own), that
-prefetch rows arrive contiguously from row 0 to row 16 with ``last`` on row 16 only, that every
-publication carries a valid version, that the switch to the next buffer happens only when it is
+the search output and the delay ring deliver the same beat, that prefetch rows arrive
+contiguously from row 0 with ``last`` on the last row only, that every publication carries a
+valid version, that the switch to the next buffer happens only when it is
 complete, and that no row is written into a buffer while a beat in the pipeline still has to read
 it.
 
