@@ -196,8 +196,8 @@ queue of 16 entries, and every subcarrier carries the index of its entry to each
 
 The queue is written in a ring from entry 0 after either reset. A capture in cycle ``t`` is
 scaled in cycles ``t + 1`` to ``t + 3`` and its entry can be read from cycle ``t + 4``. A
-subcarrier reads its entry from its arrival (cycle 0 below) up to cycle 18. A subcarrier must
-therefore arrive 4 to 17 cycles after the capture of its occurrence, counted from the capture
+subcarrier reads its entry from its arrival (cycle 0 below) up to cycle 17. A subcarrier must
+therefore arrive 4 to 18 cycles after the capture of its occurrence, counted from the capture
 that the last subcarrier of the occurrence would have made, because captures and subcarriers are
 each at least two cycles apart and the entry is written again 16 captures later. olm_ulapply
 captures at the half-1 beat and presents the subcarrier ``STAGE_OUT`` cycles later (12 at
@@ -396,30 +396,31 @@ register holding the step's result is first read.
    * - cycle
      - step
    * - 1
-     - queue read, estimates in search order
+     - queue read, ``B ŝ`` of the root position, ``g_j`` of every position
    * - 2
-     - ``B_i ŝ_i`` and ``g_j`` of every position
-   * - 3
      - root centre and box, ``Q_ji g_j``
-   * - 4 to 6
-     - root: distances (4), products with ``α`` and ``q_i`` of the lower positions (5), partial
+   * - 3 to 5
+     - root: distances (3), products with ``α`` and ``q_i`` of the lower positions (4), partial
        metrics, and the centre and nearest point or box of the first level for every root
-       point (6)
-   * - 7 to 12
-     - first level: child and its offset from the centre (7), squares (8), products with ``α``
-       and ``ρ`` (9), partial metrics and the next centre (10), comparison (11), selection (12)
-   * - 13 to 17
-     - second level: distances (13), products (14), partial metrics and the next centre (15),
-       comparison (16), selection (17)
-   * - 18 to 22
+       point (5)
+   * - 6 to 11
+     - first level: child and its differences to the centre (6), squares (7), products with
+       ``α`` and ``ρ`` (8), partial metrics and the next centre (9), comparison (10), selection
+       (11)
+   * - 12 to 16
+     - second level: distances (12), products (13), partial metrics and the next centre (14),
+       comparison (15), selection (16)
+   * - 17 to 21
      - third level
+   * - 22
+     - survivors held for one cycle
    * - 23
      - labels of the survivors, metric distances to survivor 0 limited by ``llr_clip``
    * - 24
      - LLR per bit, placed in its word; ``out_valid``
 
 A level at or above ``L_g`` passes its survivors on unchanged, and a search of fewer than four
-levels (``CFG_REDUCED``) holds its survivors in cycles 13 to 22, so the latency is the same for every layer
+levels (``CFG_REDUCED``) waits before the LLR stage, so the latency is the same for every layer
 count and configuration. ``KBEST_DEPTH`` is 24, and the uplink latency at ``m_ul_layer`` is
 ``19 + ceil(log2(ant_per_beat) / 2) + KBEST_DEPTH`` cycles (46 at ``CFG_DEFAULT``), whatever the
 detector.
