@@ -33,7 +33,7 @@ module olm_kbest
   typedef olm_kbest_types#(LEVELS)::path_t path_t;
 
   // cycles of the front, the root, the first level, every later level and the LLR stage
-  localparam int unsigned FRONT = 3;
+  localparam int unsigned FRONT = 2;
   localparam int unsigned ROOT_LAT = 3;
   localparam int unsigned FIRST_LAT = 6;
   localparam int unsigned LEVEL_LAT = 5;
@@ -124,35 +124,15 @@ module olm_kbest
     end
   end
 
-  // estimates in level order
+  // estimates in level order, products with the bias and the grid scale
   localparam int unsigned BPROD_W = BIAS_W + EST_W + 1;
 
   typedef logic signed [EST_W-1:0] est_t;
   typedef logic signed [BPROD_W-1:0] bprod_t;
   typedef logic signed [GRID_W-1:0] grid_t;
 
-  est_t [LEVELS-1:0] est_re;
-  est_t [LEVELS-1:0] est_im;
-  est_t [LEVELS-1:0] est_re1;
-  est_t [LEVELS-1:0] est_im1;
-
-  always_comb begin
-    for (int l = 0; l < LEVELS; l++) begin
-      est_re[l] = '0;
-      est_im[l] = '0;
-      if (entry[0].level[l].active) begin
-        est_re[l] = est_t'(in_est[entry[0].level[l].layer][EST_W-1:0]);
-        est_im[l] = est_t'(in_est[entry[0].level[l].layer][2*EST_W-1:EST_W]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    est_re1 <= est_re;
-    est_im1 <= est_im;
-  end
-
-  // products with the bias and the grid scale
+  est_t   [LEVELS-1:0] est_re;
+  est_t   [LEVELS-1:0] est_im;
   bprod_t [LEVELS-1:0] bprod_re;
   bprod_t [LEVELS-1:0] bprod_im;
   grid_t  [LEVELS-1:0] grid_re;
@@ -166,42 +146,40 @@ module olm_kbest
 
   always_comb begin
     for (int l = 0; l < LEVELS; l++) begin
-      bprod_re[l] = BPROD_W'($signed({1'b0, entry[1].level[l].bias})) * BPROD_W'(est_re1[l]);
-      bprod_im[l] = BPROD_W'($signed({1'b0, entry[1].level[l].bias})) * BPROD_W'(est_im1[l]);
-      grid_re[l]  = grid(est_re1[l], entry[1].level[l].mod);
-      grid_im[l]  = grid(est_im1[l], entry[1].level[l].mod);
+      est_re[l]   = entry[0].level[l].active ? est_t'(in_est[entry[0].level[l].layer][EST_W-1:0]) :
+          '0;
+      est_im[l]   = entry[0].level[l].active ?
+          est_t'(in_est[entry[0].level[l].layer][2*EST_W-1:EST_W]) : '0;
+      bprod_re[l] = BPROD_W'($signed({1'b0, entry[0].level[l].bias})) * BPROD_W'(est_re[l]);
+      bprod_im[l] = BPROD_W'($signed({1'b0, entry[0].level[l].bias})) * BPROD_W'(est_im[l]);
+      grid_re[l] = grid(est_re[l], entry[0].level[l].mod);
+      grid_im[l] = grid(est_im[l], entry[0].level[l].mod);
     end
   end
 
-  bprod_t [LEVELS-1:0] bprod_re2;
-  bprod_t [LEVELS-1:0] bprod_im2;
-  grid_t  [LEVELS-1:0] grid_re2;
-  grid_t  [LEVELS-1:0] grid_im2;
+  bprod_t [LEVELS-1:0] bprod_re1;
+  bprod_t [LEVELS-1:0] bprod_im1;
+  grid_t  [LEVELS-1:0] grid_re1;
+  grid_t  [LEVELS-1:0] grid_im1;
 
   always_ff @(posedge clk) begin
-    bprod_re2 <= bprod_re;
-    bprod_im2 <= bprod_im;
-    grid_re2  <= grid_re;
-    grid_im2  <= grid_im;
+    bprod_re1 <= bprod_re;
+    bprod_im1 <= bprod_im;
+    grid_re1  <= grid_re;
+    grid_im1  <= grid_im;
   end
 
-  // centre and box of the root, couplings times the estimates of the positions above
+  // centre and box of the root, couplings times the estimates of the levels above
   localparam int unsigned QPROD_W = COUPLING_W + GRID_W + 1;
   localparam int unsigned QTERM_W = QPROD_W + 4;
 
   typedef logic signed [QPROD_W-1:0] qprod_t;
   typedef logic signed [QTERM_W-1:0] qterm_t;
 
-  typedef struct packed {
-    qprod_t re_re;
-    qprod_t im_im;
-    qprod_t re_im;
-    qprod_t im_re;
-  } qprod_set_t;
-
-  centre_t                             root_centre;
-  point_t                              root_base;
-  qprod_set_t [LEVELS-1:0][LEVELS-1:0] qprod;
+  centre_t              root_centre;
+  point_t               root_base;
+  qterm_t  [LEVELS-1:0] qsum_re;
+  qterm_t  [LEVELS-1:0] qsum_im;
 
   function automatic logic signed [CENTRE_W-1:0] root_sat(bprod_t value);
     bprod_t scaled;
@@ -212,42 +190,37 @@ module olm_kbest
   endfunction
 
   always_comb begin
-    root_centre.re = root_sat(bprod_re2[0]);
-    root_centre.im = root_sat(bprod_im2[0]);
-    root_base.re   = box_base(root_centre.re, entry[2].level[0].mod, ROOT_WIDTH);
-    root_base.im   = box_base(root_centre.im, entry[2].level[0].mod, ROOT_WIDTH);
+    root_centre.re = root_sat(bprod_re1[0]);
+    root_centre.im = root_sat(bprod_im1[0]);
+    root_base.re   = box_base(root_centre.re, entry[1].level[0].mod, ROOT_WIDTH);
+    root_base.im   = box_base(root_centre.im, entry[1].level[0].mod, ROOT_WIDTH);
     for (int t = 0; t < LEVELS; t++) begin
-      for (int s = 0; s < LEVELS; s++) begin
-        qprod[t][s] = '0;
-        if (s < t) begin
-          qprod[t][s].re_re = QPROD_W'(entry[2].coupling[level_pair(t, s)].re) *
-              QPROD_W'(grid_re2[s]);
-          qprod[t][s].im_im = QPROD_W'(entry[2].coupling[level_pair(t, s)].im) *
-              QPROD_W'(grid_im2[s]);
-          qprod[t][s].re_im = QPROD_W'(entry[2].coupling[level_pair(t, s)].re) *
-              QPROD_W'(grid_im2[s]);
-          qprod[t][s].im_re = QPROD_W'(entry[2].coupling[level_pair(t, s)].im) *
-              QPROD_W'(grid_re2[s]);
-        end
+      qsum_re[t] = QTERM_W'(bprod_re1[t]) <<< 2;
+      qsum_im[t] = QTERM_W'(bprod_im1[t]) <<< 2;
+      for (int s = 0; s < t; s++) begin
+        coupling_t q;
+        q = entry[1].coupling[level_pair(t, s)];
+        qsum_re[t] += QTERM_W'(QPROD_W'(q.re) * QPROD_W'(grid_re1[s])) -
+            QTERM_W'(QPROD_W'(q.im) * QPROD_W'(grid_im1[s]));
+        qsum_im[t] += QTERM_W'(QPROD_W'(q.re) * QPROD_W'(grid_im1[s])) +
+            QTERM_W'(QPROD_W'(q.im) * QPROD_W'(grid_re1[s]));
       end
     end
   end
 
-  centre_t                             root_centre3;
-  point_t                              root_base3;
-  qprod_set_t [LEVELS-1:0][LEVELS-1:0] qprod3;
-  bprod_t     [LEVELS-1:0]             bprod_re3;
-  bprod_t     [LEVELS-1:0]             bprod_im3;
+  centre_t              root_centre2;
+  point_t               root_base2;
+  qterm_t  [LEVELS-1:0] qsum_re2;
+  qterm_t  [LEVELS-1:0] qsum_im2;
 
   always_ff @(posedge clk) begin
-    root_centre3 <= root_centre;
-    root_base3   <= root_base;
-    qprod3       <= qprod;
-    bprod_re3    <= bprod_re2;
-    bprod_im3    <= bprod_im2;
+    root_centre2 <= root_centre;
+    root_base2   <= root_base;
+    qsum_re2     <= qsum_re;
+    qsum_im2     <= qsum_im;
   end
 
-  // centres of the lower positions before any point is chosen
+  // centres of the lower levels before any point is chosen
   function automatic logic signed [ACC_W-1:0] q_sat(qterm_t value);
     qterm_t scaled;
     scaled = value >>> GRID_FRAC;
@@ -256,25 +229,12 @@ module olm_kbest
     return ACC_W'(scaled);
   endfunction
 
-  qterm_t [LEVELS-1:0] qsum_re;
-  qterm_t [LEVELS-1:0] qsum_im;
-  acc_t   [LEVELS-1:0] root_acc;
-
-  always_comb begin
-    for (int t = 0; t < LEVELS; t++) begin
-      qsum_re[t] = QTERM_W'(bprod_re3[t]) <<< 2;
-      qsum_im[t] = QTERM_W'(bprod_im3[t]) <<< 2;
-      for (int s = 0; s < t; s++) begin
-        qsum_re[t] += QTERM_W'(qprod3[t][s].re_re) - QTERM_W'(qprod3[t][s].im_im);
-        qsum_im[t] += QTERM_W'(qprod3[t][s].re_im) + QTERM_W'(qprod3[t][s].im_re);
-      end
-    end
-  end
+  acc_t [LEVELS-1:0] root_acc;
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < LEVELS; t++) begin
-      root_acc[t].re <= q_sat(qsum_re[t]);
-      root_acc[t].im <= q_sat(qsum_im[t]);
+      root_acc[t].re <= q_sat(qsum_re2[t]);
+      root_acc[t].im <= q_sat(qsum_im2[t]);
     end
   end
 
@@ -305,8 +265,8 @@ module olm_kbest
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (valid_q[ROOT_IN]),
-      .centre     (root_centre3),
-      .base       (root_base3),
+      .centre     (root_centre2),
+      .base       (root_base2),
       .mod        (entry[ROOT_IN].level[0].mod),
       .coupling   (root_coupling),
       .alpha      (entry[ROOT_IN+1].level[0].alpha),

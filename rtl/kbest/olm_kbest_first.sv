@@ -80,8 +80,8 @@ module olm_kbest_first
         path[n]   = parent_path[n];
         point[n]  = path[n].base;
       end
-      diff_x[n] = offset(point[n].re, path[n].centre.re);
-      diff_y[n] = offset(point[n].im, path[n].centre.im);
+      diff_x[n] = (DIFF_W'(point[n].re) <<< GRID_FRAC) - DIFF_W'(path[n].centre.re);
+      diff_y[n] = (DIFF_W'(point[n].im) <<< GRID_FRAC) - DIFF_W'(path[n].centre.im);
     end
   end
 
@@ -124,8 +124,12 @@ module olm_kbest_first
       end
     end
     for (int n = 0; n < CANDIDATES; n++) begin
-      dist_x[n]   = square_dist(diff_x1[n]);
-      dist_y[n]   = square_dist(diff_y1[n]);
+      logic signed [2*DIFF_W-1:0] square_x;
+      logic signed [2*DIFF_W-1:0] square_y;
+      square_x    = diff_x1[n] * diff_x1[n];
+      square_y    = diff_y1[n] * diff_y1[n];
+      dist_x[n]   = DIST_W'(square_x >>> 16);
+      dist_y[n]   = DIST_W'(square_y >>> 16);
       energy_x[n] = energy(path1[n].centre.re);
       energy_y[n] = energy(path1[n].centre.im);
       for (int t = 2; t < LEVELS; t++) begin

@@ -134,23 +134,12 @@ package olm_kbest_pkg;
   endfunction
 
   // squared distance of a grid coordinate to a centre component, and the square of the centre
-  // Centre minus coordinate, formed on the integer bits only, because the coordinate has no
-  // fraction bits. The square below does not depend on the sign.
-  function automatic logic signed [CENTRE_W+1:0] offset(coord_t coord,
-                                                        logic signed [CENTRE_W-1:0] centre);
-    logic signed [CENTRE_W-GRID_FRAC+1:0] whole;
-    whole = (CENTRE_W - GRID_FRAC + 2)'(centre >>> GRID_FRAC) - (CENTRE_W - GRID_FRAC + 2)'(coord);
-    return {whole, centre[GRID_FRAC-1:0]};
-  endfunction
-
-  function automatic logic [DIST_W-1:0] square_dist(logic signed [CENTRE_W+1:0] diff);
+  function automatic logic [DIST_W-1:0] distance(coord_t coord, logic signed [CENTRE_W-1:0] centre);
+    logic signed [  CENTRE_W+1:0] diff;
     logic signed [2*CENTRE_W+3:0] square;
+    diff   = ((CENTRE_W + 2)'(coord) <<< GRID_FRAC) - (CENTRE_W + 2)'(centre);
     square = diff * diff;
     return DIST_W'(square >>> 16);
-  endfunction
-
-  function automatic logic [DIST_W-1:0] distance(coord_t coord, logic signed [CENTRE_W-1:0] centre);
-    return square_dist(offset(coord, centre));
   endfunction
 
   function automatic logic [ENERGY_W-1:0] energy(logic signed [CENTRE_W-1:0] centre);
