@@ -239,10 +239,6 @@ module olm_kbest
   end
 
   // root: the 6 x 6 box of the top position
-  logic      [LAST_READ:0] first_box;
-  coupling_t [ LEVELS-1:0] first_coupling;
-  mod_e                    first_next_mod;
-
   localparam int unsigned ROOT_IN = FRONT;
   localparam int unsigned FIRST_IN = ROOT_IN + ROOT_LAT;
 
@@ -281,6 +277,8 @@ module olm_kbest
 
   // the first level gives every root point its nearest point, or with QPSK at the root the
   // 2 x 2 box of each of the four
+  logic      [LAST_READ:0] first_box;
+  coupling_t [ LEVELS-1:0] first_coupling;
 
   always_comb begin
     for (int c = 0; c <= LAST_READ; c++) begin
@@ -318,6 +316,7 @@ module olm_kbest
       .surv_path    (level_path[1])
   );
 
+  mod_e first_next_mod;
 
   if (LEVELS > 2) begin : g_first_next
     assign first_next_mod = entry[FIRST_IN+3].level[2].mod;
