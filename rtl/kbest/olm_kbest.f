@@ -1,7 +1,5 @@
 olm_kbest_pkg.sv
 olm_kbest_select.sv
-olm_kbest_root.sv
-olm_kbest_first.sv
 olm_kbest_level.sv
 olm_kbest_scale.sv
 olm_kbest_llr.sv

@@ -32,28 +32,25 @@ module olm_kbest
   typedef olm_kbest_types#(LEVELS)::entry_t entry_t;
   typedef olm_kbest_types#(LEVELS)::path_t path_t;
 
-  // cycles of the front, the root, the first level, every later level and the LLR stage
+  // cycles of the front, of one level, and of the LLR stage
   localparam int unsigned FRONT = 2;
-  localparam int unsigned ROOT_LAT = 3;
-  localparam int unsigned FIRST_LAT = 6;
   localparam int unsigned LEVEL_LAT = 5;
-  localparam int unsigned DEPTH = KBEST_DEPTH;
-  localparam int unsigned LLR_IN = DEPTH - 2;
-  localparam int unsigned SEARCH_OUT = FRONT + ROOT_LAT + FIRST_LAT + LEVEL_LAT * (LEVELS - 2);
+  localparam int unsigned LLR_IN = FRONT + LEVEL_LAT * KBEST_MAX_LAYERS;
+  localparam int unsigned SEARCH_OUT = FRONT + LEVEL_LAT * LEVELS;
   localparam int unsigned PAD = LLR_IN - SEARCH_OUT;
-  localparam int unsigned LAST_READ = (LEVELS > 2) ? SEARCH_OUT - LEVEL_LAT + 1 :
-      FRONT + ROOT_LAT + 3;
+  localparam int unsigned DEPTH = LLR_IN + 2;
+  localparam int unsigned LAST_READ = FRONT + LEVEL_LAT * (LEVELS - 1) + 2;
 
   if (CFG.kbest_survivors != SURVIVORS || CFG.kbest_children != CHILDREN) begin : g_shape_check
     $error("olm_kbest: the search is built for 8 survivors of 4 children each");
   end
 
-  if (LEVELS < 2 || LEVELS > KBEST_MAX_LAYERS) begin : g_level_check
-    $error("olm_kbest: the search is built for 2 to 4 K-best layers");
+  if (LEVELS < 1 || LEVELS > KBEST_MAX_LAYERS) begin : g_level_check
+    $error("olm_kbest: kbest_layers must be 1 to 4");
   end
 
-  if (SEARCH_OUT > LLR_IN) begin : g_depth_check
-    $error("olm_kbest: the search does not fit KBEST_DEPTH cycles");
+  if (DEPTH != KBEST_DEPTH) begin : g_depth_check
+    $error("olm_kbest: the pipeline must take KBEST_DEPTH cycles");
   end
 
   // subcarrier markers, cycle c holds the subcarrier whose in_valid was c cycles ago
@@ -146,14 +143,18 @@ module olm_kbest
 
   always_comb begin
     for (int l = 0; l < LEVELS; l++) begin
-      est_re[l]   = entry[0].level[l].active ? est_t'(in_est[entry[0].level[l].layer][EST_W-1:0]) :
-          '0;
-      est_im[l]   = entry[0].level[l].active ?
-          est_t'(in_est[entry[0].level[l].layer][2*EST_W-1:EST_W]) : '0;
+      est_re[l] = '0;
+      est_im[l] = '0;
+      for (int i = 0; i < LEVELS; i++) begin
+        if (l < 32'(entry[0].layers) && 32'(entry[0].layers) - 1 - l == i) begin
+          est_re[l] = est_t'(in_est[i][EST_W-1:0]);
+          est_im[l] = est_t'(in_est[i][2*EST_W-1:EST_W]);
+        end
+      end
       bprod_re[l] = BPROD_W'($signed({1'b0, entry[0].level[l].bias})) * BPROD_W'(est_re[l]);
       bprod_im[l] = BPROD_W'($signed({1'b0, entry[0].level[l].bias})) * BPROD_W'(est_im[l]);
-      grid_re[l] = grid(est_re[l], entry[0].level[l].mod);
-      grid_im[l] = grid(est_im[l], entry[0].level[l].mod);
+      grid_re[l]  = grid(est_re[l], entry[0].level[l].mod);
+      grid_im[l]  = grid(est_im[l], entry[0].level[l].mod);
     end
   end
 
@@ -192,8 +193,8 @@ module olm_kbest
   always_comb begin
     root_centre.re = root_sat(bprod_re1[0]);
     root_centre.im = root_sat(bprod_im1[0]);
-    root_base.re   = box_base(root_centre.re, entry[1].level[0].mod, ROOT_WIDTH);
-    root_base.im   = box_base(root_centre.im, entry[1].level[0].mod, ROOT_WIDTH);
+    root_base.re   = box_base(root_centre.re, entry[1].level[0].mod, 1'b1);
+    root_base.im   = box_base(root_centre.im, entry[1].level[0].mod, 1'b1);
     for (int t = 0; t < LEVELS; t++) begin
       qsum_re[t] = QTERM_W'(bprod_re1[t]) <<< 2;
       qsum_im[t] = QTERM_W'(bprod_im1[t]) <<< 2;
@@ -238,95 +239,25 @@ module olm_kbest
     end
   end
 
-  // root: the 6 x 6 box of the top position
-  localparam int unsigned ROOT_IN = FRONT;
-  localparam int unsigned FIRST_IN = ROOT_IN + ROOT_LAT;
-
-  coupling_t [     LEVELS-1:0] root_coupling;
-  logic                        root_valid;
-  logic      [ROOT_POINTS-1:0] root_cand;
-  metric_t   [ROOT_POINTS-1:0] root_metric;
-  path_t     [ROOT_POINTS-1:0] root_path;
+  // tree levels, level l searching layer layers - 1 - l
+  logic    [LEVELS:0]                level_valid;
+  logic    [LEVELS:0][SURVIVORS-1:0] level_surv;
+  metric_t [LEVELS:0][SURVIVORS-1:0] level_metric;
+  path_t   [LEVELS:0][SURVIVORS-1:0] level_path;
 
   always_comb begin
-    root_coupling = '0;
-    for (int t = 1; t < LEVELS; t++) begin
-      root_coupling[t] = entry[ROOT_IN].coupling[level_pair(t, 0)];
-    end
+    level_valid[0]          = valid_q[FRONT];
+    level_surv[0]           = '0;
+    level_surv[0][0]        = 1'b1;
+    level_metric[0]         = '0;
+    level_path[0]           = '0;
+    level_path[0][0].centre = root_centre2;
+    level_path[0][0].base   = root_base2;
   end
 
-  olm_kbest_root #(
-      .LEVELS(LEVELS)
-  ) u_root (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (valid_q[ROOT_IN]),
-      .centre     (root_centre2),
-      .base       (root_base2),
-      .mod        (entry[ROOT_IN].level[0].mod),
-      .coupling   (root_coupling),
-      .alpha      (entry[ROOT_IN+1].level[0].alpha),
-      .root_acc   (root_acc),
-      .next_mod   (entry[ROOT_IN+2].level[1].mod),
-      .box_mode   (first_box[ROOT_IN+2]),
-      .out_valid  (root_valid),
-      .cand_valid (root_cand),
-      .cand_metric(root_metric),
-      .cand_path  (root_path)
-  );
-
-  // the first level gives every root point its nearest point, or with QPSK at the root the
-  // 2 x 2 box of each of the four
-  logic      [LAST_READ:0] first_box;
-  coupling_t [ LEVELS-1:0] first_coupling;
-
-  always_comb begin
-    for (int c = 0; c <= LAST_READ; c++) begin
-      first_box[c] = entry[c].level[1].active && (entry[c].level[0].mod == MOD_QPSK);
-    end
-    first_coupling = '0;
-    for (int t = 2; t < LEVELS; t++) begin
-      first_coupling[t] = entry[FIRST_IN].coupling[level_pair(t, 1)];
-    end
-  end
-
-  logic    [LEVELS-1:1]                level_valid;
-  logic    [LEVELS-1:1][SURVIVORS-1:0] level_surv;
-  metric_t [LEVELS-1:1][SURVIVORS-1:0] level_metric;
-  path_t   [LEVELS-1:1][SURVIVORS-1:0] level_path;
-
-  olm_kbest_first #(
-      .LEVELS(LEVELS)
-  ) u_first (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (root_valid),
-      .parent_valid (root_cand),
-      .parent_metric(root_metric),
-      .parent_path  (root_path),
-      .active       (entry[FIRST_IN].level[1].active),
-      .box_mode     (first_box[FIRST_IN]),
-      .coupling     (first_coupling),
-      .alpha        (entry[FIRST_IN+2].level[1].alpha),
-      .rho          (entry[FIRST_IN+2].level[1].rho),
-      .next_mod     (first_next_mod),
-      .out_valid    (level_valid[1]),
-      .surv_valid   (level_surv[1]),
-      .surv_metric  (level_metric[1]),
-      .surv_path    (level_path[1])
-  );
-
-  mod_e first_next_mod;
-
-  if (LEVELS > 2) begin : g_first_next
-    assign first_next_mod = entry[FIRST_IN+3].level[2].mod;
-  end else begin : g_first_last
-    assign first_next_mod = MOD_QPSK;
-  end
-
-  // later levels, four children per survivor
-  for (genvar l = 2; l < LEVELS; l++) begin : g_level
-    localparam int unsigned IN = FIRST_IN + FIRST_LAT + LEVEL_LAT * (l - 2);
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    localparam int unsigned IN = FRONT + LEVEL_LAT * l;
+    localparam int unsigned PARENTS = (l == 0) ? 1 : SURVIVORS;
 
     coupling_t [LEVELS-1:0] coupling;
     mod_e                   next_mod;
@@ -350,33 +281,35 @@ module olm_kbest
     ) u_level (
         .clk          (clk),
         .rst_n        (rst_n),
-        .in_valid     (level_valid[l-1]),
-        .parent_valid (level_surv[l-1]),
-        .parent_metric(level_metric[l-1]),
-        .parent_path  (level_path[l-1]),
+        .in_valid     (level_valid[l]),
+        .parent_valid (level_surv[l][PARENTS-1:0]),
+        .parent_metric(level_metric[l][PARENTS-1:0]),
+        .parent_path  (level_path[l][PARENTS-1:0]),
+        .mod          (entry[IN].level[l].mod),
         .coupling     (coupling),
         .active       (entry[IN+1].level[l].active),
         .alpha        (entry[IN+1].level[l].alpha),
         .rho          (entry[IN+1].level[l].rho),
+        .root_acc     (root_acc),
         .next_mod     (next_mod),
-        .out_valid    (level_valid[l]),
-        .surv_valid   (level_surv[l]),
-        .surv_metric  (level_metric[l]),
-        .surv_path    (level_path[l])
+        .out_valid    (level_valid[l+1]),
+        .surv_valid   (level_surv[l+1]),
+        .surv_metric  (level_metric[l+1]),
+        .surv_path    (level_path[l+1])
     );
   end
 
-  // a search of fewer than four levels waits here, so the latency stays the same
+  // levels missing below four keep the latency
   logic                    llr_valid;
   logic    [SURVIVORS-1:0] llr_surv;
   metric_t [SURVIVORS-1:0] llr_metric;
   path_t   [SURVIVORS-1:0] llr_path;
 
   if (PAD == 0) begin : g_no_pad
-    assign llr_valid  = level_valid[LEVELS-1];
-    assign llr_surv   = level_surv[LEVELS-1];
-    assign llr_metric = level_metric[LEVELS-1];
-    assign llr_path   = level_path[LEVELS-1];
+    assign llr_valid  = level_valid[LEVELS];
+    assign llr_surv   = level_surv[LEVELS];
+    assign llr_metric = level_metric[LEVELS];
+    assign llr_path   = level_path[LEVELS];
   end else begin : g_pad
     logic    [PAD-1:0]                pad_valid;
     logic    [PAD-1:0][SURVIVORS-1:0] pad_surv;
@@ -387,7 +320,7 @@ module olm_kbest
       if (!rst_n) begin
         pad_valid <= '0;
       end else begin
-        pad_valid[0] <= level_valid[LEVELS-1];
+        pad_valid[0] <= level_valid[LEVELS];
         for (int i = 1; i < PAD; i++) begin
           pad_valid[i] <= pad_valid[i-1];
         end
@@ -395,9 +328,9 @@ module olm_kbest
     end
 
     always_ff @(posedge clk) begin
-      pad_surv[0]   <= level_surv[LEVELS-1];
-      pad_metric[0] <= level_metric[LEVELS-1];
-      pad_path[0]   <= level_path[LEVELS-1];
+      pad_surv[0]   <= level_surv[LEVELS];
+      pad_metric[0] <= level_metric[LEVELS];
+      pad_path[0]   <= level_path[LEVELS];
       for (int i = 1; i < PAD; i++) begin
         pad_surv[i]   <= pad_surv[i-1];
         pad_metric[i] <= pad_metric[i-1];
@@ -411,27 +344,22 @@ module olm_kbest
     assign llr_path   = pad_path[PAD-1];
   end
 
-  // modulation orders, layers and layer count carried to the LLR stage
-  mod_e [LEVELS-1:0]                    mod_in;
-  logic [LEVELS-1:0][         1:0]      layer_in;
-  mod_e [   DEPTH:1][  LEVELS-1:0]      mod_q;
-  logic [   DEPTH:1][  LEVELS-1:0][1:0] layer_q;
-  logic [   DEPTH:1][LAYERS_W-1:0]      layers_q;
+  // modulation orders and layer count carried to the LLR stage
+  mod_e [LEVELS-1:0]               mod_in;
+  mod_e [   DEPTH:1][  LEVELS-1:0] mod_q;
+  logic [   DEPTH:1][LAYERS_W-1:0] layers_q;
 
   always_comb begin
     for (int l = 0; l < LEVELS; l++) begin
-      mod_in[l]   = entry[0].level[l].mod;
-      layer_in[l] = entry[0].level[l].layer;
+      mod_in[l] = entry[0].level[l].mod;
     end
   end
 
   always_ff @(posedge clk) begin
     mod_q[1]    <= mod_in;
-    layer_q[1]  <= layer_in;
     layers_q[1] <= entry[0].layers;
     for (int c = 2; c <= DEPTH; c++) begin
       mod_q[c]    <= mod_q[c-1];
-      layer_q[c]  <= layer_q[c-1];
       layers_q[c] <= layers_q[c-1];
     end
   end
@@ -447,7 +375,6 @@ module olm_kbest
       .surv_metric(llr_metric),
       .surv_path  (llr_path),
       .mod        (mod_q[LLR_IN]),
-      .layer      (layer_q[LLR_IN]),
       .layers     (layers_q[LLR_IN]),
       .llr_clip   (llr_clip),
       .out_valid  (out_valid),

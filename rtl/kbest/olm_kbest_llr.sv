@@ -8,14 +8,13 @@ module olm_kbest_llr
     input logic clk,
     input logic rst_n,
 
-    input logic                                                  in_valid,
-    input logic                            [ SURVIVORS-1:0]      surv_valid,
-    input metric_t                         [ SURVIVORS-1:0]      surv_metric,
-    input olm_kbest_types#(LEVELS)::path_t [ SURVIVORS-1:0]      surv_path,
-    input mod_e                            [    LEVELS-1:0]      mod,
-    input logic                            [    LEVELS-1:0][1:0] layer,
-    input logic                            [  LAYERS_W-1:0]      layers,
-    input logic                            [LLR_CLIP_W-1:0]      llr_clip,
+    input logic                                             in_valid,
+    input logic                            [ SURVIVORS-1:0] surv_valid,
+    input metric_t                         [ SURVIVORS-1:0] surv_metric,
+    input olm_kbest_types#(LEVELS)::path_t [ SURVIVORS-1:0] surv_path,
+    input mod_e                            [    LEVELS-1:0] mod,
+    input logic                            [  LAYERS_W-1:0] layers,
+    input logic                            [LLR_CLIP_W-1:0] llr_clip,
 
     output logic             out_valid,
     output logic [OUT_W-1:0] out_llr
@@ -54,7 +53,6 @@ module olm_kbest_llr
   logic [ SURVIVORS-1:0][    LEVELS-1:0][LLR_PER_LAYER-1:0] label1;
   logic [ SURVIVORS-1:0][LLR_CLIP_W-1:0]                    gap1;
   mod_e [    LEVELS-1:0]                                    mod1;
-  logic [    LEVELS-1:0][           1:0]                    layer1;
   logic [  LAYERS_W-1:0]                                    layers1;
   logic [LLR_CLIP_W-1:0]                                    clip1;
 
@@ -71,7 +69,6 @@ module olm_kbest_llr
     label1      <= label;
     gap1        <= gap;
     mod1        <= mod;
-    layer1      <= layer;
     layers1     <= layers;
     clip1       <= llr_clip;
   end
@@ -93,7 +90,7 @@ module olm_kbest_llr
         end
         word = label1[0][l][b] ? -LLR_W'(magnitude) : LLR_W'(magnitude);
         for (int i = 0; i < LEVELS; i++) begin
-          if (l < 32'(layers1) && 32'(layer1[l]) == i && b < 2 * (int'(mod1[l]) + 1)) begin
+          if (l < 32'(layers1) && 32'(layers1) - 1 - l == i && b < 2 * (int'(mod1[l]) + 1)) begin
             llr[(LLR_PER_LAYER*i+b)*LLR_W+:LLR_W] = word;
           end
         end

@@ -4,8 +4,6 @@ package olm_kbest_pkg;
   // search shape
   localparam int unsigned SURVIVORS = 8;
   localparam int unsigned CHILDREN = 4;
-  localparam int unsigned ROOT_WIDTH = 6;
-  localparam int unsigned ROOT_POINTS = ROOT_WIDTH * ROOT_WIDTH;
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned QUEUE_IDX_W = $clog2(QUEUE_DEPTH);
 
@@ -51,11 +49,9 @@ package olm_kbest_pkg;
     logic signed [COUPLING_W-1:0] re;
   } coupling_t;
 
-  // scaled record of one tree level, level l searching position layers - 1 - l, which is the
-  // group's layer `layer`
+  // scaled record of one tree level, level l searching layer layers - 1 - l
   typedef struct packed {
     logic               active;
-    logic [1:0]         layer;
     mod_e               mod;
     logic [BIAS_W-1:0]  bias;
     logic [ALPHA_W-1:0] alpha;
@@ -95,89 +91,24 @@ package olm_kbest_pkg;
     return target * (target - 1) / 2 + source;
   endfunction
 
-  // largest odd coordinate at or below a centre component
-  function automatic logic signed [COORD_W+1:0] below(logic signed [CENTRE_W-1:0] centre);
+  // largest odd coordinate at or below a centre component, limited to a box in the grid
+  function automatic coord_t box_base(logic signed [CENTRE_W-1:0] centre, mod_e mod, logic root);
     logic signed [CENTRE_W-GRID_FRAC:0] grid_cell;
-    grid_cell = (CENTRE_W - GRID_FRAC + 1)'((centre - (CENTRE_W + 1)'(1 <<< GRID_FRAC)) >>>
-                                            (GRID_FRAC + 1));
-    return (COORD_W + 2)'(2 * grid_cell + 1);
-  endfunction
-
-  // first coordinate of a box of the given width around a centre component, inside the grid
-  function automatic coord_t box_base(logic signed [CENTRE_W-1:0] centre, mod_e mod,
-                                      int unsigned width);
-    logic signed [COORD_W+1:0] base;
-    int                        side;
-    int                        lower;
-    int                        upper;
-    side  = 2 << mod;
-    lower = 1 - side;
-    upper = side - 1 - 2 * (int'(width) - 1);
-    if (upper < lower) upper = lower;
-    base = below(centre) - (COORD_W + 2)'(int'(width) - 2);
-    if (base < (COORD_W + 2)'(lower)) base = (COORD_W + 2)'(lower);
-    if (base > (COORD_W + 2)'(upper)) base = (COORD_W + 2)'(upper);
+    logic signed [         COORD_W+1:0] low;
+    logic signed [         COORD_W+1:0] lower;
+    logic signed [         COORD_W+1:0] upper;
+    logic signed [         COORD_W+1:0] base;
+    int                                 side;
+    side = 2 << mod;
+    grid_cell  = (CENTRE_W - GRID_FRAC + 1)'((centre - (CENTRE_W + 1)'(1 <<< GRID_FRAC)) >>>
+                                        (GRID_FRAC + 1));
+    low = (COORD_W + 2)'(2 * grid_cell + 1);
+    lower = (COORD_W + 2)'(1 - side);
+    upper = root ? (COORD_W + 2)'((side > 4) ? side - 7 : 1 - side) : (COORD_W + 2)'(side - 3);
+    base = root ? low - 2 : low;
+    if (base < lower) base = lower;
+    if (base > upper) base = upper;
     return coord_t'(base);
-  endfunction
-
-  // grid point nearest to a centre component, ties to the upper one, inside the grid
-  function automatic coord_t nearest(logic signed [CENTRE_W-1:0] centre, mod_e mod);
-    logic signed [CENTRE_W-GRID_FRAC:0] grid_cell;
-    logic signed [         COORD_W+1:0] point;
-    int                                 top;
-    top       = (2 << mod) - 1;
-    grid_cell = (CENTRE_W - GRID_FRAC + 1)'(centre >>> (GRID_FRAC + 1));
-    point     = (COORD_W + 2)'(2 * grid_cell + 1);
-    if (point > (COORD_W + 2)'(top)) point = (COORD_W + 2)'(top);
-    if (point < (COORD_W + 2)'(-top)) point = (COORD_W + 2)'(-top);
-    return coord_t'(point);
-  endfunction
-
-  // squared distance of a grid coordinate to a centre component, and the square of the centre
-  function automatic logic [DIST_W-1:0] distance(coord_t coord, logic signed [CENTRE_W-1:0] centre);
-    logic signed [  CENTRE_W+1:0] diff;
-    logic signed [2*CENTRE_W+3:0] square;
-    diff   = ((CENTRE_W + 2)'(coord) <<< GRID_FRAC) - (CENTRE_W + 2)'(centre);
-    square = diff * diff;
-    return DIST_W'(square >>> 16);
-  endfunction
-
-  function automatic logic [ENERGY_W-1:0] energy(logic signed [CENTRE_W-1:0] centre);
-    logic signed [2*CENTRE_W-1:0] square;
-    square = centre * centre;
-    return ENERGY_W'(square >>> 16);
-  endfunction
-
-  // distance and energy terms of an increment, in metric LSBs
-  function automatic logic [TERM_W-1:0] dist_term(logic [ALPHA_W-1:0] scale,
-                                                  logic [DIST_W-1:0] square);
-    logic [ALPHA_W+DIST_W-1:0] product;
-    product = (ALPHA_W + DIST_W)'(scale) * (ALPHA_W + DIST_W)'(square);
-    return TERM_W'(product >> 10);
-  endfunction
-
-  function automatic logic [TERM_W-1:0] energy_term(logic [RHO_W-1:0] scale,
-                                                    logic [ENERGY_W-1:0] value);
-    logic [RHO_W+ENERGY_W-1:0] product;
-    product = (RHO_W + ENERGY_W)'(scale) * (RHO_W + ENERGY_W)'(value);
-    return TERM_W'(product >> 20);
-  endfunction
-
-  // partial metric, limited above, never below -2^18 by the widths of its terms
-  function automatic metric_t metric_sum(metric_t parent, logic [TERM_W-1:0] term_x,
-                                         logic [TERM_W-1:0] term_y, logic [TERM_W-1:0] energy_x,
-                                         logic [TERM_W-1:0] energy_y);
-    logic signed [METRIC_W+TERM_W+3:0] sum;
-    sum = (METRIC_W + TERM_W + 4)'(parent) + $signed((METRIC_W + TERM_W + 4)'(term_x)) +
-        $signed((METRIC_W + TERM_W + 4)'(term_y)) - $signed((METRIC_W + TERM_W + 4)'(energy_x)) -
-        $signed((METRIC_W + TERM_W + 4)'(energy_y));
-    return (sum > (METRIC_W + TERM_W + 4)'(METRIC_MAX)) ? METRIC_MAX : metric_t'(sum);
-  endfunction
-
-  function automatic logic signed [CENTRE_W-1:0] centre_sat(logic signed [ACC_W-1:0] value);
-    if (value > ACC_W'(2 ** (CENTRE_W - 1) - 1)) return {1'b0, {(CENTRE_W - 1) {1'b1}}};
-    if (value < -ACC_W'(2 ** (CENTRE_W - 1))) return {1'b1, {(CENTRE_W - 1) {1'b0}}};
-    return CENTRE_W'(value);
   endfunction
 
   // bits of one coordinate in the 38.211 label, bit t of the result is label bit 2t (or 2t + 1)

@@ -57,12 +57,11 @@ module olm_kbest_scale
     end
   end
 
-  // record fields in level order, level l searching position layers - 1 - l
+  // record fields in level order, level l searching layer layers - 1 - l
   typedef struct packed {
     logic [KBEST_REC_W-1:0] bias;
     logic [KBEST_REC_W-1:0] energy;
     logic [KBEST_REC_W-1:0] distance;
-    logic [1:0]             layer;
     mod_e                   mod;
     logic                   active;
   } level_raw_t;
@@ -70,24 +69,19 @@ module olm_kbest_scale
   level_raw_t          [    LEVELS-1:0]       level_raw;
   kbest_rec_coupling_t [PAIR_SLOTS-1:0]       coupling_raw;
   logic                [PAIR_SLOTS-1:0][15:0] ratio_raw;
-  mod_e                [    LEVELS-1:0]       position_mod;
 
   always_comb begin
     level_raw    = '0;
     coupling_raw = '0;
     ratio_raw    = '0;
-    for (int i = 0; i < LEVELS; i++) begin
-      position_mod[i] = mods1[rec1.order[i]];
-    end
     for (int l = 0; l < LEVELS; l++) begin
       for (int i = 0; i < LEVELS; i++) begin
         if (l < 32'(layers1) && 32'(layers1) - 1 - l == i) begin
-          level_raw[l].bias     = rec1.layer[i].bias;
-          level_raw[l].energy   = rec1.layer[i].energy_scale;
-          level_raw[l].distance = rec1.layer[i].dist_scale;
-          level_raw[l].layer    = rec1.order[i];
-          level_raw[l].mod      = position_mod[i];
-          level_raw[l].active   = 1'b1;
+          level_raw[l].bias   = rec1.layer[i].bias;
+          level_raw[l].energy = rec1.layer[i].energy_scale;
+          level_raw[l].distance   = rec1.layer[i].dist_scale;
+          level_raw[l].mod    = mods1[i];
+          level_raw[l].active = 1'b1;
         end
       end
     end
@@ -98,7 +92,7 @@ module olm_kbest_scale
             if (target < 32'(layers1) && 32'(layers1) - 1 - source == j &&
                 32'(layers1) - 1 - target == i) begin
               coupling_raw[level_pair(target, source)] = rec1.coupling[record_pair(j, i)];
-              ratio_raw[level_pair(target, source)] = ratio(position_mod[i], position_mod[j]);
+              ratio_raw[level_pair(target, source)]    = ratio(mods1[i], mods1[j]);
             end
           end
         end
@@ -154,7 +148,6 @@ module olm_kbest_scale
       rho_full = (KBEST_REC_W + 20)'(level2[l].energy) *
           (KBEST_REC_W + 20)'(inv_norm(level2[l].mod));
       entry.level[l].active = level2[l].active;
-      entry.level[l].layer = level2[l].layer;
       entry.level[l].mod = level2[l].mod;
       entry.level[l].bias = BIAS_W'(bias_full >> 20);
       entry.level[l].alpha   = ((alpha_full >> 20) > (KBEST_REC_W + 20)'(2 ** ALPHA_W - 1)) ?
