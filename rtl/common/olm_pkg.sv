@@ -509,7 +509,7 @@ package olm_pkg;
     s.ws_row_w         = s.num_ant * s.cplx_w;
     s.ws_side_row      = s.num_layer;
     // the K-best record takes the free bits of the uplink sideband row, or a row of its own
-    s.kbest_rec_w      = s.kbest_layers * ($bits(kbest_rec_layer_t) + 2)
+    s.kbest_rec_w      = s.kbest_layers * $bits(kbest_rec_layer_t)
         + ((s.kbest_layers > 1) ? s.kbest_layers * (s.kbest_layers - 1) / 2 : 1)
         * $bits(kbest_rec_coupling_t);
     side_used          = s.num_layer * $bits(ul_side_layer_t) + UL_SIDE_GROUP_W;
@@ -688,13 +688,11 @@ package olm_pkg;
       ul_side_layer_t [SZ.num_layer-1:0]     layer;
     } ul_side_row_t;
 
-    // K-best factor record in search order, order[p] the layer searched at position p, couplings
-    // m_ji (positions j > i) at pair i (2 L - i - 1) / 2 + j - i - 1
+    // K-best factor record, couplings m_ji (j > i) at pair i (2 L - i - 1) / 2 + j - i - 1
     localparam int unsigned KBEST_PAIRS = SZ.kbest_layers * (SZ.kbest_layers - 1) / 2;
     localparam int unsigned KBEST_PAIR_SLOTS = (KBEST_PAIRS > 0) ? KBEST_PAIRS : 1;
 
     typedef struct packed {
-      logic [SZ.kbest_layers-1:0][1:0]            order;
       kbest_rec_coupling_t [KBEST_PAIR_SLOTS-1:0] coupling;
       kbest_rec_layer_t [SZ.kbest_layers-1:0]     layer;
     } kbest_rec_t;
