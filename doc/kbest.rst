@@ -189,11 +189,14 @@ Every later subcarrier of the occurrence carries the same index. The capture is 
 occurrence, whatever its outcome and detector. The queue is written in a ring from entry 0 after
 either reset.
 
-The record is scaled to the modulation orders in the three cycles after the capture and written
-into the entry at the end of the third. A subcarrier reads its entry from its arrival at the
-search (at least 10 cycles after the capture) up to cycle 19 of the search, and output beats are
-at least two cycles apart, so 16 entries hold every occurrence that a subcarrier in the pipeline
-can belong to, even when every subcarrier starts an occurrence of its own.
+A capture in cycle ``t`` is scaled to the modulation orders in cycles ``t + 1`` to ``t + 3``, and
+its entry can be read from cycle ``t + 4``. A subcarrier reads its entry from its arrival (cycle 0
+below) up to cycle 18. Captures are at least two cycles apart, and an entry is written again 16
+captures later, so a subcarrier must arrive 4 to 17 cycles after the capture of its occurrence,
+counted from the capture that the subcarrier itself would have made. Within that range 16 entries
+hold every occurrence that a subcarrier in the pipeline can belong to, even when every subcarrier
+starts an occurrence of its own. olm_ulapply presents a subcarrier ``STAGE_OUT`` cycles after its
+capture (12 at ``CFG_DEFAULT``, 10 at ``CFG_REDUCED``).
 
 Constellation grid
 ------------------
@@ -320,11 +323,11 @@ Increment
 
       D(v) = ((4096 v - c)^2) >> 16                                       u20, 8 fraction bits
       T(v) = (α_i D(v)) >> 10                                             metric LSBs
-      E    = (c^2) >> 16                                                  u18, 8 fraction bits
+      E    = (c^2) >> 16                                                  u19, 8 fraction bits
       R    = (ρ_i E) >> 20                                                metric LSBs
 
    The increment of the point ``(x, y)`` is ``T(x) + T(y) - R_I - R_Q``, with ``R_I`` and ``R_Q``
-   from the I and Q parts of the centre. A metric LSB is 2^-6 (the LLR unit).
+   from the I and Q parts of the centre. ``E`` reaches 2^18 at ``c = -2^17``. A metric LSB is 2^-6 (the LLR unit).
 
 Partial metrics
    A root candidate has ``PM = sat24(T(x) + T(y))``. The term ``R`` of the root is left out, because
@@ -357,7 +360,8 @@ After layer 0, the LLR of bit ``b`` of layer ``i`` is the smallest partial metri
 survivors whose point has bit ``b`` at 1, minus the smallest of those with bit ``b`` at 0, so a
 positive LLR favours 0. A bit whose value is the same in every valid survivor gets ``llr_clip``
 with the sign of that value (positive for 0). Every LLR is then limited to
-[-``llr_clip``, ``llr_clip``]. ``llr_clip`` is read in cycle 23 of the subcarrier.
+[-``llr_clip``, ``llr_clip``]. ``llr_clip`` is read in cycle 22 of the subcarrier, and only
+then.
 
 The LLR is a 16-bit two's complement word in metric LSBs, so one LSB is 2^-6 in the natural-log
 likelihood ratio, and the largest ``LLR_CLIP`` (0x7FFF) is just below 512. Layer ``i`` bit ``b``
@@ -367,36 +371,44 @@ at or above ``2 (mod_i + 1)`` and of layers at or above ``L_g`` are 0.
 Pipeline and latency
 --------------------
 
-Cycle 0 is the cycle in which ``in_valid`` is high. Each level ``l`` (0 for the root, the layer
-``L_g - 1 - l``) occupies cycles ``5l + 3`` to ``5l + 7``.
+Cycle 0 is the cycle in which ``in_valid`` is high. The table gives the cycle in which the logic
+of each step runs, and its result is registered at the end of that cycle. Level ``l`` (0 for the
+root, the layer ``L_g - 1 - l``) runs in cycles ``5l + 2`` to ``5l + 6``.
 
 .. list-table::
    :header-rows: 1
 
    * - cycle
      - step
+   * - 0
+     - queue read, ``B ŝ`` of every layer, ``g_j`` of every layer
    * - 1
-     - queue read, ``B ŝ`` of the top layer, ``g_j`` of every layer
+     - root centre and box, ``Q_ji g_j``
    * - 2
-     - root centre, box and distances, ``Q_ji g_j``
-   * - 3 to 7
-     - root: squares, products with ``α``, partial metrics, comparison, selection; ``q_i`` of
-       the other layers in cycle 3
-   * - 8 to 12
-     - level 1: squares of the child distances and centre, products with ``α`` and ``ρ``,
-       partial metrics, comparison, selection; the centre of layer ``L_g - 3`` of every
-       candidate in cycles 9 to 11
-   * - 13 to 17
+     - ``q_i`` of the layers below the root, root distances ``D``
+   * - 3 to 6
+     - root: products with ``α`` and the centres below for every candidate (3), partial metrics
+       and the box of the next layer (4), comparison (5), selection (6)
+   * - 7 to 11
+     - level 1: distances and ``E`` (7), products with ``α`` and ``ρ`` and the centres below (8),
+       partial metrics and the box of the next layer (9), comparison (10), selection (11)
+   * - 12 to 16
      - level 2
-   * - 18 to 22
+   * - 17 to 21
      - level 3
+   * - 22
+     - labels of the survivors, metric differences to survivor 0 limited by ``llr_clip``
    * - 23
-     - labels of the survivors, metric differences to survivor 0
+     - LLR per bit, placed in its word
    * - 24
-     - LLR per bit, limited by ``llr_clip``, placed in its word; ``out_valid``
+     - ``out_valid`` with the LLRs
 
-Levels at or above ``L_g`` pass their survivors on unchanged, so the latency is the same for every
-layer count. ``KBEST_DEPTH`` is 24, and the uplink latency at ``m_ul_layer`` is
+A level's coefficients are read from the queue in the cycles where they are used, the last ones
+(``α`` and ``ρ`` of level 3) in cycle 18.
+
+Levels at or above ``L_g`` pass their survivors on unchanged, and a search of two levels
+(``CFG_REDUCED``) holds its survivors for ten cycles before the LLR stage, so the latency is the
+same for every layer count and configuration. ``KBEST_DEPTH`` is 24, and the uplink latency at ``m_ul_layer`` is
 ``19 + ceil(log2(ant_per_beat) / 2) + KBEST_DEPTH`` cycles (46 at ``CFG_DEFAULT``), whatever the
 detector.
 

@@ -39,7 +39,7 @@ module olm_kbest
   localparam int unsigned SEARCH_OUT = FRONT + LEVEL_LAT * LEVELS;
   localparam int unsigned PAD = LLR_IN - SEARCH_OUT;
   localparam int unsigned DEPTH = LLR_IN + 2;
-  localparam int unsigned LAST_READ = FRONT + LEVEL_LAT * (LEVELS - 1) + 2;
+  localparam int unsigned LAST_READ = FRONT + LEVEL_LAT * (LEVELS - 1) + 1;
 
   if (CFG.kbest_survivors != SURVIVORS || CFG.kbest_children != CHILDREN) begin : g_shape_check
     $error("olm_kbest: the search is built for 8 survivors of 4 children each");
@@ -177,10 +177,16 @@ module olm_kbest
   typedef logic signed [QPROD_W-1:0] qprod_t;
   typedef logic signed [QTERM_W-1:0] qterm_t;
 
-  centre_t              root_centre;
-  point_t               root_base;
-  qterm_t  [LEVELS-1:0] qsum_re;
-  qterm_t  [LEVELS-1:0] qsum_im;
+  typedef struct packed {
+    qprod_t re_re;
+    qprod_t im_im;
+    qprod_t re_im;
+    qprod_t im_re;
+  } qprod_set_t;
+
+  centre_t                             root_centre;
+  point_t                              root_base;
+  qprod_set_t [LEVELS-1:0][LEVELS-1:0] qprod;
 
   function automatic logic signed [CENTRE_W-1:0] root_sat(bprod_t value);
     bprod_t scaled;
@@ -196,29 +202,34 @@ module olm_kbest
     root_base.re   = box_base(root_centre.re, entry[1].level[0].mod, 1'b1);
     root_base.im   = box_base(root_centre.im, entry[1].level[0].mod, 1'b1);
     for (int t = 0; t < LEVELS; t++) begin
-      qsum_re[t] = QTERM_W'(bprod_re1[t]) <<< 2;
-      qsum_im[t] = QTERM_W'(bprod_im1[t]) <<< 2;
-      for (int s = 0; s < t; s++) begin
-        coupling_t q;
-        q = entry[1].coupling[level_pair(t, s)];
-        qsum_re[t] += QTERM_W'(QPROD_W'(q.re) * QPROD_W'(grid_re1[s])) -
-            QTERM_W'(QPROD_W'(q.im) * QPROD_W'(grid_im1[s]));
-        qsum_im[t] += QTERM_W'(QPROD_W'(q.re) * QPROD_W'(grid_im1[s])) +
-            QTERM_W'(QPROD_W'(q.im) * QPROD_W'(grid_re1[s]));
+      for (int s = 0; s < LEVELS; s++) begin
+        qprod[t][s] = '0;
+        if (s < t) begin
+          qprod[t][s].re_re = QPROD_W'(entry[1].coupling[level_pair(t, s)].re) *
+              QPROD_W'(grid_re1[s]);
+          qprod[t][s].im_im = QPROD_W'(entry[1].coupling[level_pair(t, s)].im) *
+              QPROD_W'(grid_im1[s]);
+          qprod[t][s].re_im = QPROD_W'(entry[1].coupling[level_pair(t, s)].re) *
+              QPROD_W'(grid_im1[s]);
+          qprod[t][s].im_re = QPROD_W'(entry[1].coupling[level_pair(t, s)].im) *
+              QPROD_W'(grid_re1[s]);
+        end
       end
     end
   end
 
-  centre_t              root_centre2;
-  point_t               root_base2;
-  qterm_t  [LEVELS-1:0] qsum_re2;
-  qterm_t  [LEVELS-1:0] qsum_im2;
+  centre_t                             root_centre2;
+  point_t                              root_base2;
+  qprod_set_t [LEVELS-1:0][LEVELS-1:0] qprod2;
+  bprod_t     [LEVELS-1:0]             bprod_re2;
+  bprod_t     [LEVELS-1:0]             bprod_im2;
 
   always_ff @(posedge clk) begin
     root_centre2 <= root_centre;
     root_base2   <= root_base;
-    qsum_re2     <= qsum_re;
-    qsum_im2     <= qsum_im;
+    qprod2       <= qprod;
+    bprod_re2    <= bprod_re1;
+    bprod_im2    <= bprod_im1;
   end
 
   // centres of the lower levels before any point is chosen
@@ -230,12 +241,25 @@ module olm_kbest
     return ACC_W'(scaled);
   endfunction
 
-  acc_t [LEVELS-1:0] root_acc;
+  qterm_t [LEVELS-1:0] qsum_re;
+  qterm_t [LEVELS-1:0] qsum_im;
+  acc_t   [LEVELS-1:0] root_acc;
+
+  always_comb begin
+    for (int t = 0; t < LEVELS; t++) begin
+      qsum_re[t] = QTERM_W'(bprod_re2[t]) <<< 2;
+      qsum_im[t] = QTERM_W'(bprod_im2[t]) <<< 2;
+      for (int s = 0; s < t; s++) begin
+        qsum_re[t] += QTERM_W'(qprod2[t][s].re_re) - QTERM_W'(qprod2[t][s].im_im);
+        qsum_im[t] += QTERM_W'(qprod2[t][s].re_im) + QTERM_W'(qprod2[t][s].im_re);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < LEVELS; t++) begin
-      root_acc[t].re <= q_sat(qsum_re2[t]);
-      root_acc[t].im <= q_sat(qsum_im2[t]);
+      root_acc[t].re <= q_sat(qsum_re[t]);
+      root_acc[t].im <= q_sat(qsum_im[t]);
     end
   end
 

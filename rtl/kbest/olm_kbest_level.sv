@@ -52,10 +52,14 @@ module olm_kbest_level
     prod_t [SLOTS-1:0] im_y;
   } coupled_t;
 
+  // The centre minus the coordinate is formed on the integer bits alone, because the coordinate
+  // has no fraction bits, and the square does not depend on its sign.
   function automatic logic [DIST_W-1:0] distance(coord_t coord, logic signed [CENTRE_W-1:0] centre);
-    logic signed [  CENTRE_W+1:0] diff;
-    logic signed [2*CENTRE_W+3:0] square;
-    diff   = ((CENTRE_W + 2)'(coord) <<< GRID_FRAC) - (CENTRE_W + 2)'(centre);
+    logic signed [CENTRE_W-GRID_FRAC+1:0] whole;
+    logic signed [          CENTRE_W+1:0] diff;
+    logic signed [        2*CENTRE_W+3:0] square;
+    whole  = (CENTRE_W - GRID_FRAC + 2)'(centre >>> GRID_FRAC) - (CENTRE_W - GRID_FRAC + 2)'(coord);
+    diff   = {whole, centre[GRID_FRAC-1:0]};
     square = diff * diff;
     return DIST_W'(square >>> 16);
   endfunction
