@@ -73,7 +73,7 @@ module olm_kbest_llr
     clip1       <= llr_clip;
   end
 
-  // LLR per bit: the first survivor in rank order with the other bit value gives the magnitude
+  // the first survivor in rank order with the other bit value gives the magnitude
   logic [OUT_W-1:0] llr;
 
   always_comb begin
