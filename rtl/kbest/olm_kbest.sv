@@ -412,12 +412,14 @@ module olm_kbest
   a_spaced_record :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |=> !rec_valid);
 
-  // no entry is written while a subcarrier in the pipeline still reads it
+  // No entry is written while a subcarrier in the pipeline reads it in a later cycle. The
+  // subcarrier in its last reading cycle still sees the old entry, because the write lands at
+  // the end of the cycle.
   logic entry_busy;
 
   always_comb begin
     entry_busy = 1'b0;
-    for (int c = 0; c <= LAST_READ; c++) begin
+    for (int c = 0; c < LAST_READ; c++) begin
       entry_busy |= valid_q[c] && (index_q[c] == wr_index);
     end
   end
