@@ -282,7 +282,7 @@ Scaled record
    .. code-block:: text
 
       B_i   = (bias_i * KAPPA[mod_i]) >> 20                              u20, 12 fraction bits
-      α_i   = min((dist_scale_i * INV_NORM[mod_i]) >> 20, 2^20 - 1)       u20, 8 fraction bits
+      α_i   = min((dist_scale_i * INV_NORM[mod_i]) >> 12, 2^26 - 1)      u26, 16 fraction bits
       ρ_i   = (energy_scale_i * INV_NORM[mod_i]) >> 26                   u17, 18 fraction bits
       Q_ji  = (m_ji * RATIO[mod_i][mod_j]) >> 16, I and Q apart           s24, 12 fraction bits
 
@@ -322,7 +322,7 @@ Increment
    .. code-block:: text
 
       D(v) = ((4096 v - c)^2) >> 16                                       u20, 8 fraction bits
-      T(v) = (α_i D(v)) >> 10                                             metric LSBs
+      T(v) = (α_i D(v)) >> 18                                             metric LSBs
       E    = (c^2) >> 16                                                  u19, 8 fraction bits
       R    = (ρ_i E) >> 20                                                metric LSBs
 

@@ -74,7 +74,7 @@ module olm_kbest_level
                                                   logic [DIST_W-1:0] square);
     logic [ALPHA_W+DIST_W-1:0] product;
     product = (ALPHA_W + DIST_W)'(scale) * (ALPHA_W + DIST_W)'(square);
-    return TERM_W'(product >> 10);
+    return TERM_W'(product >> 18);
   endfunction
 
   function automatic logic [TERM_W-1:0] energy_term(logic [RHO_W-1:0] scale,

@@ -11,7 +11,7 @@ package olm_kbest_pkg;
   localparam int unsigned EST_W = 16;
   localparam int unsigned GRID_W = 22;
   localparam int unsigned BIAS_W = 20;
-  localparam int unsigned ALPHA_W = 20;
+  localparam int unsigned ALPHA_W = 26;
   localparam int unsigned RHO_W = 17;
   localparam int unsigned COUPLING_W = 24;
   localparam int unsigned QSUM_W = 32;

@@ -150,8 +150,8 @@ module olm_kbest_scale
       entry.level[l].active = level2[l].active;
       entry.level[l].mod = level2[l].mod;
       entry.level[l].bias = BIAS_W'(bias_full >> 20);
-      entry.level[l].alpha   = ((alpha_full >> 20) > (KBEST_REC_W + 20)'(2 ** ALPHA_W - 1)) ?
-          {ALPHA_W{1'b1}} : ALPHA_W'(alpha_full >> 20);
+      entry.level[l].alpha = ((alpha_full >> 12) > (KBEST_REC_W + 20)'(2 ** ALPHA_W - 1)) ?
+          {ALPHA_W{1'b1}} : ALPHA_W'(alpha_full >> 12);
       entry.level[l].rho = RHO_W'(rho_full >> 26);
     end
     for (int p = 0; p < PAIR_SLOTS; p++) begin
