@@ -41,6 +41,11 @@ Modules
      - ``detect(y_re, y_im, rows)`` returns the detected layers and the per-layer saturation of a
        set of subcarriers (Microarchitecture, Weight rows, and Uplink detection, Detection
        arithmetic)
+   * - ``kbest``
+     - ``detect(est_re, est_im, record, mods, layers, llr_clip)`` returns the LLRs of a set of
+       subcarriers of one K-best group occurrence, ``search`` and ``llrs`` its two steps, and
+       ``Record``, ``pack_llrs`` and ``pack_estimates`` the record and port layouts (K-best
+       detection, Factor record, Constellation grid, Search and LLRs)
    * - ``chain``
      - ``weights_for_group(h_re, h_im, layers, nvar, pivot_thr, pivot_skip, group)`` chains
        ``gram``, ``invert`` and ``wform`` and returns every intermediate result
@@ -734,6 +739,14 @@ are checked at both configurations. No test is skipped at either configuration.
    * - ``test_model_detect.py``
      - detection against the formula evaluated with Python integers, rounding and saturation
        cases, layers above the count
+   * - ``test_model_kbest.py``
+     - constellations and labels against the mapping of 3GPP TS 38.211 Section 5.1, the search
+       constants, the record layout, the search and LLRs against the rules evaluated one at a
+       time with Python integers (random and saturated records, full-scale estimates), the LLRs
+       against a float64 search with the same boxes and order, the sign of every bit of every
+       modulation and layer count, mixed modulations with noise in the unread inputs, the clip
+       and bits with one side only, the QPSK root, the weak 64-QAM layer with the outer point,
+       the word layout
    * - ``test_reference.py``, ``test_channels.py``
      - the float64 reference (unbiasedness and noise variance by simulation, RZF) and the
        generators (seeding, ranges, SNR, power spread, corner classes, beat layout)
