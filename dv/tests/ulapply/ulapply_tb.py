@@ -49,10 +49,10 @@ def unpack(fields, word):
 
 
 VER = [("valid", 1), ("slot", 16), ("idx", 1)]
-TAG = [("req_ver", 18), ("layers", 5), ("pair_ok", 1), ("sym_last", 1), ("grp_first", 1),
+TAG = [("mods", 8), ("req_ver", 18), ("layers", 5), ("pair_ok", 1), ("sym_last", 1), ("grp_first", 1),
        ("group", 7), ("half", 1), ("subc", 12), ("symbol", 4), ("slot", 16)]
 CTRL = [("enable", 1), ("n_prb", 9), ("pivot_thr", 24), ("pivot_skip", 1), ("hold_timeout", 24),
-        ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", 4)]
+        ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", 4), ("llr_clip", 15)]
 PF_ROW = [("group", 7), ("ver", 18), ("row", structs.WS_ROW_IDX_W), ("last", 1),
           ("data", structs.WS_ROW_W)]
 PUB = [("group", 7), ("ver", 18)]
