@@ -200,13 +200,16 @@ def test_search_constants():
 
 
 def test_record_layout():
-    assert Record.WIDTH == {4: 576, 2: 192, 1: 120}[LAYERS]
+    assert Record.WIDTH == {4: 584, 2: 196, 1: 122}[LAYERS]
     assert [Record.pair_index(j, i) for i in range(LAYERS) for j in range(i + 1, LAYERS)] == \
         list(range(kbest.PAIRS))
     rng = np.random.default_rng(1)
     record = _raw_record(rng)
+    record.order = [int(v) for v in rng.permutation(LAYERS)]
     word = record.pack()
     assert word >> Record.WIDTH == 0
+    order_base = 72 * LAYERS + 48 * kbest.PAIR_SLOTS
+    assert [(word >> (order_base + 2 * p)) & 3 for p in range(LAYERS)] == record.order
     back = Record.unpack(word)
     assert vars(back) == vars(record)
     for i in range(LAYERS):

@@ -9,15 +9,15 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
-from olm_model import detect, structs
+from olm_model import detect, kbest, structs
 
 NUM_ANT = structs.NUM_ANT
 ANT_PER_BEAT = structs.ANT_PER_BEAT
 NUM_LAYER = structs.NUM_LAYER
 SC_PER_GROUP = 48
-ROWS = NUM_LAYER + 1
+KBEST_LAYERS = kbest.LAYERS
 TREE_LAT = ((ANT_PER_BEAT - 1).bit_length() + 1) // 2
-OUT_LATENCY = 14 + TREE_LAT
+OUT_LATENCY = 14 + TREE_LAT + kbest.KBEST_DEPTH
 FIFO_DEPTH = structs.CFG["out_fifo_depth"]
 PERIOD_NS = 10
 
@@ -28,6 +28,17 @@ FEWER = min(3, NUM_LAYER - 1)
 FLAG_MISSING = 1 << 0
 FLAG_PIVOT = 1 << 1
 FLAG_SAT = 1 << 2
+FLAG_LLR = 1 << 3
+
+# the sideband row holds the per-layer words and the group word, and the factor record above
+# them where it fits, or else in a row of its own after the sideband row
+SIDE_USED_W = NUM_LAYER * structs.ul_side_layer_t.width + 64
+if SIDE_USED_W + kbest.Record.WIDTH <= structs.WS_ROW_W:
+    ROWS, REC_ROW, REC_LSB = NUM_LAYER + 1, NUM_LAYER, SIDE_USED_W
+else:
+    ROWS, REC_ROW, REC_LSB = NUM_LAYER + 2, NUM_LAYER + 1, 0
+GROUP_WORD = [("rsvd", 62 - 5 - 7 - NUM_LAYER), ("det", 1), ("pivot_flag", 1), ("layers", 5),
+              ("group", 7), ("pivot_mask", NUM_LAYER)]
 
 
 def pack(fields, values):
@@ -90,13 +101,29 @@ def unpack_cplx(word, count):
             for e in range(count)]
 
 
-class Weights:
-    """One group's weights: W[k][a], per-layer scale, shift, gain, noise, layer count, pivot."""
+def random_record(rng):
+    """A record over the whole range of its codes; its rules are checked in the olm_kbest
+    testbench, and here only its path through the weight buffer and the queue."""
+    top = (1 << kbest.KBEST_REC_W) - 1
+    half = 1 << (kbest.KBEST_REC_W - 1)
+    order = list(range(KBEST_LAYERS))
+    return kbest.Record([rng.randint(1 << 19, 1 << 22) for _ in range(KBEST_LAYERS)],
+                        [rng.randint(0, top) for _ in range(KBEST_LAYERS)],
+                        [rng.randint(0, 1 << 16) for _ in range(KBEST_LAYERS)],
+                        [rng.randint(-half, half - 1) >> 6 for _ in range(kbest.PAIR_SLOTS)],
+                        [rng.randint(-half, half - 1) >> 6 for _ in range(kbest.PAIR_SLOTS)],
+                        order)
 
-    def __init__(self, rng, group, layers, pivot=0, big=False):
+
+class Weights:
+    """One group's weights: W[k][a], per-layer scale, shift, gain, noise, layer count, pivot,
+    and for the K-best detector its factor record."""
+
+    def __init__(self, rng, group, layers, pivot=0, big=False, det=0):
         self.group = group
         self.layers = layers
         self.pivot = pivot
+        self.det = det
         self.w = [[(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) if k < layers
                    else (0, 0) for _ in range(NUM_ANT)] for k in range(NUM_LAYER)]
         # a few layers are scaled so that they saturate, one has no shift
@@ -109,27 +136,46 @@ class Weights:
             self.shift[2] = 63
         self.gain = [rng.randint(1, 65535) for _ in range(NUM_LAYER)]
         self.nvar = [rng.randint(1, 65535) for _ in range(NUM_LAYER)]
+        self.record = random_record(rng)
+
+    @property
+    def kbest(self):
+        return bool(self.det) and 1 <= self.layers <= KBEST_LAYERS
 
     def rows(self):
-        """Weight rows and the sideband row, with every reserved bit set."""
+        """Weight rows, the sideband row and the record, with every reserved bit set."""
         rows = [pack_cplx(self.w[k]) for k in range(NUM_LAYER)]
-        group_word = structs.ul_side_group_t
-        side = structs.ul_side_row_t.pack(
-            rsvd=ones(dict(structs.ul_side_row_t.fields)["rsvd"]),
-            grp={"rsvd": ones(dict(group_word.fields)["rsvd"]), "pivot_flag": self.pivot,
-                 "layers": self.layers, "group": self.group,
-                 "pivot_mask": 0xABCD & ones(NUM_LAYER)},
-            layer=[{"rsvd": 0x3FF, "shift": self.shift[k], "scale": self.scale[k],
-                    "gain": self.gain[k], "nvar": self.nvar[k]} for k in range(NUM_LAYER)])
+        group_word = pack(GROUP_WORD, {
+            "rsvd": ones(GROUP_WORD[0][1]), "det": self.det, "pivot_flag": self.pivot,
+            "layers": self.layers, "group": self.group, "pivot_mask": 0xABCD & ones(NUM_LAYER)})
+        side = 0
+        for k in range(NUM_LAYER):
+            side |= structs.ul_side_layer_t.pack(
+                rsvd=0x3FF, shift=self.shift[k], scale=self.scale[k], gain=self.gain[k],
+                nvar=self.nvar[k]) << (structs.ul_side_layer_t.width * k)
+        side |= group_word << (SIDE_USED_W - 64)
+        side |= ones(structs.WS_ROW_W - SIDE_USED_W) << SIDE_USED_W
         rows.append(side)
+        if ROWS > NUM_LAYER + 1:
+            rows.append(ones(structs.WS_ROW_W))
+        # the record replaces reserved bits only in rows of the K-best detector
+        if self.det:
+            field = ones(kbest.Record.WIDTH) << REC_LSB
+            rows[REC_ROW] = (rows[REC_ROW] & ~field) | (self.record.pack() << REC_LSB)
         return rows
+
+    def llrs(self, values, mods, clip):
+        est_re = [[values[k][0] for k in range(KBEST_LAYERS)]]
+        est_im = [[values[k][1] for k in range(KBEST_LAYERS)]]
+        llr = kbest.detect(est_re, est_im, self.record, mods, self.layers, clip)
+        return kbest.pack_llrs(llr[0])
 
     def detect(self, y):
         """The model's detect, checked against the formula evaluated directly."""
         out, sat = self.direct(y)
         y_re = np.array([[re for re, _ in y]], dtype=np.int64)
         y_im = np.array([[im for _, im in y]], dtype=np.int64)
-        x_re, x_im, x_sat = detect.detect(y_re, y_im, self.rows())
+        x_re, x_im, x_sat = detect.detect(y_re, y_im, self.rows()[:NUM_LAYER + 1])
         model = [(int(x_re[0][k]), int(x_im[0][k])) for k in range(NUM_LAYER)]
         assert model == out and [bool(v) for v in x_sat[0]] == sat, \
             "model detect differs from the formula"
@@ -237,7 +283,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
         dut.ul_valid.value = 0
         dut.ul_beat.value = 0
-        dut.ctrl.value = pack(CTRL, {"enable": 1, "n_prb": self.n_prb})
+        self.set_clip(kbest.LLR_CLIP_RESET)
         dut.rst_n.value = 0
         dut.out_rst_n.value = 0
         cocotb.start_soon(self.store.run())
@@ -268,14 +314,22 @@ class Bench:
             if evt["fifo_drop"]:
                 self.drop_events.append((evt["drop_slot"], evt["drop_symbol"], evt["drop_subc"]))
 
-    def expect(self, slot, symbol, subc, last, mode, weights=None, ver=0, y=None):
+    def set_clip(self, clip):
+        self.llr_clip = clip
+        self.dut.ctrl.value = pack(CTRL, {"enable": 1, "n_prb": self.n_prb, "llr_clip": clip})
+
+    def expect(self, slot, symbol, subc, last, mode, weights=None, ver=0, y=None, mods=None):
         if mode == "use":
             values, sat = weights.detect(y)
             side = 0
-            for k in range(min(weights.layers, NUM_LAYER)):
-                side |= (weights.nvar[k] | (weights.gain[k] << 16)) << (32 * k)
             flags = (FLAG_PIVOT if weights.pivot else 0) | (FLAG_SAT if any(sat) else 0)
-            data = pack_cplx(values)
+            if weights.kbest:
+                data = weights.llrs(values, mods, self.llr_clip)
+                flags |= FLAG_LLR
+            else:
+                for k in range(min(weights.layers, NUM_LAYER)):
+                    side |= (weights.nvar[k] | (weights.gain[k] << 16)) << (32 * k)
+                data = pack_cplx(values)
             exp_ver = ver
         else:
             data, side, exp_ver = 0, 0, 0
@@ -284,19 +338,25 @@ class Bench:
                 "slot": slot}
         self.expected.append((data, user, int(last)))
 
-    async def symbol(self, slot, symbol, req_ver, layers, modes, weights, gaps=0, length=None):
-        """Stream one symbol; modes[g] is the expected occurrence of group g."""
+    async def symbol(self, slot, symbol, req_ver, layers, modes, weights, gaps=0, length=None,
+                     mods=None):
+        """Stream one symbol; modes[g] is the expected occurrence of group g and mods[g] its
+        modulation orders, which only the tags of its first subcarrier carry."""
         dut = self.dut
         n_sc = 12 * self.n_prb
         for sc in range(n_sc if length is None else length):
             group = sc // SC_PER_GROUP
+            first = sc % SC_PER_GROUP == 0
+            group_mods = (mods or {}).get(group, [0] * 4)
+            tag_mods = group_mods if first else [self.rng.randint(0, 3) for _ in range(4)]
             y = [(self.rng.randint(-32768, 32767), self.rng.randint(-32768, 32767))
                  for _ in range(NUM_ANT)]
             for half in (0, 1):
                 tag = {"req_ver": req_ver, "layers": layers[group], "pair_ok": half,
                        "sym_last": int(sc == n_sc - 1), "grp_first": int(sc % SC_PER_GROUP == 0
                                                                          and half == 0),
-                       "group": group, "half": half, "subc": sc, "symbol": symbol, "slot": slot}
+                       "group": group, "half": half, "subc": sc, "symbol": symbol, "slot": slot,
+                       "mods": sum(m << (2 * k) for k, m in enumerate(tag_mods))}
                 data = pack_cplx(y[half * ANT_PER_BEAT:(half + 1) * ANT_PER_BEAT])
                 dut.ul_valid.value = 1
                 dut.ul_beat.value = (pack(TAG, tag) << structs.ANT_BEAT_W) | data
@@ -307,7 +367,7 @@ class Bench:
                 for _ in range(gaps):
                     await RisingEdge(dut.clk)
             self.expect(slot, symbol, sc, sc == n_sc - 1, modes[group], weights.get(group),
-                        req_ver, y)
+                        req_ver, y, group_mods)
 
     async def drain(self, cycles=60):
         for _ in range(cycles):
@@ -321,6 +381,10 @@ class Bench:
             e_data, e_user, e_last = exp
             assert g_user == e_user, f"beat {i}: tuser {g_user} expected {e_user}"
             assert g_last == e_last, f"beat {i}: tlast {g_last} expected {e_last}"
+            if g_data != e_data and e_user["flags"] & FLAG_LLR:
+                raise AssertionError(f"beat {i} ({e_user['subc']}): LLRs "
+                                     f"{kbest.unpack_llrs(g_data).tolist()} expected "
+                                     f"{kbest.unpack_llrs(e_data).tolist()}")
             if g_data != e_data:
                 got_v = unpack_cplx(g_data, NUM_LAYER)
                 exp_v = unpack_cplx(e_data, NUM_LAYER)
@@ -445,7 +509,7 @@ async def soft_reset_holds_offered_beat(dut):
     tb.expected = tb.expected[:1]
     await tb.drain(30)
     await tb.symbol(1, 1, v1, [NUM_LAYER], ["use"], w1)
-    await tb.drain(40)
+    await tb.drain(OUT_LATENCY + 20)
     tb.check()
 
 
@@ -567,3 +631,72 @@ async def resets_in_traffic(dut):
     await tb.drain(60)
     tb.check()
     assert tb.missing_events == 2
+
+
+@cocotb.test()
+async def kbest_groups(dut):
+    """K-best and linear groups side by side and swapping between symbols, mixed orders, a
+    K-best group with more layers than the search, missing weights and zero layers on a K-best
+    group, and a new LLR_CLIP, all with the latency of a linear beat."""
+    tb = Bench(dut, n_prb=8, seed=31)
+    v1 = ver_word(5, 0)
+    v2 = ver_word(4, 1)
+    w1 = {0: Weights(tb.rng, 0, KBEST_LAYERS, det=1, pivot=1),
+          1: Weights(tb.rng, 1, NUM_LAYER)}
+    w2 = {0: Weights(tb.rng, 0, FEWER),
+          1: Weights(tb.rng, 1, 1, det=1, big=True)}
+    for g, w in w1.items():
+        tb.store.publish(g, v1, w)
+    await tb.start()
+    await tb.drain(30)
+    mixed = {0: [3, 0, 2, 1], 1: [2, 2, 2, 2]}
+
+    # K-best beside linear, then the detectors swap places with the next version, and back
+    await tb.symbol(5, 2, v1, [NUM_LAYER, NUM_LAYER], ["use", "use"], w1, mods=mixed)
+    for g, w in w2.items():
+        tb.store.publish(g, v2, w)
+    await tb.drain(40)
+    await tb.symbol(5, 3, v2, [NUM_LAYER, NUM_LAYER], ["use", "use"], w2, mods=mixed, gaps=1)
+    v1 = ver_word(5, 1)
+    for g, w in w1.items():
+        tb.store.publish(g, v1, w)
+    await tb.drain(40)
+    await tb.symbol(5, 4, v1, [NUM_LAYER, NUM_LAYER], ["use", "use"], w1,
+                    mods={0: [0, 1, 2, 3], 1: [1, 1, 1, 1]})
+    await tb.drain(OUT_LATENCY + 10)
+    assert tb.latencies and all(t == OUT_LATENCY for t in tb.latencies), \
+        f"latencies {sorted(set(tb.latencies))}"
+
+    # both groups K-best, one of them with every layer at 256-QAM, and a smaller clip
+    v3 = ver_word(6, 0)
+    w3 = {0: Weights(tb.rng, 0, 1, det=1), 1: Weights(tb.rng, 1, KBEST_LAYERS, det=1)}
+    for g, w in w3.items():
+        tb.store.publish(g, v3, w)
+    await tb.drain(40)
+    tb.set_clip(300)
+    await tb.symbol(6, 0, v3, [NUM_LAYER, NUM_LAYER], ["use", "use"], w3,
+                    mods={0: [1, 3, 3, 3], 1: [3, 3, 3, 3]})
+    await tb.drain(OUT_LATENCY + 10)
+    tb.set_clip(kbest.LLR_CLIP_RESET)
+
+    # a version nobody published on a K-best group, and zero layers
+    await tb.symbol(6, 1, ver_word(6, 1), [NUM_LAYER, 0], ["missing", "zero"], {}, mods=mixed)
+    await tb.drain(OUT_LATENCY + 10)
+
+    # more layers than the search takes: linear whatever the detector
+    if NUM_LAYER > KBEST_LAYERS:
+        v4 = ver_word(7, 0)
+        w4 = {0: Weights(tb.rng, 0, KBEST_LAYERS + 1, det=1), 1: Weights(tb.rng, 1, 2, det=1)}
+        for g, w in w4.items():
+            tb.store.publish(g, v4, w)
+        await tb.drain(40)
+        await tb.symbol(7, 0, v4, [NUM_LAYER, NUM_LAYER], ["use", "use"], w4, mods=mixed)
+        await tb.drain(OUT_LATENCY + 10)
+
+    tb.check()
+    llr_beats = sum(1 for _, user, _ in tb.expected if user["flags"] & FLAG_LLR)
+    linear_beats = sum(1 for _, user, _ in tb.expected
+                       if user["ver"] and not user["flags"] & FLAG_LLR)
+    assert llr_beats >= 4 * SC_PER_GROUP and linear_beats >= 2 * SC_PER_GROUP
+    assert all(t == OUT_LATENCY for t in tb.latencies), f"latencies {sorted(set(tb.latencies))}"
+    assert tb.missing_events == 1
