@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
-.PHONY: all venv lint test model-reduced elab coverage mutants formal model accuracy synth pnr abstract gate gate-regs gate-top clean
+.PHONY: all venv lint test model-reduced elab coverage mutants formal model accuracy kbest-eval synth pnr abstract gate gate-regs gate-top clean
 
 all: lint test elab
 
@@ -68,6 +68,9 @@ accuracy: venv
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --groups 1000 --check
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --direction dl --groups 1000 --check
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --groups 10000 --kinds los_spread colocated_spread
+
+kbest-eval: venv
+	PYTHONPATH=dv/model $(PY) -m olm_model.kbest_eval --check
 
 # Every sby task and every partition of the eqy runs of the mutant table share one pool of $(JOBS)
 # jobs through make's jobserver. The eqy runs of one unit go one after another in one target, and

@@ -54,6 +54,11 @@ Modules
        stream beats
    * - ``accuracy``
      - the accuracy measurement below, also run as ``python -m olm_model.accuracy``
+   * - ``kbest_float``
+     - the float64 K-best search, exhaustive max-log ML and sliced MMSE of section K-best
+       evaluation, with the constellations of TS 38.211
+   * - ``kbest_eval``
+     - the K-best evaluation, run as ``python -m olm_model.kbest_eval``
 
 Struct fields are given in declaration order, so the first field is the most significant. A test
 reads ``olm_pkg`` and fails when a field list differs from the package in name or width. Signed
@@ -696,6 +701,667 @@ output rounding (-66 dB).
 On the downlink every group above -40 dB is limited by the weights under the group exponent and
 by the integer rounding of weak antennas, and the inversion stays 25 dB or more below them.
 
+K-best evaluation
+-----------------
+
+``kbest_float`` is a float64 K-best detector written apart from the bit-accurate model, with an
+exhaustive max-log ML detector and sliced linear MMSE beside it. ``kbest_eval`` compares them on
+the channel classes above, and its figures set the search of olm_kbest. The evaluation works on
+the float64 channel of each group and its unrounded noise variance, and the antenna samples are
+not rounded.
+
+Constellation and metric
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The constellations are the unit-power QPSK, 16-, 64- and 256-QAM of 3GPP TS 38.211, NR; Physical
+channels and modulation, Section 5.1, formed from the modulation formulas of that section. The
+even bits of a symbol set the real part and the odd bits the imaginary part. A point is held in
+grid units, odd integers from ``-(M - 1)`` to ``M - 1`` per dimension for ``M x M`` points, and
+its unit-power value is the grid value over ``sqrt(2 (M^2 - 1) / 3)``.
+
+For the group's ``L`` layers (1 to 4), ``A = H^H H + σ² I = L D L^H`` with ``L`` unit lower
+triangular, and ``ŝ = A^-1 H^H y`` is the biased MMSE estimate. A path ``s`` has the metric
+
+.. code-block:: text
+
+   sum over i of [ (d_i / σ²) |s_i - z_i|² - |s_i|² ]
+   z_i = ŝ_i - sum over j > i of conj(L_ji) (s_j - ŝ_j)
+
+which is ``||y - H s||² / σ²`` up to a constant. The increment of layer ``i`` is smallest at
+``c_i = b_i z_i`` with ``b_i = d_i / (d_i - σ²)``. ``b_i`` is limited to 8, which it reaches when
+``d_i / σ² <= 8 / 7``, and each part of ``c_i`` is clamped to the constellation's square. The
+centre only selects the points to try. Every candidate is ranked by its exact increment, and its
+partial metric is its parent's plus that increment.
+
+Search
+~~~~~~
+
+The layers are permuted before the factorization. Of all pairs of layers, the pair with the
+largest ``|A_ij|² / (A_ii A_jj)`` takes the search positions ``L - 1`` (the root) and ``L - 2``,
+with the larger ``A_ii`` at the root. The other layers take the positions below in order of
+``A_ii``, the largest next to the pair. With two layers the larger ``A_ii`` is at the root. Equal
+diagonals put the lower layer index further from the root, and equal pair ratios go to the
+first pair in the order (0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3). The LLRs are returned in
+the group's layer order.
+
+The search runs from position ``L - 1`` down to 0 and keeps K = 8 survivors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - position
+     - candidates
+     - kept
+   * - ``L - 1`` (root)
+     - the 6 x 6 box around ``c``: every point of QPSK and 16-QAM, 36 points of 64- and 256-QAM
+     - every candidate when ``L`` is 2 or more, the K best in a one-layer group
+   * - ``L - 2``
+     - one child per root point, the grid point nearest to its ``c``, or the 2 x 2 box when the
+       root has QPSK
+     - the K best
+   * - ``L - 3`` to 0
+     - the 2 x 2 box around each survivor's ``c`` (C = 4)
+     - the K best of K x C
+
+A box of width ``w`` takes, in each of I and Q, the grid level at or below the centre, the level
+above it and ``w / 2 - 1`` more levels on each side, and is shifted inside the grid at its edge.
+Candidates are numbered with the parent's rank as the major index and the box slot as the minor
+one, where slot ``w q + i`` holds the ``i``-th level in I and the ``q``-th level in Q, both
+counted from the lowest. Of two candidates with equal partial metrics the lower number ranks
+first.
+
+After position 0, the LLR of a bit is the smallest metric of the survivors with the bit at 1
+minus the smallest with it at 0, so a positive LLR favours 0. A bit whose survivors all agree
+gets the clip with the sign of their value, and every LLR is limited to the clip (32 in natural
+log units in this evaluation).
+
+Exhaustive ML enumerates every point of layers 1 to ``L - 1`` and solves layer 0 per dimension
+in closed form, which gives the minimum over all points for each bit value. It evaluates
+``||y - H s||² / σ²`` from ``H^H H`` and ``H^H y`` and so does not share the factorization. It is
+limited to 2^18 points of the enumerated layers, which excludes four layers of 256-QAM. Linear
+MMSE slices ``ŝ_k / mu_k`` (section Accuracy reference) per dimension.
+
+Measurement
+~~~~~~~~~~~
+
+Each group's bits and noise come from its own generator, stream 1000 (section Channel classes),
+and all detectors see the same samples. For each of 4 x QPSK, 4 x 16-QAM and 2 x 64-QAM and each
+class, the SNR at which ML reaches a BER of 1% is found on 30 groups of 25 subcarriers, in 4 dB
+steps from -24 dB, three bisections of the last step and an interpolation of the log BER. The
+detectors are then compared at that SNR on 200 other groups of 32 subcarriers, so the ML BER
+of these groups lies near 1% rather than at it. Against MMSE,
+each class and modulation has 300 groups of 32 subcarriers with layer counts 1 to 4 in turn and
+the SNR of the class, 0 to 30 dB.
+
+Each configuration below changes one thing from the plan (K = 8, 2 x 2 box at every level
+below a 4 x 4 root that keeps 8, index order) or from the chosen search. 3 x 3/4 takes the four
+best points of a 3 x 3 box around ``c`` and 3 x 3/9 the whole box. The figures come from
+``make kbest-eval``, which runs ``python -m olm_model.kbest_eval`` and prints every
+configuration.
+
+.. list-table:: BER over ML BER at the SNR where ML reaches 1%
+   :header-rows: 1
+
+   * - case
+     - class
+     - SNR (dB)
+     - ML BER
+     - MMSE
+     - plan
+     - plan, K = 16
+     - plan, 3 x 3/9
+     - plan, A_ii order
+     - plan, pair order
+     - chosen
+     - chosen, K = 4
+     - chosen, 4 x 4 root
+     - chosen, A_ii order
+   * - 4 x QPSK
+     - ``rayleigh``
+     - -10.6
+     - 0.96%
+     - 1.12
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x QPSK
+     - ``los``
+     - -10.5
+     - 1.24%
+     - 1.18
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x QPSK
+     - ``rayleigh_spread``
+     - 7.3
+     - 0.98%
+     - 1.09
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x QPSK
+     - ``los_spread``
+     - 7.3
+     - 0.98%
+     - 1.46
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x QPSK
+     - ``colocated``
+     - 2.4
+     - 0.66%
+     - 8.76
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.03
+     - 1.00
+     - 1.00
+   * - 4 x QPSK
+     - ``colocated_spread``
+     - 7.7
+     - 1.43%
+     - 6.56
+     - 1.01
+     - 1.00
+     - 1.01
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x 16-QAM
+     - ``rayleigh``
+     - -3.9
+     - 0.98%
+     - 1.10
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.01
+     - 1.01
+     - 1.01
+     - 1.02
+   * - 4 x 16-QAM
+     - ``los``
+     - -3.2
+     - 1.01%
+     - 1.21
+     - 1.01
+     - 1.01
+     - 1.01
+     - 1.03
+     - 1.01
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.05
+   * - 4 x 16-QAM
+     - ``rayleigh_spread``
+     - 13.2
+     - 1.27%
+     - 1.06
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x 16-QAM
+     - ``los_spread``
+     - 13.2
+     - 1.26%
+     - 1.37
+     - 1.03
+     - 1.03
+     - 1.01
+     - 1.00
+     - 1.00
+     - 1.01
+     - 1.01
+     - 1.01
+     - 1.02
+   * - 4 x 16-QAM
+     - ``colocated``
+     - 9.9
+     - 0.86%
+     - 8.46
+     - 2.56
+     - 2.53
+     - 1.44
+     - 2.31
+     - 1.37
+     - 1.01
+     - 1.09
+     - 1.01
+     - 3.86
+   * - 4 x 16-QAM
+     - ``colocated_spread``
+     - 19.9
+     - 0.84%
+     - 9.55
+     - 2.70
+     - 2.71
+     - 2.02
+     - 1.30
+     - 1.04
+     - 1.09
+     - 1.09
+     - 1.09
+     - 2.08
+   * - 2 x 64-QAM
+     - ``rayleigh``
+     - 1.8
+     - 1.01%
+     - 1.02
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 2 x 64-QAM
+     - ``los``
+     - 1.8
+     - 1.36%
+     - 1.06
+     - 1.03
+     - 1.03
+     - 1.03
+     - 1.02
+     - 1.02
+     - 1.00
+     - 1.00
+     - 1.01
+     - 1.00
+   * - 2 x 64-QAM
+     - ``rayleigh_spread``
+     - 20.6
+     - 1.04%
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 2 x 64-QAM
+     - ``los_spread``
+     - 20.5
+     - 0.93%
+     - 1.06
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 2 x 64-QAM
+     - ``colocated``
+     - 18.1
+     - 1.55%
+     - 7.44
+     - 3.09
+     - 3.09
+     - 3.09
+     - 3.09
+     - 3.09
+     - 1.17
+     - 1.17
+     - 2.09
+     - 1.17
+   * - 2 x 64-QAM
+     - ``colocated_spread``
+     - 20.4
+     - 1.08%
+     - 18.95
+     - 6.27
+     - 6.27
+     - 6.27
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+
+.. list-table:: BER over MMSE BER, SNR 0 to 30 dB, 1 to 4 layers
+   :header-rows: 1
+
+   * - class
+     - modulation
+     - MMSE BER
+     - plan
+     - chosen
+     - chosen around ``z``
+   * - ``rayleigh``
+     - QPSK
+     - 0.00e+00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - ``rayleigh``
+     - 16-QAM
+     - 0.00e+00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - ``rayleigh``
+     - 64-QAM
+     - 1.77e-03
+     - 1.00
+     - 1.00
+     - 0.99
+   * - ``rayleigh``
+     - 256-QAM
+     - 1.38e-02
+     - 1.00
+     - 1.00
+     - 1.00
+   * - ``los``
+     - QPSK
+     - 3.13e-04
+     - 0.00
+     - 0.00
+     - 0.00
+   * - ``los``
+     - 16-QAM
+     - 1.18e-03
+     - 0.91
+     - 0.50
+     - 0.50
+   * - ``los``
+     - 64-QAM
+     - 3.67e-03
+     - 0.84
+     - 0.76
+     - 0.77
+   * - ``los``
+     - 256-QAM
+     - 1.40e-02
+     - 0.98
+     - 0.96
+     - 0.98
+   * - ``rayleigh_spread``
+     - QPSK
+     - 8.83e-03
+     - 0.97
+     - 0.97
+     - 0.97
+   * - ``rayleigh_spread``
+     - 16-QAM
+     - 2.72e-02
+     - 0.99
+     - 0.99
+     - 1.03
+   * - ``rayleigh_spread``
+     - 64-QAM
+     - 5.29e-02
+     - 0.99
+     - 0.99
+     - 1.02
+   * - ``rayleigh_spread``
+     - 256-QAM
+     - 8.53e-02
+     - 1.00
+     - 1.00
+     - 1.00
+   * - ``los_spread``
+     - QPSK
+     - 1.28e-02
+     - 0.93
+     - 0.93
+     - 0.93
+   * - ``los_spread``
+     - 16-QAM
+     - 3.22e-02
+     - 0.96
+     - 0.96
+     - 1.01
+   * - ``los_spread``
+     - 64-QAM
+     - 5.75e-02
+     - 0.98
+     - 0.98
+     - 1.00
+   * - ``los_spread``
+     - 256-QAM
+     - 8.82e-02
+     - 0.98
+     - 0.98
+     - 1.00
+   * - ``colocated``
+     - QPSK
+     - 2.53e-02
+     - 0.05
+     - 0.05
+     - 0.05
+   * - ``colocated``
+     - 16-QAM
+     - 6.12e-02
+     - 0.30
+     - 0.19
+     - 0.19
+   * - ``colocated``
+     - 64-QAM
+     - 9.83e-02
+     - 0.69
+     - 0.56
+     - 0.57
+   * - ``colocated``
+     - 256-QAM
+     - 1.33e-01
+     - 0.88
+     - 0.81
+     - 0.81
+   * - ``colocated_spread``
+     - QPSK
+     - 8.26e-02
+     - 0.14
+     - 0.13
+     - 0.13
+   * - ``colocated_spread``
+     - 16-QAM
+     - 1.17e-01
+     - 0.45
+     - 0.34
+     - 0.36
+   * - ``colocated_spread``
+     - 64-QAM
+     - 1.49e-01
+     - 0.73
+     - 0.57
+     - 0.58
+   * - ``colocated_spread``
+     - 256-QAM
+     - 1.87e-01
+     - 0.92
+     - 0.86
+     - 0.85
+
+The plan's search loses to ML wherever two users are nearly colocated. The first layer of a
+close pair that the tree reaches has almost no SINR of its own, so its ``c`` is far from the
+sent point, and neither more survivors nor a wider child box recovers it. Putting the pair at
+the top of the tree fixes the four-layer case, because the root box holds every 16-QAM point.
+Two layers of 64-QAM also need a wider root, and a whole 6 x 6 box with one child per root
+point is the smallest that meets the target (1.17, against 2.09 with a 4 x 4 box and 1.00 with
+the whole 8 x 8 constellation). Ordering by the diagonal of ``A`` alone helps the 20 dB classes
+but not users of equal power (3.86 on 4 x 16-QAM ``colocated``). Enumerating around ``z``
+instead of ``c`` exceeds MMSE on ``rayleigh_spread`` with 16- and 64-QAM, which is the loss of
+weak outer points that the bias factor avoids. The limit of ``b_i`` at 4, at 8 or none gives the
+same BER to two decimals.
+
+K = 4 meets the BER targets with the chosen boxes as well. The LLRs are not a target of the
+evaluation, but they are what the demapper receives, and with K = 4 more bits are left without
+a counter-hypothesis. The error of the LLRs against the ML LLRs, both clipped at 32, is given
+below for the same points. K = 8 is kept for this reason.
+
+.. list-table:: LLR error against ML (dB)
+   :header-rows: 1
+
+   * - case
+     - class
+     - plan
+     - chosen
+     - chosen, K = 4
+     - chosen, K = 16
+   * - 4 x QPSK
+     - ``rayleigh``
+     - -2.3
+     - -2.3
+     - 1.9
+     - -9.6
+   * - 4 x QPSK
+     - ``los``
+     - -2.3
+     - -2.3
+     - 1.9
+     - -9.9
+   * - 4 x QPSK
+     - ``rayleigh_spread``
+     - -19.6
+     - -19.6
+     - -11.8
+     - -29.6
+   * - 4 x QPSK
+     - ``los_spread``
+     - -21.4
+     - -21.4
+     - -13.0
+     - -32.5
+   * - 4 x QPSK
+     - ``colocated``
+     - -39.9
+     - -40.0
+     - -30.7
+     - -286.8
+   * - 4 x QPSK
+     - ``colocated_spread``
+     - -16.7
+     - -23.3
+     - -13.7
+     - -34.7
+   * - 4 x 16-QAM
+     - ``rayleigh``
+     - -3.4
+     - -2.8
+     - -1.3
+     - -3.9
+   * - 4 x 16-QAM
+     - ``los``
+     - -4.9
+     - -4.4
+     - -2.5
+     - -5.4
+   * - 4 x 16-QAM
+     - ``rayleigh_spread``
+     - -10.3
+     - -7.5
+     - -7.0
+     - -7.6
+   * - 4 x 16-QAM
+     - ``los_spread``
+     - -10.5
+     - -7.6
+     - -7.2
+     - -7.7
+   * - 4 x 16-QAM
+     - ``colocated``
+     - -11.6
+     - -25.0
+     - -17.6
+     - -26.1
+   * - 4 x 16-QAM
+     - ``colocated_spread``
+     - -12.1
+     - -19.8
+     - -18.2
+     - -19.9
+   * - 2 x 64-QAM
+     - ``rayleigh``
+     - -7.6
+     - -4.7
+     - -3.9
+     - -4.7
+   * - 2 x 64-QAM
+     - ``los``
+     - -7.6
+     - -4.8
+     - -3.9
+     - -4.8
+   * - 2 x 64-QAM
+     - ``rayleigh_spread``
+     - -12.5
+     - -5.6
+     - -5.6
+     - -5.6
+   * - 2 x 64-QAM
+     - ``los_spread``
+     - -13.0
+     - -5.6
+     - -5.6
+     - -5.6
+   * - 2 x 64-QAM
+     - ``colocated``
+     - -7.5
+     - -18.0
+     - -13.3
+     - -19.7
+   * - 2 x 64-QAM
+     - ``colocated_spread``
+     - -5.7
+     - -5.5
+     - -5.5
+     - -5.5
+
+The chosen search is ``kbest_float.DEFAULT`` and the plan's is ``kbest_float.PLAN``. Note that
+the LLRs of every configuration lie well away from ML on the Rayleigh and line-of-sight classes,
+where most bits of a subcarrier have no counter-hypothesis among 8 survivors and take the clip.
+
 Model tests
 -----------
 
@@ -744,6 +1410,13 @@ are checked at both configurations. No test is skipped at either configuration.
        ``DL_POWER``, precoding against the formula evaluated with Python integers, sideband bit
        positions, zero layers, the conjugated row, the downlink Gram, and the downlink accuracy
        target and clamped weights on 160 groups per class
+   * - ``test_kbest_float.py``
+     - the constellations against points of the TS 38.211 formulas, Gray neighbours and
+       slicing; boxes at the grid edges; the limit of ``b_i``; ties; the full search against ML
+       at up to 4 layers (2 at ``CFG_REDUCED``) and mixed modulations in index and pair order; one layer against ML and
+       MMSE for each modulation; the clip; the pair order; the 2 x 2 box under a QPSK root; the
+       weak 64-QAM point 7+7j of two orthogonal layers with ``d_0 / σ² = 2``, found around ``c``
+       and missed around ``z``
    * - ``test_accuracy.py``
      - the accuracy target for the six target classes in both directions, 320 groups each, and
        no clamped downlink weight

@@ -8,6 +8,9 @@ from olm_model import kbest_float as kf
 
 EXACT = replace(kf.DEFAULT, clip=1e9, children="all")
 
+# the channel classes follow the configuration's array, so the SNRs keep the 64-antenna gain
+SNR_OFFSET_DB = 10.0 * np.log10(64 / channels.NUM_ANT)
+
 
 # typed from the modulation formulas, (b0, b1, ...) -> grid point
 STANDARD_POINTS = {
@@ -65,7 +68,7 @@ def test_ties_go_to_the_lower_candidate():
 
 
 def _group(kind, layers, seed, snr_db):
-    return channels.make_group(kind, layers, seed, snr_db=snr_db)
+    return channels.make_group(kind, layers, seed, snr_db=snr_db + SNR_OFFSET_DB)
 
 
 CASES = [
@@ -79,6 +82,7 @@ CASES = [
 @pytest.mark.parametrize("kind", ["rayleigh", "colocated_spread", "rank_deficient"])
 @pytest.mark.parametrize("modulations, config", CASES)
 def test_full_search_equals_ml(modulations, config, kind, order):
+    modulations = modulations[:channels.NUM_LAYER]
     group = _group(kind, len(modulations), 5, 8.0)
     _, _, y = kf.transmit(group, 24, modulations)
     ml = kf.ml_llr(group.h, group.noise_var, y, modulations)
@@ -160,15 +164,18 @@ def test_pair_order():
 
 
 def test_qpsk_root_gives_box_children():
-    group = _group("rayleigh", 3, 11, 0.0)
-    modulations = ["qpsk", "16qam", "qpsk"]
+    group = _group("rayleigh", 2, 11, 0.0)
+    modulations = ["16qam", "qpsk"]
     _, _, y = kf.transmit(group, 8, modulations)
     a, shat, _ = kf.mmse_estimate(group.h, group.noise_var, y)
     lower, d = kf.ldl(a)
     config = replace(kf.DEFAULT, survivors=64)
     metric, path_re, path_im, _ = kf.kbest_search(shat, lower, d, group.noise_var, modulations,
                                                   config)
-    # 4 root points with 4 children each, then 4 children of each of the 16
-    assert metric.shape == (8, 64)
-    assert np.all(np.isfinite(metric))
+
+    # 4 root points with 4 children each
+    assert metric.shape == (8, 16)
     assert np.all(np.diff(metric, axis=-1) >= 0)
+    for sc in range(8):
+        roots = path_re[sc, :, 1] + 1j * path_im[sc, :, 1]
+        assert sorted(np.unique(roots, return_counts=True)[1]) == [4, 4, 4, 4]
