@@ -85,7 +85,9 @@ module olm_alloc
         value[SYM_PER_SLOT-1:0] = entry.dmrs_mask;
         value[16+:SYM_PER_SLOT] = entry.srs_mask;
       end
-      default: begin
+      2'd3: begin
+        value[0]    = entry.det;
+        value[15:8] = entry.mods;
       end
     endcase
     return value;
@@ -108,7 +110,9 @@ module olm_alloc
         value.dmrs_mask = data[SYM_PER_SLOT-1:0];
         value.srs_mask  = data[16+:SYM_PER_SLOT];
       end
-      default: begin
+      2'd3: begin
+        value.det  = data[0];
+        value.mods = mods_t'(data[15:8]);
       end
     endcase
     return value;
@@ -256,7 +260,7 @@ module olm_alloc
         arm_lag[i]      <= 1'b0;
       end
     end else begin
-      wr_lag_valid[0] <= wr_valid && (32'(wr.group) < GROUPS) && (wr.word != 2'd3);
+      wr_lag_valid[0] <= wr_valid && (32'(wr.group) < GROUPS);
       arm_lag[0]      <= arm;
       for (int unsigned i = 1; i < LAG; i++) begin
         wr_lag_valid[i] <= wr_lag_valid[i-1];
@@ -436,7 +440,8 @@ module olm_alloc
       .rsp_t  (rsp_t),
       .entry_t(entry_t),
       .FULL   (1'b0),
-      .PREV   (1'b1)
+      .PREV   (1'b1),
+      .MODS   (1'b1)
   ) u_ul_reader (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -3,6 +3,7 @@ package olm_alloc_pkg;
   import olm_pkg::SLOT_W;
   import olm_pkg::SYM_PER_SLOT;
   import olm_pkg::LAYERS_W;
+  import olm_pkg::mods_t;
 
   // the shadow and the three newest slot tables, never more than four distinct banks
   localparam int unsigned NUM_TABLES = 3;
@@ -26,6 +27,12 @@ package olm_alloc_pkg;
     logic [LAYERS_W-1:0]     dl_layers;
     logic [LAYERS_W-1:0]     ul_layers;
   } view_t;
+
+  // the uplink reader's current replica also keeps the modulation orders
+  typedef struct packed {
+    mods_t mods;
+    view_t view;
+  } mods_view_t;
 
   // slot m is newer than slot n when (m - n) mod 2^16 lies in 1 to 32,767
   function automatic logic newer(logic [SLOT_W-1:0] m, logic [SLOT_W-1:0] n);

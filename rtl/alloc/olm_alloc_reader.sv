@@ -10,6 +10,8 @@ module olm_alloc_reader
     parameter bit FULL = 1'b0,
     // a second replica answers the table of the slot before the requested one
     parameter bit PREV = 1'b0,
+    // the current table's view replica also keeps the modulation orders
+    parameter bit MODS = 1'b0,
     localparam sizes_t SZ = olm_sizes(CFG),
     localparam int unsigned GROUPS = SZ.max_group,
     localparam int unsigned DEPTH = NUM_BANKS * GROUPS,
@@ -40,6 +42,13 @@ module olm_alloc_reader
     view.dmrs_mask = entry.dmrs_mask;
     return view;
   endfunction
+
+  function automatic mods_view_t to_mods_view(entry_t entry);
+    mods_view_t data;
+    data.mods = entry.mods;
+    data.view = to_view(entry);
+    return data;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   function automatic entry_t from_view(view_t view);
@@ -48,6 +57,13 @@ module olm_alloc_reader
     entry.ul_layers = view.ul_layers;
     entry.dl_layers = view.dl_layers;
     entry.dmrs_mask = view.dmrs_mask;
+    return entry;
+  endfunction
+
+  function automatic entry_t from_mods_view(mods_view_t data);
+    entry_t entry;
+    entry      = from_view(data.view);
+    entry.mods = data.mods;
     return entry;
   endfunction
 
@@ -154,6 +170,23 @@ module olm_alloc_reader
     );
 
     assign cur_entry = cur_data;
+  end else if (MODS) begin : g_mods_view
+    mods_view_t cur_data;
+
+    olm_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH($bits(mods_view_t))
+    ) u_cur (
+        .clk  (clk),
+        .we   (ram_we),
+        .waddr(ram_waddr),
+        .wdata(to_mods_view(ram_wdata)),
+        .re   (cur_read),
+        .raddr(bank_addr(cur_bank, req.group)),
+        .rdata(cur_data)
+    );
+
+    assign cur_entry = from_mods_view(cur_data);
   end else begin : g_view
     view_t cur_data;
 

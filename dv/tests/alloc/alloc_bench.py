@@ -6,7 +6,8 @@ import random
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from alloc_model import ENTRY_W, LAG, VIEW, Model, entry_word, newer, pack_entry, zero_entry
+from alloc_model import (ENTRY_W, LAG, UL_VIEW, VIEW, Model, entry_word, newer, pack_entry,
+                         zero_entry)
 
 REDUCED = os.environ.get("OLM_CFG") == "CFG_REDUCED"
 GROUPS = 69
@@ -14,7 +15,7 @@ NUM_LAYER = 2 if REDUCED else 16
 PORTS = ("ce", "ul", "dl")
 COPY_LIMIT = 80
 # fields that each response carries, for its current and its previous table
-CARRIED = {"ce": (None, VIEW), "ul": (VIEW, VIEW), "dl": (VIEW, ())}
+CARRIED = {"ce": (None, VIEW), "ul": (UL_VIEW, VIEW), "dl": (VIEW, ())}
 
 
 def pack_wr(group, word, data):
@@ -62,7 +63,7 @@ class Bench:
         self.errors = []
         self.seen = {"swap": 0, "carry": 0, "both": 0, "busy": 0, "swap_in_copy": 0,
                      "held": 0, "rsp_hit": 0, "prev_hit": 0, "rd": 0, "wr": 0,
-                     "rd_after_copy": 0}
+                     "rd_after_copy": 0, "ul_mods": 0}
 
     # setup
 
@@ -176,7 +177,10 @@ class Bench:
             self.seen["wr"] += 1
             self.write_cycles.add(n)
         for port, (slot, group) in reqs.items():
-            self.expect_rsp[port][n + 2] = expected_rsp(port, self.model.lookup(slot, group))
+            lookup = self.model.lookup(slot, group)
+            self.expect_rsp[port][n + 2] = expected_rsp(port, lookup)
+            if port == "ul" and lookup[0] and lookup[1]["mods"]:
+                self.seen["ul_mods"] += 1
 
         await ReadOnly()
         self.check(n, "swap", int(d.swap.value), int(swap))

@@ -13,10 +13,11 @@ NUM_TABLES = 3
 
 # (name, width) from bit 0 up, the layout of alloc_entry_t
 FIELDS = [("ul_layers", 5), ("dl_layers", 5), ("ul_nvar", 16), ("dl_reg", 16),
-          ("dmrs_mask", 14), ("srs_mask", 14)]
+          ("dmrs_mask", 14), ("srs_mask", 14), ("det", 1), ("mods", 8)]
 ENTRY_W = sum(width for _, width in FIELDS)
-# the fields that the narrow replicas keep
+# the fields that the narrow replicas keep, and the uplink reader's current table besides
 VIEW = ("ul_layers", "dl_layers", "dmrs_mask")
+UL_VIEW = VIEW + ("mods",)
 
 
 def newer(m, n):
@@ -50,7 +51,7 @@ def entry_word(entry, word):
         return entry["ul_nvar"] | (entry["dl_reg"] << 16)
     if word == 2:
         return entry["dmrs_mask"] | (entry["srs_mask"] << 16)
-    return 0
+    return entry["det"] | (entry["mods"] << 8)
 
 
 def write_word(entry, word, data, num_layer):
@@ -64,6 +65,9 @@ def write_word(entry, word, data, num_layer):
     elif word == 2:
         entry["dmrs_mask"] = data & 0x3FFF
         entry["srs_mask"] = (data >> 16) & 0x3FFF
+    else:
+        entry["det"] = data & 1
+        entry["mods"] = (data >> 8) & 0xFF
     return entry
 
 

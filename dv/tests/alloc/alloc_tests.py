@@ -3,7 +3,7 @@
 import cocotb
 
 from alloc_bench import GROUPS, PORTS, Bench
-from alloc_model import newer
+from alloc_model import entry_word, newer
 
 MASK16 = 0xFFFF
 
@@ -119,6 +119,33 @@ async def slot_wrap(dut):
     ask_all(bench, n + 7, 65534, 3)
     await bench.run(12)
     bench.finish(swap=2, carry=2, prev_hit=6)
+
+
+@cocotb.test()
+async def detector_and_modulation_word(dut):
+    """Word 3 written whole, in part and over another word, read back, and looked up by every
+    reader: the uplink reader's current table carries the modulation orders, CE gets det too."""
+    bench = await make_bench(dut)
+    n = program(bench, bench.cycle, [(5, 3, 0xFFFFFFFF), (6, 0, 0x0203), (6, 3, 0x1234A501),
+                                     (6, 2, 0x1 << 4), (5, 3, 0x00005A00), (68, 3, 0xC001)])
+    for i, group in enumerate((5, 6, 68)):
+        bench.window_read(n + 2 * i, group, 3)
+    n += 6
+    bench.arm(n + 1)
+    bench.beat(n + 3, ul=100)
+    await settle(bench)
+    assert entry_word(bench.model.window(bench.cycle, 5), 3) == 0x5A00
+    assert entry_word(bench.model.window(bench.cycle, 6), 3) == 0xA501
+    n = bench.cycle
+    for i, group in enumerate((5, 6, 68, 7)):
+        ask_all(bench, n + i, 100, group)
+        ask_all(bench, n + 4 + i, 101, group)
+    bench.beat(n + 9, dl=101)
+    for i, group in enumerate((5, 6, 68)):
+        ask_all(bench, n + 10 + i, 101, group)
+        ask_all(bench, n + 13 + i, 100, group)
+    await bench.run(20)
+    bench.finish(swap=1, carry=1, rd=3, rsp_hit=20, prev_hit=6, ul_mods=6)
 
 
 @cocotb.test()
@@ -362,4 +389,4 @@ async def random_traffic(dut):
         await bench.reset(bench.rng.randrange(1, 4))
     await bench.run(3000, traffic)
     bench.finish(swap=40, carry=40, both=10, swap_in_copy=1, rsp_hit=5000, prev_hit=1000,
-                 rd=500, wr=300, held=3, rd_after_copy=3)
+                 rd=500, wr=300, held=3, rd_after_copy=3, ul_mods=200)
