@@ -113,6 +113,8 @@ module olm_ingress
   ce_cause_e               ce_cause;
   logic      [GROUP_W-1:0] ce_group;
   logic                    ce_dir;
+  logic                    kbest_accept;
+  logic                    kbest_linear;
 
   olm_ingress_ce #(
       .CFG  (CFG),
@@ -120,31 +122,33 @@ module olm_ingress
       .rsp_t(rsp_t),
       .srs_t(srs_t)
   ) u_ce (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (ctrl.enable),
-      .num_groups   (num_groups),
-      .s_tvalid     (s_ce_tvalid),
-      .s_tdata      (s_ce_tdata),
-      .s_tuser      (ce_user_t'(s_ce_tuser)),
-      .s_tlast      (s_ce_tlast),
-      .req_valid    (ce_alloc_req_valid),
-      .req          (ce_alloc_req),
-      .rsp          (ce_alloc_rsp),
-      .hbuf_wr_valid(hbuf_wr_valid),
-      .hbuf_wr_addr (hbuf_wr_addr),
-      .hbuf_wr_data (hbuf_wr_data),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready),
-      .job          (job),
-      .free_valid   (free_valid),
-      .free_hslot   (free_hslot),
-      .srs_valid    (srs_valid),
-      .srs          (srs),
-      .evt_drop     (ce_drop),
-      .evt_cause    (ce_cause),
-      .evt_group    (ce_group),
-      .evt_dir      (ce_dir)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (ctrl.enable),
+      .num_groups      (num_groups),
+      .s_tvalid        (s_ce_tvalid),
+      .s_tdata         (s_ce_tdata),
+      .s_tuser         (ce_user_t'(s_ce_tuser)),
+      .s_tlast         (s_ce_tlast),
+      .req_valid       (ce_alloc_req_valid),
+      .req             (ce_alloc_req),
+      .rsp             (ce_alloc_rsp),
+      .hbuf_wr_valid   (hbuf_wr_valid),
+      .hbuf_wr_addr    (hbuf_wr_addr),
+      .hbuf_wr_data    (hbuf_wr_data),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job             (job),
+      .free_valid      (free_valid),
+      .free_hslot      (free_hslot),
+      .srs_valid       (srs_valid),
+      .srs             (srs),
+      .evt_drop        (ce_drop),
+      .evt_cause       (ce_cause),
+      .evt_group       (ce_group),
+      .evt_dir         (ce_dir),
+      .evt_kbest_accept(kbest_accept),
+      .evt_kbest_linear(kbest_linear)
   );
 
   // downlink layers
@@ -194,6 +198,8 @@ module olm_ingress
     evt.ce_cause     = ce_cause;
     evt.ce_group     = ce_group;
     evt.ce_dir       = ce_dir;
+    evt.kbest_accept = kbest_accept;
+    evt.kbest_linear = kbest_linear;
     evt.dl_drop      = dl_drop;
     evt.dl_framing   = dl_framing;
     evt.dl_overflow  = dl_overflow;

@@ -35,7 +35,9 @@ module olm_ingress_ce
     output logic                                                  evt_drop,
     output ce_cause_e                                             evt_cause,
     output logic                     [               GROUP_W-1:0] evt_group,
-    output logic                                                  evt_dir
+    output logic                                                  evt_dir,
+    output logic                                                  evt_kbest_accept,
+    output logic                                                  evt_kbest_linear
 );
 
   localparam sizes_t SZ = olm_sizes(CFG);
@@ -226,9 +228,15 @@ module olm_ingress_ce
   logic                     fin_post;
   ce_cause_e                fin_cause;
   job_t                     fin_job;
+  logic                     fin_kbest_asked;
+  logic                     fin_kbest_fits;
 
   assign fin = pipe_ctx[1];
   assign fin_layers = fin.dir ? grp_rsp.cur.dl_layers : grp_rsp.cur.ul_layers;
+
+  // detector, taken with the layer count from the same table
+  assign fin_kbest_asked = !fin.dir && grp_rsp.cur.det;
+  assign fin_kbest_fits = (fin_layers != '0) && (32'(fin_layers) <= SZ.kbest_layers);
 
   assign fin_symbol_ok = fin.dir ? srs_member(
       grp_rsp.cur.srs_mask, fin.symbol
@@ -281,6 +289,7 @@ module olm_ingress_ce
     end
     fin_job.layers  = fin_layers;
     fin_job.reg_val = fin.dir ? grp_rsp.cur.dl_reg : grp_rsp.cur.ul_nvar;
+    fin_job.det     = fin_kbest_asked && fin_kbest_fits;
   end
 
   // Free a dropped group's slot one cycle after its drop report. A first beat waits a cycle in
@@ -369,18 +378,22 @@ module olm_ingress_ce
     end
   end
 
-  // drop report
+  // drop report, and the detector of an accepted group in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_drop  <= 1'b0;
-      evt_cause <= CE_NO_SLOT;
-      evt_group <= '0;
-      evt_dir   <= 1'b0;
+      evt_drop         <= 1'b0;
+      evt_cause        <= CE_NO_SLOT;
+      evt_group        <= '0;
+      evt_dir          <= 1'b0;
+      evt_kbest_accept <= 1'b0;
+      evt_kbest_linear <= 1'b0;
     end else begin
-      evt_drop  <= pipe_done[1] && !fin_post;
-      evt_cause <= fin_cause;
-      evt_group <= fin.group;
-      evt_dir   <= fin.dir;
+      evt_drop         <= pipe_done[1] && !fin_post;
+      evt_cause        <= fin_cause;
+      evt_group        <= fin.group;
+      evt_dir          <= fin.dir;
+      evt_kbest_accept <= pipe_done[1] && fin_post && fin_kbest_asked && fin_kbest_fits;
+      evt_kbest_linear <= pipe_done[1] && fin_post && fin_kbest_asked && !fin_kbest_fits;
     end
   end
 
@@ -402,6 +415,17 @@ module olm_ingress_ce
   assert property (@(posedge clk) disable iff (!rst_n) srs_valid |-> $past(srs_post));
   a_srs_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) !(srs_valid && evt_drop));
+  a_kbest_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !((evt_kbest_accept || evt_kbest_linear) && evt_drop));
+  a_kbest_one_detector :
+  assert property (@(posedge clk) disable iff (!rst_n) !(evt_kbest_accept && evt_kbest_linear));
+  a_kbest_uplink_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !(evt_kbest_accept && srs_valid));
+  a_job_det :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job.det |-> (job.dir == DIR_UL) && (job.layers != '0) &&
+        (32'(job.layers) <= SZ.kbest_layers));
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     job_valid && !job_ready |=> job_valid && $stable(

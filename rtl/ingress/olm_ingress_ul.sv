@@ -226,12 +226,13 @@ module olm_ingress_ul
     req.group = tag_group;
   end
 
-  // required version and layer count
+  // required version, layer count and modulation orders
   ul_tag_t out_tag;
 
   always_comb begin
     out_tag = wait_tag;
     out_tag.layers = rsp.cur_hit ? rsp.cur.ul_layers : '0;
+    out_tag.mods = rsp.cur_hit ? rsp.cur.mods : '0;
     out_tag.req_ver = required_version(
       wait_tag.slot,
       wait_tag.symbol,

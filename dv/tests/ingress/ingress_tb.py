@@ -13,13 +13,29 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from olm_model.structs import (ANT_BEAT_W, LAYER_BEAT_W, NUM_LAYER, Struct, alloc_entry_t,
-                               ce_user_t, ctrl_t, dl_layer_user_t, job_t, ul_ant_user_t, ul_beat_t)
+from olm_model.structs import (ANT_BEAT_W, JOB_W, LAYER_BEAT_W, NUM_LAYER, Struct, ce_user_t,
+                               dl_layer_user_t, ul_ant_user_t, ver_t)
+
+# olm_pkg layouts with the K-best fields (det, mods, llr_clip)
+alloc_entry_t = Struct("alloc_entry_t", [
+    ("mods", 8), ("det", 1), ("srs_mask", 14), ("dmrs_mask", 14), ("dl_reg", 16), ("ul_nvar", 16),
+    ("dl_layers", 5), ("ul_layers", 5)])
+job_t = Struct("job_t", [
+    ("hslot", JOB_W), ("dir", 1), ("group", 7), ("slot", 16), ("symbol", 4), ("ver", ver_t),
+    ("prev_ver", ver_t), ("layers", 5), ("reg_val", 16), ("det", 1)])
+ul_tag_t = Struct("ul_tag_t", [
+    ("mods", 8), ("req_ver", ver_t), ("layers", 5), ("pair_ok", 1), ("sym_last", 1),
+    ("grp_first", 1), ("group", 7), ("half", 1), ("subc", 12), ("symbol", 4), ("slot", 16)])
+ul_beat_t = Struct("ul_beat_t", [("tag", ul_tag_t), ("data", ANT_BEAT_W)])
+ctrl_t = Struct("ctrl_t", [
+    ("enable", 1), ("n_prb", 9), ("pivot_thr", 24), ("pivot_skip", 1), ("hold_timeout", 24),
+    ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", 4), ("llr_clip", 15)])
 
 alloc_wr_t = Struct("alloc_wr_t", [("group", 7), ("word", 2), ("data", 32)])
 ing_evt_t = Struct("ing_evt_t", [
     ("ul_drop", 1), ("ul_framing", 1), ("ul_length", 1), ("ul_lone", 1), ("ce_drop", 1),
-    ("ce_cause", 3), ("ce_group", 7), ("ce_dir", 1), ("dl_drop", 1), ("dl_framing", 1),
+    ("ce_cause", 3), ("ce_group", 7), ("ce_dir", 1), ("kbest_accept", 1), ("kbest_linear", 1),
+    ("dl_drop", 1), ("dl_framing", 1),
     ("dl_overflow", 1),
     ("dl_ov_slot", 16), ("dl_ov_symbol", 4), ("dl_ov_subc", 12)])
 dl_tag_t = Struct("dl_tag_t", [
@@ -29,8 +45,8 @@ dl_beat_t = Struct("dl_beat_t", [("tag", dl_tag_t), ("data", LAYER_BEAT_W)])
 srs_acc_t = Struct("srs_acc_t", [("group", 7), ("slot", 16), ("symbol", 4)])
 
 CE_NO_SLOT, CE_LENGTH, CE_SYMBOL, CE_LATE, CE_DISABLED, CE_GROUP = range(6)
-EVENT_KEYS = ["ul_drop", "ul_framing", "ul_length", "ul_lone", "ce_drop", "dl_drop", "dl_framing",
-              "dl_overflow"]
+EVENT_KEYS = ["ul_drop", "ul_framing", "ul_length", "ul_lone", "ce_drop", "kbest_accept",
+              "kbest_linear", "dl_drop", "dl_framing", "dl_overflow"]
 UL_LATENCY = 5
 DL_LATENCY = 5
 JOB_LATENCY = 4
@@ -39,6 +55,7 @@ SRS_LATENCY = 4
 # an accepted beat reaches the allocation as a slot strobe two cycles after its port cycle
 SLOT_LATENCY = 2
 NUM_GROUPS_MAX = 69
+KBEST_LAYERS = min(4, NUM_LAYER)
 
 
 def usable(mask):
@@ -94,7 +111,7 @@ class AllocModel:
         if t is None:
             return None
         return t.get(group, dict(ul_layers=0, dl_layers=0, ul_nvar=0, dl_reg=0, dmrs_mask=0,
-                                 srs_mask=0))
+                                 srs_mask=0, det=0, mods=0))
 
     def req_ver(self, slot, symbol, group):
         cur = self.entry(slot, group)
@@ -279,7 +296,8 @@ class Tb:
         d = self.dut
         words = [entry["ul_layers"] | entry["dl_layers"] << 8,
                  entry["ul_nvar"] | entry["dl_reg"] << 16,
-                 entry["dmrs_mask"] | entry["srs_mask"] << 16]
+                 entry["dmrs_mask"] | entry["srs_mask"] << 16,
+                 entry["det"] | entry["mods"] << 8]
         for word, value in enumerate(words):
             # as olm_regs does: the merge read in a cycle free of the shadow copy, then the write
             while int(d.alloc_busy.value) or int(d.alloc_swap.value):
@@ -400,10 +418,13 @@ class Tb:
         return beats
 
 
-def entry(ul_layers=2, dl_layers=1, ul_nvar=0x1234, dl_reg=0x4321, dmrs_mask=0, srs_mask=0):
-    """An allocation entry as stored, layer counts above the build's layers stored as its layers."""
+def entry(ul_layers=2, dl_layers=1, ul_nvar=0x1234, dl_reg=0x4321, dmrs_mask=0, srs_mask=0, det=0,
+          mods=(0, 0, 0, 0)):
+    """An allocation entry as stored, layer counts above the build's layers stored as its layers,
+    mods as the four orders of layers 0 to 3."""
     return dict(ul_layers=min(ul_layers, NUM_LAYER), dl_layers=min(dl_layers, NUM_LAYER),
-                ul_nvar=ul_nvar, dl_reg=dl_reg, dmrs_mask=dmrs_mask, srs_mask=srs_mask)
+                ul_nvar=ul_nvar, dl_reg=dl_reg, dmrs_mask=dmrs_mask, srs_mask=srs_mask, det=det,
+                mods=sum(m << 2 * k for k, m in enumerate(mods)))
 
 
 async def setup(dut, **kwargs):
@@ -433,6 +454,7 @@ def check_ul(tb, model, framing):
         tag = dict(result["tag"])
         ent = model.entry(tag["slot"], tag["group"])
         tag["layers"] = ent["ul_layers"] if ent else 0
+        tag["mods"] = ent["mods"] if ent else 0
         tag["req_ver"] = model.req_ver(tag["slot"], tag["symbol"], tag["group"])
         expected.append((cycle + UL_LATENCY, tag, data))
     tb.ul_checked = len(tb.ul_sent)
@@ -458,8 +480,8 @@ async def ul_versions_across_slots(dut):
     model = AllocModel()
 
     # slot 10: group 0 DMRS in 2 and 11, group 1 DMRS in 3
-    for g, e in [(0, entry(ul_layers=3, dmrs_mask=(1 << 2) | (1 << 11))),
-                 (1, entry(ul_layers=16, dmrs_mask=1 << 3))]:
+    for g, e in [(0, entry(ul_layers=3, dmrs_mask=(1 << 2) | (1 << 11), det=1, mods=(1, 2, 3, 0))),
+                 (1, entry(ul_layers=16, dmrs_mask=1 << 3, mods=(3, 3, 3, 3)))]:
         await tb.write_entry(g, e)
         model.shadow[g] = e
     await tb.arm()
@@ -475,7 +497,9 @@ async def ul_versions_across_slots(dut):
     tb.ul_in += tb.ul_symbol(11, 0) + tb.ul_symbol(11, 5)
     await tb.run(len(tb.ul_in) + 20)
     check_ul(tb, model, framing)
-    for g, e in [(0, entry(ul_layers=1, dmrs_mask=1)), (1, entry(ul_layers=0, dmrs_mask=0))]:
+    # slot 12 changes the orders, and its data before DMRS use slot 11's version with them
+    for g, e in [(0, entry(ul_layers=1, dmrs_mask=1, det=1, mods=(2, 0, 1, 3))),
+                 (1, entry(ul_layers=0, dmrs_mask=0, mods=(1, 1, 0, 0)))]:
         await tb.write_entry(g, e)
         model.shadow[g] = e
     await tb.arm()
@@ -485,6 +509,9 @@ async def ul_versions_across_slots(dut):
     tb.ul_in += tb.ul_symbol(14, 0)
     await tb.run(len(tb.ul_in) + 20)
     check_ul(tb, model, framing)
+    early = [b["tag"] for _, b in tb.ul_out if b["tag"]["slot"] == 12 and b["tag"]["group"] == 0]
+    assert early and all(t["mods"] == 0b11010010 for t in early)
+    assert {(t["symbol"], t["req_ver"]["slot"]) for t in early} == {(0, 11), (1, 12)}
     assert len(tb.swap_cycles) == model.swaps == 2, tb.swap_cycles
     assert len(tb.carry_cycles) == model.carries == 2, tb.carry_cycles
 
@@ -576,7 +603,7 @@ async def ce_jobs_and_drops(dut):
     tb = await setup(dut, n_prb=9, seed=5)
     model = AllocModel()
     table = {0: entry(ul_layers=2, dl_layers=3, dmrs_mask=(1 << 2) | (1 << 9),
-                      srs_mask=1 << 13),
+                      srs_mask=1 << 13, det=1),
              1: entry(ul_layers=1, dmrs_mask=1 << 2, ul_nvar=0x0777),
              2: entry(ul_layers=0, dl_layers=0, dmrs_mask=1 << 2, srs_mask=1 << 13)}
     for g, e in table.items():
@@ -642,7 +669,9 @@ async def ce_jobs_and_drops(dut):
             assert job["reg_val"] == ent["dl_reg"]
             assert job["ver"] == dict(valid=0, slot=0, idx=0)
             assert job["prev_ver"] == dict(valid=0, slot=0, idx=0)
+            assert job["det"] == 0
         else:
+            assert job["det"] == int(ent["det"] and 1 <= ent["ul_layers"] <= KBEST_LAYERS)
             assert job["layers"] == ent["ul_layers"]
             assert job["reg_val"] == ent["ul_nvar"]
             assert job["ver"] == dict(valid=1, slot=slot, idx=dmrs.index(symbol))
@@ -656,6 +685,62 @@ async def ce_jobs_and_drops(dut):
         tb.rd_data = []
         await tb.run(len(beats) + 6)
         assert tb.rd_data == [d for _, d, _ in beats], job["hslot"]
+
+
+@cocotb.test()
+async def ce_kbest_detector(dut):
+    """det is taken at acceptance with the layer count: K-best jobs of 1 to 4 layers, a linear
+    job above 4, events in the drop-report cycle, none for dropped or downlink groups."""
+    tb = await setup(dut, n_prb=24, seed=41)
+    model = AllocModel()
+    table = {0: entry(ul_layers=1, dmrs_mask=1 << 2, det=1),
+             1: entry(ul_layers=4, dmrs_mask=1 << 2, det=1, mods=(3, 3, 3, 3)),
+             2: entry(ul_layers=5, dmrs_mask=1 << 2, det=1),
+             3: entry(ul_layers=3, dmrs_mask=1 << 2, det=0),
+             4: entry(ul_layers=16, dmrs_mask=1 << 2, det=1),
+             5: entry(ul_layers=2, dl_layers=2, dmrs_mask=1 << 2, srs_mask=1 << 13, det=1)}
+    for g, e in table.items():
+        await tb.write_entry(g, e)
+        model.shadow[g] = e
+    await tb.arm()
+    model.armed = True
+    tb.ul_in += tb.ul_symbol(20, 0, n_sc=2)
+    await tb.run(10)
+    model.boundary(20)
+
+    def beats(group, symbol=2, extra=0, direction=0):
+        layers = table[group]["dl_layers" if direction else "ul_layers"]
+        return ce_group(tb, 20, symbol, group, 2 * layers + extra, direction)
+
+    # (beats, accepted), back to back and with gaps
+    cases = [(beats(0), True), (beats(1), True), (beats(2), True), (beats(3), True),
+             (beats(4), True), (beats(1, symbol=3), False), (beats(2, extra=-2), False),
+             (beats(5, symbol=13, direction=1), True), (beats(0), True), (beats(4), True)]
+    for rows, _ in cases:
+        tb.ce_in += rows
+        tb.ce_in += [None] * tb.rng.choice([0, 0, 1, 3])
+    await tb.run(len(tb.ce_in) + 20)
+
+    expected = []
+    for rows, accepted in cases:
+        user = rows[0][0]
+        ent = model.entry(20, user["group"])
+        last_cycle = [c for c, u, d, l in tb.ce_sent if d == rows[-1][1]][0]
+        if accepted and not user["dir"] and ent["det"]:
+            kind = "kbest_accept" if ent["ul_layers"] <= KBEST_LAYERS else "kbest_linear"
+            expected.append((last_cycle + SRS_LATENCY, kind))
+    seen = [(c, k) for c, e in tb.events for k in ("kbest_accept", "kbest_linear") if e[k]]
+    assert seen == expected, (seen, expected)
+    kinds = {k for _, k in expected}
+    assert "kbest_accept" in kinds and ("kbest_linear" in kinds) == (NUM_LAYER > 4)
+
+    good = [rows for rows, accepted in cases if accepted]
+    assert len(tb.jobs) == len(good)
+    for (_, job), rows in zip(tb.jobs, good):
+        user = rows[0][0]
+        ent = model.entry(20, user["group"])
+        want = int(not user["dir"] and ent["det"] and 1 <= ent["ul_layers"] <= KBEST_LAYERS)
+        assert (job["group"], job["dir"], job["det"]) == (user["group"], user["dir"], want), job
 
 
 @cocotb.test()
@@ -699,8 +784,8 @@ async def reset_in_mid_symbol(dut):
     tb = await setup(dut, n_prb=3, seed=13)
     model = AllocModel()
     framing = Framing(tb.n_prb)
-    await tb.write_entry(0, entry(ul_layers=4, dmrs_mask=1 << 1))
-    model.shadow[0] = entry(ul_layers=4, dmrs_mask=1 << 1)
+    await tb.write_entry(0, entry(ul_layers=4, dmrs_mask=1 << 1, det=1, mods=(3, 2, 1, 0)))
+    model.shadow[0] = entry(ul_layers=4, dmrs_mask=1 << 1, det=1, mods=(3, 2, 1, 0))
     await tb.arm()
     model.armed = True
     tb.ul_in += tb.ul_symbol(5, 0)[:41]
@@ -729,7 +814,7 @@ async def reset_in_mid_symbol(dut):
         if result["tag"] is None:
             continue
         model.boundary(user["slot"])
-        tag = dict(result["tag"], layers=0, req_ver=dict(valid=0, slot=0, idx=0))
+        tag = dict(result["tag"], layers=0, mods=0, req_ver=dict(valid=0, slot=0, idx=0))
         expected.append((cycle + UL_LATENCY, tag, data))
     outputs = [o for o in tb.ul_out if o[0] >= release]
     assert len(outputs) == len(expected), (len(outputs), len(expected))
@@ -917,7 +1002,8 @@ async def ul_random_stream(dut):
         if rng.random() < 0.6:
             for g in range(1):
                 bits = rng.sample(range(14), rng.choice([0, 1, 2, 3]))
-                e = entry(ul_layers=rng.randrange(17), dmrs_mask=sum(1 << b for b in bits))
+                e = entry(ul_layers=rng.randrange(17), dmrs_mask=sum(1 << b for b in bits),
+                          det=rng.randrange(2), mods=[rng.randrange(4) for _ in range(4)])
                 await tb.write_entry(g, e)
                 model.shadow[g] = e
             await tb.arm()
