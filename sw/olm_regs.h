@@ -14,6 +14,7 @@
 #define OLM_DL_INFLIGHT        0x01Cu
 #define OLM_DL_POWER           0x020u
 #define OLM_DL_SWITCH          0x024u
+#define OLM_LLR_CLIP           0x028u
 #define OLM_STATUS             0x030u
 #define OLM_IRQ_EN             0x034u
 #define OLM_IRQ_PENDING        0x038u
@@ -53,6 +54,8 @@
 #define OLM_DL_FIFO_DROP_CNT   0x190u
 #define OLM_DL_PROMOTE_CNT     0x194u
 #define OLM_DL_CANCEL_CNT      0x198u
+#define OLM_KBEST_CNT          0x19Cu
+#define OLM_KBEST_LINEAR_CNT   0x1A0u
 
 /* allocation window: shadow entry of group g, word w */
 #define OLM_ALLOC_WINDOW       0x400u
@@ -70,6 +73,7 @@
 #define OLM_DL_INFLIGHT_RESET  0x00000008u
 #define OLM_DL_POWER_RESET     0x00008400u
 #define OLM_DL_SWITCH_RESET    0x00000004u
+#define OLM_LLR_CLIP_RESET     0x00007FFFu
 #define OLM_STATUS_RESET       0x00000000u
 #define OLM_IRQ_EN_RESET       0x00000000u
 
@@ -127,6 +131,10 @@
 #define OLM_DL_SWITCH_MIN      1u
 #define OLM_DL_SWITCH_MAX      14u
 
+/* LLR_CLIP: largest LLR magnitude of a K-best group */
+#define OLM_LLR_CLIP_SHIFT     0u
+#define OLM_LLR_CLIP_MASK      0x00007FFFu
+
 /* STATUS, IRQ_EN and IRQ_PENDING bits */
 #define OLM_ST_UL_DROP         (1u << 0)
 #define OLM_ST_UL_FRAMING      (1u << 1)
@@ -146,7 +154,8 @@
 #define OLM_ST_DL_MISSING      (1u << 15)
 #define OLM_ST_DL_FIFO_DROP    (1u << 16)
 #define OLM_ST_DL_SAT          (1u << 17)
-#define OLM_ST_ALL             0x0003FFFFu
+#define OLM_ST_KBEST_LINEAR    (1u << 18)
+#define OLM_ST_ALL             0x0007FFFFu
 
 /* ALLOC_CTRL */
 #define OLM_ALLOC_CTRL_ARM_SHIFT 0u
@@ -201,6 +210,20 @@
 #define OLM_ALLOC_W2_DMRS_MASK       0x00003FFFu
 #define OLM_ALLOC_W2_SRS_SHIFT       16u
 #define OLM_ALLOC_W2_SRS_MASK        0x3FFF0000u
+#define OLM_ALLOC_W3_DET_SHIFT       0u
+#define OLM_ALLOC_W3_DET_MASK        0x00000001u
+#define OLM_ALLOC_W3_MOD_SHIFT(k)    (8u + 2u * (uint32_t)(k))
+#define OLM_ALLOC_W3_MOD_MASK(k)     (0x3u << OLM_ALLOC_W3_MOD_SHIFT(k))
+#define OLM_ALLOC_W3_MODS_MASK       0x0000FF00u
+
+/* detector and modulation order codes of allocation word 3 */
+#define OLM_DET_LINEAR         0u
+#define OLM_DET_KBEST          1u
+#define OLM_MOD_QPSK           0u
+#define OLM_MOD_QAM16          1u
+#define OLM_MOD_QAM64          2u
+#define OLM_MOD_QAM256         3u
+#define OLM_KBEST_MAX_LAYERS   4u
 
 /* ufloat16: value mant * 2^exp */
 #define OLM_UFLOAT16_MANT_SHIFT 0u

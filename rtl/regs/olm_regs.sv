@@ -64,6 +64,7 @@ module olm_regs
   localparam logic [11:0] ADDR_DL_INFLIGHT = 12'h01C;
   localparam logic [11:0] ADDR_DL_POWER = 12'h020;
   localparam logic [11:0] ADDR_DL_SWITCH = 12'h024;
+  localparam logic [11:0] ADDR_LLR_CLIP = 12'h028;
   localparam logic [11:0] ADDR_STATUS = 12'h030;
   localparam logic [11:0] ADDR_IRQ_EN = 12'h034;
   localparam logic [11:0] ADDR_IRQ_PENDING = 12'h038;
@@ -167,7 +168,8 @@ module olm_regs
   always_comb begin
     case (addr)
       ADDR_ID, ADDR_VERSION, ADDR_HWCFG, ADDR_CTRL, ADDR_PIVOT, ADDR_HOLD_TIMEOUT,
-      ADDR_DL_INFLIGHT, ADDR_DL_POWER, ADDR_DL_SWITCH, ADDR_STATUS, ADDR_IRQ_EN, ADDR_IRQ_PENDING,
+      ADDR_DL_INFLIGHT, ADDR_DL_POWER, ADDR_DL_SWITCH, ADDR_LLR_CLIP, ADDR_STATUS, ADDR_IRQ_EN,
+      ADDR_IRQ_PENDING,
       ADDR_ALLOC_CTRL, ADDR_CE_DROP_INFO, ADDR_PIVOT_INFO, ADDR_TIMEOUT_INFO, ADDR_FIFO_FIRST,
       ADDR_FIFO_LAST, ADDR_WLAT_MAX, ADDR_WLAT_DL_MAX, ADDR_DL_OV_INFO, ADDR_DL_FIFO_FIRST,
       ADDR_DL_FIFO_LAST:
@@ -185,6 +187,7 @@ module olm_regs
   logic [           4:0] dl_inflight;
   logic [          15:0] dl_power;
   logic [     SYM_W-1:0] dl_switch;
+  logic [LLR_CLIP_W-1:0] llr_clip;
   logic [SOFT_CNT_W-1:0] soft_count;
   logic [NUM_STATUS-1:0] status;
   logic [NUM_STATUS-1:0] irq_en;
@@ -225,6 +228,7 @@ module olm_regs
       ADDR_DL_INFLIGHT:   rd_value[4:0] = dl_inflight;
       ADDR_DL_POWER:      rd_value[15:0] = dl_power;
       ADDR_DL_SWITCH:     rd_value[SYM_W-1:0] = dl_switch;
+      ADDR_LLR_CLIP:      rd_value[LLR_CLIP_W-1:0] = llr_clip;
       ADDR_STATUS:        rd_value[NUM_STATUS-1:0] = status;
       ADDR_IRQ_EN:        rd_value[NUM_STATUS-1:0] = irq_en;
       ADDR_IRQ_PENDING:   rd_value[NUM_STATUS-1:0] = status & irq_en;
@@ -309,6 +313,7 @@ module olm_regs
       dl_inflight  <= 5'(CFG.dl_inflight_default);
       dl_power     <= 16'h8400;
       dl_switch    <= DL_SWITCH_RESET;
+      llr_clip     <= LLR_CLIP_RESET;
       irq_en       <= '0;
     end else if (write) begin
       case (addr)
@@ -332,6 +337,7 @@ module olm_regs
             dl_switch <= dl_switch_wr;
           end
         end
+        ADDR_LLR_CLIP: llr_clip <= merged[LLR_CLIP_W-1:0];
         ADDR_IRQ_EN: irq_en <= merged[NUM_STATUS-1:0];
         default: begin
         end
@@ -349,6 +355,7 @@ module olm_regs
     ctrl.dl_inflight  = dl_inflight;
     ctrl.dl_power     = dl_power;
     ctrl.dl_switch    = dl_switch;
+    ctrl.llr_clip     = llr_clip;
   end
 
   // soft reset: a pulse of SOFT_RST_CYCLES, the bit reads 1 until the synchronizer releases
@@ -403,12 +410,14 @@ module olm_regs
     ws_ul_timeout_kept = ws_ul_timeout;
     dl_sw_evt_kept     = dl_sw_evt;
     if (soft_start) begin
-      ing_evt_kept.ce_drop = 1'b0;
-      seq_evt_kept         = '0;
-      ulap_evt_kept        = '0;
-      dlap_evt_kept        = '0;
-      ws_ul_timeout_kept   = 1'b0;
-      dl_sw_evt_kept       = '0;
+      ing_evt_kept.ce_drop      = 1'b0;
+      ing_evt_kept.kbest_accept = 1'b0;
+      ing_evt_kept.kbest_linear = 1'b0;
+      seq_evt_kept              = '0;
+      ulap_evt_kept             = '0;
+      dlap_evt_kept             = '0;
+      ws_ul_timeout_kept        = 1'b0;
+      dl_sw_evt_kept            = '0;
     end
   end
 

@@ -93,6 +93,7 @@ module olm_regs_events
     status_set[ST_DL_MISSING]   = dlap_evt.missing;
     status_set[ST_DL_FIFO_DROP] = dlap_evt.fifo_drop;
     status_set[ST_DL_SAT]       = dlap_evt.sat_count != '0;
+    status_set[ST_KBEST_LINEAR] = ing_evt.kbest_linear;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,6 +178,8 @@ module olm_regs_events
     count_inc[CNT_DL_FIFO_DROP] = INC_W'(dlap_evt.fifo_drop);
     count_inc[CNT_DL_PROMOTE]   = INC_W'(dl_sw_evt.promote);
     count_inc[CNT_DL_CANCEL]    = INC_W'(dl_sw_evt.cancel);
+    count_inc[CNT_KBEST]        = INC_W'(ing_evt.kbest_accept);
+    count_inc[CNT_KBEST_LINEAR] = INC_W'(ing_evt.kbest_linear);
   end
 
   always_comb begin

@@ -20,7 +20,8 @@ package olm_regs_pkg;
     ST_DL_MISSING   = 15,
     ST_DL_FIFO_DROP = 16,
     ST_DL_SAT       = 17,
-    NUM_STATUS      = 18
+    ST_KBEST_LINEAR = 18,
+    NUM_STATUS      = 19
   } status_bit_e;
 
   // counters, in address order
@@ -48,7 +49,9 @@ package olm_regs_pkg;
     CNT_DL_FIFO_DROP = 30,
     CNT_DL_PROMOTE   = 31,
     CNT_DL_CANCEL    = 32,
-    NUM_COUNT        = 33
+    CNT_KBEST        = 33,
+    CNT_KBEST_LINEAR = 34,
+    NUM_COUNT        = 35
   } count_e;
 
   localparam int unsigned COUNT_IDX_W = $clog2(NUM_COUNT);

@@ -13,8 +13,15 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from olm_model.structs import (  # noqa: E402
-    ANT_PER_BEAT, CFG, NUM_ANT, NUM_LAYER, Struct, alloc_entry_t, ctrl_t)
+from olm_model.structs import ANT_PER_BEAT, CFG, NUM_ANT, NUM_LAYER, Struct  # noqa: E402
+
+# olm_pkg layouts with the K-best fields (det, mods, llr_clip)
+alloc_entry_t = Struct("alloc_entry_t", [
+    ("mods", 8), ("det", 1), ("srs_mask", 14), ("dmrs_mask", 14), ("dl_reg", 16), ("ul_nvar", 16),
+    ("dl_layers", 5), ("ul_layers", 5)])
+ctrl_t = Struct("ctrl_t", [
+    ("enable", 1), ("n_prb", 9), ("pivot_thr", 24), ("pivot_skip", 1), ("hold_timeout", 24),
+    ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", 4), ("llr_clip", 15)])
 
 # sizes of the configuration under test, OLM_CFG
 NUM_JOB = CFG["num_job"]
@@ -25,8 +32,8 @@ HWCFG = NUM_ANT | NUM_LAYER << 8 | NUM_GROUPS << 16 | NUM_JOB << 24
 
 ing_evt_t = Struct("ing_evt_t", [
     ("ul_drop", 1), ("ul_framing", 1), ("ul_length", 1), ("ul_lone", 1), ("ce_drop", 1),
-    ("ce_cause", 3), ("ce_group", 7), ("ce_dir", 1), ("dl_drop", 1), ("dl_framing", 1),
-    ("dl_overflow", 1),
+    ("ce_cause", 3), ("ce_group", 7), ("ce_dir", 1), ("kbest_accept", 1), ("kbest_linear", 1),
+    ("dl_drop", 1), ("dl_framing", 1), ("dl_overflow", 1),
     ("dl_ov_slot", 16), ("dl_ov_symbol", 4), ("dl_ov_subc", 12)])
 seq_evt_t = Struct("seq_evt_t", [
     ("retire", 1), ("dir", 1), ("group", 7), ("latency", 16), ("pivot", 1), ("timeout", 1)])
@@ -44,7 +51,8 @@ alloc_rsp_t = Struct("alloc_rsp_t", [
 
 RESET = {
     0x000: 0x4F4C4D49, 0x004: 0x00010100, 0x008: HWCFG, 0x010: 0x01110000,
-    0x014: 0x00010000, 0x018: 0x00008000, 0x01C: 8, 0x020: 0x00008400, 0x024: 4, 0x030: 0,
+    0x014: 0x00010000, 0x018: 0x00008000, 0x01C: 8, 0x020: 0x00008400, 0x024: 4, 0x028: 0x7FFF,
+    0x030: 0,
     0x034: 0, 0x038: 0,
     0x040: 0, 0x050: 0, 0x054: 0, 0x058: 0, 0x060: 0, 0x064: 0, 0x068: 0, 0x06C: 0, 0x070: 0,
     0x074: 0, 0x078: 0,
@@ -59,8 +67,11 @@ COUNTERS_INDEX = {name: i for i, name in enumerate(COUNTERS)}
 DL_SAT_INDEX = 29
 DL_COUNTERS = {
     "DL_FRAMING": 0x180, "DL_OVERFLOW": 0x184, "DL_MISSING": 0x188, "DL_SAT": 0x18C,
-    "DL_FIFO_DROP": 0x190, "DL_PROMOTE": 0x194, "DL_CANCEL": 0x198,
+    "DL_FIFO_DROP": 0x190, "DL_PROMOTE": 0x194, "DL_CANCEL": 0x198, "KBEST": 0x19C,
+    "KBEST_LINEAR": 0x1A0,
 }
+# storage index of KBEST_CNT, KBEST_LINEAR_CNT follows it
+KBEST_INDEX = 33
 # storage index of the first of the two switch counters
 DL_PROMOTE_INDEX = 31
 CE_COUNT = 0x140
@@ -68,15 +79,15 @@ DL_CE_COUNT = 0x160
 NUM_CAUSES = 6
 STATUS_BITS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "CE_DROP", "DL_DROP", "MISSING",
                "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT", "DL_FRAMING",
-               "DL_OVERFLOW", "DL_MISSING", "DL_FIFO_DROP", "DL_SAT"]
+               "DL_OVERFLOW", "DL_MISSING", "DL_FIFO_DROP", "DL_SAT", "KBEST_LINEAR"]
 ST = {name: 1 << i for i, name in enumerate(STATUS_BITS)}
 ST_ALL = (1 << len(STATUS_BITS)) - 1
 WINDOW = 0x400
 RW_MASKS = {0x010: 0x01FF0001, 0x014: 0x80FFFFFF, 0x018: 0x00FFFFFF, 0x01C: 0x1F,
-            0x020: 0xFFFF, 0x024: 0xF, 0x034: ST_ALL}
-UNMAPPED = [0x00C, 0x028, 0x02C, 0x03C, 0x044, 0x04C, 0x05C, 0x07C, 0x0FC, 0x138, 0x13C,
-            0x158, 0x15C, 0x178, 0x17C, 0x19C, 0x1A0, 0x1FC, 0x200, 0x3FC, 0x850, 0x854, 0xA00,
-            0xFFC]
+            0x020: 0xFFFF, 0x024: 0xF, 0x028: 0x7FFF, 0x034: ST_ALL}
+UNMAPPED = [0x00C, 0x02C, 0x03C, 0x044, 0x04C, 0x05C, 0x07C, 0x0FC, 0x138, 0x13C, 0x158,
+            0x15C, 0x178, 0x17C, 0x1A4, 0x1FC, 0x200, 0x3FC, 0x850, 0x854, 0xA00, 0xFFC]
+LLR_CLIP = 0x028
 DL_SWITCH = 0x024
 DL_SWITCH_MAX = 14
 ALLOC_CTRL = 0x040
@@ -234,18 +245,22 @@ async def reset_values_and_first_access(dut):
             assert await tb.read(WINDOW + 16 * g + 4 * w) == 0
     ctrl = (await tb.step())["ctrl"]
     assert ctrl == dict(enable=0, n_prb=273, pivot_thr=0x010000, pivot_skip=0,
-                        hold_timeout=0x8000, dl_inflight=8, dl_power=0x8400, dl_switch=4)
+                        hold_timeout=0x8000, dl_inflight=8, dl_power=0x8400, dl_switch=4,
+                        llr_clip=0x7FFF)
 
     # reset in mid-operation clears what was written
     await tb.write(0x010, 0x00050001)
     await tb.write(0x034, ST_ALL)
     await tb.write(DL_SWITCH, 9)
-    await tb.idle(2, ing=dict(ul_drop=1, dl_overflow=1), dlap=dict(sat_count=2),
+    await tb.write(LLR_CLIP, 0x123)
+    await tb.idle(2, ing=dict(ul_drop=1, dl_overflow=1, kbest_linear=1), dlap=dict(sat_count=2),
                   sw=dict(promote=1, cancel=1))
+    await tb.idle(1, ing=dict(kbest_accept=1))
     dut.rst_n.value = 0
     await tb.idle(2)
     dut.rst_n.value = 1
-    for addr in [0x010, 0x024, 0x030, 0x034, 0x100, 0x184, 0x18C, 0x194, 0x198]:
+    for addr in [0x010, 0x024, LLR_CLIP, 0x030, 0x034, 0x100, 0x184, 0x18C, 0x194, 0x198,
+                 0x19C, 0x1A0]:
         assert await tb.read(addr) == RESET.get(addr, 0), hex(addr)
 
 
@@ -302,6 +317,7 @@ async def read_write_and_strobes(dut):
     assert ctrl["dl_inflight"] == shadow[0x01C]
     assert ctrl["dl_power"] == shadow[0x020]
     assert ctrl["dl_switch"] == shadow[DL_SWITCH]
+    assert ctrl["llr_clip"] == shadow[LLR_CLIP]
 
     # N_PRB edge values
     for value, expect in [(1, 1), (273, 273), (0, 273), (274, 273), (511, 273), (100, 100)]:
@@ -328,6 +344,7 @@ async def status_and_interrupt(dut):
         ("DL_OVERFLOW", dict(ing=dict(dl_overflow=1, dl_ov_subc=7))),
         ("DL_MISSING", dict(dlap=dict(missing=1))), ("DL_FIFO_DROP", dict(dlap=dict(fifo_drop=1))),
         ("DL_SAT", dict(dlap=dict(sat_count=ANT_PER_BEAT))),
+        ("KBEST_LINEAR", dict(ing=dict(kbest_linear=1))),
     ]
     for name, inputs in sources:
         await tb.idle(1, **inputs)
@@ -336,8 +353,9 @@ async def status_and_interrupt(dut):
         assert await tb.read(0x030) == expect, name
         await tb.write(0x030, ST_ALL)
         assert await tb.read(0x030) == 0, name
-    # an event that is not a status source: a retire without pivot
+    # events that are not status sources: a retire without pivot, an accepted K-best group
     await tb.idle(1, seq=dict(retire=1, latency=5))
+    await tb.idle(1, ing=dict(kbest_accept=1))
     await tb.idle(2)
     assert await tb.read(0x030) == 0
 
@@ -382,7 +400,8 @@ async def status_and_interrupt(dut):
                   ("DL_OVERFLOW", dict(ing=dict(dl_overflow=1))),
                   ("DL_MISSING", dict(dlap=dict(missing=1))),
                   ("DL_FIFO_DROP", dict(dlap=dict(fifo_drop=1))),
-                  ("DL_SAT", dict(dlap=dict(sat_count=1)))]
+                  ("DL_SAT", dict(dlap=dict(sat_count=1))),
+                  ("KBEST_LINEAR", dict(ing=dict(kbest_linear=1)))]
     for name, inputs in dl_sources:
         await tb.write(0x034, ST_ALL & ~ST[name])
         await tb.idle(1, **inputs)
@@ -576,7 +595,7 @@ async def capture_registers(dut):
 
 def entry_words(e):
     return [e["ul_layers"] | e["dl_layers"] << 8, e["ul_nvar"] | e["dl_reg"] << 16,
-            e["dmrs_mask"] | e["srs_mask"] << 16, 0]
+            e["dmrs_mask"] | e["srs_mask"] << 16, e["det"] | e["mods"] << 8]
 
 
 PREV_FIELDS = ("ul_layers", "dl_layers", "dmrs_mask")
@@ -602,11 +621,13 @@ async def allocation_window(dut):
     for g in [0, 1, 35, 68]:
         e = dict(ul_layers=rng.randrange(NUM_LAYER + 1), dl_layers=rng.randrange(NUM_LAYER + 1),
                  ul_nvar=rng.getrandbits(16), dl_reg=rng.getrandbits(16),
-                 dmrs_mask=rng.getrandbits(14), srs_mask=rng.getrandbits(14))
+                 dmrs_mask=rng.getrandbits(14), srs_mask=rng.getrandbits(14),
+                 det=rng.getrandbits(1), mods=rng.getrandbits(8))
         shadow[g] = e
         for w, value in enumerate(entry_words(e)):
             await tb.write(WINDOW + 16 * g + 4 * w, value | (rng.getrandbits(32) & ~value &
-                                                             [0xFFFFE0E0, 0, 0xC000C000, 0][w]))
+                                                             [0xFFFFE0E0, 0, 0xC000C000,
+                                                              0xFFFF00FE][w]))
     for g, e in shadow.items():
         for w, value in enumerate(entry_words(e)):
             assert await tb.read(WINDOW + 16 * g + 4 * w) == value, (g, w)
@@ -738,6 +759,79 @@ async def soft_reset_pulse(dut):
         assert bit == int(wait_cycle <= done + SOFT_RST_READ), (wait_cycle, done, bit)
     assert await tb.read(0x010) == 0x00200001
     assert await tb.read(0x034) == 0x0F0F
+
+
+@cocotb.test()
+async def kbest_registers(dut):
+    """LLR_CLIP to ctrl and through the soft reset, the two K-best counters with their clears
+    and saturation, STATUS.KBEST_LINEAR and its interrupt."""
+    tb = await setup(dut)
+    assert await tb.read(LLR_CLIP) == 0x7FFF
+    for data, strb, expect in [(0x0, 0xF, 0x0), (0xFFFFFFFF, 0xF, 0x7FFF), (0x1234, 0x1, 0x7F34),
+                               (0x0000AB00, 0x2, 0x2B34), (0xFFFF0000, 0xC, 0x2B34),
+                               (0x0001, 0xF, 0x0001)]:
+        await tb.write(LLR_CLIP, data, strb)
+        assert await tb.read(LLR_CLIP) == expect, hex(data)
+        assert (await tb.step())["ctrl"]["llr_clip"] == expect
+
+    # one count per event, both in one cycle, and neither counts the other
+    for ing, accept, linear in [(dict(kbest_accept=1), 1, 0), (dict(kbest_linear=1), 0, 1),
+                                (dict(kbest_accept=1, kbest_linear=1), 1, 1),
+                                (dict(kbest_accept=1, ce_drop=1, ce_cause=2), 1, 0)]:
+        before = [await tb.read(DL_COUNTERS[n]) for n in ("KBEST", "KBEST_LINEAR")]
+        await tb.idle(1, ing=ing)
+        await tb.idle(1)
+        after = [await tb.read(DL_COUNTERS[n]) for n in ("KBEST", "KBEST_LINEAR")]
+        assert after == [before[0] + accept, before[1] + linear], (ing, before, after)
+    assert await tb.read(0x030) == ST["KBEST_LINEAR"] | ST["CE_DROP"]
+    await tb.write(0x030, ST["CE_DROP"])
+    assert await tb.read(0x030) == ST["KBEST_LINEAR"]
+
+    # interrupt through IRQ_EN bit 18 alone
+    await tb.write(0x034, ST["KBEST_LINEAR"])
+    await tb.idle(2)
+    assert tb.irq[-1] == 1 and await tb.read(0x038) == ST["KBEST_LINEAR"]
+    await tb.write(0x030, ST["KBEST_LINEAR"])
+    await tb.idle(2)
+    assert tb.irq[-1] == 0
+    start = tb.cycle
+    await tb.idle(1, ing=dict(kbest_linear=1))
+    await tb.idle(3)
+    assert tb.irq[start:start + 4] == [0, 0, 1, 1], tb.irq[start:start + 4]
+    await tb.write(0x030, ST_ALL)
+    await tb.write(0x034, 0)
+
+    # write to clear, an event of the completion cycle survives, the other counter stays
+    linear = await tb.read(DL_COUNTERS["KBEST_LINEAR"])
+    await tb.write(DL_COUNTERS["KBEST"], 0, during={2: dict(ing=dict(kbest_accept=1))})
+    assert await tb.read(DL_COUNTERS["KBEST"]) == 1
+    assert await tb.read(DL_COUNTERS["KBEST_LINEAR"]) == linear
+    await tb.write(DL_COUNTERS["KBEST_LINEAR"], 0)
+    assert await tb.read(DL_COUNTERS["KBEST_LINEAR"]) == 0
+
+    # both stop at all ones
+    for index in (KBEST_INDEX, KBEST_INDEX + 1):
+        count_storage(dut)[index].value = 0xFFFFFFFE
+    await tb.idle(3, ing=dict(kbest_accept=1, kbest_linear=1))
+    assert await tb.read(DL_COUNTERS["KBEST"]) == 0xFFFFFFFF
+    assert await tb.read(DL_COUNTERS["KBEST_LINEAR"]) == 0xFFFFFFFF
+    await tb.write(DL_COUNTERS["KBEST"], 0)
+    await tb.write(DL_COUNTERS["KBEST_LINEAR"], 0)
+    await tb.write(0x030, ST_ALL)
+
+    # the soft reset drops the K-best events of its write's completion cycle, keeps the
+    # counters, the status and LLR_CLIP, and counts the events after it
+    await tb.write(LLR_CLIP, 0x0456)
+    await tb.idle(1, ing=dict(kbest_accept=1, kbest_linear=1))
+    await tb.write(0x010, 0x01110003, during={2: dict(ing=dict(kbest_accept=1, kbest_linear=1,
+                                                               ul_drop=1))})
+    await tb.idle(SOFT_RST_READ + 2)
+    await tb.idle(1, ing=dict(kbest_accept=1))
+    assert await tb.read(DL_COUNTERS["KBEST"]) == 2
+    assert await tb.read(DL_COUNTERS["KBEST_LINEAR"]) == 1
+    assert await tb.read(0x030) == ST["KBEST_LINEAR"] | ST["UL_DROP"]
+    assert await tb.read(LLR_CLIP) == 0x0456
+    assert (await tb.step())["ctrl"]["llr_clip"] == 0x0456
 
 
 @cocotb.test()
