@@ -27,7 +27,7 @@ module olm_top
     // detected uplink layers
     output logic                          m_ul_layer_tvalid,
     input  logic                          m_ul_layer_tready,
-    output olm_cfg#(CFG)::layer_beat_t    m_ul_layer_tdata,
+    output olm_cfg#(CFG)::ul_out_beat_t   m_ul_layer_tdata,
     output olm_cfg#(CFG)::ul_layer_user_t m_ul_layer_tuser,
     output logic                          m_ul_layer_tlast,
 
