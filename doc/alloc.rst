@@ -107,21 +107,23 @@ bank and a boundary that hands the shadow's bank to a table holds the write that
      - replicas (fields)
      - response
    * - CE acceptance (``ce_*``)
-     - current table, every field (70 bits); previous table, view
+     - current table, every field (79 bits), and previous table, view
      - ``cur`` complete, ``prev`` with the view fields
    * - uplink DMRS lookup (``ul_*``)
-     - current table, view; previous table, view
-     - ``cur`` and ``prev`` with the view fields
+     - current table, view and ``mods`` (32 bits), and previous table, view
+     - ``cur`` with the view fields and ``mods``, ``prev`` with the view fields
    * - downlink layer count (``dl_*``)
      - current table, view
      - ``cur`` with the view fields, ``prev_hit`` and ``prev`` zero
    * - window and copy
-     - every field (70 bits)
+     - every field (79 bits)
      - ``rd_data``, copy data
 
-The view is ``ul_layers``, ``dl_layers`` and ``dmrs_mask`` (24 bits). The fields left out of a
-response read 0. When the current and the previous table share a bank, both replicas read the
-same address.
+The view is ``ul_layers``, ``dl_layers`` and ``dmrs_mask`` (24 bits). The uplink reader's current
+replica also keeps the four modulation orders (parameter ``MODS``), because the orders of a beat
+come from the table of its own slot, the one in which its required version is looked up, and not
+from the version. The fields left out of a response read 0. When the current and the previous
+table share a bank, both replicas read the same address.
 
 Allocation window
 -----------------
@@ -131,7 +133,8 @@ the word in the next cycle and holds until the next read. A window write of olm_
 merge read by one cycle, so the group read in the cycle before is complete, and the write merges
 its word into it (with the layer counts limited to ``num_layer``) and enters a two-cycle lag as a
 whole group. A read also takes the newest group still in the lag, because a group is written to
-the replicas only as it leaves the lag. Word 3 is neither read nor written.
+the replicas only as it leaves the lag. Every word is merged in the same way, word 3 with ``det``
+in bit 0 and ``mods[k]`` in bits [2k+9:2k+8], and the other bits of word 3 read 0.
 
 A write leaving the lag goes to the shadow's bank in all replicas, unless a swap happens in that
 cycle or ``busy`` is high. It is then held (two places) and written after the copy, so the new
@@ -255,9 +258,12 @@ Measured with ``make synth DESIGN_TOP=olm_alloc`` (``TMPDIR=/tmp``) at ``CFG_DEF
    * - worst hold slack at the fast corner
      - 31 ps
 
-Every replica is over the 4,096 bits that the RAM wrapper keeps in flops (276 x 70 and 276 x 24
-bits), so each becomes register-file macros. The sizes are the same at ``CFG_REDUCED``, whose
-69 groups are those of the default configuration.
+Every replica is over the 4,096 bits that the RAM wrapper keeps in flops (276 x 79, 276 x 32 and
+276 x 24 bits), so each becomes register-file macros. The sizes are the same at ``CFG_REDUCED``,
+whose 69 groups are those of the default configuration. The figures above were measured before
+``det`` and ``mods`` were added. The wider replicas still fit the same macros (two
+``fakeregfile_128x64`` wide for an entry, one for a view), so the macro count is unchanged, but
+the cells, area and slack were not measured again.
 
 Verification
 ------------
@@ -285,6 +291,9 @@ stalled in the swap cycle and while ``busy`` is high, and compares ``swap``, ``c
    * - ``four_readers_one_cycle``
      - the three lookups and a window read in one cycle, on one table and on different tables,
        and in the cycle of a boundary
+   * - ``detector_and_modulation_word``
+     - word 3 written whole, in part and after another word, read back, and looked up through
+       all three readers across a swap and a carry, with the orders in the uplink response only
    * - ``window_at_the_boundary``
      - writes completing two, one and zero cycles before a swap reaches the unit, an arm during
        the copy and the swap it causes, a write meeting a carry
