@@ -247,23 +247,20 @@ Measured with ``make synth DESIGN_TOP=olm_alloc`` (``TMPDIR=/tmp``) at ``CFG_DEF
    * - result
      - value
    * - standard cells, including the wrappers' glue
-     - 7,623
+     - 7,850
    * - macros
      - 24 ``fakeregfile_128x64`` (window and CE current replicas 6 each, four view replicas 3
-       each)
+       each, the uplink current replica with the modulation orders among them)
    * - area
-     - 7,577 um², of which about 6,600 um² macros
+     - 7,616 um², of which about 6,600 um² macros
    * - worst setup slack at the slow corner
-     - 799 ps, from ``dl_slot`` through the boundary to a replica's read enable
+     - 799 ps, from ``dl_slot`` through the boundary to a replica's read address
    * - worst hold slack at the fast corner
      - 31 ps
 
 Every replica is over the 4,096 bits that the RAM wrapper keeps in flops (276 x 79, 276 x 32 and
 276 x 24 bits), so each becomes register-file macros. The sizes are the same at ``CFG_REDUCED``,
-whose 69 groups are those of the default configuration. The figures above were measured before
-``det`` and ``mods`` were added. The wider replicas still fit the same macros (two
-``fakeregfile_128x64`` wide for an entry, one for a view), so the macro count is unchanged, but
-the cells, area and slack were not measured again.
+whose 69 groups are those of the default configuration.
 
 Verification
 ------------
