@@ -54,7 +54,7 @@ Ports
    * - ``ctrl``
      - in
      - ``ctrl_t``
-     - run-time control; ``dl_inflight`` and ``pivot_skip`` are used
+     - run-time control, of which ``dl_inflight`` and ``pivot_skip`` are used
    * - ``job_valid``, ``job_ready``, ``job``
      - in, out, in
      - ``job_t``
@@ -220,7 +220,7 @@ every command and response. The descriptor file holds, per entry:
    * - H slot
      - issue
      - selects the job's operands in the job table (``hslot``, ``dir``, ``group``, ``slot``,
-       ``symbol``, ``ver``, ``prev_ver``, ``layers``, ``reg_val``) and its post time
+       ``symbol``, ``ver``, ``prev_ver``, ``layers``, ``reg_val``, ``det``) and its post time
    * - Gram result
      - write arbiter
      - ``gram_rsp`` (``bexp``)
@@ -337,7 +337,7 @@ and a FORM waiting on the port never holds back the COMMIT that frees a result b
      - entry number, microinstruction
    * - ``wf_cmd``
      - ``hslot``, ``dir``, ``group``, ``layers``, ``reg_val``, ``slot``, ``symbol``, ``ver``,
-       ``prev_ver``
+       ``prev_ver``, ``det``
      - job
    * - ``wf_cmd``
      - ``bexp``
@@ -345,6 +345,11 @@ and a FORM waiting on the port never holds back the COMMIT that frees a result b
    * - ``wf_cmd``
      - ``pivot_flag``, ``pivot_mask``
      - inversion result
+
+``det`` is set by olm_ingress on an uplink job of 1 to 4 layers whose allocation entry asks for
+the K-best detector. The sequencer does not act on it. It is copied into the FORM, COMMIT and
+DISCARD commands of the job, so that olm_wform forms the rows for the search and the detector is
+committed with the weights.
 
 Write arbiter
 -------------

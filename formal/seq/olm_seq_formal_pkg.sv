@@ -17,6 +17,7 @@ package olm_seq_formal_pkg;
       logic          prev_ver;
       logic          layers;
       logic          reg_val;
+      logic          det;
     } job_t;
 
     typedef struct packed {
@@ -58,6 +59,7 @@ package olm_seq_formal_pkg;
       logic          prev_ver;
       logic          pivot_flag;
       logic          pivot_mask;
+      logic          det;
     } wform_cmd_t;
 
     typedef struct packed {

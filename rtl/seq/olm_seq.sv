@@ -307,7 +307,13 @@ module olm_seq
 
   logic unused_ctrl;
   assign unused_ctrl = ^{
-    ctrl.enable, ctrl.n_prb, ctrl.pivot_thr, ctrl.hold_timeout, ctrl.dl_power, ctrl.dl_switch
+    ctrl.enable,
+    ctrl.n_prb,
+    ctrl.pivot_thr,
+    ctrl.hold_timeout,
+    ctrl.dl_power,
+    ctrl.dl_switch,
+    ctrl.llr_clip
   };
 
 `ifndef SYNTHESIS
@@ -601,6 +607,9 @@ module olm_seq
         gram_done[wf_rob] && (wf_cmd.bexp == d_gram[wf_rob].bexp) && inv_done[wf_rob] &&
         (wf_cmd.pivot_flag == d_inv[wf_rob].pivot_flag) &&
         (wf_cmd.hslot == slot_job[d_hslot[wf_rob]].hslot));
+  a_wf_det :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wf_sent |-> (wf_cmd.det == slot_job[d_hslot[wf_rob]].det));
   a_end_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     end_sent |-> (step_wf == STEP_FORM) && form_done[wf_rob] && inv_done[wf_rob] &&

@@ -312,6 +312,7 @@ module olm_seq_dispatch
       wf_cmd.prev_ver   <= wf_job.prev_ver;
       wf_cmd.pivot_flag <= d_inv[wf_idx].pivot_flag;
       wf_cmd.pivot_mask <= d_inv[wf_idx].pivot_mask;
+      wf_cmd.det        <= wf_job.det;
     end
   end
 

@@ -58,6 +58,7 @@ package olm_seq_pkg;
     ver_t                prev_ver;
     logic [LAYERS_W-1:0] layers;
     ufloat16_t           reg_val;
+    logic                det;
   } default_job_t;
 
   typedef struct packed {
@@ -99,6 +100,7 @@ package olm_seq_pkg;
     ver_t                            prev_ver;
     logic                            pivot_flag;
     logic [DEFAULT_SZ.num_layer-1:0] pivot_mask;
+    logic                            det;
   } default_wform_cmd_t;
 
   typedef struct packed {

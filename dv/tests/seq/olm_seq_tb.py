@@ -33,6 +33,10 @@ class Job:
                            slot=rng.randrange(1 << 16), symbol=rng.randrange(14),
                            ver=rng.randrange(1 << 18), prev_ver=rng.randrange(1 << 18),
                            layers=rng.randint(1, NUM_LAYER), reg_val=rng.randrange(1 << 16))
+        # Ingress sets det only on uplink jobs of 1 to 4 layers. It is drawn from a bit of
+        # reg_val, so that the random schedules stay those of the tests without det.
+        kbest = direction == DIR_UL and self.fields["layers"] <= min(4, NUM_LAYER)
+        self.fields["det"] = int(kbest and self.fields["reg_val"] & 1)
         self.post_cycle = None
         self.issue_cycle = None
         self.gram_sent = False
@@ -311,7 +315,8 @@ class Tb:
     def set_ctrl(self):
         self.dut.ctrl.value = CTRL.pack(enable=1, n_prb=273, pivot_thr=1000,
                                         pivot_skip=self.pivot_skip, hold_timeout=5000,
-                                        dl_inflight=self.dl_inflight, dl_power=0)
+                                        dl_inflight=self.dl_inflight, dl_power=0,
+                                        llr_clip=0x7FFF)
 
     async def start(self):
         # the layouts in seq_types must match the package
@@ -498,7 +503,7 @@ class Tb:
                     self.stats["dl_discards" if cmd["op"] == WF_DISCARD else "dl_commits"] += 1
                     self.stats["dl_pivot_commits"] += int(cmd["op"] == WF_COMMIT and job.pivot)
             for name in ("hslot", "dir", "group", "layers", "reg_val", "slot", "symbol", "ver",
-                         "prev_ver"):
+                         "prev_ver", "det"):
                 assert cmd[name] == job.fields[name], (name, cmd, job.fields)
             assert cmd["bexp"] == job.bexp
             assert cmd["pivot_flag"] == job.pivot and cmd["pivot_mask"] == job.pivot_mask

@@ -40,7 +40,7 @@ UFLOAT_W = 16
 
 JOB = Packed(("hslot", JOB_W), ("dir", 1), ("group", GROUP_W), ("slot", SLOT_W),
              ("symbol", SYM_W), ("ver", VER_W), ("prev_ver", VER_W), ("layers", LAYERS_W),
-             ("reg_val", UFLOAT_W))
+             ("reg_val", UFLOAT_W), ("det", 1))
 GRAM_CMD = Packed(("rob", JOB_W), ("hslot", JOB_W), ("dir", 1), ("layers", LAYERS_W),
                   ("reg_val", UFLOAT_W))
 GRAM_RSP = Packed(("rob", JOB_W), ("bexp", EXP_W))
@@ -49,9 +49,10 @@ INV_RSP = Packed(("rob", JOB_W), ("pivot_flag", 1), ("pivot_mask", NUM_LAYER))
 WF_CMD = Packed(("rob", JOB_W), ("op", 2), ("hslot", JOB_W), ("dir", 1), ("group", GROUP_W),
                 ("layers", LAYERS_W), ("reg_val", UFLOAT_W), ("bexp", EXP_W), ("slot", SLOT_W),
                 ("symbol", SYM_W), ("ver", VER_W), ("prev_ver", VER_W), ("pivot_flag", 1),
-                ("pivot_mask", NUM_LAYER))
+                ("pivot_mask", NUM_LAYER), ("det", 1))
 WF_RSP = Packed(("rob", JOB_W), ("op", 2), ("status", 2))
 EVT = Packed(("retire", 1), ("dir", 1), ("group", GROUP_W), ("latency", 16), ("pivot", 1),
              ("timeout", 1))
 CTRL = Packed(("enable", 1), ("n_prb", 9), ("pivot_thr", 24), ("pivot_skip", 1),
-              ("hold_timeout", 24), ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", 4))
+              ("hold_timeout", 24), ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", 4),
+              ("llr_clip", 15))
