@@ -55,6 +55,10 @@ Ports
      - out, in, out
      - ``olm_cfg#(CFG)::ainv_row_t``
      - 16 rows of ``Ã^-1`` per group in row order, groups in issue order
+   * - ``ainv_ldl``
+     - out
+     - ``olm_cfg#(CFG)::ldl_t``
+     - factors of the leading block of the group on ``ainv``, held over its 16 rows
 
 The parameter ``CFG`` (``cfg_t``) sets every size. This document describes the default
 configuration of 16 layers, and other layer counts are covered under Configuration.
@@ -226,6 +230,60 @@ Pivot flags
 Layers at or above the layer count arrive as an identity block. The unit processes them like any
 other row, so a group costs the same whatever its layer count, and their output rows hold
 ``1 / Ã[k][k]`` on the diagonal. ``layers`` only masks the pivot flags.
+
+Factors of the leading block
+----------------------------
+
+The K-best search of olm_ulapply works on the LDL^H factors of the leading ``B x B`` block of
+``Ã``, with ``B = min(kbest_layers, num_layer)`` (4 at ``CFG_DEFAULT``, 2 at ``CFG_REDUCED``).
+The elimination above produces them for every group, whatever its layer count and detector, and
+the unit outputs them on ``ainv_ldl`` beside the rows of ``Ã^-1``. With ``Ã = L D L^H``, ``L``
+unit lower triangular and ``D`` real and diagonal, the leading block of ``Ã`` is
+``L_B D_B L_B^H`` from the leading blocks of the factors, so the factors of the leading block do
+not depend on the rows below it.
+
+Pivots
+   ``pivot[j]`` for ``j < B`` is ``d_j`` of section Pivot, after the clamp, as the pair
+   ``(mant, exp)`` with ``d_j = mant * 2^exp``. ``mant`` is ``f`` and ``exp`` is ``k`` of section
+   Reciprocal of a pivot, so ``mant`` lies in 2^23 to 2^24 - 1. The pair is exact, because
+   ``d_j`` never has more than 24 significant bits.
+
+Coefficients
+   ``coef[j (j - 1) / 2 + i]`` for ``i < j < B`` is ``N(c)``, where ``c`` is the coefficient of
+   elimination step ``i`` for row ``j`` (step 1 of section Elimination). Its value is ``-L_ji``,
+   the entry of ``L`` in row ``j`` and column ``i``, negated. ``N(c)`` has the value of ``c`` and
+   differs from it in its bits only when ``c`` holds a mantissa of -2^22 at the higher exponent.
+   The order is ``L_10``, ``L_20``, ``L_21``, ``L_30``, ``L_31``, ``L_32``.
+
+Both are packed LSB first, with the pivots at the bottom of ``ldl_t`` and the coefficients above
+them. Exponents are two's complement. The coefficient exponent is the 9-bit exponent of the
+internal format, sign-extended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - ``34j + 23 : 34j``
+     - ``pivot[j].mant``, unsigned
+   * - ``34j + 33 : 34j + 24``
+     - ``pivot[j].exp``
+   * - ``34B + 58n + 23 : 34B + 58n``
+     - ``coef[n].re``
+   * - ``34B + 58n + 47 : 34B + 58n + 24``
+     - ``coef[n].im``
+   * - ``34B + 58n + 57 : 34B + 58n + 48``
+     - ``coef[n].exp``
+
+``ldl_t`` is 484 bits wide at ``CFG_DEFAULT`` and 126 bits at ``CFG_REDUCED``.
+
+The pivots are taken from the two pivot units as they pass to the reciprocal unit, and the
+coefficients from the write-back of the elimination that stores them in the working rows. They are
+held in flops per context. When a context enters the final part of its program, every factor of
+its group has been written (a simulation assertion checks it), and the factors are copied into a
+queue of four entries. ``ainv_ldl`` is the head of that queue, which advances when the group's
+row 15 is accepted. At most one group per context lies between the two points, so the queue never
+fills. None of this changes the program, the occupancy or the latency.
 
 Reciprocal and reciprocal square root
 -------------------------------------
@@ -480,7 +538,8 @@ processed by the rules above and gives defined output bits. The exponent limits 
 ``E_MAX`` give every input defined bits. A positive definite ``Ã`` is not expected to reach
 them.
 
-A reset (``rst_n``) empties the contexts, the command and response queues and the output store.
+A reset (``rst_n``) empties the contexts, the command and response queues, the factor queue and
+the output store.
 Groups in flight are dropped without a response. ``a_ready`` and ``cmd_ready`` are low during
 the reset and in the first cycle after it, and ``ainv_valid`` and ``rsp_valid`` are low until a
 new group produces them.
@@ -502,6 +561,13 @@ only through coefficients that are exactly zero, which leave a row unchanged, so
 same bits. ``test_layers_model`` runs 16 groups of every layer count up to the unit's with gaps
 and backpressure, and ``test_layers_rate`` measures occupancy and latency as ``test_inv_rate``
 does.
+
+Every test also checks ``ainv_ldl`` on every group. It must be held over the group's 16 rows, and
+every pivot mantissa must have bit 23 set. For the channel groups (``equal``, ``spread``, ``los``
+and ``colocated``), ``L D L^H`` formed in float64 from the factors must match the leading block of
+``Ã`` within a relative Frobenius error of 10^-5. ``test_inv_model`` fails unless at least 12
+groups were checked in this way. The bits of the factors are not yet compared with the model,
+which does not give them.
 
 .. list-table::
    :header-rows: 1

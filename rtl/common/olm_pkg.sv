@@ -328,6 +328,23 @@ package olm_pkg;
     pfloat16_t   nvar;
   } ul_side_layer_t;
 
+  // LDL^H factors of the leading K-best block, from the inversion to the weight formation
+  localparam int unsigned LDL_MANT_W = 24;
+  localparam int unsigned LDL_EXP_W = 10;
+
+  // pivot d = mant * 2^exp, with mant in 2^23 to 2^24 - 1
+  typedef struct packed {
+    logic signed [LDL_EXP_W-1:0] exp;
+    logic [LDL_MANT_W-1:0]       mant;
+  } ldl_pivot_t;
+
+  // elimination coefficient (re + j im) * 2^exp, which is -L
+  typedef struct packed {
+    logic signed [LDL_EXP_W-1:0]  exp;
+    logic signed [LDL_MANT_W-1:0] im;
+    logic signed [LDL_MANT_W-1:0] re;
+  } ldl_coef_t;
+
   // reset value of PIVOT.THR, chosen in the inversion document
   localparam logic [23:0] PIVOT_THR_RESET = 24'h01_0000;
 
@@ -569,6 +586,14 @@ package olm_pkg;
       wf_op_e     op;
       wf_status_e status;
     } wform_rsp_t;
+
+    // factors of the leading block, coef[j (j - 1) / 2 + i] for L_ji with j > i
+    localparam int unsigned LDL_COEFS = SZ.kbest_layers * (SZ.kbest_layers - 1) / 2;
+
+    typedef struct packed {
+      ldl_coef_t [LDL_COEFS-1:0]        coef;
+      ldl_pivot_t [SZ.kbest_layers-1:0] pivot;
+    } ldl_t;
 
     // A from gram to inv, one full row per beat, Hermitian
     typedef struct packed {

@@ -27,7 +27,8 @@ module olm_inv
 
     output logic                     ainv_valid,
     input  logic                     ainv_ready,
-    output olm_cfg#(CFG)::ainv_row_t ainv
+    output olm_cfg#(CFG)::ainv_row_t ainv,
+    output olm_cfg#(CFG)::ldl_t      ainv_ldl
 );
 
   localparam sizes_t SZ = olm_sizes(CFG);
@@ -40,6 +41,7 @@ module olm_inv
 
   typedef olm_cfg#(CFG)::inv_cmd_t cmd_t;
   typedef olm_cfg#(CFG)::inv_rsp_t rsp_t;
+  typedef olm_cfg#(CFG)::ldl_t ldl_t;
   typedef olm_inv_cfg#(CFG)::cf_row_t cf_row_t;
   typedef olm_inv_cfg#(CFG)::prog_op_t prog_op_t;
 
@@ -266,29 +268,54 @@ module olm_inv
   olm_inv_dp #(
       .CFG(CFG)
   ) u_dp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pivot_thr     (pivot_thr),
-      .in_valid      (a_take),
-      .in_ctx        (row_ctx),
-      .in_row        (in_row),
-      .in_data       (a.data),
-      .in_written    (in_written),
-      .in_written_ctx(in_written_ctx),
-      .in_written_row(in_written_row),
-      .r0_written    (r0_written),
-      .r0_written_ctx(r0_written_ctx),
-      .start_valid   (start),
-      .start_ctx     (alloc_ptr),
-      .flags         (flags),
-      .issue_valid   (issue_valid),
-      .issue_ctx     (phase),
-      .issue_ctx_next(phase_next),
-      .issue_op      (op),
-      .out_valid     (out_valid),
-      .out_ctx       (out_ctx),
-      .out_pair      (out_pair),
-      .out_rows      (out_rows)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pivot_thr      (pivot_thr),
+      .in_valid       (a_take),
+      .in_ctx         (row_ctx),
+      .in_row         (in_row),
+      .in_data        (a.data),
+      .in_written     (in_written),
+      .in_written_ctx (in_written_ctx),
+      .in_written_row (in_written_row),
+      .r0_written     (r0_written),
+      .r0_written_ctx (r0_written_ctx),
+      .start_valid    (start),
+      .start_ctx      (alloc_ptr),
+      .flags          (flags),
+      .issue_valid    (issue_valid),
+      .issue_ctx      (phase),
+      .issue_ctx_next (phase_next),
+      .issue_op       (op),
+      .out_valid      (out_valid),
+      .out_ctx        (out_ctx),
+      .out_pair       (out_pair),
+      .out_rows       (out_rows),
+      .factors        (factors),
+      .factor_read    (cmd_pop),
+      .factor_read_ctx(phase)
+  );
+
+  // Factors of the group on ainv. A group's factors are queued when its output starts and leave
+  // with its last row. At most one group per context is between the two, so the queue never fills.
+  ldl_t                     factors          [CTX];
+  logic                     ldl_room;
+  logic                     ldl_valid;
+  logic [$clog2(CTX+1)-1:0] unused_ldl_count;
+
+  olm_fifo #(
+      .T    (ldl_t),
+      .DEPTH(CTX)
+  ) u_ldl_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_pop),
+      .in_ready (ldl_room),
+      .in_data  (factors[phase]),
+      .out_valid(ldl_valid),
+      .out_ready(ainv_valid && ainv_ready && ainv.last),
+      .out_data (ainv_ldl),
+      .count    (unused_ldl_count)
   );
 
   olm_inv_out #(
@@ -367,6 +394,14 @@ module olm_inv
   ));
   a_op_current :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> op == prog_entry(pc[phase]));
+  a_ldl_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_pop |-> ldl_room);
+  a_ldl_present :
+  assert property (@(posedge clk) disable iff (!rst_n) ainv_valid |-> ldl_valid);
+  a_ldl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ainv_valid && !ainv_ready |=> $stable(
+      ainv_ldl
+  ));
   a_a_ready_free :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy[alloc_ptr]);
 `endif

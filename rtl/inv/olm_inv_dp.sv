@@ -39,7 +39,12 @@ module olm_inv_dp
     output logic                                      out_valid,
     output logic                       [   CTX_W-1:0] out_ctx,
     output logic                       [Z.pair_w-1:0] out_pair,
-    output olm_inv_cfg#(CFG)::cf_row_t                out_rows [2]
+    output olm_inv_cfg#(CFG)::cf_row_t                out_rows [2],
+
+    // factors of the leading block, read when the group's output starts
+    output olm_cfg#(CFG)::ldl_t             factors        [CTX],
+    input  logic                            factor_read,
+    input  logic                [CTX_W-1:0] factor_read_ctx
 );
 
   localparam int unsigned ROWS = Z.rows;
@@ -55,6 +60,8 @@ module olm_inv_dp
   typedef olm_inv_cfg#(CFG)::prog_op_t prog_op_t;
 
   localparam int unsigned ROW_CF_W = ROWS * $bits(cf_t);
+  localparam int unsigned KB = SZ.kbest_layers;
+  localparam int unsigned LDL_COEFS = olm_cfg#(CFG)::LDL_COEFS;
 
   typedef struct packed {
     logic [CTX_W-1:0]  ctx;
@@ -401,18 +408,28 @@ module olm_inv_dp
   assign wb       = info[STAGES];
   assign wb_valid = valid[STAGES];
 
+  // write-back of the coefficient of L_ij
+  function automatic logic coef_write(input logic [ROW_W-1:0] i, input logic [ROW_W-1:0] j);
+    return wb_valid && wb.kind == OP_ELIM && wb.idx == j && wb.pair == PAIR_W'(i >> 1)
+        && wb.en[i[0]];
+  endfunction
+
   // pivots
-  logic               tap_valid;
-  cf_t                tap_d;
-  logic   [ROW_W-1:0] tap_row;
-  logic               flag_valid[2];
-  logic               flag      [2];
-  logic   [CTX_W-1:0] flag_ctx  [2];
-  logic   [ROW_W-1:0] flag_row  [2];
-  logic               r_valid   [2];
-  recip_t             r_value   [2];
-  logic   [CTX_W-1:0] r_ctx     [2];
-  logic   [ROW_W-1:0] r_row     [2];
+  logic                   tap_valid;
+  cf_t                    tap_d;
+  logic       [ROW_W-1:0] tap_row;
+  logic                   flag_valid[2];
+  logic                   flag      [2];
+  logic       [CTX_W-1:0] flag_ctx  [2];
+  logic       [ROW_W-1:0] flag_row  [2];
+  logic                   r_valid   [2];
+  recip_t                 r_value   [2];
+  logic       [CTX_W-1:0] r_ctx     [2];
+  logic       [ROW_W-1:0] r_row     [2];
+  logic                   d_valid   [2];
+  ldl_pivot_t             d_value   [2];
+  logic       [CTX_W-1:0] d_ctx     [2];
+  logic       [ROW_W-1:0] d_row     [2];
 
   assign tap_valid = wb_valid && wb.kind == OP_ELIM && (wb.tap != 2'b00);
   assign tap_row   = wb.idx + 1'b1;
@@ -434,6 +451,10 @@ module olm_inv_dp
       .flag      (flag[0]),
       .flag_ctx  (flag_ctx[0]),
       .flag_row  (flag_row[0]),
+      .d_valid   (d_valid[0]),
+      .d         (d_value[0]),
+      .d_ctx     (d_ctx[0]),
+      .d_row     (d_row[0]),
       .r_valid   (r_valid[0]),
       .r         (r_value[0]),
       .r_ctx     (r_ctx[0]),
@@ -457,6 +478,10 @@ module olm_inv_dp
       .flag      (flag[1]),
       .flag_ctx  (flag_ctx[1]),
       .flag_row  (flag_row[1]),
+      .d_valid   (d_valid[1]),
+      .d         (d_value[1]),
+      .d_ctx     (d_ctx[1]),
+      .d_row     (d_row[1]),
       .r_valid   (r_valid[1]),
       .r         (r_value[1]),
       .r_ctx     (r_ctx[1]),
@@ -501,6 +526,30 @@ module olm_inv_dp
   end
 
 
+  // Factors of the leading block: the clamped pivots, and each elimination coefficient as it is
+  // written back into its working row. They are kept per context until the group's output starts,
+  // which is after the last of them is written.
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < 2; u++) begin
+      for (int j = 0; j < KB; j++) begin
+        if (d_valid[u] && d_row[u] == ROW_W'(j)) begin
+          factors[d_ctx[u]].pivot[j] <= d_value[u];
+        end
+      end
+    end
+    for (int i = 1; i < KB; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (coef_write(ROW_W'(i), ROW_W'(j))) begin
+          factors[wb.ctx].coef[i*(i-1)/2+j] <= '{
+              exp: LDL_EXP_W'(wb_rows[i%2][j].e),
+              im: wb_rows[i%2][j].im,
+              re: wb_rows[i%2][j].re
+          };
+        end
+      end
+    end
+  end
+
   assign r0_written     = r_valid[1];
   assign r0_written_ctx = r_ctx[1];
 
@@ -515,6 +564,44 @@ module olm_inv_dp
   assign unused_wb = ^{wb.first, wb.src_in, wb.tap[0], tap_d.im};
 
 `ifndef SYNTHESIS
+  logic [       KB-1:0] pivot_seen[CTX];
+  logic [LDL_COEFS-1:0] coef_seen [CTX];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTX; c++) begin
+        pivot_seen[c] <= '0;
+        coef_seen[c]  <= '0;
+      end
+    end else begin
+      if (start_valid) begin
+        pivot_seen[start_ctx] <= '0;
+        coef_seen[start_ctx]  <= '0;
+      end
+      for (int u = 0; u < 2; u++) begin
+        for (int j = 0; j < KB; j++) begin
+          if (d_valid[u] && d_row[u] == ROW_W'(j)) begin
+            pivot_seen[d_ctx[u]][j] <= 1'b1;
+          end
+        end
+      end
+      for (int i = 1; i < KB; i++) begin
+        for (int j = 0; j < i; j++) begin
+          if (coef_write(ROW_W'(i), ROW_W'(j))) begin
+            coef_seen[wb.ctx][i*(i-1)/2+j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_factors_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    factor_read |-> &pivot_seen[factor_read_ctx] && &coef_seen[factor_read_ctx]);
+  a_factor_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_valid |-> !(d_valid[0] && d_ctx[0] == start_ctx) && !(d_valid[1] && d_ctx[1] == start_ctx));
+
   for (genvar r = 0; r < ROWS; r++) begin : g_copy_check
     a_context_copies :
     assert property (@(posedge clk) disable iff (!rst_n)

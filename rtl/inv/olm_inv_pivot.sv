@@ -21,6 +21,10 @@ module olm_inv_pivot
     output logic                      flag,
     output logic        [  CTX_W-1:0] flag_ctx,
     output logic        [Z.row_w-1:0] flag_row,
+    output logic                      d_valid,
+    output ldl_pivot_t                d,
+    output logic        [  CTX_W-1:0] d_ctx,
+    output logic        [Z.row_w-1:0] d_row,
     output logic                      r_valid,
     output recip_t                    r,
     output logic        [  CTX_W-1:0] r_ctx,
@@ -74,9 +78,15 @@ module olm_inv_pivot
   assign clamp = a_nonpos || (a_p_top < a_floor.top)
               || (a_p_top == a_floor.top && a_p_aligned < a_floor.aligned);
 
+  logic signed [   WEXP_W-1:0] d_top;
+  logic signed [LDL_EXP_W-1:0] stage_exp;
+
+  assign d_top = clamp ? a_floor.top : a_p_top;
+
   always_ff @(posedge clk) begin
     stage_f       <= clamp ? a_floor.aligned[TNUM_W-1-:M_W] : a_p_aligned[TNUM_W-1-:M_W];
-    stage_tag.q   <= Q_W'(Q_BIAS - (clamp ? a_floor.top : a_p_top));
+    stage_exp     <= LDL_EXP_W'(d_top - WEXP_W'(M_W));
+    stage_tag.q   <= Q_W'(Q_BIAS - d_top);
     stage_tag.ctx <= a_ctx;
     stage_tag.row <= a_row;
     flag          <= below;
@@ -95,6 +105,12 @@ module olm_inv_pivot
   end
 
   assign flag_valid = stage_valid;
+
+  // the clamped pivot as the reciprocal unit takes it
+  assign d_valid = stage_valid;
+  assign d = '{exp: stage_exp, mant: stage_f};
+  assign d_ctx = stage_tag.ctx;
+  assign d_row = stage_tag.row;
 
   // The compare takes two stages and the reciprocal unit skips its normalizing stage, so r is
   // ready ten cycles after in_valid, as the schedule expects.

@@ -1,5 +1,6 @@
 """olm_inv against the reference model: channel corner cases, backpressure, rate and latency."""
 
+import os
 import random
 import sys
 from collections import deque
@@ -13,6 +14,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from olm_model import formats, gram, inv, structs
+from olm_model.pkgparse import configuration
 
 try:
     from olm_model.inv import invert
@@ -23,6 +25,20 @@ NUM_ANT = structs.NUM_ANT
 NUM_LAYER = structs.NUM_LAYER
 OCCUPANCY_TARGET = 160
 LATENCY_TARGET = 640
+
+# factors of the leading block on ainv_ldl, as the inversion document lays them out
+KBEST_LAYERS = min(configuration(os.environ.get("OLM_CFG", "CFG_DEFAULT"))["kbest_layers"],
+                   NUM_LAYER)
+LDL_MANT_W = 24
+LDL_EXP_W = 10
+ldl_pivot_t = structs.Struct("ldl_pivot_t", [("exp", LDL_EXP_W), ("mant", LDL_MANT_W)])
+ldl_coef_t = structs.Struct("ldl_coef_t", [("exp", LDL_EXP_W), ("im", LDL_MANT_W),
+                                           ("re", LDL_MANT_W)])
+ldl_t = structs.Struct("ldl_t", [
+    ("coef", structs.Array(KBEST_LAYERS * (KBEST_LAYERS - 1) // 2, ldl_coef_t)),
+    ("pivot", structs.Array(KBEST_LAYERS, ldl_pivot_t))])
+# reconstruction error of L D L^H against the leading block of the input
+LDL_ERROR_LIMIT = 1e-5
 
 
 def val(signal):
@@ -95,10 +111,13 @@ class Tb:
         self.ainv_ready_p = 1.0
         self.rsp_ready_p = 1.0
         self.jobs = []
+        self.check_ldl = True
         self.offered = {}
         self.row_jobs = deque()
         self.cmd_jobs = deque()
         self.out_rows = []
+        self.out_ldl = []
+        self.ldl_checked = 0
         self.out_done = 0
         self.rsp_done = 0
         self.start_cycle = {}
@@ -131,6 +150,7 @@ class Tb:
         self.offered = {}
         self.cmd_jobs = deque(jobs)
         self.out_rows = []
+        self.out_ldl = []
         self.out_done = 0
         self.rsp_done = 0
         self.latency = []
@@ -172,6 +192,8 @@ class Tb:
                 self.check_rsp(self.inv_rsp_t.unpack(val(dut.rsp)))
             if val(dut.ainv_valid) and val(dut.ainv_ready):
                 self.out_rows.append(val(dut.ainv))
+                if self.check_ldl:
+                    self.out_ldl.append(val(dut.ainv_ldl))
                 if len(self.out_rows) == self.layers:
                     self.check_rows()
             started = len(self.start_cycle)
@@ -212,9 +234,40 @@ class Tb:
             exact = np.linalg.inv((job["a_re"] + 1j * job["a_im"]) * 2.0 ** (1 - gram.GRAM_W))
             error = np.sum(np.abs(inverse - exact) ** 2) / np.sum(np.abs(exact) ** 2)
             self.errors_db.append(10 * np.log10(error))
+        if self.check_ldl:
+            self.check_factors(job)
         self.latency.append(self.cycle - self.start_cycle[job["serial"]])
         self.out_rows = []
+        self.out_ldl = []
         self.out_done += 1
+
+    def check_factors(self, job):
+        """ainv_ldl is held over the group's rows, and L D L^H gives back the leading block."""
+        assert len(set(self.out_ldl)) == 1, f"job {job['serial']}: factors change within the group"
+        fields = ldl_t.unpack(self.out_ldl[0])
+        size = KBEST_LAYERS
+        pivots = np.zeros(size)
+        for i, pivot in enumerate(fields["pivot"]):
+            assert pivot["mant"] >> (LDL_MANT_W - 1) == 1, (
+                f"job {job['serial']}: pivot {i} mantissa {pivot['mant']:#x} not normalized")
+            pivots[i] = pivot["mant"] * 2.0 ** formats.to_signed(pivot["exp"], LDL_EXP_W)
+        lower = np.eye(size, dtype=complex)
+        for j in range(1, size):
+            for i in range(j):
+                coef = fields["coef"][j * (j - 1) // 2 + i]
+                value = (formats.to_signed(coef["re"], LDL_MANT_W)
+                         + 1j * formats.to_signed(coef["im"], LDL_MANT_W))
+                lower[j, i] = -value * 2.0 ** formats.to_signed(coef["exp"], LDL_EXP_W)
+        if job["kind"] not in ("equal", "spread", "los", "colocated"):
+            return
+        lead = slice(0, size)
+        exact = (job["a_re"][lead, lead] + 1j * job["a_im"][lead, lead]) * 2.0 ** (1 - gram.GRAM_W)
+        rebuilt = lower @ np.diag(pivots) @ lower.conj().T
+        error = np.linalg.norm(rebuilt - exact) / np.linalg.norm(exact)
+        assert error < LDL_ERROR_LIMIT, (
+            f"job {job['serial']} ({job['kind']}): L D L^H of the factors is {error:.2e} off "
+            f"the leading block")
+        self.ldl_checked += 1
 
 
 async def run_jobs(tb, jobs, timeout):
@@ -255,6 +308,7 @@ async def test_inv_model(dut):
     assert flagged, "no job exercised the pivot clamp"
     dut._log.info("error against float64, worst %.1f dB", max(tb.errors_db))
     assert max(tb.errors_db) < -60.0, f"inverse error {max(tb.errors_db):.1f} dB"
+    assert tb.ldl_checked >= 12, f"factors of only {tb.ldl_checked} groups checked"
 
 
 @cocotb.test()

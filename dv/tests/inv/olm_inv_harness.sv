@@ -18,7 +18,10 @@ module olm_inv_harness
         ws_slots: BASE.ws_slots,
         dl_ws_slots: BASE.dl_ws_slots,
         out_fifo_depth: BASE.out_fifo_depth,
-        dl_inflight_default: BASE.dl_inflight_default
+        dl_inflight_default: BASE.dl_inflight_default,
+        kbest_layers: BASE.kbest_layers,
+        kbest_survivors: BASE.kbest_survivors,
+        kbest_children: BASE.kbest_children
     }
 ) (
     input  logic                            clk,
@@ -35,7 +38,8 @@ module olm_inv_harness
     input  olm_cfg#(CFG)::arow_t            a,
     output logic                            ainv_valid,
     input  logic                            ainv_ready,
-    output olm_cfg#(CFG)::ainv_row_t        ainv
+    output olm_cfg#(CFG)::ainv_row_t        ainv,
+    output olm_cfg#(CFG)::ldl_t             ainv_ldl
 );
 
   olm_inv #(
@@ -55,7 +59,8 @@ module olm_inv_harness
       .a         (a),
       .ainv_valid(ainv_valid),
       .ainv_ready(ainv_ready),
-      .ainv      (ainv)
+      .ainv      (ainv),
+      .ainv_ldl  (ainv_ldl)
   );
 
 endmodule
