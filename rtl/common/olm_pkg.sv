@@ -113,6 +113,24 @@ package olm_pkg;
   // cycles of the search, and of the linear path's delay beside it
   localparam int unsigned KBEST_DEPTH = 24;
 
+  // factor record fields, unsigned or signed fixed point with the fraction bits below
+  localparam int unsigned KBEST_REC_W = 24;
+  localparam int unsigned KBEST_DIST_FRAC = 8;
+  localparam int unsigned KBEST_ENERGY_FRAC = 24;
+  localparam int unsigned KBEST_BIAS_FRAC = 20;
+  localparam int unsigned KBEST_COUPLING_FRAC = 16;
+
+  typedef struct packed {
+    logic [KBEST_REC_W-1:0] bias;
+    logic [KBEST_REC_W-1:0] energy_scale;
+    logic [KBEST_REC_W-1:0] dist_scale;
+  } kbest_rec_layer_t;
+
+  typedef struct packed {
+    logic signed [KBEST_REC_W-1:0] im;
+    logic signed [KBEST_REC_W-1:0] re;
+  } kbest_rec_coupling_t;
+
   typedef enum logic {
     DET_LINEAR = 1'b0,
     DET_KBEST  = 1'b1
@@ -647,6 +665,15 @@ package olm_pkg;
       ul_side_group_t                        grp;
       ul_side_layer_t [SZ.num_layer-1:0]     layer;
     } ul_side_row_t;
+
+    // K-best factor record, couplings m_ji (j > i) at pair i (2 L - i - 1) / 2 + j - i - 1
+    localparam int unsigned KBEST_PAIRS = SZ.kbest_layers * (SZ.kbest_layers - 1) / 2;
+    localparam int unsigned KBEST_PAIR_SLOTS = (KBEST_PAIRS > 0) ? KBEST_PAIRS : 1;
+
+    typedef struct packed {
+      kbest_rec_coupling_t [KBEST_PAIR_SLOTS-1:0] coupling;
+      kbest_rec_layer_t [SZ.kbest_layers-1:0]     layer;
+    } kbest_rec_t;
 
     // downlink sideband row, one group word
     typedef struct packed {
