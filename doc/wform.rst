@@ -147,6 +147,10 @@ Ports
      - in, out, in
      - ``ainv_row_t``
      - rows of ``A^-1``, 16 per group, groups in issue order
+   * - ``ainv_ldl``
+     - in
+     - ``ldl_t``
+     - factors of the leading block of the group on ``ainv``, taken with its row 15
    * - ``hb_req_valid``, ``hb_req_ready``, ``hb_req_addr``
      - out, in, out
      - ``hbuf_aw``
@@ -235,7 +239,8 @@ earlier. The FORM response queue has one entry per result buffer, so it never re
 
 A COMMIT offers the header first. After the header handshake the 17 rows of the oldest result
 buffer are offered in order (``row`` 0 to 16, ``last`` on row 16), one per cycle while
-``cm_row_ready`` is high. The unit then waits for ``cm_done_valid``, frees the buffer and queues
+``cm_row_ready`` is high. Where the factor record of a K-best group has a row of its own
+(``CFG_REDUCED``), every uplink commit has one row more, and ``last`` is on that row. The unit then waits for ``cm_done_valid``, frees the buffer and queues
 the response. A downlink group is committed in the same way through ``dl_cm_hdr_*``,
 ``dl_cm_row_*`` and ``dl_cm_done_*``, and the uplink port stays idle. Only one commit is in
 progress at a time, and a done pulse on the port that is not in use is not allowed. A DISCARD
@@ -473,6 +478,89 @@ pfloat16 encoding
 Layers at or above ``L`` get zero weights and a zero sideband entry (scale, shift, gain and noise
 variance 0).
 
+K-best groups
+-------------
+
+An uplink FORM is a K-best job when its ``det`` is 1 and ``1 <= L <= B``, with
+``B = min(kbest_layers, num_layer)`` (4 at ``CFG_DEFAULT``, 2 at ``CFG_REDUCED``). olm_seq sends
+``det`` at 0 for more than four layers, and the unit treats any other FORM with ``det`` at 1 as a
+linear job. A K-best job has the weight rows of a linear job, a sideband without the unbiasing
+gain, and a factor record, which olm_kbest reads (K-best document, section Factor record).
+Every linear and downlink job is formed exactly as in the sections above, and its record bits are
+zero.
+
+Rows and sideband
+   The weights ``q_k[a]`` and ``E_k`` are those of section Uplink arithmetic. For ``k < L``,
+   ``scale_k = 2^15`` and ``shift_k = 5 - E_k``, limited to 0 to 63, so that olm_ulapply outputs
+   the biased estimate ``ŝ_k`` with a unit-power symbol at 2^10, the input format of the search.
+   ``gain_k`` and ``nvar_k`` are 0. These are the values that the linear rule gives for a bias
+   factor of exactly 1. Layers at or above ``L`` have a zero entry, as for a linear group.
+   ``grp.det`` is 1.
+
+Inputs of the record
+   ``σ² = mant_r * 2^exp_r`` is the command's ``reg_val``, the noise variance that olm_gram added
+   to the diagonal, and ``bexp`` is its block exponent. The pivots of ``A = L D L^H`` are
+   ``d_i = pm_i * 2^(pe_i + bexp + 23)`` for ``i < B``, where ``(pm_i, pe_i)`` is ``pivot[i]`` of
+   ``ainv_ldl`` (inversion document, section Factors of the leading block), because
+   ``A = Ã * 2^(bexp + 23)``. ``L_ji = -(cr + j ci) * 2^ce`` with ``(cr, ci, ce)`` the coefficient
+   of ``L_ji`` on ``ainv_ldl``. ``RECIP`` is the reciprocal mantissa of olm_recip (inversion
+   document, section Reciprocal and reciprocal square root), and every shift below is arithmetic
+   (floor).
+
+Noise-to-pivot ratio
+   ``y_i = RECIP(pm_i)`` and ``P_i = mant_r * y_i``, exact. With
+   ``s_i = exp_r - pe_i - bexp - 38``, ``v_i = P_i * 2^s_i`` when ``s_i >= 0`` and
+   ``v_i = (P_i + 2^(-s_i - 1)) >> -s_i`` when ``s_i < 0``, limited to at most 2^32. ``v_i`` is
+   ``σ² / d_i`` with 32 fraction bits, and ``u_i = 2^32 - v_i`` is ``(d_i - σ²) / d_i``.
+
+Energy scale
+   ``energy_scale_i = min((u_i + 2^7) >> 8, 2^24 - 1)``.
+
+Bias
+   ``bias_i = 2^24 - 1`` when ``u_i < 2^28``, which includes ``d_i <= σ²``. Otherwise let ``z_i``
+   be the bit length of ``u_i`` minus one (28 to 32), ``f_i = u_i >> (z_i - 23)`` (in 2^23 to
+   2^24 - 1) and ``g_i = RECIP(f_i)``. Then ``bias_i = g_i`` when ``z_i = 28`` and
+   ``bias_i = (g_i + 2^(z_i - 29)) >> (z_i - 28)`` otherwise. ``bias_i * 2^-20`` approximates
+   ``b_i = d_i / (d_i - σ²)``, and it stays below 16.
+
+Distance scale
+   ``n_r`` is the bit length of ``mant_r``, ``f_r = mant_r * 2^(24 - n_r)`` and
+   ``y_r = RECIP(f_r)``, one reciprocal for the group. ``Q_i = pm_i * y_r``, exact, and
+   ``w_i = pe_i + bexp - exp_r - n_r + 8``. ``R_i = 2^25`` when ``w_i >= -21``, and otherwise
+   ``R_i = min((Q_i + 2^(-w_i - 1)) >> -w_i, 2^25)``. ``R_i`` is ``d_i / σ²`` with 8 fraction
+   bits, and ``dist_scale_i = min(max(R_i - 2^8, 0), 2^24 - 1)``. When ``u_i = 0``,
+   ``dist_scale_i = 0``, and when ``mant_r = 0`` (no noise), ``dist_scale_i = 2^24 - 1``.
+
+Coupling
+   For ``i < j < L`` the coupling ``m_ji = b_i conj(L_ji)`` is formed with the saturated
+   ``bias_i``. ``X = -bias_i * cr`` and ``Y = bias_i * ci`` are exact, and with ``h = 4 - ce``
+   each of them becomes ``sat24((X + 2^(h - 1)) >> h)`` when ``h > 0`` and ``sat24(X * 2^-h)``
+   when ``h <= 0`` (round half up). ``sat24`` clamps to -2^23 to 2^23 - 1. The results are
+   ``coupling.re`` and ``coupling.im``, ``m_ji`` with 16 fraction bits.
+
+Unused entries
+   Every field of a layer at or above ``L``, and every coupling that names such a layer, is 0.
+
+With ``mant_r = 0``, ``v_i = 0``, so ``energy_scale_i = 2^24 - 1`` and ``bias_i = 2^20``. The
+record of a rank-deficient group (two users on one channel) has a pivot near ``σ²``, where
+``bias_i`` saturates and ``dist_scale_i`` is small or 0, and it is formed by the same rules.
+
+The record has ``B`` layer entries of 72 bits and ``B (B - 1) / 2`` couplings of 48 bits
+(``kbest_rec_t``, 576 bits at ``CFG_DEFAULT`` and 192 at ``CFG_REDUCED``). It is placed in the
+free bits of the sideband row when ``num_layer * 64 + 64`` plus its width fits the row, and
+otherwise in one more row of each uplink weight-store slot, row ``num_layer + 1``, from bit 0.
+``olm_sizes`` makes this choice (``ws_rec_row`` and ``ws_rec_lsb``). At ``CFG_DEFAULT`` the record
+is bits 1663 to 1088 of row 16, and at ``CFG_REDUCED`` bits 191 to 0 of row 3. Every other bit of
+that row is 0.
+
+Record pipeline
+   ``olm_wform_record`` forms the record while the group's rows are computed. At the start of a
+   group it takes the command and the factors, which ``olm_wform_input`` keeps per ``A^-1`` half
+   from the group's row 15. Two olm_recip units serve it, the first for ``y_r`` and the ``y_i``,
+   the second for the ``g_i``. The record is written into the group's result buffer 40 cycles
+   after the start, long before the FORM response, and neither the occupancy of 128 cycles nor the
+   FORM latency changes.
+
 Downlink arithmetic
 -------------------
 
@@ -623,6 +711,12 @@ Row 16 of an uplink group is ``ul_side_row_t``. Bits not listed are zero.
    * - ``1052``
      - ``grp.pivot_flag``
      - ``pivot_flag`` of the FORM command
+   * - ``1053``
+     - ``grp.det``
+     - 1 for a K-best job (section K-best groups), otherwise 0
+   * - ``1663 : 1088``
+     - factor record
+     - ``kbest_rec_t`` of a K-best job, otherwise 0
 
 Row 16 of a downlink group is ``dl_side_row_t``. Bits not listed are zero.
 

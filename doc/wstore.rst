@@ -32,7 +32,8 @@ registers they copy, so that no register or gate of the port reaches more than t
 one slice. The slices and their copies are the RAM port ``olm_wstore_port``, which the downlink
 bank uses as well. An assertion in ``olm_wstore`` checks in simulation and in the proof that every
 copy equals its register. Rows 0 to 15 are the weight rows and row 16 is the sideband row, as
-described in the microarchitecture chapter. Beside the RAM there are three small tables in flops:
+described in the microarchitecture chapter. The sideband row also holds the factor record of a
+K-best group (weight formation document, section K-best groups). Beside the RAM there are three small tables in flops:
 
 * the pointer table, which maps each of the 69 groups to its physical slot,
 * the version table, which holds the published version (``ver_t``) of each group,
@@ -57,8 +58,9 @@ Parameters
      - description
    * - ``CFG``
      - ``CFG_DEFAULT``
-     - ``max_group`` (groups, 69), ``ws_slots`` (physical slots, 75), ``ws_rows_per_slot``
-       (17) and ``ws_row_w`` (bits per row, 2,048) are used, all taken from ``olm_sizes(CFG)``
+     - ``max_group`` (groups, 69), ``ws_slots`` (physical slots, 75), ``ul_ws_rows_per_slot``
+       (rows per slot, 17) and ``ws_row_w`` (bits per row, 2,048) are used, all taken from
+       ``olm_sizes(CFG)``
    * - ``DIR``
      - ``DIR_UL``
      - direction of the commits, which ``cm_hdr.dir`` must equal. Elaboration stops with
@@ -66,6 +68,15 @@ Parameters
    * - ``hdr_t``, ``req_t``, ``pub_msg_t``, ``tag_t``
      - ``commit_hdr_t``, ``pf_req_t``, ``pub_t``, ``ul_tag_t``
      - port structures
+
+Where the factor record does not fit the free bits of the sideband row, ``olm_sizes`` gives every
+uplink slot one more row, ``ul_ws_rows_per_slot = num_layer + 2``, and the record is placed in row
+``num_layer + 1``. This is the case at ``CFG_REDUCED`` (two layers, 4 rows per slot). Every
+commit then writes that many rows and every prefetch reads that many, the record row last with
+``last`` set, and each figure in this chapter that counts the 17 rows of a slot counts
+``ul_ws_rows_per_slot`` rows instead. Row ``r`` of slot ``s`` is at address
+``ul_ws_rows_per_slot * s + r``. The downlink bank keeps ``num_layer + 1`` rows per slot
+(``ws_rows_per_slot``) at every configuration.
 
 The row ports ``cm_row`` and ``pf_row`` have the types ``commit_row_t`` and ``pf_row_t`` of
 ``olm_cfg#(CFG)``, because their width follows from the configuration. The figures in this

@@ -363,6 +363,9 @@ package olm_pkg;
     logic signed [LDL_MANT_W-1:0] re;
   } ldl_coef_t;
 
+  // the group word of the uplink sideband row, above the per-layer entries
+  localparam int unsigned UL_SIDE_GROUP_W = 64;
+
   // reset value of PIVOT.THR, chosen in the inversion document
   localparam logic [23:0] PIVOT_THR_RESET = 24'h01_0000;
 
@@ -462,6 +465,10 @@ package olm_pkg;
     int unsigned ws_row_idx_w;
     int unsigned ws_row_w;
     int unsigned ws_side_row;
+    int unsigned kbest_rec_w;
+    int unsigned ul_ws_rows_per_slot;
+    int unsigned ws_rec_row;
+    int unsigned ws_rec_lsb;
     int unsigned dl_ws_slots;
     int unsigned dl_ws_depth;
     int unsigned dl_ws_aw;
@@ -471,7 +478,8 @@ package olm_pkg;
   } sizes_t;
 
   function automatic sizes_t olm_sizes(cfg_t cfg);
-    sizes_t s;
+    sizes_t      s;
+    int unsigned side_used;
     s.num_ant          = cfg.num_ant;
     s.ant_per_beat     = cfg.ant_per_beat;
     s.num_layer        = cfg.num_layer;
@@ -498,12 +506,26 @@ package olm_pkg;
     s.row_data_w       = s.num_layer * s.row_cplx_w;
     s.ws_slots         = cfg.ws_slots;
     s.ws_rows_per_slot = s.num_layer + 1;
-    s.ws_depth         = s.ws_slots * s.ws_rows_per_slot;
-    s.ws_aw            = $clog2(s.ws_depth);
-    s.ws_slot_w        = $clog2(s.ws_slots);
-    s.ws_row_idx_w     = $clog2(s.ws_rows_per_slot);
     s.ws_row_w         = s.num_ant * s.cplx_w;
     s.ws_side_row      = s.num_layer;
+    // the K-best record takes the free bits of the uplink sideband row, or a row of its own
+    s.kbest_rec_w      = s.kbest_layers * $bits(kbest_rec_layer_t)
+        + ((s.kbest_layers > 1) ? s.kbest_layers * (s.kbest_layers - 1) / 2 : 1)
+        * $bits(kbest_rec_coupling_t);
+    side_used          = s.num_layer * $bits(ul_side_layer_t) + UL_SIDE_GROUP_W;
+    if (side_used + s.kbest_rec_w <= s.ws_row_w) begin
+      s.ul_ws_rows_per_slot = s.ws_rows_per_slot;
+      s.ws_rec_row          = s.ws_side_row;
+      s.ws_rec_lsb          = side_used;
+    end else begin
+      s.ul_ws_rows_per_slot = s.ws_rows_per_slot + 1;
+      s.ws_rec_row          = s.num_layer + 1;
+      s.ws_rec_lsb          = 0;
+    end
+    s.ws_depth         = s.ws_slots * s.ul_ws_rows_per_slot;
+    s.ws_aw            = $clog2(s.ws_depth);
+    s.ws_slot_w        = $clog2(s.ws_slots);
+    s.ws_row_idx_w     = $clog2(s.ul_ws_rows_per_slot);
     s.dl_ws_slots      = cfg.dl_ws_slots;
     s.dl_ws_depth      = s.dl_ws_slots * s.ws_rows_per_slot;
     s.dl_ws_aw         = $clog2(s.dl_ws_depth);

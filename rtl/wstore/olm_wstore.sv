@@ -39,7 +39,7 @@ module olm_wstore
 
   localparam int unsigned NUM_GROUP = SZ.max_group;
   localparam int unsigned NUM_SLOT = SZ.ws_slots;
-  localparam int unsigned NUM_ROW = SZ.ws_rows_per_slot;
+  localparam int unsigned NUM_ROW = SZ.ul_ws_rows_per_slot;
   localparam int unsigned DEPTH = SZ.ws_depth;
   localparam int unsigned AW = SZ.ws_aw;
   localparam int unsigned SLOT_IDX_W = SZ.ws_slot_w;
