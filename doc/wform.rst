@@ -486,8 +486,8 @@ An uplink FORM is a K-best job when its ``det`` is 1 and ``1 <= L <= B``, with
 ``det`` at 0 for more than four layers, and the unit treats any other FORM with ``det`` at 1 as a
 linear job. A K-best job has the weight rows of a linear job, a sideband without the unbiasing
 gain, and a factor record, which olm_kbest reads (K-best document, section Factor record).
-Every linear and downlink job is formed exactly as in the sections above, and its record bits are
-zero.
+Every linear and downlink job is formed exactly as in the sections above, its record bits are
+zero, and its factors on ``ainv_ldl`` are not read.
 
 Rows and sideband
    The weights ``q_k[a]`` and ``E_k`` are those of section Uplink arithmetic. For ``k < L``,
@@ -557,9 +557,18 @@ Record pipeline
    ``olm_wform_record`` forms the record while the group's rows are computed. At the start of a
    group it takes the command and the factors, which ``olm_wform_input`` keeps per ``A^-1`` half
    from the group's row 15. Two olm_recip units serve it, the first for ``y_r`` and the ``y_i``,
-   the second for the ``g_i``. The record is written into the group's result buffer 40 cycles
-   after the start, long before the FORM response, and neither the occupancy of 128 cycles nor the
-   FORM latency changes.
+   the second for the ``g_i``. Each step of a group is issued at a fixed distance from its start,
+   and the record is complete in the group's result buffer 37 cycles after the start (30 at
+   ``CFG_REDUCED``), before the FORM response, which a simulation assertion checks. Neither the
+   occupancy of 128 cycles nor the FORM latency changes.
+
+The unit testbench (``dv/tests/wform``, both configurations) runs K-best jobs in
+``test_wform_kbest``, with factors taken from the Gram matrix of model chain groups, between linear
+and downlink jobs, and in ``test_wform_kbest_corners``, with pivots at and below the noise, no
+noise, and couplings from tiny to saturated. Every other test sends random factors with its linear
+jobs and expects zero record bits. The project's model does not form K-best jobs yet, so the
+expected sideband and record come from ``dv/tests/wform/kbest_ref.py``, a second reading of this
+section by the testbench, and the weight rows from the model as for a linear job.
 
 Downlink arithmetic
 -------------------
@@ -765,7 +774,9 @@ arrives only with a formed group and names the oldest one, that ``A^-1`` rows ar
 with the ``rob`` of their FORM command, that ``cm_done_valid`` and ``dl_cm_done_valid`` come only
 during a commit through their own port, that a downlink power scale is written exactly when its
 group ends, that every rounding shift lies in -15 to 45, that no ``A^-1`` row enters a half whose
-bounds are still being formed, and that no queue or buffer overflows.
+bounds are still being formed, and that no queue or buffer overflows. The record pipeline checks
+that the steps of two groups never meet, that every bias is written before a coupling reads it and
+that a group's record is complete before its FORM response.
 It also checks the register copies: the registered ``run_last`` matches the sequence state, the
 ``A^-1`` row 0 read is issued whenever a group starts, no H RAM writes the half it reads in the
 same cycle, the accumulator controls of every group match the shared ones, two allocations

@@ -6,5 +6,6 @@ olm_wform_mac.sv
 olm_wform_pack.sv
 olm_wform_side.sv
 olm_wform_power.sv
+olm_wform_record.sv
 olm_wform_result.sv
 olm_wform.sv

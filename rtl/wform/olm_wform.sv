@@ -21,6 +21,7 @@ module olm_wform
     input  logic                                           ainv_valid,
     output logic                                           ainv_ready,
     input  olm_cfg#(CFG)::ainv_row_t                       ainv,
+    input  olm_cfg#(CFG)::ldl_t                            ainv_ldl,
     output logic                                           hb_req_valid,
     input  logic                                           hb_req_ready,
     output logic                       [   SZ.hbuf_aw-1:0] hb_req_addr,
@@ -74,29 +75,30 @@ module olm_wform
   end
 
   // commands, H load and A^-1 rows
-  logic                            retire_valid;
-  logic                            retire_ready;
-  retire_t                         retire_cmd;
-  logic                            load_wr_valid;
-  logic                            load_wr_half;
-  logic        [       HROW_W-1:0] load_wr_row;
-  logic        [SZ.ant_beat_w-1:0] load_wr_data;
-  logic                            ainv_wr_valid;
-  logic                            ainv_wr_half;
-  logic        [       ROW_AW-1:0] ainv_wr_row;
-  logic        [SZ.row_data_w-1:0] ainv_wr_data;
-  logic                            group_ready;
-  logic                            group_half;
-  logic                            group_abuf;
-  cmd_t                            group_cmd;
-  logic signed [        EXP_W-1:0] rexp           [NUM_HALF][SZ.num_layer];
-  logic signed [      BOUND_W-1:0] bound          [NUM_HALF][SZ.num_layer];
-  logic                            next_abuf;
-  logic                            next_abuf_full;
-  logic                            start;
-  logic                            run_last;
-  logic                            run_half;
-  logic                            run_abuf;
+  logic                                     retire_valid;
+  logic                                     retire_ready;
+  retire_t                                  retire_cmd;
+  logic                                     load_wr_valid;
+  logic                                     load_wr_half;
+  logic                 [       HROW_W-1:0] load_wr_row;
+  logic                 [SZ.ant_beat_w-1:0] load_wr_data;
+  logic                                     ainv_wr_valid;
+  logic                                     ainv_wr_half;
+  logic                 [       ROW_AW-1:0] ainv_wr_row;
+  logic                 [SZ.row_data_w-1:0] ainv_wr_data;
+  logic                                     group_ready;
+  logic                                     group_half;
+  logic                                     group_abuf;
+  cmd_t                                     group_cmd;
+  olm_cfg #(CFG)::ldl_t                     group_ldl;
+  logic signed          [        EXP_W-1:0] rexp           [NUM_HALF][SZ.num_layer];
+  logic signed          [      BOUND_W-1:0] bound          [NUM_HALF][SZ.num_layer];
+  logic                                     next_abuf;
+  logic                                     next_abuf_full;
+  logic                                     start;
+  logic                                     run_last;
+  logic                                     run_half;
+  logic                                     run_abuf;
 
   olm_wform_input #(
       .CFG(CFG)
@@ -112,6 +114,7 @@ module olm_wform
       .ainv_valid    (ainv_valid),
       .ainv_ready    (ainv_ready),
       .ainv          (ainv),
+      .ainv_ldl      (ainv_ldl),
       .hb_req_valid  (hb_req_valid),
       .hb_req_ready  (hb_req_ready),
       .hb_req_addr   (hb_req_addr),
@@ -129,6 +132,7 @@ module olm_wform
       .group_half    (group_half),
       .group_abuf    (group_abuf),
       .group_cmd     (group_cmd),
+      .group_ldl     (group_ldl),
       .rexp          (rexp),
       .bound         (bound),
       .next_abuf     (next_abuf),
@@ -270,6 +274,28 @@ module olm_wform
       .out_entry(side_entry)
   );
 
+  // K-best factor record, formed beside the rows
+  logic                       rec_done;
+  logic                       rec_done_rbuf;
+  olm_cfg #(CFG)::kbest_rec_t rec           [NUM_BUF];
+
+  olm_wform_record #(
+      .CFG(CFG)
+  ) u_record (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .start_rbuf   (alloc_rbuf),
+      .start_kbest  (kbest_job(group_cmd.dir, group_cmd.det, group_cmd.layers, SZ.kbest_layers)),
+      .start_layers (group_cmd.layers),
+      .start_noise  (group_cmd.reg_val),
+      .start_bexp   (group_cmd.bexp),
+      .start_ldl    (group_ldl),
+      .rec_done     (rec_done),
+      .rec_done_rbuf(rec_done_rbuf),
+      .rec          (rec)
+  );
+
   // downlink power scale, and the fixed end of every group
   logic         form_done;
   logic         form_done_rbuf;
@@ -310,6 +336,9 @@ module olm_wform
       .wr_rbuf          (wr_rbuf),
       .wr_row           (wr_row),
       .wr_data          (wr_data),
+      .rec_done         (rec_done),
+      .rec_done_rbuf    (rec_done_rbuf),
+      .rec              (rec),
       .side_valid       (side_valid),
       .side_rbuf        (side_rbuf),
       .side_row         (side_row),

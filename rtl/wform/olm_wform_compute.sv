@@ -137,6 +137,10 @@ module olm_wform_compute
     end
   end
 
+  logic group_kbest;
+
+  assign group_kbest = kbest_job(group_cmd.dir, group_cmd.det, group_cmd.layers, SZ.kbest_layers);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_last   <= 1'b0;
@@ -152,6 +156,7 @@ module olm_wform_compute
       if (start) begin
         run_tag.rbuf    <= alloc_rbuf;
         run_tag.dir     <= group_cmd.dir;
+        run_tag.kbest   <= group_kbest;
         run_tag.reg_val <= group_cmd.reg_val;
         run_tag.bexp    <= group_cmd.bexp;
       end

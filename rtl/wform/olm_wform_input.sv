@@ -23,6 +23,7 @@ module olm_wform_input
     input  logic                     ainv_valid,
     output logic                     ainv_ready,
     input  olm_cfg#(CFG)::ainv_row_t ainv,
+    input  olm_cfg#(CFG)::ldl_t      ainv_ldl,
 
     output logic                     hb_req_valid,
     input  logic                     hb_req_ready,
@@ -45,6 +46,7 @@ module olm_wform_input
     output logic                                    group_half,
     output logic                                    group_abuf,
     output olm_cfg#(CFG)::wform_cmd_t               group_cmd,
+    output olm_cfg#(CFG)::ldl_t                     group_ldl,
     output logic signed               [  EXP_W-1:0] rexp       [NUM_HALF][SZ.num_layer],
     output logic signed               [BOUND_W-1:0] bound      [NUM_HALF][SZ.num_layer],
 
@@ -241,10 +243,15 @@ module olm_wform_input
       .out_bound(row_bound)
   );
 
+  olm_cfg #(CFG)::ldl_t ldl[NUM_HALF];
+
   always_ff @(posedge clk) begin
     if (ainv_take) begin
       rexp[ainv_ptr][ROW_AW'(ainv.row)] <= ainv.rexp;
       ainv_rob[ainv_ptr]                <= ainv.rob;
+    end
+    if (ainv_take && ainv.last) begin
+      ldl[ainv_ptr] <= ainv_ldl;
     end
     if (bound_valid) begin
       bound[bound_half][bound_row] <= row_bound;
@@ -256,6 +263,7 @@ module olm_wform_input
   assign group_half = compute_ptr;
   assign group_abuf = compute_abuf;
   assign group_cmd = half_cmd[compute_ptr];
+  assign group_ldl = ldl[compute_abuf];
 
   assign load_wr_half = load_ptr;
   assign ainv_wr_valid = ainv_take;

@@ -96,6 +96,14 @@ package olm_wform_pkg;
     logic [SCALE_W-1:0] scale;
   } power_scale_t;
 
+  // A FORM is a K-best job for an uplink group of 1 to kbest_layers layers with det set. Any other
+  // FORM is formed for the linear detector.
+  function automatic logic kbest_job(input logic dir, input logic det,
+                                     input logic [LAYERS_W-1:0] layers,
+                                     input int unsigned kbest_layers);
+    return dir == DIR_UL && det && layers != '0 && 32'(layers) <= kbest_layers;
+  endfunction
+
   // verilator lint_off DECLFILENAME
   // the types of one configuration sit in the package beside the sizes they use
   virtual class olm_wform_cfg #(
@@ -107,6 +115,7 @@ package olm_wform_pkg;
     // what a weight row carries from the multipliers to the sideband pipeline
     typedef struct packed {
       logic                            dir;
+      logic                            kbest;
       logic                            rbuf;
       logic [$clog2(SZ.num_layer)-1:0] row;
       logic                            active;

@@ -16,14 +16,17 @@ module olm_wform_result
     input  logic                      alloc,
     input  olm_cfg#(CFG)::wform_cmd_t alloc_cmd,
 
-    input logic                          wr_valid,
-    input logic                          wr_rbuf,
-    input logic        [     ROW_AW-1:0] wr_row,
-    input logic        [SZ.ws_row_w-1:0] wr_data,
-    input logic                          side_valid,
-    input logic                          side_rbuf,
-    input logic        [     ROW_AW-1:0] side_row,
-    input side_entry_t                   side_entry,
+    input logic                                        wr_valid,
+    input logic                                        wr_rbuf,
+    input logic                      [     ROW_AW-1:0] wr_row,
+    input logic                      [SZ.ws_row_w-1:0] wr_data,
+    input logic                                        rec_done,
+    input logic                                        rec_done_rbuf,
+    input olm_cfg#(CFG)::kbest_rec_t                   rec          [NUM_BUF],
+    input logic                                        side_valid,
+    input logic                                        side_rbuf,
+    input logic                      [     ROW_AW-1:0] side_row,
+    input side_entry_t                                 side_entry,
 
     // end of a formed group, with the downlink power scale
     input logic         form_done,
@@ -68,6 +71,9 @@ module olm_wform_result
   typedef olm_cfg#(CFG)::ul_side_row_t ul_side_row_t;
   typedef olm_cfg#(CFG)::dl_side_row_t dl_side_row_t;
   localparam int unsigned RSP_CW = $clog2(NUM_BUF + 1);
+  localparam int unsigned REC_W = $bits(olm_cfg#(CFG)::kbest_rec_t);
+  localparam int unsigned UL_LAST = SZ.ul_ws_rows_per_slot - 1;
+  localparam bit REC_OWN_ROW = SZ.ws_rec_row != SZ.ws_side_row;
 
   typedef enum logic [1:0] {
     COMMIT_IDLE,
@@ -251,6 +257,9 @@ module olm_wform_result
   logic                                 do_discard;
   ul_side_row_t                         side_row_word;
   dl_side_row_t                         dl_side_row_word;
+  logic           [    SZ.ws_row_w-1:0] ul_side_bits;
+  logic           [    SZ.ws_row_w-1:0] rec_row_bits;
+  logic           [SZ.ws_row_idx_w-1:0] last_row;
 
   assign head_dir = buf_cmd[head].dir;
   assign hdr_ready = head_dir ? dl_cm_hdr_ready : cm_hdr_ready;
@@ -302,16 +311,29 @@ module olm_wform_result
   end
 
   always_comb begin
-    side_row_word                = '0;
+    side_row_word = '0;
+    side_row_word.grp.det =
+        kbest_job(buf_cmd[head].dir, buf_cmd[head].det, buf_cmd[head].layers, SZ.kbest_layers);
     side_row_word.grp.pivot_flag = buf_cmd[head].pivot_flag;
-    side_row_word.grp.layers     = buf_cmd[head].layers;
-    side_row_word.grp.group      = buf_cmd[head].group;
+    side_row_word.grp.layers = buf_cmd[head].layers;
+    side_row_word.grp.group = buf_cmd[head].group;
     side_row_word.grp.pivot_mask = buf_cmd[head].pivot_mask;
     for (int k = 0; k < SZ.num_layer; k++) begin
       side_row_word.layer[k].shift = side_mem[head][k].shift;
       side_row_word.layer[k].scale = side_mem[head][k].scale;
       side_row_word.layer[k].gain  = side_mem[head][k].gain;
       side_row_word.layer[k].nvar  = side_mem[head][k].nvar;
+    end
+  end
+
+  // the factor record, above the group word or in a row of its own
+  always_comb begin
+    ul_side_bits = side_row_word;
+    rec_row_bits = '0;
+    if (REC_OWN_ROW) begin
+      rec_row_bits[SZ.ws_rec_lsb+:REC_W] = rec[head];
+    end else begin
+      ul_side_bits[SZ.ws_rec_lsb+:REC_W] = rec[head];
     end
   end
 
@@ -365,16 +387,20 @@ module olm_wform_result
     end
   end
 
+  assign last_row = head_dir ? SZ.ws_row_idx_w'(SZ.ws_side_row) : SZ.ws_row_idx_w'(UL_LAST);
+
   always_comb begin
     row      = '0;
     row.row  = row_index;
-    row.last = row_index == SZ.ws_row_idx_w'(SZ.ws_side_row);
-    if (row_index != SZ.ws_row_idx_w'(SZ.ws_side_row)) begin
+    row.last = row_index == last_row;
+    if (row_index < SZ.ws_row_idx_w'(SZ.num_layer)) begin
       row.data = skid_valid ? skid_data : ram_rdata;
+    end else if (row_index != SZ.ws_row_idx_w'(SZ.ws_side_row)) begin
+      row.data = rec_row_bits;
     end else if (head_dir) begin
       row.data = dl_side_row_word;
     end else begin
-      row.data = side_row_word;
+      row.data = ul_side_bits;
     end
   end
 
@@ -435,6 +461,28 @@ module olm_wform_result
   end
 
 `ifndef SYNTHESIS
+  logic [NUM_BUF-1:0] rec_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_ready <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BUF; b++) begin
+        if (alloc_write[b]) begin
+          rec_ready[b] <= 1'b0;
+        end
+      end
+      if (rec_done) begin
+        rec_ready[rec_done_rbuf] <= 1'b1;
+      end
+    end
+  end
+
+  a_rec_before_form :
+  assert property (@(posedge clk) disable iff (!rst_n) form_push |-> rec_ready[form_done_rbuf]);
+  a_rec_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_done |-> busy[rec_done_rbuf] && !formed[rec_done_rbuf]);
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_ready);
   a_alloc_apart :
@@ -489,10 +537,10 @@ module olm_wform_result
   ));
   a_read_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_valid && !row.last |-> read_row == row_index + 1'b1);
+    row_valid && row_index < SZ.ws_row_idx_w'(SZ.num_layer) |-> read_row == row_index + 1'b1);
   a_read_direct :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_valid && !row.last && !skid_valid |-> $past(
+    row_valid && row_index < SZ.ws_row_idx_w'(SZ.num_layer) && !skid_valid |-> $past(
       g_slice[0].ram_re
   ) && $past(
       g_slice[0].ram_raddr

@@ -213,10 +213,13 @@ module olm_wform_side
   );
 
   // stage 5: gain, scale, shift and the noise product
+  localparam logic [SCALE_W-1:0] KBEST_SCALE = SCALE_W'(1) << (SCALE_W - 1);
+
   logic                    s5_valid;
   logic                    s5_rbuf;
   logic      [ ROW_AW-1:0] s5_row;
   logic                    s5_active;
+  logic                    s5_kbest;
   wide_t                   s5_nv_exp;
   logic      [   NV_W-1:0] s5_nv_low;
   logic      [   NV_W-1:0] s5_nv_high;
@@ -224,17 +227,30 @@ module olm_wform_side
   logic      [SCALE_W-1:0] s5_scale;
   logic      [SHIFT_W-1:0] s5_shift;
   wide_t                   shift_raw;
+  wide_t                   shift_top;
   wide_t                   gain_exp;
 
+  // a K-best row leaves out the unbiasing gain, and takes the shift of a gain of exactly 1
+  assign shift_top = recip_tag.tag.kbest ? wide_t'(FIX_W) : wide_t'(recip_tag.top);
   assign gain_exp  = 8 - wide_t'(recip_tag.top);
-  assign shift_raw = wide_t'(recip_tag.top) - wide_t'(17 + OUT_FRAC_W) - recip_tag.wexp;
+  assign shift_raw = shift_top - wide_t'(17 + OUT_FRAC_W) - recip_tag.wexp;
+
+  pfloat16_t               gain_code;
+  logic      [SCALE_W-1:0] scale_code;
+
+  assign gain_code = recip_tag.tag.kbest ? '0 : pf_encode(
+      NV_W'(recip_mant), NVLEN_W'(MANT_W), gain_exp
+  );
+  assign scale_code = recip_tag.tag.kbest ? KBEST_SCALE
+                                          : SCALE_W'((SCALE_W + 9)'(recip_mant) + (SCALE_W + 9)'(256) >> 9);
 
   always_ff @(posedge clk) begin
     s5_rbuf    <= recip_tag.tag.rbuf;
     s5_row     <= recip_tag.tag.row;
     s5_active  <= recip_tag.tag.active;
-    s5_gain    <= pf_encode(NV_W'(recip_mant), NVLEN_W'(MANT_W), gain_exp);
-    s5_scale   <= SCALE_W'((SCALE_W + 9)'(recip_mant) + (SCALE_W + 9)'(256) >> 9);
+    s5_kbest   <= recip_tag.tag.kbest;
+    s5_gain    <= gain_code;
+    s5_scale   <= scale_code;
     s5_shift   <= (shift_raw < 0) ? '0 : (shift_raw > 63) ? SHIFT_W'(63) : SHIFT_W'(shift_raw);
     s5_nv_low  <= NV_W'(recip_tag.rest) * NV_W'(recip_mant[HALF_MANT-1:0]);
     s5_nv_high <= NV_W'(recip_tag.rest) * NV_W'(recip_mant[MANT_W-1:HALF_MANT]);
@@ -246,6 +262,7 @@ module olm_wform_side
   logic                    s6_rbuf;
   logic      [ ROW_AW-1:0] s6_row;
   logic                    s6_active;
+  logic                    s6_kbest;
   wide_t                   s6_nv_exp;
   logic      [   NV_W-1:0] s6_nv_value;
   pfloat16_t               s6_gain;
@@ -256,6 +273,7 @@ module olm_wform_side
     s6_rbuf     <= s5_rbuf;
     s6_row      <= s5_row;
     s6_active   <= s5_active;
+    s6_kbest    <= s5_kbest;
     s6_nv_exp   <= s5_nv_exp;
     s6_nv_value <= s5_nv_low + (s5_nv_high << HALF_MANT);
     s6_gain     <= s5_gain;
@@ -268,6 +286,7 @@ module olm_wform_side
   logic                    s7_rbuf;
   logic      [ ROW_AW-1:0] s7_row;
   logic                    s7_active;
+  logic                    s7_kbest;
   wide_t                   s7_nv_exp;
   logic      [   NV_W-1:0] s7_nv_value;
   logic      [NVLEN_W-1:0] s7_nv_length;
@@ -279,6 +298,7 @@ module olm_wform_side
     s7_rbuf      <= s6_rbuf;
     s7_row       <= s6_row;
     s7_active    <= s6_active;
+    s7_kbest     <= s6_kbest;
     s7_nv_exp    <= s6_nv_exp;
     s7_nv_value  <= s6_nv_value;
     s7_nv_length <= bit_length(s6_nv_value);
@@ -295,7 +315,7 @@ module olm_wform_side
       out_entry.shift <= s7_shift;
       out_entry.scale <= s7_scale;
       out_entry.gain  <= s7_gain;
-      out_entry.nvar  <= pf_encode(s7_nv_value, s7_nv_length, s7_nv_exp);
+      out_entry.nvar  <= s7_kbest ? '0 : pf_encode(s7_nv_value, s7_nv_length, s7_nv_exp);
     end else begin
       out_entry <= '0;
     end

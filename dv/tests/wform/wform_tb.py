@@ -1,5 +1,6 @@
 """olm_wform unit smoke test: H buffer, olm_inv and olm_wstore models, a small sequencer."""
 
+import os
 import random
 import sys
 from collections import deque
@@ -14,6 +15,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from olm_model import chain, channels, dl, formats, inv, structs, wform  # noqa: E402
 from tb.streams import pack_samples  # noqa: E402
+
+import kbest_ref  # noqa: E402
 
 HBUF_RD_LAT = 2
 NUM_ANT = structs.NUM_ANT
@@ -32,7 +35,16 @@ WFORM_CMD = structs.Struct("wform_cmd_t", [
     ("group", structs.GROUP_W), ("layers", structs.LAYERS_W), ("reg_val", 16),
     ("bexp", structs.EXP_W), ("slot", structs.SLOT_W), ("symbol", structs.SYM_W),
     ("ver", structs.ver_t), ("prev_ver", structs.ver_t), ("pivot_flag", 1),
-    ("pivot_mask", NUM_LAYER)])
+    ("pivot_mask", NUM_LAYER), ("det", 1)])
+
+# the package's ctrl_t, of which the unit reads dl_power
+CTRL = structs.Struct("ctrl_t", [
+    ("enable", 1), ("n_prb", structs.PRB_W), ("pivot_thr", 24), ("pivot_skip", 1),
+    ("hold_timeout", 24), ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", structs.SYM_W),
+    ("llr_clip", 15)])
+
+# K-best blocks, the record's place and the rows of an uplink commit
+KB = kbest_ref.sizes(os.environ.get("OLM_CFG", "CFG_DEFAULT"))
 
 
 def val(signal):
@@ -109,7 +121,8 @@ def downlink_weights(b_re, b_im, rexp, h_re, h_im, layers, reg_val, bexp, dl_pow
 
 
 class Job:
-    def __init__(self, serial, rng, synthetic=False, direction=0, dl_power=0):
+    def __init__(self, serial, rng, synthetic=False, direction=0, dl_power=0, kbest=False,
+                 corner=None):
         self.serial = serial
         self.direction = direction
         self.dl_power = dl_power
@@ -120,6 +133,8 @@ class Job:
         first = [0, 16, 1, 9] if synthetic else [1, 16, 2, 9]
         self.layers = (min(first[serial], NUM_LAYER) if serial < 4
                        else int(rng.integers(1, NUM_LAYER + 1)))
+        if kbest:
+            self.layers = serial % KB["blocks"] + 1
         # the channel classes draw 64 antennas, of which a smaller configuration keeps the first
         group = channels.make_group(self.kind, max(self.layers, 1), seed=100 + serial)
         h_re = np.zeros((NUM_ANT, NUM_LAYER), np.int64)
@@ -142,16 +157,50 @@ class Job:
         self.bexp = result["bexp"]
         self.ainv_rows = inv.ainv_rows(result["b_re"], result["b_im"], result["rexp"],
                                        rob=self.rob)
-        self.rows = result["rows"]
+        self.rows = list(result["rows"])
+        # det at 1 is a K-best job only for an uplink group of 1 to KB["blocks"] layers
+        blocks = KB["blocks"]
+        self.det = int(kbest or (rng.random() < 0.3
+                                 and (direction or not 1 <= self.layers <= blocks)))
+        self.kbest = bool(kbest)
+        if kbest:
+            self.make_kbest(rng, result, corner)
+        else:
+            # factors that a linear or downlink job must leave out of its rows
+            width = kbest_ref.ldl_struct(blocks).width
+            self.ldl = int.from_bytes(rng.bytes((width + 7) // 8), "little") & formats.mask(width)
+            if not direction and KB["own_row"]:
+                self.rows.append(0)
         self.fields = dict(
             rob=self.rob, op=WF_FORM, hslot=self.hslot, dir=direction, group=self.group,
             layers=self.layers, reg_val=self.nvar, bexp=formats.to_unsigned(self.bexp, 8),
             slot=int(rng.integers(0, 1 << 16)), symbol=int(rng.integers(0, 14)),
             ver=int(rng.integers(0, 1 << 18)), prev_ver=int(rng.integers(0, 1 << 18)),
-            pivot_flag=result["pivot_flag"], pivot_mask=result["pivot_mask"])
+            pivot_flag=result["pivot_flag"], pivot_mask=result["pivot_mask"], det=self.det)
+        if kbest:
+            self.fields["reg_val"] = self.reg_val
         self.discard = rng.random() < 0.25
         self.formed = False
         self.ended = False
+
+    def make_kbest(self, rng, result, corner):
+        """Factors, command noise and the expected sideband and record of a K-best job."""
+        blocks = KB["blocks"]
+        self.reg_val = self.nvar
+        if corner is None:
+            factors = kbest_ref.factors_from_gram(result["a_re"], result["a_im"], blocks)
+        else:
+            factors, self.reg_val = corner(rng, result["bexp"])
+        self.ldl = kbest_ref.pack_factors(factors, blocks)
+        rec = kbest_ref.record(factors, self.reg_val, result["bexp"], self.layers, blocks, True)
+        self.record = rec
+        side = kbest_ref.kbest_side(self.rows[NUM_LAYER], result["b_re"], result["b_im"],
+                                    result["rexp"], self.h_re, self.h_im, self.layers,
+                                    result["bexp"])
+        if KB["own_row"]:
+            self.rows = self.rows[:NUM_LAYER] + [side, rec]
+        else:
+            self.rows = self.rows[:NUM_LAYER] + [side | rec << KB["rec_lsb"]]
 
     def downlink(self, h_re, h_im):
         """Rows of S stored as the uplink stores layers, alpha from the group's noise variance."""
@@ -239,8 +288,9 @@ class Tb:
     async def reset(self):
         dut = self.dut
         dut.rst_n.value = 0
-        dut.ctrl.value = structs.ctrl_t.pack(dl_power=self.dl_power)
-        for name in ("cmd_valid", "cmd", "rsp_ready", "ainv_valid", "ainv", "hb_req_ready",
+        dut.ctrl.value = CTRL.pack(dl_power=self.dl_power)
+        for name in ("cmd_valid", "cmd", "rsp_ready", "ainv_valid", "ainv", "ainv_ldl",
+                     "hb_req_ready",
                      "hb_rsp_valid", "hb_rsp_data", "cm_hdr_ready", "cm_row_ready",
                      "cm_done_valid", "cm_done_status", "dl_cm_hdr_ready", "dl_cm_row_ready",
                      "dl_cm_done_valid", "dl_cm_done_status"):
@@ -264,7 +314,7 @@ class Tb:
             job = self.jobs[self.form_sent]
             self.write_slot(job)
             self.cmds.append((job, job.fields))
-            self.ainv.extend(job.ainv_rows)
+            self.ainv.extend((row, job.ldl) for row in job.ainv_rows)
             self.form_sent += 1
         return self.cmds[0] if self.cmds else None
 
@@ -289,7 +339,8 @@ class Tb:
 
             offer_ainv = bool(self.ainv) and self.prng.random() >= self.ainv_gap
             dut.ainv_valid.value = int(offer_ainv)
-            dut.ainv.value = self.ainv[0] if offer_ainv else 0
+            dut.ainv.value = self.ainv[0][0] if offer_ainv else 0
+            dut.ainv_ldl.value = self.ainv[0][1] if offer_ainv else 0
 
             dut.rsp_ready.value = int(self.prng.random() < self.ready_p)
             for prefix in ("cm", "dl_cm"):
@@ -344,7 +395,7 @@ class Tb:
         assert self.commit is not None, "row without a header"
         job = self.commit["job"]
         row = self.commit["row"]
-        assert fields["row"] == row and fields["last"] == int(row == NUM_LAYER)
+        assert fields["row"] == row and fields["last"] == int(row == len(job.rows) - 1)
         if fields["data"] != job.rows[row]:
             if row < NUM_LAYER:
                 dut_re, dut_im = formats.unpack_cplx16(fields["data"], NUM_ANT)
@@ -355,12 +406,16 @@ class Tb:
                     f"row {row}, {len(bad)} antennas differ, first {bad[0]}: "
                     f"dut {dut_re[bad[0]]} {dut_im[bad[0]]} model {ref_re[bad[0]]} "
                     f"{ref_im[bad[0]]}")
+            if row > NUM_LAYER or job.kbest:
+                raise AssertionError(
+                    f"job {job.serial} ({job.layers} layers, det {job.det}) row {row}: dut "
+                    f"{fields['data']:#x} expected {job.rows[row]:#x}")
             side_t = structs.dl_side_row_t if job.direction else structs.ul_side_row_t
             dut_side = side_t.unpack(fields["data"])
             ref_side = side_t.unpack(job.rows[row])
             raise AssertionError(f"job {job.serial} sideband: dut {dut_side} model {ref_side}")
         self.commit["row"] += 1
-        if row == NUM_LAYER:
+        if row == len(job.rows) - 1:
             self.done_at = self.cycle + self.prng.randint(1, 20)
 
     def check_rsp(self, fields):
@@ -378,7 +433,7 @@ class Tb:
             assert fields["op"] == WF_DISCARD and fields["status"] == WF_DROPPED
         else:
             assert fields["op"] == WF_COMMIT and self.commit and self.commit["done"]
-            assert self.commit["row"] == NUM_LAYER + 1
+            assert self.commit["row"] == len(job.rows)
             expected = WF_PUBLISHED if self.commit["status"] == CM_PUBLISHED else WF_TIMEOUT
             assert fields["status"] == expected, f"COMMIT status {fields['status']}"
             self.commit = None
@@ -401,11 +456,13 @@ def clear(tb):
     tb.form_done_cycles = []
 
 
-async def run_jobs(tb, count, timeout, synthetic=False):
+async def run_jobs(tb, count, timeout, synthetic=False, kbest=False, corners=None):
     clear(tb)
-    tb.dut.ctrl.value = structs.ctrl_t.pack(dl_power=tb.dl_power)
+    tb.dut.ctrl.value = CTRL.pack(dl_power=tb.dl_power)
     tb.jobs = [Job(serial, tb.rng, synthetic, tb.directions[serial % len(tb.directions)],
-                   tb.dl_power) for serial in range(count)]
+                   tb.dl_power, kbest=kbest and tb.directions[serial % len(tb.directions)] == 0,
+                   corner=corners[serial % len(corners)] if corners else None)
+               for serial in range(count)]
     task = cocotb.start_soon(tb.clock_loop())
     start = tb.cycle
     while tb.head < count:
@@ -454,6 +511,61 @@ async def test_wform_downlink_corners(dut):
     for exp, mant in ((16, 1024), (3, 2047), (0, 0), (31, 1), (0, 1)):
         tb.dl_power = formats.ufloat16_pack(exp, mant)
         await run_jobs(tb, 6, timeout=12000, synthetic=True)
+
+
+def corner_factors(rng, bexp):
+    """Pivots at chosen ratios to the noise, and coefficients from tiny to saturating."""
+    blocks = KB["blocks"]
+    ratios = [0.5, 1.0, 1.0 + 2.0 ** -20, 16 / 15, 1.07, 2.0, 1e3, 65537.0, 1e5, 1e9]
+    if rng.random() < 0.2:
+        reg_val = 0
+        noise = 2.0 ** int(rng.integers(0, 40))
+    else:
+        reg_val = formats.ufloat16_pack(int(rng.integers(0, 32)), int(rng.integers(1, 2048)))
+        noise = formats.ufloat16_decode(reg_val)
+    pivot = []
+    for _ in range(blocks):
+        value = noise * ratios[int(rng.integers(0, len(ratios)))] * 2.0 ** -(bexp + 23)
+        pivot.append(kbest_ref.encode_pivot(value))
+    coef = []
+    for _ in range(max(blocks * (blocks - 1) // 2, 1)):
+        if rng.random() < 0.1:
+            coef.append(dict(re=0, im=0, exp=kbest_ref.E_MIN))
+            continue
+        exp = int(rng.integers(-60, 8))
+        limit = 1 << 23
+        coef.append(dict(re=int(rng.integers(-limit, limit)), im=int(rng.integers(-limit, limit)),
+                         exp=exp))
+    return dict(pivot=pivot, coef=coef), reg_val
+
+
+@cocotb.test()
+async def test_wform_kbest(dut):
+    """K-best groups of model chain groups among linear and downlink ones, factors from the
+    Gram matrix: gain-free sideband, det and the record."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=27)
+    tb.directions = [0, 0, 1, 0]
+    await tb.reset()
+    tb.ainv_gap = 0.3
+    await run_jobs(tb, 12, timeout=24000, kbest=True)
+    assert sum(job.kbest for job in tb.jobs) >= 8
+
+
+@cocotb.test()
+async def test_wform_kbest_corners(dut):
+    """Pivots at and below the noise, the bias limit, no noise, large and tiny couplings."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=28)
+    await tb.reset()
+    await run_jobs(tb, 16, timeout=30000, kbest=True, corners=[corner_factors])
+    records = [kbest_ref.record_fields(job.record, KB["blocks"]) for job in tb.jobs]
+    biases = [entry[0] for rec in records for entry in rec["layers"]]
+    distances = [entry[2] for rec in records for entry in rec["layers"]]
+    parts = [part for rec in records for pair in rec["couplings"] for part in pair]
+    assert kbest_ref.REC_MAX in biases and 0 in distances, "no group reached the bias limit"
+    assert kbest_ref.REC_MAX in distances, "no group reached the distance limit"
+    assert (1 << 23) - 1 in parts or -(1 << 23) in parts, "no coupling saturated"
 
 
 @cocotb.test()
