@@ -31,6 +31,7 @@ module olm_inv_fv
   logic                      a_ready;
   logic                      ainv_valid;
   olm_cfg #(CFG)::ainv_row_t ainv;
+  olm_cfg #(CFG)::ldl_t      ainv_ldl;
 
   olm_inv #(
       .CFG(CFG)
@@ -49,7 +50,8 @@ module olm_inv_fv
       .a         (a),
       .ainv_valid(ainv_valid),
       .ainv_ready(ainv_ready),
-      .ainv      (ainv)
+      .ainv      (ainv),
+      .ainv_ldl  (ainv_ldl)
   );
 
 endmodule

@@ -15,7 +15,10 @@ module olm_wstore_fv
         ws_slots: 4,
         dl_ws_slots: 9,
         out_fifo_depth: 512,
-        dl_inflight_default: 8
+        dl_inflight_default: 8,
+        kbest_layers: 4,
+        kbest_survivors: 8,
+        kbest_children: 4
     },
     localparam int unsigned ROW_IDX_W = olm_sizes(CFG).ws_row_idx_w
 ) (
@@ -165,7 +168,7 @@ module olm_wstore_fv
     assume (cm_hdr.group < GROUP_W'(NUM_GROUP));
     assume (pf_req.group < GROUP_W'(NUM_GROUP));
     assume (cm_row.row == row_count_q);
-    assume (cm_row.last == (row_count_q == ROW_IDX_W'(olm_sizes(CFG).ws_rows_per_slot - 1)));
+    assume (cm_row.last == (row_count_q == ROW_IDX_W'(olm_sizes(CFG).ul_ws_rows_per_slot - 1)));
     if (rst_n && live_q) begin
       assume (!hdr_wait_q || (cm_hdr_valid && cm_hdr == hdr_last_q));
       assume (!row_wait_q || (cm_row_valid && cm_row.row == row_index_last_q &&
@@ -216,7 +219,7 @@ module olm_wstore_fv
   end
 
   // induction strengthening, every slot in use holds the tags of its version
-  localparam int unsigned NUM_ROW = olm_sizes(CFG).ws_rows_per_slot;
+  localparam int unsigned NUM_ROW = olm_sizes(CFG).ul_ws_rows_per_slot;
 
   logic [NUM_GROUP-1:0] mapped_ok;
   logic [  NUM_ROW-1:0] commit_ok;

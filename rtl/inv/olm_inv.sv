@@ -264,6 +264,13 @@ module olm_inv
     end
   end
 
+  // Factors of the group on ainv. A group's factors are queued when its output starts and leave
+  // with its last row. At most one group per context is between the two, so the queue never fills.
+  ldl_t                     factors          [CTX];
+  logic                     ldl_room;
+  logic                     ldl_valid;
+  logic [$clog2(CTX+1)-1:0] unused_ldl_count;
+
   // datapath
   olm_inv_dp #(
       .CFG(CFG)
@@ -295,13 +302,6 @@ module olm_inv
       .factor_read    (cmd_pop),
       .factor_read_ctx(phase)
   );
-
-  // Factors of the group on ainv. A group's factors are queued when its output starts and leave
-  // with its last row. At most one group per context is between the two, so the queue never fills.
-  ldl_t                     factors          [CTX];
-  logic                     ldl_room;
-  logic                     ldl_valid;
-  logic [$clog2(CTX+1)-1:0] unused_ldl_count;
 
   olm_fifo #(
       .T    (ldl_t),

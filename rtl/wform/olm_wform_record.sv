@@ -56,7 +56,6 @@ module olm_wform_record
   end
 
   typedef olm_cfg#(CFG)::ldl_t ldl_t;
-  typedef olm_cfg#(CFG)::kbest_rec_t kbest_rec_t;
   typedef logic signed [EXP_DIFF_W-1:0] shift_t;
 
   // layers of a coupling, in the record's pair order
@@ -430,11 +429,12 @@ module olm_wform_record
   );
 
   // stage 7: the bias, and the layer entry
-  logic       [KBEST_REC_W-1:0] bias_value;
-  logic       [      LEN_W-1:0] bias_shift;
-  logic       [KBEST_REC_W-1:0] bias       [NUM_BUF] [KB];
-  kbest_rec_t                   rec_q      [NUM_BUF];
-  logic                         layer_live;
+  logic                [KBEST_REC_W-1:0] bias_value;
+  logic                [      LEN_W-1:0] bias_shift;
+  logic                [KBEST_REC_W-1:0] bias        [NUM_BUF][   KB];
+  kbest_rec_layer_t                      rec_layer   [NUM_BUF][   KB];
+  kbest_rec_coupling_t                   rec_coupling[NUM_BUF][PAIRS];
+  logic                                  layer_live;
 
   assign bias_shift = second_tag.top - LEN_W'(28);
   assign layer_live = job[second_tag.rbuf].kbest
@@ -455,13 +455,13 @@ module olm_wform_record
     if (second_valid) begin
       bias[second_tag.rbuf][second_tag.layer] <= bias_value;
       if (layer_live) begin
-        rec_q[second_tag.rbuf].layer[second_tag.layer] <= '{
+        rec_layer[second_tag.rbuf][second_tag.layer] <= '{
             bias: bias_value,
             energy_scale: second_tag.energy,
             dist_scale: second_tag.distance
         };
       end else begin
-        rec_q[second_tag.rbuf].layer[second_tag.layer] <= '0;
+        rec_layer[second_tag.rbuf][second_tag.layer] <= '0;
       end
     end
   end
@@ -587,9 +587,9 @@ module olm_wform_record
   always_ff @(posedge clk) begin
     if (c3_valid) begin
       if (c3_live) begin
-        rec_q[c3_rbuf].coupling[c3_pair] <= '{im: sat_rec(round_im), re: sat_rec(round_re)};
+        rec_coupling[c3_rbuf][c3_pair] <= '{im: sat_rec(round_im), re: sat_rec(round_re)};
       end else begin
-        rec_q[c3_rbuf].coupling[c3_pair] <= '0;
+        rec_coupling[c3_rbuf][c3_pair] <= '0;
       end
     end
   end
@@ -622,7 +622,16 @@ module olm_wform_record
     end
   end
 
-  assign rec = rec_q;
+  always_comb begin
+    for (int b = 0; b < NUM_BUF; b++) begin
+      for (int i = 0; i < KB; i++) begin
+        rec[b].layer[i] = rec_layer[b][i];
+      end
+      for (int p = 0; p < PAIRS; p++) begin
+        rec[b].coupling[p] = rec_coupling[b][p];
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   logic [KB-1:0] bias_written[NUM_BUF];

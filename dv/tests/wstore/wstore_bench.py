@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from wstore_model import Model
-from wstore_types import (HDR, PF_REQ, PF_ROW, PUB, ROW, ROW_W, ROWS, TAG, NO_VER, pack, unpack)
+from wstore_types import (HDR, PF_REQ, PF_ROW, PUB, ROW, ROW_W, UL_ROWS, TAG, NO_VER, pack, unpack)
 
 
 class Commit:
@@ -16,7 +16,7 @@ class Commit:
         self.hdr = {"dir": 0, "group": group, "ver": ver, "prev_ver": prev_ver,
                     "slot": slot, "symbol": symbol}
         rng = rng or random.Random(group)
-        self.data = data or [rng.getrandbits(ROW_W) for _ in range(ROWS)]
+        self.data = data or [rng.getrandbits(ROW_W) for _ in range(UL_ROWS)]
         self.start = start
         self.hdr_cycle = None
         self.rows_sent = 0
@@ -105,7 +105,7 @@ class Bench:
                 if getattr(cm, "row_offered", False) or self.rng.random() >= self.row_gap:
                     r = cm.rows_sent
                     d.cm_row_valid.value = 1
-                    d.cm_row.value = pack(ROW, {"row": r, "last": int(r == ROWS - 1),
+                    d.cm_row.value = pack(ROW, {"row": r, "last": int(r == UL_ROWS - 1),
                                                 "data": cm.data[r]})
                     cm.row_offered = True
 
@@ -155,7 +155,7 @@ class Bench:
         if s["cm_row_valid"] and s["cm_row_ready"]:
             cm.rows_sent += 1
             cm.row_offered = False
-            if cm.rows_sent == ROWS:
+            if cm.rows_sent == UL_ROWS:
                 self.hs.append((c, "rows_done", cm))
                 self.commit = None
         if s["pf_req_valid"] and s["pf_req_ready"]:

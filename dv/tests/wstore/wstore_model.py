@@ -6,7 +6,7 @@ both high in cycle c and takes effect at the end of that cycle.
 
 from collections import defaultdict
 
-from wstore_types import ROWS, NO_VER, ver_key
+from wstore_types import UL_ROWS, NO_VER, ver_key
 
 CM_PUBLISHED = 0
 CM_TIMEOUT = 1
@@ -51,7 +51,7 @@ class Model:
         self.errors.append(f"cycle {self.cycle}: {msg}")
 
     def _busy(self, c):
-        return self.pf is not None and self.pf["t"] + 1 <= c <= self.pf["t"] + ROWS
+        return self.pf is not None and self.pf["t"] + 1 <= c <= self.pf["t"] + UL_ROWS
 
     def _rule(self, c):
         """Release conditions of the held commit as seen by the decision in cycle c."""
@@ -69,7 +69,7 @@ class Model:
     def step(self, s):
         c = self.cycle
         busy = self._busy(c)
-        last = busy and c == self.pf["t"] + ROWS
+        last = busy and c == self.pf["t"] + UL_ROWS
 
         # ready signals
         exp_hdr_ready = c >= 1 and self.state == "idle" and self.free_prev > 0
@@ -119,9 +119,9 @@ class Model:
             g = s["pf_req"]["group"]
             ver = self.ver[g]
             data = self.data[g]
-            for r in range(ROWS):
+            for r in range(UL_ROWS):
                 self.expect[c + 2 + r].append(
-                    ("row", g, ver, r, r == ROWS - 1, data[r] if ver is not None else None))
+                    ("row", g, ver, r, r == UL_ROWS - 1, data[r] if ver is not None else None))
             self.pf_log.append((c, g, ver))
             if ver is None:
                 self.cover["pf_unpublished"] += 1
@@ -142,12 +142,12 @@ class Model:
                 if pf_fire and s["pf_req"]["group"] == g:
                     held_by = c
                 elif (self.pf is not None and self.pf["group"] == g and self.pf["ver"] is not None
-                      and self.pf["t"] + 1 <= c <= self.pf["t"] + ROWS - 1):
+                      and self.pf["t"] + 1 <= c <= self.pf["t"] + UL_ROWS - 1):
                     held_by = self.pf["t"]
                 if held_by is None:
                     self.release_at[c] += 1
                 else:
-                    self.release_at[held_by + ROWS] += 1
+                    self.release_at[held_by + UL_ROWS] += 1
                     self.cover["old_slot_held"] += 1
             self.ver[g] = new_ver
             self.data[g] = list(self.rows)
@@ -170,10 +170,10 @@ class Model:
         if row_fire:
             row = s["cm_row"]
             r = len(self.rows)
-            if row["row"] != r or row["last"] != (r == ROWS - 1):
+            if row["row"] != r or row["last"] != (r == UL_ROWS - 1):
                 self._err(f"stimulus row {row['row']} out of order")
             self.rows.append(row["data"])
-            if len(self.rows) == ROWS:
+            if len(self.rows) == UL_ROWS:
                 self.state = "hold"
                 self.hold_start = c + 1
 

@@ -5,7 +5,7 @@ import os
 import cocotb
 
 from wstore_bench import Bench, Commit
-from wstore_types import NO_VER, ROWS, ver
+from wstore_types import NO_VER, UL_ROWS, ver
 
 NUM_GROUP = int(os.environ.get("WS_GROUPS", "69"))
 NUM_SLOT = int(os.environ.get("WS_SLOTS", "75"))
@@ -81,16 +81,16 @@ async def commit_meets_prefetch(dut):
 
 @cocotb.test()
 async def reads_beat_writes(dut):
-    """Prefetches every ROWS + 7 cycles while commits stream their rows through the same port."""
+    """Prefetches every UL_ROWS + 7 cycles while commits stream their rows through the same port."""
     bench = await make_bench(dut, seed=3)
     for g in range(4):
         bench.commits.append(Commit(10 + g, ver(20 + g), rng=bench.rng))
     start = bench.cycle + 2
     for i in range(12):
-        bench.pf_queue.append((start + (ROWS + 7) * i, 10 + (i % 4)))
+        bench.pf_queue.append((start + (UL_ROWS + 7) * i, 10 + (i % 4)))
     await bench.drain()
     bench.check()
-    assert bench.model.cover["row_waits_for_read"] >= ROWS
+    assert bench.model.cover["row_waits_for_read"] >= UL_ROWS
     assert len(pub_cycles(bench, 13)) == 1
 
 
@@ -285,7 +285,7 @@ async def reset_mid_commit(dut):
     g = 1
     await publish_base(bench, g, ver(1))
     bench.commits.append(Commit(g, ver(2), rng=bench.rng))
-    await run_until(bench, lambda: bench.commit is not None and bench.commit.rows_sent == ROWS // 2)
+    await run_until(bench, lambda: bench.commit is not None and bench.commit.rows_sent == UL_ROWS // 2)
     await bench.reset(3)
     bench.pf_queue.append((0, g))
     bench.commits.append(Commit(7, ver(1), rng=bench.rng))

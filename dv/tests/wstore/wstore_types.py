@@ -1,13 +1,19 @@
 """Packed layouts of the weight store's ports, most significant field first."""
 
 from olm_model import structs
+from olm_model.pkgparse import configuration
 
 SLOT_W = 16
 SYM_W = 4
 GROUP_W = 7
 ROW_IDX_W = structs.WS_ROW_IDX_W
 ROW_W = structs.WS_ROW_W
+# rows per slot: the downlink bank has the weight rows and the sideband row, and the uplink bank one
+# row more where the K-best record does not fit the sideband row's free bits
 ROWS = structs.NUM_LAYER + 1
+_BLOCKS = min(configuration(structs.CFG_NAME)["kbest_layers"], structs.NUM_LAYER)
+_RECORD_W = _BLOCKS * 72 + max(_BLOCKS * (_BLOCKS - 1) // 2, 1) * 48
+UL_ROWS = ROWS + int(structs.NUM_LAYER * 64 + 64 + _RECORD_W > structs.WS_ROW_W)
 
 VER = [("valid", 1), ("slot", SLOT_W), ("idx", 1)]
 HDR = [("dir", 1), ("group", GROUP_W), ("ver", VER), ("prev_ver", VER), ("slot", SLOT_W),
