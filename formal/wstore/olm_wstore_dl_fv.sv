@@ -15,7 +15,10 @@ module olm_wstore_dl_fv
         ws_slots: 4,
         dl_ws_slots: 9,
         out_fifo_depth: 512,
-        dl_inflight_default: 8
+        dl_inflight_default: 8,
+        kbest_layers: 4,
+        kbest_survivors: 8,
+        kbest_children: 4
     },
     localparam int unsigned ROW_IDX_W = olm_sizes(CFG).ws_row_idx_w
 ) (

@@ -68,6 +68,7 @@ module olm_top
   typedef olm_cfg#(CFG)::wform_rsp_t wform_rsp_t;
   typedef olm_cfg#(CFG)::arow_t arow_t;
   typedef olm_cfg#(CFG)::ainv_row_t ainv_row_t;
+  typedef olm_cfg#(CFG)::ldl_t ldl_t;
   typedef olm_cfg#(CFG)::commit_row_t commit_row_t;
   typedef olm_cfg#(CFG)::pf_row_t pf_row_t;
   typedef olm_cfg#(CFG)::dlap_evt_t dlap_evt_t;
@@ -381,6 +382,7 @@ module olm_top
   logic      ainv_valid;
   logic      ainv_ready;
   ainv_row_t ainv_row;
+  ldl_t      ainv_ldl;
 
   olm_inv #(
       .CFG(CFG)
@@ -399,7 +401,8 @@ module olm_top
       .a         (a_row),
       .ainv_valid(ainv_valid),
       .ainv_ready(ainv_ready),
-      .ainv      (ainv_row)
+      .ainv      (ainv_row),
+      .ainv_ldl  (ainv_ldl)
   );
 
   logic           cm_hdr_valid;
@@ -434,6 +437,7 @@ module olm_top
       .ainv_valid       (ainv_valid),
       .ainv_ready       (ainv_ready),
       .ainv             (ainv_row),
+      .ainv_ldl         (ainv_ldl),
       .hb_req_valid     (wf_hb_req_valid),
       .hb_req_ready     (wf_hb_req_ready),
       .hb_req_addr      (wf_hb_req_addr),

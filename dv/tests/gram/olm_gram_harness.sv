@@ -18,7 +18,10 @@ module olm_gram_harness
         ws_slots: BASE.ws_slots,
         dl_ws_slots: BASE.dl_ws_slots,
         out_fifo_depth: BASE.out_fifo_depth,
-        dl_inflight_default: BASE.dl_inflight_default
+        dl_inflight_default: BASE.dl_inflight_default,
+        kbest_layers: BASE.kbest_layers,
+        kbest_survivors: BASE.kbest_survivors,
+        kbest_children: BASE.kbest_children
     },
     localparam sizes_t SZ = olm_sizes(CFG)
 ) (
