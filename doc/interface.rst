@@ -394,9 +394,12 @@ through a 512-entry FIFO, so ``tready`` may be low for a while without loss. Whe
 further beat is dropped and reported. A beat accepted at ``m_ul_layer`` is held until the end of
 that cycle, so a beat that reaches a full FIFO in the same cycle is dropped.
 
-The weights of a group are checked once per group occurrence (one group in one symbol), at its
-first beat, and the result holds for every subcarrier of the occurrence. A period with
-``CTRL.ENABLE`` at 0 inside an occurrence does not start a new one. The outcome of the check:
+A group occurrence on the uplink is a run of accepted beats with the same slot, symbol and
+group. Its first beat is the first accepted beat after either reset, or an accepted beat whose
+slot, symbol or group differs from those of the accepted beat before it. A period with
+``CTRL.ENABLE`` at 0 inside an occurrence does not start a new one. The weights of a group are
+checked once per occurrence, at its first beat, and the result holds for every subcarrier of the
+occurrence. The outcome of the check:
 
 .. list-table::
    :header-rows: 1
@@ -415,6 +418,17 @@ with a pivot below ``PIVOT.THR``, and flag bit 2 (saturation) is set when any la
 layer count saturated. Layers at or above the layer count with which the weights were formed are
 output as zero with zero gain and noise variance. On missing-weights and zero-layer beats, flag
 bits 1 and 2 are 0.
+
+A missing occurrence raises one uplink missing event (``STATUS.MISSING`` and one count of
+``MISSING_CNT``), whether or not any of its subcarriers is complete or leaves the FIFO, and an
+occurrence whose layer count is 0 raises none. A soft reset ends the occurrence in progress, and
+the occurrence that starts at the first accepted beat after it, even in the same slot, symbol and
+group, is checked and counted on its own. It is missing unless its layer count is 0, because the
+soft reset clears the weights, so an occurrence split by a soft reset can count twice. The event
+reaches ``STATUS`` and ``MISSING_CNT`` 1 to 7 cycles after the first beat was presented. A soft
+reset whose write completes 1 to 7 cycles after the first beat of a missing occurrence can
+therefore drop the event with the beat, and one that completes 8 or more cycles after it leaves
+the event counted.
 
 Weight versions
 ~~~~~~~~~~~~~~~
@@ -546,15 +560,27 @@ are presented at the ports:
 
 The required version of an occurrence therefore depends only on the order of the CE groups and
 layer beats at the ports. An SRS group whose last CE beat is presented in the same cycle as the
-first beat of an occurrence, or before it, counts before that occurrence. The switch is
-symbol-exact: every occurrence of a group in one symbol requires one version. With the
-downlink stream in symbol order and SRS groups counted in the order of their symbols, an SRS in
-symbol d is used from symbol d + ``DL_SWITCH`` on, while the version before it stays in use until
-then. When a newer SRS group of the same group is counted before the stream reaches the
-activation of a pending one, the older one is cancelled, so two SRS groups of one group fewer
-than ``DL_SWITCH`` symbols apart are used only as the newer one. A version whose activation was
-reached during a gap in the downlink stream (a guard, uplink slots, a pause of many slots) is
-promoted at the group's next occurrence.
+first beat of an occurrence, or before it, counts before that occurrence. With the downlink stream
+in symbol order, each group occurring once in a symbol, and SRS groups counted in the order of
+their symbols, the switch is exact to the symbol: an SRS in symbol d is used from symbol d +
+``DL_SWITCH`` on, while the version before it stays in use until then. When a newer SRS group of
+the same group is counted before the stream reaches the activation of a pending one, the older one
+is cancelled, so two SRS groups of one group fewer than ``DL_SWITCH`` symbols apart are used only
+as the newer one. A version whose activation was reached during a gap in the downlink stream (a
+guard, uplink slots, a pause of many slots) is promoted at the group's next occurrence.
+
+A group that occurs more than once in one symbol (after a jump back in the subcarrier index, which
+is a framing error, or in a repeated symbol) is promoted at each of its occurrences by the same
+rule. An SRS group that is counted between two occurrences of its group in symbol t, and whose
+activation is at or before t, is therefore used from the second occurrence on, while the first
+occurrence used the version before it.
+
+The activation is computed with the value that ``DL_SWITCH`` holds at the first beat of the
+occurrence, for every pending version, whenever it was counted. A write of ``DL_SWITCH`` while
+versions are pending therefore moves their activation as well, and a version that was promoted
+before the write stays current. An occurrence whose first beat is presented in the completion
+cycle of the write or later uses the new value, and one whose first beat is presented 8 or more
+cycles before the completion cycle uses the old value. An occurrence in between can use either.
 
 The required version is loaded when its weights have been committed to the downlink bank before
 the fetch at the occurrence's first beat. A downlink job commits within 2,000 cycles of its CE
@@ -914,8 +940,8 @@ writes.
      - 273
      - PRBs per symbol, a write of 0 or of more than 273 leaves the field unchanged
 
-``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT``, ``DL_POWER`` and ``DL_SWITCH`` are meant
-to be set while no traffic runs. A write while traffic runs applies from a point that is not specified: a
+``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT`` and ``DL_POWER`` are meant to be set
+while no traffic runs. A write while traffic runs applies from a point that is not specified: a
 job or group occurrence in progress can use the old value or the new one, and the symbol in
 progress at a change of ``N_PRB`` can end with framing and length reports. Every job whose CE group
 starts after the write, and every symbol that starts after the write, uses the new value, and the
@@ -935,7 +961,8 @@ normalized, as given in the weight formation document.
 versions). Its reset value of 4 leaves room for one symbol of channel estimation and the weight
 latency after the SRS, and for the downlink stream to run up to three symbols ahead of the air
 interface. A downlink stream that leads by more needs a larger value, or its first occurrences
-after an SRS find the new version not yet loaded.
+after an SRS find the new version not yet loaded. ``DL_SWITCH`` can be written while traffic
+runs, and the write applies as given in section Downlink versions.
 
 An uplink publication that the weight store has held for ``HOLD_TIMEOUT`` cycles without a
 release is discarded (weight store document, section Hold timeout). A ``HOLD_TIMEOUT`` of 0
@@ -1038,7 +1065,7 @@ Counters are 32 bits wide and stop at 0xFFFFFFFF.
      - ``s_dl_layer`` beats dropped while ``CTRL.ENABLE`` is 0
    * - 0x114
      - ``MISSING_CNT``
-     - uplink group occurrences (one group in one symbol) output as missing
+     - uplink group occurrences output as missing (section Uplink output)
    * - 0x118
      - ``UL_SAT_CNT``
      - saturated uplink output layers, summed over beats, including beats dropped at a full
@@ -1107,6 +1134,19 @@ therefore starts a new range. Both registers keep their values after the bit is 
 ``DL_FIFO_FIRST`` and ``DL_FIFO_LAST`` follow the same rule with ``STATUS.DL_FIFO_DROP`` and the
 position of each dropped downlink subcarrier. ``DL_OV_INFO`` is loaded with the position of
 every ``s_dl_layer`` beat lost to overflow.
+
+Pivot and timeout capture
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``PIVOT_INFO`` is loaded with the group and direction of every job that retires with a pivot
+below ``PIVOT.THR``, at the edge at which ``PIVOT_CNT`` counts it, whether the job's weights were
+published or discarded under ``PIVOT.SKIP``. ``TIMEOUT_INFO`` is loaded with the group of every
+uplink publication discarded after the hold timeout, at the edge at which ``TIMEOUT_CNT`` counts
+it. Each register therefore holds the last such event. Neither is cleared by a write or by the
+soft reset, and ``rst_n`` sets both to 0. A job lost in a soft reset neither retires nor is
+discarded, so it loads neither register. Jobs retire in issue order, so uplink jobs retire in the
+order of their CE groups, while a downlink job can retire before or after an uplink job whose CE
+group ended earlier.
 
 Allocation window
 ~~~~~~~~~~~~~~~~~
