@@ -32,6 +32,7 @@ class Report:
     latencies: Counter = field(default_factory=Counter)
     outcomes: Counter = field(default_factory=Counter)
     missing_occurrences: int = 0
+    missing_open: int = 0
     saturated_layers: int = 0
     dropped_saturated: int = 0
     dropped_open: int = 0
@@ -82,18 +83,14 @@ class Scoreboard:
         self._check_gaps(report, expected)
         self._count_dropped(report, expected, resolved)
 
-        # counters restart at rst_n
-        since = self.model.counters_since
-        for occ, outcome in resolved.items():
+        for outcome in resolved.values():
             report.outcomes[outcome] += 1
-            if outcome == "missing" and occ.first_cycle >= since:
-                report.missing_occurrences += 1
         for occ in self.model.occurrences:
             if occ not in resolved and occ.outputs:
                 report.outcomes["not seen"] += 1
-            if occ not in resolved and not occ.outputs and occ.outcome == "missing" \
-                    and occ.first_cycle >= since:
-                report.missing_occurrences += 1
+        low, high = self.model.missing_range(resolved)
+        report.missing_occurrences = low
+        report.missing_open = high - low
         return report
 
     def _gap(self, expected, start, stop, tail):

@@ -55,6 +55,9 @@ SPEC_RESETS = {"ID": 0x4F4C4D49, "VERSION": 0x00010100, "DL_SWITCH": 0x00000004}
 SLOT_MOD = 1 << 16
 SYM_TIME_MOD = SYM_PER_SLOT * SLOT_MOD
 DL_SWITCH_MAX = SYM_PER_SLOT
+# a DL_SWITCH write completing this many cycles or more after the first beat of an occurrence is
+# not used by it, and one completing in the first beat's cycle or before it is
+DL_SWITCH_WINDOW = 8
 
 # downlink
 DL_H_SLOTS = H_SLOTS // 2
@@ -62,6 +65,8 @@ DL_OCC_SPACING = 24
 # the missing event of an occurrence is raised when its first beat leaves the input delay, so a
 # soft reset completing fewer than this many cycles after the first beat can drop it
 DL_MISSING_EVENT_WINDOW = 32
+# the uplink missing event reaches MISSING_CNT fewer than this many cycles after the first beat
+MISSING_EVENT_WINDOW = 8
 # the weight latency target holds at one CE group per 190 cycles over both directions with
 # DL_INFLIGHT at 7 or more
 SUSTAINED_GROUP_CYCLES = 190
@@ -86,6 +91,8 @@ NEVER = 1 << 60
 # clear
 RETIRE_COUNTS = ("RETIRE_UL", "RETIRE_DL", "PIVOT", "TIMEOUT", "WLAT_MAX", "WLAT_DL_MAX",
                  "STATUS.PIVOT", "STATUS.TIMEOUT")
+# capture registers loaded by retirements and discards
+JOB_CAPTURES = ("PIVOT_INFO", "TIMEOUT_INFO")
 
 
 
@@ -345,6 +352,20 @@ def ce_drop_info(code, group, direction):
     return code | (group & 0x7F) << 8 | direction << 15
 
 
+def pivot_info(group, direction):
+    return (group & 0x7F) | direction << 15
+
+
+def strobe_mask(strb):
+    return sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
+
+
+def switch_written(old, data, mask):
+    """DL_SWITCH after a write: a field of 0 or above 14 leaves it unchanged."""
+    value = ((old & ~mask) | (data & mask)) & 0xF
+    return value if 1 <= value <= DL_SWITCH_MAX else old
+
+
 @dataclass
 class Retirement:
     """A job's retirement or a publication's discard, somewhere in cycles low to high. It counts
@@ -357,6 +378,7 @@ class Retirement:
     end: int | None
     post: int = 0
     pivot: bool = False
+    group: int = 0
 
     def counts(self, since):
         """(certainly, possibly) in a register last cleared in cycle since."""
@@ -443,7 +465,6 @@ class TopModel:
         self.dl_ce_drop_counts = [0] * len(CE_CAUSES)
         self.status = 0
         self.ce_drop_info = 0
-        self.pivot_info = 0
         self.expected = []
         self.occurrences = []
         self.ce_groups = []
@@ -459,6 +480,8 @@ class TopModel:
         self.boundaries = []
         self.switch_events = []
         self.soft_resets = []
+        self.switch_writes = []
+        self.switch_applied = 0
         self.epoch = 0
         self.log = []
         self.retirements = []
@@ -491,7 +514,6 @@ class TopModel:
         self.dl_inflight_log = [(cycle, self.regs["DL_INFLIGHT"])]
         self.status = 0
         self.ce_drop_info = 0
-        self.pivot_info = 0
         self.alloc = Allocation()
         self.counters_since = cycle
         self.rst_low = False
@@ -500,7 +522,7 @@ class TopModel:
         self.retirements = []
         self.discards = []
         self.reports = []
-        self.cleared = {name: cycle for name in RETIRE_COUNTS}
+        self.cleared = {name: cycle for name in RETIRE_COUNTS + ("MISSING",)}
 
     def _datapath_reset(self, cycle):
         """Jobs in flight are forgotten, so those that cannot have retired by this cycle never
@@ -563,10 +585,7 @@ class TopModel:
     def apb_write(self, cycle, addr, data, strb=0xF):
         """A write whose completion cycle is cycle."""
         addr &= 0xFFC
-        if strb != 0xF:
-            mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
-        else:
-            mask = MASK32
+        mask = strobe_mask(strb)
         m = self.map
         self._report(cycle - 1)
         if addr == m.address("CTRL"):
@@ -601,9 +620,8 @@ class TopModel:
         elif addr == m.address("DL_POWER"):
             self.regs["DL_POWER"] = ((self.regs["DL_POWER"] & ~mask) | (data & mask)) & 0xFFFF
         elif addr == m.address("DL_SWITCH"):
-            value = ((self.regs["DL_SWITCH"] & ~mask) | (data & mask)) & 0xF
-            if 1 <= value <= DL_SWITCH_MAX:
-                self.regs["DL_SWITCH"] = value
+            self.regs["DL_SWITCH"] = switch_written(self.regs["DL_SWITCH"], data, mask)
+            self.switch_applied += 1
         elif addr == m.address("ALLOC_CTRL"):
             if data & mask & 1:
                 self.alloc.armed = True
@@ -654,6 +672,12 @@ class TopModel:
             return int(self.alloc.armed)
         if name == "CE_DROP_INFO":
             return self._reported()[1]
+        if name == "MISSING_CNT":
+            low, high = self.missing_range()
+            return low if low == high else None
+        if name in JOB_CAPTURES:
+            choices = self.register_choices(name)
+            return next(iter(choices)) if len(choices) == 1 else None
         if name.endswith("_CNT") and name[:-4] in self.counters:
             return self.counters[name[:-4]]
         if name == "HWCFG":
@@ -669,6 +693,8 @@ class TopModel:
             return low, min(MASK32, low + self.switch_open[name[:-4]])
         if name in RANGED:
             return self._retire_range(name)
+        if name == "MISSING_CNT":
+            return self.missing_range()
         value = self.register(name)
         return value, value
 
@@ -685,6 +711,58 @@ class TopModel:
             elif high:
                 unknown |= bit
         return status, unknown
+
+    def register_choices(self, name):
+        """The values that PIVOT_INFO or TIMEOUT_INFO can hold: the capture of whichever event
+        may have come last, and the reset value while no event has certainly come."""
+        retirements, discards = self._retire_events()
+        if name == "PIVOT_INFO":
+            events = [(event, pivot_info(event.group, event.direction))
+                      for event in retirements if event.pivot]
+        elif name == "TIMEOUT_INFO":
+            events = [(event, event.group & 0x7F) for event in discards]
+        else:
+            raise KeyError(name)
+        since = self.counters_since
+        marks = [event.counts(since) for event, _ in events]
+        choices = set()
+        for index, (event, value) in enumerate(events):
+            if not marks[index][1]:
+                continue
+            # an event that certainly comes later rules this one out; uplink jobs retire in
+            # their post order, which is the order of the list
+            later = any(marks[other][0] and (
+                        other_event.low > event.high
+                        or (other > index and other_event.direction == event.direction == 0))
+                        for other, (other_event, _) in enumerate(events) if other != index)
+            if not later:
+                choices.add(value)
+        if not any(certain for certain, _ in marks):
+            choices.add(0)
+        return choices
+
+    def missing_range(self, resolved=None):
+        """Lowest and highest MISSING_CNT: one count per missing uplink occurrence since rst_n
+        and the last clear. An occurrence that may be missing, a soft reset completing 1 to 7
+        cycles after the first beat, and a clear in the same window leave the count open."""
+        resolved = resolved or {}
+        clear = self.cleared["MISSING"]
+        low = high = 0
+        for occ in self.occurrences:
+            if occ.first_cycle < self.counters_since:
+                continue
+            outcome = resolved.get(occ, occ.outcome)
+            if outcome in ("zero", "weights"):
+                continue
+            if occ.first_cycle + MISSING_EVENT_WINDOW <= clear:
+                continue
+            certain = outcome == "missing" and occ.first_cycle >= clear
+            if any(0 < reset - occ.first_cycle < MISSING_EVENT_WINDOW
+                   for reset in self.soft_resets):
+                certain = False
+            low += certain
+            high += 1
+        return min(MASK32, low), min(MASK32, high)
 
     # retirements and discards
 
@@ -714,11 +792,12 @@ class TopModel:
                 if job.state != "published":
                     discards.append(Retirement(0, job.cycle_last + timeout - 1,
                                                job.hold_high + timeout,
-                                               job.state == "timeout" and not job.uncertain, end))
+                                               job.state == "timeout" and not job.uncertain, end,
+                                               group=job.group))
             else:
                 high = max(high + COMMIT_CYCLES, job.cycle_last + WEIGHT_LATENCY + RETIRE_CYCLES)
             retirements.append(Retirement(0, low, high, not job.uncertain, end, post,
-                                          bool(job.result["pivot_flag"])))
+                                          bool(job.result["pivot_flag"]), job.group))
         for job in self.dl_live:
             if job.issue_from >= NEVER:
                 low = high = NEVER
@@ -726,7 +805,7 @@ class TopModel:
                 low, high = job.issue_from + DL_MIN_JOB, job.publish_high + RETIRE_CYCLES
             retirements.append(Retirement(1, low, high, not job.uncertain, end,
                                           job.cycle_last + POST_CYCLES,
-                                          bool(job.result["pivot_flag"])))
+                                          bool(job.result["pivot_flag"]), job.group))
         return retirements, discards
 
     def _retire_events(self):
@@ -934,8 +1013,6 @@ class TopModel:
         self.jobs.append(job)
         if job.uncertain:
             self.uncertain_jobs += 1
-        if result["pivot_flag"]:
-            self.pivot_info = tags["group"] & 0x7F
         if result["published"]:
             self.store.setdefault(tags["group"], []).append(job)
             self.jobs_live.append(job)
@@ -959,8 +1036,6 @@ class TopModel:
         self.dl_live.append(job)
         if job.uncertain:
             self.uncertain_dl_jobs += 1
-        if result["pivot_flag"]:
-            self.pivot_info = tags["group"] & 0x7F | 1 << 15
         self.log.append((ce["cycle_last"], f"downlink job {tags}"))
         self._count_srs(ce["cycle_last"], job, certain=not job.uncertain)
 
@@ -1012,17 +1087,39 @@ class TopModel:
         """A pending version whose activation is at or before the occurrence's symbol becomes
         current."""
         t = symbol_time(slot, symbol)
-        switch = self.regs["DL_SWITCH"]
+        switches = self._switch_values(cycle)
         states = self.dl_version_states(group)
         flags = []
         promoted = []
         for current, pending in states:
-            due = pending is not None and at_or_after(t, (pending.time + switch) % SYM_TIME_MOD)
-            flags.append(due)
-            promoted.append((pending, None) if due else (current, pending))
+            dues = {pending is not None and at_or_after(t, (pending.time + switch) % SYM_TIME_MOD)
+                    for switch in switches}
+            for due in sorted(dues):
+                flags.append(due)
+                promoted.append((pending, None) if due else (current, pending))
         self._switch_count("DL_PROMOTE", flags, cycle, group)
         self.dl_states[group] = self._merged(promoted)
         return any(flags)
+
+    def plan_switch_writes(self, writes):
+        """The DL_SWITCH writes of the run, (completion cycle, data, strobes) in order, so that an
+        occurrence can see a write that completes up to 7 cycles after its first beat."""
+        self.switch_writes = sorted(writes, key=lambda write: write[0])
+        self.switch_applied = 0
+
+    def _switch_values(self, cycle):
+        """DL_SWITCH values that an occurrence whose first beat is presented in cycle can use."""
+        value = self.regs["DL_SWITCH"]
+        values = [value]
+        for write_cycle, data, strb in self.switch_writes[self.switch_applied:]:
+            if write_cycle - cycle >= DL_SWITCH_WINDOW:
+                break
+            value = switch_written(value, data, strobe_mask(strb))
+            if write_cycle <= cycle:
+                values = [value]
+            else:
+                values.append(value)
+        return set(values)
 
     def _sustained(self, job):
         """True when the CE groups around the job keep to the sustained rate, so that its weights
@@ -1522,6 +1619,10 @@ def replay(model, events):
 
     The data beats of one cycle go in together, because they share one slot boundary.
     """
+    switch = model.map.address("DL_SWITCH")
+    model.plan_switch_writes([(cycle, payload[1], payload[2] if len(payload) > 2 else 0xF)
+                              for cycle, _, kind, payload in events
+                              if kind == "apb" and payload[0] & 0xFFC == switch])
     data = {}
 
     def flush():

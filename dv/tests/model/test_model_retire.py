@@ -7,7 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from olm_model import channels, structs  # noqa: E402
 from olm_model.top import (CE_CAUSES, DL_MIN_JOB, POST_CYCLES, SOFT_RST_CYCLES,  # noqa: E402
-                           STATUS_BITS, TopModel, alloc_words)
+                           STATUS_BITS, TopModel, alloc_words, pivot_info)
 from tb.streams import ce_words  # noqa: E402
 
 LAYERS = min(2, structs.NUM_LAYER)
@@ -48,11 +48,12 @@ class Run:
                 cycle += 1
         self.cycle = cycle
 
-    def ce(self, symbol, direction=0, at=None, beats=None):
+    def ce(self, symbol, direction=0, at=None, beats=None, kinds=None):
         """CE groups of every group back to back; returns the cycle of the last beat."""
         cycle = self.cycle + 1 if at is None else at
         for group in range(GROUPS):
-            chan = channels.make_group("rayleigh", LAYERS, 11 + group)
+            kind = (kinds or {}).get(group, "rayleigh")
+            chan = channels.make_group(kind, LAYERS, 11 + group)
             words = ce_words(chan.h_re, chan.h_im)[:beats]
             user = structs.ce_user_t.pack(group=group, symbol=symbol, slot=SLOT, dir=direction)
             for index, word in enumerate(words):
@@ -197,3 +198,122 @@ def test_status_clear_of_pivot_and_timeout_bits():
     run.write("STATUS", bit, at=last + 2000 + (500 + 64) * GROUPS + 200)
     assert not run.model.register("STATUS") & bit
     assert run.range("TIMEOUT_CNT") == (GROUPS, GROUPS)
+
+
+# pivot and timeout capture
+
+def test_pivot_info_holds_the_last_flagged_retirement():
+    run = Run()
+    assert run.model.register_choices("PIVOT_INFO") == {0}
+    run.ce(1, kinds={1: "rank_deficient"})
+    run.ul(2, at=run.cycle + 3000)
+    flagged = [job for job in run.model.jobs if job.result["pivot_flag"]]
+    assert [job.group for job in flagged] == [1]
+    assert run.model.register("PIVOT_INFO") == pivot_info(1, 0)
+
+    # a flagged downlink job long after it replaces the capture
+    run.ce(3, direction=1, kinds={0: "rank_deficient"})
+    run.ul(2, at=run.cycle + 3000)
+    assert run.model.register("PIVOT_INFO") == pivot_info(0, 1)
+
+
+def test_pivot_info_open_between_directions_retiring_close_together():
+    run = Run()
+    run.ce(1, kinds={1: "rank_deficient"})
+    run.ce(3, direction=1, kinds={0: "rank_deficient"})
+    run.ul(2, at=run.cycle + 3000)
+    assert run.model.register_choices("PIVOT_INFO") == {pivot_info(1, 0), pivot_info(0, 1)}
+    assert run.model.register("PIVOT_INFO") is None
+
+
+def test_pivot_info_follows_the_uplink_post_order():
+    run = Run()
+    run.ce(1, kinds={0: "rank_deficient", 1: "rank_deficient"})
+    run.ul(2, at=run.cycle + 3000)
+    assert run.model.register_choices("PIVOT_INFO") == {pivot_info(1, 0)}
+
+
+def test_pivot_info_ignores_jobs_lost_in_a_soft_reset():
+    run = Run()
+    last = run.ce(1, kinds={1: "rank_deficient"})
+    run.soft_reset(last + 1)
+    run.ul(2, at=run.cycle + 3000)
+    assert run.model.register_choices("PIVOT_INFO") == {0}
+    assert run.range("PIVOT_CNT") == (0, 0)
+
+
+def test_pivot_info_skip_policy_still_captures():
+    run = Run()
+    run.write("PIVOT", 0x10000 | 1 << 31)
+    run.ce(1, kinds={1: "rank_deficient"})
+    run.ul(2, at=run.cycle + 3000)
+    assert run.model.register("PIVOT_INFO") == pivot_info(1, 0)
+
+
+def test_timeout_info_holds_the_last_discarded_group():
+    run = Run(hold_timeout=500)
+    assert run.model.register("TIMEOUT_INFO") == 0
+    run.ce(1)
+    run.ul(1, at=run.cycle + 3000)
+    last = run.ce(2)
+    run.soft_reset(last + 2000 + (500 + 64) * GROUPS + 200)
+    assert run.range("TIMEOUT_CNT") == (GROUPS, GROUPS)
+    assert run.model.register_choices("TIMEOUT_INFO") == {GROUPS - 1}
+    # kept through the soft reset, cleared by rst_n
+    run.model.rst(run.cycle + 1, 0)
+    assert run.model.register("TIMEOUT_INFO") == 0
+
+
+def test_timeout_info_untouched_by_a_held_publication_cut_by_a_soft_reset():
+    run = Run(hold_timeout=3000)
+    run.ce(1)
+    run.ul(1, at=run.cycle + 3000)
+    last = run.ce(2)
+    run.soft_reset(last + 400)
+    run.ul(3, at=last + 8000)
+    assert run.model.register("TIMEOUT_INFO") == 0
+
+
+# missing count around a soft reset
+
+def test_missing_count_of_occurrences_around_a_soft_reset():
+    # no DMRS before symbol 1, so every occurrence is missing
+    run = Run(dmrs=(5,))
+    assert run.range("MISSING_CNT") == (GROUPS, GROUPS)
+
+    # group 0 starts 8 cycles before the reset write completes and is counted, group 1 starts 6
+    # cycles before it and may not be
+    first = run.cycle + 10
+    run.ul(1, at=first)
+    run.soft_reset(first + 8)
+    assert run.range("MISSING_CNT") == (GROUPS + 1, 2 * GROUPS)
+
+    # the same groups and symbol after the reset are new occurrences
+    run.ul(1)
+    assert run.range("MISSING_CNT") == (2 * GROUPS + 1, 3 * GROUPS)
+
+    # beats in the completion cycle of the write are ignored
+    run.soft_reset(run.cycle + 20)
+    run.ul(2, at=run.cycle - SOFT_RST_CYCLES - 1)
+    assert run.range("MISSING_CNT") == (2 * GROUPS + 1, 3 * GROUPS)
+
+
+def test_missing_count_clear_close_to_a_first_beat():
+    run = Run(dmrs=(5,))
+    first = run.cycle + 10
+    run.ul(1, at=first)
+    # group 0 is 8 cycles before the clear and group 1 is 6
+    run.write("MISSING_CNT", 0, at=first + 8)
+    assert run.range("MISSING_CNT") == (0, 1)
+    run.ul(2, at=run.cycle + 1)
+    assert run.range("MISSING_CNT") == (GROUPS, GROUPS + 1)
+
+
+def test_missing_count_skips_zero_layer_groups():
+    run = Run(dmrs=(5,))
+    for group in range(GROUPS):
+        run.write("ALLOC_ENTRY", alloc_words(ul_layers=0)[0], (group, 0))
+    run.write("ALLOC_CTRL", 1)
+    run.model.ul_beat(run.cycle + 1, structs.ul_ant_user_t.pack(slot=SLOT + 1, symbol=0, subc=0,
+                                                               half=0), 0, False)
+    assert run.range("MISSING_CNT") == (GROUPS, GROUPS)

@@ -285,6 +285,79 @@ def test_old_version_stays_until_activation_and_switch_is_symbol_exact():
     assert run.model.register("DL_PROMOTE_CNT") == 2
 
 
+def test_srs_counted_between_two_occurrences_of_a_group_in_one_symbol():
+    run = prepared(switch=1)
+    run.ce(100, 0, 0)
+    run.ce(100, 0, 1)
+    later(run)
+    run.dl(100, 4, range(0, 10))
+    run.dl(100, 4, range(SC_PER_GROUP, SC_PER_GROUP + 10), at=run.cycle + 30)
+    # B (symbol 3) activates at symbol 4 and C (symbol 12) at 13
+    run.ce(100, 3, 0, seed=99)
+    run.ce(100, 12, 1, seed=98)
+    later(run)
+    # jump back to group 0, then group 1 again
+    run.dl(100, 4, range(0, 10))
+    run.dl(100, 4, range(SC_PER_GROUP, SC_PER_GROUP + 10), at=run.cycle + 30)
+    occurrences = run.occurrences(100, 4)
+    assert [(occ.group, occ.promoted) for occ in occurrences] == [
+        (0, True), (1, True), (0, True), (1, False)]
+    tags = [(occ.group, occ.candidates[0].tag) for occ in occurrences]
+    assert tags == [(0, (100, 0)), (1, (100, 0)), (0, (100, 3)), (1, (100, 0))]
+    assert [occ.outcome for occ in occurrences] == ["weights"] * 4
+    assert run.model.register("DL_PROMOTE_CNT") == 3
+    assert run.model.register("DL_CANCEL_CNT") == 0
+
+
+def test_dl_switch_write_applies_to_pending_versions():
+    run = prepared()
+    # A (symbol 0) would activate at symbol 4 under the value at its count
+    run.ce(100, 0, 0)
+    later(run)
+    run.write("DL_SWITCH", 1)
+    run.dl(100, 1, range(SC_PER_GROUP))
+    occ = run.occurrence(100, 1)
+    assert occ.promoted and occ.candidates[0].tag == (100, 0)
+
+    # B (symbol 3) counted at DL_SWITCH 1 moves to symbol 8 with the write of 5
+    run.ce(100, 3, 0, seed=99)
+    later(run)
+    run.write("DL_SWITCH", 5)
+    for symbol in range(4, 9):
+        run.dl(100, symbol, range(SC_PER_GROUP))
+        later(run, 100)
+    tags = [run.occurrence(100, symbol).candidates[0].tag for symbol in range(4, 9)]
+    assert tags == [(100, 0)] * 4 + [(100, 3)]
+    assert run.model.register("DL_PROMOTE_CNT") == 2
+
+
+@pytest.mark.parametrize("offset, promoted", [(-3, True), (0, True), (1, None), (7, None),
+                                              (8, False)])
+def test_dl_switch_write_close_to_a_first_beat(offset, promoted):
+    run = prepared()
+    run.ce(100, 0, 0)
+    later(run)
+    first = run.cycle + 20
+    address = run.model.map.address("DL_SWITCH")
+    run.model.plan_switch_writes([(first + offset, 1, 0xF)])
+    if offset < 0:
+        run.model.apb_write(first + offset, address, 1)
+    run.dl(100, 2, [0], at=first)
+    if offset >= 0:
+        run.model.apb_write(first + offset, address, 1)
+    occ = run.occurrence(100, 2)
+    low, high = run.model.register_range("DL_PROMOTE_CNT")
+    if promoted is None:
+        assert occ.outcome == "either" and (low, high) == (0, 1)
+    else:
+        assert occ.outcome == ("weights" if promoted else "missing")
+        assert (low, high) == (int(promoted), int(promoted))
+    # every branch promotes at the next symbol with the new value
+    run.dl(100, 3, [0], at=first + 200)
+    assert run.occurrence(100, 3).outcome == "weights"
+    assert run.model.register("DL_PROMOTE_CNT") in (None, 1)
+
+
 def test_newer_srs_cancels_pending_version():
     run = prepared()
     run.ce(100, 12, 0)

@@ -100,6 +100,8 @@ def expected_status(model, report, dl):
     """STATUS from the model and the scoreboards, and the mask of bits that may read either
     way."""
     status, unknown = model.status_bits()
+    if not report.missing_occurrences and report.missing_open:
+        unknown |= 1 << 6
     status |= (int(report.missing_occurrences > 0) << 6
                | int(report.saturated_layers + report.dropped_saturated > 0) << 10
                | int(any(gap.fifo for gap in report.gaps)) << 9
@@ -129,6 +131,16 @@ async def registers(env, model, report, names, errors):
             wanted = sum(gap.size for gap in dl.gaps if gap.fifo) // 2
         elif name == "MISSING_CNT":
             wanted = report.missing_occurrences
+            if report.missing_open:
+                high = wanted + report.missing_open
+                if not wanted <= value <= high:
+                    errors.append(f"MISSING_CNT reads {value}, model {wanted} to {high}")
+                continue
+        elif name in ("PIVOT_INFO", "TIMEOUT_INFO"):
+            choices = model.register_choices(name)
+            if value not in choices:
+                errors.append(f"{name} reads {value:#x}, model {sorted(map(hex, choices))}")
+            continue
         elif name == "UL_SAT_CNT":
             # outputs dropped at a full FIFO count as well
             wanted = report.saturated_layers + report.dropped_saturated
