@@ -281,6 +281,7 @@ class Job:
     cycle_first: int = 0
     hold_high: int = 0
     epoch: int = 0
+    timeout: int = 0
 
 
 @dataclass(eq=False)
@@ -776,7 +777,6 @@ class TopModel:
         """
         self._hold_chain()
         self._dl_chain()
-        timeout = self.regs["HOLD_TIMEOUT"]
         live = set(map(id, self.jobs_live))
         retirements, discards = [], []
         low = high = 0
@@ -785,6 +785,7 @@ class TopModel:
                 continue
             post = job.cycle_last + POST_CYCLES
             low = max(low + 1, post + DL_MIN_JOB)
+            timeout = job.timeout
             if id(job) in live:
                 release = NEVER if job.release is None else job.release
                 low = max(low, min(release, job.cycle_last + timeout - 1 if timeout else NEVER))
@@ -915,8 +916,9 @@ class TopModel:
             self.ce_current = None
 
     def _ce_first(self, group):
-        # the table is looked up when the group starts
+        # the table and the hold timeout are taken when the group starts
         group["table"] = self.alloc.table(group["tags"]["slot"])
+        group["hold_timeout"] = self.regs["HOLD_TIMEOUT"]
 
         # with every H slot possibly taken by a job that may not have retired, the group may
         # be dropped for NO_SLOT; retirement has no lower bound in time, so this stays open
@@ -999,7 +1001,7 @@ class TopModel:
                                          group=tags["group"])
         idx = dmrs_symbols(entry["dmrs_mask"]).index(tags["symbol"])
         job = Job(tags["group"], Version(tags["slot"], idx), tags["symbol"], ce["cycle_last"],
-                  result, layers, cycle_first=ce["cycle_first"])
+                  result, layers, cycle_first=ce["cycle_first"], timeout=ce["hold_timeout"])
         # a reader already at or past the DMRS group releases the hold at once, and so does a
         # group whose data before the DMRS have no stored version to protect
         position = self.reader_position
@@ -1542,11 +1544,11 @@ class TopModel:
         plus the weight latency and the end of the previous job's hold, with the commits issued
         between them on the way. A release not yet seen counts as never.
         """
-        timeout = self.regs["HOLD_TIMEOUT"]
         never = 1 << 60
         previous_end = 0
         previous_last = None
         for job in self.jobs_live:
+            timeout = job.timeout
             start_low = job.cycle_last
             start_high = job.cycle_last + WEIGHT_LATENCY
             if previous_end:
