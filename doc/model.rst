@@ -115,6 +115,14 @@ Downlink versions, and rest on the helpers below.
    * - ``TopModel.register_range(name)``
      - the lowest and highest value of a counter that the model can only bound, and of
        ``WLAT_MAX`` and ``WLAT_DL_MAX``
+   * - ``TopModel.register_choices(name)``
+     - the values that ``PIVOT_INFO`` or ``TIMEOUT_INFO`` can hold
+   * - ``TopModel.missing_range(resolved)``
+     - the lowest and highest ``MISSING_CNT``, with the outcomes of open occurrences that the
+       scoreboard has resolved
+   * - ``TopModel.plan_switch_writes(writes)``
+     - the run's ``DL_SWITCH`` writes, so that a promotion can take a write that completes up to
+       7 cycles after the occurrence's first beat
    * - ``TopModel.status_bits()``
      - ``STATUS`` as far as the model can tell it, and the mask of the bits it cannot
    * - ``Retirement``
@@ -764,11 +772,17 @@ are checked at both configurations. No test is skipped at either configuration.
        DMRS symbol; held commits released together that publish one after another; a same-tag job
        committed before the count that is no candidate; the merged version states against every
        branch over 30 SRS groups that may be dropped for ``NO_SLOT``, and the states over 120 such
-       groups
+       groups; an SRS group counted between two occurrences of its group in one symbol;
+       ``DL_SWITCH`` written with versions pending, and written 3 cycles before to 8 cycles after
+       a first beat
    * - ``test_model_retire.py``
      - retirements of both directions counted once each, none of the jobs cut off by a soft reset
        before their lower bound, all of those retired before it, a range between, a clear before
        the retirements and one after a soft reset, a held publication cut off before its
        time-out and one timed out before the reset, ``STATUS.TIMEOUT`` cleared, a downlink job
        that cannot issue, a soft reset 1 to 6 cycles after the last beat of a dropped CE group,
-       and a ``STATUS.CE_DROP`` clear before and after the report
+       and a ``STATUS.CE_DROP`` clear before and after the report; ``PIVOT_INFO`` in both
+       directions, in post order, under ``PIVOT.SKIP``, open between directions and untouched by
+       jobs lost in a soft reset; ``TIMEOUT_INFO`` after time-outs, through the soft reset and
+       after ``rst_n``; ``MISSING_CNT`` around soft resets 8 and 6 cycles after a first beat,
+       after a clear and with zero-layer groups

@@ -135,6 +135,12 @@ requires the current version:
 * Either: every other case. The output uses the required version, whose SRS slot and symbol it
   must carry in ``ver``, or is missing.
 
+The activation is taken with the ``DL_SWITCH`` value at the occurrence's first beat. Replay hands
+the model the run's ``DL_SWITCH`` writes beforehand, so that a write whose completion cycle comes
+1 to 7 cycles after a first beat, where either value may apply, splits the version state into the
+branch that promotes and the one that does not, as a possible ``NO_SLOT`` drop does. A group that
+occurs twice in one symbol promotes at each occurrence.
+
 A counted SRS group starts a pending version that is not loaded, even when it replaces one with
 the same tag. A commit of an earlier job with that tag loads it only when it may come after the
 count, so such a job is a further candidate of an open occurrence. The missing event of an
@@ -177,15 +183,27 @@ retire on either side of a reset or a clear makes the counter a range. ``WLAT_MA
 ``WLAT_DL_MAX`` are bounded from the same jobs, below by the lower bound of any job that has
 certainly retired and above by the upper bound of any job that may have. ``STATUS.PIVOT`` and
 ``STATUS.TIMEOUT`` follow the counters, and a bit that the model cannot decide is left out of the
-``STATUS`` and ``IRQ_PENDING`` checks. A CE drop is reported 4 cycles after the group's last
+``STATUS`` and ``IRQ_PENDING`` checks. ``PIVOT_INFO`` and ``TIMEOUT_INFO`` are checked against a
+set of values: the capture of every flagged retirement or discard that may have come last, that
+is, one that no certain event of the same kind follows for certain, by its bounds or, for uplink
+jobs, by post order, and the reset value while no such event is certain. Each job keeps the
+``HOLD_TIMEOUT`` value of its CE group's first beat, so a later write does not change the bounds
+of jobs already received. A CE drop is reported 4 cycles after the group's last
 beat, so the drop of a group that ended fewer than 4 cycles before the completion cycle of a soft
 reset write is not counted, and a ``STATUS.CE_DROP`` clear that completes before the report
 leaves the bit set.
 
-The register check of the top-level tests (``registers`` in ``top_cocotb.py``) takes the missing,
-saturation and FIFO drop bits of ``STATUS`` and their counters from the scoreboards, the other
-bits and counters from the model, and expects ``IRQ_PENDING`` to be that ``STATUS`` masked with
-``IRQ_EN``.
+``MISSING_CNT`` is a range of the model (``missing_range``). It counts the uplink occurrences
+since ``rst_n`` that are missing, from the scoreboard's outcome where an output of the occurrence
+was seen and from the model's otherwise. An occurrence that may be missing, one whose first beat
+came 1 to 7 cycles before the completion of a soft reset write, and one within 8 cycles before a
+clear of the counter leave the count open by one.
+
+The register check of the top-level tests (``registers`` in ``top_cocotb.py``) takes the
+saturation and FIFO drop bits of ``STATUS`` and their counters and ``DL_MISSING_CNT`` from the
+scoreboards, ``MISSING_CNT`` from the model's range with the outcomes that the scoreboard
+resolved, the other bits and counters from the model, and expects ``IRQ_PENDING`` to be that
+``STATUS`` masked with ``IRQ_EN``.
 
 Checks in every run
 -------------------
@@ -946,11 +964,31 @@ than 2,000 cycles after the last CE beat of its version may be missing in both.
        the bank has slots
      - the version or missing at the promotion, the version 2,000 cycles on, no slot overwritten
        while current
+   * - ``tdd_repeat_group_switch``
+     - tdd_rules_reduced
+     - ``DL_SWITCH`` 1, a symbol over both groups without ``tlast`` and a jump back to
+       subcarrier 0, with SRS groups of symbols 3 and 12 counted and loaded between the passes
+     - the second occurrence of group 0 on the SRS of symbol 3 and the first on the version
+       before, group 1 on its old version until symbol 13, one framing error, switch counters
+   * - ``tdd_switch_write_pending``
+     - tdd_rules_reduced
+     - ``DL_SWITCH`` written from 4 to 1 while an SRS is pending, and from 1 to 4 while another
+       is pending
+     - the first used from symbol 8 instead of 10 and the second from 13 instead of 10, a
+       version promoted before the second write kept
+   * - ``tdd_switch_write_meets_first_beat``
+     - tdd_rules_reduced
+     - a write of 1 to ``DL_SWITCH`` completing 2 cycles before to 9 cycles after the first beat
+       of an occurrence at which a pending version is due at 1 and not at 4, one offset per slot
+     - the new value from the first beat's cycle back, the old one from 8 cycles on, one version
+       per occurrence in between; the value that each offset used is recorded in the run's
+       measured values
 
 The reduced configuration runs ``tdd_frame``, ``tdd_gap_switch``, the close-SRS and switch-order
 tests, ``tdd_switch_in_slot_4``, ``tdd_commit_meets_promotion``, the stream and reset tests
 except ``tdd_three_lookups`` and ``tdd_srs_dropped``, and the three random seeds, through the
-``_reduced`` entries of ``test_top_tdd.py``.
+``_reduced`` entries of ``test_top_tdd.py``. The three tests of ``tdd_rules_reduced`` run at
+``CFG_REDUCED`` only.
 
 The probes in ``dv/tests/top/top_tdd_probe_cocotb.py`` run at ``CFG_REDUCED`` through the
 entries ``test_top_tdd_probe[<test>]`` of ``test_top_tdd_probe.py``, one simulation each. They
@@ -1168,6 +1206,20 @@ that the rules give for its own stimulus, with the counters that the rule names.
      - symbol 8 on version (n, 1); the late CE published at once, so group 0 of symbol 9 is
        missing and group 1 keeps (n, 1); (n, 1) again after the CE is sent again;
        ``MISSING_CNT`` of 5, ``RETIRE_UL_CNT`` of 4
+   * - ``probe_missing_count_soft_reset``
+     - spec_probe
+     - no DMRS, a zero-layer group, soft resets completing 60 cycles into an occurrence (which
+       resumes after it), and 8, 4 and 0 cycles after the first beat of a short symbol
+     - the occurrence split by the reset counted twice, the one 8 cycles before counted, the
+       beats of the completion cycle ignored, ``MISSING_CNT`` of 10 or 11 as the model's range,
+       the value read recorded in the run's measured values
+   * - ``probe_pivot_timeout_capture``
+     - spec_probe
+     - a flagged uplink job of group 1, a flagged downlink job of group 0, a held second-DMRS
+       commit of group 1 timed out, two flagged jobs lost in a soft reset, then ``rst_n``
+     - ``PIVOT_INFO`` 0x0001 then 0x8000, ``TIMEOUT_INFO`` 1, both kept by the soft reset and 0
+       after ``rst_n``, each also against the model's set of values with ``PIVOT_CNT`` and
+       ``TIMEOUT_CNT``
 
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -9,7 +9,8 @@ PROBES = ["probe_ul_back_to_back_partial", "probe_ul_273_back_to_back", "probe_f
           "probe_soft_reset_held_publication", "probe_soft_reset_jobs_in_flight",
           "probe_accuracy_spread", "probe_ul_tlast_on_half0",
           "probe_register_writes_in_traffic", "probe_alloc_fields_per_slot",
-          "probe_ul_ce_out_of_order"]
+          "probe_ul_ce_out_of_order", "probe_missing_count_soft_reset",
+          "probe_pivot_timeout_capture"]
 
 
 @pytest.mark.parametrize("name", PROBES)

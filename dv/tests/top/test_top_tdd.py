@@ -84,3 +84,9 @@ def test_top_tdd_streams_reduced(request):
 @pytest.mark.build("CFG_REDUCED")
 def test_top_tdd_random_reduced(request):
     run_tdd(request, "tdd_random_reduced", ["tdd_random_a", "tdd_random_b", "tdd_random_c"])
+
+
+@pytest.mark.build("CFG_REDUCED")
+def test_top_tdd_rules_reduced(request):
+    run_tdd(request, "tdd_rules_reduced", ["tdd_repeat_group_switch", "tdd_switch_write_pending",
+                                           "tdd_switch_write_meets_first_beat"])

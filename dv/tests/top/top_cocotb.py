@@ -304,7 +304,8 @@ async def rank_deficient(dut):
         errors.append(f"STATUS {status:#x} has no pivot bit")
     if await env.regs.read("PIVOT_CNT") < 1:
         errors.append("PIVOT_CNT did not count the flagged jobs")
-    await registers(env, model, report, ["PIVOT_CNT", "MISSING_CNT", "STATUS"], errors)
+    await registers(env, model, report, ["PIVOT_CNT", "MISSING_CNT", "STATUS", "PIVOT_INFO"],
+                    errors)
     info = await env.regs.read("PIVOT_INFO")
     if info & 0x7F not in {job.group for job in flagged}:
         errors.append(f"PIVOT_INFO group {info & 0x7F} is not a flagged group")
@@ -683,7 +684,7 @@ async def hold_timeout(dut):
     info = await env.regs.read("TIMEOUT_INFO")
     if info & 0x7F not in (0, 1):
         errors.append(f"TIMEOUT_INFO {info:#x}")
-    await registers(env, model, report, ["MISSING_CNT"], errors)
+    await registers(env, model, report, ["MISSING_CNT", "TIMEOUT_INFO"], errors)
     require(errors)
 
 

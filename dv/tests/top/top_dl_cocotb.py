@@ -308,7 +308,8 @@ async def dl_rank_deficient(dut):
     info = await env.regs.read("PIVOT_INFO")
     if not info >> 15 & 1 or (5, info & 0x7F) not in flagged:
         errors.append(f"PIVOT_INFO {info:#x}, expected a flagged downlink group")
-    await registers(env, model, report, ["PIVOT_CNT", "DL_MISSING_CNT", "RETIRE_DL_CNT"], errors)
+    await registers(env, model, report, ["PIVOT_CNT", "DL_MISSING_CNT", "RETIRE_DL_CNT",
+                                         "PIVOT_INFO"], errors)
     require(errors)
 
 

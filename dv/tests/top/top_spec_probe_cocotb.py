@@ -12,7 +12,7 @@ from tb.traffic import CE_GROUP_CYCLES, ul_user
 from top_cocotb import (SYMBOL_GAP, ce_drop_counts, expected_status, finish, fit, record,
                         registers, require, require_weights, soft_reset_at, start,
                         ul_error_vectors)
-from top_dl_cocotb import require_dl
+from top_dl_cocotb import open_slot, plan_slot, require_dl
 from top_spec_cocotb import READ_ONLY, REGISTERS, alloc_address, read_addr_at, write_at
 from top_tdd_cocotb import dl_seen, ul_seen
 
@@ -812,4 +812,147 @@ async def probe_ul_ce_out_of_order(dut):
     await reads_as(env, "MISSING_CNT", 5, errors)
     await registers(env, model, report, ["MISSING_CNT", "RETIRE_UL_CNT", "TIMEOUT_CNT"], errors)
     await ce_drop_counts(env, errors, {})
+    require(errors)
+
+
+# MISSING_CNT around the soft reset
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def probe_missing_count_soft_reset(dut):
+    """No DMRS, so groups 0 and 1 are missing and group 2 has no layers. A soft reset completes
+    60 cycles into group 0 of symbol 1, which resumes after it as a new occurrence; 8 cycles after
+    the first beat of symbol 2 (counted); 4 cycles after that of symbol 4 (open); and in the
+    cycle of the first beat of symbol 6, whose beats are ignored. Whole symbols 3, 5 and 7 follow
+    the cut ones, so that every reset has outputs after it. The rules give 10 or 11 missing
+    occurrences."""
+    env = await start(dut)
+    n_prb = 12
+    await env.configure(n_prb=n_prb)
+    slot = 6000
+    up = Uplink(env, n_prb, seed=6000)
+    up.plan(slot, layers=fit([1, 2, 0]), dmrs=[[]] * 3)
+    await up.program(slot)
+    errors = []
+    resets = []
+
+    async def cut(symbol, at, subcarriers, offset):
+        """Beats of a few subcarriers from at, and a soft reset completing offset cycles after
+        the first of them."""
+        beats = up.data(slot, symbol, at, subcarriers=subcarriers, last_on_end=False)
+        done = await soft_reset_at(env, at + offset - 3)
+        resets.append((beats[0].at, done))
+        return done
+
+    done = await cut(1, env.cycle + 20, list(range(20)), 60)
+    rest = up.data(slot, 1, done + SOFT_RST_FIRST, subcarriers=list(range(20, 12 * n_prb)))
+    for symbol, offset in ((2, 8), (4, 4), (6, 0)):
+        done = await cut(symbol, rest[-1].at + 100, list(range(4)), offset)
+        rest = up.data(slot, symbol + 1, done + SOFT_RST_FIRST + 50)
+    model, report, errors2 = await finish(env)
+    errors += errors2
+
+    completed = [transfer["cycle"] for transfer in env.apb_monitor.writes
+                 if transfer["addr"] == env.regs.address("CTRL") and transfer["wdata"] & 2]
+    planned = [done for _, done in resets]
+    if completed != planned:
+        errors.append(f"test setup: soft resets complete at {completed}, planned {planned}")
+    wanted = (10, 11)
+    if model.register_range("MISSING_CNT") != wanted:
+        errors.append(f"model: MISSING_CNT {model.register_range('MISSING_CNT')}, the rules "
+                      f"give {wanted}")
+    value = await env.regs.read("MISSING_CNT")
+    if not wanted[0] <= value <= wanted[1]:
+        errors.append(f"MISSING_CNT reads {value}, the rules give {wanted[0]} or {wanted[1]}")
+    record("probe_missing_count_soft_reset", value)
+    expect_ul(env, {(slot, symbol, group): ("missing", "missing", "zero")[group]
+                    for symbol in (1, 3, 5, 7) for group in range(3)}, errors)
+    await registers(env, model, report, ["MISSING_CNT", "STATUS"], errors)
+    require(errors)
+
+
+# PIVOT_INFO and TIMEOUT_INFO
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def probe_pivot_timeout_capture(dut):
+    """PIVOT_INFO after a flagged uplink job of group 1 and then a flagged downlink job of group
+    0, TIMEOUT_INFO after the held commit of group 1's second DMRS times out, both kept when a
+    flagged job is lost in a soft reset, and both 0 after rst_n."""
+    env = await start(dut)
+    n_prb = 8
+    await env.configure(n_prb=n_prb)
+    errors = []
+    names = ["PIVOT_INFO", "TIMEOUT_INFO", "PIVOT_CNT", "TIMEOUT_CNT"]
+
+    async def check(what, pivot, timeout):
+        model, report, errors2 = await finish(env)
+        errors.extend(f"{what}: {error}" for error in errors2)
+        for name, wanted in (("PIVOT_INFO", pivot), ("TIMEOUT_INFO", timeout)):
+            value = await env.regs.read(name)
+            if value != wanted:
+                errors.append(f"{what}: {name} reads {value:#x}, the rules give {wanted:#x}")
+            if model.register_choices(name) != {wanted}:
+                errors.append(f"{what}: model {name} {sorted(model.register_choices(name))}, the "
+                              f"rules give {wanted:#x}")
+        found = []
+        await registers(env, model, report, names, found)
+        errors.extend(f"{what}: {error}" for error in found)
+        return model
+
+    # flagged uplink job of group 1
+    slot = 6100
+    up = Uplink(env, n_prb, seed=6100)
+    up.plan(slot, layers=fit([2, 2]), dmrs=[1], kinds=["rayleigh", "rank_deficient"])
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 1, base)
+    up.ce(slot, 1, base + 10)
+    up.data(slot, 2, base + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
+    model = await check("uplink pivot", 0x0001, 0)
+    if [job.group for job in model.jobs if job.result["pivot_flag"]] != [1]:
+        errors.append("test setup: the model does not flag group 1 alone")
+
+    # flagged downlink job of group 0
+    slot = 6101
+    up, down = await plan_slot(env, n_prb, slot, fit([2, 2]), [3], seed=6101,
+                               kinds=["rank_deficient", "rayleigh"])
+    base = env.cycle + 20
+    open_slot(up, slot, base)
+    down.ce(slot, 3, base + 60)
+    await env.until(base + 60 + 2 * CE_GROUP_CYCLES + SYMBOL_GAP)
+    await check("downlink pivot", 0x8000, 0)
+
+    # the commit of group 1's second DMRS waits for the reader, which comes after the time-out
+    await env.regs.write("HOLD_TIMEOUT", 200)
+    slot = 6102
+    up = Uplink(env, n_prb, seed=6102)
+    up.plan(slot, layers=fit([2, 2]), dmrs=[1, 3])
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 1, base)
+    up.ce(slot, 1, base + 10)
+    held = up.ce(slot, 3, base + 10 + 2 * CE_GROUP_CYCLES + 400, groups=[1])
+    reader = up.data(slot, 3, held[-1].at + 3000)
+    up.data(slot, 4, reader[-1].at + 200)
+    await check("hold time-out", 0x8000, 1)
+
+    # a flagged job lost in a soft reset loads nothing
+    await env.regs.write("HOLD_TIMEOUT", 0xFFFFFF)
+    slot = 6103
+    up = Uplink(env, n_prb, seed=6103)
+    up.plan(slot, layers=fit([2, 2]), dmrs=[1], kinds=["rank_deficient", "rank_deficient"])
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 0, base, subcarriers=list(range(4)))
+    # two CE groups back to back, and the reset 2 cycles after the last beat
+    lost = up.ce(slot, 1, base + 30, period=2 * fit([2])[0])
+    done = await soft_reset_at(env, lost[-1].at - 1)
+    await env.until(done + 3000)
+    await check("soft reset", 0x8000, 1)
+
+    # rst_n clears both
+    low = env.cycle + 1
+    env.reset.schedule(low, 0)
+    env.reset.schedule(low + 8, 1)
+    await env.until(low + 12)
+    await check("rst_n", 0, 0)
     require(errors)

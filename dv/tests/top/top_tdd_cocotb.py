@@ -198,14 +198,15 @@ class Expect:
 def latency_errors(env):
     """Every output follows its input by the specified fixed latency."""
     errors = []
-    sent = {}
+    # a position sent more than once (a jump back) is matched to its latest input before the output
+    sent = defaultdict(list)
     for beat in env.dl.sent:
-        sent[(beat.info["slot"], beat.info["symbol"], beat.info["subc"])] = beat.cycle
+        sent[(beat.info["slot"], beat.info["symbol"], beat.info["subc"])].append(beat.cycle)
     seen = Counter()
     for beat in env.dl_monitor.beats:
-        cycle = sent.get(beat.key[:3])
-        if cycle is not None:
-            seen[(beat.key[3], beat.cycle - cycle)] += 1
+        cycles = [cycle for cycle in sent.get(beat.key[:3], []) if cycle < beat.cycle]
+        if cycles:
+            seen[(beat.key[3], beat.cycle - max(cycles))] += 1
     wanted = {(0, DL_LATENCY - 1), (1, DL_LATENCY)}
     if seen and set(seen) != wanted:
         errors.append(f"m_dl_ant latencies (half, cycles) {dict(seen)}, specified {sorted(wanted)}")
@@ -1629,4 +1630,188 @@ async def tdd_srs_meets_boundary(dut):
     await ce_drop_counts(env, errors, {}, {"LATE": late})
     await switch_counters(env, model, len(offsets) - late, 0, errors)
     await registers(env, model, report, ["DL_MISSING_CNT", "CARRY_CNT"], errors)
+    require(errors)
+
+
+# a group twice in one symbol, and DL_SWITCH written with versions pending
+
+def passes_seen(env, slot, symbol):
+    """Outcomes of each group in each pass over one symbol, a pass ending where the subcarrier
+    goes back."""
+    seen = defaultdict(set)
+    passes = 0
+    previous = None
+    for beat in env.dl_monitor.beats:
+        beat_slot, beat_symbol, subc, _ = beat.key
+        if (beat_slot, beat_symbol) != (slot, symbol):
+            continue
+        if previous is not None and subc < previous:
+            passes += 1
+        previous = subc
+        seen[(passes, subc // SC_PER_GROUP)].add(dl_outcome(beat.user_word))
+    return seen
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_repeat_group_switch(dut):
+    """DL_SWITCH 1. Symbol 4 of slot 600 runs over both groups without tlast and then jumps back
+    to subcarrier 0 and runs again. Between the two passes SRS B of group 0 (symbol 3, activation
+    4) and SRS C of group 1 (symbol 12, activation 13) are counted and loaded. The second
+    occurrence of group 0 promotes B while its first used A, and group 1 keeps A until symbol
+    13."""
+    seed = 8701
+    env, plan = await tdd_plan(dut, "tdd_repeat_group_switch", 200_000, 8, seed, switch=1)
+    x = 600
+    layers = layer_plan(plan.groups, seed)
+    plan.plan(x, layers, layers, srs=[[0, 3], [0, 12]])
+    expect = await begin(plan, x)
+    plan.dl(x, 0)
+    plan.ce(1, x, 0)
+    plan.ready()
+    first_pass = plan.dl(x, 4, last_on_end=False)
+    plan.ce(1, x, 3, groups=[0])
+    plan.ce(1, x, 12, groups=[1])
+    plan.ready()
+    second_pass = plan.dl(x, 4)
+    plan.dl(x, 5)
+    plan.dl(x, 13)
+    for group in range(plan.groups):
+        expect.downlink(x, 0, group, "missing")
+        expect.downlink(x, 5, group, ((x, 3), (x, 0))[group])
+        expect.downlink(x, 13, group, ((x, 3), (x, 12))[group])
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+
+    wanted = {(0, 0): (x, 0), (0, 1): (x, 0), (1, 0): (x, 3), (1, 1): (x, 0)}
+    seen = passes_seen(env, x, 4)
+    for key, version in wanted.items():
+        if seen.get(key) != {version}:
+            errors.append(f"symbol 4 pass {key[0]} group {key[1]}: "
+                          f"{sorted(map(str, seen.get(key, ())))}, the rule gives {version}")
+    occurrences = [occ for occ in model.dl_occurrences if (occ.slot, occ.symbol) == (x, 4)]
+    required = [(occ.group, occ.outcome, [(v.job.slot, v.job.symbol) for v in occ.required])
+                for occ in occurrences]
+    if required != [(group, "weights", [version]) for (_, group), version in wanted.items()]:
+        errors.append(f"model: symbol 4 occurrences {required}")
+    ce_b = plan.ce_last[(1, x, 3, 0)]
+    if not first_pass[-1].at < ce_b < second_pass[0].at - WEIGHT_LATENCY:
+        errors.append("test setup: SRS B is not counted and loaded between the two passes")
+    await switch_counters(env, model, plan.groups + 2, 0, errors)
+    await counter(env, model, env.regs.address("DL_FRAMING_CNT"), "DL_FRAMING_CNT", 1, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def tdd_switch_write_pending(dut):
+    """SRS A of group 0 (slot 610 symbol 6) is counted at DL_SWITCH 4, and DL_SWITCH is written
+    to 1 before symbol 8, so A is used from symbol 8 instead of 10. SRS B of group 1 (symbol 9)
+    is counted at 1 and DL_SWITCH is written back to 4 before symbol 10, so B is used from
+    symbol 13 instead of 10, and A stays current."""
+    seed = 8711
+    env, plan = await tdd_plan(dut, "tdd_switch_write_pending", 200_000, 8, seed, switch=4)
+    x = 610
+    layers = layer_plan(plan.groups, seed)
+    plan.plan(x, layers, layers, srs=[[1, 6], [1, 9]])
+    expect = await begin(plan, x)
+    address = env.regs.address("DL_SWITCH")
+    plan.dl(x, 0)
+    plan.ce(1, x, 1)
+    plan.ready()
+    plan.dl(x, 5)
+    plan.ce(1, x, 6, groups=[0])
+    plan.dl(x, 6)
+    plan.dl(x, 7)
+    plan.ready()
+    lower = plan.t - 300
+    symbol_8 = plan.dl(x, 8)
+    b_last = plan.ce(1, x, 9, groups=[1])[-1].at
+    raise_at = b_last + 50
+    plan.ready()
+    symbol_10 = plan.dl(x, 10)
+    for symbol in (11, 12, 13):
+        plan.dl(x, symbol)
+    for tick, value in ((lower, 1), (raise_at, 4)):
+        env.schedule(tick, lambda value=value: env.regs.master.write_nowait(address, value))
+    wanted = {0: ("missing", "missing"), 5: ((x, 1), (x, 1)), 6: ((x, 1), (x, 1)),
+              7: ((x, 1), (x, 1)), 8: ((x, 6), (x, 1)), 10: ((x, 6), (x, 1)),
+              11: ((x, 6), (x, 1)), 12: ((x, 6), (x, 1)), 13: ((x, 6), (x, 9))}
+    for symbol, outcomes in wanted.items():
+        for group in range(plan.groups):
+            expect.downlink(x, symbol, group, outcomes[group])
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+
+    # both writes must complete before the first beat of the symbol they are meant for
+    done = [transfer["cycle"] for transfer in env.apb_monitor.writes
+            if transfer["addr"] == address and transfer["cycle"] > lower]
+    if len(done) != 2 or not (done[0] < symbol_8[0].at and b_last < done[1] < symbol_10[0].at):
+        errors.append(f"test setup: DL_SWITCH writes complete at {done}, symbol 8 starts at "
+                      f"{symbol_8[0].at} and symbol 10 at {symbol_10[0].at}")
+    await switch_counters(env, model, plan.groups + 2, 0, errors)
+    await counter(env, model, address, "DL_SWITCH", 4, errors)
+    await registers(env, model, report, ["DL_MISSING_CNT", "DL_FRAMING_CNT"], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="ms")
+async def tdd_switch_write_meets_first_beat(dut):
+    """In each slot an SRS of symbol 1 is pending at DL_SWITCH 4 when symbol 3 starts, and a write
+    of 1, which makes it due, completes a few cycles before, in or after the cycle of the first
+    beat of symbol 3, one offset per slot. A write completing in that cycle or before applies,
+    one completing 8 or more cycles after it does not, and in between symbol 3 may use either
+    version but must use one. DL_SWITCH goes back to 4 after symbol 6."""
+    seed = 8721
+    env, plan = await tdd_plan(dut, "tdd_switch_write_meets_first_beat", 400_000, 4, seed)
+    offsets = [-2, 0, 1, 4, 5, 6, 7, 8, 9]
+    first = 620
+    layers = fit([6])
+    address = env.regs.address("DL_SWITCH")
+    for index in range(len(offsets)):
+        plan.plan(first + index, layers, layers, srs=[1], arm=index == 0)
+    expect = await begin(plan, first)
+    previous = "missing"
+    planned = {}
+    for index, offset in enumerate(offsets):
+        slot = first + index
+        plan.dl(slot, 0)
+        expect.downlink(slot, 0, 0, previous)
+        plan.ce(1, slot, 1)
+        plan.ready()
+        beats = plan.dl(slot, 3)
+        planned[slot] = (beats[0].at, beats[0].at + offset)
+        env.schedule(beats[0].at + offset - 3,
+                     lambda: env.regs.master.write_nowait(address, 1))
+        if offset <= 0:
+            expect.downlink(slot, 3, 0, (slot, 1))
+        elif offset >= 8:
+            expect.downlink(slot, 3, 0, previous)
+        plan.dl(slot, 6)
+        expect.downlink(slot, 6, 0, (slot, 1))
+        env.schedule(plan.t, lambda: env.regs.master.write_nowait(address, 4))
+        plan.wait(40)
+        previous = (slot, 1)
+    await plan.run()
+    model, report, errors = await close(env, plan, expect)
+
+    done = sorted(transfer["cycle"] for transfer in env.apb_monitor.writes
+                  if transfer["addr"] == address and transfer["wdata"] == 1)
+    if done != sorted(write for _, write in planned.values()):
+        errors.append(f"test setup: writes of 1 complete at {done}, planned "
+                      f"{sorted(write for _, write in planned.values())}")
+    seen = dl_seen(env)
+    found = {}
+    for index, offset in enumerate(offsets):
+        slot = first + index
+        got = seen.get((slot, 3, 0), set())
+        allowed = {(slot, 1), (slot - 1, 1) if index else "missing"}
+        if len(got) != 1 or not got <= allowed:
+            errors.append(f"slot {slot} symbol 3 with the write {offset} cycles after its first "
+                          f"beat: {sorted(map(str, got))}, expected one of "
+                          f"{sorted(map(str, allowed))}")
+        found[offset] = "new" if got == {(slot, 1)} else "old"
+    dut._log.info(f"DL_SWITCH used by symbol 3 by write offset: {found}")
+    record("tdd_switch_write_meets_first_beat", found)
+    await registers(env, model, report, ["DL_MISSING_CNT", "DL_PROMOTE_CNT", "DL_CANCEL_CNT"],
+                    errors)
     require(errors)
