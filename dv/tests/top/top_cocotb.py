@@ -100,6 +100,8 @@ def expected_status(model, report, dl):
     """STATUS from the model and the scoreboards, and the mask of bits that may read either
     way."""
     status, unknown = model.status_bits()
+    if not report.missing_occurrences and report.missing_open:
+        unknown |= 1 << 6
     status |= (int(report.missing_occurrences > 0) << 6
                | int(report.saturated_layers + report.dropped_saturated > 0) << 10
                | int(any(gap.fifo for gap in report.gaps)) << 9
@@ -129,6 +131,16 @@ async def registers(env, model, report, names, errors):
             wanted = sum(gap.size for gap in dl.gaps if gap.fifo) // 2
         elif name == "MISSING_CNT":
             wanted = report.missing_occurrences
+            if report.missing_open:
+                high = wanted + report.missing_open
+                if not wanted <= value <= high:
+                    errors.append(f"MISSING_CNT reads {value}, model {wanted} to {high}")
+                continue
+        elif name in ("PIVOT_INFO", "TIMEOUT_INFO"):
+            choices = model.register_choices(name)
+            if value not in choices:
+                errors.append(f"{name} reads {value:#x}, model {sorted(map(hex, choices))}")
+            continue
         elif name == "UL_SAT_CNT":
             # outputs dropped at a full FIFO count as well
             wanted = report.saturated_layers + report.dropped_saturated
@@ -292,7 +304,8 @@ async def rank_deficient(dut):
         errors.append(f"STATUS {status:#x} has no pivot bit")
     if await env.regs.read("PIVOT_CNT") < 1:
         errors.append("PIVOT_CNT did not count the flagged jobs")
-    await registers(env, model, report, ["PIVOT_CNT", "MISSING_CNT", "STATUS"], errors)
+    await registers(env, model, report, ["PIVOT_CNT", "MISSING_CNT", "STATUS", "PIVOT_INFO"],
+                    errors)
     info = await env.regs.read("PIVOT_INFO")
     if info & 0x7F not in {job.group for job in flagged}:
         errors.append(f"PIVOT_INFO group {info & 0x7F} is not a flagged group")
@@ -671,7 +684,7 @@ async def hold_timeout(dut):
     info = await env.regs.read("TIMEOUT_INFO")
     if info & 0x7F not in (0, 1):
         errors.append(f"TIMEOUT_INFO {info:#x}")
-    await registers(env, model, report, ["MISSING_CNT"], errors)
+    await registers(env, model, report, ["MISSING_CNT", "TIMEOUT_INFO"], errors)
     require(errors)
 
 
