@@ -1417,7 +1417,8 @@ are checked at both configurations. No test is skipped at either configuration.
      - constellations and labels against the mapping of 3GPP TS 38.211 Section 5.1, the search
        constants, the record layout, the search and LLRs against the rules evaluated one at a
        time with Python integers (random and saturated records, full-scale estimates), the LLRs
-       against a float64 search with the same boxes and order, the sign of every bit of every
+       against the float64 K-best of ``kbest_float`` in the plan's configuration (95% of the LLRs
+       within 0.2 plus 5%, users up to 20 dB apart), the sign of every bit of every
        modulation and layer count, mixed modulations with noise in the unread inputs, the clip
        and bits with one side only, the QPSK root, the weak 64-QAM layer with the outer point,
        the word layout

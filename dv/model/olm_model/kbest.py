@@ -107,22 +107,19 @@ class Record:
     """The factor record of one group, as field codes.
 
     bias, energy and dist hold LAYERS codes each, coupling_re and coupling_im PAIR_SLOTS codes,
-    coupling p(j, i) of layers j > i at index pair_index(j, i), and order[p] is the layer searched
-    at position p.
+    coupling p(j, i) of layers j > i at index pair_index(j, i).
     """
 
     LAYER_W = 3 * KBEST_REC_W
     COUPLING_W = 2 * KBEST_REC_W
-    ORDER_W = 2
-    WIDTH = LAYERS * ORDER_W + PAIR_SLOTS * COUPLING_W + LAYERS * LAYER_W
+    WIDTH = PAIR_SLOTS * COUPLING_W + LAYERS * LAYER_W
 
-    def __init__(self, bias, energy, dist, coupling_re, coupling_im, order=None):
+    def __init__(self, bias, energy, dist, coupling_re, coupling_im):
         self.bias = [int(v) for v in bias]
         self.energy = [int(v) for v in energy]
         self.dist = [int(v) for v in dist]
         self.coupling_re = [int(v) for v in coupling_re]
         self.coupling_im = [int(v) for v in coupling_im]
-        self.order = list(range(LAYERS)) if order is None else [int(v) for v in order]
 
     @staticmethod
     def pair_index(j, i):
@@ -144,9 +141,6 @@ class Record:
             entry = ((formats.to_unsigned(self.coupling_im[p], KBEST_REC_W) << KBEST_REC_W)
                      | formats.to_unsigned(self.coupling_re[p], KBEST_REC_W))
             word |= entry << (base + self.COUPLING_W * p)
-        base += PAIR_SLOTS * self.COUPLING_W
-        for p in range(LAYERS):
-            word |= (self.order[p] & 3) << (base + self.ORDER_W * p)
         return word
 
     @classmethod
@@ -164,9 +158,7 @@ class Record:
             entry = word >> (base + cls.COUPLING_W * p)
             c_re.append(formats.to_signed(entry, KBEST_REC_W))
             c_im.append(formats.to_signed(entry >> KBEST_REC_W, KBEST_REC_W))
-        base += PAIR_SLOTS * cls.COUPLING_W
-        order = [(word >> (base + cls.ORDER_W * p)) & 3 for p in range(LAYERS)]
-        return cls(bias, energy, dist, c_re, c_im, order)
+        return cls(bias, energy, dist, c_re, c_im)
 
     @classmethod
     def from_factors(cls, lower, d, nvar):

@@ -1,9 +1,10 @@
+import dataclasses
 import math
 
 import numpy as np
 import pytest
 
-from olm_model import formats, kbest
+from olm_model import formats, kbest, kbest_float
 from olm_model.kbest import LAYERS, LLR_CLIP_RESET, Record
 
 NORM_SQ = (2, 10, 42, 170)
@@ -200,16 +201,13 @@ def test_search_constants():
 
 
 def test_record_layout():
-    assert Record.WIDTH == {4: 584, 2: 196, 1: 122}[LAYERS]
+    assert Record.WIDTH == {4: 576, 2: 192, 1: 120}[LAYERS]
     assert [Record.pair_index(j, i) for i in range(LAYERS) for j in range(i + 1, LAYERS)] == \
         list(range(kbest.PAIRS))
     rng = np.random.default_rng(1)
     record = _raw_record(rng)
-    record.order = [int(v) for v in rng.permutation(LAYERS)]
     word = record.pack()
     assert word >> Record.WIDTH == 0
-    order_base = 72 * LAYERS + 48 * kbest.PAIR_SLOTS
-    assert [(word >> (order_base + 2 * p)) & 3 for p in range(LAYERS)] == record.order
     back = Record.unpack(word)
     assert vars(back) == vars(record)
     for i in range(LAYERS):
@@ -283,78 +281,37 @@ def test_saturated_centre_and_metrics():
     assert seen.get(18) and seen.get(24), seen
 
 
-# against the float64 search with the same K, C, boxes and order
+# against the float64 K-best of the evaluation with the same K, C, boxes and order
 
-def _float_search(est, record, mods, layers):
-    """Survivor metrics of the plan's metric in float64 with the decoded record, in LLR units."""
-    b = [record.bias[i] / 2 ** 20 for i in range(layers)]
-    a = [record.dist[i] / 2 ** 8 for i in range(layers)]
-    r = [record.energy[i] / 2 ** 24 for i in range(layers)]
-    norm = [math.sqrt(NORM_SQ[m]) for m in mods]
-    side = [1 << (m + 1) for m in mods]
-    paths = [(False, 0.0, 0, {})]
-    for i in range(layers - 1, -1, -1):
-        size = side[i]
-        candidates = []
-        for p, (invalid, metric, _, points) in enumerate(paths):
-            c = b[i] * est[i]
-            for j in range(i + 1, layers):
-                m_re, m_im = record.coupling(j, i)
-                c -= complex(m_re, m_im) / 2 ** 16 * (points[j] / norm[j] - est[j])
-            g = c * norm[i]
-            lows = [2 * math.floor((v - 1) / 2) + 1 for v in (g.real, g.imag)]
-            if i == layers - 1:
-                high = max(size - 7, -(size - 1))
-                bases = [min(max(v - 2, -(size - 1)), high) for v in lows]
-                box = [(t_re, t_im, 4 * t_im + t_re) for t_im in range(4) for t_re in range(4)]
-                energy = 0.0
-            else:
-                bases = [min(max(v, -(size - 1)), size - 3) for v in lows]
-                box = [(t_re, t_im, 4 * p + 2 * t_im + t_re) for t_im in range(2)
-                       for t_re in range(2)]
-                energy = r[i] * abs(c) ** 2
-            for t_re, t_im, index in box:
-                point = complex(bases[0] + 2 * t_re, bases[1] + 2 * t_im)
-                valid = not invalid and point.real <= size - 1 and point.imag <= size - 1
-                increment = a[i] * abs(point / norm[i] - c) ** 2 - energy
-                candidates.append((not valid, metric + 64 * increment, index,
-                                   {**points, i: point}))
-        paths = sorted(candidates, key=lambda c: c[:3])[:8]
-    return paths
+# the record saturates b_i just below 16
+PLAN = dataclasses.replace(kbest_float.PLAN, b_max=16.0, clip=LLR_CLIP_RESET / 64.0)
 
 
-def test_against_float64_search():
-    """The bit-exact LLRs follow the float64 search on channels of 0 to 30 dB."""
-    rng = np.random.default_rng(11)
+@pytest.mark.parametrize("layers", range(1, LAYERS + 1))
+def test_against_float64_kbest(layers):
+    """The bit-exact LLRs follow kbest_float's search of the plan on channels of 0 to 30 dB and
+    users up to 20 dB apart, with the record quantized from the same factors."""
+    rng = np.random.default_rng(11 + layers)
+    names = list(kbest_float.MODULATION_BITS)
     close = total = 0
-    for case in range(150):
-        layers = int(rng.integers(1, LAYERS + 1))
+    for _ in range(60):
         mods = [int(m) for m in rng.integers(0, 4, 4)]
-        h, nvar, gram, record = _channel_record(rng, layers)
-        if max(record.bias[:layers]) == 0xFFFFFF:
-            continue
-        _, est_re, est_im = _send(rng, h, nvar, gram, mods, 4)
-        got = kbest.detect(est_re, est_im, record, mods, layers)
-        for n in range(4):
-            est = [complex(est_re[n, k], est_im[n, k]) / 1024 for k in range(layers)]
-            paths = _float_search(est, record, mods, layers)
-            for i in range(layers):
-                const = kbest.CONSTELLATIONS[mods[i]]
-                for bit in range(const.bits):
-                    sides = {}
-                    for invalid, metric, _, points in paths:
-                        if not invalid:
-                            value = int(const.symbol_bit(int(points[i].real),
-                                                         int(points[i].imag), bit))
-                            sides[value] = min(sides.get(value, metric), metric)
-                    if len(sides) < 2:
-                        expected = LLR_CLIP_RESET * (1 if 0 in sides else -1)
-                    else:
-                        expected = max(-LLR_CLIP_RESET, min(LLR_CLIP_RESET, sides[1] - sides[0]))
-                    total += 1
-                    close += abs(got[n, i, bit] - expected) <= 8 + 0.05 * abs(expected)
-    assert total > 2000
-    assert close >= 0.98 * total, f"{close} of {total} LLRs near the float64 search"
+        h, nvar, gram, _ = _channel_record(rng, layers, spread_db=20.0)
+        lower, d = kbest_float.ldl(gram)
+        record = Record.from_factors(lower, d, nvar)
+        _, est_re, est_im = _send(rng, h, nvar, gram, mods, 8)
+        got = kbest.detect(est_re, est_im, record, mods, layers) / 64.0
+        shat = (est_re[:, :layers] + 1j * est_im[:, :layers]) / 1024.0
+        float_mods = [names[m] for m in mods[:layers]]
+        metric, path_re, path_im, _ = kbest_float.kbest_search(shat, lower, d, nvar, float_mods,
+                                                               PLAN)
+        expected = kbest_float.survivor_llr(metric, path_re, path_im, float_mods, PLAN.clip)
+        for k in range(layers):
+            bits = kbest.bits_per_symbol(mods[k])
+            diff = np.abs(got[:, k, :bits] - expected[:, k, :bits])
+            close += int(np.sum(diff <= 0.2 + 0.05 * np.abs(expected[:, k, :bits])))
+            total += diff.size
+    assert close >= 0.95 * total, f"{close} of {total} LLRs near the float64 K-best"
 
 
 # rules of the LLRs
