@@ -1384,11 +1384,20 @@ Unit and model tests
 
 The harder units have testbenches of their own in ``dv/tests``: ``gram``, ``inv`` (with the
 reciprocal units), ``wform``, ``wstore``, ``seq``, ``ingress`` (with the H buffer), ``ulapply``,
-``dlapply`` and ``regs``. Each runs at the default and at the reduced configuration, and
+``kbest``, ``dlapply`` and ``regs``. Each runs at the default and at the reduced configuration, and
 ``gram`` and ``inv`` also at 4 and 8 layers. The register tests run five times, with Verilator's initial values drawn from seeds
 1, 7 and 1234, all zeros and all ones, because the CE lookup response of olm_alloc is not reset.
 The reference model has its own tests in ``dv/tests/model``, including the accuracy measurement
 over the channel classes, and they run at both configurations. This plan covers the top-level tests only.
+
+The olm_kbest testbench drives the record queue as olm_ulapply does, with a capture at the first
+beat of every occurrence and each subcarrier at a fixed distance after its own beat, and compares
+every LLR word, queue index and latency with the K-best model. Its cases, each a pytest entry of
+its own on one build per configuration, cover every layer count and modulation, mixed orders,
+record codes over their whole range with full-scale estimates, equal partial metrics, occurrences
+of 12 subcarriers and of one subcarrier back to back, layer counts outside the search, an
+``llr_clip`` that changes every cycle, a reset with subcarriers in flight and a capture in the
+first cycle after it, and the distances of 10 and 15 cycles between a beat and the search.
 
 Continuous integration
 ----------------------

@@ -106,13 +106,11 @@ def random_record(rng):
     testbench, and here only its path through the weight buffer and the queue."""
     top = (1 << kbest.KBEST_REC_W) - 1
     half = 1 << (kbest.KBEST_REC_W - 1)
-    order = list(range(KBEST_LAYERS))
     return kbest.Record([rng.randint(1 << 19, 1 << 22) for _ in range(KBEST_LAYERS)],
                         [rng.randint(0, top) for _ in range(KBEST_LAYERS)],
                         [rng.randint(0, 1 << 16) for _ in range(KBEST_LAYERS)],
                         [rng.randint(-half, half - 1) >> 6 for _ in range(kbest.PAIR_SLOTS)],
-                        [rng.randint(-half, half - 1) >> 6 for _ in range(kbest.PAIR_SLOTS)],
-                        order)
+                        [rng.randint(-half, half - 1) >> 6 for _ in range(kbest.PAIR_SLOTS)])
 
 
 class Weights:
