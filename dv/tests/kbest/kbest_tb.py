@@ -13,9 +13,9 @@ QUEUE_DEPTH = 16
 CLIP_CYCLE = 23
 PERIOD_NS = 10
 
-# a capture is made at the first beat of an occurrence, and that subcarrier reaches the search
-# this many cycles later (the least distance that the unit allows)
-ARRIVAL = 10
+# a capture is made at the first beat of an occurrence, and each subcarrier reaches the search
+# this many cycles after its own beat, as in olm_ulapply
+ARRIVAL = 12 if kbest.structs.CFG_NAME == "CFG_DEFAULT" else 10
 
 
 def pack_mods(mods):
@@ -399,13 +399,26 @@ async def reset_in_traffic(dut):
     assert tb.ring == 2
     assert tb.checked == done + 24, f"{tb.checked} subcarriers checked, {done} before the reset"
 
-@cocotb.test()
-async def longest_arrival(dut):
-    """Occurrences of one subcarrier each with the search input further from the capture."""
-    tb = Bench(dut, seed=7, arrival=15)
+async def arrival_distance(dut, arrival, seed):
+    tb = Bench(dut, seed=seed, arrival=arrival)
     await tb.start()
     occurrences = [tb.occurrence(int(tb.rng.integers(1, LAYERS + 1)), tb.random_mods(), 1)
                    for _ in range(48)]
+    occurrences += [tb.occurrence(int(tb.rng.integers(1, LAYERS + 1)), tb.random_mods(), 12)
+                    for _ in range(4)]
     end = tb.schedule(occurrences)
     await tb.run_until(end)
-    tb.check(least=48)
+    tb.check(least=96)
+
+
+@cocotb.test()
+async def shortest_arrival(dut):
+    """Every subcarrier reaches the search 10 cycles after its beat, the least distance."""
+    await arrival_distance(dut, 10, seed=7)
+
+
+@cocotb.test()
+async def longest_arrival(dut):
+    """Every subcarrier reaches the search 15 cycles after its beat, so that a queue entry is
+    still read shortly before the capture 16 occurrences later writes it again."""
+    await arrival_distance(dut, 15, seed=9)

@@ -20,6 +20,7 @@ CASES = [
     "layer_counts_outside_the_search",
     pytest.param("llr_clip_cycle", marks=CLIP_CYCLE),
     "reset_in_traffic",
+    "shortest_arrival",
     "longest_arrival",
 ]
 
