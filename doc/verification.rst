@@ -1397,8 +1397,8 @@ its own on one build per configuration, cover every layer count and modulation, 
 record codes over their whole range with full-scale estimates, equal partial metrics, occurrences
 of 12 subcarriers and of one subcarrier back to back, layer counts outside the search, an
 ``llr_clip`` that changes every cycle, a reset with subcarriers in flight and a capture in the
-first cycle after it, and distances of 10 to 15 cycles between a beat and the search (12 at
-``CFG_DEFAULT`` and 10 at ``CFG_REDUCED`` elsewhere, as in olm_ulapply).
+first cycle after it, and the shortest and longest distance between a beat and the search (4
+and 17 cycles, and elsewhere 12 at ``CFG_DEFAULT`` and 10 at ``CFG_REDUCED`` as in olm_ulapply).
 
 Continuous integration
 ----------------------

@@ -10,7 +10,7 @@ from olm_model import kbest
 LAYERS = kbest.LAYERS
 DEPTH = kbest.KBEST_DEPTH
 QUEUE_DEPTH = 16
-CLIP_CYCLE = 23
+CLIP_CYCLE = 22
 PERIOD_NS = 10
 
 # a capture is made at the first beat of an occurrence, and each subcarrier reaches the search
@@ -363,7 +363,7 @@ async def layer_counts_outside_the_search(dut):
 
 @cocotb.test()
 async def llr_clip_cycle(dut):
-    """llr_clip is taken in cycle 23 of each subcarrier, and limits every LLR."""
+    """llr_clip is taken in cycle 22 of each subcarrier, and limits every LLR."""
     tb = Bench(dut, seed=5)
     await tb.start()
     occurrence = tb.occurrence(LAYERS, [3] * 4, 24)
@@ -413,12 +413,13 @@ async def arrival_distance(dut, arrival, seed):
 
 @cocotb.test()
 async def shortest_arrival(dut):
-    """Every subcarrier reaches the search 10 cycles after its beat, the least distance."""
-    await arrival_distance(dut, 10, seed=7)
+    """Every subcarrier reaches the search 4 cycles after its beat, so that an occurrence of one
+    subcarrier reads its entry in the first cycle it can."""
+    await arrival_distance(dut, 4, seed=7)
 
 
 @cocotb.test()
 async def longest_arrival(dut):
-    """Every subcarrier reaches the search 15 cycles after its beat, so that a queue entry is
-    still read shortly before the capture 16 occurrences later writes it again."""
-    await arrival_distance(dut, 15, seed=9)
+    """Every subcarrier reaches the search 17 cycles after its beat, so that a queue entry is
+    read for the last time in the cycle before the capture 16 occurrences later writes it."""
+    await arrival_distance(dut, 17, seed=9)

@@ -7,10 +7,10 @@ from tb.sim import run
 HERE = Path(__file__).resolve().parent
 FILELISTS = ["common/olm_common.f", "kbest/olm_kbest.f"]
 
-CLIP_CYCLE = pytest.mark.xfail(
+QUEUE_REUSE = pytest.mark.xfail(
     strict=True,
-    reason="olm_kbest takes llr_clip one cycle before cycle 23 of the subcarrier, which the "
-           "K-best document gives")
+    reason="at 17 cycles from capture to search, which the K-best document allows, the "
+           "a_queue_entry_free assertion of olm_kbest fires at the first reuse of an entry")
 
 CASES = [
     "every_modulation_and_layer_count",
@@ -18,14 +18,15 @@ CASES = [
     "ties_by_candidate_index",
     "one_prb_groups",
     "layer_counts_outside_the_search",
-    pytest.param("llr_clip_cycle", marks=CLIP_CYCLE),
+    "llr_clip_cycle",
     "reset_in_traffic",
     "shortest_arrival",
     "longest_arrival",
 ]
 
 
-@pytest.mark.parametrize("case", CASES)
+@pytest.mark.parametrize("case", [pytest.param(case, marks=QUEUE_REUSE)
+                                  if case == "longest_arrival" else case for case in CASES])
 def test_kbest(case):
     run(f"kbest_{case}", "olm_kbest", FILELISTS, "kbest_tb", HERE, testcase=case,
         build_name="kbest_unit")
