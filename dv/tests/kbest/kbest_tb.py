@@ -105,7 +105,7 @@ class Bench:
     def __init__(self, dut, seed, arrival=ARRIVAL):
         self.dut = dut
         self.rng = np.random.default_rng(seed)
-        self.pyrng = random.Random(seed)
+        self.spacing = random.Random(seed)
         self.arrival = arrival
         self.cycle = 0
         self.ring = 0
@@ -142,17 +142,17 @@ class Bench:
         dut.in_index.value = 0
         dut.in_est.value = 0
 
-    # a capture and a subcarrier may fall in one cycle
     def schedule(self, occurrences, gaps=(0,), start=None):
         """Places the occurrences back to back, one subcarrier per two cycles at the input of
-        olm_ulapply plus a gap drawn from gaps, and returns the cycle of the last arrival."""
+        olm_ulapply plus a gap drawn from gaps, and returns the cycle of the last arrival. A
+        capture and a subcarrier of another occurrence often fall in one cycle."""
         t = max(self.cycle + 2, self.next_input) if start is None else start
         for occurrence in occurrences:
             self.captures[t] = occurrence
             for n in range(len(occurrence.estimates)):
                 self.arrivals[t + self.arrival] = (occurrence, n)
                 last = t
-                t += 2 + self.pyrng.choice(gaps)
+                t += 2 + self.spacing.choice(gaps)
         self.next_input = t
         return last + self.arrival
 
@@ -174,19 +174,18 @@ class Bench:
             dut.llr_clip.value = self.clip_now
             self.clips[now] = self.clip_now
 
-            # in reset, the schedule and the subcarriers in flight are dropped, and inputs in
-            # the first cycle must be ignored
+            # a reset loses the subcarriers in flight, and inputs in its first cycle are ignored
             if now in self.reset_cycles:
                 dut.rst_n.value = 0
                 if now - 1 not in self.reset_cycles:
                     self.pending.clear()
                     self.ring = 0
-                    junk = self.occurrence(LAYERS, self.random_mods(), 1)
+                    stray = self.occurrence(LAYERS, self.random_mods(), 1)
                     dut.rec_valid.value = 1
-                    dut.rec.value = junk.record.pack()
+                    dut.rec.value = stray.record.pack()
                     dut.rec_layers.value = LAYERS
                     dut.in_valid.value = 1
-                    dut.in_est.value = kbest.pack_estimates(*junk.estimates[0])
+                    dut.in_est.value = kbest.pack_estimates(*stray.estimates[0])
                 continue
             dut.rst_n.value = 1
 
@@ -242,8 +241,7 @@ class Bench:
             seen = kbest.unpack_llrs(got)
             self.errors.append(
                 f"subcarrier of cycle {sent}: layers {occurrence.layers} mods {occurrence.mods} "
-                f"est {occurrence.estimates[n].tolist()} clip {clip} (cycles 21 to 25: "
-                f"{[self.clips.get(sent + c) for c in range(21, 26)]}) record "
+                f"est {occurrence.estimates[n].tolist()} clip {clip} record "
                 f"{occurrence.record.pack():#x}\n expected {expected.tolist()}\n seen "
                 f"{seen.tolist()}")
 
@@ -376,7 +374,7 @@ async def llr_clip_cycle(dut):
     await tb.run_until(end)
     tb.check(least=24)
 
-    # every LLR at the clip
+    # a clip of 1
     tb.clip_now = 1
     end = tb.schedule([tb.occurrence(LAYERS, tb.random_mods(), 24)])
     await tb.run_until(end)
@@ -399,6 +397,7 @@ async def reset_in_traffic(dut):
     assert tb.ring == 2
     assert tb.checked == done + 24, f"{tb.checked} subcarriers checked, {done} before the reset"
 
+
 async def arrival_distance(dut, arrival, seed):
     tb = Bench(dut, seed=seed, arrival=arrival)
     await tb.start()
@@ -420,6 +419,6 @@ async def shortest_arrival(dut):
 
 @cocotb.test()
 async def longest_arrival(dut):
-    """Every subcarrier reaches the search 17 cycles after its beat, so that a queue entry is
-    read for the last time in the cycle before the capture 16 occurrences later writes it."""
+    """Every subcarrier reaches the search 17 cycles after its beat, the longest distance, at
+    which a queue entry is read until the capture 16 occurrences later replaces it."""
     await arrival_distance(dut, 17, seed=9)
