@@ -7,11 +7,6 @@ from tb.sim import run
 HERE = Path(__file__).resolve().parent
 FILELISTS = ["common/olm_common.f", "kbest/olm_kbest.f"]
 
-QUEUE_REUSE = pytest.mark.xfail(
-    strict=True,
-    reason="at 17 cycles from capture to search, which the K-best document allows, the "
-           "a_queue_entry_free assertion of olm_kbest fires at the first reuse of an entry")
-
 CASES = [
     "every_modulation_and_layer_count",
     "random_records",
@@ -25,8 +20,7 @@ CASES = [
 ]
 
 
-@pytest.mark.parametrize("case", [pytest.param(case, marks=QUEUE_REUSE)
-                                  if case == "longest_arrival" else case for case in CASES])
+@pytest.mark.parametrize("case", CASES)
 def test_kbest(case):
     run(f"kbest_{case}", "olm_kbest", FILELISTS, "kbest_tb", HERE, testcase=case,
         build_name="kbest_unit")
