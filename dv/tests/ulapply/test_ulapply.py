@@ -8,7 +8,8 @@ HERE = Path(__file__).resolve().parent
 FILELISTS = ["common/olm_common.f", "kbest/olm_kbest.f", "apply/olm_apply.f", "ulapply/olm_ulapply.f"]
 REDUCED = {"extra_sources": [HERE / "olm_ulapply_reduced.sv"],
            "extra_env": {"OLM_CFG": "CFG_REDUCED"}}
-LINEAR = r"\.(?!kbest_groups$)\w+$"
+KBEST = ["kbest_groups", "kbest_resets_in_traffic"]
+LINEAR = r"\.(?!kbest_)\w+$"
 
 
 def test_ulapply():
@@ -23,7 +24,7 @@ def test_ulapply_reduced():
 
 
 def test_ulapply_kbest():
-    run("ulapply_kbest", "olm_ulapply", FILELISTS, "ulapply_tb", HERE, testcase="kbest_groups",
+    run("ulapply_kbest", "olm_ulapply", FILELISTS, "ulapply_tb", HERE, testcase=KBEST,
         build_name="ulapply_unit")
 
 
@@ -31,4 +32,4 @@ def test_ulapply_kbest():
                    "the model from the first beat on, while olm_kbest alone matches it there")
 def test_ulapply_kbest_reduced():
     run("ulapply_reduced_kbest", "olm_ulapply_reduced", FILELISTS, "ulapply_tb", HERE,
-        testcase="kbest_groups", build_name="ulapply_reduced", **REDUCED)
+        testcase=KBEST, build_name="ulapply_reduced", **REDUCED)

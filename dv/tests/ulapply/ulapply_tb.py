@@ -576,9 +576,20 @@ async def random_prefetch_timing(dut):
 @cocotb.test()
 async def resets_in_traffic(dut):
     """System and datapath resets in mid-symbol, and a beat in the first cycle after each."""
+    await resets(dut, det=0)
+
+
+@cocotb.test()
+async def kbest_resets_in_traffic(dut):
+    """The same resets with a K-best group, whose record queue restarts after each."""
+    await resets(dut, det=1)
+
+
+async def resets(dut, det):
     tb = Bench(dut, n_prb=1, seed=3)
     v1 = ver_word(4, 1)
-    w1 = {0: Weights(tb.rng, 0, NUM_LAYER)}
+    w1 = {0: Weights(tb.rng, 0, KBEST_LAYERS if det else NUM_LAYER, det=det)}
+    mods = {0: [2, 1, 3, 0]}
     tb.store.publish(0, v1, w1[0])
     await tb.start()
     await tb.drain(30)
@@ -595,7 +606,7 @@ async def resets_in_traffic(dut):
 
     # system reset while beats are in the pipeline and the FIFO
     tb.ready_prob = 0.5
-    await tb.symbol(4, 0, v1, [NUM_LAYER], ["use"], w1, length=8)
+    await tb.symbol(4, 0, v1, [NUM_LAYER], ["use"], w1, length=8, mods=mods)
     dut.rst_n.value = 0
     dut.out_rst_n.value = 0
     for _ in range(3):
@@ -606,8 +617,8 @@ async def resets_in_traffic(dut):
     dut.rst_n.value = 1
     dut.out_rst_n.value = 1
     cocotb.start_soon(first_cycle(0))
-    await tb.symbol(4, 1, v1, [NUM_LAYER], ["missing"], w1)
-    await tb.symbol(4, 2, v1, [NUM_LAYER], ["use"], w1)
+    await tb.symbol(4, 1, v1, [NUM_LAYER], ["missing"], w1, mods=mods)
+    await tb.symbol(4, 2, v1, [NUM_LAYER], ["use"], w1, mods=mods)
     await tb.drain(60)
     tb.check()
     assert tb.missing_events == 1
@@ -615,7 +626,7 @@ async def resets_in_traffic(dut):
     # datapath reset with a beat offered and more in the FIFO
     tb.ready_prob = 0.0
     await tb.drain(2)
-    await tb.symbol(4, 3, v1, [NUM_LAYER], ["use"], w1)
+    await tb.symbol(4, 3, v1, [NUM_LAYER], ["use"], w1, mods=mods)
     await tb.drain(30)
     held = (int(dut.m_ul_layer_tdata.value), int(dut.m_ul_layer_tuser.value))
     tb.expected = tb.expected[:len(tb.received) + 1]
@@ -624,7 +635,7 @@ async def resets_in_traffic(dut):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     cocotb.start_soon(first_cycle(1, held))
-    await tb.symbol(4, 4, v1, [NUM_LAYER], ["missing"], w1)
+    await tb.symbol(4, 4, v1, [NUM_LAYER], ["missing"], w1, mods=mods)
     tb.ready_prob = 1.0
     await tb.drain(60)
     tb.check()
