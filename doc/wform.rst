@@ -558,7 +558,7 @@ Record pipeline
    group it takes the command and the factors, which ``olm_wform_input`` keeps per ``A^-1`` half
    from the group's row 15. Two olm_recip units serve it, the first for ``y_r`` and the ``y_i``,
    the second for the ``g_i``. Each step of a group is issued at a fixed distance from its start,
-   and the record is complete in the group's result buffer 37 cycles after the start (30 at
+   and the record is complete in the group's result buffer 39 cycles after the start (32 at
    ``CFG_REDUCED``), before the FORM response, which a simulation assertion checks. Neither the
    occupancy of 128 cycles nor the FORM latency changes.
 

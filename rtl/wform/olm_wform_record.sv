@@ -44,12 +44,13 @@ module olm_wform_record
   localparam int unsigned EXP_DIFF_W = 12;
   localparam int unsigned LEN_W = 6;
 
-  // The reciprocals of a group go in at these distances from its start, and its couplings once
-  // the bias of its last layer is written, 23 cycles after that layer's reciprocal went in.
+  // The reciprocals of a group are picked at these distances from its start, and its couplings
+  // once the bias of its last layer is written, 24 cycles after that layer was picked.
   localparam int unsigned NOISE_TAP = 1;
-  localparam int unsigned PAIR_TAP = NOISE_TAP + KB + 23;
+  localparam int unsigned PAIR_TAP = NOISE_TAP + KB + 24;
   localparam int unsigned LINE = PAIR_TAP + PAIRS;
   localparam int unsigned APART = (KB + 1 > PAIRS) ? KB + 1 : PAIRS;
+  localparam int unsigned REC_LATENCY = PAIR_TAP + PAIRS + 4;
 
   if (KB < 2) begin : g_layer_check
     $error("olm_wform_record: the record needs at least two K-best layers");
@@ -111,6 +112,7 @@ module olm_wform_record
     logic [NOISE_W-1:0]      mant;
     logic [4:0]              exp;
     logic [3:0]              length;
+    logic [MANT_W-1:0]       norm;
     logic signed [EXP_W-1:0] bexp;
     ldl_t                    ldl;
   } job_t;
@@ -135,6 +137,18 @@ module olm_wform_record
           mant: start_noise.mant,
           exp: start_noise.exp,
           length: noise_length,
+          norm:
+          (
+          start_noise.mant == '0
+          ) ?
+          MANT_W'(1) << (MANT_W - 1)
+          :
+          MANT_W
+          '(
+          start_noise.mant
+          ) << (
+          MANT_W - int'(noise_length)
+          ),
           bexp: start_bexp,
           ldl: start_ldl
       };
@@ -168,32 +182,46 @@ module olm_wform_record
   logic                    first_valid;
   logic       [MANT_W-1:0] first_x;
   first_tag_t              first_tag;
+  logic                    pick_valid;
+  logic       [MANT_W-1:0] pick_x;
+  first_tag_t              pick_tag;
   logic                    first_out_valid;
   logic       [MANT_W-1:0] first_out;
   logic       [       4:0] first_shift;
   first_tag_t              first_out_tag;
 
   always_comb begin
-    first_valid = 1'b0;
-    first_x     = MANT_W'(1) << (MANT_W - 1);
-    first_tag   = '0;
+    pick_valid = 1'b0;
+    pick_x     = MANT_W'(1) << (MANT_W - 1);
+    pick_tag   = '0;
     for (int t = NOISE_TAP; t <= NOISE_TAP + KB; t++) begin
       if (line_valid[t]) begin
-        first_valid    = 1'b1;
-        first_tag.rbuf = line_rbuf[t];
+        pick_valid    = 1'b1;
+        pick_tag.rbuf = line_rbuf[t];
         if (t == NOISE_TAP) begin
-          first_tag.noise = 1'b1;
-          if (job[line_rbuf[t]].mant != '0) begin
-            first_x = MANT_W'(job[line_rbuf[t]].mant) << (MANT_W - int'(job[line_rbuf[t]].length));
-          end
+          pick_tag.noise = 1'b1;
+          pick_x         = job[line_rbuf[t]].norm;
         end else begin
-          first_tag.layer = IDX_W'(t - NOISE_TAP - 1);
+          pick_tag.layer = IDX_W'(t - NOISE_TAP - 1);
           if (job[line_rbuf[t]].kbest) begin
-            first_x = job[line_rbuf[t]].ldl.pivot[t-NOISE_TAP-1].mant;
+            pick_x = job[line_rbuf[t]].ldl.pivot[t-NOISE_TAP-1].mant;
           end
         end
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid <= 1'b0;
+    end else begin
+      first_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    first_x   <= pick_x;
+    first_tag <= pick_tag;
   end
 
   olm_recip #(
@@ -510,16 +538,32 @@ module olm_wform_record
     end
   end
 
+  // the operands are registered before the products
+  logic                        c0_valid;
+  logic                        c0_rbuf;
+  logic      [     PAIR_W-1:0] c0_pair;
+  logic                        c0_live;
+  logic      [KBEST_REC_W-1:0] c0_bias;
+  ldl_coef_t                   c0_coef;
+
   always_ff @(posedge clk) begin
-    c1_rbuf    <= pair_rbuf;
-    c1_pair    <= pair_index;
-    c1_live    <= pair_live;
-    c1_last    <= pair_index == PAIR_W'(PAIRS - 1);
-    c1_re_low  <= $signed({1'b0, pair_bias[HALF-1:0]}) * pair_coef.re;
-    c1_re_high <= $signed({1'b0, pair_bias[KBEST_REC_W-1:HALF]}) * pair_coef.re;
-    c1_im_low  <= $signed({1'b0, pair_bias[HALF-1:0]}) * pair_coef.im;
-    c1_im_high <= $signed({1'b0, pair_bias[KBEST_REC_W-1:HALF]}) * pair_coef.im;
-    c1_shift   <= shift_t'(4) - shift_t'(pair_coef.exp);
+    c0_rbuf <= pair_rbuf;
+    c0_pair <= pair_index;
+    c0_live <= pair_live;
+    c0_bias <= pair_bias;
+    c0_coef <= pair_coef;
+  end
+
+  always_ff @(posedge clk) begin
+    c1_rbuf    <= c0_rbuf;
+    c1_pair    <= c0_pair;
+    c1_live    <= c0_live;
+    c1_last    <= c0_pair == PAIR_W'(PAIRS - 1);
+    c1_re_low  <= $signed({1'b0, c0_bias[HALF-1:0]}) * c0_coef.re;
+    c1_re_high <= $signed({1'b0, c0_bias[KBEST_REC_W-1:HALF]}) * c0_coef.re;
+    c1_im_low  <= $signed({1'b0, c0_bias[HALF-1:0]}) * c0_coef.im;
+    c1_im_high <= $signed({1'b0, c0_bias[KBEST_REC_W-1:HALF]}) * c0_coef.im;
+    c1_shift   <= shift_t'(4) - shift_t'(c0_coef.exp);
   end
 
   // m = b conj(L) = b (-re + j im) of the coefficient, which is -L
@@ -602,6 +646,7 @@ module olm_wform_record
       s4_valid      <= 1'b0;
       s5_valid      <= 1'b0;
       s6_valid      <= 1'b0;
+      c0_valid      <= 1'b0;
       c1_valid      <= 1'b0;
       c2_valid      <= 1'b0;
       c3_valid      <= 1'b0;
@@ -614,7 +659,8 @@ module olm_wform_record
       s4_valid      <= s3_valid;
       s5_valid      <= s4_valid;
       s6_valid      <= s5_valid;
-      c1_valid      <= pair_valid;
+      c0_valid      <= pair_valid;
+      c1_valid      <= c0_valid;
       c2_valid      <= c1_valid;
       c3_valid      <= c2_valid;
       rec_done      <= c3_valid && c3_last;
@@ -654,6 +700,8 @@ module olm_wform_record
   // a group's steps never meet those of the next one
   a_start_apart :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> line_valid[APART:1] == '0);
+  a_record_time :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> ##REC_LATENCY rec_done);
   a_bias_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pair_valid |-> &bias_written[pair_rbuf]);
   a_first_shift :
