@@ -9,6 +9,46 @@ def _clog2(value):
     return max(0, math.ceil(math.log2(value))) if value > 1 else 0
 
 
+def _python(expr):
+    """A SystemVerilog constant expression with conditional operators, in Python syntax."""
+    text = ""
+    index = 0
+    while index < len(expr):
+        if expr[index] == "(":
+            depth, end = 1, index + 1
+            while depth:
+                depth += {"(": 1, ")": -1}.get(expr[end], 0)
+                end += 1
+            text += "(" + _python(expr[index + 1:end - 1]) + ")"
+            index = end
+        else:
+            text += expr[index]
+            index += 1
+
+    # the parenthesized parts hold no conditional operator any more
+    depth = 0
+    question = None
+    nested = 0
+    for position, char in enumerate(text):
+        depth += {"(": 1, ")": -1}.get(char, 0)
+        if depth:
+            continue
+        if char == "?":
+            if question is None:
+                question = position
+            else:
+                nested += 1
+        elif char == ":" and question is not None:
+            if nested:
+                nested -= 1
+                continue
+            condition = text[:question]
+            chosen = text[question + 1:position]
+            other = _python(text[position + 1:])
+            return f"(({chosen}) if ({condition}) else ({other}))"
+    return text
+
+
 def _source(path):
     text = Path(path).read_text()
     # the block of default sizes kept for unconverted units is not part of any configuration
@@ -58,10 +98,16 @@ class Package:
         for match in re.finditer(
                 r"localparam\s+(?:int\s+unsigned\s+|int\s+)?(\w+)\s*=\s*([^;]+);|"
                 r"typedef\s+(struct\s+packed|enum\s+logic\s*(\[[^\]]*\])?)\s*\{(.*?)\}\s*(\w+)\s*;|"
-                r"typedef\s+logic\s*((?:\[[^\]]*\]\s*)*)(\w+)\s*;",
+                r"typedef\s+logic\s*((?:\[[^\]]*\]\s*)*)(\w+)\s*;|"
+                r"typedef\s+(?!struct\b|enum\b|logic\b)(\w+)\s*((?:\[[^\]]*\]\s*)+)(\w+)\s*;",
                 text, re.S):
             if match.group(1):
                 self.params[match.group(1)] = self._eval(match.group(2))
+            elif match.group(11):
+                width = self.width(match.group(9))
+                for dim in re.findall(r"\[[^\]]*\]", match.group(10)):
+                    width *= self._range_width(dim)
+                self.types[match.group(11)] = ("vector", width)
             elif match.group(8):
                 width = 1
                 for dim in re.findall(r"\[[^\]]*\]", match.group(7)):
@@ -73,15 +119,42 @@ class Package:
                 self.types[match.group(6)] = ("struct", self._fields(match.group(5)))
 
     def _olm_sizes(self, body):
-        for field, expr in re.findall(r"\bs\.(\w+)\s*=\s*([^;]+);", body):
-            expr = re.sub(r"\bcfg\.(\w+)", lambda m: str(self.cfg[m.group(1)]), expr)
-            expr = re.sub(r"\bs\.(\w+)", lambda m: str(self.sizes[m.group(1)]), expr)
-            self.sizes[field] = self._eval(expr)
+        body = body[body.index(";") + 1:body.rindex("endfunction")]
+        self._statements(body, {})
+
+    def _statements(self, body, local):
+        """Assignments to s and to local variables, and if-else blocks of them, in order."""
+        position = 0
+        branch = re.compile(r"\s*if\s*\((.*?)\)\s*begin\b(.*?)\bend\s*else\s*begin\b(.*?)\bend\b",
+                            re.S)
+        statement = re.compile(r"\s*([^;]*);", re.S)
+        while position < len(body):
+            match = branch.match(body, position)
+            if match:
+                taken = match.group(2) if self._value(match.group(1), local) else match.group(3)
+                self._statements(taken, local)
+                position = match.end()
+                continue
+            match = statement.match(body, position)
+            if not match:
+                break
+            position = match.end()
+            assignment = re.fullmatch(r"(s\.)?(\w+)\s*=\s*(.+)", match.group(1).strip(), re.S)
+            if assignment:
+                target = self.sizes if assignment.group(1) else local
+                target[assignment.group(2)] = self._value(assignment.group(3), local)
+
+    def _value(self, expr, local):
+        expr = re.sub(r"\bcfg\.(\w+)", lambda m: str(self.cfg[m.group(1)]), expr)
+        expr = re.sub(r"\bs\.(\w+)", lambda m: str(self.sizes[m.group(1)]), expr)
+        for name, value in local.items():
+            expr = re.sub(rf"\b{name}\b", str(value), expr)
+        return self._eval(expr)
 
     def _eval(self, expr):
         expr = " ".join(expr.split())
         expr = re.sub(r"\$bits\(\s*(\w+)\s*\)", lambda m: str(self.width(m.group(1))), expr)
-        expr = expr.replace("$clog2", "_clog2").replace("/", "//")
+        expr = _python(expr.replace("$clog2", "_clog2").replace("/", "//"))
         return int(eval(expr, {"_clog2": _clog2}, dict(self.params)))
 
     def _range_width(self, text):

@@ -24,6 +24,26 @@ OUT_FRAC_W = 10
 FLAG_MISSING = 0
 FLAG_PIVOT = 1
 FLAG_SAT = 2
+FLAG_LLR = 3
+
+# K-best detection
+LLR_W = 16
+LLR_PER_LAYER = 8
+LLR_CLIP_W = 15
+LLR_CLIP_RESET = 0x7FFF
+KBEST_MAX_LAYERS = 4
+KBEST_DEPTH = 24
+DET_LINEAR = 0
+DET_KBEST = 1
+MOD_QPSK, MOD_QAM16, MOD_QAM64, MOD_QAM256 = range(4)
+KBEST_REC_W = 24
+KBEST_DIST_FRAC = 8
+KBEST_ENERGY_FRAC = 24
+KBEST_BIAS_FRAC = 20
+KBEST_COUPLING_FRAC = 16
+LDL_MANT_W = 24
+LDL_EXP_W = 10
+UL_SIDE_GROUP_W = 64
 
 
 def _clog2(value):
@@ -147,9 +167,19 @@ def layout(name):
     ARROW_W = NUM_LAYER * 2 * GRAM_W
     AINV_ROW_W = NUM_LAYER * 2 * AINV_W
     WS_ROWS_PER_SLOT = NUM_LAYER + 1
-    WS_ROW_IDX_W = _clog2(WS_ROWS_PER_SLOT)
     WS_ROW_W = NUM_ANT * CPLX_W
+    WS_SIDE_ROW = NUM_LAYER
     DL_SAT_COUNT_W = _clog2(ANT_PER_BEAT + 1)
+
+    # K-best sizes
+    KBEST_LAYERS = min(cfg["kbest_layers"], NUM_LAYER)
+    KBEST_SURVIVORS = cfg["kbest_survivors"]
+    KBEST_CHILDREN = cfg["kbest_children"]
+    LLR_WORDS = LLR_PER_LAYER * KBEST_LAYERS
+    UL_OUT_W = max(LLR_WORDS * LLR_W, LAYER_BEAT_W)
+    KBEST_PAIRS = KBEST_LAYERS * (KBEST_LAYERS - 1) // 2
+    KBEST_PAIR_SLOTS = max(KBEST_PAIRS, 1)
+    LDL_COEFS = KBEST_PAIRS
 
     # number formats
     ufloat16_t = Struct("ufloat16_t", [("exp", 5), ("mant", 11)])
@@ -185,14 +215,17 @@ def layout(name):
         ("slot", SLOT_W)])
 
     # allocation
+    mods_t = Array(KBEST_MAX_LAYERS, 2)
+
     alloc_entry_t = Struct("alloc_entry_t", [
-        ("srs_mask", 14), ("dmrs_mask", 14), ("dl_reg", 16), ("ul_nvar", 16),
+        ("mods", mods_t), ("det", 1), ("srs_mask", 14), ("dmrs_mask", 14), ("dl_reg", 16), ("ul_nvar", 16),
         ("dl_layers", LAYERS_W), ("ul_layers", LAYERS_W)])
 
     # jobs and unit commands
     job_t = Struct("job_t", [
         ("hslot", JOB_W), ("dir", 1), ("group", GROUP_W), ("slot", SLOT_W), ("symbol", SYM_W),
-        ("ver", ver_t), ("prev_ver", ver_t), ("layers", LAYERS_W), ("reg_val", 16)])
+        ("ver", ver_t), ("prev_ver", ver_t), ("layers", LAYERS_W), ("reg_val", 16),
+        ("det", 1)])
 
     gram_cmd_t = Struct("gram_cmd_t", [
         ("rob", JOB_W), ("hslot", JOB_W), ("dir", 1), ("layers", LAYERS_W), ("reg_val", 16)])
@@ -207,7 +240,7 @@ def layout(name):
         ("rob", JOB_W), ("op", 2), ("hslot", JOB_W), ("dir", 1), ("group", GROUP_W),
         ("layers", LAYERS_W), ("reg_val", 16), ("bexp", EXP_W), ("slot", SLOT_W),
         ("symbol", SYM_W), ("ver", ver_t), ("prev_ver", ver_t), ("pivot_flag", 1),
-        ("pivot_mask", NUM_LAYER)])
+        ("pivot_mask", NUM_LAYER), ("det", 1)])
 
     wform_rsp_t = Struct("wform_rsp_t", [("rob", JOB_W), ("op", 2), ("status", 2)])
 
@@ -216,6 +249,14 @@ def layout(name):
 
     ainv_row_t = Struct("ainv_row_t", [
         ("rob", JOB_W), ("row", LAYER_W), ("last", 1), ("rexp", EXP_W), ("data", AINV_ROW_W)])
+
+    # LDL^H factors of the leading block, coef[j (j - 1) / 2 + i] for L_ji
+    ldl_pivot_t = Struct("ldl_pivot_t", [("exp", LDL_EXP_W), ("mant", LDL_MANT_W)])
+
+    ldl_coef_t = Struct("ldl_coef_t", [("exp", LDL_EXP_W), ("im", LDL_MANT_W), ("re", LDL_MANT_W)])
+
+    ldl_t = Struct("ldl_t", [
+        ("coef", Array(LDL_COEFS, ldl_coef_t)), ("pivot", Array(KBEST_LAYERS, ldl_pivot_t))])
 
     # downlink switch
     srs_acc_t = Struct("srs_acc_t", [("group", GROUP_W), ("slot", SLOT_W), ("symbol", SYM_W)])
@@ -226,6 +267,43 @@ def layout(name):
     dl_occ_rsp_t = Struct("dl_occ_rsp_t", [("hit", 1), ("ver", dl_ver_t)])
 
     dl_sw_evt_t = Struct("dl_sw_evt_t", [("promote", 1), ("cancel", 1)])
+
+    # uplink sideband row
+    ul_side_layer_t = Struct("ul_side_layer_t", [
+        ("rsvd", 10), ("shift", 6), ("scale", 16), ("gain", 16), ("nvar", 16)])
+
+    ul_side_group_t = Struct("ul_side_group_t", [
+        ("rsvd", UL_SIDE_GROUP_W - 2 - LAYERS_W - GROUP_W - NUM_LAYER), ("det", 1),
+        ("pivot_flag", 1), ("layers", LAYERS_W), ("group", GROUP_W), ("pivot_mask", NUM_LAYER)])
+
+    UL_SIDE_USED_W = NUM_LAYER * ul_side_layer_t.width + ul_side_group_t.width
+
+    ul_side_row_t = Struct("ul_side_row_t", [
+        ("rsvd", WS_ROW_W - UL_SIDE_USED_W),
+        ("grp", ul_side_group_t),
+        ("layer", Array(NUM_LAYER, ul_side_layer_t))])
+
+    # K-best factor record, coupling m_ji (j > i) at pair i (2 KL - i - 1) / 2 + j - i - 1
+    kbest_rec_layer_t = Struct("kbest_rec_layer_t", [
+        ("bias", KBEST_REC_W), ("energy_scale", KBEST_REC_W), ("dist_scale", KBEST_REC_W)])
+
+    kbest_rec_coupling_t = Struct("kbest_rec_coupling_t", [("im", KBEST_REC_W), ("re", KBEST_REC_W)])
+
+    kbest_rec_t = Struct("kbest_rec_t", [
+        ("coupling", Array(KBEST_PAIR_SLOTS, kbest_rec_coupling_t)),
+        ("layer", Array(KBEST_LAYERS, kbest_rec_layer_t))])
+
+    # the record takes the free bits of the sideband row, or a row of its own
+    KBEST_RECORD_W = kbest_rec_t.width
+    if UL_SIDE_USED_W + KBEST_RECORD_W <= WS_ROW_W:
+        UL_WS_ROWS_PER_SLOT = WS_ROWS_PER_SLOT
+        WS_REC_ROW = WS_SIDE_ROW
+        WS_REC_LSB = UL_SIDE_USED_W
+    else:
+        UL_WS_ROWS_PER_SLOT = WS_ROWS_PER_SLOT + 1
+        WS_REC_ROW = NUM_LAYER + 1
+        WS_REC_LSB = 0
+    WS_ROW_IDX_W = _clog2(UL_WS_ROWS_PER_SLOT)
 
     # weight store
     commit_hdr_t = Struct("commit_hdr_t", [
@@ -241,21 +319,6 @@ def layout(name):
 
     pub_t = Struct("pub_t", [("group", GROUP_W), ("ver", ver_t)])
 
-    # uplink sideband row
-    ul_side_layer_t = Struct("ul_side_layer_t", [
-        ("rsvd", 10), ("shift", 6), ("scale", 16), ("gain", 16), ("nvar", 16)])
-
-    ul_side_group_t = Struct("ul_side_group_t", [
-        ("rsvd", 63 - LAYERS_W - GROUP_W - NUM_LAYER), ("pivot_flag", 1), ("layers", LAYERS_W), ("group", GROUP_W),
-        ("pivot_mask", NUM_LAYER)])
-
-    UL_SIDE_USED_W = NUM_LAYER * ul_side_layer_t.width + ul_side_group_t.width
-
-    ul_side_row_t = Struct("ul_side_row_t", [
-        ("rsvd", WS_ROW_W - UL_SIDE_USED_W),
-        ("grp", ul_side_group_t),
-        ("layer", Array(NUM_LAYER, ul_side_layer_t))])
-
     # downlink sideband row
     dl_side_group_t = Struct("dl_side_group_t", [
         ("rsvd", 41 - NUM_LAYER), ("pivot_flag", 1), ("layers", LAYERS_W), ("group", GROUP_W),
@@ -266,7 +329,7 @@ def layout(name):
 
     # uplink beat from ingress
     ul_tag_t = Struct("ul_tag_t", [
-        ("req_ver", ver_t), ("layers", LAYERS_W), ("pair_ok", 1), ("sym_last", 1),
+        ("mods", mods_t), ("req_ver", ver_t), ("layers", LAYERS_W), ("pair_ok", 1), ("sym_last", 1),
         ("grp_first", 1), ("group", GROUP_W), ("half", 1), ("subc", SC_W), ("symbol", SYM_W),
         ("slot", SLOT_W)])
 
@@ -275,7 +338,8 @@ def layout(name):
     # run-time control
     ctrl_t = Struct("ctrl_t", [
         ("enable", 1), ("n_prb", PRB_W), ("pivot_thr", 24), ("pivot_skip", 1),
-        ("hold_timeout", 24), ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", SYM_W)])
+        ("hold_timeout", 24), ("dl_inflight", 5), ("dl_power", 16), ("dl_switch", SYM_W),
+        ("llr_clip", LLR_CLIP_W)])
 
     ALL = {s.name: s for s in [
         ufloat16_t, pfloat16_t, ver_t, dl_ver_t, ul_ant_user_t, ce_user_t, dl_layer_user_t,
@@ -283,7 +347,8 @@ def layout(name):
         dl_occ_rsp_t, dl_sw_evt_t, alloc_entry_t, job_t, gram_cmd_t, gram_rsp_t, inv_cmd_t,
         inv_rsp_t, wform_cmd_t, wform_rsp_t, arow_t, ainv_row_t, commit_hdr_t, commit_row_t,
         pf_req_t, pf_row_t, pub_t, ul_side_layer_t, ul_side_group_t, ul_side_row_t,
-        dl_side_group_t, dl_side_row_t, ul_tag_t, ul_beat_t, ctrl_t]}
+        dl_side_group_t, dl_side_row_t, ul_tag_t, ul_beat_t, ctrl_t, ldl_pivot_t, ldl_coef_t, ldl_t,
+        kbest_rec_layer_t, kbest_rec_coupling_t, kbest_rec_t]}
     return SimpleNamespace(CFG_NAME=name, CFG=cfg, **{key: value for key, value in locals().items()
                                                        if key not in ("name", "cfg", "s")})
 

@@ -119,8 +119,18 @@ def test_struct_field_lists_match_package(name):
     for size in ("num_ant", "ant_per_beat", "num_layer", "sample_w", "ant_beat_w",
                  "layer_beat_w", "sc_per_group", "max_group", "num_job", "job_w", "mant_w",
                  "ws_slots", "ws_rows_per_slot", "ws_row_idx_w", "ws_row_w",
-                 "out_fifo_depth", "dl_sat_count_w"):
+                 "out_fifo_depth", "dl_sat_count_w", "kbest_layers", "kbest_survivors",
+                 "kbest_children", "llr_words", "ul_out_w", "ul_ws_rows_per_slot", "ws_rec_row",
+                 "ws_rec_lsb", "ws_side_row"):
         assert getattr(layout, size.upper()) == package.sizes[size], size
+    assert layout.KBEST_RECORD_W == package.sizes["kbest_rec_w"]
+    assert package.width("ul_out_beat_t") == layout.UL_OUT_W
+    assert package.width("mods_t") == structs.width_of(layout.mods_t)
+    for name in ("FLAG_LLR", "LLR_W", "LLR_PER_LAYER", "LLR_CLIP_W",
+                 "KBEST_MAX_LAYERS", "KBEST_DEPTH", "KBEST_REC_W", "KBEST_DIST_FRAC",
+                 "KBEST_ENERGY_FRAC", "KBEST_BIAS_FRAC", "KBEST_COUPLING_FRAC", "LDL_MANT_W",
+                 "LDL_EXP_W", "UL_SIDE_GROUP_W"):
+        assert getattr(structs, name) == package.params[name], name
     assert layout.GRAM_W == layout.AINV_W == package.sizes["row_mant_w"]
     assert layout.ARROW_W == layout.AINV_ROW_W == package.sizes["row_data_w"]
     assert package.width("ant_beat_t") == layout.ANT_BEAT_W
@@ -152,13 +162,15 @@ def test_struct_arrays_and_nesting():
                "gain": int(rng.integers(1 << 16)), "nvar": int(rng.integers(1 << 16))}
               for _ in range(count)]
     pivot_mask = 0x0204 & formats.mask(count) or 0b10
-    group = {"rsvd": 0, "pivot_flag": 1, "layers": 9, "group": 68, "pivot_mask": pivot_mask}
+    group = {"rsvd": 0, "det": 1, "pivot_flag": 1, "layers": 9, "group": 68,
+             "pivot_mask": pivot_mask}
     word = structs.ul_side_row_t.pack(layer=layers, grp=group)
     # layer 0 at the bottom, nvar its lowest field
     assert word & 0xFFFF == layers[0]["nvar"]
     assert (word >> 64) & 0xFFFF == layers[1]["nvar"]
     assert (word >> ((count - 1) * 64 + 48)) & 0x3F == layers[count - 1]["shift"]
     assert (word >> (count * 64)) & formats.mask(count) == pivot_mask
+    assert (word >> (count * 64 + count + structs.GROUP_W + structs.LAYERS_W)) & 0b11 == 0b11
     back = structs.ul_side_row_t.unpack(word)
     assert back["layer"] == layers and back["grp"] == group and back["rsvd"] == 0
     with pytest.raises(ValueError):
