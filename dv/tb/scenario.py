@@ -28,26 +28,41 @@ class Uplink:
         self.slots = {}
         self.kind_of = {}
 
-    def plan(self, slot, layers, dmrs, kinds=None, nvar=None):
-        """layers and dmrs: one entry per group (an int or list, a list of symbols)."""
+    def plan(self, slot, layers, dmrs, kinds=None, nvar=None, det=None, mods=None, chans=None):
+        """layers and dmrs: one entry per group (an int or list, a list of symbols).
+
+        det and mods (one entry per group, or one for all) add window word 3, and the data of a
+        group with mods are QAM of those orders. chans gives channels by (symbol, group) in place
+        of the generated ones.
+        """
         if isinstance(layers, int):
             layers = [layers] * self.groups
         if dmrs and isinstance(dmrs[0], int):
             dmrs = [list(dmrs)] * self.groups
+        if isinstance(det, int):
+            det = [det] * self.groups
+        if mods is not None and isinstance(mods[0], int):
+            mods = [list(mods)] * self.groups
+        given = chans or {}
         chans = {}
         entries = []
         for group in range(self.groups):
             kind = kinds[group] if kinds else None
             for symbol in sorted(dmrs[group])[:2]:
-                chans[(symbol, group)] = self.traffic.channel(
+                chans[(symbol, group)] = given.get((symbol, group)) or self.traffic.channel(
                     layers[group], (slot, symbol, group, kind), kind=kind)
             first = chans.get((sorted(dmrs[group])[0], group)) if dmrs[group] else None
-            entries.append({
+            entry = {
                 "ul_layers": layers[group],
                 "ul_nvar": nvar if nvar is not None else (first.nvar if first else 0),
                 "dmrs_mask": mask_of(dmrs[group]),
-            })
-        self.slots[slot] = {"layers": layers, "dmrs": dmrs, "chans": chans, "entries": entries}
+            }
+            if det is not None or mods is not None:
+                entry["det"] = det[group] if det is not None else 0
+                entry["mods"] = mods[group] if mods is not None else [0] * 4
+            entries.append(entry)
+        self.slots[slot] = {"layers": layers, "dmrs": dmrs, "chans": chans, "entries": entries,
+                            "mods": mods}
         return entries
 
     async def program(self, slot, arm=True):
@@ -88,6 +103,9 @@ class Uplink:
 
     def data(self, slot, symbol, at, send=True, **options):
         chans = {group: self.channel_for(slot, symbol, group) for group in range(self.groups)}
+        mods = self.slots.get(slot, {}).get("mods")
+        if mods is not None and "mods" not in options:
+            options["mods"] = dict(enumerate(mods))
         beats = self.traffic.ul_symbol(slot, symbol, chans, at, **options)
         if send:
             self.env.ul.extend(beats)

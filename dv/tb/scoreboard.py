@@ -3,9 +3,13 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from olm_model import formats
+from olm_model.structs import FLAG_LLR, LAYER_BEAT_W, LLR_PER_LAYER, KBEST_LAYERS
 from olm_model.top import DL_MISSING_EVENT_WINDOW
 
 from .streams import ANT_PER_BEAT, NUM_LAYER, unpack_samples
+
+LLR_WORDS = LLR_PER_LAYER * KBEST_LAYERS
 
 MAX_LATENCY = 48
 
@@ -35,6 +39,7 @@ class Report:
     saturated_layers: int = 0
     dropped_saturated: int = 0
     dropped_open: int = 0
+    kbest_beats: int = 0
     resolved: dict = field(default_factory=dict)
 
     def error(self, text):
@@ -163,16 +168,17 @@ class Scoreboard:
         if bool(beat.last) != exp.last:
             report.error(f"{where}: tlast {int(beat.last)}, expected {int(exp.last)}")
 
-        re_out, im_out = unpack_samples(beat.data, NUM_LAYER)
+        data = int(beat.data)
+        re_out, im_out = unpack_samples(data & ((1 << LAYER_BEAT_W) - 1), NUM_LAYER)
         gains = [side["gain"] for side in user["side"]]
         nvars = [side["nvar"] for side in user["side"]]
         ver = user["ver"]
         if outcome in ("zero", "missing"):
             wanted_flags = 1 if outcome == "missing" else 0
-            if flags != wanted_flags or any(re_out) or any(im_out) or any(gains) or any(nvars) \
+            if flags != wanted_flags or data or any(gains) or any(nvars) \
                     or ver["valid"] or ver["slot"] or ver["idx"]:
                 report.error(f"{where}: {outcome} output not all zero (flags {flags:#x}, "
-                             f"ver {ver}, data {'non-zero' if any(re_out) or any(im_out) else 'zero'})")
+                             f"ver {ver}, data {'non-zero' if data else 'zero'})")
             return
 
         x = exp.x
@@ -182,17 +188,37 @@ class Scoreboard:
         sat = bool(np.any(x["sat"]))
         if exp.cycle >= self.model.counters_since:
             report.saturated_layers += int(np.count_nonzero(x["sat"]))
-        wanted_flags = (x["pivot"] << 1) | (int(sat) << 2)
+        wanted_flags = (x["pivot"] << 1) | (int(sat) << 2) | (int(x["kbest"]) << FLAG_LLR)
         if flags != wanted_flags:
             report.error(f"{where}: flags {flags:#x}, expected {wanted_flags:#x}")
+        if gains != list(x["gain"]) or nvars != list(x["nvar"]):
+            report.error(f"{where}: sideband gain {gains[:4]}.. nvar {nvars[:4]}.., expected "
+                         f"{list(x['gain'][:4])}.. {list(x['nvar'][:4])}..")
+        if x["kbest"]:
+            self._check_llrs(exp, data, report, where)
+            return
+        if data >> LAYER_BEAT_W:
+            report.error(f"{where}: bits above the {NUM_LAYER} layers of a linear beat are not zero")
         if not (np.array_equal(re_out, x["re"]) and np.array_equal(im_out, x["im"])):
             bad = [k for k in range(NUM_LAYER) if re_out[k] != x["re"][k] or im_out[k] != x["im"][k]]
             k = bad[0]
             report.error(f"{where}: layers {bad} differ, layer {k} is "
                          f"({re_out[k]}, {im_out[k]}), expected ({x['re'][k]}, {x['im'][k]})")
-        if gains != list(x["gain"]) or nvars != list(x["nvar"]):
-            report.error(f"{where}: sideband gain {gains[:4]}.. nvar {nvars[:4]}.., expected "
-                         f"{list(x['gain'][:4])}.. {list(x['nvar'][:4])}..")
+
+    @staticmethod
+    def _check_llrs(exp, data, report, where):
+        """The LLR words against the model, for any LLR_CLIP value written while the
+        subcarrier was in flight."""
+        x = exp.x
+        report.kbest_beats += 1
+        if any(x["llr"][clip] == data for clip in x["clips"]):
+            return
+        wanted = x["llr"][x["clips"][0]]
+        bad = [w for w in range(LLR_WORDS) if (data >> (16 * w)) & 0xFFFF != (wanted >> (16 * w)) & 0xFFFF]
+        seen = [formats.to_signed((data >> (16 * w)) & 0xFFFF, 16) for w in bad[:4]]
+        model = [formats.to_signed((wanted >> (16 * w)) & 0xFFFF, 16) for w in bad[:4]]
+        report.error(f"{where}: LLR words {bad} differ, first {seen}, expected {model}"
+                     f" (LLR_CLIP {x['clips']})")
 
 
 @dataclass

@@ -2,7 +2,7 @@ import zlib
 
 import numpy as np
 
-from olm_model import channels, structs
+from olm_model import channels, kbest, structs
 
 from .drivers import Beat
 from .streams import antenna_words, ce_words
@@ -66,20 +66,24 @@ class Traffic:
             beats += self.ce_group(slot, symbol, group, chans[group], at + index * period)
         return beats
 
-    def samples(self, chan, count, scale=1.0):
+    def samples(self, chan, count, scale=1.0, mods=None):
         self.noise_seed += 1
-        _, y_re, y_im, _ = channels.received(chan, count, seed=self.noise_seed)
+        if mods is not None:
+            _, y_re, y_im = modulated(chan, count, mods, seed=(self.seed, self.noise_seed))
+        else:
+            _, y_re, y_im, _ = channels.received(chan, count, seed=self.noise_seed)
         if scale != 1.0:
             y_re = np.clip(np.floor(y_re * scale + 0.5), -32768, 32767).astype(np.int64)
             y_im = np.clip(np.floor(y_im * scale + 0.5), -32768, 32767).astype(np.int64)
         return y_re, y_im
 
     def ul_symbol(self, slot, symbol, chans, at, subcarriers=None, spacing=1, group_gap=0,
-                  last_on_end=True, scale=1.0):
+                  last_on_end=True, scale=1.0, mods=None):
         """Two beats per subcarrier in order; chans maps group to the channel that shapes its data.
 
         spacing is the number of cycles from one beat to the next, group_gap adds idle cycles
         after each group. subcarriers can be cut short or reordered to make framing errors.
+        mods maps a group to the modulation orders of its layers, for QAM data of those orders.
         """
         if subcarriers is None:
             subcarriers = list(range(self.subcarriers))
@@ -94,7 +98,8 @@ class Traffic:
             previous_group = group
             if group not in cached:
                 chan = chans.get(group) if chans.get(group) is not None else self._filler()
-                cached[group] = self.samples(chan, SC_PER_GROUP, scale)
+                orders = mods.get(group) if mods else None
+                cached[group] = self.samples(chan, SC_PER_GROUP, scale, orders)
             y_re, y_im = cached[group]
             row = subc % SC_PER_GROUP
             words = antenna_words(y_re[row], y_im[row])
@@ -110,3 +115,25 @@ class Traffic:
             self._filler_chan = self.channel(min(4, structs.NUM_LAYER), ("filler",))
         return self._filler_chan
 
+
+
+def modulated(chan, count, mods, seed=0):
+    """y = H x + n for count subcarriers with the unit-power QAM of each layer's order.
+
+    Returns the symbols x (count x layers) and the quantized samples.
+    """
+    rng = np.random.default_rng([chan.seed, *np.atleast_1d(seed)])
+    x = np.zeros((count, chan.layers), dtype=np.complex128)
+    for layer in range(chan.layers):
+        const = kbest.CONSTELLATIONS[mods[layer] if layer < len(mods) else 0]
+        bits = rng.integers(0, 2, (count, const.bits))
+        re, im = const.map(bits)
+        x[:, layer] = (re + 1j * im) / const.norm
+    noise = (rng.standard_normal((count, structs.NUM_ANT))
+             + 1j * rng.standard_normal((count, structs.NUM_ANT))) * np.sqrt(chan.noise_var / 2.0)
+    y = x @ chan.h.T + noise
+    return x, _quantize(y.real), _quantize(y.imag)
+
+
+def _quantize(values):
+    return np.clip(np.floor(values + 0.5), -32768, 32767).astype(np.int64)

@@ -157,6 +157,15 @@ def invert(a_re, a_im, layers, pivot_thr):
     mantissas b_re, b_im (int64, AINV_W bits), the 16 row exponents rexp, and
     pivot_mask. Row i of Ã^-1 is (b_re[i] + j b_im[i]) * 2^(rexp[i] - AINV_W + 1).
     """
+    return invert_with_factors(a_re, a_im, layers, pivot_thr)[:4]
+
+
+def invert_with_factors(a_re, a_im, layers, pivot_thr):
+    """invert() and the LDL^H factors of the leading block that olm_inv puts on ainv_ldl.
+
+    The factors are a dict: pivots, (mant, exp) of d_j after the clamp for j below the
+    K-best layer count, and coefs, (re, im, exp) of N(c) = -L_ji at index j (j - 1) / 2 + i.
+    """
     if not 0 <= layers <= NUM_LAYER:
         raise ValueError(f"layer count {layers} out of range")
     a_re = [[int(v) for v in row] for row in a_re]
@@ -167,6 +176,8 @@ def invert(a_re, a_im, layers, pivot_thr):
 
     flags = 0
     recips = []
+    pivots = []
+    coefs = {}
     for j in range(NUM_LAYER):
         # flag below thr * c_j * 2^-DIAG_SHIFT, clamp below c_j * 2^-DIAG_SHIFT
         m_re, _, e = s[j][j]
@@ -178,9 +189,11 @@ def invert(a_re, a_im, layers, pivot_thr):
         if pivot < (thr * c_j) << (-DIAG_SHIFT - low):
             flags |= 1 << j
         if pivot < c_j << (-DIAG_SHIFT - low):
-            recips.append(pivot_reciprocal(c_j, -DIAG_SHIFT))
+            d_mant, d_exp = c_j, -DIAG_SHIFT
         else:
-            recips.append(pivot_reciprocal(m_re, e))
+            d_mant, d_exp = m_re, e
+        recips.append(pivot_reciprocal(d_mant, d_exp))
+        pivots.append(pivot_pair(d_mant, d_exp))
         if j == NUM_LAYER - 1:
             break
 
@@ -190,6 +203,7 @@ def invert(a_re, a_im, layers, pivot_thr):
         for i in range(j + 1, NUM_LAYER):
             row = s[i]
             c = normalize(*_mul_real((-row[j][0], -row[j][1], row[j][2]), g, q))
+            coefs[(i, j)] = normalize(*c)
             for k in range(NUM_LAYER):
                 if k != j:
                     row[k] = multiply_add(row[k], c, pivot_row[k])
@@ -227,7 +241,30 @@ def invert(a_re, a_im, layers, pivot_thr):
         rexp.append(top + MANT_W - 1)
 
     pivot_mask = flags & ((1 << layers) - 1)
-    return b_re, b_im, rexp, pivot_mask
+    block = structs.KBEST_LAYERS
+    factors = {"pivots": pivots[:block],
+               "coefs": [coefs[(j, i)] for j in range(1, block) for i in range(j)]}
+    return b_re, b_im, rexp, pivot_mask, factors
+
+
+def pivot_pair(d_mant, d_exp):
+    """(f, k) of a positive pivot d_mant * 2^d_exp, f in 2^23 to 2^24 - 1, exact."""
+    k = d_exp + d_mant.bit_length() - 24
+    shift = k - d_exp
+    if shift > 0 and d_mant & ((1 << shift) - 1):
+        raise ValueError(f"pivot {d_mant} has more than 24 significant bits")
+    return (d_mant >> shift if shift >= 0 else d_mant << -shift), k
+
+
+def ldl_word(factors):
+    """The ldl_t word of the factors on ainv_ldl."""
+    pivots = [{"mant": mant, "exp": formats.to_unsigned(exp, structs.LDL_EXP_W)}
+              for mant, exp in factors["pivots"]]
+    coefs = [{"re": formats.to_unsigned(re, structs.LDL_MANT_W),
+              "im": formats.to_unsigned(im, structs.LDL_MANT_W),
+              "exp": formats.to_unsigned(exp, structs.LDL_EXP_W)}
+             for re, im, exp in factors["coefs"]]
+    return structs.ldl_t.pack(pivot=pivots, coef=coefs)
 
 
 def to_float(b_re, b_im, rexp):

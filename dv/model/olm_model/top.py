@@ -4,7 +4,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import chain, detect, dl, formats, structs
+from . import chain, detect, dl, formats, kbest, structs
 
 HEADER = Path(__file__).resolve().parents[3] / "sw" / "olm_regs.h"
 
@@ -19,7 +19,8 @@ WEIGHT_LATENCY = 2000
 # The adder trees have one stage for every two levels, over the antennas of a beat (uplink) or the
 # layers (downlink), and the downlink latency includes the 24-cycle input delay.
 INGRESS_LATENCY = 5
-UL_LATENCY = INGRESS_LATENCY + 14 + -(-(structs.ANT_PER_BEAT - 1).bit_length() // 2)
+UL_LATENCY = (INGRESS_LATENCY + 14 + -(-(structs.ANT_PER_BEAT - 1).bit_length() // 2)
+              + structs.KBEST_DEPTH)
 DL_IN_DELAY = 24
 DL_LATENCY = 44 + -(-(structs.NUM_LAYER - 1).bit_length() // 2)
 H_SLOTS = structs.NUM_JOB
@@ -35,14 +36,14 @@ DL_CE_DROP_CNT = 0x160
 COUNTERS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "DL_DROP", "MISSING", "UL_SAT",
             "FIFO_DROP", "PIVOT", "TIMEOUT", "SWAP", "CARRY", "RETIRE_UL", "RETIRE_DL"]
 DL_COUNTERS = ["DL_FRAMING", "DL_OVERFLOW", "DL_MISSING", "DL_SAT", "DL_FIFO_DROP",
-               "DL_PROMOTE", "DL_CANCEL"]
+               "DL_PROMOTE", "DL_CANCEL", "KBEST", "KBEST_LINEAR"]
 # switch counters that the model may only bound, because an SRS group can count or not
 SWITCH_COUNTERS = ("DL_PROMOTE", "DL_CANCEL")
 # registers that the model bounds from the retirements and discards of jobs
 RANGED = ("RETIRE_UL_CNT", "RETIRE_DL_CNT", "PIVOT_CNT", "TIMEOUT_CNT", "WLAT_MAX", "WLAT_DL_MAX")
 STATUS_BITS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "CE_DROP", "DL_DROP", "MISSING",
                "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT", "DL_FRAMING",
-               "DL_OVERFLOW", "DL_MISSING", "DL_FIFO_DROP", "DL_SAT"]
+               "DL_OVERFLOW", "DL_MISSING", "DL_FIFO_DROP", "DL_SAT", "KBEST_LINEAR"]
 MASK32 = 0xFFFFFFFF
 
 # registers of release 1.1.0, taken from the register map of the interface specification so
@@ -153,11 +154,30 @@ def hwcfg():
     return structs.NUM_ANT | structs.NUM_LAYER << 8 | NUM_GROUPS << 16 | H_SLOTS << 24
 
 
-def alloc_words(ul_layers=0, dl_layers=0, ul_nvar=0, dl_reg=0, dmrs_mask=0, srs_mask=0):
-    return [ul_layers | dl_layers << 8, ul_nvar | dl_reg << 16, dmrs_mask | srs_mask << 16]
+# window word 3: det in bit 0, mods[k] in bits 9 + 2k to 8 + 2k
+ALLOC_WORDS = 4
+WORD3_MASK = 0xFF01
+
+
+def alloc_words(ul_layers=0, dl_layers=0, ul_nvar=0, dl_reg=0, dmrs_mask=0, srs_mask=0,
+                det=None, mods=None):
+    """Window words of one entry. Word 3 is left out unless det or mods is given, so that
+    linear plans keep the allocation writes of release 1.1."""
+    words = [ul_layers | dl_layers << 8, ul_nvar | dl_reg << 16, dmrs_mask | srs_mask << 16]
+    if det is not None or mods is not None:
+        words.append(word3(det or 0, mods or [0] * structs.KBEST_MAX_LAYERS))
+    return words
+
+
+def word3(det, mods):
+    word = int(det) & 1
+    for k, mod in enumerate(mods):
+        word |= (int(mod) & 3) << (8 + 2 * k)
+    return word
 
 
 def _entry(words):
+    word3_value = words[3] if len(words) > 3 else 0
     return {
         "ul_layers": min(words[0] & 0x1F, structs.NUM_LAYER),
         "dl_layers": min((words[0] >> 8) & 0x1F, structs.NUM_LAYER),
@@ -165,6 +185,8 @@ def _entry(words):
         "dl_reg": words[1] >> 16,
         "dmrs_mask": words[2] & 0x3FFF,
         "srs_mask": (words[2] >> 16) & 0x3FFF,
+        "det": word3_value & 1,
+        "mods": [(word3_value >> (8 + 2 * k)) & 3 for k in range(structs.KBEST_MAX_LAYERS)],
     }
 
 
@@ -177,7 +199,8 @@ def dmrs_symbols(mask):
 class Table:
     valid: bool = False
     slot: int = 0
-    entries: list = field(default_factory=lambda: [_entry([0, 0, 0]) for _ in range(NUM_GROUPS)])
+    entries: list = field(default_factory=lambda: [_entry([0] * ALLOC_WORDS)
+                                                   for _ in range(NUM_GROUPS)])
 
 
 def newer(slot, than):
@@ -200,7 +223,7 @@ class Allocation:
     TABLES = 3
 
     def __init__(self):
-        self.shadow = [[0, 0, 0] for _ in range(NUM_GROUPS)]
+        self.shadow = [[0] * ALLOC_WORDS for _ in range(NUM_GROUPS)]
         self.armed = False
         self.tables = [Table() for _ in range(self.TABLES)]
 
@@ -217,17 +240,19 @@ class Allocation:
         return not active.valid or newer(slot, active.slot)
 
     def write(self, group, word, data):
-        if group < NUM_GROUPS and word < 3:
+        if group < NUM_GROUPS and word < ALLOC_WORDS:
             if word == 0:
                 ul_layers = min(data & 0x1F, structs.NUM_LAYER)
                 dl_layers = min((data >> 8) & 0x1F, structs.NUM_LAYER)
                 data = ul_layers | dl_layers << 8
             elif word == 2:
                 data &= 0x3FFF3FFF
+            elif word == 3:
+                data &= WORD3_MASK
             self.shadow[group][word] = data & MASK32
 
     def read(self, group, word):
-        if group < NUM_GROUPS and word < 3:
+        if group < NUM_GROUPS and word < ALLOC_WORDS:
             return self.shadow[group][word]
         return 0
 
@@ -275,6 +300,10 @@ class Job:
     hold_high: int = 0
     epoch: int = 0
 
+    @property
+    def kbest(self):
+        return self.result["kbest"]
+
 
 @dataclass(eq=False)
 class Occurrence:
@@ -289,6 +318,7 @@ class Occurrence:
     job: Job | None = None
     reason: str = ""
     outputs: list = field(default_factory=list)
+    mods: list = field(default_factory=lambda: [0] * structs.KBEST_MAX_LAYERS)
 
 
 @dataclass(eq=False)
@@ -478,8 +508,10 @@ class TopModel:
             "DL_INFLIGHT": self.map.reset("DL_INFLIGHT"),
             "DL_POWER": self.map.reset("DL_POWER"),
             "DL_SWITCH": SPEC_RESETS["DL_SWITCH"],
+            "LLR_CLIP": structs.LLR_CLIP_RESET,
             "IRQ_EN": 0,
         }
+        self.llr_clip_log = [(cycle, self.regs["LLR_CLIP"])]
         self.counters = {name: 0 for name in COUNTERS + DL_COUNTERS}
         self.switch_open = {name: 0 for name in SWITCH_COUNTERS}
         self.ce_drop_counts = [0] * len(CE_CAUSES)
@@ -604,6 +636,10 @@ class TopModel:
             value = ((self.regs["DL_SWITCH"] & ~mask) | (data & mask)) & 0xF
             if 1 <= value <= DL_SWITCH_MAX:
                 self.regs["DL_SWITCH"] = value
+        elif addr == m.address("LLR_CLIP"):
+            value = ((self.regs["LLR_CLIP"] & ~mask) | (data & mask)) & structs.LLR_CLIP_RESET
+            self.regs["LLR_CLIP"] = value
+            self.llr_clip_log.append((cycle, value))
         elif addr == m.address("ALLOC_CTRL"):
             if data & mask & 1:
                 self.alloc.armed = True
@@ -637,7 +673,7 @@ class TopModel:
     def register(self, name):
         """Expected value of a register that the model tracks, None where it depends on timing."""
         if name in ("CTRL", "PIVOT", "HOLD_TIMEOUT", "IRQ_EN", "DL_INFLIGHT", "DL_POWER",
-                    "DL_SWITCH"):
+                    "DL_SWITCH", "LLR_CLIP"):
             return self.regs[name]
         if name[:-4] in self.switch_open and self.switch_open[name[:-4]]:
             return None
@@ -769,6 +805,11 @@ class TopModel:
         """STATUS and CE_DROP_INFO with the drops still to be reported."""
         status, info = self.status, self.ce_drop_info
         for _, code, group, direction, _ in self.reports:
+            if code == "KBEST":
+                continue
+            if code == "KBEST_LINEAR":
+                status |= 1 << STATUS_BITS.index("KBEST_LINEAR")
+                continue
             status |= 1 << STATUS_BITS.index("CE_DROP")
             info = ce_drop_info(code, group, direction)
         return status, info
@@ -780,6 +821,9 @@ class TopModel:
             return
         self.reports = [report for report in self.reports if report[0] > cycle]
         for _, code, group, direction, open_cause in due:
+            if code in ("KBEST", "KBEST_LINEAR"):
+                self._event(code)
+                continue
             counts = self.dl_ce_drop_counts if direction else self.ce_drop_counts
             counts[code] = min(MASK32, counts[code] + 1)
             self.ce_drop_info = ce_drop_info(code, group, direction)
@@ -915,9 +959,13 @@ class TopModel:
         layers = entry["ul_layers"]
         h_re, h_im = self._ce_matrix(ce["beats"], layers)
         pivot = self.regs["PIVOT"]
+        det = entry["det"] and layers <= structs.KBEST_MAX_LAYERS
         result = chain.weights_for_group(h_re, h_im, layers, entry["ul_nvar"],
                                          pivot_thr=pivot & 0xFFFFFF, pivot_skip=pivot >> 31,
-                                         group=tags["group"])
+                                         group=tags["group"], det=det)
+        if entry["det"]:
+            kind = "KBEST" if det else "KBEST_LINEAR"
+            self.reports.append((ce["cycle_last"] + POST_CYCLES, kind, tags["group"], 0, 0))
         idx = dmrs_symbols(entry["dmrs_mask"]).index(tags["symbol"])
         job = Job(tags["group"], Version(tags["slot"], idx), tags["symbol"], ce["cycle_last"],
                   result, layers, cycle_first=ce["cycle_first"])
@@ -1385,6 +1433,8 @@ class TopModel:
         version = self.required_version(slot, symbol, group) if group < NUM_GROUPS else None
         request = self.awaited_cycle if self.awaited == group else None
         occ = Occurrence(slot, symbol, group, cycle, layers, version, request)
+        if table is not None and group < NUM_GROUPS:
+            occ.mods = list(table.entries[group]["mods"])
         if layers == 0:
             occ.outcome = "zero"
         elif version is None:
@@ -1511,10 +1561,35 @@ class TopModel:
             gain = [side["layer"][k]["gain"] if k < layers else 0 for k in range(structs.NUM_LAYER)]
             nvar = [side["layer"][k]["nvar"] if k < layers else 0 for k in range(structs.NUM_LAYER)]
             pivot = side["grp"]["pivot_flag"]
+            llrs = self._llrs(occ, x_re, x_im, layers) if side["grp"]["det"] else None
             for index, exp in enumerate(occ.outputs):
                 exp.x = {"re": x_re[index], "im": x_im[index], "sat": sat[index],
-                         "gain": gain, "nvar": nvar, "pivot": pivot}
+                         "gain": gain, "nvar": nvar, "pivot": pivot, "kbest": llrs is not None}
+                if llrs is not None:
+                    exp.x["llr"] = {clip: words[index] for clip, words in llrs.items()}
+                    exp.x["clips"] = self.llr_clips(exp.cycle)
         return self.expected
+
+    def llr_clips(self, cycle):
+        """LLR_CLIP values that the beat of a half-1 input in this cycle can be limited by: the
+        value at its input and every value written before its output."""
+        values = [value for changed, value in self.llr_clip_log if changed <= cycle][-1:]
+        values += [value for changed, value in self.llr_clip_log
+                   if cycle < changed <= cycle + UL_LATENCY]
+        return values
+
+    def _llrs(self, occ, x_re, x_im, layers):
+        """The tdata words of a K-best occurrence, one list per LLR_CLIP value in question."""
+        record = kbest.Record.unpack(occ.job.result["record"])
+        block = structs.KBEST_LAYERS
+        clips = sorted({clip for exp in occ.outputs for clip in self.llr_clips(exp.cycle)})
+        scaled = kbest.ScaledRecord(record, occ.mods, layers)
+        found = kbest.search(x_re[:, :block], x_im[:, :block], scaled)
+        words = {}
+        for clip in clips:
+            llr = kbest.llrs(found, scaled, clip)
+            words[clip] = [kbest.pack_llrs(llr[index]) for index in range(len(occ.outputs))]
+        return words
 
 
 def replay(model, events):

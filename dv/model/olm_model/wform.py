@@ -3,7 +3,7 @@ from fractions import Fraction
 
 import numpy as np
 
-from . import detect, formats, inv, structs
+from . import detect, formats, inv, kbest, structs
 
 NUM_ANT = structs.NUM_ANT
 NUM_LAYER = structs.NUM_LAYER
@@ -24,6 +24,8 @@ class Weights:
     nvar: list
     side: dict
     rows: list
+    record: int = 0
+    store_rows: list = None
 
 
 def _signed(value, width=structs.EXP_W):
@@ -82,16 +84,23 @@ def gain_terms(u, w):
     return gain, nvar, scale, z
 
 
+def is_kbest(det, layers):
+    """A FORM with det set is a K-best job only for 1 to kbest_layers layers."""
+    return bool(det) and 1 <= layers <= structs.KBEST_LAYERS
+
+
 def wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, reg_val, bexp, group=0,
-          pivot_flag=0, pivot_mask=0):
+          pivot_flag=0, pivot_mask=0, det=0, factors=None):
     """Uplink weights and sideband of one group.
 
     ainv_re, ainv_im: 16 x 16 mantissas of A^-1 as from olm_inv, rexp its 16 row
     exponents; h_re, h_im: 64 x L (or wider) channel; reg_val: ufloat16_t code;
-    bexp: block exponent from olm_gram.
+    bexp: block exponent from olm_gram. A K-best job (det with 1 to kbest_layers
+    layers) also needs the factors of the leading block from olm_inv.
     """
     if not 0 <= layers <= NUM_LAYER:
         raise ValueError(f"layer count {layers} out of range")
+    kbest = is_kbest(det, layers)
     bexp = _signed(bexp)
     rexp = [_signed(e) for e in rexp]
     g_re, g_im = weight_sums(ainv_re, ainv_im, h_re, h_im, layers)
@@ -109,20 +118,104 @@ def wform(ainv_re, ainv_im, rexp, h_re, h_im, layers, reg_val, bexp, group=0,
         w_im[k] = q_im
         row_exp[k] = t + rexp[k] - ROW_POINT - bexp
 
+        if kbest:
+            # the biased estimate, a unit-power symbol at 2^10
+            scale[k] = 1 << 15
+            shift[k] = min(max(5 - row_exp[k], 0), SHIFT_MAX)
+            continue
         u, w = bias_terms(int(ainv_re[k][k]), rexp[k], reg_val, bexp)
         gain[k], nvar[k], scale[k], z = gain_terms(u, w)
         shift[k] = min(max(z - 17 - structs.OUT_FRAC_W - row_exp[k], 0), SHIFT_MAX)
 
     side = {
         "rsvd": 0,
-        "grp": {"rsvd": 0, "pivot_flag": int(pivot_flag), "layers": layers,
+        "grp": {"rsvd": 0, "det": int(kbest), "pivot_flag": int(pivot_flag), "layers": layers,
                 "group": int(group), "pivot_mask": int(pivot_mask)},
         "layer": [{"rsvd": 0, "shift": shift[k], "scale": scale[k], "gain": gain[k],
                    "nvar": nvar[k]} for k in range(NUM_LAYER)],
     }
     rows = detect.pack_rows(w_re, w_im, side)
+    record = kbest_record(factors, layers, reg_val, bexp) if kbest else 0
+    rows, store_rows = place_record(rows, record)
     return Weights(w_re=w_re, w_im=w_im, row_exp=row_exp, scale=scale, shift=shift,
-                   gain=gain, nvar=nvar, side=side, rows=rows)
+                   gain=gain, nvar=nvar, side=side, rows=rows, record=record,
+                   store_rows=store_rows)
+
+
+def place_record(rows, record):
+    """The rows with the record in the sideband row, and the rows of an uplink store slot.
+
+    Where the sideband row has no room, the record takes a row of its own after it.
+    """
+    rows = list(rows)
+    if structs.WS_REC_ROW == structs.WS_SIDE_ROW:
+        rows[structs.WS_SIDE_ROW] |= record << structs.WS_REC_LSB
+        return rows, list(rows)
+    return rows, rows + [record << structs.WS_REC_LSB]
+
+
+def _round_shift_right(value, shift):
+    """value * 2^-shift, rounded half up when shift is positive."""
+    if shift > 0:
+        return (value + (1 << (shift - 1))) >> shift
+    return value << -shift
+
+
+def kbest_record(factors, layers, reg_val, bexp):
+    """The kbest_rec_t word of a K-best job from the factors on ainv_ldl."""
+    top = (1 << structs.KBEST_REC_W) - 1
+    one = 1 << 32
+    bexp = _signed(bexp)
+    exp_r, mant_r = formats.ufloat16_fields(reg_val)
+    count = structs.KBEST_LAYERS
+    bias = [0] * count
+    energy = [0] * count
+    dist = [0] * count
+
+    # one reciprocal of the noise mantissa for the group
+    if mant_r:
+        n_r = mant_r.bit_length()
+        y_r = inv.recip_mantissa(mant_r << (24 - n_r))
+
+    for i in range(layers):
+        pm, pe = factors["pivots"][i]
+
+        # noise-to-pivot ratio with 32 fraction bits
+        product = mant_r * inv.recip_mantissa(pm)
+        s = exp_r - pe - bexp - 38
+        v = product << s if s >= 0 else (product + (1 << (-s - 1))) >> -s
+        u = one - min(v, one)
+
+        energy[i] = min((u + (1 << 7)) >> 8, top)
+
+        if u < (1 << 28):
+            bias[i] = top
+        else:
+            z = u.bit_length() - 1
+            g = inv.recip_mantissa(u >> (z - 23))
+            bias[i] = g if z == 28 else (g + (1 << (z - 29))) >> (z - 28)
+
+        if u == 0:
+            dist[i] = 0
+        elif mant_r == 0:
+            dist[i] = top
+        else:
+            w = pe + bexp - exp_r - n_r + 8
+            ratio = 1 << 25 if w >= -21 else min((pm * y_r + (1 << (-w - 1))) >> -w, 1 << 25)
+            dist[i] = min(max(ratio - (1 << 8), 0), top)
+
+    # couplings m_ji = b_i conj(L_ji), with -L_ji on ainv_ldl
+    low, high = -(1 << (structs.KBEST_REC_W - 1)), (1 << (structs.KBEST_REC_W - 1)) - 1
+    c_re = [0] * structs.KBEST_PAIR_SLOTS
+    c_im = [0] * structs.KBEST_PAIR_SLOTS
+    for j in range(1, layers):
+        for i in range(j):
+            cr, ci, ce = factors["coefs"][j * (j - 1) // 2 + i]
+            h = 4 - ce
+            p = kbest.Record.pair_index(j, i)
+            c_re[p] = max(low, min(high, _round_shift_right(-bias[i] * cr, h)))
+            c_im[p] = max(low, min(high, _round_shift_right(bias[i] * ci, h)))
+    return kbest.Record(bias, energy, dist, c_re, c_im).pack()
 
 
 def to_float(weights):
