@@ -363,3 +363,45 @@ def test_alloc_word3():
     assert model.alloc.read(3, 3) == 0xFF01
     assert alloc_words(det=1, mods=[0, 1, 2, 3])[3] == 0b11_10_01_00_0000_0001
     assert len(alloc_words(ul_layers=2)) == 3
+
+
+# a weak layer of a 20 dB spread at low SNR, against the float64 K-best
+
+@pytest.mark.xfail(strict=True, reason="olm_model.kbest_float is on no branch yet, and against "
+                   "the evaluation's working copy the weak-layer groups reach only -5 to -27 dB, "
+                   "with confident sign flips at CFG_REDUCED")
+def test_weak_layer_against_float_kbest():
+    import dataclasses
+
+    from olm_model import kbest_float
+
+    names = ["qpsk", "16qam", "64qam", "256qam"]
+    config = dataclasses.replace(kbest_float.PLAN, clip=structs.LLR_CLIP_RESET / 64)
+    failures = []
+    for group, mods in enumerate([[2, 2], [3, 3], [2, 3], [3, 2]]):
+        for snr in (4.0, 6.0, 8.0, 10.0):
+            chan = channels.make_group("rayleigh_spread", 2, 3300 + group, snr_db=snr,
+                                       spread_db=20.0)
+            result = chain.weights_for_group(chan.h_re, chan.h_im, 2, chan.nvar, det=1)
+            _, y_re, y_im = modulated(chan, 48, mods, seed=1)
+            x_re, x_im, _ = detect.detect(y_re, y_im, result["rows"])
+            llr = kbest.detect(x_re[:, :KL], x_im[:, :KL], kbest.Record.unpack(result["record"]),
+                               mods + [0, 0], 2).astype(float)
+
+            # float LLRs are in natural-log units, one LLR word LSB is 2^-6 of them
+            h = chan.h_re + 1j * chan.h_im
+            sigma2 = float(formats.ufloat16_decode(chan.nvar))
+            reference = kbest_float.kbest_detect(h, sigma2, y_re + 1j * y_im,
+                                                 [names[m] for m in mods], config) * 64
+            error = power = 0.0
+            flips = 0
+            for k in range(2):
+                bits = 2 * (mods[k] + 1)
+                got, want = llr[:, k, :bits], reference[:, k, :bits]
+                error += np.sum((got - want) ** 2)
+                power += np.sum(want ** 2)
+                flips += int(np.sum((np.abs(want) > 64) & (np.sign(got) != np.sign(want))))
+            ratio_db = 10 * np.log10(error / power) if error else -np.inf
+            if ratio_db > -30 or flips:
+                failures.append(f"orders {mods} at {snr} dB: {ratio_db:.1f} dB, {flips} flips")
+    assert not failures, "\n".join(failures)

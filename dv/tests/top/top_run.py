@@ -34,7 +34,8 @@ def run_top(name, tests, seed=1, cfg="CFG_DEFAULT"):
         raise ValueError(f"no top-level build for {cfg}")
     # exact names, because the runner's own test list matches any test that ends with a name
     exact = r"\.(" + "|".join(re.escape(test) for test in tests) + r")$"
-    modules = ["top_cocotb", "top_dl_cocotb", "top_spec_cocotb", "top_concurrent_cocotb"]
+    modules = ["top_cocotb", "top_dl_cocotb", "top_spec_cocotb", "top_concurrent_cocotb",
+               "top_kbest_cocotb"]
     run(f"top_{name}", toplevel, ["olm_top.f"], modules, HERE, seed=seed, test_filter=exact,
         build_name=build, extra_sources=sources,
         extra_env={"OLM_MEASURED": str(measured), "OLM_CFG": cfg})
