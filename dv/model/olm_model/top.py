@@ -511,7 +511,8 @@ class TopModel:
             "LLR_CLIP": structs.LLR_CLIP_RESET,
             "IRQ_EN": 0,
         }
-        self.llr_clip_log = [(cycle, self.regs["LLR_CLIP"])]
+        # the log runs on through rst_n, for the outputs of beats that came before it
+        self.llr_clip_log = getattr(self, "llr_clip_log", []) + [(cycle, self.regs["LLR_CLIP"])]
         self.counters = {name: 0 for name in COUNTERS + DL_COUNTERS}
         self.switch_open = {name: 0 for name in SWITCH_COUNTERS}
         self.ce_drop_counts = [0] * len(CE_CAUSES)

@@ -405,3 +405,13 @@ def test_weak_layer_against_float_kbest():
             if ratio_db > -30 or flips:
                 failures.append(f"orders {mods} at {snr} dB: {ratio_db:.1f} dB, {flips} flips")
     assert not failures, "\n".join(failures)
+
+
+def test_llr_clip_of_beats_before_rst_n():
+    model = TopModel()
+    model.apb_write(20, model.map.address("LLR_CLIP"), 9)
+    model.rst(500, 0)
+    model.rst(510, 1)
+    assert model.llr_clips(100) == [9]
+    assert model.llr_clips(480) == [9, structs.LLR_CLIP_RESET]
+    assert model.llr_clips(600) == [structs.LLR_CLIP_RESET]
