@@ -32,11 +32,15 @@ Modules
    * - ``inv``
      - ``invert(a_re, a_im, layers, pivot_thr)`` returns the mantissas of A^-1, the 16 row
        exponents and ``pivot_mask``, and ``recip`` and ``rsqrt`` follow the reciprocal units
-       (Inversion unit, Arithmetic and Reciprocal and reciprocal square root)
+       (Inversion unit, Arithmetic and Reciprocal and reciprocal square root).
+       ``invert_with_factors`` also returns the pivots and coefficients of the leading block, and
+       ``ldl_word`` packs them as ``ainv_ldl`` (Factors of the leading block)
    * - ``wform``
      - ``wform(...)`` returns the 16 x 64 weights, the row exponents, scale, shift, gain and noise
        variance per layer and the 17 weight rows as 2,048-bit integers (Weight formation,
-       Arithmetic and Sideband row)
+       Arithmetic and Sideband row). With ``det`` and the factors it forms a K-best job, whose
+       ``record`` is the ``kbest_rec_t`` word and whose ``store_rows`` are the rows of an uplink
+       weight-store slot with the record in place (K-best groups)
    * - ``detect``
      - ``detect(y_re, y_im, rows)`` returns the detected layers and the per-layer saturation of a
        set of subcarriers (Microarchitecture, Weight rows, and Uplink detection, Detection
@@ -47,8 +51,9 @@ Modules
        ``Record``, ``pack_llrs`` and ``pack_estimates`` the record and port layouts (K-best
        detection, Factor record, Constellation grid, Search and LLRs)
    * - ``chain``
-     - ``weights_for_group(h_re, h_im, layers, nvar, pivot_thr, pivot_skip, group)`` chains
-       ``gram``, ``invert`` and ``wform`` and returns every intermediate result
+     - ``weights_for_group(h_re, h_im, layers, nvar, pivot_thr, pivot_skip, group, det)`` chains
+       ``gram``, ``invert`` and ``wform`` and returns every intermediate result, with ``kbest``
+       set for a K-best job
    * - ``dl``
      - the downlink weight formation, its chain and the precoding, listed below
    * - ``reference``
@@ -143,6 +148,22 @@ the running epoch are formed again at every read. A counter of retirements or di
 number of records that fall at or after its last clear and, for a closed epoch, at or before the
 reset. ``register`` gives such a counter only when its range holds one value. A CE drop waits
 for its report 4 cycles after the group's last beat, and a soft reset before then discards it.
+
+K-best groups
+~~~~~~~~~~~~~
+
+An accepted uplink CE group whose entry has ``det`` at 1 becomes a K-best job when it has at most
+4 layers, and the model counts it in ``KBEST_CNT``, or in ``KBEST_LINEAR_CNT`` with
+``STATUS.KBEST_LINEAR`` otherwise, with the CE drop reports 4 cycles after its last beat. The job
+carries the detector with its weights, so an occurrence is detected by K-best exactly when the
+sideband of the version it uses has ``det`` set. Its modulation orders are taken when the
+occurrence starts, from the table of its first beat's slot. The expected beat of such an
+occurrence holds the tdata word that ``kbest`` gives for the equalized estimates of its first
+``kbest_layers`` layers, with flag bit 3 set and zero gains and noise variances. The interface
+does not fix the cycle in which ``LLR_CLIP`` is read, so the model forms the word for every value
+the register held from the half-1 input to the output, and the scoreboard takes any of them.
+Window word 3 is written only by a plan that gives ``det`` or ``mods``, which keeps the
+allocation writes, and so the timing, of the linear tests.
 
 Accuracy reference
 ------------------
@@ -739,6 +760,16 @@ are checked at both configurations. No test is skipped at either configuration.
    * - ``test_model_detect.py``
      - detection against the formula evaluated with Python integers, rounding and saturation
        cases, layers above the count
+   * - ``test_model_kbest_top.py``
+     - the factors of the leading block against the Gram matrix and a float64 LDL^H, the
+       ``ainv_ldl`` layout, the factor record against float64 factors within a few LSBs, the
+       record without noise and at rank deficiency, the gain-free sideband and the record row of
+       a K-best job, K-best jobs only for 1 to ``kbest_layers`` layers, the search input against
+       the float64 biased MMSE estimate, and at the top level the LLR beats, the counters, the
+       orders of data before a new slot's DMRS, ``LLR_CLIP`` written in flight and through
+       ``rst_n``, and window word 3. The check of a weak layer of a 20 dB spread against the
+       float64 K-best (-30 dB and no confident sign error) is marked as an expected failure,
+       because ``kbest_float`` is not yet part of the package
    * - ``test_model_kbest.py``
      - constellations and labels against the mapping of 3GPP TS 38.211 Section 5.1, the search
        constants, the record layout, the search and LLRs against the rules evaluated one at a

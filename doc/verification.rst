@@ -1266,6 +1266,101 @@ interface specification. ``test_top_accuracy_hard_classes`` runs ``accuracy_hard
 and of 20 dB spread and measure the error vector of the RTL's outputs against the float64 MMSE
 and RZF references, with the -40 dB limit.
 
+K-best groups
+~~~~~~~~~~~~~
+
+The K-best tests are in ``dv/tests/top/top_kbest_cocotb.py`` and run through
+``test_top_kbest.py``. Their plans write window word 3 with the detector and the modulation
+orders, and their data are QAM symbols of each layer's order through the group's channel, mostly
+at -5 to 8 dB, where the LLRs of QPSK and 16-QAM layers seldom reach ``LLR_CLIP``. Every test
+scores every output beat against the model, the LLR words and flag bit 3 included, checks the
+latency of every beat (46 cycles at ``CFG_DEFAULT``, 44 at ``CFG_REDUCED``), fails when the model
+expects no K-best beat or none was scored, and reads ``KBEST_CNT``, ``KBEST_LINEAR_CNT``,
+``LLR_CLIP``, ``STATUS``, ``MISSING_CNT`` and ``UL_SAT_CNT`` at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked beyond the scoreboard
+   * - ``kbest_layers_modulations``
+     - every layer count from 1 to ``kbest_layers`` at every order, and three groups of mixed
+       orders, with ``LLR_CLIP`` at 0x2A0
+     - every group detected by K-best, the width of ``m_ul_layer_tdata`` and LLR bits above the
+       linear layers
+   * - ``kbest_group_changes``
+     - detector, orders and layer count changing from group to group, then one-PRB symbols back
+       to back across a slot boundary whose new table changes the orders and the detector (K1)
+     - the detector of each occurrence, the new orders before the new DMRS
+   * - ``kbest_slot_modulation_change``
+     - 16-QAM in one slot and 64- and 256-QAM in the next, with data before the new DMRS (K2)
+     - the old version with the new orders
+   * - ``kbest_weak_layer``
+     - two layers 20 dB apart at 4 to 10 dB, 64- and 256-QAM (K4)
+     - bit for bit only, the float64 comparison is a model test
+   * - ``kbest_more_than_four``
+     - K-best groups of 5, 4, 16 and 8 layers (``CFG_DEFAULT`` only)
+     - linear detection above 4 layers, ``STATUS.KBEST_LINEAR`` with ``irq``, the counts 1 and 3,
+       clears of the bit and the counter
+   * - ``kbest_missing_weights``
+     - data before the CE, a CE group one beat short, a late CE
+     - missing occurrences, ``CE_DROP_CNT``
+   * - ``kbest_second_dmrs``
+     - DMRS in symbols 2 and 7, the second switching the weights at symbol 8
+     - the version of every symbol
+   * - ``kbest_rank_deficient``
+     - duplicated and colocated users at 20 to 30 dB, then the same with ``PIVOT.SKIP``
+     - pivot-flagged K-best beats, ``PIVOT_CNT``
+   * - ``kbest_output_stall``
+     - 8,000 cycles of ``tready`` low while seven symbols stream
+     - 512 beats kept, ``FIFO_DROP_CNT``
+   * - ``kbest_rst_n_mid_traffic``, ``kbest_soft_reset_mid_traffic``
+     - each reset alone in mid-symbol, with a read of ``LLR_CLIP`` in the first cycle after it
+     - ``LLR_CLIP`` reset by ``rst_n`` and kept by the soft reset, ``KBEST_CNT`` kept
+   * - ``kbest_llr_clip``
+     - ``LLR_CLIP`` written between two symbols and while a symbol is in flight, then 0
+     - all LLRs 0 after the write of 0
+   * - ``kbest_weight_latency``
+     - 96 PRBs, every group K-best with 4 layers of 256-QAM, CE at one group per 190 cycles with
+       a downlink group after the first, data one symbol after the DMRS
+     - ``WLAT_MAX`` at most 2,000, no missing group
+   * - ``kbest_full_carrier``
+     - 273 PRBs, every group K-best with 4 layers of 256-QAM (``slow``)
+     - 3,276 K-best beats, ``WLAT_MAX`` at most 2,000
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - configuration
+     - tests
+   * - ``test_top_kbest_reduced_layers``
+     - ``CFG_REDUCED``
+     - ``kbest_layers_modulations``, ``kbest_llr_clip``
+   * - ``test_top_kbest_reduced_changes``
+     - ``CFG_REDUCED``
+     - ``kbest_group_changes``, ``kbest_slot_modulation_change``, ``kbest_second_dmrs``
+   * - ``test_top_kbest_reduced_errors``
+     - ``CFG_REDUCED``
+     - ``kbest_missing_weights``, ``kbest_rank_deficient``, ``kbest_output_stall``,
+       ``kbest_weak_layer``
+   * - ``test_top_kbest_reduced_reset``
+     - ``CFG_REDUCED``
+     - ``kbest_rst_n_mid_traffic``, ``kbest_soft_reset_mid_traffic``
+   * - ``test_top_kbest_layers``
+     - ``CFG_DEFAULT``
+     - ``kbest_layers_modulations``, ``kbest_more_than_four``
+   * - ``test_top_kbest_weak_layer``
+     - ``CFG_DEFAULT``
+     - ``kbest_weak_layer``, ``kbest_group_changes``
+   * - ``test_top_kbest_weight_latency``
+     - ``CFG_DEFAULT``
+     - ``kbest_weight_latency``
+   * - ``test_top_kbest_full_carrier``
+     - ``CFG_DEFAULT``
+     - ``kbest_full_carrier``
+
 Measured targets
 ----------------
 
