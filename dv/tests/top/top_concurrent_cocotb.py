@@ -903,7 +903,9 @@ async def spec_soft_reset_meets_fifo_drop(dut):
         for offset in range(-2, 3):
             send = await fill()
             before = await env.regs.read_addr(dropped)
-            done = write_at(env, env.cycle + 40, CTRL, n_prb << 16 | 3)
+            # the write lies more than the drop delay ahead, so that the subcarrier is still to
+            # be sent
+            done = write_at(env, env.cycle + 40 + edge, CTRL, n_prb << 16 | 3)
             send(done + offset - edge)
             await env.until(done + SOFT_RST_CYCLES + 10)
             count = await env.regs.read_addr(dropped) - before
