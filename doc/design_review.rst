@@ -382,3 +382,56 @@ change as it then stood.
      - Any accepted beat while no table is valid causes a boundary.
      - ``top``: ``tdd_first_slot_zero``, ``tdd_slot_wrap``; ``alloc``: ``first_beat_and_streams``,
        ``first_beat_of_each_stream``, ``slot_wrap``
+
+Review of the K-best change
+---------------------------
+
+The K-best plan was worked through with concrete cases before its design work started. Tests
+named ``kbest_*`` in ``top`` run at ``CFG_REDUCED`` in ``test_top_kbest_reduced_*`` and at the
+default configuration in the other entries of ``dv/tests/top/test_top_kbest.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - K1
+     - Group g's last beat at cycle t, group g+1's first at t+1. The apply unit switches
+       buffers and starts the prefetch of g+2 into g's old buffer while g's last subcarriers are
+       still in the search, so a record, detector or modulation read from a weight buffer
+       belongs to g+1 or g+2. With one-PRB groups several groups are in the search at once.
+     - high (wrong LLRs at every group boundary)
+     - The record, modulation orders and layer count are captured at each occurrence's first
+       beat into a 16-entry record queue, every subcarrier carries its entry's index, and
+       nothing after the input of olm_kbest reads a weight buffer.
+     - ``top``: ``kbest_group_changes``; ``kbest``: ``one_prb_groups``, ``longest_arrival``
+   * - K2
+     - Slot n+1 moves a K-best group from 16-QAM to 64-QAM, with DMRS in symbol 2. The data of
+       symbols 0 and 1 use slot n's version, and a modulation committed with the weights would
+       search the wrong grid.
+     - high (silent corruption after a modulation change)
+     - The modulation orders are not bound to the version. They are taken at the occurrence's
+       first beat from the table of that beat's slot and travel with its subcarriers, and the
+       search's inputs are in unit-power units.
+     - ``top``: ``kbest_slot_modulation_change``; ``alloc``: ``detector_and_modulation_word``
+   * - K3
+     - ``m_ul_layer`` was 32 ``num_layer`` bits wide, 64 at ``CFG_REDUCED``, while two layers of
+       256-QAM need 256 bits of LLRs.
+     - high (a stated configuration loses LLRs)
+     - ``olm_sizes`` gives ``m_ul_layer`` and its FIFO max(32 ``num_layer``, 128 min(``num_layer``,
+       4)) bits, 512 at the default and 256 at ``CFG_REDUCED``.
+     - ``top``: ``kbest_layers_modulations`` and every ``test_top_kbest_reduced_*`` entry
+   * - K4
+     - Two orthogonal layers, layer 0 with d_0/σ² = 2, 64-QAM point 7+7j without noise: the
+       increment is smallest at c = z d/(d - σ²), not at z, so a box around the sliced z misses
+       the sent and ML point and its bits get ``LLR_CLIP`` with the wrong sign.
+     - high (confident wrong LLRs on weak layers)
+     - Children are enumerated around c_i = b_i z_i with b_i = d_i/(d_i - σ²), saturated below
+       16, clamped to the constellation, and ranked by the exact increment. olm_wform stores b_i
+       and b_i conj(L_ji).
+     - ``model``: ``test_model_kbest.py::test_weak_layer_outer_point``; ``top``:
+       ``kbest_weak_layer``
