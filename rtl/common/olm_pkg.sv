@@ -15,6 +15,9 @@ package olm_pkg;
     int unsigned dl_ws_slots;
     int unsigned out_fifo_depth;
     int unsigned dl_inflight_default;
+    int unsigned kbest_layers;
+    int unsigned kbest_survivors;
+    int unsigned kbest_children;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -30,7 +33,10 @@ package olm_pkg;
       ws_slots: 75,
       dl_ws_slots: 144,
       out_fifo_depth: 512,
-      dl_inflight_default: 8
+      dl_inflight_default: 8,
+      kbest_layers: 4,
+      kbest_survivors: 8,
+      kbest_children: 4
   };
 
   // Smallest build that keeps every unit and the two-beat subcarrier. The uplink
@@ -49,7 +55,10 @@ package olm_pkg;
       ws_slots: 75,
       dl_ws_slots: 144,
       out_fifo_depth: 512,
-      dl_inflight_default: 8
+      dl_inflight_default: 8,
+      kbest_layers: 4,
+      kbest_survivors: 8,
+      kbest_children: 4
   };
 
   // interface field widths, fixed by the port and register layouts
@@ -93,6 +102,49 @@ package olm_pkg;
   localparam int unsigned FLAG_MISSING = 0;
   localparam int unsigned FLAG_PIVOT = 1;
   localparam int unsigned FLAG_SAT = 2;
+  localparam int unsigned FLAG_LLR = 3;
+
+  // K-best detection: LLR words of 16 bits, eight per layer, one per bit of 256-QAM
+  localparam int unsigned LLR_W = 16;
+  localparam int unsigned LLR_PER_LAYER = 8;
+  localparam int unsigned LLR_CLIP_W = 15;
+  localparam logic [LLR_CLIP_W-1:0] LLR_CLIP_RESET = 15'h7fff;
+  localparam int unsigned KBEST_MAX_LAYERS = 4;
+  // cycles of the search, and of the linear path's delay beside it
+  localparam int unsigned KBEST_DEPTH = 24;
+
+  // factor record fields, unsigned or signed fixed point with the fraction bits below
+  localparam int unsigned KBEST_REC_W = 24;
+  localparam int unsigned KBEST_DIST_FRAC = 8;
+  localparam int unsigned KBEST_ENERGY_FRAC = 24;
+  localparam int unsigned KBEST_BIAS_FRAC = 20;
+  localparam int unsigned KBEST_COUPLING_FRAC = 16;
+
+  typedef struct packed {
+    logic [KBEST_REC_W-1:0] bias;
+    logic [KBEST_REC_W-1:0] energy_scale;
+    logic [KBEST_REC_W-1:0] dist_scale;
+  } kbest_rec_layer_t;
+
+  typedef struct packed {
+    logic signed [KBEST_REC_W-1:0] im;
+    logic signed [KBEST_REC_W-1:0] re;
+  } kbest_rec_coupling_t;
+
+  typedef enum logic {
+    DET_LINEAR = 1'b0,
+    DET_KBEST  = 1'b1
+  } det_e;
+
+  // modulation order of a layer, 2 (mod + 1) bits per symbol
+  typedef enum logic [1:0] {
+    MOD_QPSK   = 2'd0,
+    MOD_QAM16  = 2'd1,
+    MOD_QAM64  = 2'd2,
+    MOD_QAM256 = 2'd3
+  } mod_e;
+
+  typedef mod_e [KBEST_MAX_LAYERS-1:0] mods_t;
 
   // number formats
   // ufloat16: integer value mant * 2^exp, used for noise variance and regularization
@@ -169,6 +221,8 @@ package olm_pkg;
 
   // allocation
   typedef struct packed {
+    mods_t                   mods;
+    logic                    det;
     logic [SYM_PER_SLOT-1:0] srs_mask;
     logic [SYM_PER_SLOT-1:0] dmrs_mask;
     ufloat16_t               dl_reg;
@@ -196,8 +250,9 @@ package olm_pkg;
     alloc_entry_t prev;
   } alloc_rsp_t;
 
-  // uplink beat from ingress to the detection path
+  // uplink beat from ingress to the detection path, mods from the table of the beat's slot
   typedef struct packed {
+    mods_t               mods;
     ver_t                req_ver;
     logic [LAYERS_W-1:0] layers;
     logic                pair_ok;
@@ -291,6 +346,26 @@ package olm_pkg;
     pfloat16_t   nvar;
   } ul_side_layer_t;
 
+  // LDL^H factors of the leading K-best block, from the inversion to the weight formation
+  localparam int unsigned LDL_MANT_W = 24;
+  localparam int unsigned LDL_EXP_W = 10;
+
+  // pivot d = mant * 2^exp, with mant in 2^23 to 2^24 - 1
+  typedef struct packed {
+    logic signed [LDL_EXP_W-1:0] exp;
+    logic [LDL_MANT_W-1:0]       mant;
+  } ldl_pivot_t;
+
+  // elimination coefficient (re + j im) * 2^exp, which is -L
+  typedef struct packed {
+    logic signed [LDL_EXP_W-1:0]  exp;
+    logic signed [LDL_MANT_W-1:0] im;
+    logic signed [LDL_MANT_W-1:0] re;
+  } ldl_coef_t;
+
+  // the group word of the uplink sideband row, above the per-layer entries
+  localparam int unsigned UL_SIDE_GROUP_W = 64;
+
   // reset value of PIVOT.THR, chosen in the inversion document
   localparam logic [23:0] PIVOT_THR_RESET = 24'h01_0000;
 
@@ -304,6 +379,7 @@ package olm_pkg;
     logic [4:0]       dl_inflight;
     ufloat16_t        dl_power;
     logic [SYM_W-1:0] dl_switch;
+    logic [LLR_CLIP_W-1:0] llr_clip;
   } ctrl_t;
 
   // events towards the register block, one cycle each
@@ -316,6 +392,8 @@ package olm_pkg;
     logic [2:0]         ce_cause;
     logic [GROUP_W-1:0] ce_group;
     logic               ce_dir;
+    logic               kbest_accept;
+    logic               kbest_linear;
     logic               dl_drop;
     logic               dl_framing;
     logic               dl_overflow;
@@ -362,6 +440,11 @@ package olm_pkg;
     int unsigned cplx_w;
     int unsigned ant_beat_w;
     int unsigned layer_beat_w;
+    int unsigned kbest_layers;
+    int unsigned kbest_survivors;
+    int unsigned kbest_children;
+    int unsigned llr_words;
+    int unsigned ul_out_w;
     int unsigned sc_per_group;
     int unsigned max_group;
     int unsigned num_job;
@@ -382,6 +465,10 @@ package olm_pkg;
     int unsigned ws_row_idx_w;
     int unsigned ws_row_w;
     int unsigned ws_side_row;
+    int unsigned kbest_rec_w;
+    int unsigned ul_ws_rows_per_slot;
+    int unsigned ws_rec_row;
+    int unsigned ws_rec_lsb;
     int unsigned dl_ws_slots;
     int unsigned dl_ws_depth;
     int unsigned dl_ws_aw;
@@ -391,7 +478,8 @@ package olm_pkg;
   } sizes_t;
 
   function automatic sizes_t olm_sizes(cfg_t cfg);
-    sizes_t s;
+    sizes_t      s;
+    int unsigned side_used;
     s.num_ant          = cfg.num_ant;
     s.ant_per_beat     = cfg.ant_per_beat;
     s.num_layer        = cfg.num_layer;
@@ -399,6 +487,11 @@ package olm_pkg;
     s.cplx_w           = 2 * s.sample_w;
     s.ant_beat_w       = s.ant_per_beat * s.cplx_w;
     s.layer_beat_w     = s.num_layer * s.cplx_w;
+    s.kbest_layers     = (cfg.kbest_layers < s.num_layer) ? cfg.kbest_layers : s.num_layer;
+    s.kbest_survivors  = cfg.kbest_survivors;
+    s.kbest_children   = cfg.kbest_children;
+    s.llr_words        = LLR_PER_LAYER * s.kbest_layers;
+    s.ul_out_w         = (s.llr_words * LLR_W > s.layer_beat_w) ? s.llr_words * LLR_W : s.layer_beat_w;
     s.sc_per_group     = cfg.prb_per_group * SC_PER_PRB;
     s.max_group        = (cfg.max_prb + cfg.prb_per_group - 1) / cfg.prb_per_group;
     s.num_job          = cfg.num_job;
@@ -413,12 +506,26 @@ package olm_pkg;
     s.row_data_w       = s.num_layer * s.row_cplx_w;
     s.ws_slots         = cfg.ws_slots;
     s.ws_rows_per_slot = s.num_layer + 1;
-    s.ws_depth         = s.ws_slots * s.ws_rows_per_slot;
-    s.ws_aw            = $clog2(s.ws_depth);
-    s.ws_slot_w        = $clog2(s.ws_slots);
-    s.ws_row_idx_w     = $clog2(s.ws_rows_per_slot);
     s.ws_row_w         = s.num_ant * s.cplx_w;
     s.ws_side_row      = s.num_layer;
+    // the K-best record takes the free bits of the uplink sideband row, or a row of its own
+    s.kbest_rec_w      = s.kbest_layers * $bits(kbest_rec_layer_t)
+        + ((s.kbest_layers > 1) ? s.kbest_layers * (s.kbest_layers - 1) / 2 : 1)
+        * $bits(kbest_rec_coupling_t);
+    side_used          = s.num_layer * $bits(ul_side_layer_t) + UL_SIDE_GROUP_W;
+    if (side_used + s.kbest_rec_w <= s.ws_row_w) begin
+      s.ul_ws_rows_per_slot = s.ws_rows_per_slot;
+      s.ws_rec_row          = s.ws_side_row;
+      s.ws_rec_lsb          = side_used;
+    end else begin
+      s.ul_ws_rows_per_slot = s.ws_rows_per_slot + 1;
+      s.ws_rec_row          = s.num_layer + 1;
+      s.ws_rec_lsb          = 0;
+    end
+    s.ws_depth         = s.ws_slots * s.ul_ws_rows_per_slot;
+    s.ws_aw            = $clog2(s.ws_depth);
+    s.ws_slot_w        = $clog2(s.ws_slots);
+    s.ws_row_idx_w     = $clog2(s.ul_ws_rows_per_slot);
     s.dl_ws_slots      = cfg.dl_ws_slots;
     s.dl_ws_depth      = s.dl_ws_slots * s.ws_rows_per_slot;
     s.dl_ws_aw         = $clog2(s.dl_ws_depth);
@@ -436,6 +543,7 @@ package olm_pkg;
 
     typedef logic [SZ.ant_beat_w-1:0] ant_beat_t;
     typedef logic [SZ.layer_beat_w-1:0] layer_beat_t;
+    typedef logic [SZ.ul_out_w-1:0] ul_out_beat_t;
     typedef logic [SZ.num_layer-1:0] layer_mask_t;
     typedef logic [SZ.job_w-1:0] job_idx_t;
 
@@ -468,6 +576,7 @@ package olm_pkg;
       ver_t                prev_ver;
       logic [LAYERS_W-1:0] layers;
       ufloat16_t           reg_val;
+      logic                det;
     } job_t;
 
     typedef struct packed {
@@ -509,6 +618,7 @@ package olm_pkg;
       ver_t                    prev_ver;
       logic                    pivot_flag;
       layer_mask_t             pivot_mask;
+      logic                    det;
     } wform_cmd_t;
 
     typedef struct packed {
@@ -516,6 +626,14 @@ package olm_pkg;
       wf_op_e     op;
       wf_status_e status;
     } wform_rsp_t;
+
+    // factors of the leading block, coef[j (j - 1) / 2 + i] for L_ji with j > i
+    localparam int unsigned LDL_COEFS = SZ.kbest_layers * (SZ.kbest_layers - 1) / 2;
+
+    typedef struct packed {
+      ldl_coef_t [LDL_COEFS-1:0]        coef;
+      ldl_pivot_t [SZ.kbest_layers-1:0] pivot;
+    } ldl_t;
 
     // A from gram to inv, one full row per beat, Hermitian
     typedef struct packed {
@@ -550,7 +668,8 @@ package olm_pkg;
 
     // uplink sideband row, one 64-bit entry per layer and one group word
     typedef struct packed {
-      logic [63-1-LAYERS_W-GROUP_W-SZ.num_layer:0] rsvd;
+      logic [63-2-LAYERS_W-GROUP_W-SZ.num_layer:0] rsvd;
+      logic                                        det;
       logic                                        pivot_flag;
       logic [LAYERS_W-1:0]                         layers;
       logic [GROUP_W-1:0]                          group;
@@ -568,6 +687,15 @@ package olm_pkg;
       ul_side_group_t                        grp;
       ul_side_layer_t [SZ.num_layer-1:0]     layer;
     } ul_side_row_t;
+
+    // K-best factor record, couplings m_ji (j > i) at pair i (2 L - i - 1) / 2 + j - i - 1
+    localparam int unsigned KBEST_PAIRS = SZ.kbest_layers * (SZ.kbest_layers - 1) / 2;
+    localparam int unsigned KBEST_PAIR_SLOTS = (KBEST_PAIRS > 0) ? KBEST_PAIRS : 1;
+
+    typedef struct packed {
+      kbest_rec_coupling_t [KBEST_PAIR_SLOTS-1:0] coupling;
+      kbest_rec_layer_t [SZ.kbest_layers-1:0]     layer;
+    } kbest_rec_t;
 
     // downlink sideband row, one group word
     typedef struct packed {
