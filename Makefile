@@ -68,6 +68,7 @@ accuracy: venv
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --groups 1000 --check
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --direction dl --groups 1000 --check
 	PYTHONPATH=dv/model $(PY) -m olm_model.accuracy --groups 10000 --kinds los_spread colocated_spread
+	PYTHONPATH=dv/model $(PY) -m olm_model.kbest_accuracy --check
 
 kbest-eval: venv
 	PYTHONPATH=dv/model $(PY) -m olm_model.kbest_eval --check

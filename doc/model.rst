@@ -69,6 +69,9 @@ Modules
        evaluation, with the constellations of TS 38.211
    * - ``kbest_eval``
      - the K-best evaluation, run as ``python -m olm_model.kbest_eval``
+   * - ``kbest_accuracy``
+     - the accuracy and BER of the bit-exact K-best chain, run as
+       ``python -m olm_model.kbest_accuracy``
 
 Struct fields are given in declaration order, so the first field is the most significant. A test
 reads ``olm_pkg`` and fails when a field list differs from the package in name or width. Signed
@@ -1387,6 +1390,226 @@ below for the same points. K = 8 is kept for this reason.
 The chosen search is ``kbest_float.DEFAULT`` and the plan's is ``kbest_float.PLAN``. Note that
 the LLRs of every configuration lie well away from ML on the Rayleigh and line-of-sight classes,
 where most bits of a subcarrier have no counter-hypothesis among 8 survivors and take the clip.
+
+K-best accuracy
+---------------
+
+``make accuracy`` also runs ``python -m olm_model.kbest_accuracy --check``, which measures the
+bit-exact K-best chain against the float64 search of section K-best evaluation. A group's
+channel estimate goes through ``weights_for_group`` as a K-best job, its 16-bit antenna samples
+through ``detect`` with the job's rows, and the estimates and the record through
+``kbest.detect`` at the reset value of ``LLR_CLIP`` (0x7FFF). The reference is
+``kbest_accuracy.SPECIFIED``, the float64 search with the boxes and order of the K-best document
+(a 4 x 4 root keeping 8, 2 x 2 boxes below it, index order), ``b_i`` limited to the largest
+``bias`` code, ``(2^24 - 1) / 2^20``, and the clip at ``LLR_CLIP`` LLR units of 2^-6. It is
+computed from the same 16-bit channel estimate, the decoded ``ul_nvar`` and the same samples.
+The symbols are those of ``kbest_float``, and every layer of a group has the same modulation.
+
+Each class holds 320 groups of 48 subcarriers at the SNR of the class, with layer counts 1 to 4
+in turn and the modulation changing every four groups. For each group,
+
+.. code-block:: text
+
+   e = sum of (LLR_model / 64 - LLR_ref)^2 / sum of LLR_ref^2
+
+over its subcarriers, layers and the bits of each layer's modulation, in dB. A class meets the
+target when at least 99% of its groups are at or below -30 dB. The BER of the model's LLR signs
+(a negative word is a 1) is compared with float64 MMSE on the same samples, and with exhaustive
+ML on 200 groups of 32 subcarriers at the SNR where float64 ML reaches 1%, found as in section
+K-best evaluation. The ML groups use the seeds of that section, so the float column of the
+second table repeats its plan column on rounded data.
+
+.. list-table:: LLRs against the float64 search, 320 groups per class
+   :header-rows: 1
+
+   * - class
+     - groups within -30 dB
+     - median (dB)
+     - 99th percentile (dB)
+     - worst (dB)
+     - worst group
+     - BER over MMSE BER
+   * - ``rayleigh``
+     - 80.6%
+     - -78.1
+     - -21.3
+     - -20.3
+     - 53, 2 layers, 16-QAM, 5.0 dB
+     - 1.00
+   * - ``los``
+     - 84.3%
+     - -88.9
+     - -21.0
+     - -19.4
+     - 245, 2 layers, 16-QAM, 2.5 dB
+     - 0.95
+   * - ``rayleigh_spread``
+     - 72.1%
+     - -63.8
+     - -19.1
+     - -7.7
+     - 222, 3 layers, 256-QAM, 0.0 dB
+     - 0.99
+   * - ``los_spread``
+     - 78.1%
+     - -70.3
+     - -13.7
+     - -6.9
+     - 254, 3 layers, 256-QAM, 0.0 dB
+     - 0.97
+   * - ``colocated``
+     - 82.5%
+     - -62.8
+     - -16.0
+     - -10.0
+     - 97, 2 layers, QPSK, 29.5 dB
+     - 0.71
+   * - ``colocated_spread``
+     - 54.6%
+     - -48.6
+     - -4.7
+     - -3.2
+     - 127, 4 layers, 256-QAM, 3.2 dB
+     - 0.79
+
+.. list-table:: BER over ML BER at the SNR where ML reaches 1%, 200 groups
+   :header-rows: 1
+
+   * - case
+     - class
+     - SNR (dB)
+     - model
+     - float64 search
+     - MMSE
+   * - 4 x QPSK
+     - ``rayleigh``
+     - -10.6
+     - 1.00
+     - 1.00
+     - 1.12
+   * - 4 x QPSK
+     - ``los``
+     - -10.5
+     - 1.00
+     - 1.00
+     - 1.18
+   * - 4 x QPSK
+     - ``rayleigh_spread``
+     - 7.3
+     - 1.01
+     - 1.00
+     - 1.09
+   * - 4 x QPSK
+     - ``los_spread``
+     - 7.3
+     - 1.00
+     - 1.00
+     - 1.46
+   * - 4 x QPSK
+     - ``colocated``
+     - 2.4
+     - 1.01
+     - 1.00
+     - 8.76
+   * - 4 x QPSK
+     - ``colocated_spread``
+     - 7.7
+     - 1.01
+     - 1.01
+     - 6.56
+   * - 4 x 16-QAM
+     - ``rayleigh``
+     - -3.9
+     - 1.00
+     - 1.00
+     - 1.10
+   * - 4 x 16-QAM
+     - ``los``
+     - -3.2
+     - 1.01
+     - 1.01
+     - 1.21
+   * - 4 x 16-QAM
+     - ``rayleigh_spread``
+     - 13.2
+     - 1.00
+     - 1.00
+     - 1.06
+   * - 4 x 16-QAM
+     - ``los_spread``
+     - 13.2
+     - 1.04
+     - 1.03
+     - 1.37
+   * - 4 x 16-QAM
+     - ``colocated``
+     - 9.9
+     - 2.54
+     - 2.55
+     - 8.46
+   * - 4 x 16-QAM
+     - ``colocated_spread``
+     - 19.9
+     - 2.72
+     - 2.69
+     - 9.54
+   * - 2 x 64-QAM
+     - ``rayleigh``
+     - 1.8
+     - 1.00
+     - 1.00
+     - 1.02
+   * - 2 x 64-QAM
+     - ``los``
+     - 1.8
+     - 1.03
+     - 1.03
+     - 1.06
+   * - 2 x 64-QAM
+     - ``rayleigh_spread``
+     - 20.6
+     - 1.01
+     - 1.00
+     - 1.00
+   * - 2 x 64-QAM
+     - ``los_spread``
+     - 20.5
+     - 1.00
+     - 1.00
+     - 1.06
+   * - 2 x 64-QAM
+     - ``colocated``
+     - 18.1
+     - 3.08
+     - 3.09
+     - 7.44
+   * - 2 x 64-QAM
+     - ``colocated_spread``
+     - 20.4
+     - 6.17
+     - 6.33
+     - 18.95
+
+The model's BER follows the float64 search within the noise of the count, and is at most
+MMSE's on every class. It misses the ML target on ``colocated`` and ``colocated_spread`` for
+4 x 16-QAM and 2 x 64-QAM, as the plan's search does in section K-best evaluation, because the
+specified search is the plan's.
+
+No class meets the LLR target. In a typical failing group most LLRs agree to about 0.3 LLR
+units, and one or two subcarriers keep a different survivor set. A centre that lies within a
+few LSBs of a grid level moves the 2 x 2 box by one level, and two candidates near the K-th
+rank swap, so a bit has a counter-hypothesis in one search and none in the other. The bit then
+reads ``LLR_CLIP`` (512) on one side and a value of 10 to 100 on the other, which alone exceeds
+-30 dB. Weak layers of 64- and 256-QAM at low SNR (``d_i / σ²`` below 2) add a second cause.
+Their candidates differ in metric by less than one LLR unit, so their LLRs are either near 0 or
+at the clip, and rounding moves them between the two. A smaller clip lowers the first cause
+only. With ``--llr-clip 0x800`` (32) the first 160 groups of each class give 95.0% for
+``rayleigh``, 96.2% for ``los``, 81.2% and 85.6% for the two spread classes, 86.2% for
+``colocated`` and 61.9% for ``colocated_spread``, and with ``0x200`` (8) 99.4%, 99.4%, 86.9%,
+91.2%, 88.1% and 68.1%. Both causes come from discontinuous choices of the search (the box
+position, the K-th rank and the clip), which a fixed-point search makes at slightly different
+inputs than float64. The specified search misses the target at each of the three clips
+measured.
 
 Model tests
 -----------
