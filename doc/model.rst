@@ -1416,8 +1416,8 @@ over its subcarriers, layers and the bits of each layer's modulation, in dB. A c
 target when at least 99% of its groups are at or below -30 dB. The BER of the model's LLR signs
 (a negative word is a 1) is compared with float64 MMSE on the same samples, and with exhaustive
 ML on 200 groups of 32 subcarriers at the SNR where float64 ML reaches 1%, found as in section
-K-best evaluation. The ML groups use the seeds of that section, so the float column of the
-second table repeats its plan column on rounded data.
+K-best evaluation. The ML groups use the seeds of that section, so the float64 column of the
+second table is close to its plan column, here on rounded data.
 
 .. list-table:: LLRs against the float64 search, 320 groups per class
    :header-rows: 1
@@ -1599,8 +1599,8 @@ No class meets the LLR target. In a typical failing group most LLRs agree to abo
 units, and one or two subcarriers keep a different survivor set. A centre that lies within a
 few LSBs of a grid level moves the 2 x 2 box by one level, and two candidates near the K-th
 rank swap, so a bit has a counter-hypothesis in one search and none in the other. The bit then
-reads ``LLR_CLIP`` (512) on one side and a value of 10 to 100 on the other, which alone exceeds
--30 dB. Weak layers of 64- and 256-QAM at low SNR (``d_i / σ²`` below 2) add a second cause.
+reads ``LLR_CLIP`` (512) on one side and a finite value on the other (87 in ``rayleigh`` group
+53), which alone exceeds -30 dB. Weak layers of 64- and 256-QAM at low SNR (``d_i / σ²`` below 2) add a second cause.
 Their candidates differ in metric by less than one LLR unit, so their LLRs are either near 0 or
 at the clip, and rounding moves them between the two. A smaller clip lowers the first cause
 only. With ``--llr-clip 0x800`` (32) the first 160 groups of each class give 95.0% for
