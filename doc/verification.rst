@@ -1547,7 +1547,8 @@ merged into the main run's file as a second test suite named ``CFG_REDUCED``
 (``scripts/junit_merge.py``), so each of them counts as well, and a missing or unreadable file
 fails the target. Every model test applies at both configurations and none is skipped. Each takes
 its sizes from the model's configuration. The three layer counts of the duplicate-user pivot test
-(2, 9 and 16) are one at ``CFG_REDUCED``, so the run holds 122 tests against 124 at ``CFG_DEFAULT``.
+(2, 9 and 16) are one at ``CFG_REDUCED``, so the run holds two tests fewer than at
+``CFG_DEFAULT``.
 It took 47 to 59 s of CPU time and 26 to 39 s on eight cores in three runs of
 ``make model-reduced`` while the machine was loaded by other work (load average 13 to 19). More
 than half of it goes to the eight worker processes that each accuracy test starts. At
@@ -1608,6 +1609,52 @@ failure too, until the row is moved to the new line or leaves the table. It is n
 would hide a crash of its build. The mutants of the tests that took longest in the last test run (``build/test-results.xml``) start
 first, and one mutant of every test starts before the second of any, so that the later mutants of
 a test find its unchanged C++ in ccache.
+
+Latest runs
+~~~~~~~~~~~
+
+The latest runs of ``.ci/run`` were made on clean clones with an empty HOME. Commit ``ca6d057``
+changes only documents after ``1e3a793``, so both runs read the same RTL and tests. That RTL is
+the RTL of main, and the model and top-level tests added after these commits were not part of
+either run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cores
+     - commit
+     - venv
+     - lint
+     - elab
+     - formal
+     - coverage
+     - mutants
+     - whole run
+   * - 8, otherwise idle machine
+     - ``1e3a793``
+     - 37 s
+     - 19 s
+     - 103 s
+     - 389 s
+     - 901 s
+     - 165 s
+     - 27 min 0 s, ``478 passed, 0 failed``
+   * - 2 (``taskset -c 6,7``)
+     - ``ca6d057``
+     - 31 s
+     - 19 s
+     - 105 s
+     - 1,232 s
+     - 1,746 s
+     - over 7 min, unfinished when the run was reported
+     - over 60 min
+
+In both runs the coverage step ran 297 tests on the coverage builds and 175 model tests at
+``CFG_REDUCED`` and passed with 98.1% of lines, 98.9% of branches and 60 of 60 cover points. In
+the eight-core run ``make formal`` proved M02, M36, M42, M47 and M49 equivalent, and the
+configuration check failed its known pair with every strategy that a row adds, as it must. The
+mutants ended with 48 killed, 1 waived and 5 proved equivalent, of 54 rows. The two-core run
+passed lint, elab, formal and coverage, and is over the half hour that the requirements aim at.
 
 Refactors proved by eqy
 -----------------------
