@@ -194,7 +194,10 @@ The arrays of the current RTL map as follows.
      - 4 x 912 each
      - flops
 
-``olm_top`` contains 341 macros: 107 ``fakeram7_256x256`` and 234 ``fakeregfile_32x46``.
+These arrays account for 341 macros, 107 ``fakeram7_256x256`` and 234 ``fakeregfile_32x46``. The
+synthesized ``olm_top`` of commit ``0a288fa``, the latest run (see Results), contains 448: 147
+``fakeram7_256x256``, 277 ``fakeregfile_32x46`` and 24 ``fakeregfile_128x64``. The table does not
+yet list every array of that RTL.
 
 A macro's read data leave 218 ps after the clock edge, and its inputs need 50 ps of setup and
 hold, at both corners.
@@ -777,6 +780,18 @@ Not measured
    * - detailed routing, extracted timing and ``make gate`` of the full-size ``olm_wstore``
      - not finished. The detailed router needs over 10 GB, more than the machine had free beside
        other work (see Runs). The bank is laid out at ``CFG_REDUCED`` instead.
+   * - slot boundary paths from ``olm_ingress`` through ``olm_alloc`` into ``olm_regs``
+     - timed only before placement, in the synthesized ``olm_top``. The swap and carry events of
+       ``olm_alloc`` are raised in the boundary cycle, so they reach the status bits and counters of
+       ``olm_regs`` combinationally from the slot compare of the ingress register. A swap also
+       holds a window transfer of ``olm_regs`` in its wait state, a second combinational path into
+       the APB ready and the window read. Neither path has been timed on a layout.
+   * - a boundary between two units on a layout
+     - not run. The ports of a unit are timed from the clock at one of its own registers (see
+       Constraints), which stands for a neighbouring unit with a tree of the same depth.
+   * - register copies near the RAM macros after synthesis
+     - checked in ``olm_gram``, ``olm_inv_out``, ``olm_wform`` and ``olm_wstore`` only. Each copy and
+       the register it copies carry ``(* keep *)``, because Yosys merges them otherwise.
 
 ``olm_apply_tree`` is named in ``OLM_TIMING_MODELS`` but is below the size at which Yosys keeps
 a module, so it is flattened into ``olm_ulapply_array`` and ``olm_dlapply_array`` and mapped once
