@@ -277,6 +277,11 @@ group, or held (replaced by a publication and still read by a prefetch). The tra
      - the commit's slot
      - taken to free
 
+The free list is the module ``olm_wstore_free``, which the downlink bank uses as well with its
+own slot count and three free ports. The bank hands it the slots set free in a cycle, at most one
+slot to hold and the end of the read that holds it. It keeps the bitmap and the held slot, and
+offers the lowest free slot one cycle after the bitmap shows it.
+
 Because there is one prefetch at a time and one commit at a time, at most one slot is held. At
 full size at most 69 slots are mapped, one is taken and one is held, which leaves 4 of the 75
 free, so ``cm_hdr_ready`` never waits for a slot. At a reduced size with ``ws_slots`` equal to
@@ -651,7 +656,9 @@ flight to the free list, or held. The slots freed in a decision cycle are in fli
 and are then set free, or held when the running fetch reads that slot and its last read is still
 to come. A held slot is set free at the end of the fetch's last read. Up to three slots are freed
 in one decision cycle: a cancelled pending slot, a current slot replaced by a promotion, and the
-slot that the landing commit replaces or discards.
+slot that the landing commit replaces or discards. The bank compares the slots in flight with the
+slot of the running fetch, and ``olm_wstore_free`` keeps the bitmap and the held slot as in the
+uplink bank.
 
 Every decision moves as many slots from the table to the frees in flight as it takes from them,
 except the landing, which adds the commit's slot. The table and the frees in flight therefore hold
@@ -702,7 +709,7 @@ the system reset and the soft reset both clear the versions.
 Downlink assertions
 ~~~~~~~~~~~~~~~~~~~
 
-Assertions at the end of ``olm_wstore_dl``, ``olm_wstore_dl_switch`` and ``olm_wstore_dl_free``
+Assertions at the end of ``olm_wstore_dl``, ``olm_wstore_dl_switch`` and ``olm_wstore_free``
 check the senders (header and row held until ready, groups in range, header direction, row order,
 fetch spacing) and these invariants, each written as concurrent SVA for Verilator and, except the
 sender checks, as a clocked one-expression ``assert property`` for the Yosys proof:

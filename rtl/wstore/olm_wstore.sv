@@ -48,6 +48,7 @@ module olm_wstore
   localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(NUM_ROW - 1);
   localparam int unsigned SLICE_ANT = (SZ.num_ant < 8) ? SZ.num_ant : 8;
   localparam int unsigned SLICES = SZ.num_ant / SLICE_ANT;
+  localparam int unsigned NUM_FREE = 2;
 
   if (SZ.max_group > 2 ** GROUP_W || SZ.ws_slots <= SZ.max_group) begin : g_slot_check
     $error(
@@ -109,6 +110,8 @@ module olm_wstore
   logic           [SLOT_IDX_W-1:0]                 pick_slot;
   logic                                            unmap_valid;
   logic                                            unmap_held;
+  logic           [  NUM_FREE-1:0]                 free_valid;
+  logic           [  NUM_FREE-1:0][SLOT_IDX_W-1:0] free_slot;
   logic           [  NUM_SLOT-1:0]                 free_mask;
   logic                                            held_valid;
   logic           [SLOT_IDX_W-1:0]                 held_slot;
@@ -310,21 +313,23 @@ module olm_wstore
   assign unmap_held = (rd_read && !rd_last && rd_slot_q == cur_slot) ||
       (pf_fire && pf_req.group == hdr_q.group);
 
+  assign free_valid = {expire, unmap_valid && !unmap_held};
+  assign free_slot = {new_slot_q, cur_slot};
+
   olm_wstore_free #(
-      .CFG(CFG)
+      .NUM_SLOT(NUM_SLOT),
+      .NUM_FREE(NUM_FREE)
   ) u_free (
       .clk          (clk),
       .rst_n        (rst_n),
       .pick_valid   (pick_valid),
       .pick_slot    (pick_slot),
       .take_valid   (hdr_fire),
-      .unmap_valid  (unmap_valid),
-      .unmap_held   (unmap_held),
-      .unmap_slot   (cur_slot),
-      .discard_valid(expire),
-      .discard_slot (new_slot_q),
-      .release_valid(rd_read && rd_last),
-      .release_slot (rd_slot_q),
+      .free_valid   (free_valid),
+      .free_slot    (free_slot),
+      .hold_valid   (unmap_valid && unmap_held),
+      .hold_slot    (cur_slot),
+      .release_valid(rd_read && rd_last && rd_slot_q == held_slot),
       .free_mask    (free_mask),
       .held_valid   (held_valid),
       .held_slot    (held_slot)

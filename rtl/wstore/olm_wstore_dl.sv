@@ -105,6 +105,8 @@ module olm_wstore_dl
   slot_idx_t [ NUM_FREE-1:0] free_slot;
   logic      [ NUM_FREE-1:0] free_valid_q;
   slot_idx_t [ NUM_FREE-1:0] free_slot_q;
+  logic      [ NUM_FREE-1:0] hold;
+  logic      [ NUM_FREE-1:0] free_now;
   logic                      pick_valid;
   slot_idx_t                 pick_slot;
   logic      [ NUM_SLOT-1:0] free_mask;
@@ -294,23 +296,29 @@ module olm_wstore_dl
       .rdata        (ram_rdata)
   );
 
-  olm_wstore_dl_free #(
+  // a slot that the running fetch still reads is held until its last read
+  for (genvar i = 0; i < NUM_FREE; i++) begin : g_hold
+    assign hold[i] = free_valid_q[i] && holding && !rd_last && free_slot_q[i] == rd_slot_q;
+    assign free_now[i] = free_valid_q[i] && !hold[i];
+  end
+
+  olm_wstore_free #(
       .NUM_SLOT(NUM_SLOT),
       .NUM_FREE(NUM_FREE)
   ) u_free (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pick_valid(pick_valid),
-      .pick_slot (pick_slot),
-      .take_valid(hdr_fire),
-      .free_valid(free_valid_q),
-      .free_slot (free_slot_q),
-      .read_valid(holding),
-      .read_last (rd_last),
-      .read_slot (rd_slot_q),
-      .free_mask (free_mask),
-      .held_valid(held_valid),
-      .held_slot (held_slot)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pick_valid   (pick_valid),
+      .pick_slot    (pick_slot),
+      .take_valid   (hdr_fire),
+      .free_valid   (free_now),
+      .free_slot    (free_slot_q),
+      .hold_valid   (|hold),
+      .hold_slot    (rd_slot_q),
+      .release_valid(rd_last),
+      .free_mask    (free_mask),
+      .held_valid   (held_valid),
+      .held_slot    (held_slot)
   );
 
   // answers and event pulses
@@ -440,6 +448,8 @@ module olm_wstore_dl
   logic              fetch_pend_ok;
   logic              hold_free_ok;
   logic              fetch_single_ok;
+  logic              free_distinct_ok;
+  logic              held_ok;
   logic              slot_ready_ok;
   logic              write_ok;
   logic              addr_ok;
@@ -477,6 +487,21 @@ module olm_wstore_dl
   assign hold_free_ok = !holding || !free_mask[rd_slot_q];
 
   assign fetch_single_ok = !fetch_start || !holding;
+
+  // the frees of one decision never share a slot, and only the running fetch holds one
+  always_comb begin
+    free_distinct_ok = 1'b1;
+    for (int i = 0; i < NUM_FREE; i++) begin
+      for (int j = i + 1; j < NUM_FREE; j++) begin
+        if (free_valid_q[i] && free_valid_q[j] && free_slot_q[i] == free_slot_q[j]) begin
+          free_distinct_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign held_ok = !(|hold && held_valid) && (!held_valid || (holding && rd_slot_q == held_slot));
+
   assign slot_ready_ok = !live_q || state_q != ST_IDLE || pick_valid;
   assign write_ok = !row_fire || (!free_mask[new_slot_q] && !cur_mask[new_slot_q] &&
       !pend_mask[new_slot_q] && !rd_busy_q);
@@ -507,6 +532,10 @@ module olm_wstore_dl
   assert property (@(posedge clk) !rst_n || fetch_pend_ok);
   f_hold_free :
   assert property (@(posedge clk) !rst_n || hold_free_ok);
+  f_free_distinct :
+  assert property (@(posedge clk) !rst_n || free_distinct_ok);
+  f_held :
+  assert property (@(posedge clk) !rst_n || held_ok);
   f_slot_ready :
   assert property (@(posedge clk) !rst_n || slot_ready_ok);
   f_write :
@@ -570,6 +599,10 @@ module olm_wstore_dl
   assert property (@(posedge clk) disable iff (!rst_n) hold_free_ok);
   a_fetch_single :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_single_ok);
+  a_free_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) free_distinct_ok);
+  a_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_ok);
   a_slot_ready :
   assert property (@(posedge clk) disable iff (!rst_n) slot_ready_ok);
   a_write :
