@@ -26,7 +26,8 @@ The adder tree (``olm_apply_tree``), the scale stage (``olm_apply_scale``), the 
 (``olm_apply_fifo_out``) are shared with olm_ulapply and sit in ``rtl/apply``. The occurrence
 control (``olm_dlapply_occ``), the input delay (``olm_dlapply_delay``), the weight buffers
 (``olm_dlapply_wbuf``), the array (``olm_dlapply_array``) and the FIFO (``olm_dlapply_fifo``) are
-the unit's own.
+the unit's own. The weight buffers keep their rows and sideband in ``olm_apply_wbuf_store``, the
+storage and row read of the uplink buffers, and add the fill from the bank's answer and rows.
 
 Configuration
 -------------

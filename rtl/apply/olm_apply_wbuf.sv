@@ -55,19 +55,16 @@ module olm_apply_wbuf
   // the row held in a register until the beats of the buffer have passed.
   localparam bit SIDE_HOLD = SIDE_READ > NL + 2;
 
-  // storage, packed so that synthesis keeps it in flops
-  logic  [NUM_BUF-1:0][     NL-1:0][SZ.ws_row_w-1:0] weight_q;
-  logic  [NUM_BUF-1:0][GROUP_W-1:0]                  group_q;
-  side_t [NUM_BUF-1:0]                               side_q;
+  logic [NUM_BUF-1:0][GROUP_W-1:0] group_q;
 
   // prefetch request
-  logic  [GROUP_W-1:0]                               awaited;
-  logic  [GROUP_W-1:0]                               awaited_next;
-  logic                                              want;
-  logic                                              want_any;
-  logic                                              pub_hit;
-  logic                                              req_pending;
-  logic                                              issue;
+  logic [GROUP_W-1:0]              awaited;
+  logic [GROUP_W-1:0]              awaited_next;
+  logic                            want;
+  logic                            want_any;
+  logic                            pub_hit;
+  logic                            req_pending;
+  logic                            issue;
 
   assign awaited_next = start ? start_next : awaited;
 
@@ -168,31 +165,31 @@ module olm_apply_wbuf
 
   // buffer writes
   for (genvar b = 0; b < NUM_BUF; b++) begin : g_buf
-    for (genvar k = 0; k < NL; k++) begin : g_row
-      always_ff @(posedge clk) begin
-        if (row_we && (nxt_sel == 1'(b)) && (32'(pf_row.row) == k)) begin
-          weight_q[b][k] <= pf_row.data;
-        end
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (side_row_we && (nxt_sel == 1'(b))) begin
         group_q[b] <= pf_row.group;
-      end
-      if (side_we && (nxt_sel == 1'(b))) begin
-        side_q[b] <= side_data;
       end
     end
   end
 
   assign nxt_group = group_q[nxt_sel];
-  assign side      = side_q;
 
-  // weight read
-  for (genvar k = 0; k < NL; k++) begin : g_read
-    assign rd_weight[k] = weight_q[rd_sel][k][rd_half*SZ.ant_beat_w+:SZ.ant_beat_w];
-  end
+  olm_apply_wbuf_store #(
+      .CFG   (CFG),
+      .side_t(side_t)
+  ) u_store (
+      .clk      (clk),
+      .fill_sel (nxt_sel),
+      .row_we   (row_we),
+      .row_idx  (pf_row.row),
+      .row_data (pf_row.data),
+      .side_we  (side_we),
+      .side_data(side_data),
+      .rd_sel   (rd_sel),
+      .rd_half  (rd_half),
+      .rd_weight(rd_weight),
+      .side     (side)
+  );
 
 `ifndef SYNTHESIS
   logic                          prev_open;

@@ -39,7 +39,6 @@ module olm_dlapply_wbuf
     output side_t       [NUM_BUF-1:0] side
 );
 
-  localparam int unsigned NL = SZ.num_layer;
   localparam int unsigned SIDE_ROW = SZ.ws_side_row;
 
   if (DL_OCC_RSP_LAT < 2 || DL_FETCH_LAT <= DL_OCC_RSP_LAT) begin : g_latency_check
@@ -50,16 +49,13 @@ module olm_dlapply_wbuf
     $error("olm_dlapply_wbuf: the rows of a fetch must end before the next fetch");
   end
 
-  // storage, packed so that synthesis keeps it in flops
-  logic        [       NUM_BUF-1:0][NL-1:0][SZ.ws_row_w-1:0] weight_q;
-  logic        [       NUM_BUF-1:0]                          hit_q;
-  dl_ver_out_t [       NUM_BUF-1:0]                          ver_q;
-  side_t       [       NUM_BUF-1:0]                          side_q;
+  logic        [       NUM_BUF-1:0] hit_q;
+  dl_ver_out_t [       NUM_BUF-1:0] ver_q;
 
   // response of a fetching occurrence
-  logic        [DL_OCC_RSP_LAT-1:0]                          sent_q;
-  logic                                                      rsp_take;
-  logic                                                      side_we;
+  logic        [DL_OCC_RSP_LAT-1:0] sent_q;
+  logic                             rsp_take;
+  logic                             side_we;
 
   assign rsp_take = occ_rsp_valid && sent_q[DL_OCC_RSP_LAT-1];
   assign row_we   = pf_row_valid;
@@ -79,33 +75,33 @@ module olm_dlapply_wbuf
 
   // buffer writes
   for (genvar b = 0; b < NUM_BUF; b++) begin : g_buf
-    for (genvar k = 0; k < NL; k++) begin : g_row
-      always_ff @(posedge clk) begin
-        if (row_we && (fill_sel == 1'(b)) && (32'(pf_row.row) == k)) begin
-          weight_q[b][k] <= pf_row.data;
-        end
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (rsp_take && (fill_sel == 1'(b))) begin
         ver_q[b].slot   <= occ_rsp.ver.slot;
         ver_q[b].symbol <= occ_rsp.ver.symbol;
       end
-      if (side_we && (fill_sel == 1'(b))) begin
-        side_q[b] <= side_in;
-      end
     end
   end
 
-  assign hit  = hit_q;
-  assign ver  = ver_q;
-  assign side = side_q;
+  assign hit = hit_q;
+  assign ver = ver_q;
 
-  // weight read
-  for (genvar k = 0; k < NL; k++) begin : g_read
-    assign rd_weight[k] = weight_q[rd_sel][k][rd_half*SZ.ant_beat_w+:SZ.ant_beat_w];
-  end
+  olm_apply_wbuf_store #(
+      .CFG   (CFG),
+      .side_t(side_t)
+  ) u_store (
+      .clk      (clk),
+      .fill_sel (fill_sel),
+      .row_we   (row_we),
+      .row_idx  (pf_row.row),
+      .row_data (pf_row.data),
+      .side_we  (side_we),
+      .side_data(side_in),
+      .rd_sel   (rd_sel),
+      .rd_half  (rd_half),
+      .rd_weight(rd_weight),
+      .side     (side)
+  );
 
 `ifndef SYNTHESIS
   // rows due after a fetch that hit, one bit per cycle counted from the fetch
