@@ -18,12 +18,13 @@ every reader is answered at a fixed latency and none is ever stalled.
 
 The unit is split into ``olm_alloc`` (window, lag, copy and write port), ``olm_alloc_slots``
 (descriptors, boundary and bank choice) and ``olm_alloc_reader`` (one lookup port and its
-replicas), with the shared types in ``olm_alloc_pkg``.
+replicas), with the shared types and functions in ``olm_alloc_pkg``.
 
 Banks and descriptors
 ---------------------
 
-Group ``g`` of bank ``b`` is at address ``69 b + g`` of every replica (276 words). A slot table
+Group ``g`` of bank ``b`` is at address ``69 b + g`` of every replica (276 words), formed by
+``bank_addr`` in ``olm_alloc_pkg`` for the window and for every replica. A slot table
 descriptor has the fields below, and the shadow is described by one bank number.
 
 .. list-table::

@@ -61,10 +61,6 @@ module olm_alloc
     entry_t             entry;
   } group_wr_t;
 
-  function automatic logic [AW-1:0] bank_addr(logic [BANK_W-1:0] bank, logic [GROUP_W-1:0] group);
-    return AW'(32'(bank) * GROUPS + 32'(group));
-  endfunction
-
   function automatic logic [LAYERS_W-1:0] clamp_layers(logic [LAYERS_W-1:0] value);
     return (32'(value) > SZ.num_layer) ? LAYERS_W'(SZ.num_layer) : value;
   endfunction
@@ -165,9 +161,9 @@ module olm_alloc
 
   always_comb begin
     if (copy_read) begin
-      window_raddr = bank_addr(copy_source, copy_group);
+      window_raddr = AW'(bank_addr(copy_source, copy_group, GROUPS));
     end else begin
-      window_raddr = bank_addr(shadow_bank, rd.group);
+      window_raddr = AW'(bank_addr(shadow_bank, rd.group, GROUPS));
     end
   end
 
@@ -385,15 +381,15 @@ module olm_alloc
   // one write port for every replica
   always_comb begin
     ram_we    = 1'b0;
-    ram_waddr = bank_addr(shadow_bank, wr_lag[LAG-1].group);
+    ram_waddr = AW'(bank_addr(shadow_bank, wr_lag[LAG-1].group, GROUPS));
     ram_wdata = wr_lag[LAG-1].entry;
     if (copy_write) begin
       ram_we    = 1'b1;
-      ram_waddr = bank_addr(shadow_bank, write_group);
+      ram_waddr = AW'(bank_addr(shadow_bank, write_group, GROUPS));
       ram_wdata = write_entry;
     end else if (held_pop) begin
       ram_we    = 1'b1;
-      ram_waddr = bank_addr(shadow_bank, held[0].group);
+      ram_waddr = AW'(bank_addr(shadow_bank, held[0].group, GROUPS));
       ram_wdata = held[0].entry;
     end else if (land && !land_held) begin
       ram_we = 1'b1;

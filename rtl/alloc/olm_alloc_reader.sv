@@ -51,10 +51,6 @@ module olm_alloc_reader
     return entry;
   endfunction
 
-  function automatic logic [AW-1:0] bank_addr(logic [BANK_W-1:0] bank, logic [GROUP_W-1:0] group);
-    return AW'(32'(bank) * GROUPS + 32'(group));
-  endfunction
-
   // The replicas are read in the request cycle, with the descriptors as they are after any
   // boundary of that cycle, so that the response can leave a register.
   logic [SLOT_W-1:0] older_slot;
@@ -149,7 +145,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(ram_wdata),
         .re   (cur_read),
-        .raddr(bank_addr(cur_bank, req.group)),
+        .raddr(AW'(bank_addr(cur_bank, req.group, GROUPS))),
         .rdata(cur_data)
     );
 
@@ -166,7 +162,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(to_view(ram_wdata)),
         .re   (cur_read),
-        .raddr(bank_addr(cur_bank, req.group)),
+        .raddr(AW'(bank_addr(cur_bank, req.group, GROUPS))),
         .rdata(cur_data)
     );
 
@@ -185,7 +181,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(to_view(ram_wdata)),
         .re   (prev_read),
-        .raddr(bank_addr(prev_bank, req.group)),
+        .raddr(AW'(bank_addr(prev_bank, req.group, GROUPS))),
         .rdata(prev_data)
     );
 
@@ -220,14 +216,14 @@ module olm_alloc_reader
     (32'(rsp.cur.ul_layers) <= SZ.num_layer) && (32'(rsp.cur.dl_layers) <= SZ.num_layer));
   a_write_not_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ram_we && cur_read |-> (ram_waddr != bank_addr(
-      cur_bank, req.group
-  )));
+    ram_we && cur_read |-> (ram_waddr != AW'(bank_addr(
+      cur_bank, req.group, GROUPS
+  ))));
   a_write_not_read_prev :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ram_we && prev_read |-> (ram_waddr != bank_addr(
-      prev_bank, req.group
-  )));
+    ram_we && prev_read |-> (ram_waddr != AW'(bank_addr(
+      prev_bank, req.group, GROUPS
+  ))));
 `endif
 
 endmodule
