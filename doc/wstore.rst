@@ -26,12 +26,13 @@ holds a publication under the hazard rule below until the reader has passed the 
 
 The bank holds 75 physical slots of 17 rows of 2,048 bits (1,275 rows, 2,611,200 bits) in eight
 ``olm_ram_sp`` slices of 8 antennas (256 bits). Row ``r`` of slot ``s`` is at address ``17 s + r``
-in every slice. Each slice has its own copies of the read and write addresses, of ``rd_busy_q``,
-of the read enable and of the row state of the commit, loaded with the same next state as the
-registers they copy, so that no register or gate of the port reaches more than the five macros of
-one slice. The slices and their copies are the RAM port ``olm_wstore_port``, which the downlink
-bank uses as well. An assertion in ``olm_wstore`` checks in simulation and in the proof that every
-copy equals its register. Rows 0 to 15 are the weight rows and row 16 is the sideband row, as
+in every slice. Each slice has its own read and write address counters and its own copies of
+``rd_busy_q``, of the read enable and of the row state of the commit, loaded with the same next
+state as the registers they copy, so that no register or gate of the port reaches more than the
+five macros of one slice. The bank keeps no address counter of its own. The slices and their
+copies are the RAM port ``olm_wstore_port``, which the downlink bank uses as well. An assertion in
+``olm_wstore`` checks in simulation and in the proof that every copy equals its register, and that
+the address of every slice is that of the commit's or the prefetch's current row. Rows 0 to 15 are the weight rows and row 16 is the sideband row, as
 described in the microarchitecture chapter. Beside the RAM there are three small tables in flops:
 
 * the pointer table, which maps each of the 69 groups to its physical slot,
@@ -742,8 +743,8 @@ sender checks, as a clocked one-expression ``assert property`` for the Yosys pro
        fetching hit, in order without gaps, ``last`` on row 16, a promotion leaves the group with
        a current and no pending version
    * - write and addresses
-     - a row write goes to the commit's slot, never in a read cycle, and the slice copies equal
-       their registers
+     - a row write goes to the commit's slot, never in a read cycle, the slice copies equal
+       their registers, and every slice addresses the current row of the commit or fetch
 
 Downlink formal proof
 ~~~~~~~~~~~~~~~~~~~~~

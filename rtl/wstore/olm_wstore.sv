@@ -76,7 +76,6 @@ module olm_wstore
   // commit
   hdr_t                                            hdr_q;
   logic           [SLOT_IDX_W-1:0]                 new_slot_q;
-  logic           [        AW-1:0]                 wr_addr_q;
   logic           [ ROW_IDX_W-1:0]                 wr_row_q;
   logic           [    HOLD_W-1:0]                 hold_count_q;
   logic                                            hdr_fire;
@@ -92,7 +91,6 @@ module olm_wstore
   // prefetch
   logic                                            rd_busy_q;
   logic           [ ROW_IDX_W-1:0]                 rd_row_q;
-  logic           [        AW-1:0]                 rd_addr_q;
   logic           [SLOT_IDX_W-1:0]                 rd_slot_q;
   logic           [   GROUP_W-1:0]                 rd_group_q;
   ver_t                                            rd_ver_q;
@@ -184,7 +182,6 @@ module olm_wstore
       state_q      <= ST_IDLE;
       hdr_q        <= '0;
       new_slot_q   <= '0;
-      wr_addr_q    <= '0;
       wr_row_q     <= '0;
       hold_count_q <= '0;
     end else begin
@@ -194,14 +191,12 @@ module olm_wstore
             state_q    <= ST_ROWS;
             hdr_q      <= cm_hdr;
             new_slot_q <= pick_slot;
-            wr_addr_q  <= pick_addr;
             wr_row_q   <= '0;
           end
         end
         ST_ROWS: begin
           if (row_fire) begin
-            wr_addr_q <= wr_addr_q + 1'b1;
-            wr_row_q  <= wr_row_q + 1'b1;
+            wr_row_q <= wr_row_q + 1'b1;
           end
           if (row_done) begin
             state_q      <= ST_HOLD;
@@ -237,22 +232,19 @@ module olm_wstore
     if (!rst_n) begin
       rd_busy_q  <= 1'b0;
       rd_row_q   <= '0;
-      rd_addr_q  <= '0;
       rd_slot_q  <= '0;
       rd_group_q <= '0;
       rd_ver_q   <= '0;
     end else if (pf_fire) begin
       rd_busy_q  <= 1'b1;
       rd_row_q   <= '0;
-      rd_addr_q  <= pf_addr;
       rd_slot_q  <= ptr_q[pf_req.group];
       rd_group_q <= pf_req.group;
       rd_ver_q   <= ver_q[pf_req.group];
     end else if (rd_last) begin
       rd_busy_q <= 1'b0;
     end else if (rd_busy_q) begin
-      rd_row_q  <= rd_row_q + 1'b1;
-      rd_addr_q <= rd_addr_q + 1'b1;
+      rd_row_q <= rd_row_q + 1'b1;
     end
   end
 
@@ -450,11 +442,18 @@ module olm_wstore
   logic                 row_first_ok;
   logic                 row_start_ok;
   logic [   SLICES-1:0] copy_ok;
+  logic [       AW-1:0] wr_addr_ref;
+  logic [       AW-1:0] rd_addr_ref;
+
+  // every slice addresses the row of its commit or prefetch
+  assign wr_addr_ref = AW'(new_slot_q) * AW'(NUM_ROW) + AW'(wr_row_q);
+  assign rd_addr_ref = AW'(rd_slot_q) * AW'(NUM_ROW) + AW'(rd_row_q);
 
   for (genvar s = 0; s < SLICES; s++) begin : g_copy
     assign copy_ok[s] = u_port.g_slice[s].busy == rd_busy_q &&
         u_port.g_slice[s].read == rd_read && u_port.g_slice[s].rows == (state_q == ST_ROWS) &&
-        u_port.g_slice[s].rd_addr == rd_addr_q && u_port.g_slice[s].wr_addr == wr_addr_q;
+        (!rd_busy_q || u_port.g_slice[s].rd_addr == rd_addr_ref) &&
+        (state_q != ST_ROWS || u_port.g_slice[s].wr_addr == wr_addr_ref);
   end
 
   for (genvar g = 0; g < NUM_GROUP; g++) begin : g_table
@@ -469,9 +468,7 @@ module olm_wstore
       ptr_q[rd_group_q] == rd_slot_q) || (held_valid && held_slot == rd_slot_q);
   assign held_ok = !held_valid || (!mapped_mask[held_slot] && rd_read &&
       rd_slot_q == held_slot && !free_mask[held_slot]);
-  assign addr_ok = rd_row_q <= LAST_ROW && (state_q != ST_ROWS || (wr_row_q <= LAST_ROW &&
-      wr_addr_q == AW'(new_slot_q) * AW'(NUM_ROW) + AW'(wr_row_q))) &&
-      (!rd_busy_q || rd_addr_q == AW'(rd_slot_q) * AW'(NUM_ROW) + AW'(rd_row_q));
+  assign addr_ok = rd_row_q <= LAST_ROW && (state_q != ST_ROWS || wr_row_q <= LAST_ROW);
   assign range_ok = (state_q == ST_IDLE || 32'(hdr_q.group) < NUM_GROUP) &&
       (!rd_busy_q || 32'(rd_group_q) < NUM_GROUP) && 32'(new_slot_q) < NUM_SLOT &&
       32'(rd_slot_q) < NUM_SLOT;

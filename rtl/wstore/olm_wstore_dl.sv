@@ -77,7 +77,6 @@ module olm_wstore_dl
   logic      [   SLOT_W-1:0] hdr_slot_q;
   logic      [    SYM_W-1:0] hdr_symbol_q;
   slot_idx_t                 new_slot_q;
-  logic      [       AW-1:0] wr_addr_q;
   logic      [ROW_IDX_W-1:0] wr_row_q;
   logic                      hdr_fire;
   logic                      row_fire;
@@ -88,7 +87,6 @@ module olm_wstore_dl
   logic                      fetch_q;
   logic                      rd_busy_q;
   logic      [ROW_IDX_W-1:0] rd_row_q;
-  logic      [       AW-1:0] rd_addr_q;
   slot_idx_t                 rd_slot_q;
   logic      [  GROUP_W-1:0] rd_group_q;
   logic      [   SLOT_W-1:0] rd_ver_slot_q;
@@ -182,7 +180,6 @@ module olm_wstore_dl
       hdr_slot_q   <= '0;
       hdr_symbol_q <= '0;
       new_slot_q   <= '0;
-      wr_addr_q    <= '0;
       wr_row_q     <= '0;
     end else begin
       case (state_q)
@@ -193,14 +190,12 @@ module olm_wstore_dl
             hdr_slot_q   <= cm_hdr.slot;
             hdr_symbol_q <= cm_hdr.symbol;
             new_slot_q   <= pick_slot;
-            wr_addr_q    <= pick_addr;
             wr_row_q     <= '0;
           end
         end
         ST_ROWS: begin
           if (row_fire) begin
-            wr_addr_q <= wr_addr_q + 1'b1;
-            wr_row_q  <= wr_row_q + 1'b1;
+            wr_row_q <= wr_row_q + 1'b1;
           end
           if (row_done) begin
             state_q <= ST_LAND;
@@ -219,7 +214,6 @@ module olm_wstore_dl
       fetch_q       <= 1'b0;
       rd_busy_q     <= 1'b0;
       rd_row_q      <= '0;
-      rd_addr_q     <= '0;
       rd_slot_q     <= '0;
       rd_group_q    <= '0;
       rd_ver_slot_q <= '0;
@@ -233,12 +227,10 @@ module olm_wstore_dl
       if (fetch_q) begin
         rd_busy_q <= 1'b1;
         rd_row_q  <= '0;
-        rd_addr_q <= fetch_addr;
       end else if (rd_last) begin
         rd_busy_q <= 1'b0;
       end else if (rd_busy_q) begin
-        rd_row_q  <= rd_row_q + 1'b1;
-        rd_addr_q <= rd_addr_q + 1'b1;
+        rd_row_q <= rd_row_q + 1'b1;
       end
     end
   end
@@ -458,12 +450,18 @@ module olm_wstore_dl
   logic              row_next_ok;
   logic              row_first_ok;
   logic [SLICES-1:0] copy_ok;
+  logic [    AW-1:0] wr_addr_ref;
+  logic [    AW-1:0] rd_addr_ref;
+
+  // every slice addresses the row of its commit or fetch
+  assign wr_addr_ref = AW'(new_slot_q) * AW'(NUM_ROW) + AW'(wr_row_q);
+  assign rd_addr_ref = AW'(rd_slot_q) * AW'(NUM_ROW) + AW'(rd_row_q);
 
   for (genvar s = 0; s < SLICES; s++) begin : g_copy
     assign copy_ok[s] = u_port.g_slice[s].busy == rd_busy_q &&
         u_port.g_slice[s].rows == (state_q == ST_ROWS) &&
-        (!rd_busy_q || u_port.g_slice[s].rd_addr == rd_addr_q) &&
-        (state_q != ST_ROWS || u_port.g_slice[s].wr_addr == wr_addr_q);
+        (!rd_busy_q || u_port.g_slice[s].rd_addr == rd_addr_ref) &&
+        (state_q != ST_ROWS || u_port.g_slice[s].wr_addr == wr_addr_ref);
   end
 
   // a current or pending slot, the commit's slot, a slot in flight to the free list and the
@@ -505,9 +503,7 @@ module olm_wstore_dl
   assign slot_ready_ok = !live_q || state_q != ST_IDLE || pick_valid;
   assign write_ok = !row_fire || (!free_mask[new_slot_q] && !cur_mask[new_slot_q] &&
       !pend_mask[new_slot_q] && !rd_busy_q);
-  assign addr_ok = rd_row_q <= LAST_ROW && (state_q != ST_ROWS || (wr_row_q <= LAST_ROW &&
-      wr_addr_q == AW'(new_slot_q) * AW'(NUM_ROW) + AW'(wr_row_q))) &&
-      (!rd_busy_q || rd_addr_q == AW'(rd_slot_q) * AW'(NUM_ROW) + AW'(rd_row_q));
+  assign addr_ok = rd_row_q <= LAST_ROW && (state_q != ST_ROWS || wr_row_q <= LAST_ROW);
   assign range_ok = (state_q == ST_IDLE || 32'(hdr_group_q) < NUM_GROUP) &&
       32'(new_slot_q) < NUM_SLOT && 32'(rd_slot_q) < NUM_SLOT;
   assign rsp_ok = (occ_rsp_valid == last_occ_qq && (!occ_rsp_valid ||

@@ -35,8 +35,8 @@ module olm_wstore_port
   localparam int unsigned SLICES = SZ.num_ant / SLICE_ANT;
 
   // One port, and a read wins, because the bank holds the row handshake low while it reads. The
-  // RAM is split into slices of SLICE_ANT antennas, and every slice has its own copies of the read
-  // and write addresses and of the read and row state, so that no net reaches more than the
+  // RAM is split into slices of SLICE_ANT antennas, and every slice has its own read and write
+  // addresses and its own copies of the read and row state, so that no net reaches more than the
   // macros of one slice. The copies take the same next state as the bank's registers they copy.
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
     logic          busy;
