@@ -17,21 +17,21 @@ per layer, the scale, rounding and saturation stage, and an elastic output FIFO 
 The pipeline up to the FIFO write has a fixed length and never stalls. Its timing depends neither
 on the data, nor on the layer count, the weight state or the FIFO fill.
 
-Seven pieces sit in ``rtl/apply``. ``olm_apply_wbuf`` holds the two weight buffers and the
-prefetch control. It keeps with each buffer the sideband that the unit decodes from the sideband
-row, whose type (``side_t``) is a parameter. ``olm_apply_track`` finds the first beat of a group
-occurrence, chooses its outcome and names the group to prefetch next. These two serve the uplink
-alone, because the precoder fetches each group after its first beat (downlink precoding
-document). ``olm_apply_wbuf_store`` is the flop storage of the two buffers and their row read,
-which ``olm_apply_wbuf`` and the precoder's weight buffers both instantiate. It writes a row or
-the sideband into the buffer being filled and has no control state of its own.
-``olm_apply_tree`` is the pipelined adder tree, ``olm_apply_scale`` the scale, rounding and
-saturation stage, ``olm_apply_tag`` forms the position, flags and version of an output beat and
-counts its saturated lanes, and ``olm_apply_fifo_out`` is the read register stage and output
-register of the FIFO. These four are shared with olm_dlapply as well. The scale stage instantiates one
-``olm_apply_scale_lane`` per layer, a module with integer parameters only, so that it can be
-hardened alone. olm_ulapply decides whether the loaded weights can be used at the first beat and
-passes the result to the tracker.
+Seven pieces sit in ``rtl/apply``. ``olm_apply_wbuf`` holds the two weight buffers and the prefetch
+control. It keeps with each buffer the sideband that the unit decodes from the sideband row, whose
+type (``side_t``) is a parameter. ``olm_apply_track`` finds the first beat of a group occurrence,
+chooses its outcome and names the group to prefetch next. These two serve the uplink alone, because
+the precoder fetches each group after its first beat (downlink precoding document).
+``olm_apply_wbuf_store`` is the flop storage of the two buffers and their row read, which
+``olm_apply_wbuf`` and the precoder's weight buffers both instantiate. It writes a row or the
+sideband into the buffer being filled and has no control state of its own. ``olm_apply_tree`` is the
+pipelined adder tree, ``olm_apply_scale`` the scale, rounding and saturation stage,
+``olm_apply_tag`` forms the position, flags and version of an output beat and counts its saturated
+lanes, and ``olm_apply_fifo_out`` is the read register stage and output register of the FIFO. These
+four are shared with olm_dlapply as well. The scale stage instantiates one ``olm_apply_scale_lane``
+per layer, a module with integer parameters only, so that it can be hardened alone. olm_ulapply
+decides whether the loaded weights can be used at the first beat and passes the result to the
+tracker.
 
 Configuration
 -------------

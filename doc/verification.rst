@@ -1675,6 +1675,76 @@ out of the match (``gold-nomatch /(free_slot|acc_new|acc_old|occ_old|land_old)/`
 partition is cut at them. It was stopped with 357 partitions not run, so that split is not proved.
 The full-size banks were not run.
 
+The changes that remove duplicated RTL were proved the same way at ``CFG_REDUCED`` (the
+allocation unit at ``CFG_DEFAULT``), at two jobs each on a machine loaded by layout and by other
+proofs, with these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change (commit, against its parent)
+     - unit and cut
+     - partitions
+     - result
+   * - one free list ``olm_wstore_free`` (``be377ac``, ``38cf785``)
+     - ``olm_wstore``, RAM port and hazard tracker cut out
+     - 589
+     - proved equivalent in 580 s
+   * -
+     - ``olm_wstore_dl``, RAM port and switch cut out
+     - 764
+     - proved equivalent in 590 s
+   * - shared buffer storage ``olm_apply_wbuf_store`` (``1677ae4``, ``be377ac``)
+     - ``olm_ulapply``, every submodule but the weight buffers cut out
+     - 3,658
+     - proved equivalent, stopped after 20 min with 1,542 proved and none failed, and the other
+       2,116 proved when eqy continued in the same folder (``eqy -c``) for 30 and 10 more min
+   * -
+     - ``olm_dlapply``, every submodule but the occurrence control and weight buffers cut out
+     - 1,334
+     - proved equivalent in 1,075 s
+   * - ``bank_addr`` in ``olm_alloc_pkg`` (``e096e26``, ``1677ae4``)
+     - ``olm_alloc_reader`` with ``FULL`` and ``PREV`` at 1 and 1, 0 and 1, 0 and 0, RAMs cut out
+     - 391, 299, 231
+     - proved equivalent in 325, 231 and 177 s
+   * -
+     - ``olm_alloc``, readers and window RAM cut out as for M47
+     - 517
+     - proved equivalent in 462 s
+   * - bank address counters removed (``2def961``, ``d46c90e``)
+     - ``olm_wstore``, RAM port and hazard tracker cut out
+     - 612
+     - proved equivalent in 374 s
+   * -
+     - ``olm_wstore_dl``, RAM port and switch cut out
+     - 763
+     - proved equivalent in 357 s
+
+Each cut keeps the unchanged submodules as black boxes and flattens the rest. The cut of the
+uplink bank is:
+
+.. code-block:: text
+
+   blackbox olm_wstore_port* olm_wstore_hazard*
+   expose -evert olm_wstore/u_port olm_wstore/u_hazard
+   hierarchy -top olm_wstore -purge_lib
+   flatten
+
+Nets that keep their name but change their function are left out of the match (``release_valid``
+and ``free_valid`` of ``u_free`` in the two banks), and so are nets that carry a second name in
+one design only (the RAM start addresses ``pf_addr``, ``fetch_addr`` and ``pick_addr`` across the
+removal of the bank counters). A first run of the free-list
+change in ``olm_wstore`` kept ``u_free.release_valid`` in the match and failed the partitions of
+that net and of ``u_free.held_done``, because the uplink bank now compares the released slot
+before the free list. A first run of the counter removal failed the partitions of the start
+addresses, because in the design that keeps the counters each address net also carries the name
+of the port input, and the partition takes it from that name on one side only. The buffer storage
+keeps its names under ``u_store`` (``gold-match /u_wbuf\.(weight_q|side_q)(.*)/
+u_wbuf.u_store.\1\2``). Wide nets that a change does not touch, such as ``pf_row``, the RAM write
+data, the group tables and the ports of the cut submodules, are merged into one partition each
+(``merge /(ver_q|ptr_q)/``). A merge rule needs two names or more, so a single wide net is merged
+together with a neighbour.
+
 Open points
 -----------
 

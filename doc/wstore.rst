@@ -28,12 +28,13 @@ The bank holds 75 physical slots of 17 rows of 2,048 bits (1,275 rows, 2,611,200
 ``olm_ram_sp`` slices of 8 antennas (256 bits). Row ``r`` of slot ``s`` is at address ``17 s + r``
 in every slice. Each slice has its own read and write address counters and its own copies of
 ``rd_busy_q``, of the read enable and of the row state of the commit, loaded with the same next
-state as the registers they copy, so that no register or gate of the port reaches more than the
-five macros of one slice. The bank keeps no address counter of its own. The slices and their
-copies are the RAM port ``olm_wstore_port``, which the downlink bank uses as well. An assertion in
+state as the registers they copy, so that no register or gate of the port reaches more than the five
+macros of one slice. The bank keeps no address counter of its own. The slices and their copies are
+the RAM port ``olm_wstore_port``, which the downlink bank uses as well. An assertion in
 ``olm_wstore`` checks in simulation and in the proof that every copy equals its register, and that
-the address of every slice is that of the commit's or the prefetch's current row. Rows 0 to 15 are the weight rows and row 16 is the sideband row, as
-described in the microarchitecture chapter. Beside the RAM there are three small tables in flops:
+the address of every slice is that of the commit's or the prefetch's current row. Rows 0 to 15 are
+the weight rows and row 16 is the sideband row, as described in the microarchitecture chapter.
+Beside the RAM there are three small tables in flops:
 
 * the pointer table, which maps each of the 69 groups to its physical slot,
 * the version table, which holds the published version (``ver_t``) of each group,
