@@ -26,14 +26,17 @@ holds a publication under the hazard rule below until the reader has passed the 
 
 The bank holds 75 physical slots of 17 rows of 2,048 bits (1,275 rows, 2,611,200 bits) in eight
 ``olm_ram_sp`` slices of 8 antennas (256 bits). Row ``r`` of slot ``s`` is at address ``17 s + r``
-in every slice. Each slice has its own copies of the read and write addresses, of ``rd_busy_q``,
-of the read enable and of the row state of the commit, loaded with the same next state as the
-registers they copy, so that no register or gate of the port reaches more than the five macros of
-one slice. The slices and their copies are the RAM port ``olm_wstore_port``, which the downlink
-bank uses as well. An assertion in ``olm_wstore`` checks in simulation and in the proof that every
-copy equals its register. Rows 0 to 15 are the weight rows and row 16 is the sideband row, as
-described in the microarchitecture chapter. The sideband row also holds the factor record of a
-K-best group (weight formation document, section K-best groups). Beside the RAM there are three small tables in flops:
+in every slice. Each slice has its own read and write address counters and its own copies of
+``rd_busy_q``, of the read enable and of the row state of the commit, loaded with the same next
+state as the registers they copy, so that no register or gate of the port reaches more than the five
+macros of one slice. The bank keeps no address counter of its own. The slices and their copies are
+the RAM port ``olm_wstore_port``, which the downlink bank uses as well. An assertion in
+``olm_wstore`` checks in simulation and in the proof that every copy equals its register, and that
+the address of every slice is that of the commit's or the prefetch's current row. Rows 0 to 15 are
+the weight rows and row 16 is the sideband row, as described in the microarchitecture chapter.
+The sideband row also holds the factor record of a
+K-best group (weight formation document, section K-best groups). Beside the RAM there are three
+small tables in flops:
 
 * the pointer table, which maps each of the 69 groups to its physical slot,
 * the version table, which holds the published version (``ver_t``) of each group,
@@ -287,6 +290,11 @@ group, or held (replaced by a publication and still read by a prefetch). The tra
    * - discard in cycle ``x``
      - the commit's slot
      - taken to free
+
+The free list is the module ``olm_wstore_free``, which the downlink bank uses as well with its
+own slot count and three free ports. The bank hands it the slots set free in a cycle, at most one
+slot to hold and the end of the read that holds it. It keeps the bitmap and the held slot, and
+offers the lowest free slot one cycle after the bitmap shows it.
 
 Because there is one prefetch at a time and one commit at a time, at most one slot is held. At
 full size at most 69 slots are mapped, one is taken and one is held, which leaves 4 of the 75
@@ -662,7 +670,9 @@ flight to the free list, or held. The slots freed in a decision cycle are in fli
 and are then set free, or held when the running fetch reads that slot and its last read is still
 to come. A held slot is set free at the end of the fetch's last read. Up to three slots are freed
 in one decision cycle: a cancelled pending slot, a current slot replaced by a promotion, and the
-slot that the landing commit replaces or discards.
+slot that the landing commit replaces or discards. The bank compares the slots in flight with the
+slot of the running fetch, and ``olm_wstore_free`` keeps the bitmap and the held slot as in the
+uplink bank.
 
 Every decision moves as many slots from the table to the frees in flight as it takes from them,
 except the landing, which adds the commit's slot. The table and the frees in flight therefore hold
@@ -713,7 +723,7 @@ the system reset and the soft reset both clear the versions.
 Downlink assertions
 ~~~~~~~~~~~~~~~~~~~
 
-Assertions at the end of ``olm_wstore_dl``, ``olm_wstore_dl_switch`` and ``olm_wstore_dl_free``
+Assertions at the end of ``olm_wstore_dl``, ``olm_wstore_dl_switch`` and ``olm_wstore_free``
 check the senders (header and row held until ready, groups in range, header direction, row order,
 fetch spacing) and these invariants, each written as concurrent SVA for Verilator and, except the
 sender checks, as a clocked one-expression ``assert property`` for the Yosys proof:
@@ -746,8 +756,8 @@ sender checks, as a clocked one-expression ``assert property`` for the Yosys pro
        fetching hit, in order without gaps, ``last`` on row 16, a promotion leaves the group with
        a current and no pending version
    * - write and addresses
-     - a row write goes to the commit's slot, never in a read cycle, and the slice copies equal
-       their registers
+     - a row write goes to the commit's slot, never in a read cycle, the slice copies equal
+       their registers, and every slice addresses the current row of the commit or fetch
 
 Downlink formal proof
 ~~~~~~~~~~~~~~~~~~~~~
