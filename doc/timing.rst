@@ -2768,3 +2768,51 @@ The RTL of the third row was written out by Yosys after ``read_slang`` with ``SY
 ``bwmuxmap``, with the initial values dropped as the flow drops them. The macros are the models
 of ``scripts/gate_sim.py``. This run uses the same testbench and the same start from X as the
 netlist run, in a few minutes instead of about an hour, but it does not replace the netlist run.
+
+Detailed routing with two router threads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reduced ``olm_ulapply`` and ``olm_gram`` were laid out once more with the router's threads at
+two, because the detailed router's memory was thought to grow with its thread count. Both read
+the RTL of ``38cf785`` (the same units as ``0a288fa``), with the ``base`` ``olm_cmul3`` laid out
+again first (``make pnr PNR_TOP=olm_cmul3 NUM_CORES=4``, then ``make abstract``, 8 min 2 s, the
+figures of the table in Layouts one level down). ``olm_gram`` was given a lower core utilization
+as well. The machine was shared with simulation and proof jobs of other work (load average
+about 24 to 46, 7 to 10 GB in use), and a watchdog stopped a detailed router when the available
+memory fell under 1.5 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``olm_ulapply`` (third attempt)
+     - ``olm_gram`` (second attempt)
+   * - command
+     - ``make pnr PNR_TOP=olm_ulapply VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED"
+       FLOW_VARIANT=reduced NUM_CORES=2``
+     - ``make pnr PNR_TOP=olm_gram VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED"
+       FLOW_VARIANT=reduced NUM_CORES=2 CORE_UTILIZATION=30``
+   * - core, utilization after global routing
+     - 76,650 um^2, 40%
+     - 78,561 um^2, 30%
+   * - global routing
+     - no overflow, 376,401 um, 6.5% of the resource
+     - no overflow, 252,112 um, 4.0% of the resource
+   * - setup at ``WC`` after clock tree synthesis, after global routing
+     - 778.5, 683.2
+     - 974.3, 922.7
+   * - detailed routing
+     - stopped at 20% of the first iteration, 0 violations so far, at 15.5 GiB after 22 min 16 s
+     - stopped at 10% of the first iteration, 0 violations so far, at 13.8 GiB after 10 min 59 s
+   * - result
+     - not finished, no routed netlist
+     - not finished, no routed netlist
+
+Placement, clock tree synthesis and global routing of ``olm_ulapply`` gave the figures of the
+second attempt. Two threads did not lower the detailed router's memory: it reached 15.5 GiB at
+20% of the first iteration, against 14.8 GiB at 20% with three threads in the second attempt,
+and ``olm_gram`` at 30% utilization reached 13.8 GiB at 10%, against 12.0 GiB at the end of the
+first iteration at 40% in release 1.1. Neither router had reported a violation when it was
+stopped. At this rate of growth a whole first iteration needs more than the 24 GB of the
+machine, so neither layout can finish here, whatever the thread count. The routers were run one
+after the other, each beside the other work of the machine but not beside the other layout.
