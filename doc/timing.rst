@@ -2813,6 +2813,7 @@ second attempt. Two threads did not lower the detailed router's memory: it reach
 20% of the first iteration, against 14.8 GiB at 20% with three threads in the second attempt,
 and ``olm_gram`` at 30% utilization reached 13.8 GiB at 10%, against 12.0 GiB at the end of the
 first iteration at 40% in release 1.1. Neither router had reported a violation when it was
-stopped. At this rate of growth a whole first iteration needs more than the 24 GB of the
-machine, so neither layout can finish here, whatever the thread count. The routers were run one
-after the other, each beside the other work of the machine but not beside the other layout.
+stopped. Each needs at least the memory it reached, more than the machine has free beside other
+work, so neither layout finishes here whatever the thread count, and neither was run on an idle
+machine. The routers were run one after the other, each beside the other work of the machine but
+not beside the other layout.
