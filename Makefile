@@ -137,10 +137,11 @@ GATE_DATA_olm_hbuf    = rd0_rsp_data rd1_rsp_data
 GATE_DATA_olm_gram    = a
 GATE_DATA_olm_wstore  = pf_row
 GATE_DATA_olm_ulapply = 'evt[31:0]'
+GATE_DATA_olm_dlapply = occ
 GATE_DATA_olm_inv_out = ainv
 GATE_DATA_olm_inv_pivot = r r_ctx r_row
 GATE_DATA_olm_ingress = ul_beat ul_slot ce_alloc_req ul_alloc_req dl_alloc_req dl_beat \
-                        hbuf_wr_addr hbuf_wr_data job 'evt[45:35]' 'evt[31:0]'
+                        hbuf_wr_addr hbuf_wr_data job dl_slot srs 'evt[45:35]' 'evt[31:0]'
 GATE_DATA            ?= $(GATE_DATA_$(GATE_TOP))
 
 # the routed netlists of the hardened blocks of a parent, as block:variant

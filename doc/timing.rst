@@ -1738,8 +1738,9 @@ unknown enable, or with an unknown address while enabled, makes every word unkno
 data are unknown after a cycle without a read.
 
 ``make gate GATE_TOP=<module>`` reads the routed netlist of that module (``GATE_NETLIST`` can
-name another). Every input but ``clk`` and ``rst_n`` is held at 0, ``rst_n`` is asserted from
-time 0 for 8 cycles and then released, and the check fails if any output bit is X at the end of
+name another). Every reset input of the module (``rst_n`` and every other one-bit input named
+``*_rst_n``) is asserted from time 0 for 8 cycles and then released in the same cycle, every
+other input but ``clk`` is held at 0, and the check fails if any output bit is X at the end of
 reset or in the 4 cycles after it. Outputs or bit ranges that are only read with a valid
 (``--data``) are left out of the check. ``make gate`` takes that list for each unit from
 ``GATE_DATA_<module>`` in the Makefile, and ``GATE_DATA`` can replace it.
@@ -1856,6 +1857,73 @@ allocation requests, the H buffer write address and data, and the fields of ``ev
 a CE drop (``evt[45:35]``: cause, group, direction) and a downlink overflow (``evt[31:0]``: slot,
 symbol, subcarrier). Its valids and the event flags themselves are checked. Without that list
 the check fails on the same netlist with those 10 outputs unknown after reset.
+
+Units with two resets
+"""""""""""""""""""""
+
+Three units have a second reset input: ``olm_ingress`` (``sys_rst_n``), ``olm_ulapply`` and
+``olm_dlapply`` (``out_rst_n``). Until the check released every reset input, it held the second
+one low, so the output side of those units stayed in reset and its start from X was not
+checked. Their netlists were synthesized again at ``CFG_REDUCED`` on the RTL of commit
+``38cf785``, one at a time with ``NUM_CORES=2`` beside a layout and other work, by
+
+.. code-block:: sh
+
+   make synth DESIGN_TOP=<unit> VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" \
+     FLOW_VARIANT=reduced NUM_CORES=2
+
+and checked by
+
+.. code-block:: sh
+
+   make gate GATE_TOP=<unit> GATE_BLOCKS= \
+     GATE_NETLIST=build/syn/<unit>/results/asap7/<unit>/reduced/1_2_yosys.v
+
+``GATE_BLOCKS`` is empty because ``make synth`` keeps ``olm_cmul3`` in the netlist. Slacks are
+those of the ``clk`` group in ``olm_timing_wc.rpt``, and run time and memory are those of
+``/usr/bin/time`` around each command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit at ``CFG_REDUCED``
+     - cells
+     - setup slack at ``WC``
+     - hold slack at ``BC``
+     - ``make synth``
+     - ``make gate`` result
+     - ``make gate``
+   * - ``olm_ingress``
+     - 16,804
+     - 1,342.7
+     - 30.8
+     - 1 min 37 s, 0.31 GB
+     - every output known after reset but those of ``GATE_DATA_olm_ingress``
+     - 14.7 s, 0.20 GB
+   * - ``olm_ulapply``
+     - 97,241
+     - 1,204.7
+     - 1.4
+     - 1 min 27 s, 0.39 GB
+     - every output known after reset but ``evt[31:0]``
+     - 31.3 s, 0.95 GB
+   * - ``olm_dlapply``
+     - 127,417
+     - 1,510.3
+     - -1.9
+     - 3 min 25 s, 0.50 GB
+     - every output known after reset but ``occ``
+     - 89.6 s, 1.21 GB
+
+The hold slack of ``olm_dlapply`` is a register that drives the write data of a FIFO macro, the
+case described under Hold. Two payloads had no entry in the data lists, because their ports
+were added after the lists were written: ``dl_slot`` and ``srs`` of ``olm_ingress``, read with
+``dl_slot_valid`` and ``srs_valid``, and ``occ`` of ``olm_dlapply``, read with ``occ_valid``.
+They are X after reset with the second reset held low as well, and they are now in
+``GATE_DATA_olm_ingress`` and ``GATE_DATA_olm_dlapply``. With ``out_rst_n`` held low, as before,
+the ``olm_ulapply`` netlist also passes. The routed netlists of these units were not checked
+again: the reduced ``olm_ulapply`` layout has no routed netlist, ``olm_dlapply`` has not been laid
+out, and no routed ``olm_ingress`` was on the machine.
 
 Reduced ``olm_top``
 """""""""""""""""""

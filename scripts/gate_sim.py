@@ -18,6 +18,7 @@ CHECK_CYCLES = 4
 PASS_LINE = "PASS every checked output known"
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;")
+RESET_NAME = re.compile(r"(\w+_)?rst_n")
 REG = re.compile(r"^(\s*reg (?:\[\d+:\d+\] )?\S+) ?;$", re.M)
 MACRO = re.compile(r"^\s*(fakeram7_\w+|fakeregfile_\w+)\s", re.M)
 TEST = re.compile(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)")
@@ -198,7 +199,7 @@ def checked_ranges(width, excluded):
     return [tuple(pair) for pair in reversed(ranges)]
 
 
-def reset_bench(top, ports, clock, reset, data):
+def reset_bench(top, ports, clock, resets, data):
     lines = ["`timescale 1ns/1ps", "module olm_gate_reset_tb;"]
     for direction, name, width in ports:
         kind = "reg" if direction == "input" else "wire"
@@ -222,17 +223,19 @@ def reset_bench(top, ports, clock, reset, data):
     lines.append("  end")
     lines.append("  endtask")
 
-    # idle inputs and reset from the first instant, while every flop starts at X
+    # idle inputs and every reset from the first instant, while every flop starts at X
     lines.append("  initial begin")
     for direction, name, _ in ports:
-        if direction == "input" and name not in (clock, reset):
+        if direction == "input" and name != clock and name not in resets:
             lines.append(f"    {name} = 0;")
     lines.append(f"    {clock} = 0;")
-    lines.append(f"    {reset} = 0;")
+    for reset in resets:
+        lines.append(f"    {reset} = 0;")
     lines.append(f"    repeat ({RESET_CYCLES}) @(posedge {clock});")
     lines.append(f"    @(negedge {clock});")
     lines.append("    check_outputs;")
-    lines.append(f"    {reset} = 1;")
+    for reset in resets:
+        lines.append(f"    {reset} = 1;")
     lines.append(f"    repeat ({CHECK_CYCLES}) begin")
     lines.append(f"      @(negedge {clock});")
     lines.append("      check_outputs;")
@@ -250,17 +253,26 @@ def compile_notices(stderr):
     return "\n".join(line for line in stderr.splitlines() if "ifnone with an edge-sensitive" not in line)
 
 
+def reset_inputs(ports):
+    return [name for direction, name, width in ports
+            if direction == "input" and width == 1 and RESET_NAME.fullmatch(name)]
+
+
 def check_reset(args):
     ports = top_ports(args.netlist, args.top)
     data = data_ranges(args.data)
     names = {name for _, name, _ in ports}
-    for name in [args.clock, args.reset, *data]:
+    resets = args.reset or reset_inputs(ports)
+    if not resets:
+        raise SystemExit(f"{args.top} has no reset input")
+    for name in [args.clock, *resets, *data]:
         if name not in names:
             raise SystemExit(f"{args.top} has no port {name}")
+    print(f"resets released together: {' '.join(resets)}")
 
     args.work.mkdir(parents=True, exist_ok=True)
     bench = args.work / "olm_gate_reset_tb.v"
-    bench.write_text(reset_bench(args.top, ports, args.clock, args.reset, data))
+    bench.write_text(reset_bench(args.top, ports, args.clock, resets, data))
     image = args.work / "olm_gate_reset_tb.vvp"
     # hardened blocks are instances of their own routed netlists
     blocks = [block.resolve() for block in args.blocks]
@@ -337,7 +349,8 @@ def main():
     reset.add_argument("top")
     reset.add_argument("--work", type=Path, required=True)
     reset.add_argument("--clock", default="clk")
-    reset.add_argument("--reset", default="rst_n")
+    reset.add_argument("--reset", nargs="*", default=[],
+                       help="reset inputs, by default every one-bit input named rst_n or *_rst_n")
     reset.add_argument("--data", nargs="*", default=[],
                        help="outputs or bit ranges (evt[25:0]) qualified by a valid, left unchecked")
     reset.add_argument("--blocks", nargs="*", type=Path, default=[],

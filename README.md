@@ -175,7 +175,7 @@ NumPy, SciPy and pytest into `.venv`.
 | `make accuracy` | the accuracy measurement on 1,000 groups per class, both directions (outside CI) |
 | `make synth DESIGN_TOP=<module>` | hierarchical synthesis and slow-corner timing of one module in the OpenROAD flow (outside CI) |
 | `make pnr PNR_TOP=<module>` | the OpenROAD flow to the end on one unit, with a layout report (outside CI) |
-| `make gate`, `make gate-regs` | reset from X on a routed netlist in Icarus, and the register tests on the routed `olm_regs` (outside CI) |
+| `make gate`, `make gate-regs` | reset from X on a routed netlist in Icarus with every reset input released, and the register tests on the routed `olm_regs` (outside CI) |
 
 ### Continuous integration
 
@@ -384,8 +384,6 @@ figure that misses its target or a run that was not made. VERSION reads 1.1.0.
     work folders, through the flow's `run` target with the flow's final report script and
     `syn/layout_report.tcl`, outside any make target of the project, and the summary passes each
     with every port given both delays and the same figures.
-  - `make gate` drives every input but `rst_n` low, so a unit with a second reset
-    (`out_rst_n` of `olm_ulapply`) keeps that part in reset during the check.
   No datapath unit and no `olm_top` has a finished layout.
 - The `olm_alloc` layout of release 1.1 routes clean only on its third start in this work. The
   release 1.1 attempt and the first two starts here were stopped early in the second detailed
