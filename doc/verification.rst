@@ -1388,10 +1388,10 @@ Every surviving row of the mutant table says in its waiver what proves it harmle
        loaded while the H buffer answers only requests
    * - M36
      - comparison that selects the mantissa shift in olm_wform_side
-     - eqy in ``make formal`` (``eqy/M36``, 695 partitions)
+     - eqy in ``make formal`` (``eqy/M36``, with the row's own sections and cut, 89 partitions)
    * - M42
      - comparison that selects saturation in olm_wform_bound
-     - eqy in ``make formal`` (``eqy/M42``, 163 partitions)
+     - eqy in ``make formal`` (``eqy/M42``, with the row's own sections, 145 partitions)
    * - M47, M49
      - reset values of ``rd_answer`` and ``capture_live`` in olm_alloc
      - eqy in ``make formal`` (``eqy/M47`` and ``eqy/M49``, with the row's own sections and cut),
@@ -1455,9 +1455,20 @@ They merge the register's neighbours into one partition (``rd_*`` for M47, ``cop
 ``write_*`` for M49), so that the registers that decide whether the mutated value is read start
 from their own reset values instead of being cut. The cut turns the three readers and the window
 RAM into black boxes (``blackbox`` and ``expose -evert``). The mutant does not touch them, so their
-outputs are shared by both sides and their inputs are compared. This leaves 517 and 529
-partitions instead of 3,240, most of them single bits of the reader responses. The partition that
+outputs are shared by both sides and their inputs are compared. Each reader's response port is
+merged into the partition of that reader's nets, which leaves 91 and 102 partitions instead of
+3,240 (517 and 529 with the responses split by bit). The partition that
 holds the mutated register took 35 s (M47) and 17 s (M49) on a loaded machine.
+
+The cut of M36 makes the reciprocal unit of olm_wform_side (``u_recip``) a black box, because the
+mutant changes only the mantissa register in front of it. Its sections merge the nets at the
+black box into one partition and the row tags of the pipeline into another. This leaves 89
+partitions instead of 695, of which 417 lay inside the reciprocal and 120 were bits of its tag.
+The sections of M42 put the two diagonal limits of olm_wform_bound in one partition instead of
+one per bit (145 partitions instead of 163). The column pipeline of that module is left split.
+With its three stages merged (34 partitions), the stage of the 64 squaring multipliers took
+4 min 13 s as one partition, against about 4 s for each of them alone on the same loaded machine,
+so merging saves nothing there.
 
 The sections of M02 leave ``run_half``, its next value and the H store read addresses that it feeds
 out of the match. Between reset and the first start, ``run_half`` reaches the read address of every

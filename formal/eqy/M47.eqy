@@ -6,9 +6,9 @@ gold-nomatch rd_answer
 # the read answer in one partition, and the nets at each black box in one partition per box
 [partition olm_alloc]
 merge /rd_.*/
-merge /u_ce_reader\..*/
-merge /u_ul_reader\..*/
-merge /u_dl_reader\..*/
+merge /(u_ce_reader\..*|ce_rsp)/
+merge /(u_ul_reader\..*|ul_rsp)/
+merge /(u_dl_reader\..*|dl_rsp)/
 merge /u_window\..*/
 merge /window_.*/
 merge /ram_.*/
