@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
-.PHONY: all venv lint test model-reduced elab coverage mutants formal model accuracy synth pnr abstract gate gate-regs gate-top clean
+.PHONY: all venv lint test release-tests model-reduced elab coverage mutants formal model accuracy synth pnr abstract gate gate-regs gate-top clean
 
 all: lint test elab
 
@@ -24,23 +24,31 @@ lint:
 	slang -q -F rtl/olm_top.f --top olm_top
 
 # The model's own tests run again at CFG_REDUCED, in one process, because the accuracy tests
-# spread their groups over every core themselves. A --junitxml=FILE run gets their results in FILE.
+# spread their groups over every core themselves. Those that read no configuration run once.
+# A --junitxml=FILE run gets their results in FILE.
 JUNIT_XML     = $(patsubst --junitxml=%,%,$(filter --junitxml=%,$(PYTEST_ARGS)))
 REDUCED_XML   = $(addsuffix -reduced.xml,$(basename $(JUNIT_XML)))
 REDUCED_ARGS  = $(filter-out --junitxml=%,$(PYTEST_ARGS)) \
                 $(if $(JUNIT_XML),--junitxml=$(REDUCED_XML) --junit-prefix=CFG_REDUCED \
                 -o junit_suite_name=CFG_REDUCED)
 MODEL_REDUCED = rm -f $(REDUCED_XML); \
-                OLM_CFG=CFG_REDUCED $(PY) -m pytest $(REDUCED_ARGS) dv/tests/model; reduced=$$?; \
+                OLM_CFG=CFG_REDUCED $(PY) -m pytest -m "not config_free" $(REDUCED_ARGS) dv/tests/model; \
+                reduced=$$?; \
                 $(if $(JUNIT_XML),$(PY) scripts/junit_merge.py $(JUNIT_XML) $(REDUCED_XML) || reduced=1;)
 
 # every simulation test is handed out on its own, in the order that dv/tests/conftest.py sets
 DIST = --dist loadgroup --no-loadscope-reorder
 
+# the full-carrier runs but one are left to release-tests
+CI_TESTS = -m "not release"
+
 test: venv
-	$(PY) -m pytest -n $(JOBS) $(DIST) $(PYTEST_ARGS) dv/tests; tests=$$?; \
+	$(PY) -m pytest -n $(JOBS) $(DIST) $(CI_TESTS) $(PYTEST_ARGS) dv/tests; tests=$$?; \
 	$(MODEL_REDUCED) \
 	[ $$tests -eq 0 ] && [ $$reduced -eq 0 ]
+
+release-tests: venv
+	$(PY) -m pytest -n $(JOBS) $(DIST) -m release $(PYTEST_ARGS) dv/tests
 
 model-reduced: venv
 	$(MODEL_REDUCED) exit $$reduced
@@ -54,7 +62,7 @@ COVERAGE_TESTS ?= dv/tests
 # the whole test set runs on the coverage builds, and a failing test still leaves a summary
 coverage: venv
 	rm -rf build/coverage
-	OLM_COVERAGE=$(CURDIR)/build/coverage/data $(PY) -m pytest -n $(JOBS) $(DIST) \
+	OLM_COVERAGE=$(CURDIR)/build/coverage/data $(PY) -m pytest -n $(JOBS) $(DIST) $(CI_TESTS) \
 	  $(PYTEST_ARGS) $(COVERAGE_TESTS); tests=$$?; \
 	$(MODEL_REDUCED) \
 	$(PY) scripts/coverage.py build/coverage/data build/coverage; summary=$$?; \

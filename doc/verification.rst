@@ -265,7 +265,7 @@ Their expected versions are the SRS slot and symbol.
      - last groups of 12, 24 and 36 subcarriers and a single group, with weights; group 0 of
        the next symbol is prefetched after the partial group
    * - ``tagging_273``
-     - stream
+     - partial_273 (release)
      - two data symbols at 273 PRBs without weights
      - 69 occurrences per symbol, 12 subcarriers in group 68, ``tlast`` on subcarrier 3,275,
        ``MISSING_CNT``, no length or framing error
@@ -388,7 +388,7 @@ Their expected versions are the SRS slot and symbol.
      - ``NO_SLOT`` drops plus retired jobs equal the groups sent, at least one drop, no more than
        the model allows, outputs of the dropped groups missing and of the others with weights
    * - ``full_carrier``
-     - full
+     - full (release)
      - 273 PRBs, random layer counts, CE at one group per 190 cycles, data at half load, the
        data symbol 13,166 cycles after the DMRS symbol
      - every group of the data symbol with weights, ``WLAT_MAX`` at most 2,000
@@ -429,7 +429,7 @@ Their expected versions are the SRS slot and symbol.
      - the first groups after reset and after the pause use the waiting versions (SRS symbols 1
        and 5), and after the soft reset only the SRS counted after it (symbol 9)
    * - ``dl_partial_273``
-     - dl_stream
+     - partial_273 (release)
      - 273 PRBs, CE of groups 0, 66, 67 and 68, two downlink symbols without a gap
      - 69 occurrences, 12 subcarriers in group 68, ``tlast`` on half 1 of subcarrier 3,275,
        group 0 of the next symbol 24 cycles after the partial group fetches its weights
@@ -488,13 +488,13 @@ Their expected versions are the SRS slot and symbol.
      - as ``random_mixed`` at 9 PRBs with a soft reset at a random cycle of the second slot
      - as ``random_mixed``, outputs in flight at the reset lost only as a tail
    * - ``dl_full_carrier``
-     - dl_full
+     - dl_full (release)
      - 273 PRBs, random downlink layer counts, SRS CE at one group per 190 cycles, the next
        downlink symbol 13,166 cycles later
      - with ``DL_INFLIGHT`` at 7, no CE group dropped, ``RETIRE_DL_CNT`` of 69, every group of
        the next symbol with weights, ``WLAT_DL_MAX``
    * - ``mixed_full_carrier``
-     - dl_full
+     - mixed_full
      - as ``dl_full_carrier`` with a DMRS symbol in the same slot, uplink and downlink CE
        groups alternating so that each direction keeps one group per 190 cycles
      - ``RETIRE_UL_CNT`` of 69, every uplink group of the next symbol with weights,
@@ -654,13 +654,13 @@ Their expected versions are the SRS slot and symbol.
      - both streams against the model, outputs in flight at the reset lost only as a tail,
        occurrences with weights in both directions after the reset, counters of both directions
    * - ``spec_mixed_weight_latency``
-     - spec_full
+     - spec_full (release)
      - the slot of ``mixed_full_carrier``, whose CE groups alternate every 95 cycles (two groups
        per 190 cycles), with ``RETIRE_UL_CNT`` and ``RETIRE_DL_CNT`` read back to back
      - the latency from the last CE beat to the retirement of every job, within the 6-cycle
        read period; ``WLAT_MAX`` at most 2,000 and both latency registers equal to the worst job
    * - ``spec_mixed_weight_latency_190``
-     - spec_full
+     - spec_full (release)
      - as ``spec_mixed_weight_latency`` with one CE group every 190 cycles and the next symbol
        two symbols after the DMRS symbol
      - as ``spec_mixed_weight_latency``, no CE group dropped, every downlink group of the next
@@ -812,8 +812,12 @@ workers. The uplink tests are in ``top_cocotb.py`` and the downlink and mixed te
 ``top_dl_cocotb.py``, and the tests written from the interface specification alone in
 ``top_spec_cocotb.py``, with those of requests that meet at the reduced configuration in
 ``top_concurrent_cocotb.py``. They share one Verilator build in ``build/top_build``, made once under a
-file lock, and keep their results in ``build/top_<entry>``. The two full-carrier entries and
-``spec_full`` are marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
+file lock, and keep their results in ``build/top_<entry>``. The entries marked ``release`` in the
+tables run at 273 PRBs and only in ``make release-tests``, outside CI. Of the full-carrier tests
+at ``CFG_DEFAULT``, CI runs ``mixed_full_carrier`` alone (entry mixed_full, in
+``test_top_full.py``), because it is the only one that shows the uplink weight latency at full rate
+with downlink jobs pending, and it covers the partial last group in both directions. The
+full-carrier entries are marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
 and is the top-level subset of the mutant runs. The downlink entries are selected with
 ``-k dl``. A chosen set of tests runs with ``python dv/tests/top/top_run.py smoke,dl_smoke``. A
 failing test leaves its run in ``build/top_<entry>/<test>.run.pkl.gz`` for an offline replay of
@@ -935,7 +939,7 @@ than 2,000 cycles after the last CE beat of its version may be missing in both.
        ``DL_SWITCH`` drawn once, CE up to three symbols after its data, seeds 8601 to 8603
      - every output against the model
    * - ``tdd_frame_273``, ``tdd_srs_symbol_273``
-     - tdd_full
+     - tdd_full (release)
      - one DDDSU frame at 273 PRBs, and a full-rate SRS symbol at one group per 190 cycles with
        ``DL_INFLIGHT`` at its reset value
      - no group dropped, every job within 2,000 cycles, every group of the activation symbol with
@@ -1323,7 +1327,9 @@ Measured targets
      - ``accuracy_spot``
 
 The figures were measured by the top-level entries of ``make test``, run as
-``pytest -n 8 --dist loadfile dv/tests/top``. ``WLAT_MAX`` counts from the job's posting, which follows the CE group's last beat by
+``pytest -n 8 --dist loadfile dv/tests/top``. The entries marked ``release`` in the test tables
+(``full_carrier``, ``dl_full_carrier`` and the ``spec_mixed_weight_latency`` pair among the rows
+here) have since moved to ``make release-tests``. ``WLAT_MAX`` counts from the job's posting, which follows the CE group's last beat by
 4 cycles. The spot check covers eight groups. The 99% figure over the channel classes is measured
 by the model's accuracy test.
 
@@ -1504,14 +1510,13 @@ The model's own tests run a second time at ``CFG_REDUCED`` after the main run, i
 of their own, because the model reads its configuration once at import. Their JUnit file is
 merged into the main run's file as a second test suite named ``CFG_REDUCED``
 (``scripts/junit_merge.py``), so each of them counts as well, and a missing or unreadable file
-fails the target. Every model test applies at both configurations and none is skipped. Each takes
-its sizes from the model's configuration. The three layer counts of the duplicate-user pivot test
-(2, 9 and 16) are one at ``CFG_REDUCED``, so the run holds 122 tests against 124 at ``CFG_DEFAULT``.
-It took 47 to 59 s of CPU time and 26 to 39 s on eight cores in three runs of
-``make model-reduced`` while the machine was loaded by other work (load average 13 to 19). More
-than half of it goes to the eight worker processes that each accuracy test starts. At
-``CFG_REDUCED`` the 320 groups of one class take about 0.6 s of CPU time in one process and 2.2 to
-3.1 s in eight.
+fails the target. The second run leaves out the tests marked ``config_free``, which read no
+configuration and would repeat the first run: the number format tests of ``test_formats.py``,
+the check of the pivot threshold's reset value against the package, and the check of the
+struct fields against the package, which covers both configurations in either run. The three
+layer counts of the duplicate-user pivot test (2, 9 and 16) are one at ``CFG_REDUCED``, so the
+second run holds 163 tests against 177 at ``CFG_DEFAULT``. Each accuracy test starts one worker
+process per usable core.
 
 Every testbench is verilated on one thread (``--verilate-jobs 1``), and cocotb's runner compiles
 its C++ with ``make -j`` at the smaller of 4 and the core count. The builds used to pass ``-j`` at

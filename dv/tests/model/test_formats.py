@@ -7,6 +7,7 @@ from olm_model import formats, structs
 from olm_model.pkgparse import Package
 
 
+@pytest.mark.config_free
 def test_twos_complement():
     for width in (4, 16, 24, 48):
         for value in (-(1 << (width - 1)), -1, 0, 1, (1 << (width - 1)) - 1):
@@ -18,6 +19,7 @@ def test_twos_complement():
     assert formats.sat_signed(-5, 16) == -5
 
 
+@pytest.mark.config_free
 def test_round_shift():
     assert formats.round_shift(3, 1) == 2
     assert formats.round_shift(-3, 1) == -1
@@ -27,6 +29,7 @@ def test_round_shift():
     assert formats.round_shift(7, -2) == 28
 
 
+@pytest.mark.config_free
 def test_ufloat16_every_code():
     for word in range(1 << 16):
         exp, mant = formats.ufloat16_fields(word)
@@ -38,6 +41,7 @@ def test_ufloat16_every_code():
         assert code == word or formats.ufloat16_fields(code)[0] < exp
 
 
+@pytest.mark.config_free
 def test_ufloat16_rounding():
     assert formats.ufloat16_encode(2047) == 2047
     assert formats.ufloat16_decode(formats.ufloat16_encode(2048)) == 2048
@@ -51,6 +55,7 @@ def test_ufloat16_rounding():
         assert abs(decoded - value) <= max(0.5, value * 2.0 ** -11)
 
 
+@pytest.mark.config_free
 def test_pfloat16_every_code():
     for word in range(1 << 16):
         value = formats.pfloat16_decode_exact(word)
@@ -63,6 +68,7 @@ def test_pfloat16_every_code():
         assert formats.pfloat16_encode(value) == word
 
 
+@pytest.mark.config_free
 def test_pfloat16_rounding():
     one = formats.pfloat16_pack(32, 0)
     assert formats.pfloat16_decode(one) == 1.0
@@ -77,6 +83,7 @@ def test_pfloat16_rounding():
         assert abs(decoded / value - 1) <= 2.0 ** -11 * 1.0001
 
 
+@pytest.mark.config_free
 @pytest.mark.parametrize("width", [16, 24])
 def test_complex_packing(width):
     rng = np.random.default_rng(width)
@@ -94,6 +101,7 @@ def test_complex_packing(width):
         assert formats.to_signed(lane >> width, width) == im[element]
 
 
+@pytest.mark.config_free
 def test_complex_packing_layout():
     word = formats.pack_cplx16([1, -1], [2, -2])
     assert word & 0xFFFF == 1
@@ -106,6 +114,8 @@ def test_complex_packing_layout():
         formats.pack_cplx16([40000], [0])
 
 
+# both configurations in either run
+@pytest.mark.config_free
 @pytest.mark.parametrize("name", ["CFG_DEFAULT", "CFG_REDUCED"])
 def test_struct_field_lists_match_package(name):
     package = Package(name)

@@ -271,6 +271,7 @@ def test_threshold_changes_flags_only():
         assert np.array_equal(x, y)
 
 
+@pytest.mark.config_free
 def test_pivot_reset_value_matches_package():
     text = (Path(__file__).resolve().parents[3] / "rtl" / "common" / "olm_pkg.sv").read_text()
     value = re.search(r"PIVOT_THR_RESET\s*=\s*24'h([0-9a-fA-F_]+)\s*;", text).group(1)

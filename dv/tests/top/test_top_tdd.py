@@ -39,6 +39,7 @@ def test_top_tdd_random(request):
     run_tdd(request, "tdd_random", ["tdd_random_a", "tdd_random_c"])
 
 
+@pytest.mark.release
 @pytest.mark.slow
 def test_top_tdd_full_carrier(request):
     run_tdd(request, "tdd_full", ["tdd_frame_273", "tdd_srs_symbol_273"])

@@ -166,7 +166,8 @@ NumPy, SciPy and pytest into `.venv`.
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the whole block |
-| `make test` | unit testbenches, the reference model's own tests and accuracy subsets, and the top-level tests, then the model's own tests again at `CFG_REDUCED` |
+| `make test` | unit testbenches, the reference model's own tests and accuracy subsets, and the top-level tests with one full-carrier sequence, then the model's tests that read the configuration again at `CFG_REDUCED` |
+| `make release-tests` | the other top-level tests at 273 PRBs and `CFG_DEFAULT` (full-carrier slots, the mixed weight latency runs, the TDD frame and the partial last group), run at every release (outside CI) |
 | `make model-reduced` | the reference model's own tests at `CFG_REDUCED` alone |
 | `make elab` | Yosys elaboration of the whole block, failing on latches, loops, undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs, and eqy on every mutant that the table gives as equivalent |
@@ -245,12 +246,12 @@ requirements set (Known issues).
 | detection latency, last beat of a subcarrier to its output, `tready` high | constant, at most 48 cycles | 22 cycles on every output | `make test` (top-level tests) |
 | precoding latency, layer beat to its last antenna beat, `tready` high | constant, at most 48 cycles | 46 cycles on every output, of which 24 are the input delay | `make test` (top-level downlink and TDD tests) |
 | detection and precoding latency at `CFG_REDUCED` | constant, at most 48 cycles | 20 and 45 cycles on every output | `make test` (`test_top_reduced_*`, `test_top_tdd_*_reduced`) |
-| uplink weight latency, one group per 190 cycles | at most 2,000 cycles | 978 cycles worst at 273 PRBs, 978 cycles with downlink CE groups interleaved at the same total rate | `make test` (`full_carrier`, `spec_mixed_weight_latency_190`) |
-| uplink weight latency with CE groups of both directions at twice that rate | none set | 1,443 cycles worst, with 36 of 69 downlink groups dropped as `NO_SLOT` | `make test` (`mixed_full_carrier`, `spec_mixed_weight_latency`) |
+| uplink weight latency, one group per 190 cycles | at most 2,000 cycles | 978 cycles worst at 273 PRBs, 978 cycles with downlink CE groups interleaved at the same total rate | `make release-tests` (`full_carrier`, `spec_mixed_weight_latency_190`) |
+| uplink weight latency with CE groups of both directions at twice that rate | none set | 1,443 cycles worst, with 36 of 69 downlink groups dropped as `NO_SLOT` | `make test` (`mixed_full_carrier`), `make release-tests` (`spec_mixed_weight_latency`) |
 | missing-weights events when data follow DMRS by one symbol | none | none at 48 and 273 PRBs, also with downlink jobs interleaved | `make test` |
-| full SRS symbol at 273 PRBs, 69 downlink groups | none dropped | none dropped, downlink weight latency at most 978 cycles, and 962 cycles with uplink CE groups interleaved | `make test` (`dl_full_carrier`, `spec_mixed_weight_latency_190`) |
-| full SRS symbol at 273 PRBs, one group per 190 cycles, `DL_INFLIGHT` at its reset value, each group used at its activation | every group committed within 2,000 cycles, none dropped | none dropped, `WLAT_DL_MAX` 978 cycles, no downlink missing event | `make test` (`tdd_srs_symbol_273`) |
-| downlink missing events where the data of a group's activation symbol come 2,000 cycles or more after its last SRS CE beat | none | none in DDDSU frames (3 frames at 14 PRBs and one at 273 PRBs), after the guard and uplink slots of each frame, within a slot and across slots | `make test` (`tdd_frame`, `tdd_frame_273`, `tdd_gap_switch`, `tdd_switch_in_slot_*`) |
+| full SRS symbol at 273 PRBs, 69 downlink groups | none dropped | none dropped, downlink weight latency at most 978 cycles, and 962 cycles with uplink CE groups interleaved | `make release-tests` (`dl_full_carrier`, `spec_mixed_weight_latency_190`) |
+| full SRS symbol at 273 PRBs, one group per 190 cycles, `DL_INFLIGHT` at its reset value, each group used at its activation | every group committed within 2,000 cycles, none dropped | none dropped, `WLAT_DL_MAX` 978 cycles, no downlink missing event | `make release-tests` (`tdd_srs_symbol_273`) |
+| downlink missing events where the data of a group's activation symbol come 2,000 cycles or more after its last SRS CE beat | none | none in DDDSU frames (3 frames at 14 PRBs and one at 273 PRBs), after the guard and uplink slots of each frame, within a slot and across slots | `make test` (`tdd_frame`, `tdd_gap_switch`, `tdd_switch_in_slot_*`), `make release-tests` (`tdd_frame_273`) |
 | version of every downlink output beat | the switch rule | bit for bit against the model in every top-level test, at both configurations | `make test` |
 | cells of `olm_alloc` (three slot tables and the shadow) | under 40,000 | 7,623 and 24 `fakeregfile_128x64` (release 1.0: 112,549) | `make synth DESIGN_TOP=olm_alloc` |
 | uplink groups within -40 dB of the float64 MMSE, 1,000 groups per class | at least 99% per class | Rayleigh 100.0%, line of sight 99.8%, Rayleigh with 20 dB spread 100.0%, line of sight with spread 99.8%, nearly colocated 99.3%, nearly colocated with spread 100.0% | `make accuracy` |
