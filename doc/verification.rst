@@ -815,9 +815,10 @@ workers. The uplink tests are in ``top_cocotb.py`` and the downlink and mixed te
 file lock, and keep their results in ``build/top_<entry>``. The entries marked ``release`` in the
 tables run at 273 PRBs and only in ``make release-tests``, outside CI. Of the full-carrier tests
 at ``CFG_DEFAULT``, CI runs ``mixed_full_carrier`` alone (entry mixed_full, in
-``test_top_full.py``), because it is the only one that shows the uplink weight latency at full rate
-with downlink jobs pending, and it covers the partial last group in both directions. The
-full-carrier entries are marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
+``test_top_full.py``). Unlike ``full_carrier`` it shows the uplink weight latency at full rate
+with downlink jobs pending, and it covers the partial last group in both directions. A later
+full-carrier sequence goes into the same file, marked ``release`` unless it takes the place of
+mixed_full as the one that CI runs. The full-carrier entries are marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
 and is the top-level subset of the mutant runs. The downlink entries are selected with
 ``-k dl``. A chosen set of tests runs with ``python dv/tests/top/top_run.py smoke,dl_smoke``. A
 failing test leaves its run in ``build/top_<entry>/<test>.run.pkl.gz`` for an offline replay of

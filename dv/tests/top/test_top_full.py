@@ -3,9 +3,8 @@ import pytest
 from top_run import run_top
 
 
-# The mixed slot is the full-carrier sequence of CI, because it alone shows the uplink weight
-# latency at full rate with downlink jobs pending. The other full-carrier runs are left to make
-# release-tests.
+# The mixed slot is the full-carrier sequence of CI, because it also shows the uplink weight
+# latency with downlink jobs pending. The other full-carrier runs are left to make release-tests.
 @pytest.mark.slow
 def test_top_mixed_full_carrier():
     run_top("mixed_full", ["mixed_full_carrier"])
