@@ -1574,6 +1574,65 @@ would hide a crash of its build. The mutants of the tests that took longest in t
 first, and one mutant of every test starts before the second of any, so that the later mutants of
 a test find its unchanged C++ in ccache.
 
+Step times on two cores
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The steps below were timed on two cores (``taskset``) before and after the changes of this
+section: the partitions of the mutant proofs, the full-carrier tests left to
+``make release-tests``, and the model tests marked ``config_free``. The machine was shared with
+layout, synthesis, proof and test runs of other work throughout, so the figures are not those of
+a quiet machine, and the two runs of a step did not see the same load. The load average is given
+at the start and end of each run. The tree before is commit ``38cf785``, and the tree after is
+the same RTL and tests with these changes (commit ``6552769``). The whole ``.ci/run`` was not
+timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step, command
+     - cores
+     - before
+     - after
+   * - ``make formal JOBS=2``
+     - 6 and 7
+     - 48 min 50 s, 1,843 s of CPU time, load average 2 to 30 (up to 54 during the run)
+     - 17 min 29 s, 972 s of CPU time, load average 45 to 16
+   * - model tests at ``CFG_REDUCED`` (``make model-reduced``)
+     - 4 and 5
+     - 175 tests, 22.5 s, 36.4 s and 32.5 s in three runs, load average 33 to 40
+     - 163 tests, 24.5 s, 25.7 s and 26.7 s, alternating with the runs before
+   * - coverage subset, ``pytest -n 2`` with ``OLM_COVERAGE`` set and a cold ccache
+     - 4 and 5 (before), 2 and 3 (after), side by side
+     - ``test_top_stream``, ``test_top_dl_stream``, ``test_top_full_carrier`` and
+       ``test_top_dl_full_carrier``: 1,287 s, of which 182 s is the simulation of the 17 cocotb
+       tests, load average 50 to 33
+     - ``test_top_stream``, ``test_top_dl_stream`` and ``test_top_mixed_full_carrier``: 1,086 s,
+       of which 108 s is the simulation of the 13 cocotb tests, load average 37 to 33
+
+The formal step before ran M42 with its new sections (145 partitions), because they were added
+to the tree while that run waited for the row. Its eqy proofs took, from the start to the end of
+each row in the shared pool of two jobs, 2 min 40 s (M02), 9 min 55 s (M47), 20 min 13 s (M36),
+19 min 6 s (M49) and 11 min 57 s (M42). After the changes the same rows took 6 min 22 s, 3 min
+32 s, 2 min 16 s, 3 min 12 s and 6 min 4 s. M02 is unchanged (39 partitions) and shared the
+pool with heavier rows the second time. The eqy proofs of ``make formal`` hold 466 partitions
+against 1,943 before. The sby tasks are unchanged, and the sequencer's five tasks took 287 to
+477 s each in the second run against 723 to 962 s in the first. ``make eqy-check`` passed in
+both runs, with the common configuration and both strategies of M02. ``scripts/mutants.py refute
+--only M47 M49`` still finds the observable reset value of each row with the new sections.
+
+The model tests at ``CFG_DEFAULT``, which this section does not change, took 128.8 s on cores 4
+and 5 in the same period, more than the second run, because their accuracy tests measure 16
+layers.
+
+The coverage subset is dominated by the Verilator build of the full-size ``olm_top`` with
+coverage, which the first test of each run waits for (about 1,000 to 1,200 s). The cocotb times
+of the tests that left CI were 21.3 s (``full_carrier``), 15.7 s (``dl_full_carrier``), 21.5 s
+(``tagging_273``) and 23.5 s (``dl_partial_273``), and ``mixed_full_carrier`` took 36.9 s and
+42.6 s in the two runs. The simulation of the full-carrier tests is therefore a small part of
+the coverage step on two cores, and the full-size build is the larger one. The entries
+``test_top_spec_full_carrier`` and ``test_top_tdd_full_carrier``, which left CI as well, were
+not timed on the coverage build.
+
 Refactors proved by eqy
 -----------------------
 
