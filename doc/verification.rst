@@ -1621,8 +1621,8 @@ both runs, with the common configuration and both strategies of M02. ``scripts/m
 --only M47 M49`` still finds the observable reset value of each row with the new sections.
 
 The model tests at ``CFG_DEFAULT``, which this section does not change, took 128.8 s on cores 4
-and 5 in the same period, more than the second run, because their accuracy tests measure 16
-layers.
+and 5 in the same period, longer than the second run because their accuracy tests form 64-antenna,
+16-layer groups.
 
 The coverage subset is dominated by the Verilator build of the full-size ``olm_top`` with
 coverage, which the first test of each run waits for (about 1,000 to 1,200 s). The cocotb times
