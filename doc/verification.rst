@@ -1633,6 +1633,12 @@ the coverage step on two cores, and the full-size build is the larger one. The e
 ``test_top_spec_full_carrier`` and ``test_top_tdd_full_carrier``, which left CI as well, were
 not timed on the coverage build.
 
+``make release-tests JOBS=2`` on cores 6 and 7 passed its five entries, eight cocotb tests, in
+3 min 58 s with the plain build of ``olm_top`` and a cold ccache (load average 11 to 14). The
+cocotb times were 14.3 s (``full_carrier``), 9.5 s (``dl_full_carrier``), 16.8 s and 14.1 s (the
+``spec_mixed_weight_latency`` pair), 42.2 s and 7.7 s (``tdd_frame_273``,
+``tdd_srs_symbol_273``), 4.5 s (``tagging_273``) and 4.9 s (``dl_partial_273``).
+
 Refactors proved by eqy
 -----------------------
 
