@@ -1608,6 +1608,10 @@ timed.
        tests, load average 50 to 33
      - ``test_top_stream``, ``test_top_dl_stream`` and ``test_top_mixed_full_carrier``: 1,086 s,
        of which 108 s is the simulation of the 13 cocotb tests, load average 37 to 33
+   * - the same coverage subsets again, one after the other
+     - 6 and 7
+     - 373 s, of which 69 s is simulation, load average 15 to 21
+     - 315 s, of which 32 s is simulation, load average 21 to 16
 
 The formal step before ran M42 with its new sections (145 partitions), because they were added
 to the tree while that run waited for the row. Its eqy proofs took, from the start to the end of
@@ -1625,10 +1629,11 @@ and 5 in the same period, longer than the second run because their accuracy test
 16-layer groups.
 
 The coverage subset is dominated by the Verilator build of the full-size ``olm_top`` with
-coverage, which the first test of each run waits for (about 1,000 to 1,200 s). The cocotb times
-of the tests that left CI were 21.3 s (``full_carrier``), 15.7 s (``dl_full_carrier``), 21.5 s
-(``tagging_273``) and 23.5 s (``dl_partial_273``), and ``mixed_full_carrier`` took 36.9 s and
-42.6 s in the two runs. The simulation of the full-carrier tests is therefore a small part of
+coverage, which the first test of each run waits for (about 1,000 to 1,200 s in the first pair of
+runs and 300 to 330 s in the second). In the first pair the cocotb times of the tests that left
+CI were 21.3 s (``full_carrier``), 15.7 s (``dl_full_carrier``), 21.5 s (``tagging_273``) and
+23.5 s (``dl_partial_273``), and ``mixed_full_carrier`` took 36.9 s and 42.6 s in the two runs.
+In the second pair they were 11.8 s, 7.6 s, 7.0 s and 7.6 s, and 12.6 s and 11.3 s. The simulation of the full-carrier tests is therefore a small part of
 the coverage step on two cores, and the full-size build is the larger one. The entries
 ``test_top_spec_full_carrier`` and ``test_top_tdd_full_carrier``, which left CI as well, were
 not timed on the coverage build.
