@@ -1630,7 +1630,7 @@ and 5 in the same period, longer than the second run because their accuracy test
 
 The coverage subset is dominated by the Verilator build of the full-size ``olm_top`` with
 coverage, which the first test of each run waits for (about 1,000 to 1,200 s in the first pair of
-runs and 300 to 330 s in the second). In the first pair the cocotb times of the tests that left
+runs and 290 to 340 s in the second). In the first pair the cocotb times of the tests that left
 CI were 21.3 s (``full_carrier``), 15.7 s (``dl_full_carrier``), 21.5 s (``tagging_273``) and
 23.5 s (``dl_partial_273``), and ``mixed_full_carrier`` took 36.9 s and 42.6 s in the two runs.
 In the second pair they were 11.8 s, 7.6 s, 7.0 s and 7.6 s, and 12.6 s and 11.3 s. The simulation of the full-carrier tests is therefore a small part of
