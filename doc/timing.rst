@@ -1863,8 +1863,7 @@ Units with two resets
 
 Three units have a second reset input: ``olm_ingress`` (``sys_rst_n``), ``olm_ulapply`` and
 ``olm_dlapply`` (``out_rst_n``). Until the check released every reset input, it held the second
-one low, so the output side of those units stayed in reset and its start from X was not
-checked. Their netlists were synthesized again at ``CFG_REDUCED`` on the RTL of commit
+one low, so the logic on that reset stayed in reset and its start from X was not checked. Their netlists were synthesized again at ``CFG_REDUCED`` on the RTL of commit
 ``38cf785``, one at a time with ``NUM_CORES=2`` beside a layout and other work, by
 
 .. code-block:: sh
