@@ -93,11 +93,12 @@ cocotbext-axi, cocotbext-apb, NumPy, SciPy and pytest into `.venv`.
 | `make test` | unit testbenches, top-level tests and the model's own tests, then the model's tests again at `CFG_REDUCED` (alone in `make model-reduced`) |
 | `make formal` | the SymbiYosys proofs, the eqy proof of every mutant row given as equivalent, and the check that the eqy configuration still fails a known differing pair |
 | `make coverage` | the tests of `make test` on coverage builds, then line, branch and cover-point coverage |
+| `make release-tests` | the other top-level tests at 273 PRBs and `CFG_DEFAULT` (full-carrier slots, the mixed weight latency runs, the TDD frame and the partial last group), run at every release (outside CI) |
 | `make mutants` | the one-line RTL mutants of `dv/mutants/table.tsv` against their tests |
 | `make accuracy` | the accuracy measurement over 1,000 groups per channel class in both directions (outside CI) |
 | `make synth DESIGN_TOP=<module>` | synthesis and pre-placement timing of one module (outside CI) |
 | `make pnr PNR_TOP=<module>`, `make abstract` | the OpenROAD flow to the end on one module with a layout summary, and the LEF and Liberty views of a routed block (outside CI) |
-| `make gate`, `make gate-regs`, `make gate-top` | reset from X on a routed netlist, the register tests on the routed `olm_regs`, and the gate-level top-level tests on the reduced `olm_top` netlist, in Icarus (outside CI) |
+| `make gate`, `make gate-regs`, `make gate-top` | reset from X on a routed netlist with every reset input released, the register tests on the routed `olm_regs`, and the gate-level top-level tests on the reduced `olm_top` netlist, in Icarus (outside CI) |
 
 `.ci/run` installs what it uses and runs the targets of the test command from a clean clone,
 counting every target and every test of the coverage run as passed or failed. A skipped test, a
@@ -117,7 +118,7 @@ the specification's rule where there is one.
 | --- | --- | --- | --- |
 | detection latency, last beat of a subcarrier to its output | constant, at most 48 cycles | 22 cycles on every output (20 at `CFG_REDUCED`) | `make test` |
 | precoding latency, layer beat to its last antenna beat | constant, at most 48 cycles | 46 cycles on every output (45 at `CFG_REDUCED`) | `make test` |
-| uplink weight latency at one group per 190 cycles, with downlink jobs pending | at most 2,000 cycles | 978 cycles at 273 PRBs, alone and with downlink CE groups interleaved | `make test` |
+| uplink weight latency at one group per 190 cycles, with downlink jobs pending | at most 2,000 cycles | 978 cycles at 273 PRBs, alone and with downlink CE groups interleaved | `make test` (`mixed_full_carrier`), `make release-tests` (`full_carrier`) |
 | uplink weight latency with CE groups of both directions at twice that rate | not stated | 1,443 cycles, with 36 of 69 downlink groups dropped as `NO_SLOT` | `make test` |
 | missing-weights events with data one symbol after DMRS | none | none at 48 and 273 PRBs, with and without downlink jobs | `make test` |
 | downlink missing events 2,000 cycles or more after the SRS CE group | none (specification) | none in DDDSU frames at 14 and 273 PRBs | `make test` |
@@ -190,8 +191,6 @@ None of these corrupts data or stops the block.
   no layout, and no parent places a tree or a scale lane as a block yet.
 - The port delay check of the `olm_cmul3`, `olm_inv_lane`, `olm_apply_tree` and `olm_alloc`
   layouts was run by hand on copies of their work folders, because the runs predate it.
-- `make gate` holds every input but `rst_n` low, so the reset from X of the `olm_ulapply` output
-  FIFO, which `out_rst_n` keeps in reset, is not checked.
 - `gate_mixed` has not run on the release 1.1 netlist of the reduced `olm_top`, because `make
   gate-top` needs about an hour and 10 GB. It passed on the release 1.0 netlist.
 - The register copies near the RAM macros survive synthesis only through `(* keep *)`, which was
