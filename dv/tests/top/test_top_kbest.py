@@ -36,5 +36,6 @@ def test_top_kbest_weight_latency():
 
 
 @pytest.mark.slow
+@pytest.mark.release
 def test_top_kbest_full_carrier():
     run_top("kbest_full_carrier", ["kbest_full_carrier"])
