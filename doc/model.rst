@@ -32,18 +32,28 @@ Modules
    * - ``inv``
      - ``invert(a_re, a_im, layers, pivot_thr)`` returns the mantissas of A^-1, the 16 row
        exponents and ``pivot_mask``, and ``recip`` and ``rsqrt`` follow the reciprocal units
-       (Inversion unit, Arithmetic and Reciprocal and reciprocal square root)
+       (Inversion unit, Arithmetic and Reciprocal and reciprocal square root).
+       ``invert_with_factors`` also returns the pivots and coefficients of the leading block, and
+       ``ldl_word`` packs them as ``ainv_ldl`` (Factors of the leading block)
    * - ``wform``
      - ``wform(...)`` returns the 16 x 64 weights, the row exponents, scale, shift, gain and noise
        variance per layer and the 17 weight rows as 2,048-bit integers (Weight formation,
-       Arithmetic and Sideband row)
+       Arithmetic and Sideband row). With ``det`` and the factors it forms a K-best job, whose
+       ``record`` is the ``kbest_rec_t`` word and whose ``store_rows`` are the rows of an uplink
+       weight-store slot with the record in place (K-best groups)
    * - ``detect``
      - ``detect(y_re, y_im, rows)`` returns the detected layers and the per-layer saturation of a
        set of subcarriers (Microarchitecture, Weight rows, and Uplink detection, Detection
        arithmetic)
+   * - ``kbest``
+     - ``detect(est_re, est_im, record, mods, layers, llr_clip)`` returns the LLRs of a set of
+       subcarriers of one K-best group occurrence, ``search`` and ``llrs`` its two steps, and
+       ``Record``, ``pack_llrs`` and ``pack_estimates`` the record and port layouts (K-best
+       detection, Factor record, Constellation grid, Search and LLRs)
    * - ``chain``
-     - ``weights_for_group(h_re, h_im, layers, nvar, pivot_thr, pivot_skip, group)`` chains
-       ``gram``, ``invert`` and ``wform`` and returns every intermediate result
+     - ``weights_for_group(h_re, h_im, layers, nvar, pivot_thr, pivot_skip, group, det)`` chains
+       ``gram``, ``invert`` and ``wform`` and returns every intermediate result, with ``kbest``
+       set for a K-best job
    * - ``dl``
      - the downlink weight formation, its chain and the precoding, listed below
    * - ``reference``
@@ -54,6 +64,14 @@ Modules
        stream beats
    * - ``accuracy``
      - the accuracy measurement below, also run as ``python -m olm_model.accuracy``
+   * - ``kbest_float``
+     - the float64 K-best search, exhaustive max-log ML and sliced MMSE of section K-best
+       evaluation, with the constellations of TS 38.211
+   * - ``kbest_eval``
+     - the K-best evaluation, run as ``python -m olm_model.kbest_eval``
+   * - ``kbest_accuracy``
+     - the accuracy and BER of the bit-exact K-best chain, run as
+       ``python -m olm_model.kbest_accuracy``
 
 Struct fields are given in declaration order, so the first field is the most significant. A test
 reads ``olm_pkg`` and fails when a field list differs from the package in name or width. Signed
@@ -115,6 +133,14 @@ Downlink versions, and rest on the helpers below.
    * - ``TopModel.register_range(name)``
      - the lowest and highest value of a counter that the model can only bound, and of
        ``WLAT_MAX`` and ``WLAT_DL_MAX``
+   * - ``TopModel.register_choices(name)``
+     - the values that ``PIVOT_INFO`` or ``TIMEOUT_INFO`` can hold
+   * - ``TopModel.missing_range(resolved)``
+     - the lowest and highest ``MISSING_CNT``, with the outcomes of open occurrences that the
+       scoreboard has resolved
+   * - ``TopModel.plan_switch_writes(writes)``
+     - the run's ``DL_SWITCH`` writes, so that a promotion can take a write that completes up to
+       7 cycles after the occurrence's first beat
    * - ``TopModel.status_bits()``
      - ``STATUS`` as far as the model can tell it, and the mask of the bits it cannot
    * - ``Retirement``
@@ -138,6 +164,22 @@ the running epoch are formed again at every read. A counter of retirements or di
 number of records that fall at or after its last clear and, for a closed epoch, at or before the
 reset. ``register`` gives such a counter only when its range holds one value. A CE drop waits
 for its report 4 cycles after the group's last beat, and a soft reset before then discards it.
+
+K-best groups
+~~~~~~~~~~~~~
+
+An accepted uplink CE group whose entry has ``det`` at 1 becomes a K-best job when it has at most
+4 layers, and the model counts it in ``KBEST_CNT``, or in ``KBEST_LINEAR_CNT`` with
+``STATUS.KBEST_LINEAR`` otherwise, with the CE drop reports 4 cycles after its last beat. The job
+carries the detector with its weights, so an occurrence is detected by K-best exactly when the
+sideband of the version it uses has ``det`` set. Its modulation orders are taken when the
+occurrence starts, from the table of its first beat's slot. The expected beat of such an
+occurrence holds the tdata word that ``kbest`` gives for the equalized estimates of its first
+``kbest_layers`` layers, with flag bit 3 set and zero gains and noise variances. The interface
+does not fix the cycle in which ``LLR_CLIP`` is read, so the model forms the word for every value
+the register held from the half-1 input to the output, and the scoreboard takes any of them.
+Window word 3 is written only by a plan that gives ``det`` or ``mods``, which keeps the
+allocation writes, and so the timing, of the linear tests.
 
 Accuracy reference
 ------------------
@@ -696,6 +738,887 @@ output rounding (-66 dB).
 On the downlink every group above -40 dB is limited by the weights under the group exponent and
 by the integer rounding of weak antennas, and the inversion stays 25 dB or more below them.
 
+K-best evaluation
+-----------------
+
+``kbest_float`` is a float64 K-best detector written apart from the bit-accurate model, with an
+exhaustive max-log ML detector and sliced linear MMSE beside it. ``kbest_eval`` compares them on
+the channel classes above, and its figures set the search of olm_kbest. The evaluation works on
+the float64 channel of each group and its unrounded noise variance, and the antenna samples are
+not rounded.
+
+Constellation and metric
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The constellations are the unit-power QPSK, 16-, 64- and 256-QAM of 3GPP TS 38.211, NR; Physical
+channels and modulation, Section 5.1, formed from the modulation formulas of that section. The
+even bits of a symbol set the real part and the odd bits the imaginary part. A point is held in
+grid units, odd integers from ``-(M - 1)`` to ``M - 1`` per dimension for ``M x M`` points, and
+its unit-power value is the grid value over ``sqrt(2 (M^2 - 1) / 3)``.
+
+For the group's ``L`` layers (1 to 4), ``A = H^H H + σ² I = L D L^H`` with ``L`` unit lower
+triangular, and ``ŝ = A^-1 H^H y`` is the biased MMSE estimate. A path ``s`` has the metric
+
+.. code-block:: text
+
+   sum over i of [ (d_i / σ²) |s_i - z_i|² - |s_i|² ]
+   z_i = ŝ_i - sum over j > i of conj(L_ji) (s_j - ŝ_j)
+
+which is ``||y - H s||² / σ²`` up to a constant. The increment of layer ``i`` is smallest at
+``c_i = b_i z_i`` with ``b_i = d_i / (d_i - σ²)``. ``b_i`` is limited to 8, which it reaches when
+``d_i / σ² <= 8 / 7``, and each part of ``c_i`` is clamped to the constellation's square. The
+centre only selects the points to try. Every candidate is ranked by its exact increment, and its
+partial metric is its parent's plus that increment.
+
+Search
+~~~~~~
+
+The layers are permuted before the factorization. Of all pairs of layers, the pair with the
+largest ``|A_ij|² / (A_ii A_jj)`` takes the search positions ``L - 1`` (the root) and ``L - 2``,
+with the larger ``A_ii`` at the root. The other layers take the positions below in order of
+``A_ii``, the largest next to the pair. With two layers the larger ``A_ii`` is at the root. Equal
+diagonals put the lower layer index further from the root, and equal pair ratios go to the
+first pair in the order (0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3). The LLRs are returned in
+the group's layer order.
+
+The search runs from position ``L - 1`` down to 0 and keeps K = 8 survivors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - position
+     - candidates
+     - kept
+   * - ``L - 1`` (root)
+     - the 6 x 6 box around ``c``: every point of QPSK and 16-QAM, 36 points of 64- and 256-QAM
+     - every candidate when ``L`` is 2 or more, the K best in a one-layer group
+   * - ``L - 2``
+     - one child per root point, the grid point nearest to its ``c``, or the 2 x 2 box when the
+       root has QPSK
+     - the K best
+   * - ``L - 3`` to 0
+     - the 2 x 2 box around each survivor's ``c`` (C = 4)
+     - the K best of K x C
+
+A box of width ``w`` takes, in each of I and Q, the grid level at or below the centre, the level
+above it and ``w / 2 - 1`` more levels on each side, and is shifted inside the grid at its edge.
+Candidates are numbered with the parent's rank as the major index and the box slot as the minor
+one, where slot ``w q + i`` holds the ``i``-th level in I and the ``q``-th level in Q, both
+counted from the lowest. Of two candidates with equal partial metrics the lower number ranks
+first.
+
+After position 0, the LLR of a bit is the smallest metric of the survivors with the bit at 1
+minus the smallest with it at 0, so a positive LLR favours 0. A bit whose survivors all agree
+gets the clip with the sign of their value, and every LLR is limited to the clip (32 in natural
+log units in this evaluation).
+
+Exhaustive ML enumerates every point of layers 1 to ``L - 1`` and solves layer 0 per dimension
+in closed form, which gives the minimum over all points for each bit value. It evaluates
+``||y - H s||² / σ²`` from ``H^H H`` and ``H^H y`` and so does not share the factorization. It is
+limited to 2^18 points of the enumerated layers, which excludes four layers of 256-QAM. Linear
+MMSE slices ``ŝ_k / mu_k`` (section Accuracy reference) per dimension.
+
+Measurement
+~~~~~~~~~~~
+
+Each group's bits and noise come from its own generator, stream 1000 (section Channel classes),
+and all detectors see the same samples. For each of 4 x QPSK, 4 x 16-QAM and 2 x 64-QAM and each
+class, the SNR at which ML reaches a BER of 1% is found on 30 groups of 25 subcarriers, in 4 dB
+steps from -24 dB, three bisections of the last step and an interpolation of the log BER. The
+detectors are then compared at that SNR on 200 other groups of 32 subcarriers, so the ML BER
+of these groups lies near 1% rather than at it. Against MMSE,
+each class and modulation has 300 groups of 32 subcarriers with layer counts 1 to 4 in turn and
+the SNR of the class, 0 to 30 dB.
+
+Each configuration below changes one thing from the plan (K = 8, 2 x 2 box at every level
+below a 4 x 4 root that keeps 8, index order) or from the chosen search. 3 x 3/4 takes the four
+best points of a 3 x 3 box around ``c`` and 3 x 3/9 the whole box. The figures come from
+``make kbest-eval``, which runs ``python -m olm_model.kbest_eval`` and prints every
+configuration.
+
+.. list-table:: BER over ML BER at the SNR where ML reaches 1%
+   :header-rows: 1
+
+   * - case
+     - class
+     - SNR (dB)
+     - ML BER
+     - MMSE
+     - plan
+     - plan, K = 16
+     - plan, 3 x 3/9
+     - plan, A_ii order
+     - plan, pair order
+     - chosen
+     - chosen, K = 4
+     - chosen, 4 x 4 root
+     - chosen, A_ii order
+   * - 4 x QPSK
+     - ``rayleigh``
+     - -10.6
+     - 0.96%
+     - 1.12
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x QPSK
+     - ``los``
+     - -10.5
+     - 1.24%
+     - 1.18
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x QPSK
+     - ``rayleigh_spread``
+     - 7.3
+     - 0.98%
+     - 1.09
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x QPSK
+     - ``los_spread``
+     - 7.3
+     - 0.98%
+     - 1.46
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x QPSK
+     - ``colocated``
+     - 2.4
+     - 0.66%
+     - 8.76
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.03
+     - 1.00
+     - 1.00
+   * - 4 x QPSK
+     - ``colocated_spread``
+     - 7.7
+     - 1.43%
+     - 6.56
+     - 1.01
+     - 1.00
+     - 1.01
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x 16-QAM
+     - ``rayleigh``
+     - -3.9
+     - 0.98%
+     - 1.10
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.01
+     - 1.01
+     - 1.01
+     - 1.02
+   * - 4 x 16-QAM
+     - ``los``
+     - -3.2
+     - 1.01%
+     - 1.21
+     - 1.01
+     - 1.01
+     - 1.01
+     - 1.03
+     - 1.01
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.05
+   * - 4 x 16-QAM
+     - ``rayleigh_spread``
+     - 13.2
+     - 1.27%
+     - 1.06
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 4 x 16-QAM
+     - ``los_spread``
+     - 13.2
+     - 1.26%
+     - 1.37
+     - 1.03
+     - 1.03
+     - 1.01
+     - 1.00
+     - 1.00
+     - 1.01
+     - 1.01
+     - 1.01
+     - 1.02
+   * - 4 x 16-QAM
+     - ``colocated``
+     - 9.9
+     - 0.86%
+     - 8.46
+     - 2.56
+     - 2.53
+     - 1.44
+     - 2.31
+     - 1.37
+     - 1.01
+     - 1.09
+     - 1.01
+     - 3.86
+   * - 4 x 16-QAM
+     - ``colocated_spread``
+     - 19.9
+     - 0.84%
+     - 9.55
+     - 2.70
+     - 2.71
+     - 2.02
+     - 1.30
+     - 1.04
+     - 1.09
+     - 1.09
+     - 1.09
+     - 2.08
+   * - 2 x 64-QAM
+     - ``rayleigh``
+     - 1.8
+     - 1.01%
+     - 1.02
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 2 x 64-QAM
+     - ``los``
+     - 1.8
+     - 1.36%
+     - 1.06
+     - 1.03
+     - 1.03
+     - 1.03
+     - 1.02
+     - 1.02
+     - 1.00
+     - 1.00
+     - 1.01
+     - 1.00
+   * - 2 x 64-QAM
+     - ``rayleigh_spread``
+     - 20.6
+     - 1.04%
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 2 x 64-QAM
+     - ``los_spread``
+     - 20.5
+     - 0.93%
+     - 1.06
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - 2 x 64-QAM
+     - ``colocated``
+     - 18.1
+     - 1.55%
+     - 7.44
+     - 3.09
+     - 3.09
+     - 3.09
+     - 3.09
+     - 3.09
+     - 1.17
+     - 1.17
+     - 2.09
+     - 1.17
+   * - 2 x 64-QAM
+     - ``colocated_spread``
+     - 20.4
+     - 1.08%
+     - 18.95
+     - 6.27
+     - 6.27
+     - 6.27
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+
+.. list-table:: BER over MMSE BER, SNR 0 to 30 dB, 1 to 4 layers
+   :header-rows: 1
+
+   * - class
+     - modulation
+     - MMSE BER
+     - plan
+     - chosen
+     - chosen around ``z``
+   * - ``rayleigh``
+     - QPSK
+     - 0.00e+00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - ``rayleigh``
+     - 16-QAM
+     - 0.00e+00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - ``rayleigh``
+     - 64-QAM
+     - 1.77e-03
+     - 1.00
+     - 1.00
+     - 0.99
+   * - ``rayleigh``
+     - 256-QAM
+     - 1.38e-02
+     - 1.00
+     - 1.00
+     - 1.00
+   * - ``los``
+     - QPSK
+     - 3.13e-04
+     - 0.00
+     - 0.00
+     - 0.00
+   * - ``los``
+     - 16-QAM
+     - 1.18e-03
+     - 0.91
+     - 0.50
+     - 0.50
+   * - ``los``
+     - 64-QAM
+     - 3.67e-03
+     - 0.84
+     - 0.76
+     - 0.77
+   * - ``los``
+     - 256-QAM
+     - 1.40e-02
+     - 0.98
+     - 0.96
+     - 0.98
+   * - ``rayleigh_spread``
+     - QPSK
+     - 8.83e-03
+     - 0.97
+     - 0.97
+     - 0.97
+   * - ``rayleigh_spread``
+     - 16-QAM
+     - 2.72e-02
+     - 0.99
+     - 0.99
+     - 1.03
+   * - ``rayleigh_spread``
+     - 64-QAM
+     - 5.29e-02
+     - 0.99
+     - 0.99
+     - 1.02
+   * - ``rayleigh_spread``
+     - 256-QAM
+     - 8.53e-02
+     - 1.00
+     - 1.00
+     - 1.00
+   * - ``los_spread``
+     - QPSK
+     - 1.28e-02
+     - 0.93
+     - 0.93
+     - 0.93
+   * - ``los_spread``
+     - 16-QAM
+     - 3.22e-02
+     - 0.96
+     - 0.96
+     - 1.01
+   * - ``los_spread``
+     - 64-QAM
+     - 5.75e-02
+     - 0.98
+     - 0.98
+     - 1.00
+   * - ``los_spread``
+     - 256-QAM
+     - 8.82e-02
+     - 0.98
+     - 0.98
+     - 1.00
+   * - ``colocated``
+     - QPSK
+     - 2.53e-02
+     - 0.05
+     - 0.05
+     - 0.05
+   * - ``colocated``
+     - 16-QAM
+     - 6.12e-02
+     - 0.30
+     - 0.19
+     - 0.19
+   * - ``colocated``
+     - 64-QAM
+     - 9.83e-02
+     - 0.69
+     - 0.56
+     - 0.57
+   * - ``colocated``
+     - 256-QAM
+     - 1.33e-01
+     - 0.88
+     - 0.81
+     - 0.81
+   * - ``colocated_spread``
+     - QPSK
+     - 8.26e-02
+     - 0.14
+     - 0.13
+     - 0.13
+   * - ``colocated_spread``
+     - 16-QAM
+     - 1.17e-01
+     - 0.45
+     - 0.34
+     - 0.36
+   * - ``colocated_spread``
+     - 64-QAM
+     - 1.49e-01
+     - 0.73
+     - 0.57
+     - 0.58
+   * - ``colocated_spread``
+     - 256-QAM
+     - 1.87e-01
+     - 0.92
+     - 0.86
+     - 0.85
+
+The plan's search loses to ML wherever two users are nearly colocated. The first layer of a
+close pair that the tree reaches has almost no SINR of its own, so its ``c`` is far from the
+sent point, and neither more survivors nor a wider child box recovers it. Putting the pair at
+the top of the tree fixes the four-layer case, because the root box holds every 16-QAM point.
+Two layers of 64-QAM also need a wider root, and a whole 6 x 6 box with one child per root
+point is the smallest that meets the target (1.17, against 2.09 with a 4 x 4 box and 1.00 with
+the whole 8 x 8 constellation). Ordering by the diagonal of ``A`` alone helps the 20 dB classes
+but not users of equal power (3.86 on 4 x 16-QAM ``colocated``). Enumerating around ``z``
+instead of ``c`` exceeds MMSE on ``rayleigh_spread`` with 16- and 64-QAM, which is the loss of
+weak outer points that the bias factor avoids. The limit of ``b_i`` at 4, at 8 or none gives the
+same BER to two decimals.
+
+K = 4 meets the BER targets with the chosen boxes as well. The LLRs are not a target of the
+evaluation, but they are what the demapper receives, and with K = 4 more bits are left without
+a counter-hypothesis. The error of the LLRs against the ML LLRs, both clipped at 32, is given
+below for the same points. K = 8 is kept for this reason.
+
+.. list-table:: LLR error against ML (dB)
+   :header-rows: 1
+
+   * - case
+     - class
+     - plan
+     - chosen
+     - chosen, K = 4
+     - chosen, K = 16
+   * - 4 x QPSK
+     - ``rayleigh``
+     - -2.3
+     - -2.3
+     - 1.9
+     - -9.6
+   * - 4 x QPSK
+     - ``los``
+     - -2.3
+     - -2.3
+     - 1.9
+     - -9.9
+   * - 4 x QPSK
+     - ``rayleigh_spread``
+     - -19.6
+     - -19.6
+     - -11.8
+     - -29.6
+   * - 4 x QPSK
+     - ``los_spread``
+     - -21.4
+     - -21.4
+     - -13.0
+     - -32.5
+   * - 4 x QPSK
+     - ``colocated``
+     - -39.9
+     - -40.0
+     - -30.7
+     - -286.8
+   * - 4 x QPSK
+     - ``colocated_spread``
+     - -16.7
+     - -23.3
+     - -13.7
+     - -34.7
+   * - 4 x 16-QAM
+     - ``rayleigh``
+     - -3.4
+     - -2.8
+     - -1.3
+     - -3.9
+   * - 4 x 16-QAM
+     - ``los``
+     - -4.9
+     - -4.4
+     - -2.5
+     - -5.4
+   * - 4 x 16-QAM
+     - ``rayleigh_spread``
+     - -10.3
+     - -7.5
+     - -7.0
+     - -7.6
+   * - 4 x 16-QAM
+     - ``los_spread``
+     - -10.5
+     - -7.6
+     - -7.2
+     - -7.7
+   * - 4 x 16-QAM
+     - ``colocated``
+     - -11.6
+     - -25.0
+     - -17.6
+     - -26.1
+   * - 4 x 16-QAM
+     - ``colocated_spread``
+     - -12.1
+     - -19.8
+     - -18.2
+     - -19.9
+   * - 2 x 64-QAM
+     - ``rayleigh``
+     - -7.6
+     - -4.7
+     - -3.9
+     - -4.7
+   * - 2 x 64-QAM
+     - ``los``
+     - -7.6
+     - -4.8
+     - -3.9
+     - -4.8
+   * - 2 x 64-QAM
+     - ``rayleigh_spread``
+     - -12.5
+     - -5.6
+     - -5.6
+     - -5.6
+   * - 2 x 64-QAM
+     - ``los_spread``
+     - -13.0
+     - -5.6
+     - -5.6
+     - -5.6
+   * - 2 x 64-QAM
+     - ``colocated``
+     - -7.5
+     - -18.0
+     - -13.3
+     - -19.7
+   * - 2 x 64-QAM
+     - ``colocated_spread``
+     - -5.7
+     - -5.5
+     - -5.5
+     - -5.5
+
+The chosen search is ``kbest_float.DEFAULT`` and the plan's is ``kbest_float.PLAN``. Note that
+the LLRs of every configuration lie well away from ML on the Rayleigh and line-of-sight classes,
+where most bits of a subcarrier have no counter-hypothesis among 8 survivors and take the clip.
+
+K-best accuracy
+---------------
+
+``make accuracy`` also runs ``python -m olm_model.kbest_accuracy --check``, which measures the
+bit-exact K-best chain against the float64 search of section K-best evaluation. A group's
+channel estimate goes through ``weights_for_group`` as a K-best job, its 16-bit antenna samples
+through ``detect`` with the job's rows, and the estimates and the record through
+``kbest.detect`` at the reset value of ``LLR_CLIP`` (0x7FFF). The reference is
+``kbest_accuracy.SPECIFIED``, the float64 search with the boxes and order of the K-best document
+(a 4 x 4 root keeping 8, 2 x 2 boxes below it, index order), ``b_i`` limited to the largest
+``bias`` code, ``(2^24 - 1) / 2^20``, and the clip at ``LLR_CLIP`` LLR units of 2^-6. It is
+computed from the same 16-bit channel estimate, the decoded ``ul_nvar`` and the same samples.
+The symbols are those of ``kbest_float``, and every layer of a group has the same modulation.
+
+Each class holds 320 groups of 48 subcarriers at the SNR of the class, with layer counts 1 to 4
+in turn and the modulation changing every four groups. For each group,
+
+.. code-block:: text
+
+   e = sum of (LLR_model / 64 - LLR_ref)^2 / sum of LLR_ref^2
+
+over its subcarriers, layers and the bits of each layer's modulation, in dB. A class meets the
+target when at least 99% of its groups are at or below -30 dB. The BER of the model's LLR signs
+(a negative word is a 1) is compared with float64 MMSE on the same samples, and with exhaustive
+ML on 200 groups of 32 subcarriers at the SNR where float64 ML reaches 1%, found as in section
+K-best evaluation. The ML groups use the seeds of that section, so the float64 column of the
+second table is close to its plan column, here on rounded data.
+
+.. list-table:: LLRs against the float64 search, 320 groups per class
+   :header-rows: 1
+
+   * - class
+     - groups within -30 dB
+     - median (dB)
+     - 99th percentile (dB)
+     - worst (dB)
+     - worst group
+     - BER over MMSE BER
+   * - ``rayleigh``
+     - 80.6%
+     - -78.1
+     - -21.3
+     - -20.3
+     - 53, 2 layers, 16-QAM, 5.0 dB
+     - 1.00
+   * - ``los``
+     - 84.3%
+     - -88.9
+     - -21.0
+     - -19.4
+     - 245, 2 layers, 16-QAM, 2.5 dB
+     - 0.95
+   * - ``rayleigh_spread``
+     - 72.1%
+     - -63.8
+     - -19.1
+     - -7.7
+     - 222, 3 layers, 256-QAM, 0.0 dB
+     - 0.99
+   * - ``los_spread``
+     - 78.1%
+     - -70.3
+     - -13.7
+     - -6.9
+     - 254, 3 layers, 256-QAM, 0.0 dB
+     - 0.97
+   * - ``colocated``
+     - 82.5%
+     - -62.8
+     - -16.0
+     - -10.0
+     - 97, 2 layers, QPSK, 29.5 dB
+     - 0.71
+   * - ``colocated_spread``
+     - 54.6%
+     - -48.6
+     - -4.7
+     - -3.2
+     - 127, 4 layers, 256-QAM, 3.2 dB
+     - 0.79
+
+.. list-table:: BER over ML BER at the SNR where ML reaches 1%, 200 groups
+   :header-rows: 1
+
+   * - case
+     - class
+     - SNR (dB)
+     - model
+     - float64 search
+     - MMSE
+   * - 4 x QPSK
+     - ``rayleigh``
+     - -10.6
+     - 1.00
+     - 1.00
+     - 1.12
+   * - 4 x QPSK
+     - ``los``
+     - -10.5
+     - 1.00
+     - 1.00
+     - 1.18
+   * - 4 x QPSK
+     - ``rayleigh_spread``
+     - 7.3
+     - 1.01
+     - 1.00
+     - 1.09
+   * - 4 x QPSK
+     - ``los_spread``
+     - 7.3
+     - 1.00
+     - 1.00
+     - 1.46
+   * - 4 x QPSK
+     - ``colocated``
+     - 2.4
+     - 1.01
+     - 1.00
+     - 8.76
+   * - 4 x QPSK
+     - ``colocated_spread``
+     - 7.7
+     - 1.01
+     - 1.01
+     - 6.56
+   * - 4 x 16-QAM
+     - ``rayleigh``
+     - -3.9
+     - 1.00
+     - 1.00
+     - 1.10
+   * - 4 x 16-QAM
+     - ``los``
+     - -3.2
+     - 1.01
+     - 1.01
+     - 1.21
+   * - 4 x 16-QAM
+     - ``rayleigh_spread``
+     - 13.2
+     - 1.00
+     - 1.00
+     - 1.06
+   * - 4 x 16-QAM
+     - ``los_spread``
+     - 13.2
+     - 1.04
+     - 1.03
+     - 1.37
+   * - 4 x 16-QAM
+     - ``colocated``
+     - 9.9
+     - 2.54
+     - 2.55
+     - 8.46
+   * - 4 x 16-QAM
+     - ``colocated_spread``
+     - 19.9
+     - 2.72
+     - 2.69
+     - 9.54
+   * - 2 x 64-QAM
+     - ``rayleigh``
+     - 1.8
+     - 1.00
+     - 1.00
+     - 1.02
+   * - 2 x 64-QAM
+     - ``los``
+     - 1.8
+     - 1.03
+     - 1.03
+     - 1.06
+   * - 2 x 64-QAM
+     - ``rayleigh_spread``
+     - 20.6
+     - 1.01
+     - 1.00
+     - 1.00
+   * - 2 x 64-QAM
+     - ``los_spread``
+     - 20.5
+     - 1.00
+     - 1.00
+     - 1.06
+   * - 2 x 64-QAM
+     - ``colocated``
+     - 18.1
+     - 3.08
+     - 3.09
+     - 7.44
+   * - 2 x 64-QAM
+     - ``colocated_spread``
+     - 20.4
+     - 6.17
+     - 6.33
+     - 18.95
+
+The model's BER follows the float64 search within the noise of the count, and is at most
+MMSE's on every class. It misses the ML target on ``colocated`` and ``colocated_spread`` for
+4 x 16-QAM and 2 x 64-QAM, as the plan's search does in section K-best evaluation, because the
+specified search is the plan's.
+
+No class meets the LLR target. In a typical failing group most LLRs agree to about 0.3 LLR
+units, and one or two subcarriers keep a different survivor set. A centre that lies within a
+few LSBs of a grid level moves the 2 x 2 box by one level, and two candidates near the K-th
+rank swap, so a bit has a counter-hypothesis in one search and none in the other. The bit then
+reads ``LLR_CLIP`` (512) on one side and a finite value on the other (87 in ``rayleigh`` group
+53), which alone exceeds -30 dB. Weak layers of 64- and 256-QAM at low SNR (``d_i / σ²`` below 2) add a second cause.
+Their candidates differ in metric by less than one LLR unit, so their LLRs are either near 0 or
+at the clip, and rounding moves them between the two. A smaller clip lowers the first cause
+only. With ``--llr-clip 0x800`` (32) the first 160 groups of each class give 95.0% for
+``rayleigh``, 96.2% for ``los``, 81.2% and 85.6% for the two spread classes, 86.2% for
+``colocated`` and 61.9% for ``colocated_spread``, and with ``0x200`` (8) 99.4%, 99.4%, 86.9%,
+91.2%, 88.1% and 68.1%. Both causes come from discontinuous choices of the search (the box
+position, the K-th rank and the clip), which a fixed-point search makes at slightly different
+inputs than float64. The specified search misses the target at each of the three clips
+measured.
+
 Model tests
 -----------
 
@@ -734,6 +1657,25 @@ are checked at both configurations. No test is skipped at either configuration.
    * - ``test_model_detect.py``
      - detection against the formula evaluated with Python integers, rounding and saturation
        cases, layers above the count
+   * - ``test_model_kbest_top.py``
+     - the factors of the leading block against the Gram matrix and a float64 LDL^H, the
+       ``ainv_ldl`` layout, the factor record against float64 factors within a few LSBs, the
+       record without noise and at rank deficiency, the gain-free sideband and the record row of
+       a K-best job, K-best jobs only for 1 to ``kbest_layers`` layers, the search input against
+       the float64 biased MMSE estimate, and at the top level the LLR beats, the counters, the
+       orders of data before a new slot's DMRS, ``LLR_CLIP`` written in flight and through
+       ``rst_n``, and window word 3. The check of a weak layer of a 20 dB spread against the
+       float64 K-best (-30 dB and no confident sign error) is marked as an expected failure,
+       because ``kbest_float`` is not yet part of the package
+   * - ``test_model_kbest.py``
+     - constellations and labels against the mapping of 3GPP TS 38.211 Section 5.1, the search
+       constants, the record layout, the search and LLRs against the rules evaluated one at a
+       time with Python integers (random and saturated records, full-scale estimates), the LLRs
+       against the float64 K-best of ``kbest_float`` in the plan's configuration (95% of the LLRs
+       within 0.2 plus 5%, users up to 20 dB apart), the sign of every bit of every
+       modulation and layer count, mixed modulations with noise in the unread inputs, the clip
+       and bits with one side only, the QPSK root, the weak 64-QAM layer with the outer point,
+       the word layout
    * - ``test_reference.py``, ``test_channels.py``
      - the float64 reference (unbiasedness and noise variance by simulation, RZF) and the
        generators (seeding, ranges, SNR, power spread, corner classes, beat layout)
@@ -744,6 +1686,13 @@ are checked at both configurations. No test is skipped at either configuration.
        ``DL_POWER``, precoding against the formula evaluated with Python integers, sideband bit
        positions, zero layers, the conjugated row, the downlink Gram, and the downlink accuracy
        target and clamped weights on 160 groups per class
+   * - ``test_kbest_float.py``
+     - the constellations against points of the TS 38.211 formulas, Gray neighbours and
+       slicing; boxes at the grid edges; the limit of ``b_i``; ties; the full search against ML
+       at up to 4 layers (2 at ``CFG_REDUCED``) and mixed modulations in index and pair order; one layer against ML and
+       MMSE for each modulation; the clip; the pair order; the 2 x 2 box under a QPSK root; the
+       weak 64-QAM point 7+7j of two orthogonal layers with ``d_0 / σ² = 2``, found around ``c``
+       and missed around ``z``
    * - ``test_accuracy.py``
      - the accuracy target for the six target classes in both directions, 320 groups each, and
        no clamped downlink weight
@@ -764,11 +1713,17 @@ are checked at both configurations. No test is skipped at either configuration.
        DMRS symbol; held commits released together that publish one after another; a same-tag job
        committed before the count that is no candidate; the merged version states against every
        branch over 30 SRS groups that may be dropped for ``NO_SLOT``, and the states over 120 such
-       groups
+       groups; an SRS group counted between two occurrences of its group in one symbol;
+       ``DL_SWITCH`` written with versions pending, and written 3 cycles before to 8 cycles after
+       a first beat
    * - ``test_model_retire.py``
      - retirements of both directions counted once each, none of the jobs cut off by a soft reset
        before their lower bound, all of those retired before it, a range between, a clear before
        the retirements and one after a soft reset, a held publication cut off before its
        time-out and one timed out before the reset, ``STATUS.TIMEOUT`` cleared, a downlink job
        that cannot issue, a soft reset 1 to 6 cycles after the last beat of a dropped CE group,
-       and a ``STATUS.CE_DROP`` clear before and after the report
+       and a ``STATUS.CE_DROP`` clear before and after the report; ``PIVOT_INFO`` in both
+       directions, in post order, under ``PIVOT.SKIP``, open between directions and untouched by
+       jobs lost in a soft reset; ``TIMEOUT_INFO`` after time-outs, through the soft reset and
+       after ``rst_n``; ``MISSING_CNT`` around soft resets 8 and 6 cycles after a first beat,
+       after a clear and with zero-layer groups

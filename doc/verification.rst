@@ -135,6 +135,12 @@ requires the current version:
 * Either: every other case. The output uses the required version, whose SRS slot and symbol it
   must carry in ``ver``, or is missing.
 
+The activation is taken with the ``DL_SWITCH`` value at the occurrence's first beat. Replay hands
+the model the run's ``DL_SWITCH`` writes beforehand, so that a write whose completion cycle comes
+1 to 7 cycles after a first beat, where either value may apply, splits the version state into the
+branch that promotes and the one that does not, as a possible ``NO_SLOT`` drop does. A group that
+occurs twice in one symbol promotes at each occurrence.
+
 A counted SRS group starts a pending version that is not loaded, even when it replaces one with
 the same tag. A commit of an earlier job with that tag loads it only when it may come after the
 count, so such a job is a further candidate of an open occurrence. The missing event of an
@@ -177,15 +183,27 @@ retire on either side of a reset or a clear makes the counter a range. ``WLAT_MA
 ``WLAT_DL_MAX`` are bounded from the same jobs, below by the lower bound of any job that has
 certainly retired and above by the upper bound of any job that may have. ``STATUS.PIVOT`` and
 ``STATUS.TIMEOUT`` follow the counters, and a bit that the model cannot decide is left out of the
-``STATUS`` and ``IRQ_PENDING`` checks. A CE drop is reported 4 cycles after the group's last
+``STATUS`` and ``IRQ_PENDING`` checks. ``PIVOT_INFO`` and ``TIMEOUT_INFO`` are checked against a
+set of values: the capture of every flagged retirement or discard that may have come last, that
+is, one that no certain event of the same kind follows for certain, by its bounds or, for uplink
+jobs, by post order, and the reset value while no such event is certain. Each job keeps the
+``HOLD_TIMEOUT`` value of its CE group's first beat, so a later write does not change the bounds
+of jobs already received. A CE drop is reported 4 cycles after the group's last
 beat, so the drop of a group that ended fewer than 4 cycles before the completion cycle of a soft
 reset write is not counted, and a ``STATUS.CE_DROP`` clear that completes before the report
 leaves the bit set.
 
-The register check of the top-level tests (``registers`` in ``top_cocotb.py``) takes the missing,
-saturation and FIFO drop bits of ``STATUS`` and their counters from the scoreboards, the other
-bits and counters from the model, and expects ``IRQ_PENDING`` to be that ``STATUS`` masked with
-``IRQ_EN``.
+``MISSING_CNT`` is a range of the model (``missing_range``). It counts the uplink occurrences
+since ``rst_n`` that are missing, from the scoreboard's outcome where an output of the occurrence
+was seen and from the model's otherwise. An occurrence that may be missing, one whose first beat
+came 1 to 7 cycles before the completion of a soft reset write, and one within 8 cycles before a
+clear of the counter leave the count open by one.
+
+The register check of the top-level tests (``registers`` in ``top_cocotb.py``) takes the
+saturation and FIFO drop bits of ``STATUS`` and their counters and ``DL_MISSING_CNT`` from the
+scoreboards, ``MISSING_CNT`` from the model's range with the outcomes that the scoreboard
+resolved, the other bits and counters from the model, and expects ``IRQ_PENDING`` to be that
+``STATUS`` masked with ``IRQ_EN``.
 
 Checks in every run
 -------------------
@@ -265,7 +283,7 @@ Their expected versions are the SRS slot and symbol.
      - last groups of 12, 24 and 36 subcarriers and a single group, with weights; group 0 of
        the next symbol is prefetched after the partial group
    * - ``tagging_273``
-     - stream
+     - partial_273 (release)
      - two data symbols at 273 PRBs without weights
      - 69 occurrences per symbol, 12 subcarriers in group 68, ``tlast`` on subcarrier 3,275,
        ``MISSING_CNT``, no length or framing error
@@ -388,7 +406,7 @@ Their expected versions are the SRS slot and symbol.
      - ``NO_SLOT`` drops plus retired jobs equal the groups sent, at least one drop, no more than
        the model allows, outputs of the dropped groups missing and of the others with weights
    * - ``full_carrier``
-     - full
+     - full (release)
      - 273 PRBs, random layer counts, CE at one group per 190 cycles, data at half load, the
        data symbol 13,166 cycles after the DMRS symbol
      - every group of the data symbol with weights, ``WLAT_MAX`` at most 2,000
@@ -429,7 +447,7 @@ Their expected versions are the SRS slot and symbol.
      - the first groups after reset and after the pause use the waiting versions (SRS symbols 1
        and 5), and after the soft reset only the SRS counted after it (symbol 9)
    * - ``dl_partial_273``
-     - dl_stream
+     - partial_273 (release)
      - 273 PRBs, CE of groups 0, 66, 67 and 68, two downlink symbols without a gap
      - 69 occurrences, 12 subcarriers in group 68, ``tlast`` on half 1 of subcarrier 3,275,
        group 0 of the next symbol 24 cycles after the partial group fetches its weights
@@ -488,13 +506,13 @@ Their expected versions are the SRS slot and symbol.
      - as ``random_mixed`` at 9 PRBs with a soft reset at a random cycle of the second slot
      - as ``random_mixed``, outputs in flight at the reset lost only as a tail
    * - ``dl_full_carrier``
-     - dl_full
+     - dl_full (release)
      - 273 PRBs, random downlink layer counts, SRS CE at one group per 190 cycles, the next
        downlink symbol 13,166 cycles later
      - with ``DL_INFLIGHT`` at 7, no CE group dropped, ``RETIRE_DL_CNT`` of 69, every group of
        the next symbol with weights, ``WLAT_DL_MAX``
    * - ``mixed_full_carrier``
-     - dl_full
+     - mixed_full
      - as ``dl_full_carrier`` with a DMRS symbol in the same slot, uplink and downlink CE
        groups alternating so that each direction keeps one group per 190 cycles
      - ``RETIRE_UL_CNT`` of 69, every uplink group of the next symbol with weights,
@@ -654,13 +672,13 @@ Their expected versions are the SRS slot and symbol.
      - both streams against the model, outputs in flight at the reset lost only as a tail,
        occurrences with weights in both directions after the reset, counters of both directions
    * - ``spec_mixed_weight_latency``
-     - spec_full
+     - spec_full (release)
      - the slot of ``mixed_full_carrier``, whose CE groups alternate every 95 cycles (two groups
        per 190 cycles), with ``RETIRE_UL_CNT`` and ``RETIRE_DL_CNT`` read back to back
      - the latency from the last CE beat to the retirement of every job, within the 6-cycle
        read period; ``WLAT_MAX`` at most 2,000 and both latency registers equal to the worst job
    * - ``spec_mixed_weight_latency_190``
-     - spec_full
+     - spec_full (release)
      - as ``spec_mixed_weight_latency`` with one CE group every 190 cycles and the next symbol
        two symbols after the DMRS symbol
      - as ``spec_mixed_weight_latency``, no CE group dropped, every downlink group of the next
@@ -812,8 +830,13 @@ workers. The uplink tests are in ``top_cocotb.py`` and the downlink and mixed te
 ``top_dl_cocotb.py``, and the tests written from the interface specification alone in
 ``top_spec_cocotb.py``, with those of requests that meet at the reduced configuration in
 ``top_concurrent_cocotb.py``. They share one Verilator build in ``build/top_build``, made once under a
-file lock, and keep their results in ``build/top_<entry>``. The two full-carrier entries and
-``spec_full`` are marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
+file lock, and keep their results in ``build/top_<entry>``. The entries marked ``release`` in the
+tables run at 273 PRBs and only in ``make release-tests``, outside CI. Of the full-carrier tests
+at ``CFG_DEFAULT``, CI runs ``mixed_full_carrier`` alone (entry mixed_full, in
+``test_top_full.py``). Unlike ``full_carrier`` it shows the uplink weight latency at full rate
+with downlink jobs pending, and it covers the partial last group in both directions. A later
+full-carrier sequence goes into the same file, marked ``release`` unless it takes the place of
+mixed_full as the one that CI runs. The full-carrier entries are marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
 and is the top-level subset of the mutant runs. The downlink entries are selected with
 ``-k dl``. A chosen set of tests runs with ``python dv/tests/top/top_run.py smoke,dl_smoke``. A
 failing test leaves its run in ``build/top_<entry>/<test>.run.pkl.gz`` for an offline replay of
@@ -935,7 +958,7 @@ than 2,000 cycles after the last CE beat of its version may be missing in both.
        ``DL_SWITCH`` drawn once, CE up to three symbols after its data, seeds 8601 to 8603
      - every output against the model
    * - ``tdd_frame_273``, ``tdd_srs_symbol_273``
-     - tdd_full
+     - tdd_full (release)
      - one DDDSU frame at 273 PRBs, and a full-rate SRS symbol at one group per 190 cycles with
        ``DL_INFLIGHT`` at its reset value
      - no group dropped, every job within 2,000 cycles, every group of the activation symbol with
@@ -946,11 +969,31 @@ than 2,000 cycles after the last CE beat of its version may be missing in both.
        the bank has slots
      - the version or missing at the promotion, the version 2,000 cycles on, no slot overwritten
        while current
+   * - ``tdd_repeat_group_switch``
+     - tdd_rules_reduced
+     - ``DL_SWITCH`` 1, a symbol over both groups without ``tlast`` and a jump back to
+       subcarrier 0, with SRS groups of symbols 3 and 12 counted and loaded between the passes
+     - the second occurrence of group 0 on the SRS of symbol 3 and the first on the version
+       before, group 1 on its old version until symbol 13, one framing error, switch counters
+   * - ``tdd_switch_write_pending``
+     - tdd_rules_reduced
+     - ``DL_SWITCH`` written from 4 to 1 while an SRS is pending, and from 1 to 4 while another
+       is pending
+     - the first used from symbol 8 instead of 10 and the second from 13 instead of 10, a
+       version promoted before the second write kept
+   * - ``tdd_switch_write_meets_first_beat``
+     - tdd_rules_reduced
+     - a write of 1 to ``DL_SWITCH`` completing 2 cycles before to 9 cycles after the first beat
+       of an occurrence at which a pending version is due at 1 and not at 4, one offset per slot
+     - the new value from the first beat's cycle back, the old one from 8 cycles on, one version
+       per occurrence in between; the value that each offset used is recorded in the run's
+       measured values
 
 The reduced configuration runs ``tdd_frame``, ``tdd_gap_switch``, the close-SRS and switch-order
 tests, ``tdd_switch_in_slot_4``, ``tdd_commit_meets_promotion``, the stream and reset tests
 except ``tdd_three_lookups`` and ``tdd_srs_dropped``, and the three random seeds, through the
-``_reduced`` entries of ``test_top_tdd.py``.
+``_reduced`` entries of ``test_top_tdd.py``. The three tests of ``tdd_rules_reduced`` run at
+``CFG_REDUCED`` only.
 
 The probes in ``dv/tests/top/top_tdd_probe_cocotb.py`` run at ``CFG_REDUCED`` through the
 entries ``test_top_tdd_probe[<test>]`` of ``test_top_tdd_probe.py``, one simulation each. They
@@ -1168,6 +1211,20 @@ that the rules give for its own stimulus, with the counters that the rule names.
      - symbol 8 on version (n, 1); the late CE published at once, so group 0 of symbol 9 is
        missing and group 1 keeps (n, 1); (n, 1) again after the CE is sent again;
        ``MISSING_CNT`` of 5, ``RETIRE_UL_CNT`` of 4
+   * - ``probe_missing_count_soft_reset``
+     - spec_probe
+     - no DMRS, a zero-layer group, soft resets completing 60 cycles into an occurrence (which
+       resumes after it), and 8, 4 and 0 cycles after the first beat of a short symbol
+     - the occurrence split by the reset counted twice, the one 8 cycles before counted, the
+       beats of the completion cycle ignored, ``MISSING_CNT`` of 10 or 11 as the model's range,
+       the value read recorded in the run's measured values
+   * - ``probe_pivot_timeout_capture``
+     - spec_probe
+     - a flagged uplink job of group 1, a flagged downlink job of group 0, a held second-DMRS
+       commit of group 1 timed out, two flagged jobs lost in a soft reset, then ``rst_n``
+     - ``PIVOT_INFO`` 0x0001 then 0x8000, ``TIMEOUT_INFO`` 1, both kept by the soft reset and 0
+       after ``rst_n``, each also against the model's set of values with ``PIVOT_CNT`` and
+       ``TIMEOUT_CNT``
 
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1266,6 +1323,101 @@ interface specification. ``test_top_accuracy_hard_classes`` runs ``accuracy_hard
 and of 20 dB spread and measure the error vector of the RTL's outputs against the float64 MMSE
 and RZF references, with the -40 dB limit.
 
+K-best groups
+~~~~~~~~~~~~~
+
+The K-best tests are in ``dv/tests/top/top_kbest_cocotb.py`` and run through
+``test_top_kbest.py``. Their plans write window word 3 with the detector and the modulation
+orders, and their data are QAM symbols of each layer's order through the group's channel, mostly
+at -5 to 8 dB, where the LLRs of QPSK and 16-QAM layers seldom reach ``LLR_CLIP``. Every test
+scores every output beat against the model, the LLR words and flag bit 3 included, checks the
+latency of every beat (46 cycles at ``CFG_DEFAULT``, 44 at ``CFG_REDUCED``), fails when the model
+expects no K-best beat or none was scored, and reads ``KBEST_CNT``, ``KBEST_LINEAR_CNT``,
+``LLR_CLIP``, ``STATUS``, ``MISSING_CNT`` and ``UL_SAT_CNT`` at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checked beyond the scoreboard
+   * - ``kbest_layers_modulations``
+     - every layer count from 1 to ``kbest_layers`` at every order, and three groups of mixed
+       orders, with ``LLR_CLIP`` at 0x2A0
+     - every group detected by K-best, the width of ``m_ul_layer_tdata`` and LLR bits above the
+       linear layers
+   * - ``kbest_group_changes``
+     - detector, orders and layer count changing from group to group, then one-PRB symbols back
+       to back across a slot boundary whose new table changes the orders and the detector (K1)
+     - the detector of each occurrence, the new orders before the new DMRS
+   * - ``kbest_slot_modulation_change``
+     - 16-QAM in one slot and 64- and 256-QAM in the next, with data before the new DMRS (K2)
+     - the old version with the new orders
+   * - ``kbest_weak_layer``
+     - two layers 20 dB apart at 4 to 10 dB, 64- and 256-QAM (K4)
+     - bit for bit only, the float64 comparison is a model test
+   * - ``kbest_more_than_four``
+     - K-best groups of 5, 4, 16 and 8 layers (``CFG_DEFAULT`` only)
+     - linear detection above 4 layers, ``STATUS.KBEST_LINEAR`` with ``irq``, the counts 1 and 3,
+       clears of the bit and the counter
+   * - ``kbest_missing_weights``
+     - data before the CE, a CE group one beat short, a late CE
+     - missing occurrences, ``CE_DROP_CNT``
+   * - ``kbest_second_dmrs``
+     - DMRS in symbols 2 and 7, the second switching the weights at symbol 8
+     - the version of every symbol
+   * - ``kbest_rank_deficient``
+     - duplicated and colocated users at 20 to 30 dB, then the same with ``PIVOT.SKIP``
+     - pivot-flagged K-best beats, ``PIVOT_CNT``
+   * - ``kbest_output_stall``
+     - 8,000 cycles of ``tready`` low while seven symbols stream
+     - 512 beats kept, ``FIFO_DROP_CNT``
+   * - ``kbest_rst_n_mid_traffic``, ``kbest_soft_reset_mid_traffic``
+     - each reset alone in mid-symbol, with a read of ``LLR_CLIP`` in the first cycle after it
+     - ``LLR_CLIP`` reset by ``rst_n`` and kept by the soft reset, ``KBEST_CNT`` kept
+   * - ``kbest_llr_clip``
+     - ``LLR_CLIP`` written between two symbols and while a symbol is in flight, then 0
+     - all LLRs 0 after the write of 0
+   * - ``kbest_weight_latency``
+     - 96 PRBs, every group K-best with 4 layers of 256-QAM, CE at one group per 190 cycles with
+       a downlink group after the first, data one symbol after the DMRS
+     - ``WLAT_MAX`` at most 2,000, no missing group
+   * - ``kbest_full_carrier``
+     - 273 PRBs, every group K-best with 4 layers of 256-QAM (``slow``)
+     - 3,276 K-best beats, ``WLAT_MAX`` at most 2,000
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - configuration
+     - tests
+   * - ``test_top_kbest_reduced_layers``
+     - ``CFG_REDUCED``
+     - ``kbest_layers_modulations``, ``kbest_llr_clip``
+   * - ``test_top_kbest_reduced_changes``
+     - ``CFG_REDUCED``
+     - ``kbest_group_changes``, ``kbest_slot_modulation_change``, ``kbest_second_dmrs``
+   * - ``test_top_kbest_reduced_errors``
+     - ``CFG_REDUCED``
+     - ``kbest_missing_weights``, ``kbest_rank_deficient``, ``kbest_output_stall``,
+       ``kbest_weak_layer``
+   * - ``test_top_kbest_reduced_reset``
+     - ``CFG_REDUCED``
+     - ``kbest_rst_n_mid_traffic``, ``kbest_soft_reset_mid_traffic``
+   * - ``test_top_kbest_layers``
+     - ``CFG_DEFAULT``
+     - ``kbest_layers_modulations``, ``kbest_more_than_four``
+   * - ``test_top_kbest_weak_layer``
+     - ``CFG_DEFAULT``
+     - ``kbest_weak_layer``, ``kbest_group_changes``
+   * - ``test_top_kbest_weight_latency``
+     - ``CFG_DEFAULT``
+     - ``kbest_weight_latency``
+   * - ``test_top_kbest_full_carrier``
+     - ``CFG_DEFAULT``
+     - ``kbest_full_carrier``
+
 Measured targets
 ----------------
 
@@ -1323,7 +1475,9 @@ Measured targets
      - ``accuracy_spot``
 
 The figures were measured by the top-level entries of ``make test``, run as
-``pytest -n 8 --dist loadfile dv/tests/top``. ``WLAT_MAX`` counts from the job's posting, which follows the CE group's last beat by
+``pytest -n 8 --dist loadfile dv/tests/top``. The entries marked ``release`` in the test tables
+(``full_carrier``, ``dl_full_carrier`` and the ``spec_mixed_weight_latency`` pair among the rows
+here) have since moved to ``make release-tests``. ``WLAT_MAX`` counts from the job's posting, which follows the CE group's last beat by
 4 cycles. The spot check covers eight groups. The 99% figure over the channel classes is measured
 by the model's accuracy test.
 
@@ -1332,11 +1486,21 @@ Unit and model tests
 
 The harder units have testbenches of their own in ``dv/tests``: ``gram``, ``inv`` (with the
 reciprocal units), ``wform``, ``wstore``, ``seq``, ``ingress`` (with the H buffer), ``ulapply``,
-``dlapply`` and ``regs``. Each runs at the default and at the reduced configuration, and
+``kbest``, ``dlapply`` and ``regs``. Each runs at the default and at the reduced configuration, and
 ``gram`` and ``inv`` also at 4 and 8 layers. The register tests run five times, with Verilator's initial values drawn from seeds
 1, 7 and 1234, all zeros and all ones, because the CE lookup response of olm_alloc is not reset.
 The reference model has its own tests in ``dv/tests/model``, including the accuracy measurement
 over the channel classes, and they run at both configurations. This plan covers the top-level tests only.
+
+The olm_kbest testbench drives the record queue as olm_ulapply does, with a capture at the first
+beat of every occurrence and each subcarrier at a fixed distance after its own beat, and compares
+every LLR word, queue index and latency with the K-best model. Its cases, each a pytest entry of
+its own on one build per configuration, cover every layer count and modulation, mixed orders,
+record codes over their whole range with full-scale estimates, equal partial metrics, occurrences
+of 12 subcarriers and of one subcarrier back to back, layer counts outside the search, an
+``llr_clip`` that changes every cycle, a reset with subcarriers in flight and a capture in the
+first cycle after it, and the shortest and longest distance between a beat and the search (4
+and 17 cycles, and elsewhere 12 at ``CFG_DEFAULT`` and 10 at ``CFG_REDUCED`` as in olm_ulapply).
 
 Continuous integration
 ----------------------
@@ -1388,10 +1552,10 @@ Every surviving row of the mutant table says in its waiver what proves it harmle
        loaded while the H buffer answers only requests
    * - M36
      - comparison that selects the mantissa shift in olm_wform_side
-     - eqy in ``make formal`` (``eqy/M36``, 695 partitions)
+     - eqy in ``make formal`` (``eqy/M36``, with the row's own sections and cut, 89 partitions)
    * - M42
      - comparison that selects saturation in olm_wform_bound
-     - eqy in ``make formal`` (``eqy/M42``, 163 partitions)
+     - eqy in ``make formal`` (``eqy/M42``, with the row's own sections, 145 partitions)
    * - M47, M49
      - reset values of ``rd_answer`` and ``capture_live`` in olm_alloc
      - eqy in ``make formal`` (``eqy/M47`` and ``eqy/M49``, with the row's own sections and cut),
@@ -1455,9 +1619,20 @@ They merge the register's neighbours into one partition (``rd_*`` for M47, ``cop
 ``write_*`` for M49), so that the registers that decide whether the mutated value is read start
 from their own reset values instead of being cut. The cut turns the three readers and the window
 RAM into black boxes (``blackbox`` and ``expose -evert``). The mutant does not touch them, so their
-outputs are shared by both sides and their inputs are compared. This leaves 517 and 529
-partitions instead of 3,240, most of them single bits of the reader responses. The partition that
+outputs are shared by both sides and their inputs are compared. Each reader's response port is
+merged into the partition of that reader's nets, which leaves 91 and 102 partitions instead of
+3,240 (517 and 529 with the responses split by bit). The partition that
 holds the mutated register took 35 s (M47) and 17 s (M49) on a loaded machine.
+
+The cut of M36 makes the reciprocal unit of olm_wform_side (``u_recip``) a black box, because the
+mutant changes only the mantissa register in front of it. Its sections merge the nets at the
+black box into one partition and the row tags of the pipeline into another. This leaves 89
+partitions instead of 695, of which 417 lay inside the reciprocal and 120 were bits of its tag.
+The sections of M42 put the two diagonal limits of olm_wform_bound in one partition instead of
+one per bit (145 partitions instead of 163). The column pipeline of that module is left split.
+With its three stages merged (34 partitions), the stage of the 64 squaring multipliers took
+4 min 13 s as one partition, against about 4 s for each of them alone on the same loaded machine,
+so merging saves nothing there.
 
 The sections of M02 leave ``run_half``, its next value and the H store read addresses that it feeds
 out of the match. Between reset and the first start, ``run_half`` reaches the read address of every
@@ -1493,14 +1668,13 @@ The model's own tests run a second time at ``CFG_REDUCED`` after the main run, i
 of their own, because the model reads its configuration once at import. Their JUnit file is
 merged into the main run's file as a second test suite named ``CFG_REDUCED``
 (``scripts/junit_merge.py``), so each of them counts as well, and a missing or unreadable file
-fails the target. Every model test applies at both configurations and none is skipped. Each takes
-its sizes from the model's configuration. The three layer counts of the duplicate-user pivot test
-(2, 9 and 16) are one at ``CFG_REDUCED``, so the run holds 122 tests against 124 at ``CFG_DEFAULT``.
-It took 47 to 59 s of CPU time and 26 to 39 s on eight cores in three runs of
-``make model-reduced`` while the machine was loaded by other work (load average 13 to 19). More
-than half of it goes to the eight worker processes that each accuracy test starts. At
-``CFG_REDUCED`` the 320 groups of one class take about 0.6 s of CPU time in one process and 2.2 to
-3.1 s in eight.
+fails the target. The second run leaves out the tests marked ``config_free``, which read no
+configuration and would repeat the first run: the number format tests of ``test_formats.py``,
+the check of the pivot threshold's reset value against the package, and the check of the
+struct fields against the package, which covers both configurations in either run. The three
+layer counts of the duplicate-user pivot test (2, 9 and 16) are one at ``CFG_REDUCED``, so the
+second run holds 163 tests against 177 at ``CFG_DEFAULT``. Each accuracy test starts one worker
+process per usable core.
 
 Every testbench is verilated on one thread (``--verilate-jobs 1``), and cocotb's runner compiles
 its C++ with ``make -j`` at the smaller of 4 and the core count. The builds used to pass ``-j`` at
@@ -1556,6 +1730,122 @@ failure too, until the row is moved to the new line or leaves the table. It is n
 would hide a crash of its build. The mutants of the tests that took longest in the last test run (``build/test-results.xml``) start
 first, and one mutant of every test starts before the second of any, so that the later mutants of
 a test find its unchanged C++ in ccache.
+
+Latest runs
+~~~~~~~~~~~
+
+The latest runs of ``.ci/run`` were made on clean clones with an empty HOME. Commit ``ca6d057``
+changes only documents after ``1e3a793``, so both runs read the same RTL and tests. That RTL is
+the RTL of main, and the model and top-level tests added after these commits were not part of
+either run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cores
+     - commit
+     - venv
+     - lint
+     - elab
+     - formal
+     - coverage
+     - mutants
+     - whole run
+   * - 8, otherwise idle machine
+     - ``1e3a793``
+     - 37 s
+     - 19 s
+     - 103 s
+     - 389 s
+     - 901 s
+     - 165 s
+     - 27 min 0 s, ``478 passed, 0 failed``
+   * - 2 (``taskset -c 6,7``)
+     - ``ca6d057``
+     - 31 s
+     - 19 s
+     - 105 s
+     - 1,232 s
+     - 1,746 s
+     - over 7 min, unfinished when the run was reported
+     - over 60 min
+
+In both runs the coverage step ran 297 tests on the coverage builds and 175 model tests at
+``CFG_REDUCED`` and passed with 98.1% of lines, 98.9% of branches and 60 of 60 cover points. In
+the eight-core run ``make formal`` proved M02, M36, M42, M47 and M49 equivalent, and the
+configuration check failed its known pair with every strategy that a row adds, as it must. The
+mutants ended with 48 killed, 1 waived and 5 proved equivalent, of 54 rows. The two-core run
+passed lint, elab, formal and coverage, and is over the half hour that the requirements aim at.
+
+Step times on two cores
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The steps below were timed on two cores (``taskset``) before and after the changes of this
+section: the partitions of the mutant proofs, the full-carrier tests left to
+``make release-tests``, and the model tests marked ``config_free``. The machine was shared with
+layout, synthesis, proof and test runs of other work throughout, so the figures are not those of
+a quiet machine, and the two runs of a step did not see the same load. The load average is given
+at the start and end of each run. The tree before is commit ``38cf785``, and the tree after is
+the same RTL and tests with these changes (commit ``6552769``). The whole ``.ci/run`` was not
+timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step, command
+     - cores
+     - before
+     - after
+   * - ``make formal JOBS=2``
+     - 6 and 7
+     - 48 min 50 s, 1,843 s of CPU time, load average 2 to 30 (up to 54 during the run)
+     - 17 min 29 s, 972 s of CPU time, load average 45 to 16
+   * - model tests at ``CFG_REDUCED`` (``make model-reduced``)
+     - 4 and 5
+     - 175 tests, 22.5 s, 36.4 s and 32.5 s in three runs, load average 33 to 40
+     - 163 tests, 24.5 s, 25.7 s and 26.7 s, alternating with the runs before
+   * - coverage subset, ``pytest -n 2`` with ``OLM_COVERAGE`` set and a cold ccache
+     - 4 and 5 (before), 2 and 3 (after), side by side
+     - ``test_top_stream``, ``test_top_dl_stream``, ``test_top_full_carrier`` and
+       ``test_top_dl_full_carrier``: 1,287 s, of which 182 s is the simulation of the 17 cocotb
+       tests, load average 50 to 33
+     - ``test_top_stream``, ``test_top_dl_stream`` and ``test_top_mixed_full_carrier``: 1,086 s,
+       of which 108 s is the simulation of the 13 cocotb tests, load average 37 to 33
+   * - the same coverage subsets again, one after the other
+     - 6 and 7
+     - 373 s, of which 69 s is simulation, load average 15 to 21
+     - 315 s, of which 32 s is simulation, load average 21 to 16
+
+The formal step before ran M42 with its new sections (145 partitions), because they were added
+to the tree while that run waited for the row. Its eqy proofs took, from the start to the end of
+each row in the shared pool of two jobs, 2 min 40 s (M02), 9 min 55 s (M47), 20 min 13 s (M36),
+19 min 6 s (M49) and 11 min 57 s (M42). After the changes the same rows took 6 min 22 s, 3 min
+32 s, 2 min 16 s, 3 min 12 s and 6 min 4 s. M02 is unchanged (39 partitions) and shared the
+pool with heavier rows the second time. The eqy proofs of ``make formal`` hold 466 partitions
+against 1,943 before. The sby tasks are unchanged, and the sequencer's five tasks took 287 to
+477 s each in the second run against 723 to 962 s in the first. ``make eqy-check`` passed in
+both runs, with the common configuration and both strategies of M02. ``scripts/mutants.py refute
+--only M47 M49`` still finds the observable reset value of each row with the new sections.
+
+The model tests at ``CFG_DEFAULT``, which this section does not change, took 128.8 s on cores 4
+and 5 in the same period, longer than the second run because their accuracy tests form 64-antenna,
+16-layer groups.
+
+The coverage subset is dominated by the Verilator build of the full-size ``olm_top`` with
+coverage, which the first test of each run waits for (about 1,000 to 1,200 s in the first pair of
+runs and 290 to 340 s in the second). In the first pair the cocotb times of the tests that left
+CI were 21.3 s (``full_carrier``), 15.7 s (``dl_full_carrier``), 21.5 s (``tagging_273``) and
+23.5 s (``dl_partial_273``), and ``mixed_full_carrier`` took 36.9 s and 42.6 s in the two runs.
+In the second pair they were 11.8 s, 7.6 s, 7.0 s and 7.6 s, and 12.6 s and 11.3 s. The simulation of the full-carrier tests is therefore a small part of
+the coverage step on two cores, and the full-size build is the larger one. The entries
+``test_top_spec_full_carrier`` and ``test_top_tdd_full_carrier``, which left CI as well, were
+not timed on the coverage build.
+
+``make release-tests JOBS=2`` on cores 6 and 7 passed its five entries, eight cocotb tests, in
+3 min 58 s with the plain build of ``olm_top`` and a cold ccache (load average 11 to 14). The
+cocotb times were 14.3 s (``full_carrier``), 9.5 s (``dl_full_carrier``), 16.8 s and 14.1 s (the
+``spec_mixed_weight_latency`` pair), 42.2 s and 7.7 s (``tdd_frame_273``,
+``tdd_srs_symbol_273``), 4.5 s (``tagging_273``) and 4.9 s (``dl_partial_273``).
 
 Refactors proved by eqy
 -----------------------
@@ -1674,6 +1964,76 @@ differ. The second run leaves ``free_slot``, ``acc_new``, ``acc_old``, ``occ_old
 out of the match (``gold-nomatch /(free_slot|acc_new|acc_old|occ_old|land_old)/``), so that no
 partition is cut at them. It was stopped with 357 partitions not run, so that split is not proved.
 The full-size banks were not run.
+
+The changes that remove duplicated RTL were proved the same way at ``CFG_REDUCED`` (the
+allocation unit at ``CFG_DEFAULT``), at two jobs each on a machine loaded by layout and by other
+proofs, with these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change (commit, against its parent)
+     - unit and cut
+     - partitions
+     - result
+   * - one free list ``olm_wstore_free`` (``be377ac``, ``38cf785``)
+     - ``olm_wstore``, RAM port and hazard tracker cut out
+     - 589
+     - proved equivalent in 580 s
+   * -
+     - ``olm_wstore_dl``, RAM port and switch cut out
+     - 764
+     - proved equivalent in 590 s
+   * - shared buffer storage ``olm_apply_wbuf_store`` (``1677ae4``, ``be377ac``)
+     - ``olm_ulapply``, every submodule but the weight buffers cut out
+     - 3,658
+     - proved equivalent, stopped after 20 min with 1,542 proved and none failed, and the other
+       2,116 proved when eqy continued in the same folder (``eqy -c``) for 30 and 10 more min
+   * -
+     - ``olm_dlapply``, every submodule but the occurrence control and weight buffers cut out
+     - 1,334
+     - proved equivalent in 1,075 s
+   * - ``bank_addr`` in ``olm_alloc_pkg`` (``e096e26``, ``1677ae4``)
+     - ``olm_alloc_reader`` with ``FULL`` and ``PREV`` at 1 and 1, 0 and 1, 0 and 0, RAMs cut out
+     - 391, 299, 231
+     - proved equivalent in 325, 231 and 177 s
+   * -
+     - ``olm_alloc``, readers and window RAM cut out as for M47
+     - 517
+     - proved equivalent in 462 s
+   * - bank address counters removed (``2def961``, ``d46c90e``)
+     - ``olm_wstore``, RAM port and hazard tracker cut out
+     - 612
+     - proved equivalent in 374 s
+   * -
+     - ``olm_wstore_dl``, RAM port and switch cut out
+     - 763
+     - proved equivalent in 357 s
+
+Each cut keeps the unchanged submodules as black boxes and flattens the rest. The cut of the
+uplink bank is:
+
+.. code-block:: text
+
+   blackbox olm_wstore_port* olm_wstore_hazard*
+   expose -evert olm_wstore/u_port olm_wstore/u_hazard
+   hierarchy -top olm_wstore -purge_lib
+   flatten
+
+Nets that keep their name but change their function are left out of the match (``release_valid``
+and ``free_valid`` of ``u_free`` in the two banks), and so are nets that carry a second name in
+one design only (the RAM start addresses ``pf_addr``, ``fetch_addr`` and ``pick_addr`` across the
+removal of the bank counters). A first run of the free-list
+change in ``olm_wstore`` kept ``u_free.release_valid`` in the match and failed the partitions of
+that net and of ``u_free.held_done``, because the uplink bank now compares the released slot
+before the free list. A first run of the counter removal failed the partitions of the start
+addresses, because in the design that keeps the counters each address net also carries the name
+of the port input, and the partition takes it from that name on one side only. The buffer storage
+keeps its names under ``u_store`` (``gold-match /u_wbuf\.(weight_q|side_q)(.*)/
+u_wbuf.u_store.\1\2``). Wide nets that a change does not touch, such as ``pf_row``, the RAM write
+data, the group tables and the ports of the cut submodules, are merged into one partition each
+(``merge /(ver_q|ptr_q)/``). A merge rule needs two names or more, so a single wide net is merged
+together with a neighbour.
 
 Open points
 -----------

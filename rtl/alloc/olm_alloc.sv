@@ -61,10 +61,6 @@ module olm_alloc
     entry_t             entry;
   } group_wr_t;
 
-  function automatic logic [AW-1:0] bank_addr(logic [BANK_W-1:0] bank, logic [GROUP_W-1:0] group);
-    return AW'(32'(bank) * GROUPS + 32'(group));
-  endfunction
-
   function automatic logic [LAYERS_W-1:0] clamp_layers(logic [LAYERS_W-1:0] value);
     return (32'(value) > SZ.num_layer) ? LAYERS_W'(SZ.num_layer) : value;
   endfunction
@@ -85,7 +81,9 @@ module olm_alloc
         value[SYM_PER_SLOT-1:0] = entry.dmrs_mask;
         value[16+:SYM_PER_SLOT] = entry.srs_mask;
       end
-      default: begin
+      2'd3: begin
+        value[0]    = entry.det;
+        value[15:8] = entry.mods;
       end
     endcase
     return value;
@@ -108,7 +106,9 @@ module olm_alloc
         value.dmrs_mask = data[SYM_PER_SLOT-1:0];
         value.srs_mask  = data[16+:SYM_PER_SLOT];
       end
-      default: begin
+      2'd3: begin
+        value.det  = data[0];
+        value.mods = mods_t'(data[15:8]);
       end
     endcase
     return value;
@@ -165,9 +165,9 @@ module olm_alloc
 
   always_comb begin
     if (copy_read) begin
-      window_raddr = bank_addr(copy_source, copy_group);
+      window_raddr = AW'(bank_addr(copy_source, copy_group, GROUPS));
     end else begin
-      window_raddr = bank_addr(shadow_bank, rd.group);
+      window_raddr = AW'(bank_addr(shadow_bank, rd.group, GROUPS));
     end
   end
 
@@ -256,7 +256,7 @@ module olm_alloc
         arm_lag[i]      <= 1'b0;
       end
     end else begin
-      wr_lag_valid[0] <= wr_valid && (32'(wr.group) < GROUPS) && (wr.word != 2'd3);
+      wr_lag_valid[0] <= wr_valid && (32'(wr.group) < GROUPS);
       arm_lag[0]      <= arm;
       for (int unsigned i = 1; i < LAG; i++) begin
         wr_lag_valid[i] <= wr_lag_valid[i-1];
@@ -385,15 +385,15 @@ module olm_alloc
   // one write port for every replica
   always_comb begin
     ram_we    = 1'b0;
-    ram_waddr = bank_addr(shadow_bank, wr_lag[LAG-1].group);
+    ram_waddr = AW'(bank_addr(shadow_bank, wr_lag[LAG-1].group, GROUPS));
     ram_wdata = wr_lag[LAG-1].entry;
     if (copy_write) begin
       ram_we    = 1'b1;
-      ram_waddr = bank_addr(shadow_bank, write_group);
+      ram_waddr = AW'(bank_addr(shadow_bank, write_group, GROUPS));
       ram_wdata = write_entry;
     end else if (held_pop) begin
       ram_we    = 1'b1;
-      ram_waddr = bank_addr(shadow_bank, held[0].group);
+      ram_waddr = AW'(bank_addr(shadow_bank, held[0].group, GROUPS));
       ram_wdata = held[0].entry;
     end else if (land && !land_held) begin
       ram_we = 1'b1;
@@ -436,7 +436,8 @@ module olm_alloc
       .rsp_t  (rsp_t),
       .entry_t(entry_t),
       .FULL   (1'b0),
-      .PREV   (1'b1)
+      .PREV   (1'b1),
+      .MODS   (1'b1)
   ) u_ul_reader (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -10,6 +10,8 @@ module olm_alloc_reader
     parameter bit FULL = 1'b0,
     // a second replica answers the table of the slot before the requested one
     parameter bit PREV = 1'b0,
+    // the current table's view replica also keeps the modulation orders
+    parameter bit MODS = 1'b0,
     localparam sizes_t SZ = olm_sizes(CFG),
     localparam int unsigned GROUPS = SZ.max_group,
     localparam int unsigned DEPTH = NUM_BANKS * GROUPS,
@@ -40,6 +42,13 @@ module olm_alloc_reader
     view.dmrs_mask = entry.dmrs_mask;
     return view;
   endfunction
+
+  function automatic mods_view_t to_mods_view(entry_t entry);
+    mods_view_t data;
+    data.mods = entry.mods;
+    data.view = to_view(entry);
+    return data;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   function automatic entry_t from_view(view_t view);
@@ -51,8 +60,11 @@ module olm_alloc_reader
     return entry;
   endfunction
 
-  function automatic logic [AW-1:0] bank_addr(logic [BANK_W-1:0] bank, logic [GROUP_W-1:0] group);
-    return AW'(32'(bank) * GROUPS + 32'(group));
+  function automatic entry_t from_mods_view(mods_view_t data);
+    entry_t entry;
+    entry      = from_view(data.view);
+    entry.mods = data.mods;
+    return entry;
   endfunction
 
   // The replicas are read in the request cycle, with the descriptors as they are after any
@@ -149,11 +161,28 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(ram_wdata),
         .re   (cur_read),
-        .raddr(bank_addr(cur_bank, req.group)),
+        .raddr(AW'(bank_addr(cur_bank, req.group, GROUPS))),
         .rdata(cur_data)
     );
 
     assign cur_entry = cur_data;
+  end else if (MODS) begin : g_mods_view
+    mods_view_t cur_data;
+
+    olm_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH($bits(mods_view_t))
+    ) u_cur (
+        .clk  (clk),
+        .we   (ram_we),
+        .waddr(ram_waddr),
+        .wdata(to_mods_view(ram_wdata)),
+        .re   (cur_read),
+        .raddr(AW'(bank_addr(cur_bank, req.group, GROUPS))),
+        .rdata(cur_data)
+    );
+
+    assign cur_entry = from_mods_view(cur_data);
   end else begin : g_view
     view_t cur_data;
 
@@ -166,7 +195,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(to_view(ram_wdata)),
         .re   (cur_read),
-        .raddr(bank_addr(cur_bank, req.group)),
+        .raddr(AW'(bank_addr(cur_bank, req.group, GROUPS))),
         .rdata(cur_data)
     );
 
@@ -185,7 +214,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(to_view(ram_wdata)),
         .re   (prev_read),
-        .raddr(bank_addr(prev_bank, req.group)),
+        .raddr(AW'(bank_addr(prev_bank, req.group, GROUPS))),
         .rdata(prev_data)
     );
 
@@ -220,14 +249,14 @@ module olm_alloc_reader
     (32'(rsp.cur.ul_layers) <= SZ.num_layer) && (32'(rsp.cur.dl_layers) <= SZ.num_layer));
   a_write_not_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ram_we && cur_read |-> (ram_waddr != bank_addr(
-      cur_bank, req.group
-  )));
+    ram_we && cur_read |-> (ram_waddr != AW'(bank_addr(
+      cur_bank, req.group, GROUPS
+  ))));
   a_write_not_read_prev :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ram_we && prev_read |-> (ram_waddr != bank_addr(
-      prev_bank, req.group
-  )));
+    ram_we && prev_read |-> (ram_waddr != AW'(bank_addr(
+      prev_bank, req.group, GROUPS
+  ))));
 `endif
 
 endmodule

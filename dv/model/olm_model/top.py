@@ -4,7 +4,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import chain, detect, dl, formats, structs
+from . import chain, detect, dl, formats, kbest, structs
 
 HEADER = Path(__file__).resolve().parents[3] / "sw" / "olm_regs.h"
 
@@ -19,7 +19,8 @@ WEIGHT_LATENCY = 2000
 # The adder trees have one stage for every two levels, over the antennas of a beat (uplink) or the
 # layers (downlink), and the downlink latency includes the 24-cycle input delay.
 INGRESS_LATENCY = 5
-UL_LATENCY = INGRESS_LATENCY + 14 + -(-(structs.ANT_PER_BEAT - 1).bit_length() // 2)
+UL_LATENCY = (INGRESS_LATENCY + 14 + -(-(structs.ANT_PER_BEAT - 1).bit_length() // 2)
+              + structs.KBEST_DEPTH)
 DL_IN_DELAY = 24
 DL_LATENCY = 44 + -(-(structs.NUM_LAYER - 1).bit_length() // 2)
 H_SLOTS = structs.NUM_JOB
@@ -35,14 +36,14 @@ DL_CE_DROP_CNT = 0x160
 COUNTERS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "DL_DROP", "MISSING", "UL_SAT",
             "FIFO_DROP", "PIVOT", "TIMEOUT", "SWAP", "CARRY", "RETIRE_UL", "RETIRE_DL"]
 DL_COUNTERS = ["DL_FRAMING", "DL_OVERFLOW", "DL_MISSING", "DL_SAT", "DL_FIFO_DROP",
-               "DL_PROMOTE", "DL_CANCEL"]
+               "DL_PROMOTE", "DL_CANCEL", "KBEST", "KBEST_LINEAR"]
 # switch counters that the model may only bound, because an SRS group can count or not
 SWITCH_COUNTERS = ("DL_PROMOTE", "DL_CANCEL")
 # registers that the model bounds from the retirements and discards of jobs
 RANGED = ("RETIRE_UL_CNT", "RETIRE_DL_CNT", "PIVOT_CNT", "TIMEOUT_CNT", "WLAT_MAX", "WLAT_DL_MAX")
 STATUS_BITS = ["UL_DROP", "UL_FRAMING", "UL_LENGTH", "UL_LONE", "CE_DROP", "DL_DROP", "MISSING",
                "PIVOT", "TIMEOUT", "FIFO_DROP", "UL_SAT", "CARRY", "SLOT", "DL_FRAMING",
-               "DL_OVERFLOW", "DL_MISSING", "DL_FIFO_DROP", "DL_SAT"]
+               "DL_OVERFLOW", "DL_MISSING", "DL_FIFO_DROP", "DL_SAT", "KBEST_LINEAR"]
 MASK32 = 0xFFFFFFFF
 
 # registers of release 1.1.0, taken from the register map of the interface specification so
@@ -55,6 +56,9 @@ SPEC_RESETS = {"ID": 0x4F4C4D49, "VERSION": 0x00010100, "DL_SWITCH": 0x00000004}
 SLOT_MOD = 1 << 16
 SYM_TIME_MOD = SYM_PER_SLOT * SLOT_MOD
 DL_SWITCH_MAX = SYM_PER_SLOT
+# a DL_SWITCH write completing this many cycles or more after the first beat of an occurrence is
+# not used by it, and one completing in the first beat's cycle or before it is
+DL_SWITCH_WINDOW = 8
 
 # downlink
 DL_H_SLOTS = H_SLOTS // 2
@@ -62,6 +66,8 @@ DL_OCC_SPACING = 24
 # the missing event of an occurrence is raised when its first beat leaves the input delay, so a
 # soft reset completing fewer than this many cycles after the first beat can drop it
 DL_MISSING_EVENT_WINDOW = 32
+# the uplink missing event reaches MISSING_CNT fewer than this many cycles after the first beat
+MISSING_EVENT_WINDOW = 8
 # the weight latency target holds at one CE group per 190 cycles over both directions with
 # DL_INFLIGHT at 7 or more
 SUSTAINED_GROUP_CYCLES = 190
@@ -86,6 +92,8 @@ NEVER = 1 << 60
 # clear
 RETIRE_COUNTS = ("RETIRE_UL", "RETIRE_DL", "PIVOT", "TIMEOUT", "WLAT_MAX", "WLAT_DL_MAX",
                  "STATUS.PIVOT", "STATUS.TIMEOUT")
+# capture registers loaded by retirements and discards
+JOB_CAPTURES = ("PIVOT_INFO", "TIMEOUT_INFO")
 
 
 
@@ -153,11 +161,30 @@ def hwcfg():
     return structs.NUM_ANT | structs.NUM_LAYER << 8 | NUM_GROUPS << 16 | H_SLOTS << 24
 
 
-def alloc_words(ul_layers=0, dl_layers=0, ul_nvar=0, dl_reg=0, dmrs_mask=0, srs_mask=0):
-    return [ul_layers | dl_layers << 8, ul_nvar | dl_reg << 16, dmrs_mask | srs_mask << 16]
+# window word 3: det in bit 0, mods[k] in bits 9 + 2k to 8 + 2k
+ALLOC_WORDS = 4
+WORD3_MASK = 0xFF01
+
+
+def alloc_words(ul_layers=0, dl_layers=0, ul_nvar=0, dl_reg=0, dmrs_mask=0, srs_mask=0,
+                det=None, mods=None):
+    """Window words of one entry. Word 3 is left out unless det or mods is given, so that
+    linear plans keep the allocation writes of release 1.1."""
+    words = [ul_layers | dl_layers << 8, ul_nvar | dl_reg << 16, dmrs_mask | srs_mask << 16]
+    if det is not None or mods is not None:
+        words.append(word3(det or 0, mods or [0] * structs.KBEST_MAX_LAYERS))
+    return words
+
+
+def word3(det, mods):
+    word = int(det) & 1
+    for k, mod in enumerate(mods):
+        word |= (int(mod) & 3) << (8 + 2 * k)
+    return word
 
 
 def _entry(words):
+    word3_value = words[3] if len(words) > 3 else 0
     return {
         "ul_layers": min(words[0] & 0x1F, structs.NUM_LAYER),
         "dl_layers": min((words[0] >> 8) & 0x1F, structs.NUM_LAYER),
@@ -165,6 +192,8 @@ def _entry(words):
         "dl_reg": words[1] >> 16,
         "dmrs_mask": words[2] & 0x3FFF,
         "srs_mask": (words[2] >> 16) & 0x3FFF,
+        "det": word3_value & 1,
+        "mods": [(word3_value >> (8 + 2 * k)) & 3 for k in range(structs.KBEST_MAX_LAYERS)],
     }
 
 
@@ -177,7 +206,8 @@ def dmrs_symbols(mask):
 class Table:
     valid: bool = False
     slot: int = 0
-    entries: list = field(default_factory=lambda: [_entry([0, 0, 0]) for _ in range(NUM_GROUPS)])
+    entries: list = field(default_factory=lambda: [_entry([0] * ALLOC_WORDS)
+                                                   for _ in range(NUM_GROUPS)])
 
 
 def newer(slot, than):
@@ -200,7 +230,7 @@ class Allocation:
     TABLES = 3
 
     def __init__(self):
-        self.shadow = [[0, 0, 0] for _ in range(NUM_GROUPS)]
+        self.shadow = [[0] * ALLOC_WORDS for _ in range(NUM_GROUPS)]
         self.armed = False
         self.tables = [Table() for _ in range(self.TABLES)]
 
@@ -217,17 +247,19 @@ class Allocation:
         return not active.valid or newer(slot, active.slot)
 
     def write(self, group, word, data):
-        if group < NUM_GROUPS and word < 3:
+        if group < NUM_GROUPS and word < ALLOC_WORDS:
             if word == 0:
                 ul_layers = min(data & 0x1F, structs.NUM_LAYER)
                 dl_layers = min((data >> 8) & 0x1F, structs.NUM_LAYER)
                 data = ul_layers | dl_layers << 8
             elif word == 2:
                 data &= 0x3FFF3FFF
+            elif word == 3:
+                data &= WORD3_MASK
             self.shadow[group][word] = data & MASK32
 
     def read(self, group, word):
-        if group < NUM_GROUPS and word < 3:
+        if group < NUM_GROUPS and word < ALLOC_WORDS:
             return self.shadow[group][word]
         return 0
 
@@ -274,6 +306,11 @@ class Job:
     cycle_first: int = 0
     hold_high: int = 0
     epoch: int = 0
+    timeout: int = 0
+
+    @property
+    def kbest(self):
+        return self.result["kbest"]
 
 
 @dataclass(eq=False)
@@ -289,6 +326,7 @@ class Occurrence:
     job: Job | None = None
     reason: str = ""
     outputs: list = field(default_factory=list)
+    mods: list = field(default_factory=lambda: [0] * structs.KBEST_MAX_LAYERS)
 
 
 @dataclass(eq=False)
@@ -345,6 +383,20 @@ def ce_drop_info(code, group, direction):
     return code | (group & 0x7F) << 8 | direction << 15
 
 
+def pivot_info(group, direction):
+    return (group & 0x7F) | direction << 15
+
+
+def strobe_mask(strb):
+    return sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
+
+
+def switch_written(old, data, mask):
+    """DL_SWITCH after a write: a field of 0 or above 14 leaves it unchanged."""
+    value = ((old & ~mask) | (data & mask)) & 0xF
+    return value if 1 <= value <= DL_SWITCH_MAX else old
+
+
 @dataclass
 class Retirement:
     """A job's retirement or a publication's discard, somewhere in cycles low to high. It counts
@@ -357,6 +409,7 @@ class Retirement:
     end: int | None
     post: int = 0
     pivot: bool = False
+    group: int = 0
 
     def counts(self, since):
         """(certainly, possibly) in a register last cleared in cycle since."""
@@ -443,7 +496,6 @@ class TopModel:
         self.dl_ce_drop_counts = [0] * len(CE_CAUSES)
         self.status = 0
         self.ce_drop_info = 0
-        self.pivot_info = 0
         self.expected = []
         self.occurrences = []
         self.ce_groups = []
@@ -459,6 +511,8 @@ class TopModel:
         self.boundaries = []
         self.switch_events = []
         self.soft_resets = []
+        self.switch_writes = []
+        self.switch_applied = 0
         self.epoch = 0
         self.log = []
         self.retirements = []
@@ -478,8 +532,11 @@ class TopModel:
             "DL_INFLIGHT": self.map.reset("DL_INFLIGHT"),
             "DL_POWER": self.map.reset("DL_POWER"),
             "DL_SWITCH": SPEC_RESETS["DL_SWITCH"],
+            "LLR_CLIP": structs.LLR_CLIP_RESET,
             "IRQ_EN": 0,
         }
+        # the log runs on through rst_n, for the outputs of beats that came before it
+        self.llr_clip_log = getattr(self, "llr_clip_log", []) + [(cycle, self.regs["LLR_CLIP"])]
         self.counters = {name: 0 for name in COUNTERS + DL_COUNTERS}
         self.switch_open = {name: 0 for name in SWITCH_COUNTERS}
         self.ce_drop_counts = [0] * len(CE_CAUSES)
@@ -491,7 +548,6 @@ class TopModel:
         self.dl_inflight_log = [(cycle, self.regs["DL_INFLIGHT"])]
         self.status = 0
         self.ce_drop_info = 0
-        self.pivot_info = 0
         self.alloc = Allocation()
         self.counters_since = cycle
         self.rst_low = False
@@ -500,7 +556,7 @@ class TopModel:
         self.retirements = []
         self.discards = []
         self.reports = []
-        self.cleared = {name: cycle for name in RETIRE_COUNTS}
+        self.cleared = {name: cycle for name in RETIRE_COUNTS + ("MISSING",)}
 
     def _datapath_reset(self, cycle):
         """Jobs in flight are forgotten, so those that cannot have retired by this cycle never
@@ -563,10 +619,7 @@ class TopModel:
     def apb_write(self, cycle, addr, data, strb=0xF):
         """A write whose completion cycle is cycle."""
         addr &= 0xFFC
-        if strb != 0xF:
-            mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
-        else:
-            mask = MASK32
+        mask = strobe_mask(strb)
         m = self.map
         self._report(cycle - 1)
         if addr == m.address("CTRL"):
@@ -601,9 +654,12 @@ class TopModel:
         elif addr == m.address("DL_POWER"):
             self.regs["DL_POWER"] = ((self.regs["DL_POWER"] & ~mask) | (data & mask)) & 0xFFFF
         elif addr == m.address("DL_SWITCH"):
-            value = ((self.regs["DL_SWITCH"] & ~mask) | (data & mask)) & 0xF
-            if 1 <= value <= DL_SWITCH_MAX:
-                self.regs["DL_SWITCH"] = value
+            self.regs["DL_SWITCH"] = switch_written(self.regs["DL_SWITCH"], data, mask)
+            self.switch_applied += 1
+        elif addr == m.address("LLR_CLIP"):
+            value = ((self.regs["LLR_CLIP"] & ~mask) | (data & mask)) & structs.LLR_CLIP_RESET
+            self.regs["LLR_CLIP"] = value
+            self.llr_clip_log.append((cycle, value))
         elif addr == m.address("ALLOC_CTRL"):
             if data & mask & 1:
                 self.alloc.armed = True
@@ -637,7 +693,7 @@ class TopModel:
     def register(self, name):
         """Expected value of a register that the model tracks, None where it depends on timing."""
         if name in ("CTRL", "PIVOT", "HOLD_TIMEOUT", "IRQ_EN", "DL_INFLIGHT", "DL_POWER",
-                    "DL_SWITCH"):
+                    "DL_SWITCH", "LLR_CLIP"):
             return self.regs[name]
         if name[:-4] in self.switch_open and self.switch_open[name[:-4]]:
             return None
@@ -654,6 +710,12 @@ class TopModel:
             return int(self.alloc.armed)
         if name == "CE_DROP_INFO":
             return self._reported()[1]
+        if name == "MISSING_CNT":
+            low, high = self.missing_range()
+            return low if low == high else None
+        if name in JOB_CAPTURES:
+            choices = self.register_choices(name)
+            return next(iter(choices)) if len(choices) == 1 else None
         if name.endswith("_CNT") and name[:-4] in self.counters:
             return self.counters[name[:-4]]
         if name == "HWCFG":
@@ -669,6 +731,8 @@ class TopModel:
             return low, min(MASK32, low + self.switch_open[name[:-4]])
         if name in RANGED:
             return self._retire_range(name)
+        if name == "MISSING_CNT":
+            return self.missing_range()
         value = self.register(name)
         return value, value
 
@@ -686,6 +750,58 @@ class TopModel:
                 unknown |= bit
         return status, unknown
 
+    def register_choices(self, name):
+        """The values that PIVOT_INFO or TIMEOUT_INFO can hold: the capture of whichever event
+        may have come last, and the reset value while no event has certainly come."""
+        retirements, discards = self._retire_events()
+        if name == "PIVOT_INFO":
+            events = [(event, pivot_info(event.group, event.direction))
+                      for event in retirements if event.pivot]
+        elif name == "TIMEOUT_INFO":
+            events = [(event, event.group & 0x7F) for event in discards]
+        else:
+            raise KeyError(name)
+        since = self.counters_since
+        marks = [event.counts(since) for event, _ in events]
+        choices = set()
+        for index, (event, value) in enumerate(events):
+            if not marks[index][1]:
+                continue
+            # an event that certainly comes later rules this one out; uplink jobs retire in
+            # their post order, which is the order of the list
+            later = any(marks[other][0] and (
+                        other_event.low > event.high
+                        or (other > index and other_event.direction == event.direction == 0))
+                        for other, (other_event, _) in enumerate(events) if other != index)
+            if not later:
+                choices.add(value)
+        if not any(certain for certain, _ in marks):
+            choices.add(0)
+        return choices
+
+    def missing_range(self, resolved=None):
+        """Lowest and highest MISSING_CNT: one count per missing uplink occurrence since rst_n
+        and the last clear. An occurrence that may be missing, a soft reset completing 1 to 7
+        cycles after the first beat, and a clear in the same window leave the count open."""
+        resolved = resolved or {}
+        clear = self.cleared["MISSING"]
+        low = high = 0
+        for occ in self.occurrences:
+            if occ.first_cycle < self.counters_since:
+                continue
+            outcome = resolved.get(occ, occ.outcome)
+            if outcome in ("zero", "weights"):
+                continue
+            if occ.first_cycle + MISSING_EVENT_WINDOW <= clear:
+                continue
+            certain = outcome == "missing" and occ.first_cycle >= clear
+            if any(0 < reset - occ.first_cycle < MISSING_EVENT_WINDOW
+                   for reset in self.soft_resets):
+                certain = False
+            low += certain
+            high += 1
+        return min(MASK32, low), min(MASK32, high)
+
     # retirements and discards
 
     def _epoch_events(self, end=None):
@@ -698,7 +814,6 @@ class TopModel:
         """
         self._hold_chain()
         self._dl_chain()
-        timeout = self.regs["HOLD_TIMEOUT"]
         live = set(map(id, self.jobs_live))
         retirements, discards = [], []
         low = high = 0
@@ -707,6 +822,7 @@ class TopModel:
                 continue
             post = job.cycle_last + POST_CYCLES
             low = max(low + 1, post + DL_MIN_JOB)
+            timeout = job.timeout
             if id(job) in live:
                 release = NEVER if job.release is None else job.release
                 low = max(low, min(release, job.cycle_last + timeout - 1 if timeout else NEVER))
@@ -714,11 +830,12 @@ class TopModel:
                 if job.state != "published":
                     discards.append(Retirement(0, job.cycle_last + timeout - 1,
                                                job.hold_high + timeout,
-                                               job.state == "timeout" and not job.uncertain, end))
+                                               job.state == "timeout" and not job.uncertain, end,
+                                               group=job.group))
             else:
                 high = max(high + COMMIT_CYCLES, job.cycle_last + WEIGHT_LATENCY + RETIRE_CYCLES)
             retirements.append(Retirement(0, low, high, not job.uncertain, end, post,
-                                          bool(job.result["pivot_flag"])))
+                                          bool(job.result["pivot_flag"]), job.group))
         for job in self.dl_live:
             if job.issue_from >= NEVER:
                 low = high = NEVER
@@ -726,7 +843,7 @@ class TopModel:
                 low, high = job.issue_from + DL_MIN_JOB, job.publish_high + RETIRE_CYCLES
             retirements.append(Retirement(1, low, high, not job.uncertain, end,
                                           job.cycle_last + POST_CYCLES,
-                                          bool(job.result["pivot_flag"])))
+                                          bool(job.result["pivot_flag"]), job.group))
         return retirements, discards
 
     def _retire_events(self):
@@ -769,6 +886,11 @@ class TopModel:
         """STATUS and CE_DROP_INFO with the drops still to be reported."""
         status, info = self.status, self.ce_drop_info
         for _, code, group, direction, _ in self.reports:
+            if code == "KBEST":
+                continue
+            if code == "KBEST_LINEAR":
+                status |= 1 << STATUS_BITS.index("KBEST_LINEAR")
+                continue
             status |= 1 << STATUS_BITS.index("CE_DROP")
             info = ce_drop_info(code, group, direction)
         return status, info
@@ -780,6 +902,9 @@ class TopModel:
             return
         self.reports = [report for report in self.reports if report[0] > cycle]
         for _, code, group, direction, open_cause in due:
+            if code in ("KBEST", "KBEST_LINEAR"):
+                self._event(code)
+                continue
             counts = self.dl_ce_drop_counts if direction else self.ce_drop_counts
             counts[code] = min(MASK32, counts[code] + 1)
             self.ce_drop_info = ce_drop_info(code, group, direction)
@@ -836,8 +961,9 @@ class TopModel:
             self.ce_current = None
 
     def _ce_first(self, group):
-        # the table is looked up when the group starts
+        # the table and the hold timeout are taken when the group starts
         group["table"] = self.alloc.table(group["tags"]["slot"])
+        group["hold_timeout"] = self.regs["HOLD_TIMEOUT"]
 
         # with every H slot possibly taken by a job that may not have retired, the group may
         # be dropped for NO_SLOT; retirement has no lower bound in time, so this stays open
@@ -915,12 +1041,16 @@ class TopModel:
         layers = entry["ul_layers"]
         h_re, h_im = self._ce_matrix(ce["beats"], layers)
         pivot = self.regs["PIVOT"]
+        det = entry["det"] and layers <= structs.KBEST_MAX_LAYERS
         result = chain.weights_for_group(h_re, h_im, layers, entry["ul_nvar"],
                                          pivot_thr=pivot & 0xFFFFFF, pivot_skip=pivot >> 31,
-                                         group=tags["group"])
+                                         group=tags["group"], det=det)
+        if entry["det"]:
+            kind = "KBEST" if det else "KBEST_LINEAR"
+            self.reports.append((ce["cycle_last"] + POST_CYCLES, kind, tags["group"], 0, 0))
         idx = dmrs_symbols(entry["dmrs_mask"]).index(tags["symbol"])
         job = Job(tags["group"], Version(tags["slot"], idx), tags["symbol"], ce["cycle_last"],
-                  result, layers, cycle_first=ce["cycle_first"])
+                  result, layers, cycle_first=ce["cycle_first"], timeout=ce["hold_timeout"])
         # a reader already at or past the DMRS group releases the hold at once, and so does a
         # group whose data before the DMRS have no stored version to protect
         position = self.reader_position
@@ -934,8 +1064,6 @@ class TopModel:
         self.jobs.append(job)
         if job.uncertain:
             self.uncertain_jobs += 1
-        if result["pivot_flag"]:
-            self.pivot_info = tags["group"] & 0x7F
         if result["published"]:
             self.store.setdefault(tags["group"], []).append(job)
             self.jobs_live.append(job)
@@ -959,8 +1087,6 @@ class TopModel:
         self.dl_live.append(job)
         if job.uncertain:
             self.uncertain_dl_jobs += 1
-        if result["pivot_flag"]:
-            self.pivot_info = tags["group"] & 0x7F | 1 << 15
         self.log.append((ce["cycle_last"], f"downlink job {tags}"))
         self._count_srs(ce["cycle_last"], job, certain=not job.uncertain)
 
@@ -1012,17 +1138,39 @@ class TopModel:
         """A pending version whose activation is at or before the occurrence's symbol becomes
         current."""
         t = symbol_time(slot, symbol)
-        switch = self.regs["DL_SWITCH"]
+        switches = self._switch_values(cycle)
         states = self.dl_version_states(group)
         flags = []
         promoted = []
         for current, pending in states:
-            due = pending is not None and at_or_after(t, (pending.time + switch) % SYM_TIME_MOD)
-            flags.append(due)
-            promoted.append((pending, None) if due else (current, pending))
+            dues = {pending is not None and at_or_after(t, (pending.time + switch) % SYM_TIME_MOD)
+                    for switch in switches}
+            for due in sorted(dues):
+                flags.append(due)
+                promoted.append((pending, None) if due else (current, pending))
         self._switch_count("DL_PROMOTE", flags, cycle, group)
         self.dl_states[group] = self._merged(promoted)
         return any(flags)
+
+    def plan_switch_writes(self, writes):
+        """The DL_SWITCH writes of the run, (completion cycle, data, strobes) in order, so that an
+        occurrence can see a write that completes up to 7 cycles after its first beat."""
+        self.switch_writes = sorted(writes, key=lambda write: write[0])
+        self.switch_applied = 0
+
+    def _switch_values(self, cycle):
+        """DL_SWITCH values that an occurrence whose first beat is presented in cycle can use."""
+        value = self.regs["DL_SWITCH"]
+        values = [value]
+        for write_cycle, data, strb in self.switch_writes[self.switch_applied:]:
+            if write_cycle - cycle >= DL_SWITCH_WINDOW:
+                break
+            value = switch_written(value, data, strobe_mask(strb))
+            if write_cycle <= cycle:
+                values = [value]
+            else:
+                values.append(value)
+        return set(values)
 
     def _sustained(self, job):
         """True when the CE groups around the job keep to the sustained rate, so that its weights
@@ -1385,6 +1533,8 @@ class TopModel:
         version = self.required_version(slot, symbol, group) if group < NUM_GROUPS else None
         request = self.awaited_cycle if self.awaited == group else None
         occ = Occurrence(slot, symbol, group, cycle, layers, version, request)
+        if table is not None and group < NUM_GROUPS:
+            occ.mods = list(table.entries[group]["mods"])
         if layers == 0:
             occ.outcome = "zero"
         elif version is None:
@@ -1445,11 +1595,11 @@ class TopModel:
         plus the weight latency and the end of the previous job's hold, with the commits issued
         between them on the way. A release not yet seen counts as never.
         """
-        timeout = self.regs["HOLD_TIMEOUT"]
         never = 1 << 60
         previous_end = 0
         previous_last = None
         for job in self.jobs_live:
+            timeout = job.timeout
             start_low = job.cycle_last
             start_high = job.cycle_last + WEIGHT_LATENCY
             if previous_end:
@@ -1511,10 +1661,35 @@ class TopModel:
             gain = [side["layer"][k]["gain"] if k < layers else 0 for k in range(structs.NUM_LAYER)]
             nvar = [side["layer"][k]["nvar"] if k < layers else 0 for k in range(structs.NUM_LAYER)]
             pivot = side["grp"]["pivot_flag"]
+            llrs = self._llrs(occ, x_re, x_im, layers) if side["grp"]["det"] else None
             for index, exp in enumerate(occ.outputs):
                 exp.x = {"re": x_re[index], "im": x_im[index], "sat": sat[index],
-                         "gain": gain, "nvar": nvar, "pivot": pivot}
+                         "gain": gain, "nvar": nvar, "pivot": pivot, "kbest": llrs is not None}
+                if llrs is not None:
+                    exp.x["llr"] = {clip: words[index] for clip, words in llrs.items()}
+                    exp.x["clips"] = self.llr_clips(exp.cycle)
         return self.expected
+
+    def llr_clips(self, cycle):
+        """LLR_CLIP values that the beat of a half-1 input in this cycle can be limited by: the
+        value at its input and every value written before its output."""
+        values = [value for changed, value in self.llr_clip_log if changed <= cycle][-1:]
+        values += [value for changed, value in self.llr_clip_log
+                   if cycle < changed <= cycle + UL_LATENCY]
+        return values
+
+    def _llrs(self, occ, x_re, x_im, layers):
+        """The tdata words of a K-best occurrence, one list per LLR_CLIP value in question."""
+        record = kbest.Record.unpack(occ.job.result["record"])
+        block = structs.KBEST_LAYERS
+        clips = sorted({clip for exp in occ.outputs for clip in self.llr_clips(exp.cycle)})
+        scaled = kbest.ScaledRecord(record, occ.mods, layers)
+        found = kbest.search(x_re[:, :block], x_im[:, :block], scaled)
+        words = {}
+        for clip in clips:
+            llr = kbest.llrs(found, scaled, clip)
+            words[clip] = [kbest.pack_llrs(llr[index]) for index in range(len(occ.outputs))]
+        return words
 
 
 def replay(model, events):
@@ -1522,6 +1697,10 @@ def replay(model, events):
 
     The data beats of one cycle go in together, because they share one slot boundary.
     """
+    switch = model.map.address("DL_SWITCH")
+    model.plan_switch_writes([(cycle, payload[1], payload[2] if len(payload) > 2 else 0xF)
+                              for cycle, _, kind, payload in events
+                              if kind == "apb" and payload[0] & 0xFFC == switch])
     data = {}
 
     def flush():

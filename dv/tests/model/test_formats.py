@@ -7,6 +7,7 @@ from olm_model import formats, structs
 from olm_model.pkgparse import Package
 
 
+@pytest.mark.config_free
 def test_twos_complement():
     for width in (4, 16, 24, 48):
         for value in (-(1 << (width - 1)), -1, 0, 1, (1 << (width - 1)) - 1):
@@ -18,6 +19,7 @@ def test_twos_complement():
     assert formats.sat_signed(-5, 16) == -5
 
 
+@pytest.mark.config_free
 def test_round_shift():
     assert formats.round_shift(3, 1) == 2
     assert formats.round_shift(-3, 1) == -1
@@ -27,6 +29,7 @@ def test_round_shift():
     assert formats.round_shift(7, -2) == 28
 
 
+@pytest.mark.config_free
 def test_ufloat16_every_code():
     for word in range(1 << 16):
         exp, mant = formats.ufloat16_fields(word)
@@ -38,6 +41,7 @@ def test_ufloat16_every_code():
         assert code == word or formats.ufloat16_fields(code)[0] < exp
 
 
+@pytest.mark.config_free
 def test_ufloat16_rounding():
     assert formats.ufloat16_encode(2047) == 2047
     assert formats.ufloat16_decode(formats.ufloat16_encode(2048)) == 2048
@@ -51,6 +55,7 @@ def test_ufloat16_rounding():
         assert abs(decoded - value) <= max(0.5, value * 2.0 ** -11)
 
 
+@pytest.mark.config_free
 def test_pfloat16_every_code():
     for word in range(1 << 16):
         value = formats.pfloat16_decode_exact(word)
@@ -63,6 +68,7 @@ def test_pfloat16_every_code():
         assert formats.pfloat16_encode(value) == word
 
 
+@pytest.mark.config_free
 def test_pfloat16_rounding():
     one = formats.pfloat16_pack(32, 0)
     assert formats.pfloat16_decode(one) == 1.0
@@ -77,6 +83,7 @@ def test_pfloat16_rounding():
         assert abs(decoded / value - 1) <= 2.0 ** -11 * 1.0001
 
 
+@pytest.mark.config_free
 @pytest.mark.parametrize("width", [16, 24])
 def test_complex_packing(width):
     rng = np.random.default_rng(width)
@@ -94,6 +101,7 @@ def test_complex_packing(width):
         assert formats.to_signed(lane >> width, width) == im[element]
 
 
+@pytest.mark.config_free
 def test_complex_packing_layout():
     word = formats.pack_cplx16([1, -1], [2, -2])
     assert word & 0xFFFF == 1
@@ -106,6 +114,8 @@ def test_complex_packing_layout():
         formats.pack_cplx16([40000], [0])
 
 
+# both configurations in either run
+@pytest.mark.config_free
 @pytest.mark.parametrize("name", ["CFG_DEFAULT", "CFG_REDUCED"])
 def test_struct_field_lists_match_package(name):
     package = Package(name)
@@ -119,8 +129,18 @@ def test_struct_field_lists_match_package(name):
     for size in ("num_ant", "ant_per_beat", "num_layer", "sample_w", "ant_beat_w",
                  "layer_beat_w", "sc_per_group", "max_group", "num_job", "job_w", "mant_w",
                  "ws_slots", "ws_rows_per_slot", "ws_row_idx_w", "ws_row_w",
-                 "out_fifo_depth", "dl_sat_count_w"):
+                 "out_fifo_depth", "dl_sat_count_w", "kbest_layers", "kbest_survivors",
+                 "kbest_children", "llr_words", "ul_out_w", "ul_ws_rows_per_slot", "ws_rec_row",
+                 "ws_rec_lsb", "ws_side_row"):
         assert getattr(layout, size.upper()) == package.sizes[size], size
+    assert layout.KBEST_RECORD_W == package.sizes["kbest_rec_w"]
+    assert package.width("ul_out_beat_t") == layout.UL_OUT_W
+    assert package.width("mods_t") == structs.width_of(layout.mods_t)
+    for name in ("FLAG_LLR", "LLR_W", "LLR_PER_LAYER", "LLR_CLIP_W",
+                 "KBEST_MAX_LAYERS", "KBEST_DEPTH", "KBEST_REC_W", "KBEST_DIST_FRAC",
+                 "KBEST_ENERGY_FRAC", "KBEST_BIAS_FRAC", "KBEST_COUPLING_FRAC", "LDL_MANT_W",
+                 "LDL_EXP_W", "UL_SIDE_GROUP_W"):
+        assert getattr(structs, name) == package.params[name], name
     assert layout.GRAM_W == layout.AINV_W == package.sizes["row_mant_w"]
     assert layout.ARROW_W == layout.AINV_ROW_W == package.sizes["row_data_w"]
     assert package.width("ant_beat_t") == layout.ANT_BEAT_W
@@ -152,13 +172,15 @@ def test_struct_arrays_and_nesting():
                "gain": int(rng.integers(1 << 16)), "nvar": int(rng.integers(1 << 16))}
               for _ in range(count)]
     pivot_mask = 0x0204 & formats.mask(count) or 0b10
-    group = {"rsvd": 0, "pivot_flag": 1, "layers": 9, "group": 68, "pivot_mask": pivot_mask}
+    group = {"rsvd": 0, "det": 1, "pivot_flag": 1, "layers": 9, "group": 68,
+             "pivot_mask": pivot_mask}
     word = structs.ul_side_row_t.pack(layer=layers, grp=group)
     # layer 0 at the bottom, nvar its lowest field
     assert word & 0xFFFF == layers[0]["nvar"]
     assert (word >> 64) & 0xFFFF == layers[1]["nvar"]
     assert (word >> ((count - 1) * 64 + 48)) & 0x3F == layers[count - 1]["shift"]
     assert (word >> (count * 64)) & formats.mask(count) == pivot_mask
+    assert (word >> (count * 64 + count + structs.GROUP_W + structs.LAYERS_W)) & 0b11 == 0b11
     back = structs.ul_side_row_t.unpack(word)
     assert back["layer"] == layers and back["grp"] == group and back["rsvd"] == 0
     with pytest.raises(ValueError):
