@@ -429,4 +429,6 @@ the last level is valid, and that ``out_valid`` follows ``in_valid`` by exactly 
 cycles. The selection checks in every cycle that each of the K survivors ranks before every
 candidate not selected, under the rule above, and that no candidate is selected twice.
 SymbiYosys proves the same property of the selection at 8 candidates, K = 4 and 4-bit metrics
-(``formal/kbest``).
+(``formal/kbest/kbest.sby``, unbounded by k-induction at depth 6): every survivor carries the
+metric and validity of the candidate it names, no candidate is selected twice, and survivor ``k``
+ranks before every candidate that is not survivor 0 to ``k``.
