@@ -205,7 +205,7 @@ RATIO = ((4096, 1832, 894, 444),
 CENTRE_W = 18
 Q_W = 32
 PM_W = 24
-ALPHA_MAX = (1 << 20) - 1
+ALPHA_MAX = (1 << 26) - 1
 ONE = 1 << 12
 
 
@@ -222,7 +222,7 @@ class ScaledRecord:
         self.mods = [int(m) for m in mods]
         count = min(self.layers, LAYERS)
         self.big_b = [(record.bias[i] * KAPPA[self.mods[i]]) >> 20 for i in range(count)]
-        self.alpha = [min((record.dist[i] * INV_NORM[self.mods[i]]) >> 20, ALPHA_MAX)
+        self.alpha = [min((record.dist[i] * INV_NORM[self.mods[i]]) >> 12, ALPHA_MAX)
                       for i in range(count)]
         self.rho = [(record.energy[i] * INV_NORM[self.mods[i]]) >> 26 for i in range(count)]
         self.q = {}
@@ -246,7 +246,7 @@ class Search:
 def _increment_terms(alpha, v, c):
     """T(v) for grid coordinates v and centre components c (broadcast)."""
     d = ((ONE * v - c) ** 2) >> 16
-    return (alpha * d) >> 10
+    return (alpha * d) >> 18
 
 
 def _energy_term(rho, c):

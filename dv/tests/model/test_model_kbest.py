@@ -36,7 +36,7 @@ def _direct(est, record, mods, layers, clip, seen=None):
     """
     side = [1 << (m + 1) for m in mods]
     big_b = [(record.bias[i] * kbest.KAPPA[mods[i]]) >> 20 for i in range(layers)]
-    alpha = [min((record.dist[i] * kbest.INV_NORM[mods[i]]) >> 20, (1 << 20) - 1)
+    alpha = [min((record.dist[i] * kbest.INV_NORM[mods[i]]) >> 12, (1 << 26) - 1)
              for i in range(layers)]
     rho = [(record.energy[i] * kbest.INV_NORM[mods[i]]) >> 26 for i in range(layers)]
     q_pair = {}
@@ -62,7 +62,7 @@ def _direct(est, record, mods, layers, clip, seen=None):
         return 2 * ((c - 4096) >> 13) + 1
 
     def term(i, v, c):
-        return (alpha[i] * (((4096 * v - c) ** 2) >> 16)) >> 10
+        return (alpha[i] * (((4096 * v - c) ** 2) >> 16)) >> 18
 
     def energy(i, c):
         return (rho[i] * ((c * c) >> 16)) >> 20

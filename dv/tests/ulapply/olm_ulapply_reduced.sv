@@ -19,7 +19,7 @@ module olm_ulapply_reduced
 
     output logic                                  m_ul_layer_tvalid,
     input  logic                                  m_ul_layer_tready,
-    output olm_cfg#(CFG_REDUCED)::layer_beat_t    m_ul_layer_tdata,
+    output olm_cfg#(CFG_REDUCED)::ul_out_beat_t   m_ul_layer_tdata,
     output olm_cfg#(CFG_REDUCED)::ul_layer_user_t m_ul_layer_tuser,
     output logic                                  m_ul_layer_tlast,
 

@@ -28,8 +28,6 @@ def test_ulapply_kbest():
         build_name="ulapply_unit")
 
 
-@pytest.mark.xfail(strict=True, reason="K-best beats of olm_ulapply at CFG_REDUCED differ from "
-                   "the model from the first beat on, while olm_kbest alone matches it there")
 def test_ulapply_kbest_reduced():
     run("ulapply_reduced_kbest", "olm_ulapply_reduced", FILELISTS, "ulapply_tb", HERE,
         testcase=KBEST, build_name="ulapply_reduced", **REDUCED)
