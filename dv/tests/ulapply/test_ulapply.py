@@ -1,7 +1,5 @@
 from pathlib import Path
 
-import pytest
-
 from tb.sim import run
 
 HERE = Path(__file__).resolve().parent
