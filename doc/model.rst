@@ -1438,46 +1438,46 @@ second table is close to its plan column, here on rounded data.
      - worst group
      - BER over MMSE BER
    * - ``rayleigh``
-     - 80.6%
-     - -78.1
+     - 80.0%
+     - -76.2
      - -21.3
      - -20.3
      - 53, 2 layers, 16-QAM, 5.0 dB
      - 1.00
    * - ``los``
-     - 84.3%
-     - -88.9
+     - 84.4%
+     - -89.6
      - -21.0
      - -19.4
      - 245, 2 layers, 16-QAM, 2.5 dB
      - 0.95
    * - ``rayleigh_spread``
-     - 72.1%
-     - -63.8
-     - -19.1
-     - -7.7
-     - 222, 3 layers, 256-QAM, 0.0 dB
-     - 0.99
-   * - ``los_spread``
-     - 78.1%
-     - -70.3
-     - -13.7
-     - -6.9
-     - 254, 3 layers, 256-QAM, 0.0 dB
-     - 0.97
-   * - ``colocated``
-     - 82.5%
-     - -62.8
+     - 72.8%
+     - -64.4
+     - -19.9
      - -16.0
-     - -10.0
+     - 222, 3 layers, 256-QAM, 0.0 dB
+     - 1.00
+   * - ``los_spread``
+     - 78.8%
+     - -70.3
+     - -15.4
+     - -13.8
+     - 222, 3 layers, 256-QAM, 0.7 dB
+     - 0.98
+   * - ``colocated``
+     - 76.6%
+     - -61.1
+     - -11.7
+     - -7.0
      - 97, 2 layers, QPSK, 29.5 dB
      - 0.71
    * - ``colocated_spread``
-     - 54.6%
-     - -48.6
-     - -4.7
-     - -3.2
-     - 127, 4 layers, 256-QAM, 3.2 dB
+     - 55.9%
+     - -53.7
+     - -6.8
+     - -3.8
+     - 65, 2 layers, QPSK, 28.9 dB
      - 0.79
 
 .. list-table:: BER over ML BER at the SNR where ML reaches 1%, 200 groups
@@ -1528,13 +1528,13 @@ second table is close to its plan column, here on rounded data.
    * - 4 x 16-QAM
      - ``rayleigh``
      - -3.9
-     - 1.00
+     - 1.01
      - 1.00
      - 1.10
    * - 4 x 16-QAM
      - ``los``
      - -3.2
-     - 1.01
+     - 1.02
      - 1.01
      - 1.21
    * - 4 x 16-QAM
@@ -1552,13 +1552,13 @@ second table is close to its plan column, here on rounded data.
    * - 4 x 16-QAM
      - ``colocated``
      - 9.9
-     - 2.54
+     - 2.55
      - 2.55
      - 8.46
    * - 4 x 16-QAM
      - ``colocated_spread``
      - 19.9
-     - 2.72
+     - 2.71
      - 2.69
      - 9.54
    * - 2 x 64-QAM
@@ -1570,7 +1570,7 @@ second table is close to its plan column, here on rounded data.
    * - 2 x 64-QAM
      - ``los``
      - 1.8
-     - 1.03
+     - 1.04
      - 1.03
      - 1.06
    * - 2 x 64-QAM
@@ -1594,7 +1594,7 @@ second table is close to its plan column, here on rounded data.
    * - 2 x 64-QAM
      - ``colocated_spread``
      - 20.4
-     - 6.17
+     - 6.21
      - 6.33
      - 18.95
 
