@@ -26,6 +26,7 @@ REGISTERS = {
     "DL_INFLIGHT": (0x01C, 0x00000008),
     "DL_POWER": (0x020, 0x00008400),
     "DL_SWITCH": (0x024, 0x00000004),
+    "LLR_CLIP": (0x028, 0x00007FFF),
     "STATUS": (0x030, 0),
     "IRQ_EN": (0x034, 0),
     "IRQ_PENDING": (0x038, 0),
@@ -44,17 +45,19 @@ REGISTERS = {
 COUNTER_OFFSETS = ([0x100 + 4 * index for index in range(14)]
                    + [0x140 + 4 * code for code in range(6)]
                    + [0x160 + 4 * code for code in range(6)]
-                   + [0x180 + 4 * index for index in range(7)])
+                   + [0x180 + 4 * index for index in range(9)])
 READ_ONLY = ["ID", "VERSION", "HWCFG", "IRQ_PENDING", "CE_DROP_INFO", "PIVOT_INFO",
              "TIMEOUT_INFO", "FIFO_FIRST", "FIFO_LAST", "DL_OV_INFO", "DL_FIFO_FIRST",
              "DL_FIFO_LAST"]
 # offsets that no register decodes
-UNMAPPED = [0x00C, 0x028, 0x02C, 0x03C, 0x044, 0x048, 0x04C, 0x05C, 0x07C, 0x080, 0x0FC,
-            0x138, 0x13C, 0x158, 0x15C, 0x178, 0x17C, 0x19C, 0x200, 0x3FC, 0x850, 0x854, 0xFFC]
+UNMAPPED = [0x00C, 0x02C, 0x03C, 0x044, 0x048, 0x04C, 0x05C, 0x07C, 0x080, 0x0FC, 0x138, 0x13C,
+            0x158, 0x15C, 0x178, 0x17C, 0x1A4, 0x1FC, 0x200, 0x3FC, 0x850, 0x854, 0xFFC]
 ALLOC_WINDOW = 0x400
 ST_UL_DROP = 1 << 0
 ST_CE_DROP = 1 << 4
 ST_DL_DROP = 1 << 5
+STATUS_WIDTH = 19
+ST_ALL = (1 << STATUS_WIDTH) - 1
 
 
 def alloc_address(group, word):
@@ -149,8 +152,8 @@ async def spec_register_map(dut):
 
     # field widths
     for name, wanted in (("PIVOT", 0x80FFFFFF), ("HOLD_TIMEOUT", 0x00FFFFFF),
-                         ("IRQ_EN", 0x0003FFFF), ("DL_POWER", 0x0000FFFF),
-                         ("DL_INFLIGHT", H_SLOTS), ("DL_SWITCH", 0x4)):
+                         ("IRQ_EN", ST_ALL), ("DL_POWER", 0x0000FFFF),
+                         ("DL_INFLIGHT", H_SLOTS), ("DL_SWITCH", 0x4), ("LLR_CLIP", 0x00007FFF)):
         await regs.write_addr(REGISTERS[name][0], 0xFFFFFFFF)
         value = await regs.read_addr(REGISTERS[name][0])
         if value != wanted:
@@ -159,6 +162,18 @@ async def spec_register_map(dut):
     if int(dut.irq.value):
         errors.append("irq high with every interrupt enabled and STATUS at 0")
     await regs.write_addr(REGISTERS["IRQ_EN"][0], 0)
+
+    # LLR_CLIP through byte strobes
+    clip = REGISTERS["LLR_CLIP"][0]
+    for data, strb, wanted in ((0xFFFF8000, 0b1111, 0), (0x12345555, 0b0011, 0x5555),
+                               (0xFFFFAAAA, 0b0001, 0x55AA), (0x0000FF01, 0b0010, 0x7FAA),
+                               (0x00007FFF, 0b1111, 0x7FFF)):
+        await master.write(clip, data, strb=strb)
+        value = await regs.read_addr(clip)
+        if value != wanted:
+            errors.append(f"LLR_CLIP write {data:#010x} with strobes {strb:04b} reads {value:#x}, "
+                          f"expected {wanted:#x}")
+
     await regs.write_addr(REGISTERS["CTRL"][0], 0xFE00FFFC | 273 << 16)
     value = await regs.read_addr(REGISTERS["CTRL"][0])
     if value != 0x01110000:
@@ -386,8 +401,8 @@ async def spec_irq_per_bit(dut):
 
     # enable patterns
     irq_en = REGISTERS["IRQ_EN"][0]
-    for bit in range(18):
-        for enable in (1 << bit, 0x3FFFF & ~(1 << bit)):
+    for bit in range(STATUS_WIDTH):
+        for enable in (1 << bit, ST_ALL & ~(1 << bit)):
             await env.regs.write_addr(irq_en, enable)
             await env.cycles(3)
             pending = await env.regs.read("IRQ_PENDING")
@@ -397,8 +412,8 @@ async def spec_irq_per_bit(dut):
                               f"{status:#x}")
 
     # clearing one bit at a time
-    await env.regs.write_addr(irq_en, 0x3FFFF)
-    for bit in range(18):
+    await env.regs.write_addr(irq_en, ST_ALL)
+    for bit in range(STATUS_WIDTH):
         if not status >> bit & 1:
             continue
         await env.regs.write("STATUS", 1 << bit)
@@ -580,7 +595,7 @@ async def spec_soft_reset_window(dut):
     await env.regs.write("UL_DROP_CNT", 0)
     await env.regs.write("DL_DROP_CNT", 0)
     await env.regs.write_addr(disabled, 0)
-    await env.regs.write("STATUS", 0x3FFFF)
+    await env.regs.write("STATUS", ST_ALL)
 
     # CE group cut by a soft reset
     await env.configure(n_prb=n_prb)
