@@ -211,7 +211,7 @@ async def spec_register_map(dut):
     await regs.write_addr(REGISTERS["IRQ_EN"][0], 0)
 
     # allocation window fields
-    for word, wanted in ((0, 0x1010), (1, 0xFFFFFFFF), (2, 0x3FFF3FFF), (3, 0)):
+    for word, wanted in ((0, 0x1010), (1, 0xFFFFFFFF), (2, 0x3FFF3FFF), (3, 0xFF01)):
         for group in (0, 68):
             await regs.write_addr(alloc_address(group, word), 0xFFFFFFFF)
             value = await regs.read_addr(alloc_address(group, word))
