@@ -3,7 +3,7 @@ from collections import Counter, defaultdict
 
 import cocotb
 
-from olm_model.structs import ANT_PER_BEAT, NUM_LAYER, SC_PER_GROUP
+from olm_model.structs import ANT_PER_BEAT, KBEST_DEPTH, NUM_LAYER, SC_PER_GROUP
 from olm_model.top import CE_CAUSES, SOFT_RST_CYCLES
 
 from top_cocotb import (ce_drop_counts, finish, model_drops, record, registers, require,
@@ -12,7 +12,7 @@ from top_cocotb import (ce_drop_counts, finish, model_drops, record, registers, 
 import tdd_traffic as tt
 from tdd_traffic import READY_GAP, WEIGHT_LATENCY, Plan, activation, fit, layer_plan
 
-UL_LATENCY = 19 + -(-(ANT_PER_BEAT.bit_length() - 1) // 2)
+UL_LATENCY = 19 + -(-(ANT_PER_BEAT.bit_length() - 1) // 2) + KBEST_DEPTH
 DL_LATENCY = 44 + -(-(NUM_LAYER.bit_length() - 1) // 2)
 RESULTS = {}
 
