@@ -944,7 +944,9 @@ async def probe_pivot_timeout_capture(dut):
     base = env.cycle + 20
     up.data(slot, 0, base, subcarriers=list(range(4)))
     # two CE groups back to back, and the reset 2 cycles after the last beat
-    lost = up.ce(slot, 1, base + 30, period=2 * fit([2])[0])
+    # The groups start after the four outputs of symbol 0 have left, because the reset would
+    # otherwise flush them and the scoreboard counts a flushed tail as lost.
+    lost = up.ce(slot, 1, base + UL_LATENCY + 10, period=2 * fit([2])[0])
     done = await soft_reset_at(env, lost[-1].at - 1)
     await env.until(done + 3000)
     await check("soft reset", 0x8000, 1)
