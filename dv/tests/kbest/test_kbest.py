@@ -7,19 +7,15 @@ from tb.sim import run
 HERE = Path(__file__).resolve().parent
 FILELISTS = ["common/olm_common.f", "kbest/olm_kbest.f"]
 
-CLIP_CYCLE = pytest.mark.xfail(
-    strict=True,
-    reason="olm_kbest takes llr_clip one cycle before cycle 23 of the subcarrier, which the "
-           "K-best document gives")
-
 CASES = [
     "every_modulation_and_layer_count",
     "random_records",
     "ties_by_candidate_index",
     "one_prb_groups",
     "layer_counts_outside_the_search",
-    pytest.param("llr_clip_cycle", marks=CLIP_CYCLE),
+    "llr_clip_cycle",
     "reset_in_traffic",
+    "shortest_arrival",
     "longest_arrival",
 ]
 
