@@ -367,16 +367,15 @@ def test_alloc_word3():
 
 # a weak layer of a 20 dB spread at low SNR, against the float64 K-best
 
-@pytest.mark.xfail(strict=True, reason="olm_model.kbest_float is on no branch yet, and against "
-                   "the evaluation's working copy the weak-layer groups reach only -5 to -27 dB, "
-                   "with confident sign flips at CFG_REDUCED")
+@pytest.mark.xfail(strict=True, reason="against the float64 K-best of the specified search (b "
+                   "at most 16), two-layer groups 20 dB apart at 4 to 10 dB reach only -18.6 to "
+                   "-26.8 dB at CFG_DEFAULT and -4.8 to -23.0 dB at CFG_REDUCED, with up to 38 "
+                   "opposite signs where |LLR| > 1, short of -30 dB")
 def test_weak_layer_against_float_kbest():
-    import dataclasses
-
-    from olm_model import kbest_float
+    from olm_model import kbest_accuracy, kbest_float
 
     names = ["qpsk", "16qam", "64qam", "256qam"]
-    config = dataclasses.replace(kbest_float.PLAN, clip=structs.LLR_CLIP_RESET / 64)
+    config = kbest_accuracy.SPECIFIED
     failures = []
     for group, mods in enumerate([[2, 2], [3, 3], [2, 3], [3, 2]]):
         for snr in (4.0, 6.0, 8.0, 10.0):
