@@ -216,7 +216,7 @@ Checks in every run
 * No group's weights are read after a newer version has overwritten them: an output that uses
   weights must carry the version that the model says its symbol requires.
 * With ``tready`` held high, every output follows its half-1 beat by the same number of cycles,
-  which is at most 48 and equal to the specified 22.
+  which is at most 48 and equal to the specified 46 (44 at ``CFG_REDUCED``).
 * Each accepted ``s_dl_layer`` beat yields half 0 and then half 1 on ``m_dl_ant``, in input order,
   with data, ``tlast``, flags and ``ver`` equal to the model's bit for bit. Beats of a missing or
   zero-layer occurrence are all zero apart from the missing flag, and every beat of an
@@ -1413,6 +1413,29 @@ expects no K-best beat or none was scored, and reads ``KBEST_CNT``, ``KBEST_LINE
      - ``CFG_DEFAULT``
      - ``kbest_full_carrier``
 
+The K-best change moved these release 1.1 tests to the new interface. Every other test kept its
+expectations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - change
+   * - ``spec_register_map``, ``spec_register_random``
+     - ``LLR_CLIP`` at 0x028 (written through byte strobes, 0 included), ``KBEST_CNT`` and
+       ``KBEST_LINEAR_CNT`` at 0x19C and 0x1A0 mapped, 0x1A4 and 0x1FC unmapped, window word 3
+       reads 0xFF01 after a write of all ones
+   * - ``spec_register_map``, ``spec_irq_per_bit``, ``spec_soft_reset_window``
+     - ``IRQ_EN`` and ``STATUS`` have 19 bits
+   * - every TDD test and probe
+     - the uplink latency of 46 cycles (44 at ``CFG_REDUCED``)
+   * - ``probe_pivot_timeout_capture``
+     - the CE groups lost in the soft reset start after the outputs of symbol 0 have left
+   * - ``spec_soft_reset_meets_fifo_drop``
+     - the soft reset write starts one drop delay later, so that the subcarrier timed against it
+       is not in the past
+
 Measured targets
 ----------------
 
@@ -1425,7 +1448,8 @@ Measured targets
      - test
    * - uplink latency, half-1 beat to output beat, ``tready`` high
      - constant, at most 48 cycles
-     - 22 cycles in every test with ``tready`` high, the same for every output
+     - 46 cycles (44 at ``CFG_REDUCED``) in every test with ``tready`` high, the same for every
+       output
      - every test except ``output_stall``, the random tests and ``soft_reset_offered_beat``
    * - uplink weight latency, ``WLAT_MAX`` (job posting to retirement)
      - at most 2,000 cycles
