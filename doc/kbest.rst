@@ -282,7 +282,7 @@ Scaled record
    .. code-block:: text
 
       B_i   = (bias_i * KAPPA[mod_i]) >> 20                              u20, 12 fraction bits
-      α_i   = min((dist_scale_i * INV_NORM[mod_i]) >> 20, 2^20 - 1)       u20, 8 fraction bits
+      α_i   = min((dist_scale_i * INV_NORM[mod_i]) >> 12, 2^26 - 1)      u26, 16 fraction bits
       ρ_i   = (energy_scale_i * INV_NORM[mod_i]) >> 26                   u17, 18 fraction bits
       Q_ji  = (m_ji * RATIO[mod_i][mod_j]) >> 16, I and Q apart           s24, 12 fraction bits
 
@@ -322,7 +322,7 @@ Increment
    .. code-block:: text
 
       D(v) = ((4096 v - c)^2) >> 16                                       u20, 8 fraction bits
-      T(v) = (α_i D(v)) >> 10                                             metric LSBs
+      T(v) = (α_i D(v)) >> 18                                             metric LSBs
       E    = (c^2) >> 16                                                  u19, 8 fraction bits
       R    = (ρ_i E) >> 20                                                metric LSBs
 
@@ -429,4 +429,6 @@ the last level is valid, and that ``out_valid`` follows ``in_valid`` by exactly 
 cycles. The selection checks in every cycle that each of the K survivors ranks before every
 candidate not selected, under the rule above, and that no candidate is selected twice.
 SymbiYosys proves the same property of the selection at 8 candidates, K = 4 and 4-bit metrics
-(``formal/kbest``).
+(``formal/kbest/kbest.sby``, unbounded by k-induction at depth 6): every survivor carries the
+metric and validity of the candidate it names, no candidate is selected twice, and survivor ``k``
+ranks before every candidate that is not survivor 0 to ``k``.

@@ -283,7 +283,7 @@ Their expected versions are the SRS slot and symbol.
      - last groups of 12, 24 and 36 subcarriers and a single group, with weights; group 0 of
        the next symbol is prefetched after the partial group
    * - ``tagging_273``
-     - stream
+     - partial_273 (release)
      - two data symbols at 273 PRBs without weights
      - 69 occurrences per symbol, 12 subcarriers in group 68, ``tlast`` on subcarrier 3,275,
        ``MISSING_CNT``, no length or framing error
@@ -406,7 +406,7 @@ Their expected versions are the SRS slot and symbol.
      - ``NO_SLOT`` drops plus retired jobs equal the groups sent, at least one drop, no more than
        the model allows, outputs of the dropped groups missing and of the others with weights
    * - ``full_carrier``
-     - full
+     - full (release)
      - 273 PRBs, random layer counts, CE at one group per 190 cycles, data at half load, the
        data symbol 13,166 cycles after the DMRS symbol
      - every group of the data symbol with weights, ``WLAT_MAX`` at most 2,000
@@ -447,7 +447,7 @@ Their expected versions are the SRS slot and symbol.
      - the first groups after reset and after the pause use the waiting versions (SRS symbols 1
        and 5), and after the soft reset only the SRS counted after it (symbol 9)
    * - ``dl_partial_273``
-     - dl_stream
+     - partial_273 (release)
      - 273 PRBs, CE of groups 0, 66, 67 and 68, two downlink symbols without a gap
      - 69 occurrences, 12 subcarriers in group 68, ``tlast`` on half 1 of subcarrier 3,275,
        group 0 of the next symbol 24 cycles after the partial group fetches its weights
@@ -506,13 +506,13 @@ Their expected versions are the SRS slot and symbol.
      - as ``random_mixed`` at 9 PRBs with a soft reset at a random cycle of the second slot
      - as ``random_mixed``, outputs in flight at the reset lost only as a tail
    * - ``dl_full_carrier``
-     - dl_full
+     - dl_full (release)
      - 273 PRBs, random downlink layer counts, SRS CE at one group per 190 cycles, the next
        downlink symbol 13,166 cycles later
      - with ``DL_INFLIGHT`` at 7, no CE group dropped, ``RETIRE_DL_CNT`` of 69, every group of
        the next symbol with weights, ``WLAT_DL_MAX``
    * - ``mixed_full_carrier``
-     - dl_full
+     - mixed_full
      - as ``dl_full_carrier`` with a DMRS symbol in the same slot, uplink and downlink CE
        groups alternating so that each direction keeps one group per 190 cycles
      - ``RETIRE_UL_CNT`` of 69, every uplink group of the next symbol with weights,
@@ -672,13 +672,13 @@ Their expected versions are the SRS slot and symbol.
      - both streams against the model, outputs in flight at the reset lost only as a tail,
        occurrences with weights in both directions after the reset, counters of both directions
    * - ``spec_mixed_weight_latency``
-     - spec_full
+     - spec_full (release)
      - the slot of ``mixed_full_carrier``, whose CE groups alternate every 95 cycles (two groups
        per 190 cycles), with ``RETIRE_UL_CNT`` and ``RETIRE_DL_CNT`` read back to back
      - the latency from the last CE beat to the retirement of every job, within the 6-cycle
        read period; ``WLAT_MAX`` at most 2,000 and both latency registers equal to the worst job
    * - ``spec_mixed_weight_latency_190``
-     - spec_full
+     - spec_full (release)
      - as ``spec_mixed_weight_latency`` with one CE group every 190 cycles and the next symbol
        two symbols after the DMRS symbol
      - as ``spec_mixed_weight_latency``, no CE group dropped, every downlink group of the next
@@ -830,8 +830,13 @@ workers. The uplink tests are in ``top_cocotb.py`` and the downlink and mixed te
 ``top_dl_cocotb.py``, and the tests written from the interface specification alone in
 ``top_spec_cocotb.py``, with those of requests that meet at the reduced configuration in
 ``top_concurrent_cocotb.py``. They share one Verilator build in ``build/top_build``, made once under a
-file lock, and keep their results in ``build/top_<entry>``. The two full-carrier entries and
-``spec_full`` are marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
+file lock, and keep their results in ``build/top_<entry>``. The entries marked ``release`` in the
+tables run at 273 PRBs and only in ``make release-tests``, outside CI. Of the full-carrier tests
+at ``CFG_DEFAULT``, CI runs ``mixed_full_carrier`` alone (entry mixed_full, in
+``test_top_full.py``). Unlike ``full_carrier`` it shows the uplink weight latency at full rate
+with downlink jobs pending, and it covers the partial last group in both directions. A later
+full-carrier sequence goes into the same file, marked ``release`` unless it takes the place of
+mixed_full as the one that CI runs. The full-carrier entries are marked ``slow`` and can be left out with ``-m "not slow"``. The basic entry is marked ``mutant``
 and is the top-level subset of the mutant runs. The downlink entries are selected with
 ``-k dl``. A chosen set of tests runs with ``python dv/tests/top/top_run.py smoke,dl_smoke``. A
 failing test leaves its run in ``build/top_<entry>/<test>.run.pkl.gz`` for an offline replay of
@@ -953,7 +958,7 @@ than 2,000 cycles after the last CE beat of its version may be missing in both.
        ``DL_SWITCH`` drawn once, CE up to three symbols after its data, seeds 8601 to 8603
      - every output against the model
    * - ``tdd_frame_273``, ``tdd_srs_symbol_273``
-     - tdd_full
+     - tdd_full (release)
      - one DDDSU frame at 273 PRBs, and a full-rate SRS symbol at one group per 190 cycles with
        ``DL_INFLIGHT`` at its reset value
      - no group dropped, every job within 2,000 cycles, every group of the activation symbol with
@@ -1494,7 +1499,9 @@ Measured targets
      - ``accuracy_spot``
 
 The figures were measured by the top-level entries of ``make test``, run as
-``pytest -n 8 --dist loadfile dv/tests/top``. ``WLAT_MAX`` counts from the job's posting, which follows the CE group's last beat by
+``pytest -n 8 --dist loadfile dv/tests/top``. The entries marked ``release`` in the test tables
+(``full_carrier``, ``dl_full_carrier`` and the ``spec_mixed_weight_latency`` pair among the rows
+here) have since moved to ``make release-tests``. ``WLAT_MAX`` counts from the job's posting, which follows the CE group's last beat by
 4 cycles. The spot check covers eight groups. The 99% figure over the channel classes is measured
 by the model's accuracy test.
 
@@ -1569,10 +1576,10 @@ Every surviving row of the mutant table says in its waiver what proves it harmle
        loaded while the H buffer answers only requests
    * - M36
      - comparison that selects the mantissa shift in olm_wform_side
-     - eqy in ``make formal`` (``eqy/M36``, 695 partitions)
+     - eqy in ``make formal`` (``eqy/M36``, with the row's own sections and cut, 89 partitions)
    * - M42
      - comparison that selects saturation in olm_wform_bound
-     - eqy in ``make formal`` (``eqy/M42``, 163 partitions)
+     - eqy in ``make formal`` (``eqy/M42``, with the row's own sections, 145 partitions)
    * - M47, M49
      - reset values of ``rd_answer`` and ``capture_live`` in olm_alloc
      - eqy in ``make formal`` (``eqy/M47`` and ``eqy/M49``, with the row's own sections and cut),
@@ -1636,9 +1643,20 @@ They merge the register's neighbours into one partition (``rd_*`` for M47, ``cop
 ``write_*`` for M49), so that the registers that decide whether the mutated value is read start
 from their own reset values instead of being cut. The cut turns the three readers and the window
 RAM into black boxes (``blackbox`` and ``expose -evert``). The mutant does not touch them, so their
-outputs are shared by both sides and their inputs are compared. This leaves 517 and 529
-partitions instead of 3,240, most of them single bits of the reader responses. The partition that
+outputs are shared by both sides and their inputs are compared. Each reader's response port is
+merged into the partition of that reader's nets, which leaves 91 and 102 partitions instead of
+3,240 (517 and 529 with the responses split by bit). The partition that
 holds the mutated register took 35 s (M47) and 17 s (M49) on a loaded machine.
+
+The cut of M36 makes the reciprocal unit of olm_wform_side (``u_recip``) a black box, because the
+mutant changes only the mantissa register in front of it. Its sections merge the nets at the
+black box into one partition and the row tags of the pipeline into another. This leaves 89
+partitions instead of 695, of which 417 lay inside the reciprocal and 120 were bits of its tag.
+The sections of M42 put the two diagonal limits of olm_wform_bound in one partition instead of
+one per bit (145 partitions instead of 163). The column pipeline of that module is left split.
+With its three stages merged (34 partitions), the stage of the 64 squaring multipliers took
+4 min 13 s as one partition, against about 4 s for each of them alone on the same loaded machine,
+so merging saves nothing there.
 
 The sections of M02 leave ``run_half``, its next value and the H store read addresses that it feeds
 out of the match. Between reset and the first start, ``run_half`` reaches the read address of every
@@ -1674,15 +1692,13 @@ The model's own tests run a second time at ``CFG_REDUCED`` after the main run, i
 of their own, because the model reads its configuration once at import. Their JUnit file is
 merged into the main run's file as a second test suite named ``CFG_REDUCED``
 (``scripts/junit_merge.py``), so each of them counts as well, and a missing or unreadable file
-fails the target. Every model test applies at both configurations and none is skipped. Each takes
-its sizes from the model's configuration. The three layer counts of the duplicate-user pivot test
-(2, 9 and 16) are one at ``CFG_REDUCED``, so the run holds two tests fewer than at
-``CFG_DEFAULT``.
-It took 47 to 59 s of CPU time and 26 to 39 s on eight cores in three runs of
-``make model-reduced`` while the machine was loaded by other work (load average 13 to 19). More
-than half of it goes to the eight worker processes that each accuracy test starts. At
-``CFG_REDUCED`` the 320 groups of one class take about 0.6 s of CPU time in one process and 2.2 to
-3.1 s in eight.
+fails the target. The second run leaves out the tests marked ``config_free``, which read no
+configuration and would repeat the first run: the number format tests of ``test_formats.py``,
+the check of the pivot threshold's reset value against the package, and the check of the
+struct fields against the package, which covers both configurations in either run. The three
+layer counts of the duplicate-user pivot test (2, 9 and 16) are one at ``CFG_REDUCED``, so the
+second run holds 163 tests against 177 at ``CFG_DEFAULT``. Each accuracy test starts one worker
+process per usable core.
 
 Every testbench is verilated on one thread (``--verilate-jobs 1``), and cocotb's runner compiles
 its C++ with ``make -j`` at the smaller of 4 and the core count. The builds used to pass ``-j`` at
@@ -1784,6 +1800,76 @@ the eight-core run ``make formal`` proved M02, M36, M42, M47 and M49 equivalent,
 configuration check failed its known pair with every strategy that a row adds, as it must. The
 mutants ended with 48 killed, 1 waived and 5 proved equivalent, of 54 rows. The two-core run
 passed lint, elab, formal and coverage, and is over the half hour that the requirements aim at.
+
+Step times on two cores
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The steps below were timed on two cores (``taskset``) before and after the changes of this
+section: the partitions of the mutant proofs, the full-carrier tests left to
+``make release-tests``, and the model tests marked ``config_free``. The machine was shared with
+layout, synthesis, proof and test runs of other work throughout, so the figures are not those of
+a quiet machine, and the two runs of a step did not see the same load. The load average is given
+at the start and end of each run. The tree before is commit ``38cf785``, and the tree after is
+the same RTL and tests with these changes (commit ``6552769``). The whole ``.ci/run`` was not
+timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step, command
+     - cores
+     - before
+     - after
+   * - ``make formal JOBS=2``
+     - 6 and 7
+     - 48 min 50 s, 1,843 s of CPU time, load average 2 to 30 (up to 54 during the run)
+     - 17 min 29 s, 972 s of CPU time, load average 45 to 16
+   * - model tests at ``CFG_REDUCED`` (``make model-reduced``)
+     - 4 and 5
+     - 175 tests, 22.5 s, 36.4 s and 32.5 s in three runs, load average 33 to 40
+     - 163 tests, 24.5 s, 25.7 s and 26.7 s, alternating with the runs before
+   * - coverage subset, ``pytest -n 2`` with ``OLM_COVERAGE`` set and a cold ccache
+     - 4 and 5 (before), 2 and 3 (after), side by side
+     - ``test_top_stream``, ``test_top_dl_stream``, ``test_top_full_carrier`` and
+       ``test_top_dl_full_carrier``: 1,287 s, of which 182 s is the simulation of the 17 cocotb
+       tests, load average 50 to 33
+     - ``test_top_stream``, ``test_top_dl_stream`` and ``test_top_mixed_full_carrier``: 1,086 s,
+       of which 108 s is the simulation of the 13 cocotb tests, load average 37 to 33
+   * - the same coverage subsets again, one after the other
+     - 6 and 7
+     - 373 s, of which 69 s is simulation, load average 15 to 21
+     - 315 s, of which 32 s is simulation, load average 21 to 16
+
+The formal step before ran M42 with its new sections (145 partitions), because they were added
+to the tree while that run waited for the row. Its eqy proofs took, from the start to the end of
+each row in the shared pool of two jobs, 2 min 40 s (M02), 9 min 55 s (M47), 20 min 13 s (M36),
+19 min 6 s (M49) and 11 min 57 s (M42). After the changes the same rows took 6 min 22 s, 3 min
+32 s, 2 min 16 s, 3 min 12 s and 6 min 4 s. M02 is unchanged (39 partitions) and shared the
+pool with heavier rows the second time. The eqy proofs of ``make formal`` hold 466 partitions
+against 1,943 before. The sby tasks are unchanged, and the sequencer's five tasks took 287 to
+477 s each in the second run against 723 to 962 s in the first. ``make eqy-check`` passed in
+both runs, with the common configuration and both strategies of M02. ``scripts/mutants.py refute
+--only M47 M49`` still finds the observable reset value of each row with the new sections.
+
+The model tests at ``CFG_DEFAULT``, which this section does not change, took 128.8 s on cores 4
+and 5 in the same period, longer than the second run because their accuracy tests form 64-antenna,
+16-layer groups.
+
+The coverage subset is dominated by the Verilator build of the full-size ``olm_top`` with
+coverage, which the first test of each run waits for (about 1,000 to 1,200 s in the first pair of
+runs and 290 to 340 s in the second). In the first pair the cocotb times of the tests that left
+CI were 21.3 s (``full_carrier``), 15.7 s (``dl_full_carrier``), 21.5 s (``tagging_273``) and
+23.5 s (``dl_partial_273``), and ``mixed_full_carrier`` took 36.9 s and 42.6 s in the two runs.
+In the second pair they were 11.8 s, 7.6 s, 7.0 s and 7.6 s, and 12.6 s and 11.3 s. The simulation of the full-carrier tests is therefore a small part of
+the coverage step on two cores, and the full-size build is the larger one. The entries
+``test_top_spec_full_carrier`` and ``test_top_tdd_full_carrier``, which left CI as well, were
+not timed on the coverage build.
+
+``make release-tests JOBS=2`` on cores 6 and 7 passed its five entries, eight cocotb tests, in
+3 min 58 s with the plain build of ``olm_top`` and a cold ccache (load average 11 to 14). The
+cocotb times were 14.3 s (``full_carrier``), 9.5 s (``dl_full_carrier``), 16.8 s and 14.1 s (the
+``spec_mixed_weight_latency`` pair), 42.2 s and 7.7 s (``tdd_frame_273``,
+``tdd_srs_symbol_273``), 4.5 s (``tagging_273``) and 4.9 s (``dl_partial_273``).
 
 Refactors proved by eqy
 -----------------------
@@ -1902,6 +1988,76 @@ differ. The second run leaves ``free_slot``, ``acc_new``, ``acc_old``, ``occ_old
 out of the match (``gold-nomatch /(free_slot|acc_new|acc_old|occ_old|land_old)/``), so that no
 partition is cut at them. It was stopped with 357 partitions not run, so that split is not proved.
 The full-size banks were not run.
+
+The changes that remove duplicated RTL were proved the same way at ``CFG_REDUCED`` (the
+allocation unit at ``CFG_DEFAULT``), at two jobs each on a machine loaded by layout and by other
+proofs, with these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change (commit, against its parent)
+     - unit and cut
+     - partitions
+     - result
+   * - one free list ``olm_wstore_free`` (``be377ac``, ``38cf785``)
+     - ``olm_wstore``, RAM port and hazard tracker cut out
+     - 589
+     - proved equivalent in 580 s
+   * -
+     - ``olm_wstore_dl``, RAM port and switch cut out
+     - 764
+     - proved equivalent in 590 s
+   * - shared buffer storage ``olm_apply_wbuf_store`` (``1677ae4``, ``be377ac``)
+     - ``olm_ulapply``, every submodule but the weight buffers cut out
+     - 3,658
+     - proved equivalent, stopped after 20 min with 1,542 proved and none failed, and the other
+       2,116 proved when eqy continued in the same folder (``eqy -c``) for 30 and 10 more min
+   * -
+     - ``olm_dlapply``, every submodule but the occurrence control and weight buffers cut out
+     - 1,334
+     - proved equivalent in 1,075 s
+   * - ``bank_addr`` in ``olm_alloc_pkg`` (``e096e26``, ``1677ae4``)
+     - ``olm_alloc_reader`` with ``FULL`` and ``PREV`` at 1 and 1, 0 and 1, 0 and 0, RAMs cut out
+     - 391, 299, 231
+     - proved equivalent in 325, 231 and 177 s
+   * -
+     - ``olm_alloc``, readers and window RAM cut out as for M47
+     - 517
+     - proved equivalent in 462 s
+   * - bank address counters removed (``2def961``, ``d46c90e``)
+     - ``olm_wstore``, RAM port and hazard tracker cut out
+     - 612
+     - proved equivalent in 374 s
+   * -
+     - ``olm_wstore_dl``, RAM port and switch cut out
+     - 763
+     - proved equivalent in 357 s
+
+Each cut keeps the unchanged submodules as black boxes and flattens the rest. The cut of the
+uplink bank is:
+
+.. code-block:: text
+
+   blackbox olm_wstore_port* olm_wstore_hazard*
+   expose -evert olm_wstore/u_port olm_wstore/u_hazard
+   hierarchy -top olm_wstore -purge_lib
+   flatten
+
+Nets that keep their name but change their function are left out of the match (``release_valid``
+and ``free_valid`` of ``u_free`` in the two banks), and so are nets that carry a second name in
+one design only (the RAM start addresses ``pf_addr``, ``fetch_addr`` and ``pick_addr`` across the
+removal of the bank counters). A first run of the free-list
+change in ``olm_wstore`` kept ``u_free.release_valid`` in the match and failed the partitions of
+that net and of ``u_free.held_done``, because the uplink bank now compares the released slot
+before the free list. A first run of the counter removal failed the partitions of the start
+addresses, because in the design that keeps the counters each address net also carries the name
+of the port input, and the partition takes it from that name on one side only. The buffer storage
+keeps its names under ``u_store`` (``gold-match /u_wbuf\.(weight_q|side_q)(.*)/
+u_wbuf.u_store.\1\2``). Wide nets that a change does not touch, such as ``pf_row``, the RAM write
+data, the group tables and the ports of the cut submodules, are merged into one partition each
+(``merge /(ver_q|ptr_q)/``). A merge rule needs two names or more, so a single wide net is merged
+together with a neighbour.
 
 Open points
 -----------

@@ -67,10 +67,6 @@ module olm_alloc_reader
     return entry;
   endfunction
 
-  function automatic logic [AW-1:0] bank_addr(logic [BANK_W-1:0] bank, logic [GROUP_W-1:0] group);
-    return AW'(32'(bank) * GROUPS + 32'(group));
-  endfunction
-
   // The replicas are read in the request cycle, with the descriptors as they are after any
   // boundary of that cycle, so that the response can leave a register.
   logic [SLOT_W-1:0] older_slot;
@@ -165,7 +161,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(ram_wdata),
         .re   (cur_read),
-        .raddr(bank_addr(cur_bank, req.group)),
+        .raddr(AW'(bank_addr(cur_bank, req.group, GROUPS))),
         .rdata(cur_data)
     );
 
@@ -182,7 +178,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(to_mods_view(ram_wdata)),
         .re   (cur_read),
-        .raddr(bank_addr(cur_bank, req.group)),
+        .raddr(AW'(bank_addr(cur_bank, req.group, GROUPS))),
         .rdata(cur_data)
     );
 
@@ -199,7 +195,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(to_view(ram_wdata)),
         .re   (cur_read),
-        .raddr(bank_addr(cur_bank, req.group)),
+        .raddr(AW'(bank_addr(cur_bank, req.group, GROUPS))),
         .rdata(cur_data)
     );
 
@@ -218,7 +214,7 @@ module olm_alloc_reader
         .waddr(ram_waddr),
         .wdata(to_view(ram_wdata)),
         .re   (prev_read),
-        .raddr(bank_addr(prev_bank, req.group)),
+        .raddr(AW'(bank_addr(prev_bank, req.group, GROUPS))),
         .rdata(prev_data)
     );
 
@@ -253,14 +249,14 @@ module olm_alloc_reader
     (32'(rsp.cur.ul_layers) <= SZ.num_layer) && (32'(rsp.cur.dl_layers) <= SZ.num_layer));
   a_write_not_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ram_we && cur_read |-> (ram_waddr != bank_addr(
-      cur_bank, req.group
-  )));
+    ram_we && cur_read |-> (ram_waddr != AW'(bank_addr(
+      cur_bank, req.group, GROUPS
+  ))));
   a_write_not_read_prev :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ram_we && prev_read |-> (ram_waddr != bank_addr(
-      prev_bank, req.group
-  )));
+    ram_we && prev_read |-> (ram_waddr != AW'(bank_addr(
+      prev_bank, req.group, GROUPS
+  ))));
 `endif
 
 endmodule

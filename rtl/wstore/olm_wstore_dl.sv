@@ -77,7 +77,6 @@ module olm_wstore_dl
   logic      [   SLOT_W-1:0] hdr_slot_q;
   logic      [    SYM_W-1:0] hdr_symbol_q;
   slot_idx_t                 new_slot_q;
-  logic      [       AW-1:0] wr_addr_q;
   logic      [ROW_IDX_W-1:0] wr_row_q;
   logic                      hdr_fire;
   logic                      row_fire;
@@ -88,7 +87,6 @@ module olm_wstore_dl
   logic                      fetch_q;
   logic                      rd_busy_q;
   logic      [ROW_IDX_W-1:0] rd_row_q;
-  logic      [       AW-1:0] rd_addr_q;
   slot_idx_t                 rd_slot_q;
   logic      [  GROUP_W-1:0] rd_group_q;
   logic      [   SLOT_W-1:0] rd_ver_slot_q;
@@ -105,6 +103,8 @@ module olm_wstore_dl
   slot_idx_t [ NUM_FREE-1:0] free_slot;
   logic      [ NUM_FREE-1:0] free_valid_q;
   slot_idx_t [ NUM_FREE-1:0] free_slot_q;
+  logic      [ NUM_FREE-1:0] hold;
+  logic      [ NUM_FREE-1:0] free_now;
   logic                      pick_valid;
   slot_idx_t                 pick_slot;
   logic      [ NUM_SLOT-1:0] free_mask;
@@ -180,7 +180,6 @@ module olm_wstore_dl
       hdr_slot_q   <= '0;
       hdr_symbol_q <= '0;
       new_slot_q   <= '0;
-      wr_addr_q    <= '0;
       wr_row_q     <= '0;
     end else begin
       case (state_q)
@@ -191,14 +190,12 @@ module olm_wstore_dl
             hdr_slot_q   <= cm_hdr.slot;
             hdr_symbol_q <= cm_hdr.symbol;
             new_slot_q   <= pick_slot;
-            wr_addr_q    <= pick_addr;
             wr_row_q     <= '0;
           end
         end
         ST_ROWS: begin
           if (row_fire) begin
-            wr_addr_q <= wr_addr_q + 1'b1;
-            wr_row_q  <= wr_row_q + 1'b1;
+            wr_row_q <= wr_row_q + 1'b1;
           end
           if (row_done) begin
             state_q <= ST_LAND;
@@ -217,7 +214,6 @@ module olm_wstore_dl
       fetch_q       <= 1'b0;
       rd_busy_q     <= 1'b0;
       rd_row_q      <= '0;
-      rd_addr_q     <= '0;
       rd_slot_q     <= '0;
       rd_group_q    <= '0;
       rd_ver_slot_q <= '0;
@@ -231,12 +227,10 @@ module olm_wstore_dl
       if (fetch_q) begin
         rd_busy_q <= 1'b1;
         rd_row_q  <= '0;
-        rd_addr_q <= fetch_addr;
       end else if (rd_last) begin
         rd_busy_q <= 1'b0;
       end else if (rd_busy_q) begin
-        rd_row_q  <= rd_row_q + 1'b1;
-        rd_addr_q <= rd_addr_q + 1'b1;
+        rd_row_q <= rd_row_q + 1'b1;
       end
     end
   end
@@ -294,23 +288,29 @@ module olm_wstore_dl
       .rdata        (ram_rdata)
   );
 
-  olm_wstore_dl_free #(
+  // a slot that the running fetch still reads is held until its last read
+  for (genvar i = 0; i < NUM_FREE; i++) begin : g_hold
+    assign hold[i] = free_valid_q[i] && holding && !rd_last && free_slot_q[i] == rd_slot_q;
+    assign free_now[i] = free_valid_q[i] && !hold[i];
+  end
+
+  olm_wstore_free #(
       .NUM_SLOT(NUM_SLOT),
       .NUM_FREE(NUM_FREE)
   ) u_free (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pick_valid(pick_valid),
-      .pick_slot (pick_slot),
-      .take_valid(hdr_fire),
-      .free_valid(free_valid_q),
-      .free_slot (free_slot_q),
-      .read_valid(holding),
-      .read_last (rd_last),
-      .read_slot (rd_slot_q),
-      .free_mask (free_mask),
-      .held_valid(held_valid),
-      .held_slot (held_slot)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pick_valid   (pick_valid),
+      .pick_slot    (pick_slot),
+      .take_valid   (hdr_fire),
+      .free_valid   (free_now),
+      .free_slot    (free_slot_q),
+      .hold_valid   (|hold),
+      .hold_slot    (rd_slot_q),
+      .release_valid(rd_last),
+      .free_mask    (free_mask),
+      .held_valid   (held_valid),
+      .held_slot    (held_slot)
   );
 
   // answers and event pulses
@@ -440,6 +440,8 @@ module olm_wstore_dl
   logic              fetch_pend_ok;
   logic              hold_free_ok;
   logic              fetch_single_ok;
+  logic              free_distinct_ok;
+  logic              held_ok;
   logic              slot_ready_ok;
   logic              write_ok;
   logic              addr_ok;
@@ -448,12 +450,18 @@ module olm_wstore_dl
   logic              row_next_ok;
   logic              row_first_ok;
   logic [SLICES-1:0] copy_ok;
+  logic [    AW-1:0] wr_addr_ref;
+  logic [    AW-1:0] rd_addr_ref;
+
+  // every slice addresses the row of its commit or fetch
+  assign wr_addr_ref = AW'(new_slot_q) * AW'(NUM_ROW) + AW'(wr_row_q);
+  assign rd_addr_ref = AW'(rd_slot_q) * AW'(NUM_ROW) + AW'(rd_row_q);
 
   for (genvar s = 0; s < SLICES; s++) begin : g_copy
     assign copy_ok[s] = u_port.g_slice[s].busy == rd_busy_q &&
         u_port.g_slice[s].rows == (state_q == ST_ROWS) &&
-        (!rd_busy_q || u_port.g_slice[s].rd_addr == rd_addr_q) &&
-        (state_q != ST_ROWS || u_port.g_slice[s].wr_addr == wr_addr_q);
+        (!rd_busy_q || u_port.g_slice[s].rd_addr == rd_addr_ref) &&
+        (state_q != ST_ROWS || u_port.g_slice[s].wr_addr == wr_addr_ref);
   end
 
   // a current or pending slot, the commit's slot, a slot in flight to the free list and the
@@ -477,12 +485,25 @@ module olm_wstore_dl
   assign hold_free_ok = !holding || !free_mask[rd_slot_q];
 
   assign fetch_single_ok = !fetch_start || !holding;
+
+  // the frees of one decision never share a slot, and only the running fetch holds one
+  always_comb begin
+    free_distinct_ok = 1'b1;
+    for (int i = 0; i < NUM_FREE; i++) begin
+      for (int j = i + 1; j < NUM_FREE; j++) begin
+        if (free_valid_q[i] && free_valid_q[j] && free_slot_q[i] == free_slot_q[j]) begin
+          free_distinct_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign held_ok = !(|hold && held_valid) && (!held_valid || (holding && rd_slot_q == held_slot));
+
   assign slot_ready_ok = !live_q || state_q != ST_IDLE || pick_valid;
   assign write_ok = !row_fire || (!free_mask[new_slot_q] && !cur_mask[new_slot_q] &&
       !pend_mask[new_slot_q] && !rd_busy_q);
-  assign addr_ok = rd_row_q <= LAST_ROW && (state_q != ST_ROWS || (wr_row_q <= LAST_ROW &&
-      wr_addr_q == AW'(new_slot_q) * AW'(NUM_ROW) + AW'(wr_row_q))) &&
-      (!rd_busy_q || rd_addr_q == AW'(rd_slot_q) * AW'(NUM_ROW) + AW'(rd_row_q));
+  assign addr_ok = rd_row_q <= LAST_ROW && (state_q != ST_ROWS || wr_row_q <= LAST_ROW);
   assign range_ok = (state_q == ST_IDLE || 32'(hdr_group_q) < NUM_GROUP) &&
       32'(new_slot_q) < NUM_SLOT && 32'(rd_slot_q) < NUM_SLOT;
   assign rsp_ok = (occ_rsp_valid == last_occ_qq && (!occ_rsp_valid ||
@@ -507,6 +528,10 @@ module olm_wstore_dl
   assert property (@(posedge clk) !rst_n || fetch_pend_ok);
   f_hold_free :
   assert property (@(posedge clk) !rst_n || hold_free_ok);
+  f_free_distinct :
+  assert property (@(posedge clk) !rst_n || free_distinct_ok);
+  f_held :
+  assert property (@(posedge clk) !rst_n || held_ok);
   f_slot_ready :
   assert property (@(posedge clk) !rst_n || slot_ready_ok);
   f_write :
@@ -570,6 +595,10 @@ module olm_wstore_dl
   assert property (@(posedge clk) disable iff (!rst_n) hold_free_ok);
   a_fetch_single :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_single_ok);
+  a_free_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) free_distinct_ok);
+  a_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_ok);
   a_slot_ready :
   assert property (@(posedge clk) disable iff (!rst_n) slot_ready_ok);
   a_write :
