@@ -5,7 +5,10 @@ zero-forcing precoder for one 100 MHz NR carrier at 30 kHz subcarrier spacing (2
 written in SystemVerilog for one clock at 368.64 MHz in ASAP7. The weights of every 4-PRB group
 are recomputed within each DMRS or SRS symbol, and every subcarrier is detected or precoded with
 a constant latency. The block runs a TDD frame and switches each group's downlink precoder from
-one SRS to the next at an exact symbol. The `VERSION` register reads 0x00010100 (release 1.1.0).
+one SRS to the next at an exact symbol. Uplink groups of one to four layers that the allocation
+marks for it are detected by a K-best tree search with max-log LLRs instead of equalized symbols,
+at the same latency. The `VERSION` register reads 0x00010100 (release 1.1.0), because the K-best
+detection on main misses its accuracy targets (Known issues).
 
 ```
                   ┌─────────────────────────────── uplink beats ────────────────────────────────┐
@@ -22,7 +25,7 @@ one SRS to the next at an exact symbol. The `VERSION` register reads 0x00010100 
 | --- | --- | --- |
 | 1.0 | 0x00010000 | uplink MMSE detection and downlink RZF precoding of one carrier, weights recomputed in each DMRS and SRS symbol |
 | 1.1 | 0x00010100 | SRS-driven downlink refresh within a slot, TDD frames, downlink versions switched `DL_SWITCH` symbols after their SRS |
-| main | 0x00010100 | the same ports, registers and cycles as 1.1, with four modules split out, mutants M36, M42, M47 and M49 proved by sby (the eqy `sat` strategy of 1.0 and 1.1 passes designs that differ), and the rules for a repeated downlink group, `DL_SWITCH` writes, `MISSING_CNT` around a soft reset and the pivot and timeout capture specified and tested |
+| main | 0x00010100 | K-best detection with soft output for groups of one to four layers (allocation fields `det` and `mods`, `LLR_CLIP`, `KBEST_CNT`, `KBEST_LINEAR_CNT`, `STATUS.KBEST_LINEAR`, `m_ul_layer` of 256 bits at `CFG_REDUCED`, uplink latency 46 cycles), and, with 1.1's downlink, four modules split out, mutants M36, M42, M47 and M49 proved by sby (the eqy `sat` strategy of 1.0 and 1.1 passes designs that differ), and the rules for a repeated downlink group, `DL_SWITCH` writes, `MISSING_CNT` around a soft reset and the pivot and timeout capture specified and tested |
 
 ## Features
 
@@ -42,6 +45,13 @@ one SRS to the next at an exact symbol. The `VERSION` register reads 0x00010100 
   version of every group and promotes the pending one at its activation symbol.
 - Detection and precoding arrays of 512 three-multiplier complex products each, with saturation
   counters and 512-entry elastic output FIFOs that report dropped ranges.
+- K-best detection (`olm_kbest`) for uplink groups of one to four layers in QPSK to 256-QAM, one
+  subcarrier every two cycles: 8 survivors, 4 children each from the 2 x 2 box around the
+  bias-corrected centre `c_i = b_i z_i`, the exact max-log metric, pairwise-rank selection, 16-bit
+  LLRs clipped to `LLR_CLIP`, a 16-entry record queue for overlapping group occurrences, and the
+  linear path delayed beside it, so every uplink beat has the same latency. olm_inv hands the
+  LDL^H factors of the leading block to olm_wform, which writes the factor record beside the
+  weights.
 - Allocation tables of the three newest slots and a shadow, swapped at the slot boundary.
 - APB4 registers with W1C status, interrupts, event counters and weight-latency monitors, and the C
   header `sw/olm_regs.h`.
@@ -62,6 +72,8 @@ testbench select the same literal by name (`OLM_CFG`).
 | PRBs, PRBs per group | 273, 4 | 273, 4 |
 | job slots, uplink and downlink weight-store slots, output FIFO depth | 16, 75, 144, 512 | 16, 75, 144, 512 |
 | reset value of `DL_INFLIGHT` | 8 | 8 |
+| K-best layers, survivors, children per survivor | 4, 8, 4 | 2, 8, 4 |
+| `m_ul_layer_tdata` | 512 bits | 256 bits |
 
 `CFG_DEFAULT` is the product, and the accuracy targets apply to it. `CFG_REDUCED` is the smallest
 build that keeps every unit and the two-beat subcarrier, because the uplink sideband row of
@@ -116,11 +128,16 @@ the specification's rule where there is one.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| detection latency, last beat of a subcarrier to its output | constant, at most 48 cycles | 22 cycles on every output (20 at `CFG_REDUCED`) | `make test` |
+| detection latency, last beat of a subcarrier to its output, both detectors | constant, at most 48 cycles | 46 cycles on every output (44 at `CFG_REDUCED`) | `make test` |
 | precoding latency, layer beat to its last antenna beat | constant, at most 48 cycles | 46 cycles on every output (45 at `CFG_REDUCED`) | `make test` |
 | uplink weight latency at one group per 190 cycles, with downlink jobs pending | at most 2,000 cycles | 978 cycles at 273 PRBs, alone and with downlink CE groups interleaved | `make test` (`mixed_full_carrier`), `make release-tests` (`full_carrier`) |
 | uplink weight latency with CE groups of both directions at twice that rate | not stated | 1,443 cycles, with 36 of 69 downlink groups dropped as `NO_SLOT` | `make test` |
-| missing-weights events with data one symbol after DMRS | none | none at 48 and 273 PRBs, with and without downlink jobs | `make test` |
+| uplink weight latency with every group K-best, one group per 190 cycles, downlink job pending | at most 2,000 cycles | 1,042 cycles (`WLAT_MAX`) | `make test` (`kbest_weight_latency`) |
+| missing-weights events with data one symbol after DMRS | none | none at 48 and 273 PRBs, with and without downlink jobs, and with every group K-best | `make test` |
+| K-best LLR beats against the model | bit for bit | bit for bit in every top-level and `olm_kbest` unit test, both configurations, and at 273 PRBs with four layers of 256-QAM | `make test`, `make release-tests` (`kbest_full_carrier`) |
+| K-best groups with LLRs within -30 dB of the float64 K-best, 320 per class | at least 99% per class | 55.9% (nearly colocated with spread) to 84.4% (line of sight), missed | `make accuracy` |
+| uncoded BER of the K-best LLR signs against float64 linear MMSE | at most MMSE's on every class | 0.71 to 1.00 of MMSE's | `make accuracy` |
+| the same against float64 exhaustive max-log ML where ML reaches 1% (4 x QPSK, 4 x 16-QAM, 2 x 64-QAM) | at most 1.5 times ML's | 1.00 to 1.04 on four classes, 2.55 to 6.21 on the two nearly colocated classes for 16- and 64-QAM, missed | `make accuracy` |
 | downlink missing events 2,000 cycles or more after the SRS CE group | none (specification) | none in DDDSU frames at 14 and 273 PRBs | `make test` |
 | uplink groups within -40 dB of float64 MMSE, 1,000 per class | at least 99% | 99.3% (nearly colocated) to 100.0% | `make accuracy` |
 | downlink groups within -40 dB of float64 RZF, 1,000 per class | at least 99% | 99.7% (nearly colocated) to 100.0% | `make accuracy` |
@@ -171,6 +188,19 @@ the uplink `olm_wstore` and `olm_dlapply` after their rows were run.
 
 None of these corrupts data or stops the block.
 
+- K-best LLRs are within -30 dB of the float64 K-best for only 55.9% to 84.4% of the groups of a
+  class (target 99%), because a near tie at the eighth survivor, or a centre on a grid level,
+  gives one or two subcarriers another survivor set, and a bit then reads `LLR_CLIP` on one side
+  and a finite value on the other (`doc/model.rst`, K-best accuracy). The target stands.
+- The K-best BER is 2.55 to 6.21 times exhaustive ML's on nearly colocated groups of 16- and
+  64-QAM (target 1.5), because the plan's 4 x 4 root box and index order lose the first user of a
+  close pair. The float64 evaluation's search, with the layers ordered before the factorization
+  and a whole 6 x 6 root box, meets it in float64 but changes olm_gram or olm_inv, the sequencer
+  and olm_wform and was not built (`doc/model.rst`, K-best evaluation).
+- A weak layer of a 20 dB spread in 64- or 256-QAM at low SNR misses -30 dB against the float64
+  K-best (`test_model_kbest_top.py::test_weak_layer_against_float_kbest`, a known failure), for
+  the reasons of the two items above and the 16-bit estimate that enters its centre.
+
 - Nearly colocated uplink groups reach 99.3% within -40 dB, and the CI subset has three of 320
   groups above it, the most it allows, because of the rounding of the 24-bit inversion that the
   requirements fix.
@@ -181,8 +211,10 @@ None of these corrupts data or stops the block.
 - Full-size timing is known only before placement, with -2.3 ps of hold at a macro's write data,
   because `olm_top` is too large for `make pnr` and hold is repaired after clock tree synthesis.
 - No datapath unit has a finished layout, nor have the full-size `olm_wstore` and `olm_hbuf`,
-  because their detailed routers need more memory than this 24 GB machine has free (15.8 GiB for
-  the reduced `olm_ulapply` at 40% of its first iteration).
+  because their detailed routers need more memory than this 24 GB machine has free beside other
+  work. With the router at two threads the reduced `olm_ulapply` (third attempt) reached 15.5 GiB
+  at 20% of its first iteration and the reduced `olm_gram` at 30% utilization 13.8 GiB at 10%,
+  both with no violation so far (`doc/timing.rst`, Detailed routing with two router threads).
 - `olm_inv`, `olm_dlapply`, `olm_wform` and `olm_wstore_dl` are not laid out, because they stay
   over 40,000 cells at `CFG_REDUCED` and the downlink switch table is sized by the 69 groups.
 - The layouts of `olm_seq`, `olm_ingress` and the uplink `olm_wstore` read RTL from before
