@@ -192,6 +192,10 @@ None of these corrupts data or stops the block.
   class (target 99%), because a near tie at the eighth survivor, or a centre on a grid level,
   gives one or two subcarriers another survivor set, and a bit then reads `LLR_CLIP` on one side
   and a finite value on the other (`doc/model.rst`, K-best accuracy). The target stands.
+- The scaled distance `α_i` of the search is 26 bits with 16 fraction bits, so it saturates at
+  1,024 grid units on strong layers of high SNR. Nearly colocated groups went from 82.5% to 76.6%
+  within -30 dB when its fraction bits went from 8 to 16, while the spread classes gained (worst
+  group -7.7 to -16.0 dB). A wider `α_i` needs wider terms and metric sums in every level.
 - The K-best BER is 2.55 to 6.21 times exhaustive ML's on nearly colocated groups of 16- and
   64-QAM (target 1.5), because the plan's 4 x 4 root box and index order lose the first user of a
   close pair. The float64 evaluation's search, with the layers ordered before the factorization
