@@ -369,7 +369,7 @@ def test_alloc_word3():
 
 @pytest.mark.xfail(strict=True, reason="against the float64 K-best of the specified search (b "
                    "at most 16), two-layer groups 20 dB apart at 4 to 10 dB reach only -18.6 to "
-                   "-26.8 dB at CFG_DEFAULT and -4.8 to -23.0 dB at CFG_REDUCED, with up to 38 "
+                   "-26.9 dB at CFG_DEFAULT and -13.7 to -26.0 dB at CFG_REDUCED, with up to 2 "
                    "opposite signs where |LLR| > 1, short of -30 dB")
 def test_weak_layer_against_float_kbest():
     from olm_model import kbest_accuracy, kbest_float
