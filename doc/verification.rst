@@ -1469,8 +1469,8 @@ Measured targets
      - 512
      - ``output_stall``
    * - downlink latency, layer beat to half-1 output beat, ``tready`` high
-     - constant, at most 48 cycles (specified as 22)
-     - 22 cycles on every output, half 0 one cycle earlier
+     - constant, at most 48 cycles (specified as 46, 45 at ``CFG_REDUCED``)
+     - 46 cycles on every output (45 at ``CFG_REDUCED``), half 0 one cycle earlier
      - every downlink test except ``dl_output_stall``, ``dl_soft_reset_offered_beat`` and the
        random tests
    * - downlink outputs kept during a stall
