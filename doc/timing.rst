@@ -2884,3 +2884,16 @@ stopped. Each needs at least the memory it reached, more than the machine has fr
 work, so neither layout finishes here whatever the thread count, and neither was run on an idle
 machine. The routers were run one after the other, each beside the other work of the machine but
 not beside the other layout.
+
+Synthesis of ``olm_kbest``
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth DESIGN_TOP=olm_kbest NUM_CORES=2`` was started on the RTL of kbest-rtl ``c31b0cc``
+(before the scaled distance ``α_i`` was widened to 26 bits) and stopped after 1 h 44 min, still in
+the ABC mapping of Yosys: the four tree levels, the LLR stage and the record scaling had been
+mapped and ``olm_kbest_select`` had started, at about 6 GB. It was stopped to leave the machine
+to the CI run of this work, so ``olm_kbest`` has no cell count and no slack, and its timing at
+368.64 MHz is not known. ``make synth DESIGN_TOP=olm_ulapply`` at ``CFG_REDUCED`` with the search
+inside was not run. The paths most likely to be long are the queue read, layer select and
+20 x 16 product of the first cycle, the subtract and square at the start of each level, the rank
+count and 32-way survivor select of each selection, and the 26 x 20 product of ``α_i``.
