@@ -1584,6 +1584,21 @@ Every surviving row of the mutant table says in its waiver what proves it harmle
      - reset values of ``rd_answer`` and ``capture_live`` in olm_alloc
      - eqy in ``make formal`` (``eqy/M47`` and ``eqy/M49``, with the row's own sections and cut),
        and ``formal/alloc/alloc.sby`` task ``prove`` as properties
+   * - M59
+     - comparison that limits the metric gap by ``llr_clip`` in olm_kbest_llr
+     - eqy in ``make formal`` (``eqy/M59``, 374 partitions)
+   * - M60
+     - limit of the distance scale at ``w_i = -21`` in olm_wform_record
+     - waived, equivalent while the pivot mantissas lie in 2^23 to 2^24 - 1 (below)
+   * - M61
+     - comparison that saturates the root centre in olm_kbest
+     - eqy in ``make formal`` (``eqy/M61``, with the row's own sections and cut)
+   * - M64
+     - comparison that saturates the next level's centre in olm_kbest_level
+     - eqy in ``make formal`` (``eqy/M64``, with the row's own sections and cut)
+   * - M67
+     - comparison that chooses the upper edge of the root box in ``box_base`` of olm_kbest_pkg
+     - eqy in ``make formal`` (``eqy/M67``, at olm_kbest, with the row's own sections and cut)
 
 With the common configuration eqy cannot prove a mutated reset value. It cuts the design at every
 register that both sides name alike, and the partition of the mutated register compares that
@@ -1637,8 +1652,10 @@ tests read internal signals.
 
 A row can be given its own eqy sections in ``formal/eqy/<id>.eqy``, which ``prove`` appends to the
 common configuration, and yosys commands in ``formal/eqy/<id>.cut``, which both designs run after
-``proc``, read with their hierarchy kept. Those of M47 and M49 leave the mutated register out of
-the match, so that it is compared only through the nets it drives, up to the ports of olm_alloc.
+``proc``, read with their hierarchy kept. A row in a package names the module to compare in
+``formal/eqy/<id>.top``, because eqy reads a module as its top. Those of M47 and M49 leave the
+mutated register out of the match, so that it is compared only through the nets it drives, up to
+the ports of olm_alloc.
 They merge the register's neighbours into one partition (``rd_*`` for M47, ``copy_*`` and
 ``write_*`` for M49), so that the registers that decide whether the mutated value is read start
 from their own reset values instead of being cut. The cut turns the three readers and the window
@@ -1678,7 +1695,7 @@ half at its reset value, and the direction sets the sign of every imaginary part
 With the assumption of ``formal/gram`` that the H buffer answers only during a load removed, a
 bounded run of its files at ``CFG_REDUCED`` with ``f_dir_loaded`` as the only assertion (``mode
 bmc``, depth 20) fails it at step 6, after four answers and no command. olm_hbuf answers only
-requests, so within the block the value is never read. The row stays waived, the only one.
+requests, so within the block the value is never read. The row stays waived.
 
 ``scripts/mutants.py refute`` runs the configuration of M47 on the unchanged design with
 ``rd_entry_held`` reset to all ones, that of M49 with ``copy_capture`` reset to 1 and that of M02
@@ -1687,6 +1704,30 @@ left out of the match, and fails unless eqy reports a partition not equivalent. 
 the merges above, the partition that holds the mutated register failed for all three, for M02 in
 ``abc pdr``, so the configuration finds a reset value that a port shows. The run of M02 took
 1 min 53 s. It is not part of ``make formal``.
+
+The rows M59 to M70 were drawn on the lines added since ``38cf785``, the last revision before K-best
+detection, in the units that it changed (``scripts/mutants.py draw --count 12 --since 38cf785
+--units kbest ulapply wform inv alloc ingress seq regs``). Four of their survivors move the boundary
+of a saturation or a limit to a value at which both branches give the same result, and eqy proves
+them. With one partition per bit, olm_kbest_level alone gives 18,135 partitions, so the sections of
+M61, M64 and M67 merge like-named signals into one partition each, and their cuts turn the
+submodules that the mutant does not reach into black boxes (olm_kbest_select for M64, and
+olm_kbest_scale, olm_kbest_level and olm_kbest_llr for M61 and M67). In olm_kbest the record queue
+must stay apart from the root stage. Merged with it and the level inputs, it put its 16 entries of
+state into the partition of the mutated line, and sby had not finished the second of its five steps
+after 6 minutes. M67 changes a function of ``olm_kbest_pkg``, so ``formal/eqy/M67.top`` names
+olm_kbest as the module to compare. The levels call the same function with ``root`` at 0, where the
+changed comparison is not selected. To show that the merged partitions still find a difference,
+M64's configuration was run once on the killed mutant M68, which changes a coordinate in
+olm_kbest_level, and eqy reported the partition of the coordinates not equivalent. The same was not
+done for the configuration of M61 and M67.
+
+M60 is waived. It moves the limit of the distance scale in olm_wform_record from ``w_i >= -21`` to
+``w_i > -21``. olm_inv outputs pivot mantissas in 2^23 to 2^24 - 1, and olm_recip returns ``y_r``
+in the same range, so at ``w_i = -21`` the quotient ``Q_i`` is at least 2^46 and its rounded value
+reaches the 2^25 limit in both branches. Without noise both force the distance scale to
+2^24 - 1. A port of olm_wform shows the row only with a pivot mantissa below 2^22, which olm_inv
+never outputs, and eqy at those ports cannot assume the range.
 
 The model's own tests run a second time at ``CFG_REDUCED`` after the main run, in a pytest process
 of their own, because the model reads its configuration once at import. Their JUnit file is

@@ -17,7 +17,7 @@ from xml.etree import ElementTree
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
-UNITS = ["ingress", "alloc", "seq", "gram", "inv", "wform", "wstore", "ulapply", "dlapply", "apply", "regs"]
+UNITS = ["ingress", "alloc", "seq", "gram", "inv", "wform", "wstore", "ulapply", "kbest", "dlapply", "apply", "regs"]
 TOTAL = 30
 SEED_TEXT = "olinda-mimo mutant draw"
 TIMEOUT_S = 900
@@ -225,6 +225,16 @@ def proved(row):
     return row["waiver"].startswith(PROVED)
 
 
+def proof_top(row):
+    """The module that eqy compares: the mutated file's own, or the one in formal/eqy/<id>.top.
+
+    A row in a package needs the second, because a package is not a module that eqy can read as
+    its top.
+    """
+    path = ROW_CONFIG_DIR / f"{row['id']}.top"
+    return path.read_text().strip() if path.exists() else Path(row["file"]).stem
+
+
 def row_config(mutant_id, gold, gate, top):
     """EQY_CONFIG for one row, with the row's own files in formal/eqy where it has them.
 
@@ -269,7 +279,7 @@ def prove(jobs, only=None, units=None):
             print(f"{row['id']}\tline gone")
             failures += 1
             continue
-        top = Path(row["file"]).stem
+        top = proof_top(row)
         config = work / f"{row['id']}.eqy"
         config.write_text(row_config(row["id"], ROOT, work / "gate", top))
         result = run_eqy(work, config, jobs)

@@ -143,7 +143,7 @@ the specification's rule where there is one.
 | downlink groups within -40 dB of float64 RZF, 1,000 per class | at least 99% | 99.7% (nearly colocated) to 100.0% | `make accuracy` |
 | error vector of RTL outputs, nearly colocated and 20 dB spread, 16 groups per direction | -40 dB | uplink -68.8 to -47.3 dB, downlink -69.4 to -54.6 dB | `make test` |
 | line and branch coverage of `rtl/`, test plan cover points | 90% of lines and branches, every cover point | 98.1% of lines, 98.9% of branches, 60 of 60 points | `make coverage` |
-| mutants | 30, at most two waived | 54 rows: 48 killed, 5 proved equivalent, 1 waived | `make mutants`, `make formal` |
+| mutants | 30, at most two waived | 64 rows: 53 killed, 9 proved equivalent by eqy, 2 waived | `make mutants`, `make formal` |
 | setup and hold slack of the whole block before placement | no negative slack at `WC` or `BC` | +895.4 ps setup at `WC`, -2.3 ps hold at `BC`, on commit `0a288fa` (Known issues) | `make synth DESIGN_TOP=olm_top` |
 
 Per-class accuracy, worst groups and the error budget are in `doc/model.rst`, and the timing of
@@ -242,6 +242,9 @@ None of these corrupts data or stops the block.
   (`doc/verification.rst`, Continuous integration).
 - Mutant M31 (the reset value of `half_dir` in `olm_gram`) is waived, because only an H buffer
   that answers without a request would show it, and `olm_hbuf` never does.
+- Mutant M60 (the limit of the K-best distance scale in `olm_wform_record`, one exponent step
+  apart) is waived, because only a pivot mantissa below 2^22, which `olm_inv` never outputs, shows
+  it, and eqy cannot assume that range at the ports of `olm_wform`. The table allows two waivers.
 - The downlink bank's split into `olm_wstore_dl_switch` and `olm_wstore_port` is not proved
   equivalent, and the uplink bank's split only at `CFG_REDUCED`, because those eqy runs were
   stopped or not made (`doc/verification.rst`, Refactors proved by eqy).
