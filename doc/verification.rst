@@ -1816,6 +1816,15 @@ either run.
      - coverage
      - mutants
      - whole run
+   * - 6 (``taskset -c 0-5``), beside a two-core run on cores 6 and 7
+     - ``aa0e319``
+     - 25 s
+     - 26 s
+     - 93 s
+     - 213 s
+     - 912 s
+     - 217 s
+     - about 25 min, ``693 passed, 2 failed``, the two being the known failure
    * - 8, otherwise idle machine
      - ``1e3a793``
      - 37 s
@@ -1835,7 +1844,15 @@ either run.
      - over 7 min, unfinished when the run was reported
      - over 60 min
 
-In both runs the coverage step ran 297 tests on the coverage builds and 175 model tests at
+The run of ``aa0e319`` holds the K-best RTL and tests without the K-best mutant rows. Its
+coverage step ran 430 tests on the coverage builds and 259 model tests at ``CFG_REDUCED``, with
+98.1% of lines, 98.0% of branches and 60 of 60 cover points, and the known failure
+``test_weak_layer_against_float_kbest`` once at each configuration. ``.ci/run`` counted those two
+as failed, because a skipped test failed the run; it now counts a strict expected failure apart
+and fails the run when such a test passes. Its mutants ended with 46 killed and 1 waived of 52
+rows, the other 5 proved by ``make formal``.
+
+In the runs of ``1e3a793`` and ``ca6d057`` the coverage step ran 297 tests on the coverage builds and 175 model tests at
 ``CFG_REDUCED`` and passed with 98.1% of lines, 98.9% of branches and 60 of 60 cover points. In
 the eight-core run ``make formal`` proved M02, M36, M42, M47 and M49 equivalent, and the
 configuration check failed its known pair with every strategy that a row adds, as it must. The

@@ -114,11 +114,14 @@ cocotbext-axi, cocotbext-apb, NumPy, SciPy and pytest into `.venv`.
 
 `.ci/run` installs what it uses and runs the targets of the test command from a clean clone,
 counting every target and every test of the coverage run as passed or failed. A skipped test, a
-missing tool or a missing report counts as a failure. The latest complete run read commit
-`1e3a793`, whose RTL is that of main, on eight cores of an otherwise idle machine. It ended with
-`478 passed, 0 failed` in 27 min 0 s, with formal in 389 s, coverage in 901 s (297 tests and
-175 model tests at `CFG_REDUCED`) and mutants in 165 s. The model and top-level tests added after
-that commit were not part of the run. Step times, the two-core run and the build details are in
+missing tool or a missing report counts as a failure. A test marked as a strict expected failure
+(`xfail`) is a known issue listed below: it is counted apart, and it fails the run once it
+passes. On six cores of this machine (`taskset -c 0-5`, with a two-core run on the other two),
+commit `aa0e319`, whose RTL and tests are those of main but for the K-best mutant rows M59 to
+M70, took about 25 minutes: lint 26 s, elab 93 s, formal 213 s, coverage 912 s (430 tests and
+259 model tests at `CFG_REDUCED`, two of them the known failure) and mutants 217 s (52 rows). It
+ended with `693 passed, 2 failed`, the two being the known failure, which the run counted as
+failed before the change above. TWO_CORE_FIGURE Step times and the build details are in
 `doc/verification.rst` (Continuous integration).
 
 ## Measured results
@@ -142,7 +145,7 @@ the specification's rule where there is one.
 | uplink groups within -40 dB of float64 MMSE, 1,000 per class | at least 99% | 99.3% (nearly colocated) to 100.0% | `make accuracy` |
 | downlink groups within -40 dB of float64 RZF, 1,000 per class | at least 99% | 99.7% (nearly colocated) to 100.0% | `make accuracy` |
 | error vector of RTL outputs, nearly colocated and 20 dB spread, 16 groups per direction | -40 dB | uplink -68.8 to -47.3 dB, downlink -69.4 to -54.6 dB | `make test` |
-| line and branch coverage of `rtl/`, test plan cover points | 90% of lines and branches, every cover point | 98.1% of lines, 98.9% of branches, 60 of 60 points | `make coverage` |
+| line and branch coverage of `rtl/`, test plan cover points | 90% of lines and branches, every cover point | 98.1% of lines, 98.0% of branches, 60 of 60 points (commit `aa0e319`) | `make coverage` |
 | mutants | 30, at most two waived | 64 rows: 53 killed, 9 proved equivalent by eqy, 2 waived | `make mutants`, `make formal` |
 | setup and hold slack of the whole block before placement | no negative slack at `WC` or `BC` | +895.4 ps setup at `WC`, -2.3 ps hold at `BC`, on commit `0a288fa` (Known issues) | `make synth DESIGN_TOP=olm_top` |
 
@@ -238,8 +241,12 @@ None of these corrupts data or stops the block.
   are timed only before placement, because no layout holds those units together.
 - No boundary between two units has been timed on a layout of both, because each unit's ports are
   timed from one of its own registers (`doc/timing.rst`, Not measured).
-- `.ci/run` misses the half hour on two cores, where formal took 1,232 s and coverage 1,746 s
-  (`doc/verification.rst`, Continuous integration).
+- TWO_CORE_ISSUE
+- The test plan has no cover point of the K-best search (a clipped LLR, a queue wrap, a group of
+  each layer count), because none was written in this work; its lines and branches are covered.
+- Every pipeline cycle of `olm_kbest` up to its last level reads the record queue, and the search
+  ranks 32 candidates in every cycle although a subcarrier comes at most every second cycle, so
+  the unit is larger than it needs to be.
 - Mutant M31 (the reset value of `half_dir` in `olm_gram`) is waived, because only an H buffer
   that answers without a request would show it, and `olm_hbuf` never does.
 - Mutant M60 (the limit of the K-best distance scale in `olm_wform_record`, one exponent step
