@@ -1825,6 +1825,15 @@ either run.
      - 912 s
      - 217 s
      - about 25 min, ``693 passed, 2 failed``, the two being the known failure
+   * - 2 (``taskset -c 6,7``), beside the six-core run above
+     - ``aa0e319``
+     - 21 s
+     - 22 s
+     - 97 s
+     - 534 s
+     - 1,575 s
+     - 495 s
+     - 45 min 48 s, ``693 passed, 2 failed``, the two being the known failure
    * - 8, otherwise idle machine
      - ``1e3a793``
      - 37 s

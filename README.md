@@ -121,8 +121,13 @@ commit `aa0e319`, whose RTL and tests are those of main but for the K-best mutan
 M70, took about 25 minutes: lint 26 s, elab 93 s, formal 213 s, coverage 912 s (430 tests and
 259 model tests at `CFG_REDUCED`, two of them the known failure) and mutants 217 s (52 rows). It
 ended with `693 passed, 2 failed`, the two being the known failure, which the run counted as
-failed before the change above. TWO_CORE_FIGURE Step times and the build details are in
-`doc/verification.rst` (Continuous integration).
+failed before the change above. On the other two cores (`taskset -c 6,7`) the same commit took
+45 min 48 s (lint 22 s, elab 97 s, formal 534 s, coverage 1,575 s, mutants 495 s) with the same
+result, against over 60 minutes for commit `ca6d057` before the changes to the proofs and the
+test list. The twelve K-best mutant rows added after `aa0e319` were run alone (7 killed by their
+tests, and the eqy proofs of M59, M61, M64 and M67 passed), and the whole run of the final tree
+was not made here. Step times and the build details are in `doc/verification.rst` (Continuous
+integration).
 
 ## Measured results
 
@@ -241,7 +246,9 @@ None of these corrupts data or stops the block.
   are timed only before placement, because no layout holds those units together.
 - No boundary between two units has been timed on a layout of both, because each unit's ports are
   timed from one of its own registers (`doc/timing.rst`, Not measured).
-- TWO_CORE_ISSUE
+- `.ci/run` misses the half hour on two cores: 45 min 48 s on commit `aa0e319` beside a run on the
+  other six cores, most of it the coverage builds of the full-size `olm_top` (coverage 1,575 s)
+  (`doc/verification.rst`, Continuous integration).
 - The test plan has no cover point of the K-best search (a clipped LLR, a queue wrap, a group of
   each layer count), because none was written in this work; its lines and branches are covered.
 - Every pipeline cycle of `olm_kbest` up to its last level reads the record queue, and the search
