@@ -379,10 +379,13 @@ Output FIFO
 -----------
 
 The FIFO holds 512 beats. It is built from two one-port RAMs of 256 entries (``olm_ram_sp``),
-written alternately, because a one-port RAM cannot be written and read in the same cycle. A write
-has priority, and a read of the other bank goes ahead in the same cycle. Read data pass through a
-three-entry register stage (``olm_apply_fifo_out``) to the output register, so the FIFO can be
-drained at one beat per cycle.
+written alternately, because a one-port RAM cannot be written and read in the same cycle. A read
+has priority, and a write to the other bank goes ahead in the same cycle. A beat whose bank is
+being read is placed in a one-entry register and written in the next cycle, when the read has
+moved to the other bank. Output beats are at least two cycles apart, so the register is free
+again before the next beat arrives. Read data pass through a three-entry register stage
+(``olm_apply_fifo_out``) to the output register, so the FIFO can be drained at one beat per cycle
+while beats are written.
 
 A beat is written when fewer than 512 beats are held, counting every beat between the FIFO write
 and the output handshake, including the beat offered on ``m_ul_layer``. Otherwise the beat is

@@ -30,6 +30,11 @@ module olm_ulapply_fifo #(
   logic [      CW-1:0] held;
   logic                full;
   logic                write;
+  logic                defer;
+  logic                ram_write;
+  logic [   WIDTH-1:0] ram_wdata;
+  logic                late_valid;
+  logic [   WIDTH-1:0] late_data;
   logic                read;
   logic                read_q;
   logic                read_bank_q;
@@ -49,9 +54,14 @@ module olm_ulapply_fifo #(
   assign wr_bank = wr_ptr[0];
   assign rd_bank = rd_ptr[0];
 
-  // a write owns its bank for the cycle, the read waits
-  assign read = (ram_count != '0) && !(write && (wr_bank == rd_bank)) &&
-                ((32'(stage_count) + 32'(read_q)) < STAGE_DEPTH);
+  // the read goes first, so that a backlog leaves at one beat per cycle
+  assign read = (ram_count != '0) && ((32'(stage_count) + 32'(read_q)) < STAGE_DEPTH);
+
+  // A beat that meets a read of its bank is written one cycle later from late_data. The read has
+  // then moved to the other bank, and the next beat is at least two cycles away.
+  assign defer = write && read && (wr_bank == rd_bank);
+  assign ram_write = (write && !defer) || late_valid;
+  assign ram_wdata = late_valid ? late_data : WIDTH'(in_data);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,19 +69,27 @@ module olm_ulapply_fifo #(
       rd_ptr      <= '0;
       ram_count   <= '0;
       held        <= '0;
+      late_valid  <= 1'b0;
       read_q      <= 1'b0;
       read_bank_q <= 1'b0;
     end else begin
-      if (write) begin
+      if (ram_write) begin
         wr_ptr <= wr_ptr + 1'b1;
       end
       if (read) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      ram_count   <= ram_count + CW'(write) - CW'(read);
+      ram_count   <= ram_count + CW'(ram_write) - CW'(read);
       held        <= held + CW'(write) - CW'(stage_pop);
+      late_valid  <= defer;
       read_q      <= read;
       read_bank_q <= rd_bank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (defer) begin
+      late_data <= WIDTH'(in_data);
     end
   end
 
@@ -81,7 +99,7 @@ module olm_ulapply_fifo #(
     logic               bank_re;
     logic [BANK_AW-1:0] bank_addr;
 
-    assign bank_we   = write && (wr_bank == 1'(b));
+    assign bank_we   = ram_write && (wr_bank == 1'(b));
     assign bank_re   = read && (rd_bank == 1'(b));
     assign bank_addr = bank_we ? wr_ptr[PTR_W-1:1] : rd_ptr[PTR_W-1:1];
 
@@ -93,7 +111,7 @@ module olm_ulapply_fifo #(
         .en   (bank_we || bank_re),
         .we   (bank_we),
         .addr (bank_addr),
-        .wdata(WIDTH'(in_data)),
+        .wdata(ram_wdata),
         .rdata(bank_rdata[b])
     );
   end
@@ -120,15 +138,18 @@ module olm_ulapply_fifo #(
 `ifndef SYNTHESIS
   // occupancy by address, kept apart from the pointers and counts
   logic        [DEPTH-1:0] ram_used;
+  int unsigned             ram_words;
   int unsigned             words;
 
-  assign words = $countones(ram_used) + 32'(read_q) + 32'(stage_count) + 32'(m_valid && m_last);
+  assign ram_words = $countones(ram_used);
+  assign words = ram_words + 32'(late_valid) + 32'(read_q) + 32'(stage_count) +
+                 32'(m_valid && m_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_used <= '0;
     end else begin
-      if (write) begin
+      if (ram_write) begin
         ram_used[wr_ptr] <= 1'b1;
       end
       if (read) begin
@@ -174,7 +195,16 @@ module olm_ulapply_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) write |-> words < DEPTH);
 
   a_write_free_word :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> !ram_used[wr_ptr]);
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> !ram_used[wr_ptr]);
+
+  a_write_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid);
+
+  a_bank_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write && read |-> wr_bank != rd_bank);
+
+  a_late_write :
+  assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> ram_write && !write);
 
   a_read_held_word :
   assert property (@(posedge clk) disable iff (!rst_n) read |-> ram_used[rd_ptr]);
