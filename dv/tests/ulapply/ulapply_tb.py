@@ -275,6 +275,7 @@ class Bench:
         self.sat_total = 0
         self.sent_at = {}
         self.latencies = []
+        self.idle_cycles = []
 
     async def start(self):
         dut = self.dut
@@ -306,11 +307,17 @@ class Bench:
                     self.latencies.append(round((now - self.sent_at.pop(key)) / PERIOD_NS))
                 self.received.append((int(dut.m_ul_layer_tdata.value), user,
                                       int(dut.m_ul_layer_tlast.value)))
+            elif ready and self.sent_at:
+                # the oldest beat sent and not yet out is due once its nominal latency has passed
+                if now - next(iter(self.sent_at.values())) >= OUT_LATENCY * PERIOD_NS:
+                    self.idle_cycles.append(round(now / PERIOD_NS))
             evt = unpack(EVT, int(dut.evt.value))
             self.missing_events += evt["missing"]
             self.sat_total += evt["sat_count"]
             if evt["fifo_drop"]:
-                self.drop_events.append((evt["drop_slot"], evt["drop_symbol"], evt["drop_subc"]))
+                key = (evt["drop_slot"], evt["drop_symbol"], evt["drop_subc"])
+                self.drop_events.append(key)
+                self.sent_at.pop(key, None)
 
     def set_clip(self, clip):
         self.llr_clip = clip
@@ -470,6 +477,64 @@ async def backpressure_and_drop(dut):
     tb.ready_prob = 1.0
     await tb.drain(FIFO_DEPTH + 100)
     tb.check()
+
+
+@cocotb.test()
+async def drain_after_stall(dut):
+    """Subcarriers back to back without end, one output beat every two cycles: after a long stall
+    the backlog leaves at one beat per cycle, the latency returns to its nominal value, and a
+    second stall of the same length loses nothing."""
+    tb = Bench(dut, n_prb=4, seed=17)
+    v1 = ver_word(6, 0)
+    w1 = {0: Weights(tb.rng, 0, NUM_LAYER)}
+    tb.store.publish(0, v1, w1[0])
+    await tb.start()
+    await tb.drain(30)
+    stall = 600
+    settle = stall + 100
+    streaming = [True]
+
+    async def stream():
+        count = 0
+        while streaming[0]:
+            slot, symbol = divmod(count, 14)
+            await tb.symbol(6 + slot, symbol, v1, [NUM_LAYER], ["use"], w1)
+            count += 1
+
+    cocotb.start_soon(stream())
+    await tb.drain(OUT_LATENCY + 100)
+    assert tb.latencies and all(t == OUT_LATENCY for t in tb.latencies), \
+        f"latencies {sorted(set(tb.latencies))}"
+
+    # first stall, then a backlog of stall / 2 beats that shrinks by one beat every two cycles
+    tb.ready_prob = 0.0
+    await tb.drain(stall)
+    tb.ready_prob = 1.0
+    await tb.drain(settle)
+    settled = len(tb.latencies)
+    await tb.drain(200)
+    assert not tb.idle_cycles, \
+        f"tvalid low with beats waiting in {len(tb.idle_cycles)} cycles from {tb.idle_cycles[0]}"
+    assert all(t == OUT_LATENCY for t in tb.latencies[settled:]), \
+        f"latencies after the drain {sorted(set(tb.latencies[settled:]))}"
+
+    # second stall
+    tb.ready_prob = 0.0
+    await tb.drain(stall)
+    assert not tb.drop_events, f"{len(tb.drop_events)} beats dropped in the second stall"
+    tb.ready_prob = 1.0
+    await tb.drain(settle)
+    settled = len(tb.latencies)
+    await tb.drain(100)
+    streaming[0] = False
+    await tb.drain(2 * 12 * tb.n_prb + OUT_LATENCY + 20)
+    assert not tb.sent_at, f"{len(tb.sent_at)} beats not out"
+    tb.check()
+    assert not tb.idle_cycles, \
+        f"tvalid low with beats waiting in {len(tb.idle_cycles)} cycles from {tb.idle_cycles[0]}"
+    assert all(t == OUT_LATENCY for t in tb.latencies[settled:]), \
+        f"latencies after the drain {sorted(set(tb.latencies[settled:]))}"
+    assert not tb.drop_events
 
 
 @cocotb.test()
