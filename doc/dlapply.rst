@@ -388,9 +388,11 @@ Output FIFO
 The FIFO holds 256 subcarriers, one per word of a one-port RAM (``olm_ram_sp``, 256 words of two
 beats with their ``tuser`` and ``tlast``, 2,172 bits). A write has priority and a read takes a cycle
 without a write. Writes are at least two cycles apart, so reads are never starved. Read data pass
-through a two-word register stage to the output register (``olm_apply_fifo_out`` with two parts per
-entry), which takes half 0 and then half 1 of the oldest word, so the FIFO can be drained at one
-beat per cycle.
+through a three-word register stage to the output register (``olm_apply_fifo_out`` with two parts
+per entry), which takes half 0 and then half 1 of the oldest word, so the FIFO can be drained at one
+beat per cycle. The third word lets a read go ahead in the idle cycle of a gap in the input, because
+the next write then takes the cycle that the read would otherwise have used. ``m_dl_ant_tvalid``
+is low only while every held subcarrier was written in the last three cycles.
 
 A subcarrier is written when fewer than 256 are held, counting every subcarrier from its FIFO
 write to the handshake of its half-1 beat. Otherwise both of its beats are dropped and

@@ -19,7 +19,9 @@ module olm_dlapply_fifo #(
   localparam int unsigned AW = $clog2(DEPTH);
   localparam int unsigned CW = $clog2(DEPTH + 1);
   localparam int unsigned WIDTH = NUM_HALF * $bits(T);
-  localparam int unsigned STAGE_DEPTH = 2;
+  // The third word lets a read go ahead in the gap cycle of the input stream. With two words the
+  // read that a shifted write displaces comes a cycle late, and the output idles.
+  localparam int unsigned STAGE_DEPTH = 3;
   localparam int unsigned STAGE_CW = $clog2(STAGE_DEPTH + 1);
 
   logic [      AW-1:0] wr_ptr;
@@ -114,6 +116,20 @@ module olm_dlapply_fifo #(
     end
   end
 
+  // words written in the last three cycles, which an empty FIFO cannot offer yet
+  logic        [2:0] recent_writes;
+  int unsigned       young_words;
+
+  assign young_words = $countones(recent_writes);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_writes <= '0;
+    end else begin
+      recent_writes <= {recent_writes[1:0], write};
+    end
+  end
+
   a_in_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid);
 
@@ -137,6 +153,10 @@ module olm_dlapply_fifo #(
   a_empty_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
     write && (held == '0) && !m_valid |-> ##4 m_valid && !m_half);
+
+  // no idle output cycle while an older word is held
+  a_no_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_valid |-> 32'(held) <= young_words);
 `endif
 
 endmodule
