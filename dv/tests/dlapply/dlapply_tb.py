@@ -949,6 +949,81 @@ async def fifo_full_drops(dut):
 
 
 @cocotb.test()
+async def drain_through_gaps(dut):
+    """Layer beats two cycles apart with one more idle cycle after every 50th, and tready low for
+    the first 200 cycles of the stream. Once tready is high the output never idles while a
+    subcarrier is due, so every gap in the stream takes a cycle off the backlog."""
+    tb = Bench(dut, n_prb=20, seed=53)
+    await tb.start()
+    weights = {g: tb.weights(g, NUM_LAYER) for g in range(tb.groups)}
+    await load_versions(tb, weights, slot=6)
+    n_sc = 12 * tb.n_prb
+    trace = []
+    done = {}
+
+    async def sample():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            valid = int(dut.m_dl_ant_tvalid.value)
+            ready = int(dut.m_dl_ant_tready.value)
+            trace.append((now_cycle(), valid, ready))
+            if valid and ready:
+                user = unpack(USER, int(dut.m_dl_ant_tuser.value))
+                if user["half"]:
+                    done[(user["symbol"], user["subc"])] = now_cycle()
+
+    async def release():
+        await tb.drain(200)
+        tb.ready_prob = 1.0
+
+    cocotb.start_soon(sample())
+    tb.ready_prob = 0.0
+    cocotb.start_soon(release())
+    ports = []
+    for n in range(2 * n_sc):
+        symbol, subc = divmod(n, n_sc)
+        ports.append((now_cycle(), (SWITCH + symbol, subc)))
+        gap = 3 if n % 50 == 49 else 2
+        await tb.beat(6, SWITCH + symbol, subc, NUM_LAYER, subc == n_sc - 1, gap)
+    await tb.drain(400)
+    tb.check()
+    assert not tb.drop_events
+
+    # a subcarrier is due from the cycle its half 0 leaves an empty unit
+    start = ports[0][0]
+    release_at = next(cycle for cycle, _, ready in trace if cycle >= start and ready)
+    finish = [done[key] for _, key in ports]
+    idle = []
+    waiting = 0
+    for cycle, valid, ready in trace:
+        while waiting < len(ports) and finish[waiting] < cycle:
+            waiting += 1
+        due = waiting < len(ports) and ports[waiting][0] + HALF1_LATENCY - 1 <= cycle
+        if ready and not valid and due:
+            idle.append(cycle - start)
+    assert not idle, f"m_dl_ant_tvalid low with tready high and a subcarrier due in " \
+        f"{len(idle)} cycles, the first at stream cycles {idle[:4]}"
+
+    # one beat per cycle from the release on, never earlier than through an empty unit
+    ideal = []
+    free = release_at
+    for port, _ in ports:
+        half0 = max(port + HALF1_LATENCY - 1, free)
+        ideal.append(half0 + 1 - port)
+        free = half0 + 2
+    latencies = [end - port for end, (port, _) in zip(finish, ports)]
+    assert ideal[-1] < ideal[0], "no gap comes while the backlog lasts"
+    assert latencies[-1] < latencies[0], \
+        f"the backlog did not shrink, half-1 latency {latencies[0]} first, {latencies[-1]} last"
+    assert latencies == ideal, \
+        next(f"subcarrier {n}: half-1 latency {got}, expected {want}"
+             for n, (got, want) in enumerate(zip(latencies, ideal)) if got != want)
+    dut._log.info("half-1 latency %d cycles after the release, %d at the end of the stream",
+                  latencies[0], latencies[-1])
+
+
+@cocotb.test()
 async def soft_reset_holds_offered_beat(dut):
     """A datapath reset keeps the offered beat until it is accepted and offers no other; a beat in
     the first cycle after the reset is taken and is missing, because the reset cleared every
