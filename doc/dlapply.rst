@@ -473,7 +473,8 @@ The RTL checks in simulation:
 
 The FIFO keeps its own record of occupied RAM addresses and read stage entries, apart from its
 pointers and counts, and checks that no word is written into an occupied address or entry, that
-none is read from an empty one, and that it never holds more than 256 words. The output tag
+none is read from an empty one, and that it never holds more than 256 words. It also checks that the output is never idle while
+a word written more than three cycles before is held. The output tag
 carries the checks described in the uplink detection document.
 
 Unit testbench
@@ -534,6 +535,10 @@ checked against ``44 + ceil(log2(num_layer) / 2)`` cycles (46, and 45 with 4 lay
      - random ``tready`` while beats stream at full rate
    * - ``fifo_full_drops``
      - 256 subcarriers kept with ``tready`` low, every later one reported, then drained
+   * - ``drain_through_gaps``
+     - ``tready`` low for 200 cycles, then beats every two cycles with an extra idle cycle after
+       every 50th, no idle output cycle while a subcarrier waits, and the latency shorter by one
+       cycle at each gap
    * - ``soft_reset_holds_offered_beat``
      - the offered beat is held through a datapath reset, a beat in the first cycle after it is
        missing

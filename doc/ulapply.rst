@@ -460,7 +460,9 @@ otherwise.
 
 The FIFO keeps its own record of occupied RAM addresses, apart from its pointers and counts, and
 checks that no beat is written into an occupied address, that none is read from a free one, and
-that it never holds more than 512 beats. It also queues a copy of every written beat, and each
+that it never holds more than 512 beats. It checks that input beats are at least two cycles
+apart, that a RAM bank is never read and written in the same cycle, and that a deferred beat is
+written in the next cycle. It also queues a copy of every written beat, and each
 beat accepted on ``m_ul_layer`` must be the oldest copy, with the same payload. A beat held on
 the output through a datapath reset is exempt from this check. The read register stage checks its
 count against its own record of entries, and that no entry is overwritten or loaded while empty.
@@ -493,3 +495,7 @@ rows of a request after a random delay.
        the version it asks for or flagged missing
    * - ``resets_in_traffic``
      - system and datapath resets in mid-symbol and a beat in the first cycle after each
+   * - ``drain_after_stall``
+     - subcarriers back to back while ``tready`` is low for 600 cycles, then no idle output cycle
+       while beats wait, the nominal latency again once the backlog has left, and no drop in a
+       second stall of 600 cycles
