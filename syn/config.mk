@@ -16,6 +16,11 @@ export SDC_FILE         = $(OLM_ROOT)/syn/constraint.sdc
 export PRE_CTS_TCL           = $(OLM_ROOT)/syn/cts_timing.tcl
 export POST_FINAL_REPORT_TCL = $(OLM_ROOT)/syn/layout_report.tcl
 
+# Every OpenROAD step sources PLATFORM_TCL before it reads the design. The platform sets it
+# after this file is read, so it is overridden here, and syn/platform.tcl sources the
+# platform's own script.
+override export PLATFORM_TCL = $(OLM_ROOT)/syn/platform.tcl
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
