@@ -142,18 +142,22 @@ GATE_TOP     ?= olm_regs
 GATE_NETLIST ?= build/pnr/$(GATE_TOP)/results/asap7/$(GATE_TOP)/$(FLOW_VARIANT)/6_final.v
 REGS_NETLIST ?= build/pnr/olm_regs/results/asap7/olm_regs/$(FLOW_VARIANT)/6_final.v
 
-# outputs read only with their valid, or at a fixed latency after a request, are not checked
-GATE_DATA_olm_seq     = free_hslot gram_cmd inv_cmd wf_cmd 'evt[25:0]'
+# Outputs read only with their valid, or at a fixed latency after a request, are not checked.
+# Event payloads are named by field, and scripts/gate_sim.py takes their bits from the RTL.
+GATE_DATA_olm_seq     = free_hslot gram_cmd inv_cmd wf_cmd \
+                        evt.dir evt.group evt.latency evt.pivot evt.timeout
 GATE_DATA_olm_alloc   = ce_rsp ul_rsp dl_rsp
 GATE_DATA_olm_hbuf    = rd0_rsp_data rd1_rsp_data
 GATE_DATA_olm_gram    = a
 GATE_DATA_olm_wstore  = pf_row
-GATE_DATA_olm_ulapply = 'evt[31:0]'
+GATE_DATA_olm_ulapply = evt.drop_slot evt.drop_symbol evt.drop_subc
 GATE_DATA_olm_dlapply = occ
 GATE_DATA_olm_inv_out = ainv
 GATE_DATA_olm_inv_pivot = r r_ctx r_row
 GATE_DATA_olm_ingress = ul_beat ul_slot ce_alloc_req ul_alloc_req dl_alloc_req dl_beat \
-                        hbuf_wr_addr hbuf_wr_data job dl_slot srs 'evt[45:35]' 'evt[31:0]'
+                        hbuf_wr_addr hbuf_wr_data job dl_slot srs \
+                        evt.ce_cause evt.ce_group evt.ce_dir \
+                        evt.dl_ov_slot evt.dl_ov_symbol evt.dl_ov_subc
 GATE_DATA            ?= $(GATE_DATA_$(GATE_TOP))
 
 # the routed netlists of the hardened blocks of a parent, as block:variant
@@ -168,6 +172,7 @@ block_netlist = build/pnr/$(1)/results/asap7/$(1)/$(2)/6_final.v
 gate: venv
 	$(PY) scripts/gate_sim.py reset $(GATE_NETLIST) $(GATE_TOP) --work build/gate/$(GATE_TOP) \
 	  $(if $(strip $(GATE_DATA)),--data $(GATE_DATA)) \
+	  $(if $(strip $(VERILOG_TOP_PARAMS)),--params $(VERILOG_TOP_PARAMS)) \
 	  $(if $(strip $(GATE_BLOCKS)),--blocks $(foreach block,$(GATE_BLOCKS),$(call block_netlist,$(word 1,$(subst :, ,$(block))),$(word 2,$(subst :, ,$(block))))))
 
 # counter_saturates forces an RTL counter by its name, which the netlist does not have

@@ -1756,9 +1756,15 @@ data are unknown after a cycle without a read.
 name another). Every reset input of the module (``rst_n`` and every other one-bit input named
 ``*_rst_n``) is asserted from time 0 for 8 cycles and then released in the same cycle, every
 other input but ``clk`` is held at 0, and the check fails if any output bit is X at the end of
-reset or in the 4 cycles after it. Outputs or bit ranges that are only read with a valid
-(``--data``) are left out of the check. ``make gate`` takes that list for each unit from
-``GATE_DATA_<module>`` in the Makefile, and ``GATE_DATA`` can replace it.
+reset or in the 4 cycles after it. Outputs that are only read with a valid (``--data``) are
+left out of the check. ``make gate`` takes that list for each unit from ``GATE_DATA_<module>``
+in the Makefile, and ``GATE_DATA`` can replace it.
+
+A payload inside a struct output is named by its field (``evt.ce_group``), never by bit
+numbers. ``scripts/gate_sim.py`` elaborates the module from ``rtl/olm_top.f`` in slang, with the
+parameters of ``VERILOG_TOP_PARAMS``, and takes the bits of each field from the port's type, so
+the list follows the package. The check fails when a field or port does not exist or when the
+port's width in the netlist differs from the RTL, which shows a netlist of other RTL.
 
 ``make gate-regs`` runs the register testbench (``dv/tests/regs``) on the routed ``olm_regs``.
 The testbench wrapper and ``olm_alloc`` stay RTL, written out as Verilog by Yosys because Icarus
@@ -1869,9 +1875,10 @@ its eight multipliers as cells, and ``make gate`` reads the routed netlist of ``
 
 In ``olm_ingress`` the payloads left out are the beats, slot and job outputs, the three
 allocation requests, the H buffer write address and data, and the fields of ``evt`` that go with
-a CE drop (``evt[45:35]``: cause, group, direction) and a downlink overflow (``evt[31:0]``: slot,
-symbol, subcarrier). Its valids and the event flags themselves are checked. Without that list
-the check fails on the same netlist with those 10 outputs unknown after reset.
+a CE drop (``ce_cause``, ``ce_group`` and ``ce_dir``) and a downlink overflow (``dl_ov_slot``,
+``dl_ov_symbol`` and ``dl_ov_subc``). Its valids and the event flags themselves are checked,
+the K-best strobes ``kbest_accept`` and ``kbest_linear`` among them. Without that list the check
+fails on the same netlist with those 10 outputs unknown after reset.
 
 Units with two resets
 """""""""""""""""""""

@@ -2,10 +2,12 @@
 """Gate-level simulation of a synthesized or routed netlist in Icarus Verilog with the ASAP7 cells."""
 
 import argparse
+import json
 import os
 import re
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -174,15 +176,113 @@ def top_ports(netlist, top):
     return ports
 
 
-def data_ranges(specs):
-    """Bit ranges by port, from names (the whole port) or slices such as evt[25:0]."""
+def elaborated_ports(top, params):
+    """Ports of the RTL top by name, and the symbols and scopes of slang's AST of rtl/olm_top.f."""
+    overrides = []
+    for name, value in zip(params[::2], params[1::2]):
+        overrides += ["-G", f"{name}={value}"]
+    with tempfile.TemporaryDirectory() as work:
+        ast = Path(work) / "ast.json"
+        build = subprocess.run(["slang", "-q", "-D", "SYNTHESIS",
+                                "-F", str(ROOT / "rtl" / "olm_top.f"), "--top", top, *overrides,
+                                "--ast-json", str(ast), "--ast-json-detailed-types"],
+                               capture_output=True, text=True)
+        if build.returncode != 0 or not ast.is_file():
+            raise SystemExit(f"slang could not elaborate {top}:\n{build.stdout}{build.stderr}")
+        tree = json.loads(ast.read_text())
+
+    # A type is referred to as "<address> <scope>.<name>" or "<address> <package>::<name>". The
+    # address of a type parameter's own type is not that of its symbol, so the name is the
+    # fallback, looked up in the packages and in the top's body.
+    symbols = {}
+    scopes = {}
+    nodes = [tree]
+    while nodes:
+        node = nodes.pop()
+        if isinstance(node, dict):
+            if "addr" in node:
+                symbols.setdefault(node["addr"], node)
+            if node.get("kind") == "Package":
+                scopes[node["name"]] = {member.get("name"): member for member in node["members"]}
+            nodes.extend(node.values())
+        elif isinstance(node, list):
+            nodes.extend(node)
+    instance = next((node for node in tree["design"]["members"]
+                     if node.get("kind") == "Instance" and node.get("name") == top), None)
+    if instance is None:
+        raise SystemExit(f"no instance of {top} in slang's AST")
+    members = instance["body"]["members"]
+    scopes[top] = {member.get("name"): member for member in members if member.get("kind") != "Port"}
+    ports = {member["name"]: member for member in members if member.get("kind") == "Port"}
+    return ports, {"symbols": symbols, "scopes": scopes}
+
+
+def resolve_type(node, ast):
+    """The type behind references, type parameters and aliases."""
+    while True:
+        if isinstance(node, str):
+            address, name = node.split(maxsplit=1)
+            scope, _, member = name.replace("::", ".").rpartition(".")
+            node = ast["symbols"].get(int(address)) or ast["scopes"].get(scope, {}).get(member)
+            if node is None:
+                raise SystemExit(f"the type {name} in slang's AST refers to no symbol")
+        elif node.get("kind") in ("TypeParameter", "Port", "Variable", "Net"):
+            node = node["type"]
+        elif node.get("kind") == "TypeAlias":
+            node = node["target"]
+        else:
+            return node
+
+
+def type_width(node, ast):
+    node = resolve_type(node, ast)
+    kind = node.get("kind")
+    if kind == "ScalarType":
+        return 1
+    if kind == "PackedArrayType":
+        high, low = map(int, re.fullmatch(r"\[(-?\d+):(-?\d+)\]", node["range"]).groups())
+        return (abs(high - low) + 1) * type_width(node["elementType"], ast)
+    if kind == "PackedStructType":
+        return sum(type_width(field["type"], ast) for field in node["members"]
+                   if field.get("kind") == "Field")
+    if kind == "EnumType":
+        return type_width(node["baseType"], ast)
+    raise SystemExit(f"no width for a {kind} in slang's AST")
+
+
+def data_ranges(specs, top, params, widths):
+    """Bit ranges by port, from names (the whole port) or fields of a packed struct port
+    (evt.ce_group), whose offsets come from the elaborated RTL, so they follow the package."""
     ranges = {}
+    ports = ast = None
     for spec in specs:
-        match = re.fullmatch(r"(\w+)(?:\[(\d+):(\d+)\])?", spec)
+        match = re.fullmatch(r"(\w+)(?:\.(\w+))?", spec)
         if not match:
             raise SystemExit(f"cannot read data output {spec}")
-        name, high, low = match.groups()
-        ranges.setdefault(name, []).append(None if high is None else (int(high), int(low)))
+        name, field_name = match.groups()
+        if field_name is None:
+            ranges.setdefault(name, []).append(None)
+            continue
+
+        if ports is None:
+            ports, ast = elaborated_ports(top, params)
+        if name not in ports:
+            raise SystemExit(f"{top} has no port {name} in the RTL")
+        struct = resolve_type(ports[name], ast)
+        if struct.get("kind") != "PackedStructType":
+            raise SystemExit(f"port {name} of {top} is not a packed struct")
+        width = type_width(struct, ast)
+        if name in widths and widths[name] != width:
+            raise SystemExit(f"port {name} has {widths[name]} bits in the netlist and {width} "
+                             f"in the RTL, so the netlist is not of this RTL")
+        field = next((member for member in struct["members"]
+                      if member.get("kind") == "Field" and member["name"] == field_name), None)
+        if field is None:
+            raise SystemExit(f"port {name} of {top} has no field {field_name}")
+        low = field["bitOffset"]
+        high = low + type_width(field["type"], ast) - 1
+        print(f"data field {name}.{field_name} is {name}[{high}:{low}]")
+        ranges.setdefault(name, []).append((high, low))
     return ranges
 
 
@@ -260,7 +360,8 @@ def reset_inputs(ports):
 
 def check_reset(args):
     ports = top_ports(args.netlist, args.top)
-    data = data_ranges(args.data)
+    widths = {name: width for _, name, width in ports}
+    data = data_ranges(args.data, args.top, args.params, widths)
     names = {name for _, name, _ in ports}
     resets = args.reset or reset_inputs(ports)
     if not resets:
@@ -352,7 +453,11 @@ def main():
     reset.add_argument("--reset", nargs="*", default=[],
                        help="reset inputs, by default every one-bit input named rst_n or *_rst_n")
     reset.add_argument("--data", nargs="*", default=[],
-                       help="outputs or bit ranges (evt[25:0]) qualified by a valid, left unchecked")
+                       help="outputs or fields of a struct output (evt.ce_group) qualified by a "
+                            "valid, left unchecked")
+    reset.add_argument("--params", nargs="*", default=[],
+                       help="parameters of the netlist's top as name and value pairs, as in "
+                            "VERILOG_TOP_PARAMS, for the field offsets")
     reset.add_argument("--blocks", nargs="*", type=Path, default=[],
                        help="routed netlists of the hardened blocks that the netlist instantiates")
 
