@@ -142,6 +142,24 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# Assertion of the datapath reset, through the flops that it clears, into registers on the
+# system reset. The arcs are enabled by syn/platform.tcl, and "none" means no such path.
+puts $file "preset and clear arcs [sta::preset_clr_arcs_enabled]"
+source [file join [file dirname [info script]] reset_crossing.tcl]
+set crossing [reset_crossing]
+foreach corner $::env(CORNERS) {
+  foreach {delay check} {max setup min hold} {
+    set slack none
+    if {$crossing ne {}} {
+      set path_ends [find_timing_paths -path_delay $delay -scenes $corner {*}$crossing]
+      if {[llength $path_ends] > 0} {
+        set slack [format %.1f [get_property [lindex $path_ends 0] slack]]
+      }
+    }
+    puts $file "reset crossing $check $corner $slack"
+  }
+}
 close $file
 
 report_tns -max -digits 1 >> $report
@@ -151,3 +169,11 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -scenes $corner -digits 1 >> $report
 }
 report_check_types -max_slew -max_capacitance -violators >> $report
+if {$crossing ne {}} {
+  foreach corner $::env(CORNERS) {
+    foreach delay {max min} {
+      report_checks -path_delay $delay -scenes $corner {*}$crossing \
+        -fields {fanout input_pins} -digits 1 >> $report
+    }
+  }
+}

@@ -8,6 +8,8 @@ from pathlib import Path
 
 CHECKS = [f"{check} {corner}" for corner in ("WC", "BC")
           for check in ("setup", "recovery", "hold", "removal")]
+CROSSING = [f"reset crossing {check} {corner}" for corner in ("WC", "BC")
+            for check in ("setup", "hold")]
 NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
 FIGURES = {
     "cells": rf"cells {NUMBER}",
@@ -21,7 +23,8 @@ FIGURES = {
     "unset min delays": rf"ports without a minimum delay {NUMBER}",
     "unset max delays": rf"ports without a maximum delay {NUMBER}",
     "async pins": rf"asynchronous pins {NUMBER}",
-    **{check: rf"{check} {NUMBER}" for check in CHECKS},
+    "clear arcs": rf"preset and clear arcs {NUMBER}",
+    **{check: rf"{check} {NUMBER}" for check in CHECKS + CROSSING},
 }
 ELAPSED = re.compile(r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\."
                      r".*Peak memory: ([0-9]+)KB", re.M)
@@ -41,7 +44,7 @@ def main():
     figures = {}
     for name, pattern in FIGURES.items():
         match = re.search(rf"^{pattern}$", text, re.M)
-        if not match and name.split()[0] in ("recovery", "removal") \
+        if not match and (name.split()[0] in ("recovery", "removal") or name in CROSSING) \
                 and re.search(rf"^{name} none$", text, re.M):
             figures[name] = None
             continue
@@ -80,17 +83,21 @@ def main():
         if value is None:
             text = "none"
         else:
-            text = f"{value:.1f}" if name in CHECKS or "area" in name else f"{value:g}"
-        print(f"{name:16} {text}")
-    print(f"{'wall time':16} {int(seconds // 3600)} h {int(seconds % 3600 // 60)} min "
+            text = f"{value:.1f}" if name in CHECKS + CROSSING or "area" in name else f"{value:g}"
+        print(f"{name:26} {text}")
+    print(f"{'wall time':26} {int(seconds // 3600)} h {int(seconds % 3600 // 60)} min "
           f"{int(seconds % 60)} s over {len(logs)} steps")
-    print(f"{'peak memory':16} {memory / 1024 / 1024:.2f} GiB")
+    print(f"{'peak memory':26} {memory / 1024 / 1024:.2f} GiB")
 
     # a slack printed as -0.0 is still negative
     failures = [name for name in ("unrouted nets", "DRC", "unset min delays", "unset max delays")
                 if figures[name] != 0]
-    failures += [check for check in CHECKS
+    failures += [check for check in CHECKS + CROSSING
                  if figures[check] is not None and math.copysign(1, figures[check]) < 0]
+
+    # paths through the clear arcs are timed only while the arcs are enabled
+    if figures["clear arcs"] != 1:
+        failures.append("preset and clear arcs not timed")
     if failures:
         print("FAIL " + ", ".join(failures))
         return 1

@@ -5,6 +5,10 @@ set report $::env(REPORTS_DIR)/olm_timing_wc.rpt
 file mkdir $models
 close [open $report w]
 
+# clear and preset arcs, as in every step of the flow (syn/platform.tcl)
+sta::set_preset_clr_arcs_enabled 1
+source [file join [file dirname [info script]] reset_crossing.tcl]
+
 define_corners {*}$::env(CORNERS)
 foreach corner $::env(CORNERS) {
   foreach lib $::env(${corner}_LIB_FILES) {
@@ -125,3 +129,21 @@ read_verilog $top_netlist
 link_design $::env(DESIGN_NAME)
 read_sdc $sdc
 report_design "top $::env(DESIGN_NAME), models: [lsort $abstract]"
+
+# assertion of the datapath reset, through the flops that it clears, into registers on the
+# system reset, with both checks at both corners
+set crossing [reset_crossing]
+set file [open $report a]
+puts $file "\ndatapath reset assertion into system reset registers"
+if {$crossing eq {}} {
+  puts $file "none, the design has one reset"
+}
+close $file
+if {$crossing ne {}} {
+  foreach corner $::env(CORNERS) {
+    foreach delay {max min} {
+      report_checks -path_delay $delay -scenes $corner {*}$crossing \
+        -fields {fanout input_pins} -digits 1 >> $report
+    }
+  }
+}

@@ -1,0 +1,60 @@
+# Registers whose asynchronous pins are reached by the given reset sources. The clear arcs are
+# turned off while the fanout is traced, so that it stops at those pins.
+proc reset_registers {sources} {
+  set enabled [sta::preset_clr_arcs_enabled]
+  sta::set_preset_clr_arcs_enabled 0
+  set async [dict create]
+  foreach pin [all_registers -async_pins] {
+    dict set async [get_full_name $pin] 1
+  }
+  set cells [dict create]
+  foreach pin [get_fanout -from $sources -flat -endpoints_only] {
+    if {[dict exists $async [get_full_name $pin]]} {
+      dict set cells [get_full_name [$pin instance]] 1
+    }
+  }
+  sta::set_preset_clr_arcs_enabled $enabled
+  return $cells
+}
+
+proc net_driver {name} {
+  return [get_pins -quiet -of_objects [get_nets -quiet $name] -leaf -filter "direction==output"]
+}
+
+# Start, datapath clear pins and system reset data pins of the paths along which the assertion
+# of the datapath reset reaches registers on the system reset, or nothing for a design with
+# one reset. A unit laid out alone takes the datapath reset at rst_n and the system reset at
+# sys_rst_n or out_rst_n. In olm_top the path starts at the soft reset register of olm_regs.
+proc reset_crossing {} {
+  set system [get_ports -quiet {sys_rst_n out_rst_n}]
+  if {[llength [get_ports -quiet rst_n]] > 0 && [llength $system] > 0} {
+    set start [get_ports rst_n]
+    set datapath [get_ports rst_n]
+  } elseif {[llength [net_driver dp_rst_n]] > 0 && [llength [net_driver sys_rst_n]] > 0
+            && [llength [net_driver soft_rst]] > 0} {
+    set start [get_cells -of_objects [net_driver soft_rst]]
+    set datapath [net_driver dp_rst_n]
+    set system [net_driver sys_rst_n]
+  } else {
+    return {}
+  }
+
+  set datapath_cells [reset_registers $datapath]
+  set system_cells [reset_registers $system]
+  set clear_pins {}
+  foreach pin [all_registers -async_pins] {
+    if {[dict exists $datapath_cells [get_full_name [$pin instance]]]} {
+      lappend clear_pins $pin
+    }
+  }
+  set data_pins {}
+  foreach pin [all_registers -data_pins] {
+    if {[dict exists $system_cells [get_full_name [$pin instance]]]} {
+      lappend data_pins $pin
+    }
+  }
+  if {[llength $clear_pins] == 0 || [llength $data_pins] == 0} {
+    return {}
+  }
+  return [list -from $start -through $clear_pins -to $data_pins]
+}
