@@ -1708,8 +1708,8 @@ are checked at both configurations. No test is skipped at either configuration.
        the spacing rule and zero-layer occurrences that do not fetch; the soft reset clearing the
        versions; the switch counters; the latency of 46 and 45 cycles, the ``ver`` bit positions
        and ``VERSION`` 1.1.0; the register header against the register map; an earlier job of
-       the same SRS open as a candidate; a held uplink publication that keeps a downlink version
-       open until its release; an uplink version replaced by a later publication of an earlier
+       the same SRS open as a candidate; a downlink version loaded 2,000 cycles after its CE
+       group while an uplink publication stays held; an uplink version replaced by a later publication of an earlier
        DMRS symbol; held commits released together that publish one after another; a same-tag job
        committed before the count that is no candidate; the merged version states against every
        branch over 30 SRS groups that may be dropped for ``NO_SLOT``, and the states over 120 such

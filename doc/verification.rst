@@ -95,14 +95,15 @@ either:
 * Either: every other case, and every group whose CE may have found no free H slot. The
   scoreboard accepts both outcomes, but all subcarriers of the occurrence must agree.
 
-Commits publish in issue order and only the oldest can be held, so the model chains the hold
-bounds from one job to the next. A commit released from its hold, and every commit behind it,
-downlink commits included, takes up to 64 cycles to publish (the model's own bound: a commit of
-19 cycles, two prefetches of 17 cycles that take the RAM port from it, and the sequencer's
-hand-over). A later publication of another version of the group replaces the required one, for
-example when the CE of the second DMRS symbol comes before that of the first, so the occurrence
-is missing when that publication came at least 24 cycles before its first beat, and open when it
-may have come before it. A commit still held at the first beat replaces nothing.
+Uplink commits publish in issue order and only the oldest can be held, so the model chains the hold
+bounds from one uplink job to the next. A commit released from its hold, and every uplink commit
+behind it, takes up to 64 cycles to publish (the model's own bound: a commit of 19 cycles, two
+prefetches of 17 cycles that take the RAM port from it, and the sequencer's hand-over). Downlink
+commits do not wait behind a held uplink commit, and the model gives them no place in this chain. A
+later publication of another version of the group replaces the required one, for example when the
+CE of the second DMRS symbol comes before that of the first, so the occurrence is missing when that
+publication came at least 24 cycles before its first beat, and open when it may have come before
+it. A commit still held at the first beat replaces nothing.
 
 A slot boundary occurs at an accepted beat of either data stream whose slot is newer than the
 active table's (modulo 65,536, up to 32,767 ahead) and at any accepted beat while no table is
@@ -148,17 +149,15 @@ occurrence is raised when its first beat leaves the input delay, so ``DL_MISSING
 not count a missing occurrence whose first beat came fewer than 32 cycles before the completion
 of a soft reset write, and the register check takes both.
 
-The 2,000-cycle bound holds at the sustained rate only, and jobs retire in issue order, so an
-uplink publication held under the hazard rule delays every downlink job posted after it (sequencer
-document, Retire time). The model therefore takes the later of the 2,000 cycles and the end of the
-hold of every uplink job posted before the downlink job, and a hold whose release it has not seen
-counts as lasting until ``HOLD_TIMEOUT``. Where the CE groups around the job start less than 190
-cycles apart, or ``DL_INFLIGHT`` is below 7, the model falls back to its own bound: the job
-commits no later than 2,000 cycles after the later of its last CE beat and the last uplink CE
-group that arrives before then, or the end of that group's hold, chained in issue order. A downlink group that may have found
-no H slot is counted in one branch of the version state and not in the other, and the
-occurrence is open between the versions of the branches. ``DL_PROMOTE_CNT`` and
-``DL_CANCEL_CNT`` are then checked against a range.
+The 2,000-cycle bound holds at the sustained rate only. Jobs of each direction retire in issue
+order and the order between the directions is free, so an uplink publication held under the hazard
+rule delays no downlink job, and the bound stands while it is held. Where the CE groups around the
+job start less than 190 cycles apart, or ``DL_INFLIGHT`` is below 7, the model falls back to its
+own bound: the job commits no later than 2,000 cycles after the later of its last CE beat and the
+last uplink CE group that arrives before then, chained in the issue order of the downlink jobs. A
+downlink group that may have found no H slot is counted in one branch of the version state and not
+in the other, and the occurrence is open between the versions of the branches. ``DL_PROMOTE_CNT``
+and ``DL_CANCEL_CNT`` are then checked against a range.
 
 A downlink job frees its H slot no sooner than the lower bound of the sequencer document, section
 Retire time: ``13 + G + F + C`` cycles after it can first issue, with the Gram latency ``G`` and
@@ -173,15 +172,16 @@ while ``DL_INFLIGHT`` is 0 cannot issue, so both bounds count from the write tha
 ``RETIRE_UL_CNT``, ``RETIRE_DL_CNT`` and ``PIVOT_CNT`` count jobs when they retire, and
 ``TIMEOUT_CNT`` counts publications when they are discarded, so the model places each of these
 events between two cycles. A job retires no sooner than the lower bound above, counted from its
-post 4 cycles after the last CE beat, and no sooner than the release or the time-out of its own
-held publication or the retirement of the uplink job posted before it. It retires no later than
-8 cycles after the model's publication bound. A discard lies between ``HOLD_TIMEOUT`` cycles
-after the last CE beat and the end of the hold in the model's chain. A soft reset forgets the
-jobs in flight, so an event counts when it comes at or before the completion cycle of the soft
-reset write, and at or after the completion cycle of the counter's last clear. A job that can
-retire on either side of a reset or a clear makes the counter a range. ``WLAT_MAX`` and
-``WLAT_DL_MAX`` are bounded from the same jobs, below by the lower bound of any job that has
-certainly retired and above by the upper bound of any job that may have. ``STATUS.PIVOT`` and
+post 4 cycles after the last CE beat. An uplink job also retires no sooner than the release or the
+time-out of its own held publication or the retirement of the uplink job posted before it. A job
+retires no later than 8 cycles after the model's publication bound. A discard lies between
+``HOLD_TIMEOUT`` cycles after the last CE beat and the end of the hold in the model's chain. A
+soft reset forgets the jobs in flight, so an event counts when it comes at or before the completion
+cycle of the soft reset write, and at or after the completion cycle of the counter's last clear. A
+job that can retire on either side of a reset or a clear makes the counter a range.
+``WLAT_MAX`` and ``WLAT_DL_MAX`` are bounded from the same jobs, below by the lower bound of any
+job that has certainly retired and above by the upper bound of any job that may have.
+``STATUS.PIVOT`` and
 ``STATUS.TIMEOUT`` follow the counters, and a bit that the model cannot decide is left out of the
 ``STATUS`` and ``IRQ_PENDING`` checks. ``PIVOT_INFO`` and ``TIMEOUT_INFO`` are checked against a
 set of values: the capture of every flagged retirement or discard that may have come last, that

@@ -25,11 +25,11 @@ DL_IN_DELAY = 24
 DL_LATENCY = 44 + -(-(structs.NUM_LAYER - 1).bit_length() // 2)
 H_SLOTS = structs.NUM_JOB
 PREFETCH_MARGIN = 24
-# Commits publish one after another in issue order, downlink commits among them, so a commit
-# released from its hold takes this long, and the next one behind it as long again for every
-# commit on the way. The figure is the model's own bound: the 19 cycles of a commit without
-# interference, two prefetches of 17 cycles that take the RAM port from it, and the sequencer's
-# hand-over to the next job.
+# Uplink commits publish one after another in issue order, so an uplink commit released from its
+# hold takes this long, and the next one behind it as long again. Downlink commits never wait for
+# them. The figure is the model's own bound: the 19 cycles of a commit without interference, two
+# prefetches of 17 cycles that take the RAM port from it, and the sequencer's hand-over to the
+# next job.
 COMMIT_CYCLES = 64
 CE_CAUSES = {"NO_SLOT": 0, "LENGTH": 1, "SYMBOL": 2, "LATE": 3, "DISABLED": 4, "GROUP": 5}
 DL_CE_DROP_CNT = 0x160
@@ -360,7 +360,6 @@ class DlJob:
     publish_low: int = 0
     publish_high: int = 0
     issue_from: int = 0
-    held_until: int = 0
     epoch: int = 0
 
     @property
@@ -808,8 +807,8 @@ class TopModel:
         """Retirements and discards of the jobs since the last datapath reset, which comes at
         end, or has not come when end is None.
 
-        Jobs retire in issue order, the uplink ones in post order, so each bound of an uplink
-        job is at least that of the one before. A held publication cannot end before its release
+        Jobs of each direction retire in issue order, the uplink ones in post order, so each
+        bound of an uplink job is at least that of the one before. A held publication cannot end before its release
         or its time-out, whatever follows.
         """
         self._hold_chain()
@@ -1197,7 +1196,7 @@ class TopModel:
         if job.issue_from > max(cycle, job.cycle_last):
             return "missing"
         if self._sustained(job):
-            bound = max(job.issue_from + WEIGHT_LATENCY, job.held_until)
+            bound = job.issue_from + WEIGHT_LATENCY
         else:
             bound = job.publish_high
         return "weights" if cycle >= bound else "either"
@@ -1217,25 +1216,20 @@ class TopModel:
     def _dl_chain(self):
         """Commit bounds of the downlink jobs since the datapath reset.
 
-        Downlink jobs retire in issue order behind every uplink job posted before they issue, so
-        each later uplink CE group pushes the upper bound out, and an uplink publication held
-        under the hazard rule delays every job behind it (held_until).
+        Downlink jobs retire in issue order among themselves. Uplink jobs take issue first, so
+        each later uplink CE group pushes the upper bound out, but an uplink publication held
+        under the hazard rule delays no downlink commit.
         """
-        self._hold_chain()
-        live = set(map(id, self.jobs_live))
-        uplink = sorted((job.cycle_last, job.publish_by if id(job) in live
-                         else job.cycle_last + WEIGHT_LATENCY)
-                        for job in self.jobs if job.cycle_last >= self.dp_reset_cycle)
+        uplink = sorted(job.cycle_last for job in self.jobs
+                        if job.cycle_last >= self.dp_reset_cycle)
         previous_high = 0
         for job in self.dl_live:
             job.issue_from = self._dl_issue_from(job.cycle_last)
             job.publish_low = max(job.cycle_last + 4, job.issue_from)
-            job.held_until = max([end for posted, end in uplink if posted <= job.cycle_last],
-                                 default=0)
-            high = max(job.issue_from + DL_WEIGHT_LATENCY, job.held_until)
-            for posted, end in uplink:
+            high = job.issue_from + DL_WEIGHT_LATENCY
+            for posted in uplink:
                 if job.issue_from <= posted < high:
-                    high = max(high, posted + DL_WEIGHT_LATENCY, end)
+                    high = max(high, posted + DL_WEIGHT_LATENCY)
             job.publish_high = max(high, previous_high)
             previous_high = job.publish_high
 
@@ -1590,23 +1584,19 @@ class TopModel:
     def _hold_chain(self):
         """Bounds the publication of every stored job.
 
-        Commits publish in issue order and only the oldest can be held, so a held commit delays
-        every later one. A job's hold starts between its last CE beat and the later of that beat
-        plus the weight latency and the end of the previous job's hold, with the commits issued
-        between them on the way. A release not yet seen counts as never.
+        Uplink commits publish in issue order and only the oldest can be held, so a held commit
+        delays every later uplink one. A job's hold starts between its last CE beat and the later
+        of that beat plus the weight latency and the end of the previous job's hold with its own
+        commit on the way. A release not yet seen counts as never.
         """
         never = 1 << 60
         previous_end = 0
-        previous_last = None
         for job in self.jobs_live:
             timeout = job.timeout
             start_low = job.cycle_last
             start_high = job.cycle_last + WEIGHT_LATENCY
             if previous_end:
-                between = sum(1 for other in self.dl_jobs
-                              if previous_last <= other.cycle_last < job.cycle_last)
-                start_high = max(start_high, previous_end + COMMIT_CYCLES * (1 + between))
-            previous_last = job.cycle_last
+                start_high = max(start_high, previous_end + COMMIT_CYCLES)
             job.hold_high = start_high
             release = job.release if job.release is not None else never
             # a commit released by the reader still takes its own time to publish

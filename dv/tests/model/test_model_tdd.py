@@ -555,7 +555,7 @@ def test_earlier_job_of_the_same_srs_may_be_used_while_open():
     assert occ.outcome == "weights" and occ.candidates[0].cycle_last == second
 
 
-def test_held_uplink_publication_delays_the_downlink_commit():
+def test_held_uplink_publication_leaves_the_downlink_commit_in_time():
     run = Run(ul_layers=LAYERS, dl_layers=LAYERS, srs=(3,), dmrs=(1, 2))
     run.write("HOLD_TIMEOUT", 0xFFFFFF)
     run.write("DL_SWITCH", 1)
@@ -565,15 +565,12 @@ def test_held_uplink_publication_delays_the_downlink_commit():
     # the second DMRS of group 0 is held until the antenna stream reaches it, which it never does
     run.ce(100, 2, 0, direction=0)
     last = run.ce(100, 3, 0, direction=1)
-    run.model.dl_beat(last + 2500, user_dl(100, 4, 0), 0, False)
-    occ = run.occurrence(100, 4)
+    run.model.dl_beat(last + 1900, user_dl(100, 4, 0), 0, False)
+    run.model.dl_beat(last + 2100, user_dl(100, 5, 0), 0, False)
     assert run.model.jobs[-1].release is None
-    assert occ.outcome == "either" and occ.allow_missing
-    # with the uplink reader past the held group the commit is certain again
-    run.ul(100, 3, [0], at=last + 2600)
-    run.model.dl_beat(last + 2600 + 100, user_dl(100, 5, 0), 0, False)
-    assert run.model.jobs[-1].release == last + 2600
+    assert run.occurrence(100, 4).outcome == "either"
     assert run.occurrence(100, 5).outcome == "weights"
+    assert run.model.dl_jobs[-1].publish_high == last + 2000
 
 
 def test_uplink_version_replaced_by_an_older_dmrs_published_later():
