@@ -1226,6 +1226,59 @@ that the rules give for its own stimulus, with the counters that the rule names.
        after ``rst_n``, each also against the model's set of values with ``PIVOT_CNT`` and
        ``TIMEOUT_CNT``
 
+Output drain, downlink commits and weight latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/top/top_drain_commit_cocotb.py`` run at both configurations through the
+entries ``test_top_drain_commit[<test>-<configuration>]`` of ``test_top_drain_commit.py``, one
+simulation each. Each scores every output against the model. The two FIFO tests take the cycle
+from which each output could leave (its input cycle plus the specified latency) and count the
+cycles in which ``tready`` is high, an output has arrived and is still waiting, and no output is
+accepted. There must be none. Where the model leaves a downlink occurrence open because a CE group
+may have found no H slot, the tests require the version at the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - stimulus
+     - checks
+   * - ``ul_fifo_drain_after_stall``
+     - 273 PRBs (24 at ``CFG_DEFAULT``), symbols back to back at one beat per cycle,
+       ``m_ul_layer_tready`` low for 600 cycles, high for 5,000 (1,600) and low for 600 again
+     - no idle output cycle while outputs wait, at least 280 outputs held by the first stall and
+       all of them gone within 660 cycles of its end, no output lost, ``FIFO_DROP_CNT`` 0 and
+       ``STATUS.FIFO_DROP`` clear
+   * - ``dl_fifo_no_idle_at_gaps``
+     - 60 PRBs (24 at ``CFG_DEFAULT``), two symbols of layer beats every two cycles with one
+       more idle cycle after every 50th beat, ``m_dl_ant_tready`` low for the first 200 cycles
+       of the stream
+     - no idle output cycle while a subcarrier waits, at least 100 output beats held by the
+       stall, every occurrence with the SRS version, no subcarrier dropped
+   * - ``dl_commit_beside_held_ul``
+     - 8 PRBs, ``DL_SWITCH`` 1, a single layer beat opening slot 12 and one opening slot 13, each
+       followed by an uplink CE group of group 1, the second held by the weight store, the
+       downlink CE group of group 0 190 cycles after it, the 48 subcarriers of group 0 in
+       symbol 1 2,100 cycles later, then the antenna stream of slot 13
+     - the 48 subcarriers precoded with version (13, 0) and equal to the model's bit for bit,
+       ``RETIRE_DL_CNT`` 1 and ``RETIRE_UL_CNT`` 1 before symbol 1, ``DL_MISSING_CNT`` 2 (the
+       two opening beats)
+   * - ``dl_srs_symbol_beside_held_ul``
+     - 273 PRBs (64 at ``CFG_DEFAULT``), ``DL_INFLIGHT`` 7, the CE of group 0's second DMRS held
+       until it times out after ``HOLD_TIMEOUT`` of 190 (G + 2) + 2,500 cycles for G groups,
+       the downlink CE groups of a whole SRS symbol at one per 190 cycles beside the hold, and
+       the next symbol's layer beats placed so that every group comes 2,010 cycles or more after
+       its CE group
+     - no CE group dropped, every group of the next symbol with the new version,
+       ``RETIRE_DL_CNT`` equal to G and ``RETIRE_UL_CNT`` 1 at the end of that symbol,
+       ``TIMEOUT_CNT`` 1
+   * - ``wlat_max_saturates``
+     - 4 PRBs, ``HOLD_TIMEOUT`` 0, the CE of the second DMRS held until the antenna stream
+       reaches it 70,000 cycles later
+     - ``WLAT_MAX`` 0xFFFF, ``TIMEOUT_CNT`` 0, the held version in use from the symbol after its
+       DMRS symbol
+
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
