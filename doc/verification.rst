@@ -95,14 +95,15 @@ either:
 * Either: every other case, and every group whose CE may have found no free H slot. The
   scoreboard accepts both outcomes, but all subcarriers of the occurrence must agree.
 
-Commits publish in issue order and only the oldest can be held, so the model chains the hold
-bounds from one job to the next. A commit released from its hold, and every commit behind it,
-downlink commits included, takes up to 64 cycles to publish (the model's own bound: a commit of
-19 cycles, two prefetches of 17 cycles that take the RAM port from it, and the sequencer's
-hand-over). A later publication of another version of the group replaces the required one, for
-example when the CE of the second DMRS symbol comes before that of the first, so the occurrence
-is missing when that publication came at least 24 cycles before its first beat, and open when it
-may have come before it. A commit still held at the first beat replaces nothing.
+Uplink commits publish in issue order and only the oldest can be held, so the model chains the hold
+bounds from one uplink job to the next. A commit released from its hold, and every uplink commit
+behind it, takes up to 64 cycles to publish (the model's own bound: a commit of 19 cycles, two
+prefetches of 17 cycles that take the RAM port from it, and the sequencer's hand-over). Downlink
+commits do not wait behind a held uplink commit, and the model gives them no place in this chain. A
+later publication of another version of the group replaces the required one, for example when the
+CE of the second DMRS symbol comes before that of the first, so the occurrence is missing when that
+publication came at least 24 cycles before its first beat, and open when it may have come before
+it. A commit still held at the first beat replaces nothing.
 
 A slot boundary occurs at an accepted beat of either data stream whose slot is newer than the
 active table's (modulo 65,536, up to 32,767 ahead) and at any accepted beat while no table is
@@ -148,17 +149,15 @@ occurrence is raised when its first beat leaves the input delay, so ``DL_MISSING
 not count a missing occurrence whose first beat came fewer than 32 cycles before the completion
 of a soft reset write, and the register check takes both.
 
-The 2,000-cycle bound holds at the sustained rate only, and jobs retire in issue order, so an
-uplink publication held under the hazard rule delays every downlink job posted after it (sequencer
-document, Retire time). The model therefore takes the later of the 2,000 cycles and the end of the
-hold of every uplink job posted before the downlink job, and a hold whose release it has not seen
-counts as lasting until ``HOLD_TIMEOUT``. Where the CE groups around the job start less than 190
-cycles apart, or ``DL_INFLIGHT`` is below 7, the model falls back to its own bound: the job
-commits no later than 2,000 cycles after the later of its last CE beat and the last uplink CE
-group that arrives before then, or the end of that group's hold, chained in issue order. A downlink group that may have found
-no H slot is counted in one branch of the version state and not in the other, and the
-occurrence is open between the versions of the branches. ``DL_PROMOTE_CNT`` and
-``DL_CANCEL_CNT`` are then checked against a range.
+The 2,000-cycle bound holds at the sustained rate only. Jobs of each direction retire in issue
+order and the order between the directions is free, so an uplink publication held under the hazard
+rule delays no downlink job, and the bound stands while it is held. Where the CE groups around the
+job start less than 190 cycles apart, or ``DL_INFLIGHT`` is below 7, the model falls back to its
+own bound: the job commits no later than 2,000 cycles after the later of its last CE beat and the
+last uplink CE group that arrives before then, chained in the issue order of the downlink jobs. A
+downlink group that may have found no H slot is counted in one branch of the version state and not
+in the other, and the occurrence is open between the versions of the branches. ``DL_PROMOTE_CNT``
+and ``DL_CANCEL_CNT`` are then checked against a range.
 
 A downlink job frees its H slot no sooner than the lower bound of the sequencer document, section
 Retire time: ``13 + G + F + C`` cycles after it can first issue, with the Gram latency ``G`` and
@@ -173,15 +172,16 @@ while ``DL_INFLIGHT`` is 0 cannot issue, so both bounds count from the write tha
 ``RETIRE_UL_CNT``, ``RETIRE_DL_CNT`` and ``PIVOT_CNT`` count jobs when they retire, and
 ``TIMEOUT_CNT`` counts publications when they are discarded, so the model places each of these
 events between two cycles. A job retires no sooner than the lower bound above, counted from its
-post 4 cycles after the last CE beat, and no sooner than the release or the time-out of its own
-held publication or the retirement of the uplink job posted before it. It retires no later than
-8 cycles after the model's publication bound. A discard lies between ``HOLD_TIMEOUT`` cycles
-after the last CE beat and the end of the hold in the model's chain. A soft reset forgets the
-jobs in flight, so an event counts when it comes at or before the completion cycle of the soft
-reset write, and at or after the completion cycle of the counter's last clear. A job that can
-retire on either side of a reset or a clear makes the counter a range. ``WLAT_MAX`` and
-``WLAT_DL_MAX`` are bounded from the same jobs, below by the lower bound of any job that has
-certainly retired and above by the upper bound of any job that may have. ``STATUS.PIVOT`` and
+post 4 cycles after the last CE beat. An uplink job also retires no sooner than the release or the
+time-out of its own held publication or the retirement of the uplink job posted before it. A job
+retires no later than 8 cycles after the model's publication bound. A discard lies between
+``HOLD_TIMEOUT`` cycles after the last CE beat and the end of the hold in the model's chain. A
+soft reset forgets the jobs in flight, so an event counts when it comes at or before the completion
+cycle of the soft reset write, and at or after the completion cycle of the counter's last clear. A
+job that can retire on either side of a reset or a clear makes the counter a range.
+``WLAT_MAX`` and ``WLAT_DL_MAX`` are bounded from the same jobs, below by the lower bound of any
+job that has certainly retired and above by the upper bound of any job that may have.
+``STATUS.PIVOT`` and
 ``STATUS.TIMEOUT`` follow the counters, and a bit that the model cannot decide is left out of the
 ``STATUS`` and ``IRQ_PENDING`` checks. ``PIVOT_INFO`` and ``TIMEOUT_INFO`` are checked against a
 set of values: the capture of every flagged retirement or discard that may have come last, that
@@ -1225,6 +1225,59 @@ that the rules give for its own stimulus, with the counters that the rule names.
      - ``PIVOT_INFO`` 0x0001 then 0x8000, ``TIMEOUT_INFO`` 1, both kept by the soft reset and 0
        after ``rst_n``, each also against the model's set of values with ``PIVOT_CNT`` and
        ``TIMEOUT_CNT``
+
+Output drain, downlink commits and weight latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/top/top_drain_commit_cocotb.py`` run at both configurations through the
+entries ``test_top_drain_commit[<test>-<configuration>]`` of ``test_top_drain_commit.py``, one
+simulation each. Each scores every output against the model. The two FIFO tests take the cycle
+from which each output could leave (its input cycle plus the specified latency) and count the
+cycles in which ``tready`` is high, an output has arrived and is still waiting, and no output is
+accepted. There must be none. Where the model leaves a downlink occurrence open because a CE group
+may have found no H slot, the tests require the version at the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - stimulus
+     - checks
+   * - ``ul_fifo_drain_after_stall``
+     - 273 PRBs (24 at ``CFG_DEFAULT``), symbols back to back at one beat per cycle,
+       ``m_ul_layer_tready`` low for 600 cycles, high for 5,000 (1,600) and low for 600 again
+     - no idle output cycle while outputs wait, at least 280 outputs held by the first stall and
+       all of them gone within 660 cycles of its end, no output lost, ``FIFO_DROP_CNT`` 0 and
+       ``STATUS.FIFO_DROP`` clear
+   * - ``dl_fifo_no_idle_at_gaps``
+     - 60 PRBs (24 at ``CFG_DEFAULT``), two symbols of layer beats every two cycles with one
+       more idle cycle after every 50th beat, ``m_dl_ant_tready`` low for the first 200 cycles
+       of the stream
+     - no idle output cycle while a subcarrier waits, at least 100 output beats held by the
+       stall, every occurrence with the SRS version, no subcarrier dropped
+   * - ``dl_commit_beside_held_ul``
+     - 8 PRBs, ``DL_SWITCH`` 1, a single layer beat opening slot 12 and one opening slot 13, each
+       followed by an uplink CE group of group 1, the second held by the weight store, the
+       downlink CE group of group 0 190 cycles after it, the 48 subcarriers of group 0 in
+       symbol 1 2,100 cycles later, then the antenna stream of slot 13
+     - the 48 subcarriers precoded with version (13, 0) and equal to the model's bit for bit,
+       ``RETIRE_DL_CNT`` 1 and ``RETIRE_UL_CNT`` 1 before symbol 1, ``DL_MISSING_CNT`` 2 (the
+       two opening beats)
+   * - ``dl_srs_symbol_beside_held_ul``
+     - 273 PRBs (64 at ``CFG_DEFAULT``), ``DL_INFLIGHT`` 7, the CE of group 0's second DMRS held
+       until it times out after ``HOLD_TIMEOUT`` of 190 (G + 2) + 2,500 cycles for G groups,
+       the downlink CE groups of a whole SRS symbol at one per 190 cycles beside the hold, and
+       the next symbol's layer beats placed so that every group comes 2,010 cycles or more after
+       its CE group
+     - no CE group dropped, every group of the next symbol with the new version,
+       ``RETIRE_DL_CNT`` equal to G and ``RETIRE_UL_CNT`` 1 at the end of that symbol,
+       ``TIMEOUT_CNT`` 1
+   * - ``wlat_max_saturates``
+     - 4 PRBs, ``HOLD_TIMEOUT`` 0, the CE of the second DMRS held until the antenna stream
+       reaches it 70,000 cycles later
+     - ``WLAT_MAX`` 0xFFFF, ``TIMEOUT_CNT`` 0, the held version in use from the symbol after its
+       DMRS symbol
 
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
