@@ -2,9 +2,10 @@ import pytest
 
 from tdd_run import run_tdd
 
-REASONS = {
-    "ul_fifo_drain_after_stall": "fails until the mend of the uplink output FIFO read order",
-    "dl_fifo_no_idle_at_gaps": "fails until the mend of the downlink output FIFO read stage",
+NAMES = ["ul_fifo_drain_after_stall", "dl_fifo_no_idle_at_gaps", "dl_commit_beside_held_ul",
+         "dl_srs_symbol_beside_held_ul", "wlat_max_saturates"]
+
+KNOWN_FAILURES = {
     "dl_commit_beside_held_ul": "fails until the mend of downlink commits behind a held uplink "
                                 "commit",
     "dl_srs_symbol_beside_held_ul": "fails until the mend of downlink commits behind a held "
@@ -12,10 +13,15 @@ REASONS = {
     "wlat_max_saturates": "fails until the mend of the WLAT_MAX wrap",
 }
 
-CASES = [pytest.param(name, cfg, marks=[pytest.mark.build(cfg),
-                                        pytest.mark.xfail(strict=True, reason=reason)],
-                      id=f"{name}-{cfg}")
-         for cfg in ("CFG_REDUCED", "CFG_DEFAULT") for name, reason in REASONS.items()]
+
+def marks(name, cfg):
+    if name in KNOWN_FAILURES:
+        return [pytest.mark.build(cfg), pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[name])]
+    return [pytest.mark.build(cfg)]
+
+
+CASES = [pytest.param(name, cfg, marks=marks(name, cfg), id=f"{name}-{cfg}")
+         for cfg in ("CFG_REDUCED", "CFG_DEFAULT") for name in NAMES]
 
 
 @pytest.mark.parametrize("name, cfg", CASES)
