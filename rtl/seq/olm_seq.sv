@@ -263,6 +263,35 @@ module olm_seq
       .wf_cmd        (wf_cmd)
   );
 
+  // The difference of now and a post stamp wraps after 2^16 cycles. Each H slot therefore keeps a
+  // flag, set in the last cycle in which its job could still retire with a latency of 0xFFFF, and
+  // a flagged job retires with 0xFFFF.
+  logic [STAMP_W-1:0] now_ahead;
+  logic [      N-1:0] slot_saturated;
+
+  assign now_ahead = now + STAMP_W'(2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_saturated <= '0;
+    end else begin
+      for (int h = 0; h < N; h++) begin
+        if (job_valid && job_ready && (32'(job.hslot) == h)) begin
+          slot_saturated[h] <= 1'b0;
+        end else if (slot_stamp[h] == now_ahead) begin
+          slot_saturated[h] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // head latency
+  logic               head_saturated;
+  logic [STAMP_W-1:0] head_latency;
+
+  assign head_saturated = slot_saturated[d_hslot[head_idx]];
+  assign head_latency   = head_saturated ? '1 : now - slot_stamp[d_hslot[head_idx]] + 1'b1;
+
   // retire
   logic                        head_dl;
   logic                        retire_dir;
@@ -289,7 +318,7 @@ module olm_seq
       free_hslot    <= slot_job[d_hslot[head_idx]].hslot;
       retire_dir    <= slot_job[d_hslot[head_idx]].dir;
       retire_group  <= slot_job[d_hslot[head_idx]].group;
-      retire_cycles <= now - slot_stamp[d_hslot[head_idx]] + 1'b1;
+      retire_cycles <= head_latency;
       retire_pivot  <= d_inv[head_idx].pivot_flag;
       retire_tmo    <= d_timeout[head_idx];
     end
@@ -649,6 +678,32 @@ module olm_seq
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> hslot_live[free_hslot]);
   a_inv_hslots :
   assert property (@(posedge clk) disable iff (!rst_n) inv_hslots);
+
+  // latency against a cycle count that never wraps
+  logic [63:0] ref_cycle;
+  logic [63:0] ref_post_cycle[N];
+  logic [63:0] ref_latency;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_cycle <= '0;
+    end else begin
+      ref_cycle <= ref_cycle + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post) begin
+      ref_post_cycle[job.hslot[IW-1:0]] <= ref_cycle;
+    end
+  end
+
+  assign ref_latency = ref_cycle - ref_post_cycle[free_hslot];
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evt.retire |-> 64'(evt.latency) == ((ref_latency < 64'({STAMP_W{1'b1}})) ? ref_latency :
+        64'({STAMP_W{1'b1}})));
 `else
   // one-expression forms for the proof
   f_inv_steps :
