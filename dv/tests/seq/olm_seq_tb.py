@@ -5,13 +5,15 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from seq_types import (CTRL, DIR_DL, DIR_UL, EVT, GRAM_CMD, GRAM_RSP, INV_CMD, INV_RSP, JOB,
                        JOB_W, NUM_LAYER, WF_CMD, WF_COMMIT, WF_DISCARD, WF_DROPPED, WF_FORM, WF_OK,
                        WF_PUBLISHED, WF_RSP, WF_TIMEOUT)
 
 NUM_JOB = 1 << JOB_W
+LATENCY_MAX = (1 << 16) - 1
+CLOCK_NS = 10
 
 
 def core(dut):
@@ -292,6 +294,7 @@ class Tb:
                           ul_after_dl=0, dl_commits=0, dl_discards=0, dl_pivot_commits=0,
                           ul_inv_before_older_dl=0, ul_behind_dl=0)
         self.last_retired = None
+        self.latencies = []
         self.clear()
 
     def clear(self):
@@ -334,7 +337,7 @@ class Tb:
         self.dut.rst_n.value = 1
 
     async def clock(self):
-        await Clock(self.dut.clk, 10, unit="ns").start()
+        await Clock(self.dut.clk, CLOCK_NS, unit="ns").start()
 
     def drive_idle(self):
         for name in ("job_valid", "gram_cmd_ready", "gram_rsp_valid", "inv_cmd_ready",
@@ -383,8 +386,10 @@ class Tb:
             assert hslot == job.hslot, f"cycle {cycle}: retired H slot {hslot}, expected {job}"
             assert job.end_status is not None, f"{job} retired before its commit response"
             assert evt["dir"] == job.dir and evt["group"] == job.fields["group"], (job, evt)
-            assert evt["latency"] == cycle - job.post_cycle, (
-                f"{job}: latency {evt['latency']}, expected {cycle - job.post_cycle}")
+            latency = min(cycle - job.post_cycle, LATENCY_MAX)
+            assert evt["latency"] == latency, (
+                f"{job}: latency {evt['latency']}, expected {latency}")
+            self.latencies.append((cycle - job.post_cycle, evt["latency"]))
             assert evt["pivot"] == job.pivot, (job, evt)
             assert evt["timeout"] == int(job.end_status == WF_TIMEOUT), (job, evt)
             # lower bound of the retire time, from the step rules of the manual
@@ -845,3 +850,44 @@ async def single_job_timing(dut):
     expect["retire"] = got["commit_rsp"] + 3
     for name, cycle in expect.items():
         assert got[name] == cycle, f"{name} in cycle {got[name]}, expected {cycle}"
+
+
+@cocotb.test()
+async def latency_saturation(dut):
+    """Commit responses held so that jobs retire 65,534 to 131,073 cycles after their post."""
+    tb = Tb(dut, 79, p_ready=1.0, p_timeout=0.0, p_pivot=0.0, unit_latency=((1, 1), (1, 1), (1, 1)),
+            commit_latency=(1, 1))
+    await tb.start()
+    targets = (65534, 65535, 65536, 70000, 131073)
+    for target in targets:
+        tb.ingress.schedule.append((tb.cycle + 1, DIR_UL))
+        limit = tb.cycle + 200
+        while tb.wf.end_active is None:
+            assert tb.cycle < limit, "no commit"
+            await tb.step()
+
+        # free_valid follows the commit response by 3 cycles with every ready high
+        job = tb.rob[0]
+        release = job.post_cycle + target - 3
+        tb.wf.end_active = (release, tb.wf.end_active[1])
+
+        # Nothing moves in the hold, so the cycles up to the release pass in one timer without
+        # the models, which would otherwise run a Python step in every one of them.
+        idle = release - tb.cycle - 2
+        quiet = ("gram_cmd_valid", "inv_cmd_valid", "wf_cmd_valid", "gram_rsp_valid",
+                 "inv_rsp_valid", "wf_rsp_valid", "job_valid", "free_valid")
+        assert len(tb.live) == 1 and not any(val(getattr(dut, name)) for name in quiet)
+        await Timer(idle * CLOCK_NS - 2, unit="ns")
+        await FallingEdge(dut.clk)
+        tb.cycle += idle
+        assert len(tb.live) == 1 and not any(val(getattr(dut, name)) for name in quiet)
+        await tb.run(100)
+
+    # every H slot again, with short latencies
+    tb.ingress.schedule.extend((tb.cycle + 1, DIR_UL) for _ in range(NUM_JOB))
+    await tb.run(2000)
+    tb.finish()
+    got = tb.latencies[:len(targets)]
+    dut._log.info("latency and evt.latency %s", got)
+    assert got == [(target, min(target, LATENCY_MAX)) for target in targets]
+    assert all(true < LATENCY_MAX for true, _ in tb.latencies[len(targets):])
