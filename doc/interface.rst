@@ -1198,7 +1198,8 @@ Counters are 32 bits wide and stop at 0xFFFFFFFF.
 ``WLAT_MAX`` holds the largest latency of a retired uplink job since it was last cleared, and
 ``WLAT_DL_MAX`` that of a retired downlink job. The latency is counted by the sequencer in cycles,
 from the cycle in which it takes the job from ingress to the cycle in which the job retires, both
-included. Ingress offers a job 4 cycles after the group's last beat.
+included. A latency of 65,535 cycles or more counts as 0xFFFF, which the register then holds
+until it is cleared. Ingress offers a job 4 cycles after the group's last beat.
 
 Output overflow capture
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -378,7 +378,7 @@ in issue order.
    * - ``dir``, ``group``
      - the job's direction and group
    * - ``latency``
-     - cycles from the post handshake to ``evt.retire``, modulo 2^16
+     - cycles from the post handshake to ``evt.retire``, or 0xFFFF for 65,535 cycles or more
    * - ``pivot``
      - the inversion's pivot flag
    * - ``timeout``
