@@ -421,11 +421,8 @@ class Retirement:
 
     def latency(self):
         """Lowest and highest WLAT value: from the post handshake to the retirement, both
-        included, modulo 2^16."""
-        high = self.high - self.post + 1
-        if high > 0xFFFF:
-            return 0, 0xFFFF
-        return DL_MIN_JOB + 1, high
+        included, at most 0xFFFF."""
+        return DL_MIN_JOB + 1, min(self.high - self.post + 1, 0xFFFF)
 
 
 @dataclass(eq=False)
