@@ -10,7 +10,6 @@ KNOWN_FAILURES = {
                                 "commit",
     "dl_srs_symbol_beside_held_ul": "fails until the mend of downlink commits behind a held "
                                     "uplink commit",
-    "wlat_max_saturates": "fails until the mend of the WLAT_MAX wrap",
 }
 
 
