@@ -1588,6 +1588,10 @@ Latency
      - 4
    * - last beat of an uplink CE group to its weights' publication
      - at most 2,000 at one group per 190 cycles
+   * - ``s_ul_ant`` beat that releases a held uplink publication, to that publication (the first
+       cycle in which a prefetch of the group gets the new version)
+     - at most 8. The commits behind it do not share this bound, because each one waits for the
+       commit before it and for its own weights.
    * - last beat of a downlink CE group to its weights' publication, with ``DL_INFLIGHT`` at 7
        or more
      - at most 2,000 at one group per 190 cycles over both directions
