@@ -470,7 +470,8 @@ The testbench in ``dv/tests/ulapply`` runs every case twice, on ``olm_ulapply`` 
 configuration to the reference model. Expected beats come from ``detect`` of the reference model
 on the test's own weight rows, which the testbench also checks against a direct evaluation of the
 formula above. Every output beat is compared bit for bit. The store is a model that returns the
-rows of a request after a random delay.
+rows of a request after a random delay, except in ``occurrence_spacing``, where it follows the
+prefetch timing of the weight store document.
 
 .. list-table::
    :header-rows: 1
@@ -488,5 +489,9 @@ rows of a request after a random delay.
    * - ``random_prefetch_timing``
      - random store delays, stalls, publications, gaps and ``tready``, each beat detected with
        the version it asks for or flagged missing
+   * - ``occurrence_spacing``
+     - an occurrence after one of the preceding group with the store at its busiest, detected at
+       each bound of the interface specification (section Uplink output) and either outcome one
+       cycle outside it
    * - ``resets_in_traffic``
      - system and datapath resets in mid-symbol and a beat in the first cycle after each

@@ -573,6 +573,160 @@ async def random_prefetch_timing(dut):
     dut._log.info("%d used, %d missing, %d zero-layer beats", used, missing, zero)
 
 
+class TimedStore:
+    """Weight store with the prefetch timing of olm_wstore: a request is accepted when no
+    prefetch reads or in the last read cycle, rows follow from 2 cycles after the handshake, and
+    a request accepted in a publication's cycle gets the new version."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.clear()
+
+    def clear(self):
+        self.published = {}
+        self.pubs = {}
+        self.beats = {}
+        self.rows = {}
+        self.ready_from = 0
+        self.out = []
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            now = self.cycle
+            dut.pub_valid.value = 0
+            if now in self.pubs:
+                group, ver, weights = self.pubs.pop(now)
+                self.published[group] = (ver, weights)
+                dut.pub_valid.value = 1
+                dut.pub.value = pack(PUB, {"group": group, "ver": ver})
+            dut.pf_row_valid.value = 0
+            if now in self.rows:
+                dut.pf_row_valid.value = 1
+                dut.pf_row.value = self.rows.pop(now)
+            dut.ul_valid.value = 0
+            if now in self.beats:
+                dut.ul_valid.value = 1
+                dut.ul_beat.value = self.beats.pop(now)
+            ready = int(now >= self.ready_from)
+            dut.pf_req_ready.value = ready
+            await ReadOnly()
+            if int(dut.m_ul_layer_tvalid.value):
+                user = unpack(USER, int(dut.m_ul_layer_tuser.value))
+                self.out.append((int(dut.m_ul_layer_tdata.value), user,
+                                 int(dut.m_ul_layer_tlast.value)))
+            if ready and int(dut.pf_req_valid.value) and int(dut.rst_n.value):
+                group = int(dut.pf_req.value)
+                ver, weights = self.published.get(group, (0, None))
+                data = weights.rows() if weights else [0] * ROWS
+                for r in range(ROWS):
+                    self.rows[now + 2 + r] = pack(PF_ROW, {
+                        "group": group, "ver": ver, "row": r, "last": int(r == ROWS - 1),
+                        "data": data[r]})
+                self.ready_from = now + ROWS
+
+    def subcarrier(self, cycle, slot, symbol, subc, req_ver, layers, rng):
+        """Both beats of a subcarrier from the given cycle; returns its samples."""
+        y = [(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) for _ in range(NUM_ANT)]
+        for half in (0, 1):
+            tag = {"req_ver": req_ver, "layers": layers, "pair_ok": half, "grp_first": int(not half),
+                   "group": subc // SC_PER_GROUP, "half": half, "subc": subc, "symbol": symbol,
+                   "slot": slot}
+            data = pack_cplx(y[half * ANT_PER_BEAT:(half + 1) * ANT_PER_BEAT])
+            self.beats[cycle + half] = (pack(TAG, tag) << structs.ANT_BEAT_W) | data
+        return y
+
+
+# least spacing of the first beats of two occurrences, the first of the preceding group, and least
+# time from the publication of the second one's version to its first beat, both at the ports
+OCC_SPACING = 51
+PUB_LEAD = 31
+INGRESS_LATENCY = 5
+
+
+async def spacing_trial(dut, store, spacing, republish=None, late=None):
+    """Outcome of group 1 after group 0, both of symbol 1, with the store kept as busy as it can
+    be at group 0's first beat: a lone beat of group 1 three cycles before it and a publication of
+    group 0 one cycle before it. republish is the cycle of another publication of group 1 from
+    group 1's first beat, and late that of the required version from group 0's first beat."""
+    rng = random.Random(spacing * 7 + (republish or 0) * 3 + (late or 0))
+    v1 = ver_word(2, 0)
+    v2 = ver_word(2, 1)
+    weights = {0: Weights(rng, 0, NUM_LAYER), 1: Weights(rng, 1, FEW, pivot=1)}
+    other = Weights(rng, 1, FEWER)
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    store.clear()
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+    start = store.cycle + 40
+    store.pubs[start - 30] = (0, v1, weights[0])
+    if late is None:
+        store.pubs[start - 10] = (1, v1, weights[1])
+    else:
+        store.pubs[start + late] = (1, v1, weights[1])
+    store.subcarrier(start - 3, 2, 0, SC_PER_GROUP, v1, NUM_LAYER, rng)
+    store.beats.pop(start - 2)
+    store.pubs[start - 1] = (0, v1, weights[0])
+    store.subcarrier(start, 2, 1, 0, v1, NUM_LAYER, rng)
+    y = store.subcarrier(start + spacing, 2, 1, SC_PER_GROUP, v1, FEW, rng)
+    if republish is not None:
+        store.pubs[start + spacing + republish] = (1, v2, other)
+    while store.cycle < start + spacing + OUT_LATENCY + 20:
+        await RisingEdge(dut.clk)
+
+    bench = Bench(dut, n_prb=8, seed=0)
+    bench.expect(2, 1, SC_PER_GROUP, False, "use", weights[1], v1, y)
+    bench.expect(2, 1, SC_PER_GROUP, False, "missing")
+    used, missing = bench.expected
+    got = [beat for beat in store.out if beat[1]["symbol"] == 1 and beat[1]["subc"] == SC_PER_GROUP]
+    assert len(got) == 1, f"{len(got)} outputs of group 1"
+    assert got[0] in (used, missing), f"group 1 output {got[0][1]} is neither outcome"
+    return "use" if got[0] == used else "missing"
+
+
+@cocotb.test()
+async def occurrence_spacing(dut):
+    """Group 1 after group 0 with the store as busy as it can be: detected at the least spacing,
+    at the least time from its publication, and with group 1 published again 3 cycles after its
+    first beat at the ports. Just outside each bound either outcome is allowed, and the outcomes
+    are logged."""
+    store = TimedStore(dut)
+    cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
+    dut.ctrl.value = pack(CTRL, {"enable": 1, "n_prb": 8, "llr_clip": kbest.LLR_CLIP_RESET})
+    dut.m_ul_layer_tready.value = 1
+    dut.ul_valid.value = 0
+    dut.ul_beat.value = 0
+    dut.pub_valid.value = 0
+    dut.pf_row_valid.value = 0
+    dut.out_rst_n.value = 1
+    cocotb.start_soon(store.run())
+
+    # the worst publication comes with the handshake of group 1's request, 32 cycles after group
+    # 0's first beat, because it makes a second request behind that one
+    late = 32
+    republish = 3 - INGRESS_LATENCY
+    inside = {
+        "least spacing": await spacing_trial(dut, store, OCC_SPACING, republish=republish),
+        "least publication lead": await spacing_trial(
+            dut, store, late + INGRESS_LATENCY + PUB_LEAD, republish=republish, late=late),
+    }
+    outside = {
+        "spacing one less": await spacing_trial(dut, store, OCC_SPACING - 1),
+        "publication lead one less": await spacing_trial(
+            dut, store, late + INGRESS_LATENCY + PUB_LEAD - 1, late=late),
+        "published again 2 cycles after": await spacing_trial(dut, store, OCC_SPACING,
+                                                              republish=republish - 1),
+    }
+    dut._log.info("inside the bounds: %s, outside: %s", inside, outside)
+    assert all(outcome == "use" for outcome in inside.values()), "group 1 missing inside the bounds"
+
+
 @cocotb.test()
 async def resets_in_traffic(dut):
     """System and datapath resets in mid-symbol, and a beat in the first cycle after each."""
