@@ -90,8 +90,9 @@ either:
 * Weights for certain: the publication happened, at the latest, 2,000 cycles after the CE
   group's last beat (the specification's weight latency), after the end of the hold of the
   previous commit, and after the release of its own hold (the reader reaching the group in the
-  DMRS symbol or moving past it), and this was at least 24 cycles before the occurrence's first
-  beat and after its prefetch request.
+  DMRS symbol or moving past it), and this was at least 31 cycles before the occurrence's first
+  beat, and the occurrence before it was of the preceding group and began at least 51 cycles
+  before it.
 * Either: every other case, and every group whose CE may have found no free H slot. The
   scoreboard accepts both outcomes, but all subcarriers of the occurrence must agree.
 
@@ -2139,11 +2140,11 @@ Open points
   model cannot exclude a ``NO_SLOT`` drop of an uplink group at full rate. The mixed
   full-carrier test therefore requires the outcome it needs from the outputs and the retire
   count, not from the model.
-* The interface specification does not say when uplink weights count as loaded: which group is
-  prefetched after a jump or a short symbol, and how long before a group's first beat a
-  publication must come. The model takes the prefetch order and a margin of 24 cycles from the
-  uplink detection document, and ``spec_ul_publication_meets_first_beat`` checks only that the
-  outcome changes once as the first beat moves past the publication.
+* The interface specification says when uplink weights are loaded for certain, but not when
+  they are missing for certain. The model takes the prefetch order after a jump or a short symbol
+  and a margin of 24 cycles for a replacing publication from the uplink detection document, and
+  ``spec_ul_publication_meets_first_beat`` checks only that the outcome changes once as the first
+  beat moves past the publication.
 * The interface specification does not give the cycle in which an output reaches its FIFO, so
   the rule that an entry freed in that same cycle does not keep the output is checked only
   against the drop cycle that the capture registers show. ``spec_fifo_free_meets_arrival``

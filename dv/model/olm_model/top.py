@@ -25,6 +25,10 @@ DL_IN_DELAY = 24
 DL_LATENCY = 44 + -(-(structs.NUM_LAYER - 1).bit_length() // 2)
 H_SLOTS = structs.NUM_JOB
 PREFETCH_MARGIN = 24
+# an uplink occurrence finds its version when it was published this long before its first beat,
+# and the occurrence before it was of the preceding group and began this long before it
+PUB_LEAD = 31
+OCC_SPACING = 51
 # Commits publish one after another in issue order, downlink commits among them, so a commit
 # released from its hold takes this long, and the next one behind it as long again for every
 # commit on the way. The figure is the model's own bound: the 19 cycles of a commit without
@@ -1554,8 +1558,8 @@ class TopModel:
                     occ.reason = "publication held past the timeout"
                 elif job.uncertain:
                     occ.outcome = "either"
-                elif job.state == "published" and \
-                        max(job.publish_by, request) + PREFETCH_MARGIN <= cycle:
+                elif job.state == "published" and job.publish_by + PUB_LEAD <= cycle and \
+                        request + OCC_SPACING <= cycle:
                     occ.outcome = "weights"
                 else:
                     occ.outcome = "either"
