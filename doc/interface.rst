@@ -431,9 +431,10 @@ occurrence. The outcome of the check:
 The required version is loaded when it was published at least 31 cycles before the
 occurrence's first beat, the group was not published again until 3 cycles after that beat, and
 the occurrence before it was of the preceding group (the last group before group 0) and began at
-least 51 cycles before it. In any other case the occurrence can be detected or missing. A stream
-whose symbols are accepted whole and in order meets the last condition at every occurrence that
-follows a whole group of 48 subcarriers.
+least 51 cycles before it (24 at ``CFG_REDUCED``). In any other case the occurrence can be
+detected or missing. A stream whose symbols are accepted whole and in order meets the last
+condition at every occurrence that follows a whole group of 48 subcarriers, and at
+``CFG_REDUCED`` at every occurrence after the first.
 
 With weights in use, ``ver`` is their version, flag bit 1 (pivot) is set when they were formed
 with a pivot below ``PIVOT.THR``, and flag bit 2 (saturation) is set when any layer below the

@@ -490,8 +490,8 @@ prefetch timing of the weight store document.
      - random store delays, stalls, publications, gaps and ``tready``, each beat detected with
        the version it asks for or flagged missing
    * - ``occurrence_spacing``
-     - an occurrence after one of the preceding group with the store at its busiest, detected at
-       each bound of the interface specification (section Uplink output) and either outcome one
-       cycle outside it
+     - an occurrence after one of the preceding group, with the store at its busiest or with
+       the sideband of its buffer still read, detected at each bound of the interface
+       specification (section Uplink output) and either outcome one cycle outside it
    * - ``resets_in_traffic``
      - system and datapath resets in mid-symbol and a beat in the first cycle after each

@@ -92,7 +92,7 @@ either:
   previous commit, and after the release of its own hold (the reader reaching the group in the
   DMRS symbol or moving past it), and this was at least 31 cycles before the occurrence's first
   beat, and the occurrence before it was of the preceding group and began at least 51 cycles
-  before it.
+  before it (24 at ``CFG_REDUCED``).
 * Either: every other case, and every group whose CE may have found no free H slot. The
   scoreboard accepts both outcomes, but all subcarriers of the occurrence must agree.
 

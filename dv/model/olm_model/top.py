@@ -28,7 +28,7 @@ PREFETCH_MARGIN = 24
 # an uplink occurrence finds its version when it was published this long before its first beat,
 # and the occurrence before it was of the preceding group and began this long before it
 PUB_LEAD = 31
-OCC_SPACING = 51
+OCC_SPACING = 24 if structs.CFG_NAME == "CFG_REDUCED" else 51
 # Commits publish one after another in issue order, downlink commits among them, so a commit
 # released from its hold takes this long, and the next one behind it as long again for every
 # commit on the way. The figure is the model's own bound: the 19 cycles of a commit without

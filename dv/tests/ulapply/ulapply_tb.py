@@ -628,11 +628,13 @@ class TimedStore:
                         "data": data[r]})
                 self.ready_from = now + ROWS
 
-    def subcarrier(self, cycle, slot, symbol, subc, req_ver, layers, rng):
-        """Both beats of a subcarrier from the given cycle; returns its samples."""
+    def subcarrier(self, cycle, slot, symbol, subc, req_ver, layers, rng, first=True):
+        """Both beats of a subcarrier from the given cycle, the first of its group occurrence
+        unless told; returns its samples."""
         y = [(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) for _ in range(NUM_ANT)]
         for half in (0, 1):
-            tag = {"req_ver": req_ver, "layers": layers, "pair_ok": half, "grp_first": int(not half),
+            tag = {"req_ver": req_ver, "layers": layers, "pair_ok": half,
+                   "grp_first": int(first and not half),
                    "group": subc // SC_PER_GROUP, "half": half, "subc": subc, "symbol": symbol,
                    "slot": slot}
             data = pack_cplx(y[half * ANT_PER_BEAT:(half + 1) * ANT_PER_BEAT])
@@ -642,16 +644,18 @@ class TimedStore:
 
 # least spacing of the first beats of two occurrences, the first of the preceding group, and least
 # time from the publication of the second one's version to its first beat, both at the ports
-OCC_SPACING = 51
+OCC_SPACING = 24 if structs.CFG_NAME == "CFG_REDUCED" else 51
 PUB_LEAD = 31
 INGRESS_LATENCY = 5
 
 
-async def spacing_trial(dut, store, spacing, republish=None, late=None):
+async def spacing_trial(dut, store, spacing, republish=None, late=None, sideband=False):
     """Outcome of group 1 after group 0, both of symbol 1, with the store kept as busy as it can
     be at group 0's first beat: a lone beat of group 1 three cycles before it and a publication of
-    group 0 one cycle before it. republish is the cycle of another publication of group 1 from
-    group 1's first beat, and late that of the required version from group 0's first beat."""
+    group 0 one cycle before it. With sideband, group 1 of symbol 0 is detected up to that beat
+    instead, so that its last beats still read the buffer that group 1 of symbol 1 is loaded
+    into. republish is the cycle of another publication of group 1 from group 1's first beat, and
+    late that of the required version from group 0's first beat."""
     rng = random.Random(spacing * 7 + (republish or 0) * 3 + (late or 0))
     v1 = ver_word(2, 0)
     v2 = ver_word(2, 1)
@@ -664,15 +668,23 @@ async def spacing_trial(dut, store, spacing, republish=None, late=None):
     dut.rst_n.value = 1
     await RisingEdge(dut.clk)
 
-    start = store.cycle + 40
-    store.pubs[start - 30] = (0, v1, weights[0])
-    if late is None:
-        store.pubs[start - 10] = (1, v1, weights[1])
+    start = store.cycle + 120
+    if sideband:
+        store.pubs[start - 100] = (0, v1, weights[0])
+        store.pubs[start - 95] = (1, v1, weights[1])
+        store.subcarrier(start - 80, 2, 0, 0, v1, NUM_LAYER, rng)
+        for subc in range(12):
+            store.subcarrier(start - 24 + 2 * subc, 2, 0, SC_PER_GROUP + subc, v1, FEW, rng,
+                             first=subc == 0)
     else:
-        store.pubs[start + late] = (1, v1, weights[1])
-    store.subcarrier(start - 3, 2, 0, SC_PER_GROUP, v1, NUM_LAYER, rng)
-    store.beats.pop(start - 2)
-    store.pubs[start - 1] = (0, v1, weights[0])
+        store.pubs[start - 30] = (0, v1, weights[0])
+        if late is None:
+            store.pubs[start - 10] = (1, v1, weights[1])
+        else:
+            store.pubs[start + late] = (1, v1, weights[1])
+        store.subcarrier(start - 3, 2, 0, SC_PER_GROUP, v1, NUM_LAYER, rng)
+        store.beats.pop(start - 2)
+        store.pubs[start - 1] = (0, v1, weights[0])
     store.subcarrier(start, 2, 1, 0, v1, NUM_LAYER, rng)
     y = store.subcarrier(start + spacing, 2, 1, SC_PER_GROUP, v1, FEW, rng)
     if republish is not None:
@@ -713,11 +725,15 @@ async def occurrence_spacing(dut):
     republish = 3 - INGRESS_LATENCY
     inside = {
         "least spacing": await spacing_trial(dut, store, OCC_SPACING, republish=republish),
+        "least spacing, sideband in use": await spacing_trial(dut, store, OCC_SPACING,
+                                                              sideband=True),
         "least publication lead": await spacing_trial(
             dut, store, late + INGRESS_LATENCY + PUB_LEAD, republish=republish, late=late),
     }
     outside = {
         "spacing one less": await spacing_trial(dut, store, OCC_SPACING - 1),
+        "spacing one less, sideband in use": await spacing_trial(dut, store, OCC_SPACING - 1,
+                                                                 sideband=True),
         "publication lead one less": await spacing_trial(
             dut, store, late + INGRESS_LATENCY + PUB_LEAD - 1, late=late),
         "published again 2 cycles after": await spacing_trial(dut, store, OCC_SPACING,
