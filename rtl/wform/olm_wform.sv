@@ -75,9 +75,9 @@ module olm_wform
   end
 
   // commands, H load and A^-1 rows
-  logic                                     retire_valid;
-  logic                                     retire_ready;
-  retire_t                                  retire_cmd;
+  logic                                     retire_valid   [       2];
+  logic                                     retire_ready   [       2];
+  retire_t                                  retire_cmd     [       2];
   logic                                     load_wr_valid;
   logic                                     load_wr_half;
   logic                 [       HROW_W-1:0] load_wr_row;
@@ -91,8 +91,8 @@ module olm_wform
   logic                                     group_abuf;
   cmd_t                                     group_cmd;
   olm_cfg #(CFG)::ldl_t                     group_ldl;
-  logic signed          [        EXP_W-1:0] rexp           [NUM_HALF][SZ.num_layer];
-  logic signed          [      BOUND_W-1:0] bound          [NUM_HALF][SZ.num_layer];
+  logic signed          [        EXP_W-1:0] rexp           [NUM_HALF] [SZ.num_layer];
+  logic signed          [      BOUND_W-1:0] bound          [NUM_HALF] [SZ.num_layer];
   logic                                     next_abuf;
   logic                                     next_abuf_full;
   logic                                     start;
@@ -145,7 +145,7 @@ module olm_wform
 
   // compute sequence, local copies of H and A^-1, and the operands of the multipliers
   logic                            alloc_ready;
-  logic                            alloc_rbuf;
+  logic        [       RBUF_W-1:0] alloc_rbuf;
   logic signed [       BASE_W-1:0] dl_base     [NUM_BUF];
   logic                            op_valid;
   mac_tag_t                        op_tag;
@@ -217,7 +217,7 @@ module olm_wform
   );
 
   logic                          wr_valid;
-  logic                          wr_rbuf;
+  logic        [     RBUF_W-1:0] wr_rbuf;
   logic        [     ROW_AW-1:0] wr_row;
   logic        [SZ.ws_row_w-1:0] wr_data;
   logic                          pack_side_valid;
@@ -256,7 +256,7 @@ module olm_wform
   );
 
   logic                     side_valid;
-  logic                     side_rbuf;
+  logic        [RBUF_W-1:0] side_rbuf;
   logic        [ROW_AW-1:0] side_row;
   side_entry_t              side_entry;
 
@@ -275,9 +275,9 @@ module olm_wform
   );
 
   // K-best factor record, formed beside the rows
-  logic                       rec_done;
-  logic                       rec_done_rbuf;
-  olm_cfg #(CFG)::kbest_rec_t rec           [NUM_BUF];
+  logic                                    rec_done;
+  logic                       [RBUF_W-1:0] rec_done_rbuf;
+  olm_cfg #(CFG)::kbest_rec_t              rec           [NUM_BUF];
 
   olm_wform_record #(
       .CFG(CFG)
@@ -297,10 +297,10 @@ module olm_wform
   );
 
   // downlink power scale, and the fixed end of every group
-  logic         form_done;
-  logic         form_done_rbuf;
-  logic         scale_valid;
-  power_scale_t scale;
+  logic                      form_done;
+  logic         [RBUF_W-1:0] form_done_rbuf;
+  logic                      scale_valid;
+  power_scale_t              scale;
 
   olm_wform_power #(
       .CFG(CFG)
@@ -370,5 +370,112 @@ module olm_wform
       .dl_cm_done_valid (dl_cm_done_valid),
       .dl_cm_done_status(dl_cm_done_status)
   );
+
+`ifndef SYNTHESIS
+  // The sequencer keeps a result buffer in use from the FORM handshake to the handshake of the
+  // COMMIT or DISCARD response, and offers a FORM of a direction only while fewer than two FORMs
+  // of it and fewer than NUM_BUF in all are in use.
+  localparam int unsigned TRACK = 4;
+  localparam int unsigned TRACK_W = $clog2(TRACK);
+  localparam int unsigned JOBS = 1 << SZ.job_w;
+
+  logic                       form_hs;
+  logic                       end_hs;
+  logic                       rsp_end_hs;
+  logic                       rsp_dir;
+  logic                       dir_of      [JOBS];
+  commit_hdr_t                hdr_of      [JOBS];
+  logic        [         2:0] in_use      [   2];
+  logic        [SZ.job_w-1:0] end_rob     [   2] [TRACK];
+  logic        [ TRACK_W-1:0] end_rd      [   2];
+  logic        [ TRACK_W-1:0] end_wr      [   2];
+  logic        [   TRACK_W:0] end_count   [   2];
+  logic        [SZ.job_w-1:0] commit_rob  [   2] [TRACK];
+  logic        [ TRACK_W-1:0] commit_rd   [   2];
+  logic        [ TRACK_W-1:0] commit_wr   [   2];
+  logic        [   TRACK_W:0] commit_count[   2];
+  logic                       hdr_hs      [   2];
+  commit_hdr_t                hdr_seen    [   2];
+
+  assign form_hs     = cmd_valid && cmd_ready && cmd.op == WF_FORM;
+  assign end_hs      = cmd_valid && cmd_ready && cmd.op != WF_FORM;
+  assign rsp_end_hs  = rsp_valid && rsp_ready && rsp.op != WF_FORM;
+  assign rsp_dir     = dir_of[rsp.rob];
+  assign hdr_hs[0]   = cm_hdr_valid && cm_hdr_ready;
+  assign hdr_hs[1]   = dl_cm_hdr_valid && dl_cm_hdr_ready;
+  assign hdr_seen[0] = cm_hdr;
+  assign hdr_seen[1] = dl_cm_hdr;
+
+  always_ff @(posedge clk) begin
+    if (form_hs) begin
+      dir_of[cmd.rob] <= cmd.dir;
+      hdr_of[cmd.rob] <= '{
+          dir: cmd.dir,
+          group: cmd.group,
+          ver: cmd.ver,
+          prev_ver: cmd.prev_ver,
+          slot: cmd.slot,
+          symbol: cmd.symbol
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < 2; d++) begin
+        in_use[d]       <= '0;
+        end_rd[d]       <= '0;
+        end_wr[d]       <= '0;
+        end_count[d]    <= '0;
+        commit_rd[d]    <= '0;
+        commit_wr[d]    <= '0;
+        commit_count[d] <= '0;
+      end
+    end else begin
+      for (int d = 0; d < 2; d++) begin
+        in_use[d] <= in_use[d] + 3'(form_hs && cmd.dir == 1'(d))
+                   - 3'(rsp_end_hs && rsp_dir == 1'(d));
+        if (end_hs && cmd.dir == 1'(d)) begin
+          end_rob[d][end_wr[d]] <= cmd.rob;
+          end_wr[d] <= end_wr[d] + 1'b1;
+        end
+        if (rsp_end_hs && rsp_dir == 1'(d)) begin
+          end_rd[d] <= end_rd[d] + 1'b1;
+        end
+        end_count[d] <= end_count[d] + (TRACK_W + 1)'(end_hs && cmd.dir == 1'(d))
+                      - (TRACK_W + 1)'(rsp_end_hs && rsp_dir == 1'(d));
+        if (end_hs && cmd.dir == 1'(d) && cmd.op == WF_COMMIT) begin
+          commit_rob[d][commit_wr[d]] <= cmd.rob;
+          commit_wr[d] <= commit_wr[d] + 1'b1;
+        end
+        if (hdr_hs[d]) begin
+          commit_rd[d] <= commit_rd[d] + 1'b1;
+        end
+        commit_count[d] <= commit_count[d]
+                         + (TRACK_W + 1)'(end_hs && cmd.dir == 1'(d) && cmd.op == WF_COMMIT)
+                         - (TRACK_W + 1)'(hdr_hs[d]);
+      end
+    end
+  end
+
+  a_form_accounting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    form_hs |-> in_use[cmd.dir] < 3'(2) && 32'(in_use[0]) + 32'(in_use[1]) < NUM_BUF);
+  a_end_dir :
+  assert property (@(posedge clk) disable iff (!rst_n) end_hs |-> dir_of[cmd.rob] == cmd.dir);
+
+  for (genvar d = 0; d < 2; d++) begin : g_order_check
+    // responses of a direction in the order of its commands, headers in the order of its COMMITs
+    a_end_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_end_hs && rsp_dir == 1'(d) |-> end_count[d] != '0 && rsp.rob == end_rob[d][end_rd[d]]);
+    a_end_track :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(end_count[d]) < TRACK);
+    a_commit_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_hs[d] |-> commit_count[d] != '0
+        && hdr_seen[d] == hdr_of[commit_rob[d][commit_rd[d]]]);
+  end
+`endif
 
 endmodule

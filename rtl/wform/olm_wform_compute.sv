@@ -35,7 +35,7 @@ module olm_wform_compute
 
     // a free result buffer
     input logic alloc_ready,
-    input logic alloc_rbuf,
+    input logic [RBUF_W-1:0] alloc_rbuf,
 
     output logic start,
     output logic run_last,
@@ -166,7 +166,7 @@ module olm_wform_compute
   // downlink shift base of the group: the largest bound over the active rows, in a tree of
   // sixteen rows of which those past the last layer hold the minimum
   logic                      base_valid[        2];
-  logic                      base_rbuf [        2];
+  logic        [ RBUF_W-1:0] base_rbuf [        2];
   logic signed [  EXP_W-1:0] base_bexp [        2];
   logic signed [BOUND_W-1:0] row_bound [MAX_LAYER];
   logic signed [BOUND_W-1:0] base_bound[MAX_LAYER];
@@ -391,6 +391,10 @@ module olm_wform_compute
   end
 
 `ifndef SYNTHESIS
+  // the sequencer's buffer accounting leaves a free result buffer for every group
+  a_buffer_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_ready && (!run || run_last) |-> alloc_ready);
   a_run_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     run_last == (run && run_row == ROW_AW'(SZ.num_layer - 1)

@@ -15,10 +15,10 @@ module olm_wform_input
     output logic                      cmd_ready,
     input  olm_cfg#(CFG)::wform_cmd_t cmd,
 
-    // COMMIT and DISCARD, in order
-    output logic                         retire_valid,
-    input  logic                         retire_ready,
-    output olm_wform_cfg#(CFG)::retire_t retire_cmd,
+    // COMMIT and DISCARD of each direction, in order
+    output logic                         retire_valid[2],
+    input  logic                         retire_ready[2],
+    output olm_wform_cfg#(CFG)::retire_t retire_cmd  [2],
 
     input  logic                     ainv_valid,
     output logic                     ainv_ready,
@@ -67,17 +67,17 @@ module olm_wform_input
   typedef olm_cfg#(CFG)::wform_cmd_t cmd_t;
   typedef olm_wform_cfg#(CFG)::retire_t retire_t;
 
-  // commands: FORM and the retire commands queue separately
+  // commands: FORM and the retire commands of each direction queue separately
   logic form_in_valid;
   logic form_in_ready;
   logic form_valid;
   logic form_ready;
   cmd_t form_cmd;
-  logic end_in_valid;
-  logic end_in_ready;
+  logic end_in_valid[2];
+  logic end_in_ready[2];
   retire_t end_in;
   logic [$clog2(FORM_DEPTH+1)-1:0] form_count;
-  logic [$clog2(END_DEPTH+1)-1:0] end_count;
+  logic [$clog2(END_DEPTH+1)-1:0] end_count[2];
 
   assign end_in = '{rob: cmd.rob, op: cmd.op};
 
@@ -93,8 +93,7 @@ module olm_wform_input
   end
 
   assign form_in_valid = alive && cmd_valid && cmd.op == WF_FORM;
-  assign end_in_valid  = alive && cmd_valid && cmd.op != WF_FORM;
-  assign cmd_ready     = alive && ((cmd.op == WF_FORM) ? form_in_ready : end_in_ready);
+  assign cmd_ready     = alive && ((cmd.op == WF_FORM) ? form_in_ready : end_in_ready[cmd.dir]);
 
   olm_fifo #(
       .T    (cmd_t),
@@ -111,20 +110,25 @@ module olm_wform_input
       .count    (form_count)
   );
 
-  olm_fifo #(
-      .T    (retire_t),
-      .DEPTH(END_DEPTH)
-  ) u_end_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (end_in_valid),
-      .in_ready (end_in_ready),
-      .in_data  (end_in),
-      .out_valid(retire_valid),
-      .out_ready(retire_ready),
-      .out_data (retire_cmd),
-      .count    (end_count)
-  );
+  // a COMMIT or DISCARD carries the direction of its group
+  for (genvar d = 0; d < 2; d++) begin : g_end
+    assign end_in_valid[d] = alive && cmd_valid && cmd.op != WF_FORM && cmd.dir == 1'(d);
+
+    olm_fifo #(
+        .T    (retire_t),
+        .DEPTH(END_DEPTH)
+    ) u_end_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (end_in_valid[d]),
+        .in_ready (end_in_ready[d]),
+        .in_data  (end_in),
+        .out_valid(retire_valid[d]),
+        .out_ready(retire_ready[d]),
+        .out_data (retire_cmd[d]),
+        .count    (end_count[d])
+    );
+  end
 
   // local H halves
   typedef enum logic [1:0] {
@@ -368,8 +372,11 @@ module olm_wform_input
     form_in_valid && form_in_ready |-> param_in_ready && 32'(param_count) < FORM_DEPTH);
   a_bound_apart :
   assert property (@(posedge clk) disable iff (!rst_n) ainv_take |-> !bound_pending[ainv_ptr]);
-  a_end_room :
-  assert property (@(posedge clk) disable iff (!rst_n) end_in_valid |-> 32'(end_count) < END_DEPTH);
+  for (genvar d = 0; d < 2; d++) begin : g_end_check
+    a_end_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      end_in_valid[d] |-> 32'(end_count[d]) < END_DEPTH);
+  end
   a_op_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid |-> cmd.op inside {WF_FORM, WF_COMMIT, WF_DISCARD});

@@ -19,7 +19,7 @@ module olm_wform_pack
     input logic signed [BASE_W-1:0] dl_base[NUM_BUF],
 
     output logic                   wr_valid,
-    output logic                   wr_rbuf,
+    output logic [     RBUF_W-1:0] wr_rbuf,
     output logic [  WZ.row_aw-1:0] wr_row,
     output logic [SZ.ws_row_w-1:0] wr_data,
 

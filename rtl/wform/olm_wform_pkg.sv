@@ -5,7 +5,8 @@ package olm_wform_pkg;
   localparam int unsigned TEXP_W = 7;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SCALE_W = 16;
-  localparam int unsigned NUM_BUF = 2;
+  localparam int unsigned NUM_BUF = 3;
+  localparam int unsigned RBUF_W = $clog2(NUM_BUF);
   localparam int unsigned QUADS = 4;
   localparam int unsigned QUAD_W = $clog2(QUADS);
   localparam int unsigned BOUND_W = EXP_W + 1;
@@ -116,7 +117,7 @@ package olm_wform_pkg;
     typedef struct packed {
       logic                            dir;
       logic                            kbest;
-      logic                            rbuf;
+      logic [RBUF_W-1:0]               rbuf;
       logic [$clog2(SZ.num_layer)-1:0] row;
       logic                            active;
       ufloat16_t                       reg_val;

@@ -20,10 +20,10 @@ module olm_wform_power
     input logic signed [WZ.weight_w-1:0] q_im   [WZ.per_quad],
 
     // end of every group, a fixed time after its last weight row leaves the multipliers
-    input  logic row_end,
-    input  logic row_end_rbuf,
+    input logic row_end,
+    input logic [RBUF_W-1:0] row_end_rbuf,
     output logic form_done,
-    output logic form_done_rbuf,
+    output logic [RBUF_W-1:0] form_done_rbuf,
 
     // power scale of a downlink group, valid with its form_done
     output logic         scale_valid,
@@ -254,7 +254,7 @@ module olm_wform_power
 
   // fixed end of every group
   logic [FORM_DELAY-1:0] end_pipe;
-  logic [FORM_DELAY-1:0] end_rbuf_pipe;
+  logic [FORM_DELAY-1:0][RBUF_W-1:0] end_rbuf_pipe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,7 +13,7 @@ module olm_wform_record
 
     // group start, with its result buffer, command and factors
     input logic                               start,
-    input logic                               start_rbuf,
+    input logic                [  RBUF_W-1:0] start_rbuf,
     input logic                               start_kbest,
     input logic                [LAYERS_W-1:0] start_layers,
     input ufloat16_t                          start_noise,
@@ -21,9 +21,9 @@ module olm_wform_record
     input olm_cfg#(CFG)::ldl_t                start_ldl,
 
     // the record of each result buffer, complete from rec_done on
-    output logic                      rec_done,
-    output logic                      rec_done_rbuf,
-    output olm_cfg#(CFG)::kbest_rec_t rec          [NUM_BUF]
+    output logic                                   rec_done,
+    output logic                      [RBUF_W-1:0] rec_done_rbuf,
+    output olm_cfg#(CFG)::kbest_rec_t              rec          [NUM_BUF]
 );
 
   localparam int unsigned KB = SZ.kbest_layers;
@@ -157,7 +157,7 @@ module olm_wform_record
 
   // start line, which issues every step of a group at a fixed distance
   logic [LINE:1] line_valid;
-  logic [LINE:1] line_rbuf;
+  logic [LINE:1][RBUF_W-1:0] line_rbuf;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,9 +174,9 @@ module olm_wform_record
   // First reciprocals: the noise mantissa, then the pivot mantissas. The factors of a linear or
   // downlink job are not read, so they need not be normalized.
   typedef struct packed {
-    logic             noise;
-    logic [IDX_W-1:0] layer;
-    logic             rbuf;
+    logic              noise;
+    logic [IDX_W-1:0]  layer;
+    logic [RBUF_W-1:0] rbuf;
   } first_tag_t;
 
   logic                    first_valid;
@@ -249,7 +249,7 @@ module olm_wform_record
 
   // stage 1: products with the reciprocals, and the two shifts
   logic                       s1_valid;
-  logic                       s1_rbuf;
+  logic        [  RBUF_W-1:0] s1_rbuf;
   logic        [   IDX_W-1:0] s1_layer;
   logic        [     P_W-1:0] s1_noise_prod;
   logic        [Q_W-HALF-1:0] s1_ratio_low;
@@ -289,7 +289,7 @@ module olm_wform_record
   localparam logic [U_W-1:0] ONE = U_W'(1) << FIX_W;
 
   logic                   s2_valid;
-  logic                   s2_rbuf;
+  logic   [   RBUF_W-1:0] s2_rbuf;
   logic   [    IDX_W-1:0] s2_layer;
   logic                   s2_left;
   logic                   s2_zero;
@@ -325,15 +325,15 @@ module olm_wform_record
   end
 
   // stage 3: the ratio rounded, and d / sigma^2 shifted to one bit below 8 fraction bits
-  logic             s3_valid;
-  logic             s3_rbuf;
-  logic [IDX_W-1:0] s3_layer;
-  logic [  U_W-1:0] s3_ratio;
-  logic             s3_dist_full;
-  logic             s3_dist_zero;
-  logic [  Q_W-1:0] s3_dist_pre;
-  logic             s3_no_noise;
-  logic [  P_W-1:0] right_value;
+  logic              s3_valid;
+  logic [RBUF_W-1:0] s3_rbuf;
+  logic [ IDX_W-1:0] s3_layer;
+  logic [   U_W-1:0] s3_ratio;
+  logic              s3_dist_full;
+  logic              s3_dist_zero;
+  logic [   Q_W-1:0] s3_dist_pre;
+  logic              s3_no_noise;
+  logic [   P_W-1:0] right_value;
 
   assign right_value = (s2_pre + 1'b1) >> 1;
 
@@ -358,13 +358,13 @@ module olm_wform_record
   // stage 4: (d - sigma^2) / d with 32 fraction bits, and d / sigma^2 rounded and limited
   localparam logic [R_W-1:0] R_LIMIT = R_W'(1) << (R_W - 1);
 
-  logic             s4_valid;
-  logic             s4_rbuf;
-  logic [IDX_W-1:0] s4_layer;
-  logic [  U_W-1:0] s4_rest;
-  logic [  R_W-1:0] s4_dist;
-  logic             s4_no_noise;
-  logic [  Q_W-1:0] dist_round;
+  logic              s4_valid;
+  logic [RBUF_W-1:0] s4_rbuf;
+  logic [ IDX_W-1:0] s4_layer;
+  logic [   U_W-1:0] s4_rest;
+  logic [   R_W-1:0] s4_dist;
+  logic              s4_no_noise;
+  logic [   Q_W-1:0] dist_round;
 
   assign dist_round = (s3_dist_pre + 1'b1) >> 1;
 
@@ -386,7 +386,7 @@ module olm_wform_record
 
   // stage 5: energy and distance scales, the bias limit and the length of the rest
   typedef struct packed {
-    logic                   rbuf;
+    logic [RBUF_W-1:0]      rbuf;
     logic [IDX_W-1:0]       layer;
     logic                   bias_full;
     logic [LEN_W-1:0]       top;
@@ -496,7 +496,7 @@ module olm_wform_record
 
   // couplings, one per cycle: partial products of the bias and the coefficient
   logic                          c1_valid;
-  logic                          c1_rbuf;
+  logic        [     RBUF_W-1:0] c1_rbuf;
   logic        [     PAIR_W-1:0] c1_pair;
   logic                          c1_live;
   logic                          c1_last;
@@ -507,7 +507,7 @@ module olm_wform_record
   shift_t                        c1_shift;
 
   logic                          pair_valid;
-  logic                          pair_rbuf;
+  logic        [     RBUF_W-1:0] pair_rbuf;
   logic        [     PAIR_W-1:0] pair_index;
   logic                          pair_live;
   logic        [KBEST_REC_W-1:0] pair_bias;
@@ -519,7 +519,7 @@ module olm_wform_record
     low        = 0;
     high       = 0;
     pair_valid = 1'b0;
-    pair_rbuf  = 1'b0;
+    pair_rbuf  = '0;
     pair_index = '0;
     pair_live  = 1'b0;
     pair_bias  = '0;
@@ -540,7 +540,7 @@ module olm_wform_record
 
   // the operands are registered before the products
   logic                        c0_valid;
-  logic                        c0_rbuf;
+  logic      [     RBUF_W-1:0] c0_rbuf;
   logic      [     PAIR_W-1:0] c0_pair;
   logic                        c0_live;
   logic      [KBEST_REC_W-1:0] c0_bias;
@@ -568,7 +568,7 @@ module olm_wform_record
 
   // m = b conj(L) = b (-re + j im) of the coefficient, which is -L
   logic                     c2_valid;
-  logic                     c2_rbuf;
+  logic        [RBUF_W-1:0] c2_rbuf;
   logic        [PAIR_W-1:0] c2_pair;
   logic                     c2_live;
   logic                     c2_last;
@@ -591,7 +591,7 @@ module olm_wform_record
   localparam int unsigned RIGHT_MAX = 50;
 
   logic                     c3_valid;
-  logic                     c3_rbuf;
+  logic        [RBUF_W-1:0] c3_rbuf;
   logic        [PAIR_W-1:0] c3_pair;
   logic                     c3_live;
   logic                     c3_last;
@@ -651,7 +651,7 @@ module olm_wform_record
       c2_valid      <= 1'b0;
       c3_valid      <= 1'b0;
       rec_done      <= 1'b0;
-      rec_done_rbuf <= 1'b0;
+      rec_done_rbuf <= '0;
     end else begin
       s1_valid      <= first_out_valid && !first_out_tag.noise;
       s2_valid      <= s1_valid;

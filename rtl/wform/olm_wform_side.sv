@@ -12,7 +12,7 @@ module olm_wform_side
     input  olm_wform_cfg#(CFG)::row_tag_t              in_tag,
     input  logic signed                   [TEXP_W-1:0] in_texp,
     output logic                                       out_valid,
-    output logic                                       out_rbuf,
+    output logic                          [RBUF_W-1:0] out_rbuf,
     output logic                          [ROW_AW-1:0] out_row,
     output side_entry_t                                out_entry
 );
@@ -216,7 +216,7 @@ module olm_wform_side
   localparam logic [SCALE_W-1:0] KBEST_SCALE = SCALE_W'(1) << (SCALE_W - 1);
 
   logic                    s5_valid;
-  logic                    s5_rbuf;
+  logic      [ RBUF_W-1:0] s5_rbuf;
   logic      [ ROW_AW-1:0] s5_row;
   logic                    s5_active;
   logic                    s5_kbest;
@@ -259,7 +259,7 @@ module olm_wform_side
 
   // stage 6: the two halves of the noise product
   logic                    s6_valid;
-  logic                    s6_rbuf;
+  logic      [ RBUF_W-1:0] s6_rbuf;
   logic      [ ROW_AW-1:0] s6_row;
   logic                    s6_active;
   logic                    s6_kbest;
@@ -283,7 +283,7 @@ module olm_wform_side
 
   // stage 7: its length
   logic                    s7_valid;
-  logic                    s7_rbuf;
+  logic      [ RBUF_W-1:0] s7_rbuf;
   logic      [ ROW_AW-1:0] s7_row;
   logic                    s7_active;
   logic                    s7_kbest;

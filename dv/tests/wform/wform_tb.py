@@ -28,6 +28,8 @@ WF_FORM, WF_COMMIT, WF_DISCARD = 0, 1, 2
 WF_OK, WF_PUBLISHED, WF_TIMEOUT, WF_DROPPED = 0, 1, 2, 3
 CM_PUBLISHED, CM_TIMEOUT = 0, 1
 FORM_CREDIT = 4
+# result buffers in use, from the FORM handshake to the COMMIT or DISCARD response handshake
+BUFFERS, BUFFERS_PER_DIR = 3, 2
 
 # the package's wform_cmd_t, read field by field so a change of order shows up as a failure
 WFORM_CMD = structs.Struct("wform_cmd_t", [
@@ -155,8 +157,8 @@ class Job:
             result = chain.weights_for_group(h_re, h_im, self.layers, self.nvar,
                                              pivot_thr=1 << 10, group=self.group)
         self.bexp = result["bexp"]
-        self.ainv_rows = inv.ainv_rows(result["b_re"], result["b_im"], result["rexp"],
-                                       rob=self.rob)
+        self.ainv_args = (result["b_re"], result["b_im"], result["rexp"])
+        self.ainv_rows = inv.ainv_rows(*self.ainv_args, rob=self.rob)
         self.rows = list(result["rows"])
         # det at 1 is a K-best job only for an uplink group of 1 to KB["blocks"] layers
         blocks = KB["blocks"]
@@ -182,6 +184,13 @@ class Job:
         self.discard = rng.random() < 0.25
         self.formed = False
         self.ended = False
+        self.header_seen = False
+
+    def take_rob(self, rob):
+        """The job's identity while it is live, as the sequencer's H slot."""
+        self.rob = self.hslot = rob
+        self.fields.update(rob=rob, hslot=rob)
+        self.ainv_rows = inv.ainv_rows(*self.ainv_args, rob=rob)
 
     def make_kbest(self, rng, result, corner):
         """Factors, command noise and the expected sideband and record of a K-best job."""
@@ -266,10 +275,16 @@ class Tb:
         self.ainv = deque()
         self.form_sent = 0
         self.formed = 0
-        self.head = 0
-        self.end_sent = False
-        self.commit = None
-        self.done_at = None
+        self.ended = 0
+        self.live = [deque(), deque()]
+        self.end_sent = [0, 0]
+        self.end_window = 1
+        self.in_use = [0, 0]
+        self.commit = [None, None]
+        self.answer = [deque(), deque()]
+        self.done_at = [None, None]
+        self.done_wait = lambda direction: self.prng.randint(1, 20)
+        self.events = []
         self.form_cycles = {}
         self.form_latency = []
         self.form_done_cycles = []
@@ -300,22 +315,37 @@ class Tb:
         dut.rst_n.value = 1
 
     def next_command(self):
-        # the oldest formed job retires first; FORM commands keep within the credit
+        """COMMIT or DISCARD of the oldest formed job of a direction, else the next FORM.
+
+        A FORM of direction d goes out only while fewer than two FORMs of d and fewer than three
+        in all hold a result buffer, from the FORM handshake to the response to the job's COMMIT
+        or DISCARD.
+        """
         if self.cmds:
             return self.cmds[0]
-        if not self.end_sent and self.head < len(self.jobs) and self.jobs[self.head].formed:
-            job = self.jobs[self.head]
-            op = WF_DISCARD if job.discard else WF_COMMIT
-            self.cmds.append((job, dict(job.fields, op=op)))
-            self.end_sent = True
-        elif (self.form_sent < len(self.jobs)
-              and self.form_sent - self.formed < (1 if self.one_at_a_time else FORM_CREDIT)
-              and (self.one_at_a_time or self.prng.random() < 0.5)):
+        first = self.prng.randint(0, 1)
+        for direction in (first, 1 - first):
+            live = self.live[direction]
+            sent = self.end_sent[direction]
+            if sent < min(len(live), self.end_window) and live[sent].formed:
+                job = live[sent]
+                op = WF_DISCARD if job.discard else WF_COMMIT
+                self.cmds.append((job, dict(job.fields, op=op)))
+                self.end_sent[direction] += 1
+                return self.cmds[0]
+        if self.form_sent < len(self.jobs):
             job = self.jobs[self.form_sent]
-            self.write_slot(job)
-            self.cmds.append((job, job.fields))
-            self.ainv.extend((row, job.ldl) for row in job.ainv_rows)
-            self.form_sent += 1
+            direction = job.direction
+            if (self.in_use[direction] < BUFFERS_PER_DIR and sum(self.in_use) < BUFFERS
+                    and self.form_sent - self.formed < (1 if self.one_at_a_time else FORM_CREDIT)
+                    and (self.one_at_a_time or self.prng.random() < 0.5)):
+                used = {other.rob for live in self.live for other in live}
+                job.take_rob(min(set(range(NUM_JOB)) - used))
+                self.write_slot(job)
+                self.cmds.append((job, job.fields))
+                self.ainv.extend((row, job.ldl) for row in job.ainv_rows)
+                self.form_sent += 1
+                self.live[direction].append(job)
         return self.cmds[0] if self.cmds else None
 
     async def clock_loop(self):
@@ -343,16 +373,18 @@ class Tb:
             dut.ainv_ldl.value = self.ainv[0][1] if offer_ainv else 0
 
             dut.rsp_ready.value = int(self.prng.random() < self.ready_p)
-            for prefix in ("cm", "dl_cm"):
+            for direction, prefix in ((0, "cm"), (1, "dl_cm")):
                 getattr(dut, f"{prefix}_hdr_ready").value = int(self.prng.random() < self.ready_p)
                 getattr(dut, f"{prefix}_row_ready").value = int(self.prng.random() < self.ready_p)
                 getattr(dut, f"{prefix}_done_valid").value = 0
-            if self.done_at is not None and self.cycle >= self.done_at:
-                prefix = "dl_cm" if self.commit["job"].direction else "cm"
-                getattr(dut, f"{prefix}_done_valid").value = 1
-                getattr(dut, f"{prefix}_done_status").value = self.commit["status"]
-                self.done_at = None
-                self.commit["done"] = True
+                commit = self.commit[direction]
+                if self.done_at[direction] is not None and self.cycle >= self.done_at[direction]:
+                    getattr(dut, f"{prefix}_done_valid").value = 1
+                    getattr(dut, f"{prefix}_done_status").value = commit["status"]
+                    self.done_at[direction] = None
+                    self.answer[direction].append(commit)
+                    self.commit[direction] = None
+                    self.events.append(("done", direction, commit["job"].serial, self.cycle))
 
             await ReadOnly()
             if val(dut.hb_req_valid) and val(dut.hb_req_ready):
@@ -362,26 +394,31 @@ class Tb:
                 job, fields = self.cmds.popleft()
                 if fields["op"] == WF_FORM:
                     self.form_cycles[job.rob] = self.cycle
+                    self.in_use[job.direction] += 1
+                else:
+                    self.events.append(("command", job.direction, job.serial, self.cycle))
             if val(dut.ainv_valid) and val(dut.ainv_ready):
                 self.ainv.popleft()
             for direction, prefix in ((0, "cm"), (1, "dl_cm")):
                 if val(getattr(dut, f"{prefix}_hdr_valid")):
-                    assert self.jobs[self.head].direction == direction, f"header on {prefix}"
                     if val(getattr(dut, f"{prefix}_hdr_ready")):
-                        self.check_header(val(getattr(dut, f"{prefix}_hdr")))
+                        self.check_header(direction, val(getattr(dut, f"{prefix}_hdr")))
                 if val(getattr(dut, f"{prefix}_row_valid")):
-                    assert self.commit and self.commit["job"].direction == direction, (
-                        f"row on {prefix}")
+                    assert self.commit[direction], f"row on {prefix} without a header"
                     if val(getattr(dut, f"{prefix}_row_ready")):
-                        self.check_row(structs.commit_row_t.unpack(
+                        self.check_row(direction, structs.commit_row_t.unpack(
                             val(getattr(dut, f"{prefix}_row"))))
             if val(dut.rsp_valid) and val(dut.rsp_ready):
                 self.check_rsp(structs.wform_rsp_t.unpack(val(dut.rsp)))
 
-    def check_header(self, word):
-        job = self.jobs[self.head]
-        assert self.commit is None, "second header before the commit ended"
-        assert not job.discard
+    def check_header(self, direction, word):
+        # the oldest COMMIT of the direction without a header, once the commit before it is done
+        assert self.commit[direction] is None, "second header before the done pulse"
+        waiting = [job for job in list(self.live[direction])[:self.end_sent[direction]]
+                   if not job.discard and not job.header_seen]
+        assert waiting, f"header on direction {direction} without a COMMIT"
+        job = waiting[0]
+        job.header_seen = True
         expected = structs.commit_hdr_t.pack(
             dir=job.direction, group=job.fields["group"], ver=job.fields["ver"],
             prev_ver=job.fields["prev_ver"], slot=job.fields["slot"],
@@ -389,12 +426,13 @@ class Tb:
         assert word == expected, (f"header {structs.commit_hdr_t.unpack(word)}, expected "
                                   f"{structs.commit_hdr_t.unpack(expected)}")
         status = CM_TIMEOUT if self.prng.random() < 0.3 else CM_PUBLISHED
-        self.commit = dict(job=job, row=0, status=status, done=False)
+        self.commit[direction] = dict(job=job, row=0, status=status)
+        self.events.append(("header", direction, job.serial, self.cycle))
 
-    def check_row(self, fields):
-        assert self.commit is not None, "row without a header"
-        job = self.commit["job"]
-        row = self.commit["row"]
+    def check_row(self, direction, fields):
+        commit = self.commit[direction]
+        job = commit["job"]
+        row = commit["row"]
         assert fields["row"] == row and fields["last"] == int(row == len(job.rows) - 1)
         if fields["data"] != job.rows[row]:
             if row < NUM_LAYER:
@@ -414,9 +452,10 @@ class Tb:
             dut_side = side_t.unpack(fields["data"])
             ref_side = side_t.unpack(job.rows[row])
             raise AssertionError(f"job {job.serial} sideband: dut {dut_side} model {ref_side}")
-        self.commit["row"] += 1
+        commit["row"] += 1
         if row == len(job.rows) - 1:
-            self.done_at = self.cycle + self.prng.randint(1, 20)
+            wait = self.done_wait(direction)
+            self.done_at[direction] = None if wait is None else self.cycle + wait
 
     def check_rsp(self, fields):
         if fields["op"] == WF_FORM:
@@ -427,19 +466,26 @@ class Tb:
             self.form_latency.append(self.cycle - self.form_cycles[job.rob])
             self.form_done_cycles.append(self.cycle)
             return
-        job = self.jobs[self.head]
-        assert fields["rob"] == job.rob, f"end response {fields} for job {job.serial}"
+        # each direction answers in the order of its own commands
+        heads = [d for d in (0, 1) if self.end_sent[d] and self.live[d][0].rob == fields["rob"]]
+        assert len(heads) == 1, f"end response {fields} names no oldest job of a direction"
+        direction = heads[0]
+        job = self.live[direction][0]
         if job.discard:
             assert fields["op"] == WF_DISCARD and fields["status"] == WF_DROPPED
         else:
-            assert fields["op"] == WF_COMMIT and self.commit and self.commit["done"]
-            assert self.commit["row"] == len(job.rows)
-            expected = WF_PUBLISHED if self.commit["status"] == CM_PUBLISHED else WF_TIMEOUT
+            assert fields["op"] == WF_COMMIT and self.answer[direction], (
+                f"COMMIT response of job {job.serial} before its done pulse")
+            commit = self.answer[direction].popleft()
+            assert commit["job"] is job and commit["row"] == len(job.rows)
+            expected = WF_PUBLISHED if commit["status"] == CM_PUBLISHED else WF_TIMEOUT
             assert fields["status"] == expected, f"COMMIT status {fields['status']}"
-            self.commit = None
         job.ended = True
-        self.head += 1
-        self.end_sent = False
+        self.live[direction].popleft()
+        self.end_sent[direction] -= 1
+        self.in_use[direction] -= 1
+        self.ended += 1
+        self.events.append(("end", direction, job.serial, self.cycle))
 
 
 def clear(tb):
@@ -448,10 +494,14 @@ def clear(tb):
     tb.ainv.clear()
     tb.form_sent = 0
     tb.formed = 0
-    tb.head = 0
-    tb.end_sent = False
-    tb.commit = None
-    tb.done_at = None
+    tb.ended = 0
+    tb.live = [deque(), deque()]
+    tb.end_sent = [0, 0]
+    tb.in_use = [0, 0]
+    tb.commit = [None, None]
+    tb.answer = [deque(), deque()]
+    tb.done_at = [None, None]
+    tb.events = []
     tb.form_latency = []
     tb.form_done_cycles = []
 
@@ -465,9 +515,9 @@ async def run_jobs(tb, count, timeout, synthetic=False, kbest=False, corners=Non
                for serial in range(count)]
     task = cocotb.start_soon(tb.clock_loop())
     start = tb.cycle
-    while tb.head < count:
+    while tb.ended < count:
         await FallingEdge(tb.dut.clk)
-        assert tb.cycle - start < timeout, f"timeout, {tb.head} of {count} jobs retired"
+        assert tb.cycle - start < timeout, f"timeout, {tb.ended} of {count} jobs retired"
     task.cancel()
 
 
@@ -625,3 +675,4 @@ async def test_wform_reset(dut):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         await run_jobs(tb, 3, timeout=6000)
+
