@@ -676,3 +676,65 @@ async def test_wform_reset(dut):
         dut.rst_n.value = 1
         await run_jobs(tb, 3, timeout=6000)
 
+
+@cocotb.test()
+async def test_wform_held_commit(dut):
+    """An uplink commit whose done pulse the weight store withholds for thousands of cycles:
+    downlink FORMs and COMMITs pass it on their own port, and the next uplink COMMIT, sent
+    while it waits, goes out after the release."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=29)
+    await tb.reset()
+    tb.ainv_gap = 0.3
+    tb.end_window = 2
+    hold = 5000
+    directions = [0] + [1] * 6 + [0]
+    clear(tb)
+    dut.ctrl.value = CTRL.pack(dl_power=tb.dl_power)
+    tb.jobs = [Job(serial, tb.rng, direction=direction, dl_power=tb.dl_power)
+               for serial, direction in enumerate(directions)]
+    for job in tb.jobs:
+        job.discard = False
+    held, later = tb.jobs[0], tb.jobs[-1]
+    downlink = [job for job in tb.jobs if job.direction]
+
+    def done_wait(direction):
+        if direction == 0 and tb.commit[0]["job"] is held:
+            return None
+        return tb.prng.randint(1, 20)
+
+    tb.done_wait = done_wait
+    task = cocotb.start_soon(tb.clock_loop())
+    start = tb.cycle
+
+    # the held commit's rows have all gone out, then the store holds it
+    while not any(event[:3] == ("header", 0, held.serial) for event in tb.events) \
+            or tb.commit[0] is not None and tb.commit[0]["row"] < len(held.rows):
+        await FallingEdge(dut.clk)
+        assert tb.cycle - start < 3000, "the uplink commit never reached its done wait"
+    held_from = tb.cycle
+    while tb.cycle - held_from < hold:
+        await FallingEdge(dut.clk)
+    release = tb.cycle + 1
+    tb.done_at[0] = release
+
+    while tb.ended < len(tb.jobs):
+        await FallingEdge(dut.clk)
+        assert tb.cycle - start < 3000 + hold + 4000, (
+            f"timeout, {tb.ended} of {len(tb.jobs)} jobs retired")
+    task.cancel()
+
+    def cycle_of(kind, job):
+        found = [event[3] for event in tb.events if event[0] == kind and event[2] == job.serial]
+        assert len(found) == 1, f"{kind} of job {job.serial}: {found}"
+        return found[0]
+
+    assert cycle_of("done", held) == release
+    for job in downlink:
+        assert cycle_of("header", job) > held_from, f"job {job.serial} committed before the hold"
+        assert cycle_of("end", job) < release, (
+            f"downlink job {job.serial} answered in cycle {cycle_of('end', job)}, not while the "
+            f"uplink commit was held (cycles {held_from} to {release})")
+    assert cycle_of("command", later) < release, "the later uplink COMMIT came after the release"
+    assert cycle_of("header", later) > release, "the later uplink commit passed the held one"
+    assert cycle_of("end", held) < cycle_of("end", later)
