@@ -279,12 +279,14 @@ class Tb:
         self.live = [deque(), deque()]
         self.end_sent = [0, 0]
         self.end_window = 1
+        self.pair_commits = False
         self.in_use = [0, 0]
         self.commit = [None, None]
         self.answer = [deque(), deque()]
         self.done_at = [None, None]
         self.done_wait = lambda direction: self.prng.randint(1, 20)
         self.events = []
+        self.both_streaming = 0
         self.form_cycles = {}
         self.form_latency = []
         self.form_done_cycles = []
@@ -323,16 +325,26 @@ class Tb:
         """
         if self.cmds:
             return self.cmds[0]
-        first = self.prng.randint(0, 1)
-        for direction in (first, 1 - first):
+        ready = []
+        waiting = []
+        for direction in (0, 1):
             live = self.live[direction]
             sent = self.end_sent[direction]
-            if sent < min(len(live), self.end_window) and live[sent].formed:
-                job = live[sent]
-                op = WF_DISCARD if job.discard else WF_COMMIT
-                self.cmds.append((job, dict(job.fields, op=op)))
-                self.end_sent[direction] += 1
-                return self.cmds[0]
+            if sent < min(len(live), self.end_window):
+                (ready if live[sent].formed else waiting).append(live[sent])
+        if self.pair_commits and len(ready) == 1 and waiting:
+            # the other direction's job is on its way, and both ports are to commit at once
+            ready = []
+        if len(ready) == 2 and self.prng.random() < 0.5:
+            ready.reverse()
+        if not self.pair_commits:
+            ready = ready[:1]
+        for job in ready:
+            op = WF_DISCARD if job.discard else WF_COMMIT
+            self.cmds.append((job, dict(job.fields, op=op)))
+            self.end_sent[job.direction] += 1
+        if ready:
+            return self.cmds[0]
         if self.form_sent < len(self.jobs):
             job = self.jobs[self.form_sent]
             direction = job.direction
@@ -399,6 +411,8 @@ class Tb:
                     self.events.append(("command", job.direction, job.serial, self.cycle))
             if val(dut.ainv_valid) and val(dut.ainv_ready):
                 self.ainv.popleft()
+            if val(dut.cm_row_valid) and val(dut.dl_cm_row_valid):
+                self.both_streaming += 1
             for direction, prefix in ((0, "cm"), (1, "dl_cm")):
                 if val(getattr(dut, f"{prefix}_hdr_valid")):
                     if val(getattr(dut, f"{prefix}_hdr_ready")):
@@ -498,6 +512,7 @@ def clear(tb):
     tb.live = [deque(), deque()]
     tb.end_sent = [0, 0]
     tb.in_use = [0, 0]
+    tb.both_streaming = 0
     tb.commit = [None, None]
     tb.answer = [deque(), deque()]
     tb.done_at = [None, None]
@@ -549,6 +564,33 @@ async def test_wform_downlink(dut):
     await tb.reset()
     tb.ainv_gap = 0.3
     await run_jobs(tb, 12, timeout=24000)
+
+
+@cocotb.test()
+async def test_wform_both_ports(dut):
+    """COMMITs of the two directions sent together, so that both ports stream rows at once from
+    the shared weight row RAM, with random ready on both."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    tb = Tb(dut, seed=30)
+    tb.directions = [0, 1]
+    tb.pair_commits = True
+    tb.ready_p = 0.6
+    await tb.reset()
+    clear(tb)
+    dut.ctrl.value = CTRL.pack(dl_power=tb.dl_power)
+    tb.jobs = [Job(serial, tb.rng, direction=serial % 2, dl_power=tb.dl_power)
+               for serial in range(10)]
+    for job in tb.jobs:
+        job.discard = False
+    task = cocotb.start_soon(tb.clock_loop())
+    start = tb.cycle
+    while tb.ended < len(tb.jobs):
+        await FallingEdge(dut.clk)
+        assert tb.cycle - start < 12000, f"timeout, {tb.ended} of {len(tb.jobs)} jobs retired"
+    task.cancel()
+    dut._log.info("cycles with rows on both commit ports: %d", tb.both_streaming)
+    least = len(tb.jobs) // 2 * max(NUM_LAYER // 4, 2)
+    assert tb.both_streaming >= least, f"rows on both ports in {tb.both_streaming} cycles only"
 
 
 @cocotb.test()
