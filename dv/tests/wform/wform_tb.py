@@ -280,6 +280,8 @@ class Tb:
         self.end_sent = [0, 0]
         self.end_window = 1
         self.pair_commits = False
+        self.held_discard = None
+        self.same_cycle_frees = 0
         self.in_use = [0, 0]
         self.commit = [None, None]
         self.answer = [deque(), deque()]
@@ -335,6 +337,20 @@ class Tb:
         if self.pair_commits and len(ready) == 1 and waiting:
             # the other direction's job is on its way, and both ports are to commit at once
             ready = []
+        if self.pair_commits and self.held_discard is None and len(ready) == 2 \
+                and ready[0].discard != ready[1].discard:
+            # the DISCARD follows once the COMMIT waits for its done pulse
+            self.held_discard = next(job for job in ready if job.discard)
+        if self.held_discard is not None:
+            ready = [job for job in ready if job is not self.held_discard]
+            other = 1 - self.held_discard.direction
+            commit = self.commit[other]
+            if commit and commit["row"] == len(commit["job"].rows):
+                # Both buffers are freed in the next cycle, the DISCARD as it leaves its queue.
+                ready = [self.held_discard]
+                self.held_discard = None
+                self.done_at[other] = self.cycle + 1
+                self.same_cycle_frees += 1
         if len(ready) == 2 and self.prng.random() < 0.5:
             ready.reverse()
         if not self.pair_commits:
@@ -513,6 +529,8 @@ def clear(tb):
     tb.end_sent = [0, 0]
     tb.in_use = [0, 0]
     tb.both_streaming = 0
+    tb.held_discard = None
+    tb.same_cycle_frees = 0
     tb.commit = [None, None]
     tb.answer = [deque(), deque()]
     tb.done_at = [None, None]
@@ -569,7 +587,8 @@ async def test_wform_downlink(dut):
 @cocotb.test()
 async def test_wform_both_ports(dut):
     """COMMITs of the two directions sent together, so that both ports stream rows at once from
-    the shared weight row RAM, with random ready on both."""
+    the shared weight row RAM, with random ready on both, and two DISCARDs that free their buffer
+    in the cycle of the other direction's done pulse."""
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     tb = Tb(dut, seed=30)
     tb.directions = [0, 1]
@@ -581,7 +600,15 @@ async def test_wform_both_ports(dut):
     tb.jobs = [Job(serial, tb.rng, direction=serial % 2, dl_power=tb.dl_power)
                for serial in range(10)]
     for job in tb.jobs:
-        job.discard = False
+        job.discard = job.serial in (4, 7)
+    default_wait = tb.done_wait
+
+    def done_wait(direction):
+        if tb.held_discard is not None and tb.held_discard.direction != direction:
+            return None
+        return default_wait(direction)
+
+    tb.done_wait = done_wait
     task = cocotb.start_soon(tb.clock_loop())
     start = tb.cycle
     while tb.ended < len(tb.jobs):
@@ -591,6 +618,7 @@ async def test_wform_both_ports(dut):
     dut._log.info("cycles with rows on both commit ports: %d", tb.both_streaming)
     least = len(tb.jobs) // 2 * max(NUM_LAYER // 4, 2)
     assert tb.both_streaming >= least, f"rows on both ports in {tb.both_streaming} cycles only"
+    assert tb.same_cycle_frees >= 1, "no DISCARD beside a done pulse"
 
 
 @cocotb.test()
