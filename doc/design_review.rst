@@ -435,3 +435,63 @@ default configuration in the other entries of ``dv/tests/top/test_top_kbest.py``
        and b_i conj(L_ji).
      - ``model``: ``test_model_kbest.py::test_weak_layer_outer_point``; ``top``:
        ``kbest_weak_layer``
+
+Review of the independent commit ports
+--------------------------------------
+
+Downlink jobs commit beside an uplink commit that olm_wstore holds. The cases below meet on the
+structures of olm_wform that this change added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - An uplink COMMIT whose publication olm_wstore holds for ``HOLD_TIMEOUT`` cycles kept the
+       one retire engine of olm_wform in its done wait, and the downlink COMMIT queued behind it
+       was sent to ``dl_cm_*`` only after the release, far past the 2,000-cycle downlink bound.
+     - high (missed target, downlink data missing)
+     - One commit engine per direction on its own port, a two-entry COMMIT and DISCARD queue per
+       direction chosen by ``dir``, and a per-direction order queue whose head is the group that
+       the next command of that direction names. Responses keep the order of each direction.
+     - ``wform``: ``test_wform_held_commit``, with the assertions ``a_start_free``,
+       ``a_end_order`` and ``a_commit_order``
+   * - W2
+     - With two result buffers, an uplink job waiting on a held commit and a formed uplink job
+       after it hold both, and a downlink FORM waits for a buffer behind them.
+     - high (downlink jobs stop)
+     - Three result buffers. olm_seq offers a FORM of a direction only while fewer than two FORMs
+       of it and fewer than three in all hold a buffer, from the FORM handshake to the handshake
+       of the COMMIT or DISCARD response, and olm_wform frees a buffer when that response is
+       queued, so every group that can start finds a free buffer.
+     - ``wform``: ``test_wform_held_commit``, with the assertions ``a_form_accounting`` and
+       ``a_buffer_found``
+   * - W3
+     - Buffers are freed out of order once the directions retire apart. An allocation that
+       alternates between buffers would hand the buffer of a held uplink group to a new group.
+     - high (silent corruption of a held group)
+     - The buffer of the next start is the lowest one that is neither busy nor being marked busy.
+     - ``wform``: ``test_wform_held_commit``, with the assertion ``a_alloc_free``
+   * - W4
+     - Both engines stream rows from the one read port of the weight row RAM. An engine whose
+       port refuses its rows and reads its next row again in every cycle would keep the port and
+       stop the rows of the other direction.
+     - medium (one port blocks the other)
+     - The read port is granted to the two engines in turn, and each engine has its own skid
+       register, so a refused row never takes the port from the other engine for more than one
+       cycle.
+     - ``wform``: ``test_wform_both_ports``, with the assertions ``a_read_turn`` and
+       ``a_read_direct``
+   * - W5
+     - A downlink done pulse and an uplink DISCARD in the same cycle each free a buffer and queue
+       a response, which one response queue cannot take.
+     - medium (lost response)
+     - One response queue per direction and one for FORM responses, and a response that is offered
+       is held until it is accepted.
+     - ``wform``: ``test_wform_both_ports``, with the assertions ``a_end_order`` and
+       ``a_rsp_hold``

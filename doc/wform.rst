@@ -34,10 +34,12 @@ A group moves through four stages:
    after the last row the largest sum goes through one olm_rsqrt to give the group's power scale.
    The operand is normalized by an even shift before olm_rsqrt, which is therefore built with
    ``NORMALIZED`` set (latency 10), and the result is the one defined below.
-#. Result. Two result buffers hold formed groups until COMMIT or DISCARD. The weight rows are in
-   one 1R1W RAM of 32 x 2,048 bits, and the sideband entries and the FORM command in flops. A
-   COMMIT streams one buffer to olm_wstore. The weight row RAM is read one row ahead of the
-   commit port, and a row that the port refuses is held in a skid register.
+#. Result. Three result buffers hold formed groups until COMMIT or DISCARD. The weight rows are
+   in one 1R1W RAM of 48 x 2,048 bits, and the sideband entries and the FORM command in flops.
+   Each direction has its own commit engine, which streams one buffer to olm_wstore through the
+   commit port of that direction. The two engines share the read port of the weight row RAM,
+   which is read one row ahead of the ports, and each holds a row that its port refuses in a
+   skid register of its own.
 
 Each stage is a module of its own. The input stage is ``olm_wform_input``, with the H loader
 ``olm_hbuf_load`` and the bound pipeline ``olm_wform_bound``. The compute stage is
@@ -94,9 +96,9 @@ Every size of the unit follows from its parameter ``CFG`` (``cfg_t``). The port 
      - 32 x 1,024
      - 4 x 128
    * - weight row RAM
-     - ``2 * num_layer`` words of ``num_ant * 32`` bits
-     - 32 x 2,048
-     - 4 x 256
+     - ``3 * 2^ceil(log2(num_layer))`` words of ``num_ant * 32`` bits
+     - 48 x 2,048
+     - 6 x 256
    * - FORM latency, measured by ``test_wform_rate``
      -
      - 196 cycles
@@ -205,24 +207,47 @@ Commands and responses
      - ``WF_OK``
      - when the 17 rows are in a result buffer
    * - ``WF_COMMIT``
-     - write the oldest result buffer to olm_wstore and free it, through ``cm_*`` for an uplink
-       group and through ``dl_cm_*`` for a downlink group
+     - write the oldest formed group of direction ``dir`` to olm_wstore and free its buffer,
+       through ``cm_*`` for an uplink group and through ``dl_cm_*`` for a downlink group
      - ``WF_PUBLISHED`` or ``WF_TIMEOUT`` (done status ``CM_PUBLISHED`` or ``CM_TIMEOUT``)
      - after the done pulse of the port used
    * - ``WF_DISCARD``
-     - free the oldest result buffer without writing it
+     - free the buffer of the oldest formed group of direction ``dir`` without writing it
      - ``WF_DROPPED``
-     - at once
+     - once the commit engine of that direction is idle
 
-The response carries the command's ``rob`` and ``op``. FORM responses come in FORM order, and
-COMMIT and DISCARD responses in their own order. Between the two kinds the order is free. A
-COMMIT or DISCARD must name the oldest formed group (its ``rob`` is checked by an assertion), and
-the header fields of a COMMIT are taken from the FORM command, not from the COMMIT.
+The response carries the command's ``rob`` and ``op``. FORM responses come in FORM order, and the
+COMMIT and DISCARD responses of each direction in the order of that direction's commands. The
+order between FORM responses and the responses of the two directions is free. A COMMIT or DISCARD
+carries the ``dir`` of its group and must name the oldest formed group of that direction that no
+earlier COMMIT or DISCARD has named (its ``rob`` is checked by an assertion). The header fields
+of a COMMIT are taken from the FORM command, not from the COMMIT.
 
-FORM commands enter a four-entry queue, and COMMIT and DISCARD commands a separate two-entry
-queue, so a FORM that waits for a result buffer never blocks the COMMIT that frees one.
-``cmd_ready`` is high while the queue of the offered command has room. olm_seq must keep at most
-four FORM commands outstanding (sent and not answered); then a FORM is always accepted at once.
+FORM commands enter a four-entry queue, and COMMIT and DISCARD commands one two-entry queue per
+direction, chosen by ``dir``, so a FORM never blocks a COMMIT and the commands of one direction
+never block those of the other. ``cmd_ready`` is high while the queue of the offered command has
+room. olm_seq must keep at most four FORM commands outstanding (sent and not answered), and the
+buffer rule below keeps at most two COMMIT or DISCARD commands of a direction outstanding, so
+every command is accepted at once.
+
+Result buffers
+--------------
+
+A result buffer is taken when its group starts to compute and is freed when the response to its
+COMMIT or DISCARD is queued. olm_seq keeps the account that makes a wait for a buffer impossible.
+For olm_seq a buffer is in use from the handshake of a FORM command to the handshake of the
+response to the COMMIT or DISCARD of that job, and a FORM of direction ``d`` is offered only while
+fewer than two FORMs of ``d`` and fewer than three FORMs in all are in use. Every buffer that the
+unit holds then belongs to a job in use, so a group that can start always finds a free buffer,
+and the FORM queue never holds a FORM of one direction behind a FORM of the other that waits for
+a buffer. The uplink has two buffers, enough for one group per 190 cycles, and a downlink FORM
+finds the third while uplink jobs wait on a commit that olm_wstore holds. Assertions check the
+rule at every FORM handshake and a free buffer at every possible start.
+
+The buffer of the next start is the lowest one that is neither busy nor being marked busy, chosen
+in the cycle before from registers. The formed groups of each direction are kept, oldest first, in
+an order queue of buffer indices, whose head is the group that the next COMMIT or DISCARD of that
+direction names.
 
 Normal operation
 ----------------
@@ -235,16 +260,20 @@ with their exponent bounds, the previous group has finished its 128 compute cycl
 buffer is free. It then runs for 128 cycles without a stall. The FORM
 response is queued 25 cycles after the last row of the group leaves the multipliers, in the cycle
 in which a downlink group's power scale is written. The uplink sideband entries are written
-earlier. The FORM response queue has one entry per result buffer, so it never refuses a response.
+earlier. The FORM response queue has at least one entry per result buffer, so it never refuses a
+response.
 
-A COMMIT offers the header first. After the header handshake the 17 rows of the oldest result
-buffer are offered in order (``row`` 0 to 16, ``last`` on row 16), one per cycle while
-``cm_row_ready`` is high. Where the factor record of a K-best group has a row of its own
-(``CFG_REDUCED``), every uplink commit has one row more, and ``last`` is on that row. The unit then waits for ``cm_done_valid``, frees the buffer and queues
-the response. A downlink group is committed in the same way through ``dl_cm_hdr_*``,
-``dl_cm_row_*`` and ``dl_cm_done_*``, and the uplink port stays idle. Only one commit is in
-progress at a time, and a done pulse on the port that is not in use is not allowed. A DISCARD
-frees the oldest result buffer and queues its response in the next cycle.
+An uplink COMMIT offers the header on ``cm_hdr`` first. After the header handshake the 17 rows of
+the group's buffer are offered on ``cm_row`` in order (``row`` 0 to 16, ``last`` on row 16), one
+per cycle while ``cm_row_ready`` is high. Where the factor record of a K-best group has a row of
+its own (``CFG_REDUCED``), every uplink commit has one row more, and ``last`` is on that row. The
+engine then waits for ``cm_done_valid``, frees the buffer and queues the response. A downlink group
+is committed in the same way by the downlink engine through ``dl_cm_hdr_*``, ``dl_cm_row_*`` and
+``dl_cm_done_*``. The two engines run at the same time, so an uplink commit that olm_wstore holds
+for its hazard rule never delays a downlink commit, and the reverse. Each engine has one commit in
+progress at a time, and a done pulse is allowed only on a port whose engine waits for one. A
+DISCARD frees the buffer of its group and queues its response in the next cycle. Each direction
+has its own response queue, and a response that is offered is held until it is accepted.
 
 The schedule of a group does not depend on its direction, its data or its layer count, and the
 FORM response of every group is queued at the same distance from its start. A downlink row starts
@@ -265,7 +294,8 @@ waits for its exponent.
      - 196 cycles (load 34, compute 128, packing, sideband and power scale 34)
    * - last ``A^-1`` row accepted to the earliest start of its group
      - 10 cycles
-   * - COMMIT, header handshake to the last row with ``cm_row_ready`` high
+   * - COMMIT, header handshake to the last row with the port's row ready high and no rows on the
+       other port
      - 17 cycles
 
 Exponent bounds
@@ -355,53 +385,59 @@ identical flops, and their blocks carry ``(* keep *)`` because Yosys would other
    * - ``ram_re``, ``ram_raddr``
      - one per slice of 8 antennas of the weight row RAM (8)
      - read port of that slice
-     - loaded with ``head`` and ``read_row``, one row ahead of the commit port
+     - loaded with the granted read request and with ``addr_valid``, ``addr_owner`` and
+       ``addr_row``, one row ahead of the commit ports
 
-Each RAM is split into slices with their own address and enable registers: 8 antennas in the H
-copy and in the weight rows (6 macros each) and 4 columns in the ``A^-1`` row store (5 macros
-each). At the default configuration a slice of the H copy is declared 32 words deep, twice the
-words it uses, because the RAM wrapper would build a slice of 16 words of 8 antennas from flops,
+Each RAM is split into slices with their own address and enable registers: 8 antennas in the H copy
+(6 macros each) and in the weight rows (4 macros each) and 4 columns in the ``A^-1`` row store (5
+macros each). At the default configuration a slice of the H copy is declared 32 words deep, twice
+the words it uses, because the RAM wrapper would build a slice of 16 words of 8 antennas from flops,
 and the register file macros are 32 words deep anyway. A slice that stays in flops at either depth
-keeps its own depth. The slices cost 4 macros over unsplit RAMs in the H copy, 3 in the ``A^-1``
-row store and 3 in the weight rows. The H writes land one cycle after the
-loader presents them. The first read of a half comes at least two cycles after ``load_done``, so
-the last row of a group is in the RAM before it is read. The ``A^-1`` writes also land one cycle
-late, and a half is read only once the bound of its last row is written, nine cycles later.
-Between groups the ``A^-1`` row store reads row 0 of the next full half in every cycle. The read
-address is then registered and still correct in the cycle in which the next group starts, which
+keeps its own depth. The slices cost 4 macros over unsplit RAMs in the H copy and 3 in the ``A^-1``
+row store. The weight rows take 32 ``fakeregfile_64x64`` macros either way. The H writes land one
+cycle after the loader presents them. The first read of a half comes at least two cycles after
+``load_done``, so the last row of a group is in the RAM before it is read. The ``A^-1`` writes also
+land one cycle late, and a half is read only once the bound of its last row is written, nine cycles
+later. Between groups the ``A^-1`` row store reads row 0 of the next full half in every cycle. The
+read address is then registered and still correct in the cycle in which the next group starts, which
 the schedule requires because the coefficients are taken one cycle ahead of the H rows. Each
-coefficient register holds the selected entry, already conjugated for a downlink group, and
-drives its 16 multipliers with no logic in between. The result buffer is marked busy one cycle after
-its group starts. This is hidden because the next allocation comes at least one group of compute
-cycles later.
+coefficient register holds the selected entry, already conjugated for a downlink group, and drives
+its 16 multipliers with no logic in between. The result buffer is marked busy one cycle after its
+group starts. This is hidden because the next allocation comes at least one group of compute cycles
+later.
 
 The weight row RAM of olm_wform_result is read from registers, so the ready inputs of the two
-commit ports reach none of its 48 macros. Row 0 is read in every cycle of the header. While row
-``i`` is offered, row ``i + 1`` is read, and the handshake of row ``i`` moves the read address to
-row ``i + 2``. A refused row is held in a skid register of 2,048 bits, which is loaded in every
-cycle in which it is empty, and row ``i + 1`` is read again until the held row is taken. The port
-still offers one row per cycle while its ready is high.
+commit ports reach none of its 32 macros. In every cycle each engine that streams a commit asks for
+the row that its port will offer next, or for the row after it when its skid register or the read
+in the slices already holds that row. When both engines ask, the grant alternates, so neither
+waits more than one cycle. Row 0 is read while the header is offered. While row ``i`` is offered,
+row ``i + 1`` is read, and the handshake of row ``i`` moves the read to row ``i + 2``. Each engine
+has a skid register of 2,048 bits, which holds a refused row and is loaded in every cycle in which
+it is empty. A row read for an engine that cannot take it is lost and read again. A port offers
+one row per cycle while its ready is high and the other port streams no rows, and one row every
+other cycle while both stream.
 
 None of the copies changes a cycle count. The occupancy and latency in the table above include
 them, and ``test_wform_rate`` measures both.
 
 The stages that hold the RAMs were synthesized alone at the default configuration by ``make synth
 DESIGN_TOP=olm_wform_result NUM_CORES=2`` and ``make synth DESIGN_TOP=olm_wform_compute
-NUM_CORES=2``, because the whole unit does not fit the machine's memory and time budget. Before
-the slices, ``read_row`` of ``olm_wform_result`` drove its 45 macros from an ``INVx1``, a stage of
-1,463.8 ps, and the worst setup slack at the slow corner was 569.7 ps. After, the longest stage
-into the weight row macros is 222.0 ps, and the worst slack is 1,870.8 ps on an input path. In
+NUM_CORES=2``, because the whole unit does not fit the machine's memory and time budget. Before the
+slices, ``read_row`` of ``olm_wform_result`` drove its 45 macros from an ``INVx1``, a stage of
+1,463.8 ps, and the worst setup slack at the slow corner was 569.7 ps. After, the longest stage into
+the weight row macros is 222.0 ps, and the worst slack is 1,870.8 ps on an input path. In
 ``olm_wform_compute`` the longest stage into the H copy and ``A^-1`` macros is 207.3 ps, and the
-worst slack is 1,355.6 ps in the downlink base tree. A first run with slices of 16 antennas in the
-H copy had 398.7 ps, and one without the keep attribute on ``run`` had Yosys merge ``run`` into a
-read copy, a stage of 415.3 ps. ``olm_wform_input`` alone has a worst slack of 797.1 ps in the
-bound pipeline and no stage longer than 113.1 ps apart from its input delays. The whole unit was
+worst slack is 1,355.6 ps in the downlink base tree. A first run with slices of 16 antennas in the H
+copy had 398.7 ps, and one without the keep attribute on ``run`` had Yosys merge ``run`` into a read
+copy, a stage of 415.3 ps. ``olm_wform_input`` alone has a worst slack of 797.1 ps in the bound
+pipeline and no stage longer than 113.1 ps apart from its input delays. The whole unit was
 synthesized at ``CFG_REDUCED`` by ``make synth DESIGN_TOP=olm_wform VERILOG_TOP_PARAMS="CFG
 olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced NUM_CORES=2`` (338,131 cells, 43,571 um^2). It has no
 failing path, a worst setup slack of 800.5 ps from the input ``ctrl`` (``dl_power``) into the power
 scale product, and a worst hold slack of 30.8 ps. These figures are taken before placement, with
-ideal clocks and no wire load. The figures and the macro count of the ``A^-1`` row store above
-were taken with 24-bit ``A^-1`` rows. The unit at the default configuration, with the 32-bit rows,
+ideal clocks and no wire load. The figures and the macro count of the ``A^-1`` row store above were
+taken with 24-bit ``A^-1`` rows, and those of ``olm_wform_result`` and of the whole unit with two
+result buffers and one commit engine. The unit at the default configuration, with the 32-bit rows,
 their 53-bit sums and the rounding of downlink rows, was synthesized as part of the full-size
 ``olm_top`` (timing document, Results, the row of commit ``0a288fa``), where the worst path of the
 whole block is in the bound pipeline of ``olm_wform_input`` at +895.4 ps.
@@ -770,15 +806,23 @@ Assertions
 ----------
 
 The module checks that its outputs are held while valid and not ready, that a COMMIT or DISCARD
-arrives only with a formed group and names the oldest one, that ``A^-1`` rows arrive in row order
-with the ``rob`` of their FORM command, that ``cm_done_valid`` and ``dl_cm_done_valid`` come only
-during a commit through their own port, that a downlink power scale is written exactly when its
-group ends, that every rounding shift lies in -15 to 45, that no ``A^-1`` row enters a half whose
-bounds are still being formed, and that no queue or buffer overflows. The record pipeline checks
-that the steps of two groups never meet, that every bias is written before a coupling reads it and
-that a group's record is complete before its FORM response.
+arrives only with a formed group of its direction and names the oldest one, that ``A^-1`` rows
+arrive in row order with the ``rob`` of their FORM command, that ``cm_done_valid`` and
+``dl_cm_done_valid`` come only while the engine of their port waits for one, that a downlink power
+scale is written exactly when its group ends, that every rounding shift lies in -15 to 45, that no
+``A^-1`` row enters a half whose bounds are still being formed, and that no queue or buffer
+overflows. The record pipeline checks that the steps of two groups never meet, that every bias is
+written before a coupling reads it and that a group's record is complete before its FORM response.
+
+For the result buffers and the two commit engines it checks the buffer rule of olm_seq at every
+FORM handshake, that every group that can start finds a free buffer, that a start takes only a
+buffer that is neither busy nor being marked busy, that the two engines never hold the same
+buffer, that the responses of each direction follow its COMMIT and DISCARD commands and its commit
+headers its COMMIT commands with the fields of their FORM commands, that an idle engine with a
+formed group, its command and room for the response starts in that cycle whatever the other
+engine does, and that an engine refused the read port is granted it in the next cycle.
 It also checks the register copies: the registered ``run_last`` matches the sequence state, the
 ``A^-1`` row 0 read is issued whenever a group starts, no H RAM writes the half it reads in the
 same cycle, the accumulator controls of every group match the shared ones, two allocations
-are never in consecutive cycles, and the weight row RAM was read at the offered row whenever the
-skid register is empty.
+are never in consecutive cycles, and the weight row RAM was read at the offered row whenever an
+engine offers a row from the RAM and not from its skid register.
