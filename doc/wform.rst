@@ -406,16 +406,17 @@ its 16 multipliers with no logic in between. The result buffer is marked busy on
 group starts. This is hidden because the next allocation comes at least one group of compute cycles
 later.
 
-The weight row RAM of olm_wform_result is read from registers, so the ready inputs of the two
-commit ports reach none of its 32 macros. In every cycle each engine that streams a commit asks for
-the row that its port will offer next, or for the row after it when its skid register or the read
-in the slices already holds that row. When both engines ask, the grant alternates, so neither
-waits more than one cycle. Row 0 is read while the header is offered. While row ``i`` is offered,
-row ``i + 1`` is read, and the handshake of row ``i`` moves the read to row ``i + 2``. Each engine
-has a skid register of 2,048 bits, which holds a refused row and is loaded in every cycle in which
-it is empty. A row read for an engine that cannot take it is lost and read again. A port offers
-one row per cycle while its ready is high and the other port streams no rows, and one row every
-other cycle while both stream.
+The weight row RAM of olm_wform_result is read from registers, so the ready inputs of the two commit
+ports reach none of its 32 macros. In every cycle each engine that streams a commit asks for the row
+that its port will offer next, or for the row after it when its skid register or the read in the
+slices already holds that row. When both engines ask, the grant alternates, so neither waits more
+than one cycle. Row 0 is read while the header is offered. While row ``i`` is offered, row ``i + 1``
+is read, and the handshake of row ``i`` moves the read to row ``i + 2``. Each engine has a skid
+register of 2,048 bits, which holds a refused row and is loaded in every cycle in which it is empty.
+A row read for an engine that cannot take it is lost and read again. A port offers one row per cycle
+while its ready is high and the other port streams no rows, and one row every other cycle while both
+stream. The row valid of each port is a flop, loaded from the next state of its engine and from the
+read in the slices, because olm_wstore writes its macros with it in the same cycle.
 
 None of the copies changes a cycle count. The occupancy and latency in the table above include
 them, and ``test_wform_rate`` measures both.

@@ -394,18 +394,19 @@ module olm_wform_result
   assign dl_cm_row       = row[1];
 
   for (genvar e = 0; e < 2; e++) begin : g_engine
-    logic                   ready_to_go;
-    logic [  ROW_IDX_W-1:0] row_index;
-    logic [  ROW_IDX_W-1:0] last_row;
-    logic                   ram_row;
-    logic                   have;
-    logic                   row_fire;
-    logic                   skid_valid;
-    logic [SZ.ws_row_w-1:0] skid_data;
-    logic [SZ.ws_row_w-1:0] side_bits;
-    logic [SZ.ws_row_w-1:0] extra_bits;
-    logic [  ROW_IDX_W-1:0] offer_next;
-    logic                   covered;
+    logic                            ready_to_go;
+    logic          [  ROW_IDX_W-1:0] row_index;
+    logic          [  ROW_IDX_W-1:0] last_row;
+    logic                            ram_row;
+    logic                            row_fire;
+    commit_state_e                   state_next;
+    logic          [  ROW_IDX_W-1:0] row_index_next;
+    logic                            skid_valid;
+    logic          [SZ.ws_row_w-1:0] skid_data;
+    logic          [SZ.ws_row_w-1:0] side_bits;
+    logic          [SZ.ws_row_w-1:0] extra_bits;
+    logic          [  ROW_IDX_W-1:0] offer_next;
+    logic                            covered;
 
     assign ready_to_go = state[e] == COMMIT_IDLE && retire_valid[e] && ord_valid[e]
                       && formed[ord_buf[e]] && end_push_ready[e];
@@ -440,10 +441,9 @@ module olm_wform_result
       hdr[e].symbol   = buf_cmd[cur[e]].symbol;
     end
 
-    // rows from the RAM, through the skid register when refused. have is set while the skid
-    // register or ram_rdata holds the row offered.
-    assign ram_row = row_index < ROW_IDX_W'(SZ.num_layer);
-    assign row_valid[e] = state[e] == COMMIT_ROWS && (!ram_row || have);
+    // Rows come from the RAM, through the skid register when refused. The row valid is a flop,
+    // because olm_wstore writes its macros with it in the same cycle.
+    assign ram_row  = row_index < ROW_IDX_W'(SZ.num_layer);
     assign row_fire = row_valid[e] && row_ready[e];
 
     // The row needed next is read unless the skid register or the read in the slices already
@@ -456,7 +456,7 @@ module olm_wform_result
         covered = hdr_ready[e] && addr_valid && addr_owner == 1'(e) && addr_row == '0;
       end else if (state[e] == COMMIT_ROWS) begin
         offer_next = row_index + ROW_IDX_W'(row_fire);
-        covered = (have && !row_fire)
+        covered = (row_valid[e] && !row_fire)
                || (addr_valid && addr_owner == 1'(e) && addr_row == offer_next);
       end
     end
@@ -468,10 +468,8 @@ module olm_wform_result
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        have       <= 1'b0;
         skid_valid <= 1'b0;
       end else begin
-        have       <= covered;
         skid_valid <= row_valid[e] && ram_row && !row_ready[e];
       end
     end
@@ -546,40 +544,52 @@ module olm_wform_result
       end
     end
 
+    always_comb begin
+      state_next     = state[e];
+      row_index_next = row_index;
+      unique case (state[e])
+        COMMIT_IDLE: begin
+          if (start_commit[e]) begin
+            state_next = COMMIT_HDR;
+          end
+        end
+        COMMIT_HDR: begin
+          if (hdr_ready[e]) begin
+            state_next     = COMMIT_ROWS;
+            row_index_next = '0;
+          end
+        end
+        COMMIT_ROWS: begin
+          if (row_fire) begin
+            row_index_next = row_index + 1'b1;
+            if (row[e].last) begin
+              state_next = COMMIT_WAIT;
+            end
+          end
+        end
+        COMMIT_WAIT: begin
+          if (done_valid[e]) begin
+            state_next = COMMIT_IDLE;
+          end
+        end
+        default: state_next = COMMIT_IDLE;
+      endcase
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        state[e]  <= COMMIT_IDLE;
-        cur[e]    <= '0;
-        row_index <= '0;
+        state[e]     <= COMMIT_IDLE;
+        cur[e]       <= '0;
+        row_index    <= '0;
+        row_valid[e] <= 1'b0;
       end else begin
-        unique case (state[e])
-          COMMIT_IDLE: begin
-            if (start_commit[e]) begin
-              state[e] <= COMMIT_HDR;
-              cur[e]   <= ord_buf[e];
-            end
-          end
-          COMMIT_HDR: begin
-            if (hdr_ready[e]) begin
-              state[e]  <= COMMIT_ROWS;
-              row_index <= '0;
-            end
-          end
-          COMMIT_ROWS: begin
-            if (row_fire) begin
-              row_index <= row_index + 1'b1;
-              if (row[e].last) begin
-                state[e] <= COMMIT_WAIT;
-              end
-            end
-          end
-          COMMIT_WAIT: begin
-            if (done_valid[e]) begin
-              state[e] <= COMMIT_IDLE;
-            end
-          end
-          default: state[e] <= COMMIT_IDLE;
-        endcase
+        state[e] <= state_next;
+        row_index <= row_index_next;
+        row_valid[e] <= state_next == COMMIT_ROWS
+                     && (row_index_next >= ROW_IDX_W'(SZ.num_layer) || covered);
+        if (start_commit[e]) begin
+          cur[e] <= ord_buf[e];
+        end
       end
     end
   end

@@ -484,6 +484,7 @@ class Tb:
             raise AssertionError(f"job {job.serial} sideband: dut {dut_side} model {ref_side}")
         commit["row"] += 1
         if row == len(job.rows) - 1:
+            self.events.append(("rows", direction, job.serial, self.cycle))
             wait = self.done_wait(direction)
             self.done_at[direction] = None if wait is None else self.cycle + wait
 
@@ -702,6 +703,13 @@ async def test_wform_rate(dut):
     intervals = [b - a for a, b in zip(tb.form_done_cycles, tb.form_done_cycles[1:])]
     dut._log.info("FORM response intervals %s", intervals)
     assert max(intervals) <= 160, f"occupancy {max(intervals)} cycles"
+    # one row per cycle from the header handshake on
+    spans = {event[2]: event[3] for event in tb.events if event[0] == "rows"}
+    for event in tb.events:
+        if event[0] == "header":
+            rows = len(tb.jobs[event[2]].rows)
+            assert spans[event[2]] - event[3] == rows, (
+                f"job {event[2]}: {rows} rows in {spans[event[2]] - event[3]} cycles")
 
     # one FORM at a time, so that no group waits for another
     tb.one_at_a_time = True
