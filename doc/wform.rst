@@ -425,23 +425,25 @@ The stages that hold the RAMs were synthesized alone at the default configuratio
 DESIGN_TOP=olm_wform_result NUM_CORES=2`` and ``make synth DESIGN_TOP=olm_wform_compute
 NUM_CORES=2``, because the whole unit does not fit the machine's memory and time budget. Before the
 slices, ``read_row`` of ``olm_wform_result`` drove its 45 macros from an ``INVx1``, a stage of
-1,463.8 ps, and the worst setup slack at the slow corner was 569.7 ps. After, the longest stage into
-the weight row macros is 222.0 ps, and the worst slack is 1,870.8 ps on an input path. In
-``olm_wform_compute`` the longest stage into the H copy and ``A^-1`` macros is 207.3 ps, and the
-worst slack is 1,355.6 ps in the downlink base tree. A first run with slices of 16 antennas in the H
-copy had 398.7 ps, and one without the keep attribute on ``run`` had Yosys merge ``run`` into a read
-copy, a stage of 415.3 ps. ``olm_wform_input`` alone has a worst slack of 797.1 ps in the bound
-pipeline and no stage longer than 113.1 ps apart from its input delays. The whole unit was
-synthesized at ``CFG_REDUCED`` by ``make synth DESIGN_TOP=olm_wform VERILOG_TOP_PARAMS="CFG
-olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced NUM_CORES=2`` (338,131 cells, 43,571 um^2). It has no
-failing path, a worst setup slack of 800.5 ps from the input ``ctrl`` (``dl_power``) into the power
-scale product, and a worst hold slack of 30.8 ps. These figures are taken before placement, with
-ideal clocks and no wire load. The figures and the macro count of the ``A^-1`` row store above were
-taken with 24-bit ``A^-1`` rows, and those of ``olm_wform_result`` and of the whole unit with two
-result buffers and one commit engine. The unit at the default configuration, with the 32-bit rows,
-their 53-bit sums and the rounding of downlink rows, was synthesized as part of the full-size
-``olm_top`` (timing document, Results, the row of commit ``0a288fa``), where the worst path of the
-whole block is in the bound pipeline of ``olm_wform_input`` at +895.4 ps.
+1,463.8 ps, and the worst setup slack at the slow corner was 569.7 ps. With the slices, the three
+result buffers and the two commit engines (45,647 cells and 32 macros), the longest stage into the
+weight row macros is 143.5 ps, the worst setup slack is 1,661.6 ps, on the input path from
+``dl_cm_row_ready`` to the shared read address (depth 9), and the worst hold slack is 4.3 ps, from
+the input ``wr_row`` to the macros. In ``olm_wform_compute`` the longest stage into the H copy and
+``A^-1`` macros is 207.3 ps, and the worst slack is 1,355.6 ps in the downlink base tree. A first
+run with slices of 16 antennas in the H copy had 398.7 ps, and one without the keep attribute on
+``run`` had Yosys merge ``run`` into a read copy, a stage of 415.3 ps. ``olm_wform_input`` alone has
+a worst slack of 797.1 ps in the bound pipeline and no stage longer than 113.1 ps apart from its
+input delays. The whole unit was synthesized at ``CFG_REDUCED`` by ``make synth DESIGN_TOP=olm_wform
+VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced NUM_CORES=2`` (450,713 cells,
+58,064 um^2). It has no failing path, a worst setup slack of 816.9 ps from the input ``ctrl``
+(``dl_power``) into the power scale product, and a worst hold slack of 30.8 ps. These figures are
+taken before placement, with ideal clocks and no wire load. The figures of ``olm_wform_compute`` and
+``olm_wform_input`` and the macro count of the ``A^-1`` row store above were taken with 24-bit
+``A^-1`` rows, two result buffers and one commit engine. The unit at the default configuration, with
+the 32-bit rows, their 53-bit sums and the rounding of downlink rows, was synthesized as part of the
+full-size ``olm_top`` (timing document, Results, the row of commit ``0a288fa``), where the worst
+path of the whole block is in the bound pipeline of ``olm_wform_input`` at +895.4 ps.
 
 Uplink arithmetic
 -----------------
