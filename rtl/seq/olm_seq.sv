@@ -117,37 +117,76 @@ module olm_seq
       .slot_stamp (slot_stamp)
   );
 
-  // reorder table
-  logic [PW-1:0] head;
-  logic [PW-1:0] tail;
-  logic          rob_empty;
-  logic          rob_full;
-  logic [IW-1:0] head_idx;
+  // issue order for the GRAM and INV lanes, and per direction for the FORM and head lanes
+  logic [PW-1:0] order_head;
+  logic [PW-1:0] order_tail;
+  logic [IW-1:0] order_entry   [N];
+  logic          order_release;
+  logic          order_empty;
+  logic          order_full;
+  logic [PW-1:0] dir_head      [2];
+  logic [PW-1:0] dir_tail      [2];
+  logic [IW-1:0] dir_entry     [2] [N];
+  logic [   1:0] dir_empty;
+  logic [   1:0] dir_full;
+  logic [   1:0] dir_retire;
 
   olm_seq_rob #(
       .CFG(CFG)
-  ) u_rob (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .alloc (issue_valid),
-      .retire(retire),
-      .head  (head),
-      .tail  (tail),
-      .empty (rob_empty),
-      .full  (rob_full)
+  ) u_order (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc      (issue_valid),
+      .alloc_hslot(issue_hslot),
+      .retire     (order_release),
+      .head       (order_head),
+      .tail       (order_tail),
+      .entry      (order_entry),
+      .empty      (order_empty),
+      .full       (order_full)
   );
 
-  assign head_idx  = head[IW-1:0];
-  assign rob_count = CW'(PW'(tail - head));
+  olm_seq_rob #(
+      .CFG(CFG)
+  ) u_ul_rob (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc      (issue_valid && !issue_dl),
+      .alloc_hslot(issue_hslot),
+      .retire     (dir_retire[DIR_UL]),
+      .head       (dir_head[DIR_UL]),
+      .tail       (dir_tail[DIR_UL]),
+      .entry      (dir_entry[DIR_UL]),
+      .empty      (dir_empty[DIR_UL]),
+      .full       (dir_full[DIR_UL])
+  );
 
-  // descriptor file
+  olm_seq_rob #(
+      .CFG(CFG)
+  ) u_dl_rob (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc      (issue_valid && issue_dl),
+      .alloc_hslot(issue_hslot),
+      .retire     (dir_retire[DIR_DL]),
+      .head       (dir_head[DIR_DL]),
+      .tail       (dir_tail[DIR_DL]),
+      .entry      (dir_entry[DIR_DL]),
+      .empty      (dir_empty[DIR_DL]),
+      .full       (dir_full[DIR_DL])
+  );
+
+  assign retire = (dir_retire != '0);
+  assign rob_count = CW'(PW'(dir_tail[DIR_UL] - dir_head[DIR_UL])) +
+      CW'(PW'(dir_tail[DIR_DL] - dir_head[DIR_DL]));
+
+  // descriptor file, by H slot
   logic               wr_valid;
   unit_e              wr_unit;
   logic      [IW-1:0] wr_idx;
   GRAM_RSP_T          wr_gram;
   INV_RSP_T           wr_inv;
   WF_RSP_T            wr_wf;
-  logic      [IW-1:0] d_hslot   [N];
   GRAM_RSP_T          d_gram    [N];
   INV_RSP_T           d_inv     [N];
   logic               d_timeout [N];
@@ -162,25 +201,23 @@ module olm_seq
       .INV_RSP_T (INV_RSP_T),
       .WF_RSP_T  (WF_RSP_T)
   ) u_desc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc      (issue_valid),
-      .alloc_idx  (tail[IW-1:0]),
-      .alloc_hslot(issue_hslot),
-      .wr_valid   (wr_valid),
-      .wr_unit    (wr_unit),
-      .wr_idx     (wr_idx),
-      .wr_gram    (wr_gram),
-      .wr_inv     (wr_inv),
-      .wr_wf      (wr_wf),
-      .hslot      (d_hslot),
-      .gram_res   (d_gram),
-      .inv_res    (d_inv),
-      .timeout    (d_timeout),
-      .gram_done  (gram_done),
-      .inv_done   (inv_done),
-      .form_done  (form_done),
-      .end_done   (end_done)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .alloc    (issue_valid),
+      .alloc_idx(issue_hslot),
+      .wr_valid (wr_valid),
+      .wr_unit  (wr_unit),
+      .wr_idx   (wr_idx),
+      .wr_gram  (wr_gram),
+      .wr_inv   (wr_inv),
+      .wr_wf    (wr_wf),
+      .gram_res (d_gram),
+      .inv_res  (d_inv),
+      .timeout  (d_timeout),
+      .gram_done(gram_done),
+      .inv_done (inv_done),
+      .form_done(form_done),
+      .end_done (end_done)
   );
 
   // write arbiter, one response a cycle, wform first
@@ -188,6 +225,7 @@ module olm_seq
   logic grant_inv;
   logic grant_wf;
   logic end_rsp;
+  logic end_rsp_dir;
   logic form_rsp;
 
   assign grant_wf       = running && wf_rsp_valid;
@@ -197,6 +235,7 @@ module olm_seq
   assign inv_rsp_ready  = grant_inv;
   assign gram_rsp_ready = grant_gram;
   assign end_rsp        = grant_wf && (wf_rsp.op != WF_FORM);
+  assign end_rsp_dir    = slot_job[wf_rsp.rob[IW-1:0]].dir;
   assign form_rsp       = grant_wf && (wf_rsp.op == WF_FORM);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +262,9 @@ module olm_seq
     wr_wf   <= wf_rsp;
   end
 
-  // lanes, command registers and the head lane
+  // lanes, command registers and the head lanes
+  logic [IW-1:0] retire_hslot;
+
   olm_seq_dispatch #(
       .CFG          (CFG),
       .JOB_T        (JOB_T),
@@ -237,14 +278,18 @@ module olm_seq
       .clk           (clk),
       .rst_n         (rst_n),
       .pivot_skip    (ctrl.pivot_skip),
-      .head          (head),
-      .tail          (tail),
-      .rob_count     (rob_count),
-      .rob_empty     (rob_empty),
+      .order_head    (order_head),
+      .order_tail    (order_tail),
+      .order_entry   (order_entry),
+      .order_release (order_release),
       .gram_idle     (gram_idle),
-      .retire        (retire),
+      .dir_head      (dir_head),
+      .dir_tail      (dir_tail),
+      .dir_entry     (dir_entry),
+      .dir_empty     (dir_empty),
+      .retire        (dir_retire),
+      .retire_hslot  (retire_hslot),
       .slot_job      (slot_job),
-      .d_hslot       (d_hslot),
       .d_gram        (d_gram),
       .d_inv         (d_inv),
       .gram_done     (gram_done),
@@ -252,6 +297,8 @@ module olm_seq
       .form_done     (form_done),
       .end_done      (end_done),
       .form_rsp      (form_rsp),
+      .end_rsp       (end_rsp),
+      .end_rsp_dir   (end_rsp_dir),
       .gram_cmd_valid(gram_cmd_valid),
       .gram_cmd_ready(gram_cmd_ready),
       .gram_cmd      (gram_cmd),
@@ -264,14 +311,12 @@ module olm_seq
   );
 
   // retire
-  logic                        head_dl;
   logic                        retire_dir;
   logic [$bits(evt.group)-1:0] retire_group;
   logic [         STAMP_W-1:0] retire_cycles;
   logic                        retire_pivot;
   logic                        retire_tmo;
 
-  assign head_dl = (slot_job[d_hslot[head_idx]].dir == DIR_DL);
   assign dl_room = 32'(dl_count) < 32'(ctrl.dl_inflight);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -279,19 +324,19 @@ module olm_seq
       dl_count   <= '0;
       free_valid <= 1'b0;
     end else begin
-      dl_count   <= dl_count + CW'(issue_valid && issue_dl) - CW'(retire && head_dl);
+      dl_count   <= dl_count + CW'(issue_valid && issue_dl) - CW'(dir_retire[DIR_DL]);
       free_valid <= retire;
     end
   end
 
   always_ff @(posedge clk) begin
     if (retire) begin
-      free_hslot    <= slot_job[d_hslot[head_idx]].hslot;
-      retire_dir    <= slot_job[d_hslot[head_idx]].dir;
-      retire_group  <= slot_job[d_hslot[head_idx]].group;
-      retire_cycles <= now - slot_stamp[d_hslot[head_idx]] + 1'b1;
-      retire_pivot  <= d_inv[head_idx].pivot_flag;
-      retire_tmo    <= d_timeout[head_idx];
+      free_hslot    <= slot_job[retire_hslot].hslot;
+      retire_dir    <= slot_job[retire_hslot].dir;
+      retire_group  <= slot_job[retire_hslot].group;
+      retire_cycles <= now - slot_stamp[retire_hslot] + 1'b1;
+      retire_pivot  <= d_inv[retire_hslot].pivot_flag;
+      retire_tmo    <= d_timeout[retire_hslot];
     end
   end
 
@@ -304,6 +349,9 @@ module olm_seq
     evt.pivot   = retire_pivot;
     evt.timeout = retire_tmo;
   end
+
+  logic unused_order;
+  assign unused_order = order_empty;
 
   logic unused_ctrl;
   assign unused_ctrl = ^{
@@ -352,33 +400,50 @@ module olm_seq
 `endif
 
   // dispatch state read by the checks
+  localparam int unsigned UW = $clog2(WF_BUFFERS + 1);
+
   logic       [IW-1:0] gram_sent_idx;
   logic       [IW-1:0] inv_sent_idx;
-  logic       [IW-1:0] form_sent_idx;
+  logic       [IW-1:0] form_sent_idx  [2];
+  logic       [PW-1:0] order_count;
   logic       [PW-1:0] span_gram_sent;
-  logic       [PW-1:0] span_inv_sent;
-  logic       [PW-1:0] span_form_sent;
+  logic       [PW-1:0] dir_count      [2];
+  logic       [PW-1:0] span_inv_dir   [2];
+  logic       [PW-1:0] span_form_sent [2];
+  logic       [PW-1:0] inv_dir_ptr    [2];
+  logic       [IW-1:0] head_idx       [2];
+  logic       [UW-1:0] buffers        [2];
   logic                gram_sent;
   logic                inv_sent;
   logic                form_sent;
   logic                wf_sent;
-  logic                end_cmd_waiting;
-  end_state_e          end_state;
+  logic       [   1:0] form_waiting;
+  logic       [   1:0] end_waiting;
+  end_state_e          end_state      [2];
 
-  assign gram_sent_idx   = u_dispatch.gram_sent_ptr[IW-1:0];
-  assign inv_sent_idx    = u_dispatch.inv_sent_ptr[IW-1:0];
-  assign form_sent_idx   = u_dispatch.form_sent_ptr[IW-1:0];
-  assign span_gram_sent  = u_dispatch.span_gram_sent;
-  assign span_inv_sent   = u_dispatch.span_inv_sent;
-  assign span_form_sent  = u_dispatch.span_form_sent;
-  assign gram_sent       = u_dispatch.gram_sent;
-  assign inv_sent        = u_dispatch.inv_sent;
-  assign form_sent       = u_dispatch.form_sent;
-  assign wf_sent         = u_dispatch.wf_sent;
-  assign end_cmd_waiting = u_dispatch.end_cmd_waiting;
-  assign end_state       = u_dispatch.end_state;
+  assign gram_sent_idx  = order_entry[u_dispatch.gram_sent_ptr[IW-1:0]];
+  assign inv_sent_idx   = order_entry[u_dispatch.inv_sent_ptr[IW-1:0]];
+  assign order_count    = u_dispatch.order_count;
+  assign span_gram_sent = u_dispatch.span_gram_sent;
+  assign gram_sent      = u_dispatch.gram_sent;
+  assign inv_sent       = u_dispatch.inv_sent;
+  assign form_sent      = (u_dispatch.form_sent != '0);
+  assign wf_sent        = u_dispatch.wf_sent;
+  assign form_waiting   = u_dispatch.form_waiting;
+  assign end_waiting    = u_dispatch.end_waiting;
 
-  // per-entry program step and outstanding commands, for the checks only
+  for (genvar d = 0; d < 2; d++) begin : g_dir
+    assign form_sent_idx[d]  = dir_entry[d][u_dispatch.form_sent_ptr[d][IW-1:0]];
+    assign dir_count[d]      = u_dispatch.dir_count[d];
+    assign span_inv_dir[d]   = u_dispatch.span_inv_dir[d];
+    assign span_form_sent[d] = u_dispatch.span_form_sent[d];
+    assign inv_dir_ptr[d]    = u_dispatch.inv_dir_ptr[d];
+    assign head_idx[d]       = u_dispatch.head_idx[d];
+    assign buffers[d]        = u_dispatch.buffers[d];
+    assign end_state[d]      = u_dispatch.end_state[d];
+  end
+
+  // program step and outstanding commands of every H slot, for the checks only
   typedef enum logic [2:0] {
     STEP_POSTED,
     STEP_GRAM,
@@ -398,7 +463,6 @@ module olm_seq
   logic  [IW-1:0] wf_rob;
   logic           end_sent;
   logic           post;
-  step_e          step_head;
   step_e          step_gram;
   step_e          step_inv;
   step_e          step_wf;
@@ -408,7 +472,6 @@ module olm_seq
   assign wf_rob    = wf_cmd.rob[IW-1:0];
   assign end_sent  = wf_sent && (wf_cmd.op != WF_FORM);
   assign post      = job_valid && job_ready;
-  assign step_head = step[head_idx];
   assign step_gram = step[gram_rob];
   assign step_inv  = step[inv_rob];
   assign step_wf   = step[wf_rob];
@@ -425,7 +488,7 @@ module olm_seq
       end
     end else begin
       if (issue_valid) begin
-        step[tail[IW-1:0]] <= STEP_POSTED;
+        step[issue_hslot] <= STEP_POSTED;
       end
       if (gram_sent) begin
         step[gram_rob]     <= STEP_GRAM;
@@ -464,36 +527,73 @@ module olm_seq
     end
   end
 
-  // program steps and results of the reorder-table entries
-  logic inv_steps;
+  // Every issued job sits once in the queue of its direction, at the step its place there
+  // gives, and until its INV command is sent also in the issue-order queue, where the jobs of a
+  // direction follow the INV lane of that direction in the same order.
+  logic [ N-1:0] issued;
+  logic [PW-1:0] order_rank[2];
+  logic          inv_steps;
+
+  always_comb begin
+    inv_steps = 1'b1;
+    issued    = '0;
+    for (int d = 0; d < 2; d++) begin
+      for (int o = 0; o < N; o++) begin
+        automatic logic [IW-1:0] h = dir_entry[d][IW'(dir_head[d][IW-1:0]+IW'(o))];
+        automatic step_e expect_step;
+        if (PW'(o) >= span_form_sent[d]) begin
+          expect_step = STEP_INV;
+        end else if ((o == 0) && (end_state[d] == END_WAIT) && !end_waiting[d]) begin
+          expect_step = STEP_END;
+        end else begin
+          expect_step = STEP_FORM;
+        end
+        if (PW'(o) < dir_count[d]) begin
+          if (issued[h] || (slot_job[h].dir != 1'(d))) begin
+            inv_steps = 1'b0;
+          end
+          issued[h] = 1'b1;
+          if (PW'(o) >= span_inv_dir[d]) begin
+            if ((step[h] != STEP_POSTED) && (step[h] != STEP_GRAM)) begin
+              inv_steps = 1'b0;
+            end
+          end else if (step[h] != expect_step) begin
+            inv_steps = 1'b0;
+          end
+        end
+      end
+    end
+
+    order_rank[DIR_UL] = '0;
+    order_rank[DIR_DL] = '0;
+    for (int o = 0; o < N; o++) begin
+      automatic logic [IW-1:0] h = order_entry[IW'(order_head[IW-1:0]+IW'(o))];
+      automatic logic d = slot_job[h].dir;
+      automatic step_e expect_step = (PW'(o) >= span_gram_sent) ? STEP_POSTED : STEP_GRAM;
+      if (PW'(o) < order_count) begin
+        if ((step[h] != expect_step) || (span_inv_dir[d] + order_rank[d] >= dir_count[d]) ||
+            (dir_entry[d][IW'(inv_dir_ptr[d][IW-1:0] + order_rank[d][IW-1:0])] != h)) begin
+          inv_steps = 1'b0;
+        end
+        order_rank[d] = order_rank[d] + 1'b1;
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      if (span_inv_dir[d] + order_rank[d] != dir_count[d]) begin
+        inv_steps = 1'b0;
+      end
+    end
+  end
+
+  // each issued step has exactly one of: command outstanding, response in the write stage,
+  // result in the descriptor
   logic inv_results;
 
   always_comb begin
-    inv_steps   = 1'b1;
     inv_results = 1'b1;
     for (int i = 0; i < N; i++) begin
-      automatic logic [PW-1:0] offset = PW'(IW'(IW'(i) - head_idx));
-      automatic logic in_rob = offset < PW'(rob_count);
       automatic logic wr_here = wr_valid && (wr_idx == IW'(i));
-      automatic step_e expect_step;
-      if (offset >= span_gram_sent) begin
-        expect_step = STEP_POSTED;
-      end else if (offset >= span_inv_sent) begin
-        expect_step = STEP_GRAM;
-      end else if (offset >= span_form_sent) begin
-        expect_step = STEP_INV;
-      end else if ((offset == '0) && (end_state == END_WAIT) && !end_cmd_waiting) begin
-        expect_step = STEP_END;
-      end else begin
-        expect_step = STEP_FORM;
-      end
-      if (in_rob && (step[i] != expect_step)) begin
-        inv_steps = 1'b0;
-      end
-
-      // each issued step has exactly one of: command outstanding, response in the write
-      // stage, result in the descriptor
-      if (in_rob) begin
+      if (issued[i]) begin
         if ((step[i] >= STEP_GRAM) != (gram_out[i] || (wr_here && (wr_unit == UNIT_GRAM)) ||
                                   gram_done[i])) begin
           inv_results = 1'b0;
@@ -538,10 +638,31 @@ module olm_seq
     end
   end
 
+  // a result buffer is counted for every job from the load of its FORM to the response of its
+  // COMMIT or DISCARD
+  logic [UW-1:0] buffers_held[2];
+  logic          inv_buffers;
 
-  // every H slot held by a posted job, a reorder-table entry or a pending free is live, holds
-  // its own job in the job table, and is held once
-  localparam int unsigned HELD = 3 * N + 1;
+  always_comb begin
+    buffers_held[DIR_UL] = '0;
+    buffers_held[DIR_DL] = '0;
+    for (int i = 0; i < N; i++) begin
+      automatic
+      logic
+      wr_end = wr_valid && (wr_idx == IW'(i)) && (wr_unit == UNIT_WFORM) && (wr_wf.op != WF_FORM);
+      automatic logic d = slot_job[i].dir;
+      if (issued[i] && ((step[i] >= STEP_FORM) || (form_waiting[d] && (wf_rob == IW'(i)))) &&
+          !(end_done[i] || wr_end)) begin
+        buffers_held[d] = buffers_held[d] + 1'b1;
+      end
+    end
+    inv_buffers = (buffers_held[DIR_UL] == buffers[DIR_UL]) &&
+        (buffers_held[DIR_DL] == buffers[DIR_DL]) && (dl_count == CW'(dir_count[DIR_DL]));
+  end
+
+  // every H slot held by a posted job, an issued job or a pending free is live, holds its own
+  // job in the job table, and is held once
+  localparam int unsigned HELD = 4 * N + 1;
 
   logic [HELD-1:0][IW-1:0] held_slot;
   logic [HELD-1:0]         held_valid;
@@ -549,15 +670,17 @@ module olm_seq
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      held_slot[i]      = d_hslot[i];
-      held_valid[i]     = PW'(IW'(IW'(i) - head_idx)) < PW'(rob_count);
-      held_slot[N+i]    = u_issue.ul_queue[i];
-      held_valid[N+i]   = CW'(IW'(IW'(i) - u_issue.ul_rd[IW-1:0])) < u_issue.ul_posted;
-      held_slot[2*N+i]  = u_issue.dl_queue[i];
-      held_valid[2*N+i] = CW'(IW'(IW'(i) - u_issue.dl_rd[IW-1:0])) < u_issue.dl_posted;
+      held_slot[i]      = dir_entry[DIR_UL][i];
+      held_valid[i]     = PW'(IW'(IW'(i) - dir_head[DIR_UL][IW-1:0])) < dir_count[DIR_UL];
+      held_slot[N+i]    = dir_entry[DIR_DL][i];
+      held_valid[N+i]   = PW'(IW'(IW'(i) - dir_head[DIR_DL][IW-1:0])) < dir_count[DIR_DL];
+      held_slot[2*N+i]  = u_issue.ul_queue[i];
+      held_valid[2*N+i] = CW'(IW'(IW'(i) - u_issue.ul_rd[IW-1:0])) < u_issue.ul_posted;
+      held_slot[3*N+i]  = u_issue.dl_queue[i];
+      held_valid[3*N+i] = CW'(IW'(IW'(i) - u_issue.dl_rd[IW-1:0])) < u_issue.dl_posted;
     end
-    held_slot[3*N] = free_hslot;
-    held_valid[3*N] = free_valid;
+    held_slot[4*N] = free_hslot;
+    held_valid[4*N] = free_valid;
 
     inv_hslots = !free_valid || (32'(free_hslot) < N);
     for (int a = 0; a < HELD; a++) begin
@@ -591,28 +714,29 @@ module olm_seq
       wf_rsp
   ));
 
-  // each command is its job's next program step, in issue order at every unit
+  // each command is its job's next program step, GRAM and INV in issue order, FORM in issue
+  // order of its direction
   a_gram_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     gram_sent |-> (step_gram == STEP_POSTED) && (gram_rob == gram_sent_idx) &&
-        (gram_cmd.hslot == slot_job[d_hslot[gram_rob]].hslot) &&
-        (gram_cmd.dir == slot_job[d_hslot[gram_rob]].dir) &&
-        (gram_cmd.layers == slot_job[d_hslot[gram_rob]].layers));
+        (gram_cmd.hslot == slot_job[gram_rob].hslot) && (gram_cmd.dir == slot_job[gram_rob].dir) &&
+        (gram_cmd.layers == slot_job[gram_rob].layers));
   a_inv_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     inv_sent |-> (step_inv == STEP_GRAM) && (inv_rob == inv_sent_idx));
   a_form_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    form_sent |-> (step_wf == STEP_INV) && (wf_rob == form_sent_idx) &&
+    form_sent |-> (step_wf == STEP_INV) && (wf_rob == form_sent_idx[wf_cmd.dir]) &&
         gram_done[wf_rob] && (wf_cmd.bexp == d_gram[wf_rob].bexp) && inv_done[wf_rob] &&
         (wf_cmd.pivot_flag == d_inv[wf_rob].pivot_flag) &&
-        (wf_cmd.hslot == slot_job[d_hslot[wf_rob]].hslot));
+        (wf_cmd.hslot == slot_job[wf_rob].hslot) && (wf_cmd.dir == slot_job[wf_rob].dir));
   a_wf_det :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wf_sent |-> (wf_cmd.det == slot_job[d_hslot[wf_rob]].det));
+    wf_sent |-> (wf_cmd.det == slot_job[wf_rob].det));
   a_end_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     end_sent |-> (step_wf == STEP_FORM) && form_done[wf_rob] && inv_done[wf_rob] &&
+        (wf_rob == head_idx[wf_cmd.dir]) &&
         (wf_cmd.op == ((ctrl.pivot_skip && d_inv[wf_rob].pivot_flag) ? WF_DISCARD : WF_COMMIT)));
 
   // responses match outstanding commands
@@ -628,7 +752,8 @@ module olm_seq
         end_out[wf_rsp.rob[IW-1:0]]));
 
   a_issue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !rob_full);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_valid |-> !order_full && !dir_full[issue_dl] && !issued[issue_hslot]);
   a_dl_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_valid && issue_dl |-> 32'(dl_count) < 32'(ctrl.dl_inflight));
@@ -638,11 +763,18 @@ module olm_seq
   assert property (@(posedge clk) disable iff (!rst_n) inv_steps);
   a_inv_results :
   assert property (@(posedge clk) disable iff (!rst_n) inv_results);
+  a_inv_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_buffers);
 
-  // retire order and H slots
+  // retire in issue order of each direction, one job a cycle, after its COMMIT or DISCARD
   a_retire_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retire |-> (step_head == STEP_END) && !end_out[head_idx]);
+    (!dir_retire[DIR_UL] || ((step[head_idx[DIR_UL]] == STEP_END) &&
+        !end_out[head_idx[DIR_UL]] && (retire_hslot == head_idx[DIR_UL]))) &&
+        (!dir_retire[DIR_DL] || ((step[head_idx[DIR_DL]] == STEP_END) &&
+        !end_out[head_idx[DIR_DL]] && (retire_hslot == head_idx[DIR_DL]))));
+  a_retire_one :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_retire != 2'b11);
   a_post_unique :
   assert property (@(posedge clk) disable iff (!rst_n) post |-> !hslot_live[job.hslot]);
   a_free_once :
@@ -655,6 +787,8 @@ module olm_seq
   assert property (@(posedge clk) !rst_n || inv_steps);
   f_inv_results :
   assert property (@(posedge clk) !rst_n || inv_results);
+  f_inv_buffers :
+  assert property (@(posedge clk) !rst_n || inv_buffers);
 
   // unit and ingress behaviour the proof relies on, checked as assertions in simulation
   localparam wf_op_e WF_OP_NONE = wf_op_e'(2'd3);
@@ -702,7 +836,11 @@ module olm_seq
         form_out[wf_rsp.rob[IW-1:0]] :
         ((wf_rsp.op != WF_OP_NONE) && end_out[wf_rsp.rob[IW-1:0]]))));
   f_retire_done :
-  assert property (@(posedge clk) !rst_n || !retire || ((step_head == STEP_END) && !end_out[head_idx]));
+  assert property (@(posedge clk)
+    !rst_n || ((!dir_retire[DIR_UL] || ((step[head_idx[DIR_UL]] == STEP_END) &&
+        !end_out[head_idx[DIR_UL]] && (retire_hslot == head_idx[DIR_UL]))) &&
+        (!dir_retire[DIR_DL] || ((step[head_idx[DIR_DL]] == STEP_END) &&
+        !end_out[head_idx[DIR_DL]] && (retire_hslot == head_idx[DIR_DL])))));
   f_gram_order :
   assert property (@(posedge clk)
     !rst_n || !gram_sent || ((step_gram == STEP_POSTED) && (gram_rob == gram_sent_idx)));
@@ -711,9 +849,10 @@ module olm_seq
     !rst_n || !inv_sent || ((step_inv == STEP_GRAM) && (inv_rob == inv_sent_idx)));
   f_form_order :
   assert property (@(posedge clk)
-    !rst_n || !form_sent || ((step_wf == STEP_INV) && (wf_rob == form_sent_idx)));
+    !rst_n || !form_sent || ((step_wf == STEP_INV) && (wf_rob == form_sent_idx[wf_cmd.dir])));
   f_end_step :
-  assert property (@(posedge clk) !rst_n || !end_sent || (step_wf == STEP_FORM));
+  assert property (@(posedge clk)
+    !rst_n || !end_sent || ((step_wf == STEP_FORM) && (wf_rob == head_idx[wf_cmd.dir])));
   f_free_once :
   assert property (@(posedge clk) !rst_n || !free_valid || hslot_live[free_hslot]);
   f_inv_hslots :

@@ -18,7 +18,6 @@ module olm_seq_desc
     // issue
     input logic          alloc,
     input logic [IW-1:0] alloc_idx,
-    input logic [IW-1:0] alloc_hslot,
 
     // write arbiter
     input logic               wr_valid,
@@ -29,14 +28,13 @@ module olm_seq_desc
     input WF_RSP_T            wr_wf,
 
     // contents
-    output logic      [IW-1:0] hslot    [N],
-    output GRAM_RSP_T          gram_res [N],
-    output INV_RSP_T           inv_res  [N],
-    output logic               timeout  [N],
-    output logic      [ N-1:0] gram_done,
-    output logic      [ N-1:0] inv_done,
-    output logic      [ N-1:0] form_done,
-    output logic      [ N-1:0] end_done
+    output GRAM_RSP_T         gram_res [N],
+    output INV_RSP_T          inv_res  [N],
+    output logic              timeout  [N],
+    output logic      [N-1:0] gram_done,
+    output logic      [N-1:0] inv_done,
+    output logic      [N-1:0] form_done,
+    output logic      [N-1:0] end_done
 );
 
   logic gram_write;
@@ -80,9 +78,6 @@ module olm_seq_desc
 
   // operands and results, qualified by the flags
   always_ff @(posedge clk) begin
-    if (alloc) begin
-      hslot[alloc_idx] <= alloc_hslot;
-    end
     if (gram_write) begin
       gram_res[wr_idx] <= wr_gram;
     end

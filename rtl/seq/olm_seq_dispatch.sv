@@ -12,31 +12,38 @@ module olm_seq_dispatch
     parameter int unsigned WF_FORM_DEPTH = 4,
     localparam int unsigned N = CFG.num_job,
     localparam int unsigned IW = $clog2(N),
-    localparam int unsigned PW = IW + 1,
-    localparam int unsigned CW = $clog2(N + 1)
+    localparam int unsigned PW = IW + 1
 ) (
     input logic clk,
     input logic rst_n,
     input logic pivot_skip,
 
-    // reorder table
-    input  logic [PW-1:0] head,
-    input  logic [PW-1:0] tail,
-    input  logic [CW-1:0] rob_count,
-    input  logic          rob_empty,
+    // issue order, freed behind the INV lane
+    input  logic [PW-1:0] order_head,
+    input  logic [PW-1:0] order_tail,
+    input  logic [IW-1:0] order_entry  [N],
+    output logic          order_release,
     output logic          gram_idle,
-    output logic          retire,
 
-    // jobs by H slot, descriptor by entry
-    input JOB_T               slot_job [N],
-    input logic      [IW-1:0] d_hslot  [N],
-    input GRAM_RSP_T          d_gram   [N],
-    input INV_RSP_T           d_inv    [N],
-    input logic      [ N-1:0] gram_done,
-    input logic      [ N-1:0] inv_done,
-    input logic      [ N-1:0] form_done,
-    input logic      [ N-1:0] end_done,
-    input logic               form_rsp,
+    // issue order of each direction, freed at retire
+    input  logic [PW-1:0] dir_head    [2],
+    input  logic [PW-1:0] dir_tail    [2],
+    input  logic [IW-1:0] dir_entry   [2][N],
+    input  logic [   1:0] dir_empty,
+    output logic [   1:0] retire,
+    output logic [IW-1:0] retire_hslot,
+
+    // jobs and descriptors by H slot
+    input JOB_T              slot_job   [N],
+    input GRAM_RSP_T         d_gram     [N],
+    input INV_RSP_T          d_inv      [N],
+    input logic      [N-1:0] gram_done,
+    input logic      [N-1:0] inv_done,
+    input logic      [N-1:0] form_done,
+    input logic      [N-1:0] end_done,
+    input logic              form_rsp,
+    input logic              end_rsp,
+    input logic              end_rsp_dir,
 
     // gram
     output logic      gram_cmd_valid,
@@ -55,18 +62,8 @@ module olm_seq_dispatch
 );
 
   localparam int unsigned BW = $clog2(WF_FORM_DEPTH + 1);
-  localparam int unsigned ROM_PORTS = 5;
-
-  logic [IW-1:0] head_idx;
-
-  assign head_idx = head[IW-1:0];
-
-  // jobs seen through their H slots
-  logic [IW-1:0] gram_stage_idx;
-  logic [IW-1:0] inv_stage_idx;
-  logic [IW-1:0] wf_idx;
-  JOB_T          wf_job;
-  assign wf_job = slot_job[d_hslot[wf_idx]];
+  localparam int unsigned UW = $clog2(WF_BUFFERS + 1);
+  localparam int unsigned ROM_PORTS = 8;
 
   // microcode
   logic               rom_dir [ROM_PORTS];
@@ -88,35 +85,47 @@ module olm_seq_dispatch
         (!need.form || form_flags[idx]) && (!need.head || (idx == head_at));
   endfunction
 
+  // oldest job of each direction
+  logic [IW-1:0] head_idx[2];
+  logic [IW-1:0] end_idx [2];
+
+  assign head_idx[DIR_UL] = dir_entry[DIR_UL][dir_head[DIR_UL][IW-1:0]];
+  assign head_idx[DIR_DL] = dir_entry[DIR_DL][dir_head[DIR_DL][IW-1:0]];
+
   // gram lane
   logic   [PW-1:0] gram_fetch_ptr;
+  logic   [IW-1:0] gram_fetch_idx;
   logic   [PW-1:0] gram_sent_ptr;
   logic            gram_stage_valid;
+  logic   [IW-1:0] gram_stage_idx;
   need_t           gram_stage_need;
   unit_e           gram_stage_unit;
   wf_op_e          gram_stage_op;
   logic            gram_go;
   logic            gram_sent;
 
-  assign rom_dir[0] = slot_job[d_hslot[gram_fetch_ptr[IW-1:0]]].dir;
-  assign rom_pc[0]  = PC_GRAM;
-  assign gram_sent  = gram_cmd_valid && gram_cmd_ready;
-  assign gram_idle  = (gram_sent_ptr == tail);
+  assign gram_fetch_idx = order_entry[gram_fetch_ptr[IW-1:0]];
+  assign rom_dir[0]     = slot_job[gram_fetch_idx].dir;
+  assign rom_pc[0]      = PC_GRAM;
+  assign gram_sent      = gram_cmd_valid && gram_cmd_ready;
+  assign gram_idle      = (gram_sent_ptr == order_tail);
 
   olm_seq_lane #(
       .CFG(CFG)
   ) u_gram_lane (
       .clk        (clk),
       .rst_n      (rst_n),
-      .limit      (tail),
+      .limit      (order_tail),
       .fetch_ptr  (gram_fetch_ptr),
+      .fetch_idx  (gram_fetch_idx),
       .word       (rom_word[0]),
       .gram_done  (gram_done),
       .inv_done   (inv_done),
       .form_done  (form_done),
-      .head_idx   (head_idx),
+      .head_idx   (end_idx[DIR_UL]),
       .allow      (1'b1),
       .claim      (1'b0),
+      .other_go   (1'b0),
       .cmd_valid  (gram_cmd_valid),
       .cmd_ready  (gram_cmd_ready),
       .sent       (gram_sent),
@@ -133,26 +142,31 @@ module olm_seq_dispatch
     if (gram_go) begin
       gram_cmd         <= '0;
       gram_cmd.rob     <= gram_stage_idx;
-      gram_cmd.hslot   <= slot_job[d_hslot[gram_stage_idx]].hslot;
-      gram_cmd.dir     <= slot_job[d_hslot[gram_stage_idx]].dir;
-      gram_cmd.layers  <= slot_job[d_hslot[gram_stage_idx]].layers;
-      gram_cmd.reg_val <= slot_job[d_hslot[gram_stage_idx]].reg_val;
+      gram_cmd.hslot   <= slot_job[gram_stage_idx].hslot;
+      gram_cmd.dir     <= slot_job[gram_stage_idx].dir;
+      gram_cmd.layers  <= slot_job[gram_stage_idx].layers;
+      gram_cmd.reg_val <= slot_job[gram_stage_idx].reg_val;
     end
   end
 
   // inv lane
   logic   [PW-1:0] inv_fetch_ptr;
+  logic   [IW-1:0] inv_fetch_idx;
   logic   [PW-1:0] inv_sent_ptr;
   logic            inv_stage_valid;
+  logic   [IW-1:0] inv_stage_idx;
   need_t           inv_stage_need;
   unit_e           inv_stage_unit;
   wf_op_e          inv_stage_op;
   logic            inv_go;
   logic            inv_sent;
+  logic            inv_cmd_dir;
 
-  assign rom_dir[1] = slot_job[d_hslot[inv_fetch_ptr[IW-1:0]]].dir;
-  assign rom_pc[1]  = PC_INV;
-  assign inv_sent   = inv_cmd_valid && inv_cmd_ready;
+  assign inv_fetch_idx = order_entry[inv_fetch_ptr[IW-1:0]];
+  assign rom_dir[1]    = slot_job[inv_fetch_idx].dir;
+  assign rom_pc[1]     = PC_INV;
+  assign inv_sent      = inv_cmd_valid && inv_cmd_ready;
+  assign order_release = inv_sent;
 
   olm_seq_lane #(
       .CFG(CFG)
@@ -161,13 +175,15 @@ module olm_seq_dispatch
       .rst_n      (rst_n),
       .limit      (gram_sent_ptr),
       .fetch_ptr  (inv_fetch_ptr),
+      .fetch_idx  (inv_fetch_idx),
       .word       (rom_word[1]),
       .gram_done  (gram_done),
       .inv_done   (inv_done),
       .form_done  (form_done),
-      .head_idx   (head_idx),
+      .head_idx   (end_idx[DIR_UL]),
       .allow      (1'b1),
       .claim      (1'b0),
+      .other_go   (1'b0),
       .cmd_valid  (inv_cmd_valid),
       .cmd_ready  (inv_cmd_ready),
       .sent       (inv_sent),
@@ -184,122 +200,231 @@ module olm_seq_dispatch
     if (inv_go) begin
       inv_cmd        <= '0;
       inv_cmd.rob    <= inv_stage_idx;
-      inv_cmd.layers <= slot_job[d_hslot[inv_stage_idx]].layers;
+      inv_cmd.layers <= slot_job[inv_stage_idx].layers;
+      inv_cmd_dir    <= slot_job[inv_stage_idx].dir;
     end
   end
 
-  // form lane and the head lane share the wform port
-  logic   [PW-1:0] form_fetch_ptr;
-  logic   [PW-1:0] form_sent_ptr;
-  logic            form_stage_valid;
-  logic   [IW-1:0] form_stage_idx;
-  need_t           form_stage_need;
-  unit_e           form_stage_unit;
-  wf_op_e          form_stage_op;
-  logic            form_go;
-  logic            form_room;
-  logic            form_sent;
-  logic            wf_sent;
-  logic            wf_load;
-  logic   [BW-1:0] forms_out;
-  logic            end_go;
+  // INV commands sent per direction, the limit of each FORM lane
+  logic [PW-1:0] inv_dir_ptr[2];
 
-  assign rom_dir[2] = slot_job[d_hslot[form_fetch_ptr[IW-1:0]]].dir;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_dir_ptr[DIR_UL] <= '0;
+      inv_dir_ptr[DIR_DL] <= '0;
+    end else if (inv_sent) begin
+      inv_dir_ptr[inv_cmd_dir] <= inv_dir_ptr[inv_cmd_dir] + 1'b1;
+    end
+  end
+
+  // two FORM lanes and two head lanes share the wform port
+  logic       [PW-1:0] form_fetch_ptr  [2];
+  logic       [IW-1:0] form_fetch_idx  [2];
+  logic       [PW-1:0] form_sent_ptr   [2];
+  logic                form_stage_valid[2];
+  logic       [IW-1:0] form_stage_idx  [2];
+  need_t               form_stage_need [2];
+  unit_e               form_stage_unit [2];
+  wf_op_e              form_stage_op   [2];
+  logic       [   1:0] form_go;
+  logic       [   1:0] form_sent;
+  logic       [   1:0] buffer_room;
+  logic       [   1:0] end_go;
+  logic                dl_form_valid;
+  logic                form_room;
+  logic                wf_sent;
+  logic                wf_load;
+  logic       [BW-1:0] forms_out;
+  logic       [UW-1:0] buffers         [2];
+  end_state_e          end_state       [2];
+
+  assign form_fetch_idx[DIR_UL] = dir_entry[DIR_UL][form_fetch_ptr[DIR_UL][IW-1:0]];
+  assign form_fetch_idx[DIR_DL] = dir_entry[DIR_DL][form_fetch_ptr[DIR_DL][IW-1:0]];
+  assign rom_dir[2] = DIR_UL;
   assign rom_pc[2] = PC_FORM;
+  assign rom_dir[3] = DIR_DL;
+  assign rom_pc[3] = PC_FORM;
 
-  // a form is offered only while the form queue of olm_wform has room, so a form held on the
-  // port can never block the commit that frees a result buffer
   assign wf_sent = wf_cmd_valid && wf_cmd_ready;
   assign wf_load = !wf_cmd_valid || wf_cmd_ready;
-  assign form_sent = wf_sent && (wf_cmd.op == WF_FORM);
+  assign form_sent[DIR_UL] = wf_sent && (wf_cmd.op == WF_FORM) && (wf_cmd.dir == DIR_UL);
+  assign form_sent[DIR_DL] = wf_sent && (wf_cmd.op == WF_FORM) && (wf_cmd.dir == DIR_DL);
+
+  // A FORM is offered only while the form queue of olm_wform has room and a result buffer is
+  // free for its direction, so a FORM held on the port never waits for a commit. A buffer counts
+  // from the load of its FORM to the response of the job's COMMIT or DISCARD. A direction whose
+  // head waits for that response takes no second buffer, so a commit held by the weight store
+  // leaves two buffers to the other direction.
   assign form_room = (forms_out < BW'(WF_FORM_DEPTH));
+
+  for (genvar d = 0; d < 2; d++) begin : g_buffer
+    assign buffer_room[d] = ((buffers[d] == '0) ||
+        ((buffers[d] < UW'(WF_DIR_BUFFERS)) && (end_state[d] != END_WAIT))) &&
+        (32'(buffers[DIR_UL]) + 32'(buffers[DIR_DL]) < WF_BUFFERS);
+  end
 
   olm_seq_lane #(
       .CFG(CFG)
-  ) u_form_lane (
+  ) u_ul_form_lane (
       .clk        (clk),
       .rst_n      (rst_n),
-      .limit      (inv_sent_ptr),
-      .fetch_ptr  (form_fetch_ptr),
+      .limit      (inv_dir_ptr[DIR_UL]),
+      .fetch_ptr  (form_fetch_ptr[DIR_UL]),
+      .fetch_idx  (form_fetch_idx[DIR_UL]),
       .word       (rom_word[2]),
       .gram_done  (gram_done),
       .inv_done   (inv_done),
       .form_done  (form_done),
-      .head_idx   (head_idx),
-      .allow      (form_room),
-      .claim      (end_go),
+      .head_idx   (end_idx[DIR_UL]),
+      .allow      (form_room && buffer_room[DIR_UL]),
+      .claim      (end_go != '0),
+      .other_go   (form_go[DIR_DL]),
       .cmd_valid  (wf_cmd_valid),
       .cmd_ready  (wf_cmd_ready),
-      .sent       (form_sent),
-      .go         (form_go),
-      .sent_ptr   (form_sent_ptr),
-      .stage_valid(form_stage_valid),
-      .stage_idx  (form_stage_idx),
-      .stage_need (form_stage_need),
-      .stage_unit (form_stage_unit),
-      .stage_op   (form_stage_op)
+      .sent       (form_sent[DIR_UL]),
+      .go         (form_go[DIR_UL]),
+      .sent_ptr   (form_sent_ptr[DIR_UL]),
+      .stage_valid(form_stage_valid[DIR_UL]),
+      .stage_idx  (form_stage_idx[DIR_UL]),
+      .stage_need (form_stage_need[DIR_UL]),
+      .stage_unit (form_stage_unit[DIR_UL]),
+      .stage_op   (form_stage_op[DIR_UL])
+  );
+
+  // the downlink lane keeps its own copy of the shared valid bit
+  olm_seq_lane #(
+      .CFG(CFG)
+  ) u_dl_form_lane (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .limit      (inv_dir_ptr[DIR_DL]),
+      .fetch_ptr  (form_fetch_ptr[DIR_DL]),
+      .fetch_idx  (form_fetch_idx[DIR_DL]),
+      .word       (rom_word[3]),
+      .gram_done  (gram_done),
+      .inv_done   (inv_done),
+      .form_done  (form_done),
+      .head_idx   (end_idx[DIR_DL]),
+      .allow      (form_room && buffer_room[DIR_DL]),
+      .claim      ((end_go != '0) || form_go[DIR_UL]),
+      .other_go   (1'b0),
+      .cmd_valid  (dl_form_valid),
+      .cmd_ready  (wf_cmd_ready),
+      .sent       (form_sent[DIR_DL]),
+      .go         (form_go[DIR_DL]),
+      .sent_ptr   (form_sent_ptr[DIR_DL]),
+      .stage_valid(form_stage_valid[DIR_DL]),
+      .stage_idx  (form_stage_idx[DIR_DL]),
+      .stage_need (form_stage_need[DIR_DL]),
+      .stage_unit (form_stage_unit[DIR_DL]),
+      .stage_op   (form_stage_op[DIR_DL])
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forms_out <= '0;
+      forms_out       <= '0;
+      buffers[DIR_UL] <= '0;
+      buffers[DIR_DL] <= '0;
     end else begin
-      forms_out <= forms_out + BW'(form_go) - BW'(form_rsp);
+      forms_out <= forms_out + BW'(form_go != '0) - BW'(form_rsp);
+      buffers[DIR_UL] <= buffers[DIR_UL] + UW'(form_go[DIR_UL]) -
+          UW'(end_rsp && (end_rsp_dir == DIR_UL));
+      buffers[DIR_DL] <= buffers[DIR_DL] + UW'(form_go[DIR_DL]) -
+          UW'(end_rsp && (end_rsp_dir == DIR_DL));
     end
   end
 
-  // head lane: branch on the pivot flag, then commit or discard
-  end_state_e end_state;
-  uinstr_t    end_instr;
-  logic       end_start;
-  logic       end_branch;
-  logic       taken;
+  // head lanes: branch on the pivot flag, then commit or discard the oldest job of the direction
+  uinstr_t       end_instr    [2];
+  logic    [1:0] end_start;
+  logic    [1:0] end_branch;
+  logic    [1:0] end_ready;
+  logic    [1:0] taken;
+  logic    [1:0] retire_ready;
 
-  assign end_start = (end_state == END_IDLE) && !rob_empty && (head != form_sent_ptr);
-  assign end_branch = (end_state == END_BRANCH) && operands_ready(
-      end_instr.need, head_idx, gram_done, inv_done, form_done, head_idx
-  );
-  assign end_go = (end_state == END_CMD) && wf_load && operands_ready(
-      end_instr.need, head_idx, gram_done, inv_done, form_done, head_idx
-  );
-  assign taken = end_instr.branch && pivot_skip && d_inv[head_idx].pivot_flag;
-  assign retire = (end_state == END_WAIT) && end_done[head_idx];
+  for (genvar d = 0; d < 2; d++) begin : g_head
+    assign end_start[d] = (end_state[d] == END_IDLE) && !dir_empty[d] &&
+        (dir_head[d] != form_sent_ptr[d]);
+    assign end_branch[d] = (end_state[d] == END_BRANCH) && operands_ready(
+        end_instr[d].need, end_idx[d], gram_done, inv_done, form_done, end_idx[d]
+    );
+    assign end_ready[d] = (end_state[d] == END_CMD) && wf_load && operands_ready(
+        end_instr[d].need, end_idx[d], gram_done, inv_done, form_done, end_idx[d]
+    );
+    assign taken[d] = end_instr[d].branch && pivot_skip && d_inv[end_idx[d]].pivot_flag;
+    assign retire_ready[d] = (end_state[d] == END_WAIT) && end_done[end_idx[d]];
+    assign rom_dir[4+2*d] = 1'(d);
+    assign rom_pc[4+2*d] = PC_BRANCH;
+    assign rom_dir[5+2*d] = 1'(d);
+    assign rom_pc[5+2*d] = taken[d] ? end_instr[d].target : PC_BRANCH + 1'b1;
+  end
 
-  assign rom_dir[3] = slot_job[d_hslot[head_idx]].dir;
-  assign rom_pc[3] = PC_BRANCH;
-  assign rom_dir[4] = slot_job[d_hslot[head_idx]].dir;
-  assign rom_pc[4] = taken ? end_instr.target : PC_BRANCH + 1'b1;
+  // uplink first at the port and at retire, one of each a cycle
+  assign end_go[DIR_UL] = end_ready[DIR_UL];
+  assign end_go[DIR_DL] = end_ready[DIR_DL] && !end_ready[DIR_UL];
+  assign retire[DIR_UL] = retire_ready[DIR_UL];
+  assign retire[DIR_DL] = retire_ready[DIR_DL] && !retire_ready[DIR_UL];
+  assign retire_hslot   = retire_ready[DIR_UL] ? end_idx[DIR_UL] : end_idx[DIR_DL];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_state <= END_IDLE;
+      end_state[DIR_UL] <= END_IDLE;
+      end_state[DIR_DL] <= END_IDLE;
     end else begin
-      unique case (end_state)
-        END_IDLE:   if (end_start) end_state <= END_BRANCH;
-        END_BRANCH: if (end_branch) end_state <= END_CMD;
-        END_CMD:    if (end_go) end_state <= END_WAIT;
-        END_WAIT:   if (retire) end_state <= END_IDLE;
-        default:    end_state <= END_IDLE;
-      endcase
+      for (int d = 0; d < 2; d++) begin
+        unique case (end_state[d])
+          END_IDLE:   if (end_start[d]) end_state[d] <= END_BRANCH;
+          END_BRANCH: if (end_branch[d]) end_state[d] <= END_CMD;
+          END_CMD:    if (end_go[d]) end_state[d] <= END_WAIT;
+          END_WAIT:   if (retire[d]) end_state[d] <= END_IDLE;
+          default:    end_state[d] <= END_IDLE;
+        endcase
+      end
     end
   end
 
+  // the head stays until its retire, so its H slot is taken once at the start
   always_ff @(posedge clk) begin
-    if (end_start) begin
-      end_instr <= rom_word[3];
-    end else if (end_branch) begin
-      end_instr <= rom_word[4];
+    for (int d = 0; d < 2; d++) begin
+      if (end_start[d]) begin
+        end_idx[d] <= head_idx[d];
+      end
+      if (end_start[d]) begin
+        end_instr[d] <= rom_word[4+2*d];
+      end else if (end_branch[d]) begin
+        end_instr[d] <= rom_word[5+2*d];
+      end
     end
   end
 
-  // wform command, head first
-  assign wf_idx = end_go ? head_idx : form_stage_idx;
+  // wform command, head lanes first
+  logic   [IW-1:0] wf_idx;
+  wf_op_e          wf_op;
+  JOB_T            wf_job;
+
+  always_comb begin
+    if (end_go[DIR_UL]) begin
+      wf_idx = end_idx[DIR_UL];
+      wf_op  = end_instr[DIR_UL].op;
+    end else if (end_go[DIR_DL]) begin
+      wf_idx = end_idx[DIR_DL];
+      wf_op  = end_instr[DIR_DL].op;
+    end else if (form_go[DIR_UL]) begin
+      wf_idx = form_stage_idx[DIR_UL];
+      wf_op  = form_stage_op[DIR_UL];
+    end else begin
+      wf_idx = form_stage_idx[DIR_DL];
+      wf_op  = form_stage_op[DIR_DL];
+    end
+  end
+
+  assign wf_job = slot_job[wf_idx];
 
   always_ff @(posedge clk) begin
-    if (end_go || form_go) begin
+    if ((end_go != '0) || (form_go != '0)) begin
       wf_cmd            <= '0;
       wf_cmd.rob        <= wf_idx;
-      wf_cmd.op         <= end_go ? end_instr.op : form_stage_op;
+      wf_cmd.op         <= wf_op;
       wf_cmd.hslot      <= wf_job.hslot;
       wf_cmd.dir        <= wf_job.dir;
       wf_cmd.group      <= wf_job.group;
@@ -319,49 +444,76 @@ module olm_seq_dispatch
 `ifndef SYNTHESIS
   localparam wf_op_e WF_OP_NONE = wf_op_e'(2'd3);
 
-  // lanes against the reorder table, never passing each other
+  // lanes against the order queues, never passing each other
   logic [IW-1:0] wf_rob;
+  logic [PW-1:0] order_count;
   logic [PW-1:0] span_gram_sent;
   logic [PW-1:0] span_gram_fetch;
-  logic [PW-1:0] span_inv_sent;
   logic [PW-1:0] span_inv_fetch;
-  logic [PW-1:0] span_form_sent;
-  logic [PW-1:0] span_form_fetch;
+  logic [PW-1:0] dir_count       [2];
+  logic [PW-1:0] span_inv_dir    [2];
+  logic [PW-1:0] span_form_sent  [2];
+  logic [PW-1:0] span_form_fetch [2];
+  logic [   1:0] form_waiting;
+  logic [   1:0] end_waiting;
   logic          end_cmd_waiting;
-  logic          form_cmd_waiting;
   logic          inv_lanes;
   logic          inv_lane_regs;
   logic          inv_end_lane;
 
   assign wf_rob = wf_cmd.rob[IW-1:0];
-  assign span_gram_sent = gram_sent_ptr - head;
-  assign span_gram_fetch = gram_fetch_ptr - head;
-  assign span_inv_sent = inv_sent_ptr - head;
-  assign span_inv_fetch = inv_fetch_ptr - head;
-  assign span_form_sent = form_sent_ptr - head;
-  assign span_form_fetch = form_fetch_ptr - head;
+  assign order_count = order_tail - order_head;
+  assign span_gram_sent = gram_sent_ptr - order_head;
+  assign span_gram_fetch = gram_fetch_ptr - order_head;
+  assign span_inv_fetch = inv_fetch_ptr - order_head;
   assign end_cmd_waiting = wf_cmd_valid && (wf_cmd.op != WF_FORM);
-  assign form_cmd_waiting = wf_cmd_valid && (wf_cmd.op == WF_FORM);
 
-  assign inv_lanes = (span_form_sent <= span_form_fetch) &&
-      (span_form_fetch <= span_inv_sent) && (span_inv_sent <= span_inv_fetch) &&
-      (span_inv_fetch <= span_gram_sent) && (span_gram_sent <= span_gram_fetch) &&
-      (span_gram_fetch <= PW'(rob_count)) && (32'(rob_count) <= N);
+  for (genvar d = 0; d < 2; d++) begin : g_span
+    assign dir_count[d] = dir_tail[d] - dir_head[d];
+    assign span_inv_dir[d] = inv_dir_ptr[d] - dir_head[d];
+    assign span_form_sent[d] = form_sent_ptr[d] - dir_head[d];
+    assign span_form_fetch[d] = form_fetch_ptr[d] - dir_head[d];
+    assign form_waiting[d] = wf_cmd_valid && (wf_cmd.op == WF_FORM) && (wf_cmd.dir == 1'(d));
+    assign end_waiting[d] = wf_cmd_valid && (wf_cmd.op != WF_FORM) && (wf_cmd.dir == 1'(d));
+  end
 
-  assign inv_lane_regs =
-      (32'(span_gram_fetch - span_gram_sent) == 32'(gram_stage_valid) + 32'(gram_cmd_valid)) &&
-      (!gram_cmd_valid || (32'(gram_cmd.rob) == 32'(gram_sent_ptr[IW-1:0]))) &&
-      (!gram_stage_valid || (gram_stage_idx == IW'(gram_sent_ptr + PW'(gram_cmd_valid)))) &&
-      (32'(span_inv_fetch - span_inv_sent) == 32'(inv_stage_valid) + 32'(inv_cmd_valid)) &&
-      (!inv_cmd_valid || (32'(inv_cmd.rob) == 32'(inv_sent_ptr[IW-1:0]))) &&
-      (!inv_stage_valid || (inv_stage_idx == IW'(inv_sent_ptr + PW'(inv_cmd_valid)))) &&
-      (32'(span_form_fetch - span_form_sent) ==
-          32'(form_stage_valid) + 32'(form_cmd_waiting)) &&
-      (!form_cmd_waiting || ((32'(wf_cmd.rob) == 32'(form_sent_ptr[IW-1:0])) &&
-          gram_done[wf_rob] && inv_done[wf_rob])) &&
-      (!end_cmd_waiting || form_done[head_idx]) &&
-      (!form_stage_valid || ((form_stage_idx == IW'(form_sent_ptr + PW'(form_cmd_waiting))) &&
-          (form_stage_op == WF_FORM)));
+  always_comb begin
+    inv_lanes = (inv_sent_ptr == order_head) && (span_inv_fetch <= span_gram_sent) &&
+        (span_gram_sent <= span_gram_fetch) && (span_gram_fetch <= order_count) &&
+        (32'(order_count) <= N) && (32'(dir_count[DIR_UL]) + 32'(dir_count[DIR_DL]) <= N);
+    for (int d = 0; d < 2; d++) begin
+      if (!((span_form_sent[d] <= span_form_fetch[d]) &&
+            (span_form_fetch[d] <= span_inv_dir[d]) && (span_inv_dir[d] <= dir_count[d]))) begin
+        inv_lanes = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    inv_lane_regs =
+        (32'(span_gram_fetch - span_gram_sent) == 32'(gram_stage_valid) + 32'(gram_cmd_valid)) &&
+        (!gram_cmd_valid || (32'(gram_cmd.rob) == 32'(order_entry[gram_sent_ptr[IW-1:0]]))) &&
+        (!gram_stage_valid ||
+            (gram_stage_idx == order_entry[IW'(gram_sent_ptr + PW'(gram_cmd_valid))])) &&
+        (32'(span_inv_fetch) == 32'(inv_stage_valid) + 32'(inv_cmd_valid)) &&
+        (!inv_cmd_valid || ((32'(inv_cmd.rob) == 32'(order_entry[inv_sent_ptr[IW-1:0]])) &&
+            (inv_cmd_dir == slot_job[inv_cmd.rob[IW-1:0]].dir))) &&
+        (!inv_stage_valid ||
+            (inv_stage_idx == order_entry[IW'(inv_sent_ptr + PW'(inv_cmd_valid))])) &&
+        (dl_form_valid == wf_cmd_valid);
+    for (int d = 0; d < 2; d++) begin
+      if (!((32'(span_form_fetch[d] - span_form_sent[d]) ==
+             32'(form_stage_valid[d]) + 32'(form_waiting[d])) &&
+            (!form_waiting[d] || ((wf_rob == dir_entry[d][form_sent_ptr[d][IW-1:0]]) &&
+                gram_done[wf_rob] && inv_done[wf_rob])) &&
+            (!end_waiting[d] || form_done[head_idx[d]]) &&
+            (!form_stage_valid[d] || ((form_stage_idx[d] ==
+                dir_entry[d][IW'(form_sent_ptr[d] + PW'(form_waiting[d]))]) &&
+                (form_stage_op[d] == WF_FORM))))) begin
+        inv_lane_regs = 1'b0;
+      end
+    end
+  end
 
   // the fetch registers hold the words the ROM gives for their jobs
   logic               check_dir [ROM_PORTS];
@@ -377,34 +529,53 @@ module olm_seq_dispatch
       .instr(check_word)
   );
 
-  assign check_dir[0] = slot_job[d_hslot[gram_stage_idx]].dir;
-  assign check_pc[0] = PC_GRAM;
-  assign check_dir[1] = slot_job[d_hslot[inv_stage_idx]].dir;
-  assign check_pc[1] = PC_INV;
-  assign check_dir[2] = slot_job[d_hslot[form_stage_idx]].dir;
-  assign check_pc[2] = PC_FORM;
-  assign check_dir[3] = slot_job[d_hslot[head_idx]].dir;
-  assign check_pc[3] = PC_BRANCH;
-  assign check_dir[4] = slot_job[d_hslot[head_idx]].dir;
-  assign check_pc[4]  = (check_word[3].branch && pivot_skip && d_inv[head_idx].pivot_flag) ?
-      check_word[3].target : PC_BRANCH + 1'b1;
+  assign check_dir[0] = slot_job[gram_stage_idx].dir;
+  assign check_pc[0]  = PC_GRAM;
+  assign check_dir[1] = slot_job[inv_stage_idx].dir;
+  assign check_pc[1]  = PC_INV;
 
-  assign inv_words =
-      (!gram_stage_valid || ((gram_stage_need == check_word[0].need) &&
-          (gram_stage_unit == check_word[0].unit) && (gram_stage_op == check_word[0].op))) &&
-      (!inv_stage_valid || ((inv_stage_need == check_word[1].need) &&
-          (inv_stage_unit == check_word[1].unit) && (inv_stage_op == check_word[1].op))) &&
-      (!form_stage_valid || ((form_stage_need == check_word[2].need) &&
-          (form_stage_unit == check_word[2].unit) && (form_stage_op == check_word[2].op))) &&
-      ((end_state != END_BRANCH) || (end_instr == check_word[3])) &&
-      (!((end_state == END_CMD) || (end_state == END_WAIT)) ||
-          ((end_instr == check_word[4]) && inv_done[head_idx]));
+  for (genvar d = 0; d < 2; d++) begin : g_check
+    assign check_dir[2+d] = slot_job[form_stage_idx[d]].dir;
+    assign check_pc[2+d] = PC_FORM;
+    assign check_dir[4+2*d] = slot_job[head_idx[d]].dir;
+    assign check_pc[4+2*d] = PC_BRANCH;
+    assign check_dir[5+2*d] = slot_job[head_idx[d]].dir;
+    assign check_pc[5+2*d] = (check_word[4+2*d].branch && pivot_skip &&
+        d_inv[head_idx[d]].pivot_flag) ? check_word[4+2*d].target : PC_BRANCH + 1'b1;
+  end
 
-  assign inv_end_lane =
-      ((end_state == END_IDLE) || ((rob_count != '0) && (span_form_sent != '0))) &&
-      (!end_cmd_waiting || ((end_state == END_WAIT) && (32'(wf_cmd.rob) == 32'(head_idx)) &&
-          (wf_cmd.op != WF_OP_NONE))) &&
-      ((end_state != END_CMD) || ((end_instr.op != WF_FORM) && (end_instr.op != WF_OP_NONE)));
+  always_comb begin
+    inv_words =
+        (!gram_stage_valid || ((gram_stage_need == check_word[0].need) &&
+            (gram_stage_unit == check_word[0].unit) && (gram_stage_op == check_word[0].op))) &&
+        (!inv_stage_valid || ((inv_stage_need == check_word[1].need) &&
+            (inv_stage_unit == check_word[1].unit) && (inv_stage_op == check_word[1].op)));
+    for (int d = 0; d < 2; d++) begin
+      if (!((!form_stage_valid[d] || ((form_stage_need[d] == check_word[2+d].need) &&
+              (form_stage_unit[d] == check_word[2+d].unit) &&
+              (form_stage_op[d] == check_word[2+d].op))) &&
+            ((end_state[d] != END_BRANCH) || (end_instr[d] == check_word[4+2*d])) &&
+            (!((end_state[d] == END_CMD) || (end_state[d] == END_WAIT)) ||
+                ((end_instr[d] == check_word[5+2*d]) && inv_done[head_idx[d]])))) begin
+        inv_words = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    inv_end_lane = 1'b1;
+    for (int d = 0; d < 2; d++) begin
+      if (!(((end_state[d] == END_IDLE) ||
+             ((dir_count[d] != '0) && (span_form_sent[d] != '0))) &&
+            (!end_waiting[d] || ((end_state[d] == END_WAIT) && (wf_rob == head_idx[d]) &&
+                (wf_cmd.op != WF_OP_NONE))) &&
+            ((end_state[d] == END_IDLE) || (end_idx[d] == head_idx[d])) &&
+            ((end_state[d] != END_CMD) ||
+                ((end_instr[d].op != WF_FORM) && (end_instr[d].op != WF_OP_NONE))))) begin
+        inv_end_lane = 1'b0;
+      end
+    end
+  end
 
 `ifndef FORMAL
   // handshakes
@@ -427,10 +598,23 @@ module olm_seq_dispatch
   a_lane_units :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!gram_go || (gram_stage_unit == UNIT_GRAM)) && (!inv_go || (inv_stage_unit == UNIT_INV)) &&
-        (!form_go || (form_stage_unit == UNIT_WFORM)) &&
-        (!end_go || ((end_instr.unit == UNIT_WFORM) && end_instr.last)));
+        (!form_go[DIR_UL] || (form_stage_unit[DIR_UL] == UNIT_WFORM)) &&
+        (!form_go[DIR_DL] || (form_stage_unit[DIR_DL] == UNIT_WFORM)) &&
+        (!end_go[DIR_UL] || ((end_instr[DIR_UL].unit == UNIT_WFORM) && end_instr[DIR_UL].last)) &&
+        (!end_go[DIR_DL] || ((end_instr[DIR_DL].unit == UNIT_WFORM) && end_instr[DIR_DL].last)));
   a_wf_credit :
   assert property (@(posedge clk) disable iff (!rst_n) forms_out <= BW'(WF_FORM_DEPTH));
+  a_wf_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({end_go, form_go}));
+  a_one_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(retire));
+  a_buffer_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (buffers[DIR_UL] <= UW'(WF_DIR_BUFFERS)) && (buffers[DIR_DL] <= UW'(WF_DIR_BUFFERS)) &&
+        (32'(buffers[DIR_UL]) + 32'(buffers[DIR_DL]) <= WF_BUFFERS));
+  a_form_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!form_go[DIR_UL] || buffer_room[DIR_UL]) && (!form_go[DIR_DL] || buffer_room[DIR_DL]));
 
   // structural invariants
   a_inv_lanes :
@@ -442,10 +626,11 @@ module olm_seq_dispatch
   a_inv_words :
   assert property (@(posedge clk) disable iff (!rst_n) inv_words);
 
-  // commit at the head
+  // commit at the head of its direction
   a_commit_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wf_cmd_valid && (wf_cmd.op != WF_FORM) |-> !rob_empty && (wf_rob == head_idx));
+    end_cmd_waiting |-> (dir_head[wf_cmd.dir] != dir_tail[wf_cmd.dir]) &&
+        (wf_rob == head_idx[wf_cmd.dir]));
 `else
   // one-expression forms for the proof
   f_inv_lanes :
@@ -456,9 +641,15 @@ module olm_seq_dispatch
   assert property (@(posedge clk) !rst_n || inv_end_lane);
   f_inv_words :
   assert property (@(posedge clk) !rst_n || inv_words);
+  f_one_retire :
+  assert property (@(posedge clk) !rst_n || (retire != 2'b11));
+  f_buffer_limit :
+  assert property (@(posedge clk) !rst_n || ((buffers[DIR_UL] <= UW'(WF_DIR_BUFFERS)) &&
+      (buffers[DIR_DL] <= UW'(WF_DIR_BUFFERS)) &&
+      (32'(buffers[DIR_UL]) + 32'(buffers[DIR_DL]) <= WF_BUFFERS)));
   f_commit_head :
-  assert property (@(posedge clk)
-    !rst_n || !wf_cmd_valid || (wf_cmd.op == WF_FORM) || (!rob_empty && (wf_rob == head_idx)));
+  assert property (@(posedge clk) !rst_n || !end_cmd_waiting ||
+      ((dir_head[wf_cmd.dir] != dir_tail[wf_cmd.dir]) && (wf_rob == head_idx[wf_cmd.dir])));
 `endif
 `endif
 

@@ -13,6 +13,7 @@ module olm_seq_lane
     // fetch, the lane stops at limit
     input  logic    [PW-1:0] limit,
     output logic    [PW-1:0] fetch_ptr,
+    input  logic    [IW-1:0] fetch_idx,
     input  uinstr_t          word,
 
     // operands
@@ -24,6 +25,7 @@ module olm_seq_lane
     // command port
     input  logic allow,
     input  logic claim,
+    input  logic other_go,
     output logic cmd_valid,
     input  logic cmd_ready,
     input  logic sent,
@@ -49,7 +51,8 @@ module olm_seq_lane
       (!stage_need.inv || inv_done[stage_idx]) && (!stage_need.form || form_done[stage_idx]) &&
       (!stage_need.head || (stage_idx == head_idx));
 
-  // a claim by another lane in this cycle goes first
+  // a claim by another lane in this cycle goes first, and a lane sharing the port loads it when
+  // it goes after this one
   assign go = stage_valid && (!cmd_valid || cmd_ready) && !claim && allow && operands;
   assign fetch = (fetch_ptr != limit) && (!stage_valid || go);
 
@@ -71,7 +74,7 @@ module olm_seq_lane
       end else if (go) begin
         stage_valid <= 1'b0;
       end
-      if (go || claim) begin
+      if (go || claim || other_go) begin
         cmd_valid <= 1'b1;
       end else if (cmd_ready) begin
         cmd_valid <= 1'b0;
@@ -81,7 +84,7 @@ module olm_seq_lane
 
   always_ff @(posedge clk) begin
     if (fetch) begin
-      stage_idx  <= fetch_ptr[IW-1:0];
+      stage_idx  <= fetch_idx;
       stage_need <= word.need;
       stage_unit <= word.unit;
       stage_op   <= word.op;
@@ -95,7 +98,10 @@ module olm_seq_lane
   a_sent_counted :
   assert property (@(posedge clk) disable iff (!rst_n) sent |-> cmd_valid && cmd_ready);
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) claim |-> !cmd_valid || cmd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    claim || other_go |-> !cmd_valid || cmd_ready);
+  a_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !(go && other_go));
 `endif
 `endif
 

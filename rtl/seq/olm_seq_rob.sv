@@ -12,9 +12,11 @@ module olm_seq_rob
     input  logic          rst_n,
     // verilator lint_on SYNCASYNCNET
     input  logic          alloc,
+    input  logic [IW-1:0] alloc_hslot,
     input  logic          retire,
     output logic [PW-1:0] head,
     output logic [PW-1:0] tail,
+    output logic [IW-1:0] entry      [N],
     output logic          empty,
     output logic          full
 );
@@ -34,6 +36,12 @@ module olm_seq_rob
       if (retire) begin
         head <= head + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      entry[tail[IW-1:0]] <= alloc_hslot;
     end
   end
 

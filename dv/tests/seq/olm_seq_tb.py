@@ -18,6 +18,8 @@ def core(dut):
     """olm_seq itself, also below the harness of another configuration."""
     return getattr(dut, "u_seq", dut)
 FORM_LIMIT = 4
+BUFFERS = 3
+DIR_BUFFERS = 2
 
 
 def val(signal):
@@ -178,11 +180,13 @@ class InvModel(Unit):
 
 class WformModel:
     """olm_wform as its reference manual describes it: a four-entry FORM queue, a two-entry
-    COMMIT and DISCARD queue, two result buffers, FORM responses in FORM order."""
+    COMMIT and DISCARD queue per direction served by its own commit port, three result buffers,
+    FORM responses in FORM order, and each COMMIT or DISCARD on the oldest formed group of its
+    direction."""
 
     FORM_QUEUE = 4
     END_QUEUE = 2
-    BUFFERS = 2
+    BUFFERS = 3
 
     def __init__(self, tb, latency, interval, p_ready):
         self.tb = tb
@@ -194,11 +198,11 @@ class WformModel:
 
     def reset(self):
         self.form_q = deque()
-        self.end_q = deque()
-        self.buffers = deque()
+        self.end_q = (deque(), deque())
+        self.buffers = []
         self.form_rsp = deque()
         self.end_rsp = deque()
-        self.end_active = None
+        self.end_active = [None, None]
         self.rsp = None
         self.last_start = -(10 ** 9)
 
@@ -210,30 +214,37 @@ class WformModel:
                 and cycle - self.last_start >= self.interval
                 and tb.inv_done_at[self.form_q[0]["hslot"]] <= cycle):
             cmd = self.form_q.popleft()
-            buffer = dict(rob=cmd["rob"], formed_at=cycle + tb.rng.randint(*self.latency))
+            buffer = dict(rob=cmd["rob"], dir=cmd["dir"],
+                          formed_at=cycle + tb.rng.randint(*self.latency))
             self.buffers.append(buffer)
             self.form_rsp.append((buffer["formed_at"], dict(rob=cmd["rob"], op=WF_FORM,
                                                             status=WF_OK)))
             self.last_start = cycle
 
-        # commit or discard of the oldest formed group
-        if self.end_active is None and self.end_q:
-            cmd = self.end_q[0]
-            if self.buffers and self.buffers[0]["formed_at"] <= cycle:
-                assert cmd["rob"] == self.buffers[0]["rob"], (
-                    f"cycle {cycle}: end op for rob {cmd['rob']}, oldest formed "
-                    f"{self.buffers[0]['rob']}")
-                self.end_q.popleft()
-                if cmd["op"] == WF_DISCARD:
-                    done_at, status = cycle + 1, WF_DROPPED
-                else:
-                    done_at = cycle + tb.rng.randint(*tb.commit_latency)
-                    status = WF_TIMEOUT if tb.rng.random() < tb.p_timeout else WF_PUBLISHED
-                self.end_active = (done_at, dict(rob=cmd["rob"], op=cmd["op"], status=status))
-        if self.end_active is not None and self.end_active[0] <= cycle:
-            self.buffers.popleft()
-            self.end_rsp.append(self.end_active[1])
-            self.end_active = None
+        # commit or discard of the oldest formed group of each direction
+        for direction in (DIR_UL, DIR_DL):
+            queue = self.end_q[direction]
+            own = [buffer for buffer in self.buffers if buffer["dir"] == direction]
+            if self.end_active[direction] is None and queue:
+                cmd = queue[0]
+                if own and own[0]["formed_at"] <= cycle:
+                    assert cmd["rob"] == own[0]["rob"], (
+                        f"cycle {cycle}: end op for rob {cmd['rob']}, oldest formed "
+                        f"{own[0]['rob']}")
+                    queue.popleft()
+                    if cmd["op"] == WF_DISCARD:
+                        done_at, status = cycle + 1, WF_DROPPED
+                    else:
+                        done_at = cycle + tb.rng.randint(*tb.commit_latency)
+                        done_at = max(done_at, tb.commit_release.get(tb.rob_map[cmd["rob"]].serial, 0))
+                        status = WF_TIMEOUT if tb.rng.random() < tb.p_timeout else WF_PUBLISHED
+                    self.end_active[direction] = (done_at, dict(rob=cmd["rob"], op=cmd["op"],
+                                                                status=status))
+            active = self.end_active[direction]
+            if active is not None and active[0] <= cycle:
+                self.buffers.remove(own[0])
+                self.end_rsp.append(active[1])
+                self.end_active[direction] = None
 
         # responses, free order between the two kinds
         if self.rsp is None:
@@ -251,15 +262,18 @@ class WformModel:
         # ready for the offered command's own queue
         room = True
         if val(self.dut.wf_cmd_valid):
-            op = WF_CMD.unpack(val(self.dut.wf_cmd))["op"]
-            room = (len(self.form_q) < self.FORM_QUEUE if op == WF_FORM
-                    else len(self.end_q) < self.END_QUEUE)
+            cmd = WF_CMD.unpack(val(self.dut.wf_cmd))
+            room = (len(self.form_q) < self.FORM_QUEUE if cmd["op"] == WF_FORM
+                    else len(self.end_q[cmd["dir"]]) < self.END_QUEUE)
         self.dut.wf_cmd_ready.value = int(room and tb.rng.random() < self.p_ready)
 
     def sample(self, cycle):
         if val(self.dut.wf_cmd_valid) and val(self.dut.wf_cmd_ready):
             cmd = WF_CMD.unpack(val(self.dut.wf_cmd))
-            (self.form_q if cmd["op"] == WF_FORM else self.end_q).append(cmd)
+            if cmd["op"] == WF_FORM:
+                self.form_q.append(cmd)
+            else:
+                self.end_q[cmd["dir"]].append(cmd)
         if self.rsp is not None and val(self.dut.wf_rsp_ready):
             self.rsp = None
 
@@ -275,6 +289,7 @@ class Tb:
         self.p_pivot = p_pivot
         self.p_timeout = p_timeout
         self.commit_latency = commit_latency
+        self.commit_release = {}
         self.gram_rsp_slack = gram_rsp_slack
         self.ctrl_changed = False
         self.ingress = Ingress(dut, self.rng)
@@ -290,7 +305,7 @@ class Tb:
                           dl_issue_blocked_ul=0, max_dl_posted=0,
                           min_retire_margin=10 ** 9, max_latency_dl=0, dl_after_ul=0,
                           ul_after_dl=0, dl_commits=0, dl_discards=0, dl_pivot_commits=0,
-                          ul_inv_before_older_dl=0, ul_behind_dl=0)
+                          ul_inv_before_older_dl=0, ul_behind_dl=0, max_buffers=0)
         self.last_retired = None
         self.clear()
 
@@ -298,10 +313,12 @@ class Tb:
         self.ul_q = deque()
         self.dl_q = deque()
         self.issued = []
-        self.rob = deque()
+        self.rob = (deque(), deque())
         self.gram_next = 0
         self.inv_next = 0
-        self.form_next = 0
+        self.form_next = [0, 0]
+        self.buffers = (set(), set())
+        self.retired = []
         self.live = {}
         self.dl_live = 0
         self.gram_done_at = {}
@@ -373,13 +390,15 @@ class Tb:
         dut = self.dut
         cycle = self.cycle
 
-        # retire, in issue order
+        # retire, in issue order within each direction
         if val(dut.free_valid):
             evt = EVT.unpack(val(dut.evt))
             assert evt["retire"] == 1, "free without retire event"
-            assert self.rob, "retire with no job in flight"
-            job = self.rob.popleft()
             hslot = val(dut.free_hslot)
+            assert hslot in self.live, f"cycle {cycle}: retired H slot {hslot} is not live"
+            queue = self.rob[self.live[hslot].dir]
+            assert queue, "retire with no job in flight"
+            job = queue.popleft()
             assert hslot == job.hslot, f"cycle {cycle}: retired H slot {hslot}, expected {job}"
             assert job.end_status is not None, f"{job} retired before its commit response"
             assert evt["dir"] == job.dir and evt["group"] == job.fields["group"], (job, evt)
@@ -397,6 +416,8 @@ class Tb:
                                                   cycle - job.post_cycle - floor)
             del self.live[job.hslot]
             self.ingress.release(job.hslot)
+            job.retire_cycle = cycle
+            self.retired.append(job)
             if self.last_retired is not None and self.last_retired != job.dir:
                 self.stats["dl_after_ul" if job.dir == DIR_DL else "ul_after_dl"] += 1
             self.last_retired = job.dir
@@ -434,7 +455,7 @@ class Tb:
             (self.ul_q if expect.dir == DIR_UL else self.dl_q).popleft()
             expect.issue_cycle = cycle
             self.issued.append(expect)
-            self.rob.append(expect)
+            self.rob[expect.dir].append(expect)
             if expect.dir == DIR_DL:
                 self.dl_live += 1
                 self.stats["max_dl_inflight"] = max(self.stats["max_dl_inflight"], self.dl_live)
@@ -471,24 +492,35 @@ class Tb:
             assert cmd["rob"] == job.rob and cmd["layers"] == job.fields["layers"], (cmd, job)
             job.inv_sent = True
 
-        # wform: forms in issue order, commit or discard at the head only
+        # wform: forms in issue order of each direction within the result buffers, commit or
+        # discard at the head of its direction only
         if val(dut.wf_cmd_valid) and val(dut.wf_cmd_ready):
             cmd = WF_CMD.unpack(val(dut.wf_cmd))
             if cmd["op"] == WF_FORM:
                 assert self.forms_out < FORM_LIMIT, f"cycle {cycle}: too many forms outstanding"
-                assert self.form_next < self.inv_next, "form ahead of inv"
-                job = self.issued[self.form_next]
-                self.form_next += 1
+                direction = cmd["dir"]
+                own = [job for job in self.issued if job.dir == direction]
+                assert self.form_next[direction] < len(own), "form with no job of its direction"
+                job = own[self.form_next[direction]]
+                assert job.inv_sent, f"{job}: form ahead of inv"
+                self.form_next[direction] += 1
                 self.forms_out += 1
                 assert cmd["rob"] == job.rob, (cmd, job)
+                in_use = self.buffers[direction]
+                total = len(self.buffers[DIR_UL]) + len(self.buffers[DIR_DL])
+                assert len(in_use) < DIR_BUFFERS and total < BUFFERS, (
+                    f"cycle {cycle}: {job} formed with {len(in_use)} buffers of its direction "
+                    f"and {total} in all in use")
+                in_use.add(job.serial)
+                self.stats["max_buffers"] = max(self.stats["max_buffers"], total + 1)
                 assert job.bexp is not None, f"{job}: form before the gram result"
                 assert job.pivot is not None, f"{job}: form before the inv result"
                 assert cmd["bexp"] == job.bexp, (cmd, job.bexp)
                 job.form_sent = True
                 job.hs["form_cmd"] = cycle
             else:
-                assert self.rob, "commit with no job"
-                job = self.rob[0]
+                assert self.rob[cmd["dir"]], "commit with no job"
+                job = self.rob[cmd["dir"]][0]
                 assert cmd["rob"] == job.rob, (
                     f"cycle {cycle}: end op for rob {cmd['rob']}, head is {job}")
                 assert job.form_sent and job.form_done and job.pivot is not None, job
@@ -524,13 +556,14 @@ class Tb:
             else:
                 job.end_status = rsp["status"]
                 job.hs["end_rsp"] = cycle
+                self.buffers[job.dir].discard(job.serial)
                 self.stats["timeouts"] += int(rsp["status"] == WF_TIMEOUT)
         if inv_v and got_ready[1]:
             rsp = INV_RSP.unpack(val(dut.inv_rsp))
             job = self.rob_map[rsp["rob"]]
             if job.dir == DIR_UL and any(other.dir == DIR_DL and other.pivot is None
                                          and other.issue_cycle < job.issue_cycle
-                                         for other in self.rob):
+                                         for other in self.rob[DIR_DL]):
                 self.stats["ul_inv_before_older_dl"] += 1
             job.pivot = rsp["pivot_flag"]
             job.pivot_mask = rsp["pivot_mask"]
@@ -548,7 +581,8 @@ class Tb:
             job.post_cycle = cycle
             self.live[job.hslot] = job
             (self.ul_q if job.dir == DIR_UL else self.dl_q).append(job)
-        self.stats["max_inflight"] = max(self.stats["max_inflight"], len(self.rob))
+        self.stats["max_inflight"] = max(self.stats["max_inflight"],
+                                         len(self.rob[DIR_UL]) + len(self.rob[DIR_DL]))
         self.stats["max_dl_posted"] = max(self.stats["max_dl_posted"], len(self.dl_q))
 
         self.gram.sample(cycle)
@@ -556,7 +590,7 @@ class Tb:
         self.wf.sample(cycle)
 
     def finish(self):
-        assert not self.live and not self.rob
+        assert not self.live and not self.rob[DIR_UL] and not self.rob[DIR_DL]
         assert sorted(self.ingress.pool) == list(range(NUM_JOB)), "H slots not all returned"
         self.dut._log.info("stats %s", self.stats)
 
@@ -845,3 +879,4 @@ async def single_job_timing(dut):
     expect["retire"] = got["commit_rsp"] + 3
     for name, cycle in expect.items():
         assert got[name] == cycle, f"{name} in cycle {got[name]}, expected {cycle}"
+
