@@ -880,3 +880,49 @@ async def single_job_timing(dut):
     for name, cycle in expect.items():
         assert got[name] == cycle, f"{name} in cycle {got[name]}, expected {cycle}"
 
+
+async def held_commit_run(dut, seed, uplink_slots):
+    """A grid of 72 groups at one per 190 cycles, uplink in the given places and downlink in the
+    other 69 (a full-rate SRS symbol). The weight store holds the COMMIT of the first uplink job
+    until cycle 16,000."""
+    release = 16000
+    tb = Tb(dut, seed, dl_inflight=7, p_ready=1.0, p_timeout=0.0, p_pivot=0.0,
+            unit_latency=((200, 200), (640, 640), (200, 200)), unit_cap=(2, 5),
+            unit_interval=(160, 160, 128), commit_latency=(20, 20))
+    tb.commit_release[0] = release
+    await tb.start()
+    tb.ingress.schedule.extend((190 * i, DIR_UL if i in uplink_slots else DIR_DL)
+                               for i in range(72))
+    await tb.run(30000)
+    tb.finish()
+
+    uplink = [job for job in tb.retired if job.dir == DIR_UL]
+    downlink = [job for job in tb.retired if job.dir == DIR_DL]
+    dut._log.info("downlink latency max %d cycles beside the held commit",
+                  tb.stats["max_latency_dl"])
+    assert len(uplink) == len(uplink_slots) and len(downlink) == 72 - len(uplink_slots)
+    assert [job.serial for job in uplink] == sorted(job.serial for job in uplink)
+    assert uplink[0].hs["end_rsp"] >= release
+    assert all(job.retire_cycle > release for job in uplink)
+    for job in downlink:
+        assert job.end_op == WF_COMMIT, f"{job} was not committed"
+        assert job.retire_cycle - job.post_cycle <= 2000, (
+            f"{job} retired {job.retire_cycle - job.post_cycle} cycles after its post")
+    assert all(job.retire_cycle < release for job in downlink)
+    assert tb.ingress.ready_low == 0
+    return tb
+
+
+@cocotb.test()
+async def downlink_beside_held_commit(dut):
+    """Downlink jobs pass an uplink job whose COMMIT is held, and two uplink jobs posted during
+    the hold retire after it in their issue order."""
+    tb = await held_commit_run(dut, 79, (0, 20, 21))
+    assert tb.stats["max_buffers"] == 3
+
+
+@cocotb.test()
+async def downlink_beside_two_formed_uplink_jobs(dut):
+    """As above with the two later uplink jobs right behind the held one, so that both uplink
+    buffers are taken before the hold begins and the downlink keeps one."""
+    await held_commit_run(dut, 83, (0, 1, 2))
