@@ -25,9 +25,11 @@ First review
        which fill both held weight-formation buffers while the downlink job is the reorder head.
        Nothing moves again, the H slots fill and every later CE group is dropped.
      - high (deadlock)
-     - Priority is applied only at issue and every unit takes commands in issue order. A
-       downlink job is issued only when no uplink job is posted, olm_gram has no queued command,
-       and fewer downlink jobs are in flight than ``DL_INFLIGHT`` allows.
+     - Priority is applied only at issue. olm_gram and olm_inv take commands in issue order,
+       olm_wform takes the FORMs of each direction in issue order, and a FORM is sent only while
+       a result buffer is free for it. A downlink job is issued only when no uplink job is
+       posted, olm_gram has no queued command, and fewer downlink jobs are in flight than
+       ``DL_INFLIGHT`` allows.
      - ``seq``: ``mixed_random``, ``downlink_burst``, ``downlink_issue_rule``,
        ``full_rate_uplink_with_downlink``; ``formal/seq`` tasks ``prove`` (retire order) and
        ``dl_bmc`` (downlink issue rule, bounded)
@@ -382,6 +384,84 @@ change as it then stood.
      - Any accepted beat while no table is valid causes a boundary.
      - ``top``: ``tdd_first_slot_zero``, ``tdd_slot_wrap``; ``alloc``: ``first_beat_and_streams``,
        ``first_beat_of_each_stream``, ``slot_wrap``
+
+Review of the per-direction retire change
+-----------------------------------------
+
+The cases below meet on the structures of the change that lets the jobs of each direction retire
+in their own issue order (job sequencer document, sections Dispatch and Retire). S4 and S7 are
+open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - The weight store holds an uplink COMMIT under its hazard rule. The single head lane served
+       only the reorder-table head, so every later downlink job waited for the release or for
+       ``HOLD_TIMEOUT`` and its version came out as missing. With the unit models, the first
+       downlink job of an SRS symbol retired 15,840 cycles after its post.
+     - high (missed target)
+     - One order queue and one head lane per direction. The jobs of each direction retire in
+       their issue order, and the order between directions is free.
+     - ``seq``: ``downlink_beside_held_commit``; ``formal/seq`` tasks ``prove`` (retire order per
+       direction) and ``bmc`` (per-direction order at the ports)
+   * - S2
+     - Downlink jobs keep retiring while the uplink head waits. A reorder table freed only at its
+       head fills behind the held job, H slots run out and later CE groups are dropped.
+     - high (lost groups)
+     - The descriptor file is indexed by H slot. The issue-order queue of the GRAM and INV lanes
+       frees an entry when the INV command is accepted, and each direction queue at the retire of
+       its own jobs.
+     - ``seq``: ``downlink_beside_held_commit`` (``job_ready`` never low); ``formal/seq`` task
+       ``prove`` (invariants)
+   * - S3
+     - A downlink FORM is queued behind an uplink FORM that waits for a result buffer, which only
+       the held commit can free.
+     - high (missed target)
+     - One FORM lane per direction, and a FORM is offered only while a buffer is free for it:
+       fewer than two of its direction and fewer than three in all, counted from the FORM load to
+       the response of the COMMIT or DISCARD.
+     - ``seq``: buffer check of the testbench at every FORM, ``downlink_beside_held_commit``;
+       ``formal/seq`` task ``prove`` (buffer limits)
+   * - S4
+     - Two uplink jobs in consecutive groups are formed before the hold of the first COMMIT is
+       seen.
+       Both uplink buffers stay taken, the downlink keeps one, which turns over in about 227
+       cycles, and a full SRS symbol falls behind. Downlink job 29 retires 2,037 cycles after its
+       post.
+     - high (missed target)
+     - Open. It needs a fourth result buffer or a buffer freed before the held publication.
+     - ``seq``: ``downlink_beside_two_formed_uplink_jobs`` (strict expected failure)
+   * - S5
+     - An uplink job posted during the hold takes the second uplink buffer in the same way, and
+       the downlink falls behind from then on. Downlink job 48 retired 2,037 cycles after its
+       post.
+     - high (missed target)
+     - A direction whose head lane has waited 128 cycles for a COMMIT or DISCARD response takes
+       no second buffer.
+     - ``seq``: ``downlink_beside_held_commit``
+   * - S6
+     - Both head lanes, or a head lane and a FORM lane, are ready for ``wf_cmd`` in one cycle, and
+       both heads can be ready to retire in one cycle.
+     - low
+     - Fixed priority at ``wf_cmd`` (head lanes first, uplink first) and one retire per cycle,
+       uplink first.
+     - ``seq``: ``mixed_random``, ``downlink_retire_order``; assertions ``a_wf_one_load``,
+       ``a_one_retire``; ``formal/seq`` task ``prove``
+   * - S7
+     - A downlink FORM passes an uplink FORM that waits for a buffer, so olm_wform receives FORM
+       commands in another order than olm_inv delivers the ``A^-1`` rows, which olm_wform
+       matches to FORM commands in order.
+     - high (wrong weights or a stall)
+     - Open. olm_wform must match each FORM to the rows of its own job (job sequencer document,
+       section Requirements on the units).
+     - none yet
 
 Review of the K-best change
 ---------------------------

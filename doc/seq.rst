@@ -5,32 +5,34 @@ olm_seq runs the weight jobs of the weight pipeline. It follows the sequencing m
 on an FPGA coprocessor framework with a pipelined register transfer machine (Section III,
 Register Transfer Machine). Microinstructions are dispatched to functional units, the units
 finish out of order, and the results retire in issue order. Each unit holds its result until the
-sequencer acknowledges it. The functional units here are olm_gram, olm_inv and olm_wform.
+sequencer acknowledges it. The functional units here are olm_gram, olm_inv and olm_wform. In
+olm_seq the order is kept per direction: uplink jobs retire in their issue order, downlink jobs
+in theirs, and a job of one direction never waits for a job of the other to retire.
 
 A job is one CE group, posted by olm_ingress when the group's last CE beat has been written to the
 H buffer. The sequencer has five stages:
 
-#. Issue picks the next posted job, allocates the next reorder-table entry and writes the job's H
-   slot into the descriptor file at that entry.
+#. Issue picks the next posted job and appends its H slot to the issue-order queue and to the
+   order queue of its direction.
 #. Fetch reads the job's next microinstruction from the microcode ROM.
 #. Dispatch waits for the instruction's operands, reads them from the descriptor and the job
    table and sends the command to its unit.
 #. The write arbiter accepts the units' responses, one per cycle, into the descriptor.
-#. Retire takes the reorder-table head once its COMMIT or DISCARD has been answered, releases the
-   H slot and reports the job.
+#. Retire takes the oldest job of a direction once its COMMIT or DISCARD has been answered,
+   releases the H slot and reports the job.
 
-The job table, the reorder table, the descriptor file and the posted queues have ``CFG.num_job``
-(16) entries, one per H slot, so a job that has been posted always finds an entry.
+The job table, the descriptor file, the three order queues and the posted queues have
+``CFG.num_job`` (16) entries, one per H slot, so a job that has been posted always finds an entry.
 
 .. code-block:: text
 
-   job ──> job table, posted queues ──> issue ──> reorder table + descriptor file
+   job ──> job table, posted queues ──> issue ──> order queues, descriptor file
                                                       │          ▲
                                                       ▼          │ write arbiter
-                         GRAM lane ──> gram_cmd       │          ├──── gram_rsp
-                         INV lane  ──> inv_cmd        │          ├──── inv_rsp
-                         FORM lane ──┐                │          └──── wf_rsp
-                         head lane ──┴─> wf_cmd       ▼
+                   GRAM lane ────────> gram_cmd       │          ├──── gram_rsp
+                   INV lane  ────────> inv_cmd        │          ├──── inv_rsp
+                   FORM lanes (UL, DL) ──┐            │          └──── wf_rsp
+                   head lanes (UL, DL) ──┴─> wf_cmd   ▼
                                                    retire ──> free_hslot, evt
 
 Ports
@@ -82,7 +84,8 @@ Ports
    * - ``wf_cmd_valid``, ``wf_cmd_ready``, ``wf_cmd``
      - out, in, out
      - ``wform_cmd_t``
-     - FORM commands in issue order, COMMIT and DISCARD commands at the head
+     - FORM commands in issue order within each direction, COMMIT and DISCARD commands for the
+       oldest job of their direction
    * - ``wf_rsp_valid``, ``wf_rsp_ready``, ``wf_rsp``
      - in, out, in
      - ``wform_rsp_t``
@@ -138,17 +141,17 @@ the earliest. The issue rule is:
      retiring job stops counting in the cycle in which its ``free_valid`` is asserted.
    * No uplink job is posted (rule 1).
 
-Jobs of one direction are therefore issued in post order. Priority is applied at issue only, and
-after issue every unit takes its commands in issue order, whatever the direction. This avoids a
-deadlock. If uplink jobs could overtake a downlink job at a unit, two younger uplink jobs could
-fill both result buffers of olm_wform while the downlink job is the reorder-table head and needs
-one of them. Nothing would move again, the H slots would fill and every later CE group would be
-dropped.
+Jobs of one direction are therefore issued in post order. Priority is applied at issue only.
+olm_gram and olm_inv take their commands in issue order, whatever the direction, and olm_wform
+takes the FORM commands of each direction in their issue order. The result buffers of olm_wform
+are shared out by the rule of `Dispatch`_, so a FORM that is sent never waits for a buffer, and
+the jobs of one direction can never take the buffer that the oldest job of the other direction
+needs.
 
 The admission conditions bound what the issue order costs the uplink. An uplink job is never held
 at issue by a downlink job, and at most one downlink job is ahead of it in the Gram queue, because
 a downlink job is issued only behind an empty Gram queue. The in-flight limit bounds the downlink
-jobs ahead of it at the later units.
+jobs ahead of it at olm_inv.
 
 ``ctrl.dl_inflight`` defaults to 8. A full-rate SRS symbol (69 groups, one every 190 cycles, about
 1,100 cycles per job) keeps up at a limit of 7 or more (``full_rate_srs_limit_7``). Lower limits are
@@ -163,9 +166,9 @@ Downlink jobs
 -------------
 
 A downlink job is posted by olm_ingress for a CE group of an SRS symbol and runs the downlink RZF
-program of the ROM (see `Microcode`_). It goes through issue, the reorder table, the lanes and
-retire exactly as an uplink job does, and only its direction differs. The table below gives each
-downlink rule and the logic that implements it.
+program of the ROM (see `Microcode`_). It goes through issue, the GRAM and INV lanes and retire as
+an uplink job does, and has a FORM lane, a head lane and an order queue of its own. The table
+below gives each downlink rule and the logic that implements it.
 
 .. list-table::
    :header-rows: 1
@@ -174,8 +177,8 @@ downlink rule and the logic that implements it.
      - implementation
    * - the program is GRAM, INV, WFORM, then COMMIT or DISCARD by the pivot branch of
        ``ctrl.pivot_skip``
-     - ROM words ``{1, pc}`` in ``olm_seq_ucode``, the same shape as the uplink program. The head
-       lane takes the branch for either direction from the job's inversion result.
+     - ROM words ``{1, pc}`` in ``olm_seq_ucode``, the same shape as the uplink program. The
+       downlink head lane takes the branch from the job's inversion result.
    * - every command carries the job's direction
      - ``gram_cmd.dir`` and ``wf_cmd.dir`` are copied from the job table. ``inv_cmd`` has no
        ``dir`` field, because the inversion is the same for both directions. olm_wform sends a
@@ -187,29 +190,56 @@ downlink rule and the logic that implements it.
    * - the in-flight limit is ``ctrl.dl_inflight`` (reset value 8)
      - ``dl_count`` counts issued downlink jobs and drops when a downlink job retires. The reset
        value comes from ``CFG.dl_inflight_default`` in olm_regs.
-   * - every unit takes commands in issue order
-     - the GRAM, INV and FORM lanes follow each other's dispatch pointers, and COMMIT or DISCARD
-       is sent only for the reorder-table head
-   * - jobs retire in issue order
-     - retire takes only the reorder-table head
+   * - GRAM and INV commands in issue order, FORM commands in issue order within the direction
+     - the INV lane follows the GRAM lane in the issue-order queue, and the downlink FORM lane
+       follows the downlink INV commands in the downlink order queue
+   * - downlink jobs retire in their issue order, whatever the uplink jobs do
+     - the downlink head lane sends COMMIT or DISCARD only for the head of the downlink order
+       queue, and retire takes only that head
    * - the retire event carries the direction and the latency for both directions
      - ``evt.dir`` and ``evt.latency`` are set for every retired job, so a separate maximum can
        be kept per direction from these two fields
 
-Apart from the second posted queue, ``dl_count`` and the ROM address, no logic in the sequencer
-depends on the direction.
+The posted queues, the order queues of the two directions with their FORM and head lanes, the
+buffer counts, ``dl_count`` and the ROM address depend on the direction. The rest of the
+sequencer does not.
 
-Job table, reorder table and descriptor file
---------------------------------------------
+Job table, order queues and descriptor file
+-------------------------------------------
 
 A posted job is written into the job table at its H slot, together with the value of a
 free-running cycle counter, and stays there until it retires. The H slot is the job's identity,
-and olm_ingress does not reuse it before ``free_valid`` releases it. The posted queues hold H slot
-numbers only.
+and olm_ingress does not reuse it before ``free_valid`` releases it. It is the ``rob`` field of
+every command and response, and it selects the job's operands in the job table (``hslot``,
+``dir``, ``group``, ``slot``, ``symbol``, ``ver``, ``prev_ver``, ``layers``, ``reg_val``, ``det``)
+and its results in the descriptor file. The posted queues hold H slot numbers only.
 
-The reorder table is a ring of ``CFG.num_job`` entries with a head and a tail pointer. Issue
-allocates the tail entry, retire frees the head entry, and the entry number is the ``rob`` field of
-every command and response. The descriptor file holds, per entry:
+Three order queues (``olm_seq_rob``) hold H slots in issue order. Each is a ring of
+``CFG.num_job`` entries with a head and a tail pointer, written at issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - holds
+     - entry freed
+     - read by
+   * - issue order
+     - every issued job
+     - when the job's INV command is accepted
+     - GRAM lane, INV lane
+   * - uplink order
+     - issued uplink jobs
+     - at retire
+     - uplink FORM lane, uplink head lane
+   * - downlink order
+     - issued downlink jobs
+     - at retire
+     - downlink FORM lane, downlink head lane
+
+A job waiting for its COMMIT response therefore holds an entry only in the queue of its own
+direction, and no queue can fill while fewer than ``CFG.num_job`` jobs are in flight. The
+descriptor file holds, per H slot:
 
 .. list-table::
    :header-rows: 1
@@ -217,10 +247,6 @@ every command and response. The descriptor file holds, per entry:
    * - field
      - written by
      - contents
-   * - H slot
-     - issue
-     - selects the job's operands in the job table (``hslot``, ``dir``, ``group``, ``slot``,
-       ``symbol``, ``ver``, ``prev_ver``, ``layers``, ``reg_val``, ``det``) and its post time
    * - Gram result
      - write arbiter
      - ``gram_rsp`` (``bexp``)
@@ -253,7 +279,8 @@ Each microinstruction is 13 bits:
      - ``wf_op_e`` of a wform command
    * - ``need``
      - 4
-     - operands to wait for: Gram result, inversion result, FORM result, job at the head
+     - operands to wait for: Gram result, inversion result, FORM result, job at the head of its
+       direction
    * - ``branch``
      - 1
      - branch to ``target`` when ``ctrl.pivot_skip`` is set and the job's pivot flag is raised
@@ -298,27 +325,67 @@ Dispatch
 --------
 
 Each program step has its own lane, so several jobs are dispatched at once and no table is searched.
-The lanes, the head lane and the three command registers are placed in ``olm_seq_dispatch``. A lane
-(``olm_seq_lane``, placed three times) is a fetch pointer and a dispatch pointer into the reorder
-table, a fetch register and the valid bit of the unit's command register. The command fields are
-loaded by ``olm_seq_dispatch`` when the lane's ``go`` is asserted. The GRAM lane follows the tail,
-the INV lane follows the GRAM lane's dispatch pointer and the FORM lane follows the INV lane's, so
-each lane takes jobs in issue order and never passes the lane before it. A lane fetches the
-instruction of its step for the job at its fetch pointer, waits in the fetch register until the
-instruction's operands are present, then loads the command register, which holds the command until
-the unit accepts it. The dispatch pointer advances at the command handshake.
+The lanes, the two head lanes and the three command registers are placed in ``olm_seq_dispatch``.
+A lane (``olm_seq_lane``, placed four times) is a fetch pointer and a dispatch pointer into an order
+queue, a fetch register and the valid bit of the unit's command register. The command fields are
+loaded by ``olm_seq_dispatch`` when the lane's ``go`` is asserted.
 
-The head lane serves the reorder-table head only. It starts once the head's FORM command has been
-accepted, evaluates the branch at pc 3 when the inversion result is present, fetches the COMMIT or
-DISCARD instruction, and sends it when the FORM result is present. It then waits for the response
-and the retire. The head lane serves one job at a time, so two retires are at least the COMMIT
-latency (handshake to response) plus six cycles apart, well below the 190 cycles of a group.
+.. list-table::
+   :header-rows: 1
 
-The FORM lane and the head lane share ``wf_cmd``. When both are ready in the same cycle, the head
-lane's COMMIT or DISCARD is sent first. The head lane claims the port through the FORM lane's
-``claim`` input, which holds the FORM back and sets the shared valid bit. A FORM is offered only
-while fewer than ``WF_FORM_DEPTH`` FORM commands are outstanding, so olm_wform can always accept it,
-and a FORM waiting on the port never holds back the COMMIT that frees a result buffer.
+   * - lane
+     - queue
+     - fetches up to
+   * - GRAM
+     - issue order
+     - the tail
+   * - INV
+     - issue order
+     - the GRAM lane's dispatch pointer
+   * - uplink FORM
+     - uplink order
+     - the uplink jobs whose INV command has been accepted
+   * - downlink FORM
+     - downlink order
+     - the downlink jobs whose INV command has been accepted
+
+A lane therefore never passes the lane before it, and a FORM lane never waits for a job of the
+other direction. A lane fetches the instruction of its step for the job at its fetch pointer,
+waits in the fetch register until the instruction's operands are present, then loads the command
+register, which holds the command until the unit accepts it. The dispatch pointer advances at the
+command handshake. The two FORM lanes share the valid bit of ``wf_cmd``, and each keeps its own
+copy of it.
+
+Each direction has a head lane, which serves the head of its order queue only. It starts once the
+head's FORM command has been accepted, takes the head's H slot, evaluates the branch at pc 3 when
+the inversion result is present, fetches the COMMIT or DISCARD instruction, and sends it when the
+FORM result is present. It then waits for the response and the retire. A head lane serves one job
+at a time, so two retires of one direction are at least the COMMIT latency (handshake to response)
+plus six cycles apart, well below the 190 cycles of a group. A head lane that waits for a held
+COMMIT holds back only the later jobs of its own direction.
+
+The two FORM lanes and the two head lanes share ``wf_cmd``. When several are ready in the same
+cycle, the uplink head lane goes first, then the downlink head lane, the uplink FORM lane and the
+downlink FORM lane. A head lane claims the port through the ``claim`` input of both FORM lanes,
+which holds the FORM back and sets the shared valid bit, and the uplink FORM lane claims it from
+the downlink FORM lane in the same way.
+
+olm_wform has three result buffers. The sequencer counts the buffers of each direction, from the
+cycle in which a FORM is loaded into ``wf_cmd`` to the handshake of the response to that job's
+COMMIT or DISCARD. A FORM of direction d is offered only while all of these hold:
+
+* fewer than ``WF_FORM_DEPTH`` FORM commands are outstanding, so olm_wform can always accept it,
+* fewer than three buffers are counted in all, and fewer than two for direction d,
+* direction d counts no buffer, or its head lane has waited fewer than ``HOLD_SEEN`` (128) cycles
+  for a COMMIT or DISCARD response.
+
+A FORM accepted by olm_wform thus always finds a free buffer without waiting for a commit, and a
+FORM waiting on the port never holds back the COMMIT that frees a buffer. The last condition
+takes a commit that is unanswered for 128 cycles as held by the weight store and keeps the second
+buffer of its direction from a FORM, so a held uplink commit leaves two buffers to the downlink.
+When both uplink buffers were taken before that, the downlink keeps one buffer. One buffer turns
+over in about 227 cycles with the planned unit timing, which is slower than one group per 190
+cycles (``downlink_beside_two_formed_uplink_jobs``, a strict expected failure).
 
 .. list-table::
    :header-rows: 1
@@ -362,11 +429,14 @@ accepted in cycle r can be used by dispatch and retire in cycle r + 2.
 Retire
 ------
 
-Retire takes the head entry once its COMMIT or DISCARD response has been accepted, one job per
-cycle at most. In the next cycle ``free_valid`` is asserted with the job's ``hslot`` and
-``evt.retire`` is asserted with the fields below. The entry and its H slot are then free. Jobs
-retire strictly in issue order, and since COMMIT is sent only for the head, weights are published
-in issue order.
+Retire takes the head of a direction's order queue once its COMMIT or DISCARD response has been
+accepted, one job per cycle at most over both directions. When both heads are ready in the same
+cycle, the uplink job retires first and the downlink job in the next cycle. In the cycle after a
+retire ``free_valid`` is asserted with the job's ``hslot`` and ``evt.retire`` is asserted with the
+fields below. The queue entry and the H slot are then free. The jobs of each direction retire
+strictly in their issue order, and since COMMIT is sent only for the head of its direction, the
+weights of each direction are published in issue order. Between the two directions the order is
+free.
 
 .. list-table::
    :header-rows: 1
@@ -384,11 +454,12 @@ in issue order.
    * - ``timeout``
      - the COMMIT response was ``WF_TIMEOUT`` (the publication was dropped by olm_wstore)
 
-Because COMMIT and DISCARD are sent only for the head, and the next job becomes the head only
-after this one has retired, commits reach olm_wstore one at a time in issue order. The hold of a
-commit in the weight store therefore starts only after the previous commit has been published or
-discarded, and the hold timeout applies to each commit in turn (weight store document, section
-Hold timeout).
+Because COMMIT and DISCARD are sent only for the head of a direction, and the next job of that
+direction becomes its head only after this one has retired, the commits of a direction reach
+olm_wstore one at a time in issue order. The hold of an uplink commit in the weight store
+therefore starts only after the previous uplink commit has been published or discarded, and the
+hold timeout applies to each uplink commit in turn (weight store document, section Hold timeout).
+A downlink commit never waits for an uplink one.
 
 Retire time
 -----------
@@ -414,12 +485,14 @@ Upper bound
    hazard rule of the weight store, the job retires at most 2,000 cycles after its post, the
    weight latency that ``WLAT_MAX`` is checked against. Ingress posts a job 4 cycles after its
    group's last CE beat, so the H slot is free again at most 2,004 cycles after that beat. A held
-   publication delays the job and every job behind it until the hold is released or times out.
-   Outside the specified load no upper bound is given.
+   uplink publication delays the job and every later uplink job until the hold is released or
+   times out. Downlink jobs keep the bound beside a held uplink publication, unless both uplink
+   buffers were taken before the hold was seen (see `Dispatch`_). Outside the specified load no
+   upper bound is given.
 
 Order
-   H slots are freed in issue order. Uplink jobs are issued in post order, so among uplink jobs
-   the slots come free in the order in which their groups ended.
+   The H slots of each direction are freed in issue order. Jobs of one direction are issued in
+   post order, so among uplink jobs the slots come free in the order in which their groups ended.
 
 In a CE burst, an earlier group that took an H slot holds it for certain until its last beat and,
 once its job is posted, for at least 406 more cycles (388 when ``ctrl.pivot_skip`` is set and jobs
@@ -461,12 +534,13 @@ fourth uplink group.
 Reset
 -----
 
-``rst_n`` clears the posted queues, the reorder table, the lanes, the head lane and every counter,
-``dl_count`` among them. Jobs posted or in flight are then forgotten without a retire event or
-``free_valid``, so olm_ingress must be reset with the sequencer. The job table, the descriptor
-results and the command registers are not reset, because control state qualifies them. No command
-is offered and no job or response is accepted while ``rst_n`` is asserted and in the first cycle
-after it is released.
+``rst_n`` clears the posted queues, the order queues, the lanes, the head lanes and every counter,
+``dl_count`` and the buffer counts among them. Jobs posted or in flight are then forgotten without
+a retire event or ``free_valid``, so olm_ingress must be reset with the sequencer. The job table,
+the descriptor results, the order queue entries, the H slots taken by the head lanes and the
+command registers are not reset, because control state qualifies them. No command is offered and
+no job or response is accepted while ``rst_n`` is asserted and in the first cycle after it is
+released.
 
 At the top ``rst_n`` is the datapath reset, which the system reset and the soft reset both
 assert. ``ctrl`` comes from olm_regs, which takes the system reset only, so a soft reset keeps
@@ -490,15 +564,21 @@ Requests that meet
      - ``dl_count`` is unchanged, the issued job was checked against the count before the retire
    * - a job posted in the cycle another retires
      - both take effect, ``job_ready`` uses the count before the retire
-   * - a FORM and a COMMIT or DISCARD ready for ``wf_cmd`` in the same cycle
-     - the COMMIT or DISCARD is loaded, the FORM waits
+   * - head lanes and FORM lanes ready for ``wf_cmd`` in the same cycle
+     - the first of uplink head lane, downlink head lane, uplink FORM lane and downlink FORM lane
+       is loaded, the others wait
    * - responses of two or three units in the same cycle
      - olm_wform, then olm_inv, then olm_gram is accepted, the others wait
-   * - an uplink and a downlink job at the head lane
-     - never, the head lane takes the reorder-table head only, in issue order
+   * - an uplink and a downlink job ready to retire in the same cycle
+     - the uplink job retires, the downlink job in the next cycle
+   * - a FORM of one direction while a commit of the other is held
+     - the FORM is sent when its own direction has a buffer left, and the held commit does not
+       delay it
+   * - a COMMIT response in the cycle a FORM of the same direction waits for a buffer
+     - the buffer counts as free from the next cycle, and the FORM is loaded then
    * - ``ctrl.pivot_skip`` changed while a job is at the head
-     - the branch uses the value in the cycle the branch is taken (head lane in ``END_BRANCH``
-       with the inversion result present)
+     - the branch uses the value in the cycle the branch is taken (the job's head lane in
+       ``END_BRANCH`` with the inversion result present)
 
 Requirements on the units
 -------------------------
@@ -510,19 +590,30 @@ Requirements on the units
   downlink jobs ahead of an uplink job.
 * olm_wform accepts FORM commands and COMMIT or DISCARD commands into separate queues, and its FORM
   queue holds at least ``WF_FORM_DEPTH`` commands.
+* olm_wform has three result buffers and frees a buffer no later than the response to the job's
+  COMMIT or DISCARD. A COMMIT or DISCARD applies to the oldest formed group of its own direction,
+  the commits of the two directions run independently, and their responses may come in either
+  order.
+* The FORM commands of the two directions may reach olm_wform in another order than their INV
+  commands reached olm_inv, so olm_wform must match each FORM to the ``A^-1`` rows of its own
+  job.
 
 Verification
 ------------
 
 The RTL carries concurrent assertions for Verilator: command and response handshake stability,
-each command being its job's next program step and matching its job, every unit's commands in
-issue order, the lanes never passing each other, responses only for outstanding commands, COMMIT
-and DISCARD only at the head, retire in issue order and only after the COMMIT or DISCARD response,
-unique H slots among live jobs, each H slot freed once, the downlink admission rule, and the
-structural invariants that tie the lanes, the program steps and the results to the reorder table.
-Each lane also asserts that it never fetches past its limit, that its dispatch pointer advances
-only at a handshake of its port, and that a claim of its port comes only when the port can be
-loaded.
+each command being its job's next program step and matching its job, GRAM and INV commands in
+issue order and FORM commands in issue order within each direction, the lanes never passing each
+other, responses only for outstanding commands, COMMIT and DISCARD only for the head of their
+direction, retire in issue order within each direction, at most one retire and one ``wf_cmd``
+load per cycle, retire only after the COMMIT or DISCARD response, the buffer limits, unique H
+slots among live jobs, each H slot freed once, the downlink admission rule, and the structural
+invariants. These tie the lanes, the program steps, the results and the buffer counts to the
+order queues, place every issued job once in the queue of its direction, and keep the jobs of
+each direction in the issue-order queue in the order of that direction's queue. Each lane also
+asserts that it never fetches past its limit, that its dispatch pointer advances only at a
+handshake of its port, and that a claim or load of its port by another lane comes only when the
+port can be loaded.
 
 The retire-order properties and the invariants are written a second time as one-expression clocked
 assertions under ``FORMAL``. There the unit and ingress rules they rely on become assumptions: one
@@ -539,16 +630,18 @@ port types:
      - properties
    * - ``prove``
      - 4 entries
-     - k-induction, depth 3 (unbounded)
-     - retire in issue order, entries allocated only when free, commands in issue order at each
-       unit, each command its job's next step, COMMIT and DISCARD only at the head, retire only
-       after their response, each H slot held once and freed only while live, the job count,
-       the downlink admission rule, the invariants
+     - k-induction, depth 3 (unbounded), Bitwuzla
+     - retire in issue order within each direction and one retire per cycle, queue entries
+       allocated only when free, GRAM and INV commands in issue order and FORM commands in issue
+       order within each direction, each command its job's next step, COMMIT and DISCARD only for
+       the head of their direction, retire only after their response, the buffer limits, each H
+       slot held once and freed only while live, the job count, the downlink admission rule, the
+       invariants
    * - ``bmc``
      - 2 entries
      - bounded, 42 cycles
-     - the above, and at the ports: H slots freed in GRAM command order and, per direction, in
-       post order, COMMIT or DISCARD naming the oldest job, every freed H slot live
+     - the above, and at the ports: per direction, H slots freed in GRAM command order and in post
+       order, COMMIT or DISCARD naming the oldest job of its direction, every freed H slot live
    * - ``cover``
      - 4 entries
      - cover, 40 cycles
@@ -564,7 +657,8 @@ port types:
      - 4 entries
      - cover, 30 cycles
      - an uplink GRAM command behind one downlink GRAM command, a downlink DISCARD, four downlink
-       jobs in flight at a limit of four
+       jobs in flight at a limit of four, a downlink job retiring while an uplink job whose GRAM
+       command came first is in flight
 
 The ``dl_bmc`` task needs 4 entries, because an uplink job behind two downlink jobs takes three H
 slots. With the Gram queue condition removed from issue on a copy of the RTL, it fails within 10
@@ -573,13 +667,15 @@ cycles.
 
 The testbench ``dv/tests/seq`` drives olm_seq alone, with models of olm_ingress and the three units.
 The models stall the command ports at random, answer after random latencies and in any order within
-a unit, and olm_wform's model has its two result buffers and separate FORM and COMMIT queues. A
-checker models the rules of this manual: it predicts every issue cycle by cycle and checks the order
-of every unit's commands, the operands of each command, COMMIT only at the head, the branch on the
-pivot flag, the write arbiter's priority, retire order, the retire event and its latency, the lower
-bound of every job's retire time, the downlink in-flight limit, the bound of one downlink job ahead
-of an uplink job, and that every H slot is freed exactly once. It runs with
-``python -m pytest -q dv/tests/seq``.
+a unit. olm_wform's model has three result buffers, a FORM queue and a COMMIT and DISCARD queue
+per direction, each served on its own, and can hold the COMMIT response of a chosen job until a
+given cycle, as the weight store does under its hazard rule. A checker models the rules of this
+manual: it predicts every issue cycle by cycle and checks the order of every unit's commands, the
+operands of each command, COMMIT only for the head of its direction, the buffer rule at every FORM
+handshake, the branch on the pivot flag, the write arbiter's priority, retire order within each
+direction, the retire event and its latency, the lower bound of every job's retire time, the
+downlink in-flight limit, the bound of one downlink job ahead of an uplink job, and that every H
+slot is freed exactly once. It runs with ``python -m pytest -q dv/tests/seq``.
 
 .. list-table::
    :header-rows: 1
@@ -601,7 +697,8 @@ of an uplink job, and that every H slot is freed exactly once. It runs with
        wait behind exactly one downlink job.
    * - ``downlink_retire_order``
      - 200 mixed jobs with inversion latencies up to 200 cycles, so younger uplink jobs finish
-       their inversion before older downlink jobs, which still retire first
+       their inversion before older downlink jobs, and the jobs of each direction still retire in
+       their issue order
    * - ``downlink_pivot_branch``
      - downlink jobs with the pivot flag are discarded under pivot skip and committed without it
    * - ``pivot_commit``
@@ -618,3 +715,12 @@ of an uplink job, and that every H slot is freed exactly once. It runs with
      - reset with jobs at every stage, then a clean run
    * - ``single_job_timing``
      - the table of `Timing of one job`_
+   * - ``downlink_beside_held_commit``
+     - 72 groups at one per 190 cycles: an uplink job whose COMMIT response is held until cycle
+       16,000, 69 downlink jobs at a limit of 7 and two more uplink jobs in places 20 and 21.
+       Every downlink job is committed and retires within 2,000 cycles of its post, and the
+       uplink jobs retire after the release in their issue order.
+   * - ``downlink_beside_two_formed_uplink_jobs``
+     - the same with the two later uplink jobs in places 1 and 2, a strict expected failure (see
+       `Dispatch`_). It runs apart, in ``test_olm_seq_behind_formed`` and
+       ``test_olm_seq_reduced_behind_formed``.
