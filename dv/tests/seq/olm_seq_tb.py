@@ -20,6 +20,8 @@ def core(dut):
     """olm_seq itself, also below the harness of another configuration."""
     return getattr(dut, "u_seq", dut)
 FORM_LIMIT = 4
+BUFFERS = 3
+DIR_BUFFERS = 2
 
 
 def val(signal):
@@ -180,11 +182,13 @@ class InvModel(Unit):
 
 class WformModel:
     """olm_wform as its reference manual describes it: a four-entry FORM queue, a two-entry
-    COMMIT and DISCARD queue, two result buffers, FORM responses in FORM order."""
+    COMMIT and DISCARD queue per direction served by its own commit port, three result buffers,
+    FORM responses in FORM order, and each COMMIT or DISCARD on the oldest formed group of its
+    direction."""
 
     FORM_QUEUE = 4
     END_QUEUE = 2
-    BUFFERS = 2
+    BUFFERS = 3
 
     def __init__(self, tb, latency, interval, p_ready):
         self.tb = tb
@@ -196,11 +200,11 @@ class WformModel:
 
     def reset(self):
         self.form_q = deque()
-        self.end_q = deque()
-        self.buffers = deque()
+        self.end_q = (deque(), deque())
+        self.buffers = []
         self.form_rsp = deque()
         self.end_rsp = deque()
-        self.end_active = None
+        self.end_active = [None, None]
         self.rsp = None
         self.last_start = -(10 ** 9)
 
@@ -212,30 +216,37 @@ class WformModel:
                 and cycle - self.last_start >= self.interval
                 and tb.inv_done_at[self.form_q[0]["hslot"]] <= cycle):
             cmd = self.form_q.popleft()
-            buffer = dict(rob=cmd["rob"], formed_at=cycle + tb.rng.randint(*self.latency))
+            buffer = dict(rob=cmd["rob"], dir=cmd["dir"],
+                          formed_at=cycle + tb.rng.randint(*self.latency))
             self.buffers.append(buffer)
             self.form_rsp.append((buffer["formed_at"], dict(rob=cmd["rob"], op=WF_FORM,
                                                             status=WF_OK)))
             self.last_start = cycle
 
-        # commit or discard of the oldest formed group
-        if self.end_active is None and self.end_q:
-            cmd = self.end_q[0]
-            if self.buffers and self.buffers[0]["formed_at"] <= cycle:
-                assert cmd["rob"] == self.buffers[0]["rob"], (
-                    f"cycle {cycle}: end op for rob {cmd['rob']}, oldest formed "
-                    f"{self.buffers[0]['rob']}")
-                self.end_q.popleft()
-                if cmd["op"] == WF_DISCARD:
-                    done_at, status = cycle + 1, WF_DROPPED
-                else:
-                    done_at = cycle + tb.rng.randint(*tb.commit_latency)
-                    status = WF_TIMEOUT if tb.rng.random() < tb.p_timeout else WF_PUBLISHED
-                self.end_active = (done_at, dict(rob=cmd["rob"], op=cmd["op"], status=status))
-        if self.end_active is not None and self.end_active[0] <= cycle:
-            self.buffers.popleft()
-            self.end_rsp.append(self.end_active[1])
-            self.end_active = None
+        # commit or discard of the oldest formed group of each direction
+        for direction in (DIR_UL, DIR_DL):
+            queue = self.end_q[direction]
+            own = [buffer for buffer in self.buffers if buffer["dir"] == direction]
+            if self.end_active[direction] is None and queue:
+                cmd = queue[0]
+                if own and own[0]["formed_at"] <= cycle:
+                    assert cmd["rob"] == own[0]["rob"], (
+                        f"cycle {cycle}: end op for rob {cmd['rob']}, oldest formed "
+                        f"{own[0]['rob']}")
+                    queue.popleft()
+                    if cmd["op"] == WF_DISCARD:
+                        done_at, status = cycle + 1, WF_DROPPED
+                    else:
+                        done_at = cycle + tb.rng.randint(*tb.commit_latency)
+                        done_at = max(done_at, tb.commit_release.get(tb.rob_map[cmd["rob"]].serial, 0))
+                        status = WF_TIMEOUT if tb.rng.random() < tb.p_timeout else WF_PUBLISHED
+                    self.end_active[direction] = (done_at, dict(rob=cmd["rob"], op=cmd["op"],
+                                                                status=status))
+            active = self.end_active[direction]
+            if active is not None and active[0] <= cycle:
+                self.buffers.remove(own[0])
+                self.end_rsp.append(active[1])
+                self.end_active[direction] = None
 
         # responses, free order between the two kinds
         if self.rsp is None:
@@ -253,15 +264,18 @@ class WformModel:
         # ready for the offered command's own queue
         room = True
         if val(self.dut.wf_cmd_valid):
-            op = WF_CMD.unpack(val(self.dut.wf_cmd))["op"]
-            room = (len(self.form_q) < self.FORM_QUEUE if op == WF_FORM
-                    else len(self.end_q) < self.END_QUEUE)
+            cmd = WF_CMD.unpack(val(self.dut.wf_cmd))
+            room = (len(self.form_q) < self.FORM_QUEUE if cmd["op"] == WF_FORM
+                    else len(self.end_q[cmd["dir"]]) < self.END_QUEUE)
         self.dut.wf_cmd_ready.value = int(room and tb.rng.random() < self.p_ready)
 
     def sample(self, cycle):
         if val(self.dut.wf_cmd_valid) and val(self.dut.wf_cmd_ready):
             cmd = WF_CMD.unpack(val(self.dut.wf_cmd))
-            (self.form_q if cmd["op"] == WF_FORM else self.end_q).append(cmd)
+            if cmd["op"] == WF_FORM:
+                self.form_q.append(cmd)
+            else:
+                self.end_q[cmd["dir"]].append(cmd)
         if self.rsp is not None and val(self.dut.wf_rsp_ready):
             self.rsp = None
 
@@ -277,6 +291,7 @@ class Tb:
         self.p_pivot = p_pivot
         self.p_timeout = p_timeout
         self.commit_latency = commit_latency
+        self.commit_release = {}
         self.gram_rsp_slack = gram_rsp_slack
         self.ctrl_changed = False
         self.ingress = Ingress(dut, self.rng)
@@ -292,7 +307,7 @@ class Tb:
                           dl_issue_blocked_ul=0, max_dl_posted=0,
                           min_retire_margin=10 ** 9, max_latency_dl=0, dl_after_ul=0,
                           ul_after_dl=0, dl_commits=0, dl_discards=0, dl_pivot_commits=0,
-                          ul_inv_before_older_dl=0, ul_behind_dl=0)
+                          ul_inv_before_older_dl=0, ul_behind_dl=0, max_buffers=0)
         self.last_retired = None
         self.latencies = []
         self.clear()
@@ -301,10 +316,12 @@ class Tb:
         self.ul_q = deque()
         self.dl_q = deque()
         self.issued = []
-        self.rob = deque()
+        self.rob = (deque(), deque())
         self.gram_next = 0
         self.inv_next = 0
-        self.form_next = 0
+        self.form_next = [0, 0]
+        self.buffers = (set(), set())
+        self.retired = []
         self.live = {}
         self.dl_live = 0
         self.gram_done_at = {}
@@ -376,13 +393,15 @@ class Tb:
         dut = self.dut
         cycle = self.cycle
 
-        # retire, in issue order
+        # retire, in issue order within each direction
         if val(dut.free_valid):
             evt = EVT.unpack(val(dut.evt))
             assert evt["retire"] == 1, "free without retire event"
-            assert self.rob, "retire with no job in flight"
-            job = self.rob.popleft()
             hslot = val(dut.free_hslot)
+            assert hslot in self.live, f"cycle {cycle}: retired H slot {hslot} is not live"
+            queue = self.rob[self.live[hslot].dir]
+            assert queue, "retire with no job in flight"
+            job = queue.popleft()
             assert hslot == job.hslot, f"cycle {cycle}: retired H slot {hslot}, expected {job}"
             assert job.end_status is not None, f"{job} retired before its commit response"
             assert evt["dir"] == job.dir and evt["group"] == job.fields["group"], (job, evt)
@@ -402,6 +421,8 @@ class Tb:
                                                   cycle - job.post_cycle - floor)
             del self.live[job.hslot]
             self.ingress.release(job.hslot)
+            job.retire_cycle = cycle
+            self.retired.append(job)
             if self.last_retired is not None and self.last_retired != job.dir:
                 self.stats["dl_after_ul" if job.dir == DIR_DL else "ul_after_dl"] += 1
             self.last_retired = job.dir
@@ -439,7 +460,7 @@ class Tb:
             (self.ul_q if expect.dir == DIR_UL else self.dl_q).popleft()
             expect.issue_cycle = cycle
             self.issued.append(expect)
-            self.rob.append(expect)
+            self.rob[expect.dir].append(expect)
             if expect.dir == DIR_DL:
                 self.dl_live += 1
                 self.stats["max_dl_inflight"] = max(self.stats["max_dl_inflight"], self.dl_live)
@@ -476,24 +497,35 @@ class Tb:
             assert cmd["rob"] == job.rob and cmd["layers"] == job.fields["layers"], (cmd, job)
             job.inv_sent = True
 
-        # wform: forms in issue order, commit or discard at the head only
+        # wform: forms in issue order of each direction within the result buffers, commit or
+        # discard at the head of its direction only
         if val(dut.wf_cmd_valid) and val(dut.wf_cmd_ready):
             cmd = WF_CMD.unpack(val(dut.wf_cmd))
             if cmd["op"] == WF_FORM:
                 assert self.forms_out < FORM_LIMIT, f"cycle {cycle}: too many forms outstanding"
-                assert self.form_next < self.inv_next, "form ahead of inv"
-                job = self.issued[self.form_next]
-                self.form_next += 1
+                direction = cmd["dir"]
+                own = [job for job in self.issued if job.dir == direction]
+                assert self.form_next[direction] < len(own), "form with no job of its direction"
+                job = own[self.form_next[direction]]
+                assert job.inv_sent, f"{job}: form ahead of inv"
+                self.form_next[direction] += 1
                 self.forms_out += 1
                 assert cmd["rob"] == job.rob, (cmd, job)
+                in_use = self.buffers[direction]
+                total = len(self.buffers[DIR_UL]) + len(self.buffers[DIR_DL])
+                assert len(in_use) < DIR_BUFFERS and total < BUFFERS, (
+                    f"cycle {cycle}: {job} formed with {len(in_use)} buffers of its direction "
+                    f"and {total} in all in use")
+                in_use.add(job.serial)
+                self.stats["max_buffers"] = max(self.stats["max_buffers"], total + 1)
                 assert job.bexp is not None, f"{job}: form before the gram result"
                 assert job.pivot is not None, f"{job}: form before the inv result"
                 assert cmd["bexp"] == job.bexp, (cmd, job.bexp)
                 job.form_sent = True
                 job.hs["form_cmd"] = cycle
             else:
-                assert self.rob, "commit with no job"
-                job = self.rob[0]
+                assert self.rob[cmd["dir"]], "commit with no job"
+                job = self.rob[cmd["dir"]][0]
                 assert cmd["rob"] == job.rob, (
                     f"cycle {cycle}: end op for rob {cmd['rob']}, head is {job}")
                 assert job.form_sent and job.form_done and job.pivot is not None, job
@@ -529,13 +561,14 @@ class Tb:
             else:
                 job.end_status = rsp["status"]
                 job.hs["end_rsp"] = cycle
+                self.buffers[job.dir].discard(job.serial)
                 self.stats["timeouts"] += int(rsp["status"] == WF_TIMEOUT)
         if inv_v and got_ready[1]:
             rsp = INV_RSP.unpack(val(dut.inv_rsp))
             job = self.rob_map[rsp["rob"]]
             if job.dir == DIR_UL and any(other.dir == DIR_DL and other.pivot is None
                                          and other.issue_cycle < job.issue_cycle
-                                         for other in self.rob):
+                                         for other in self.rob[DIR_DL]):
                 self.stats["ul_inv_before_older_dl"] += 1
             job.pivot = rsp["pivot_flag"]
             job.pivot_mask = rsp["pivot_mask"]
@@ -553,7 +586,8 @@ class Tb:
             job.post_cycle = cycle
             self.live[job.hslot] = job
             (self.ul_q if job.dir == DIR_UL else self.dl_q).append(job)
-        self.stats["max_inflight"] = max(self.stats["max_inflight"], len(self.rob))
+        self.stats["max_inflight"] = max(self.stats["max_inflight"],
+                                         len(self.rob[DIR_UL]) + len(self.rob[DIR_DL]))
         self.stats["max_dl_posted"] = max(self.stats["max_dl_posted"], len(self.dl_q))
 
         self.gram.sample(cycle)
@@ -561,7 +595,7 @@ class Tb:
         self.wf.sample(cycle)
 
     def finish(self):
-        assert not self.live and not self.rob
+        assert not self.live and not self.rob[DIR_UL] and not self.rob[DIR_DL]
         assert sorted(self.ingress.pool) == list(range(NUM_JOB)), "H slots not all returned"
         self.dut._log.info("stats %s", self.stats)
 
@@ -862,14 +896,14 @@ async def latency_saturation(dut):
     for target in targets:
         tb.ingress.schedule.append((tb.cycle + 1, DIR_UL))
         limit = tb.cycle + 200
-        while tb.wf.end_active is None:
+        while tb.wf.end_active[DIR_UL] is None:
             assert tb.cycle < limit, "no commit"
             await tb.step()
 
         # free_valid follows the commit response by 3 cycles with every ready high
-        job = tb.rob[0]
+        job = tb.rob[DIR_UL][0]
         release = job.post_cycle + target - 3
-        tb.wf.end_active = (release, tb.wf.end_active[1])
+        tb.wf.end_active[DIR_UL] = (release, tb.wf.end_active[DIR_UL][1])
 
         # Nothing moves in the hold, so the cycles up to the release pass in one timer without
         # the models, which would otherwise run a Python step in every one of them.
@@ -891,3 +925,50 @@ async def latency_saturation(dut):
     dut._log.info("latency and evt.latency %s", got)
     assert got == [(target, min(target, LATENCY_MAX)) for target in targets]
     assert all(true < LATENCY_MAX for true, _ in tb.latencies[len(targets):])
+
+
+async def held_commit_run(dut, seed, uplink_slots):
+    """A grid of 72 groups at one per 190 cycles, uplink in the given places and downlink in the
+    other 69 (a full-rate SRS symbol). The weight store holds the COMMIT of the first uplink job
+    until cycle 16,000."""
+    release = 16000
+    tb = Tb(dut, seed, dl_inflight=7, p_ready=1.0, p_timeout=0.0, p_pivot=0.0,
+            unit_latency=((200, 200), (640, 640), (200, 200)), unit_cap=(2, 5),
+            unit_interval=(160, 160, 128), commit_latency=(20, 20))
+    tb.commit_release[0] = release
+    await tb.start()
+    tb.ingress.schedule.extend((190 * i, DIR_UL if i in uplink_slots else DIR_DL)
+                               for i in range(72))
+    await tb.run(30000)
+    tb.finish()
+
+    uplink = [job for job in tb.retired if job.dir == DIR_UL]
+    downlink = [job for job in tb.retired if job.dir == DIR_DL]
+    dut._log.info("downlink latency max %d cycles beside the held commit",
+                  tb.stats["max_latency_dl"])
+    assert len(uplink) == len(uplink_slots) and len(downlink) == 72 - len(uplink_slots)
+    assert [job.serial for job in uplink] == sorted(job.serial for job in uplink)
+    assert uplink[0].hs["end_rsp"] >= release
+    assert all(job.retire_cycle > release for job in uplink)
+    for job in downlink:
+        assert job.end_op == WF_COMMIT, f"{job} was not committed"
+        assert job.retire_cycle - job.post_cycle <= 2000, (
+            f"{job} retired {job.retire_cycle - job.post_cycle} cycles after its post")
+    assert all(job.retire_cycle < release for job in downlink)
+    assert tb.ingress.ready_low == 0
+    return tb
+
+
+@cocotb.test()
+async def downlink_beside_held_commit(dut):
+    """Downlink jobs pass an uplink job whose COMMIT is held, and two uplink jobs posted during
+    the hold retire after it in their issue order."""
+    tb = await held_commit_run(dut, 79, (0, 20, 21))
+    assert tb.stats["max_buffers"] == 3
+
+
+@cocotb.test()
+async def downlink_beside_two_formed_uplink_jobs(dut):
+    """As above with the two later uplink jobs right behind the held one, so that both uplink
+    buffers are taken before the hold begins and the downlink keeps one."""
+    await held_commit_run(dut, 83, (0, 1, 2))
