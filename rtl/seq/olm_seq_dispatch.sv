@@ -63,7 +63,6 @@ module olm_seq_dispatch
 
   localparam int unsigned BW = $clog2(WF_FORM_DEPTH + 1);
   localparam int unsigned UW = $clog2(WF_BUFFERS + 1);
-  localparam int unsigned HW = $clog2(HOLD_SEEN + 1);
   localparam int unsigned ROM_PORTS = 8;
 
   // microcode
@@ -238,8 +237,6 @@ module olm_seq_dispatch
   logic       [BW-1:0] forms_out;
   logic       [UW-1:0] buffers         [2];
   end_state_e          end_state       [2];
-  logic       [HW-1:0] end_wait        [2];
-  logic       [   1:0] end_held;
 
   assign form_fetch_idx[DIR_UL] = dir_entry[DIR_UL][form_fetch_ptr[DIR_UL][IW-1:0]];
   assign form_fetch_idx[DIR_DL] = dir_entry[DIR_DL][form_fetch_ptr[DIR_DL][IW-1:0]];
@@ -253,16 +250,14 @@ module olm_seq_dispatch
   assign form_sent[DIR_UL] = wf_sent && (wf_cmd.op == WF_FORM) && (wf_cmd.dir == DIR_UL);
   assign form_sent[DIR_DL] = wf_sent && (wf_cmd.op == WF_FORM) && (wf_cmd.dir == DIR_DL);
 
-  // A FORM is offered only while the form queue of olm_wform has room and a result buffer is
-  // free for its direction, so a FORM held on the port never waits for a commit. A buffer counts
-  // from the load of its FORM to the response of the job's COMMIT or DISCARD. A direction whose
-  // commit looks held takes no second buffer, which leaves two buffers to the other direction.
+  // A FORM is offered only while the form queue of olm_wform has room and one of the two result
+  // buffers of its direction is free, so a FORM held on the port never waits for a commit, and a
+  // commit held by the weight store never takes a buffer from the other direction. A buffer
+  // counts from the load of its FORM to the response of the job's COMMIT or DISCARD.
   assign form_room = (forms_out < BW'(WF_FORM_DEPTH));
 
   for (genvar d = 0; d < 2; d++) begin : g_buffer
-    assign buffer_room[d] = ((buffers[d] == '0) ||
-        ((buffers[d] < UW'(WF_DIR_BUFFERS)) && !end_held[d])) &&
-        (32'(buffers[DIR_UL]) + 32'(buffers[DIR_DL]) < WF_BUFFERS);
+    assign buffer_room[d] = (buffers[d] < UW'(WF_DIR_BUFFERS));
   end
 
   olm_seq_lane #(
@@ -367,26 +362,6 @@ module olm_seq_dispatch
   assign retire[DIR_UL] = retire_ready[DIR_UL];
   assign retire[DIR_DL] = retire_ready[DIR_DL] && !retire_ready[DIR_UL];
   assign retire_hslot   = retire_ready[DIR_UL] ? end_idx[DIR_UL] : end_idx[DIR_DL];
-
-  // cycles a head lane has waited for its COMMIT or DISCARD response
-  for (genvar d = 0; d < 2; d++) begin : g_held
-    assign end_held[d] = (end_state[d] == END_WAIT) && (end_wait[d] == HW'(HOLD_SEEN));
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_wait[DIR_UL] <= '0;
-      end_wait[DIR_DL] <= '0;
-    end else begin
-      for (int d = 0; d < 2; d++) begin
-        if (end_state[d] != END_WAIT) begin
-          end_wait[d] <= '0;
-        end else if (!end_held[d]) begin
-          end_wait[d] <= end_wait[d] + 1'b1;
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

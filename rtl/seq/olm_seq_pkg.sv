@@ -12,12 +12,8 @@ package olm_seq_pkg;
   localparam int unsigned PC_W = 3;
 
   // result buffers of olm_wform, and the share of one direction
-  localparam int unsigned WF_BUFFERS = 3;
+  localparam int unsigned WF_BUFFERS = 4;
   localparam int unsigned WF_DIR_BUFFERS = 2;
-
-  // A COMMIT unanswered for this many cycles is taken as held by the weight store. This is
-  // several times the time of a commit that is not held.
-  localparam int unsigned HOLD_SEEN = 128;
 
   // step of each lane in both programs
   localparam logic [PC_W-1:0] PC_GRAM = 3'd0;

@@ -5,7 +5,7 @@ package olm_wform_pkg;
   localparam int unsigned TEXP_W = 7;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned SCALE_W = 16;
-  localparam int unsigned NUM_BUF = 3;
+  localparam int unsigned NUM_BUF = 4;
   localparam int unsigned RBUF_W = $clog2(NUM_BUF);
   localparam int unsigned QUADS = 4;
   localparam int unsigned QUAD_W = $clog2(QUADS);

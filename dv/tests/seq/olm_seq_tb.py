@@ -20,7 +20,7 @@ def core(dut):
     """olm_seq itself, also below the harness of another configuration."""
     return getattr(dut, "u_seq", dut)
 FORM_LIMIT = 4
-BUFFERS = 3
+BUFFERS = 4
 DIR_BUFFERS = 2
 
 
@@ -182,13 +182,13 @@ class InvModel(Unit):
 
 class WformModel:
     """olm_wform as its reference manual describes it: a four-entry FORM queue, a two-entry
-    COMMIT and DISCARD queue per direction served by its own commit port, three result buffers,
+    COMMIT and DISCARD queue per direction served by its own commit port, four result buffers,
     FORM responses in FORM order, and each COMMIT or DISCARD on the oldest formed group of its
     direction."""
 
     FORM_QUEUE = 4
     END_QUEUE = 2
-    BUFFERS = 3
+    BUFFERS = 4
 
     def __init__(self, tb, latency, interval, p_ready):
         self.tb = tb
@@ -964,11 +964,11 @@ async def downlink_beside_held_commit(dut):
     """Downlink jobs pass an uplink job whose COMMIT is held, and two uplink jobs posted during
     the hold retire after it in their issue order."""
     tb = await held_commit_run(dut, 79, (0, 20, 21))
-    assert tb.stats["max_buffers"] == 3
+    assert tb.stats["max_buffers"] == BUFFERS
 
 
 @cocotb.test()
 async def downlink_beside_two_formed_uplink_jobs(dut):
     """As above with the two later uplink jobs right behind the held one, so that both uplink
-    buffers are taken before the hold begins and the downlink keeps one."""
+    buffers are taken before the hold begins and the downlink keeps its own two."""
     await held_commit_run(dut, 83, (0, 1, 2))

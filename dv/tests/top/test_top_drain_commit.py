@@ -5,12 +5,7 @@ from tdd_run import run_tdd
 NAMES = ["ul_fifo_drain_after_stall", "dl_fifo_no_idle_at_gaps", "dl_commit_beside_held_ul",
          "dl_srs_symbol_beside_held_ul", "wlat_max_saturates"]
 
-KNOWN_FAILURES = {
-    "dl_commit_beside_held_ul": "fails until the mend of downlink commits behind a held uplink "
-                                "commit",
-    "dl_srs_symbol_beside_held_ul": "fails until the mend of downlink commits behind a held "
-                                    "uplink commit",
-}
+KNOWN_FAILURES = {}
 
 
 def marks(name, cfg):

@@ -29,7 +29,7 @@ WF_OK, WF_PUBLISHED, WF_TIMEOUT, WF_DROPPED = 0, 1, 2, 3
 CM_PUBLISHED, CM_TIMEOUT = 0, 1
 FORM_CREDIT = 4
 # result buffers in use, from the FORM handshake to the COMMIT or DISCARD response handshake
-BUFFERS, BUFFERS_PER_DIR = 3, 2
+BUFFERS, BUFFERS_PER_DIR = 4, 2
 
 # the package's wform_cmd_t, read field by field so a change of order shows up as a failure
 WFORM_CMD = structs.Struct("wform_cmd_t", [
