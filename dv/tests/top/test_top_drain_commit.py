@@ -5,16 +5,7 @@ from tdd_run import run_tdd
 NAMES = ["ul_fifo_drain_after_stall", "dl_fifo_no_idle_at_gaps", "dl_commit_beside_held_ul",
          "dl_srs_symbol_beside_held_ul", "wlat_max_saturates"]
 
-KNOWN_FAILURES = {}
-
-
-def marks(name, cfg):
-    if name in KNOWN_FAILURES:
-        return [pytest.mark.build(cfg), pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[name])]
-    return [pytest.mark.build(cfg)]
-
-
-CASES = [pytest.param(name, cfg, marks=marks(name, cfg), id=f"{name}-{cfg}")
+CASES = [pytest.param(name, cfg, marks=pytest.mark.build(cfg), id=f"{name}-{cfg}")
          for cfg in ("CFG_REDUCED", "CFG_DEFAULT") for name in NAMES]
 
 

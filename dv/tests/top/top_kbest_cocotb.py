@@ -5,7 +5,7 @@ import cocotb
 from olm_model import channels, structs
 from olm_model.structs import (KBEST_LAYERS, LAYER_BEAT_W, MAX_GROUP, NUM_LAYER, OUT_FIFO_DEPTH,
                                UL_OUT_W)
-from olm_model.top import SOFT_RST_CYCLES, STATUS_BITS
+from olm_model.top import OCC_SPACING, SOFT_RST_CYCLES, STATUS_BITS
 
 from tb.monitor import ReadyPattern
 from tb.scenario import Downlink, Uplink
@@ -139,15 +139,16 @@ async def kbest_group_changes(dut):
              chans=low_snr_channels(one, second, [KL], [3]))
     await one.program(second)
     t = max(env.cycle + 20, base + CE_GROUP_CYCLES + SYMBOL_GAP)
-    beats = 2 * 12
+    # symbols back to back, or as close as the specification still guarantees the weights
+    spacing = max(2 * 12, OCC_SPACING)
     position = t
     for symbol in range(1, 14):
         one.data(first, symbol, position)
-        position += beats
+        position += spacing
     for symbol in range(0, 5):
         one.data(second, symbol, position)
-        position += beats
-    one.ce(second, 3, t + 13 * beats + 3 * beats + 4)
+        position += spacing
+    one.ce(second, 3, t + 13 * spacing + 3 * spacing + 4)
     one.data(second, 5, position + SYMBOL_GAP)
     one.data(second, 6, position + SYMBOL_GAP + 100)
     model, report, errors = await finish(env)
