@@ -655,7 +655,7 @@ port types:
        follows ``ctrl.pivot_skip`` and the pivot flag of the job's inversion response
    * - ``dl_cover``
      - 4 entries
-     - cover, 30 cycles
+     - cover, 30 cycles, Bitwuzla
      - an uplink GRAM command behind one downlink GRAM command, a downlink DISCARD, four downlink
        jobs in flight at a limit of four, a downlink job retiring while an uplink job whose GRAM
        command came first is in flight

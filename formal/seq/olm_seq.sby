@@ -18,11 +18,11 @@ dl_cover: mode cover
 dl_cover: depth 30
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 bmc: abc bmc3
 dl_bmc: abc bmc3
 cover: smtbmc yices
-dl_cover: smtbmc yices
+dl_cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang --no-synthesis-define -D FORMAL olm_pkg.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal

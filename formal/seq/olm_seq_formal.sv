@@ -149,44 +149,64 @@ module olm_seq_formal
     end
   end
 
-  // order seen at the ports: H slots retire in gram command order and, per direction, in post
-  // order, and a commit or discard names the oldest job
-  logic                gram_sent;
-  logic                end_sent;
-  logic [IW-1:0]       sent_order   [N];
-  logic [  IW:0]       sent_wr;
-  logic [  IW:0]       sent_rd;
-  logic [IW-1:0]       post_order   [2] [N];
-  logic [   1:0][IW:0] post_wr;
-  logic [   1:0][IW:0] post_rd;
-  logic [ N-1:0]       hslot_dir;
-  logic                free_dir;
-  logic [IW-1:0]       sent_head;
-  logic [IW-1:0]       post_head;
-  logic [  IW:0]       post_wr_free;
-  logic [  IW:0]       post_rd_free;
+  // order seen at the ports: per direction, H slots retire in GRAM command order and in post
+  // order, and a COMMIT or DISCARD names the oldest job of its direction
+  logic                  gram_sent;
+  logic                  end_sent;
+  logic [IW-1:0]         sent_order   [2][N];
+  logic [   1:0][  IW:0] sent_wr;
+  logic [   1:0][  IW:0] sent_rd;
+  logic [IW-1:0]         post_order   [2][N];
+  logic [   1:0][  IW:0] post_wr;
+  logic [   1:0][  IW:0] post_rd;
+  logic [ N-1:0]         hslot_dir;
+  logic [ N-1:0][IW+1:0] gram_seq;
+  logic [IW+1:0]         gram_count;
+  logic                  free_dir;
+  logic [IW-1:0]         sent_head;
+  logic [IW-1:0]         end_head;
+  logic [IW-1:0]         ul_head;
+  logic [IW-1:0]         post_head;
+  logic [  IW:0]         sent_wr_free;
+  logic [  IW:0]         sent_rd_free;
+  logic [  IW:0]         sent_wr_end;
+  logic [  IW:0]         sent_rd_end;
+  logic [  IW:0]         post_wr_free;
+  logic [  IW:0]         post_rd_free;
+  logic                  dl_passes_ul;
 
-  assign gram_sent    = gram_cmd_valid && gram_cmd_ready;
-  assign end_sent     = wf_cmd_valid && wf_cmd_ready && (wf_cmd.op != WF_FORM);
-  assign free_dir     = hslot_dir[free_hslot[IW-1:0]];
-  assign sent_head    = sent_order[sent_rd[IW-1:0]];
+  assign gram_sent = gram_cmd_valid && gram_cmd_ready;
+  assign end_sent = wf_cmd_valid && wf_cmd_ready && (wf_cmd.op != WF_FORM);
+  assign free_dir = hslot_dir[free_hslot[IW-1:0]];
+  assign sent_wr_free = sent_wr[free_dir];
+  assign sent_rd_free = sent_rd[free_dir];
+  assign sent_head = sent_order[free_dir][sent_rd_free[IW-1:0]];
+  assign sent_wr_end = sent_wr[wf_cmd.dir];
+  assign sent_rd_end = sent_rd[wf_cmd.dir];
+  assign end_head = sent_order[wf_cmd.dir][sent_rd_end[IW-1:0]];
+  assign ul_head = sent_order[0][sent_rd[0][IW-1:0]];
   assign post_wr_free = post_wr[free_dir];
   assign post_rd_free = post_rd[free_dir];
-  assign post_head    = post_order[free_dir][post_rd_free[IW-1:0]];
+  assign post_head = post_order[free_dir][post_rd_free[IW-1:0]];
+  assign dl_passes_ul = free_valid && free_dir && (sent_wr[0] != sent_rd[0]) &&
+      (gram_seq[ul_head] < gram_seq[free_hslot[IW-1:0]]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sent_wr <= '0;
-      sent_rd <= '0;
-      post_wr <= '0;
-      post_rd <= '0;
+      sent_wr    <= '0;
+      sent_rd    <= '0;
+      post_wr    <= '0;
+      post_rd    <= '0;
+      gram_count <= '0;
     end else begin
       if (gram_sent) begin
-        sent_order[sent_wr[IW-1:0]] <= gram_cmd.hslot;
-        sent_wr <= sent_wr + 1'b1;
+        sent_order[gram_cmd.dir][sent_wr[gram_cmd.dir][IW-1:0]] <= gram_cmd.hslot;
+        sent_wr[gram_cmd.dir] <= sent_wr[gram_cmd.dir] + 1'b1;
+        gram_seq[gram_cmd.hslot[IW-1:0]] <= gram_count;
+        gram_count <= gram_count + 1'b1;
       end
       if (free_valid) begin
-        sent_rd <= sent_rd + 1'b1;
+        sent_rd[free_dir] <= sent_rd[free_dir] + 1'b1;
         post_rd[free_dir] <= post_rd[free_dir] + 1'b1;
       end
       if (post) begin
@@ -202,15 +222,17 @@ module olm_seq_formal
     !rst_n || !free_valid || ((32'(free_hslot) < N) && hslot_live[free_hslot[IW-1:0]]));
   p_retire_issue_order :
   assert property (@(posedge clk)
-    !rst_n || !free_valid || ((sent_wr != sent_rd) && (free_hslot == sent_head)));
+    !rst_n || !free_valid || ((sent_wr_free != sent_rd_free) && (free_hslot == sent_head)));
   p_retire_post_order :
   assert property (@(posedge clk)
     !rst_n || !free_valid || ((post_wr_free != post_rd_free) && (free_hslot == post_head)));
   p_end_at_head :
   assert property (@(posedge clk)
-    !rst_n || !end_sent || ((sent_wr != sent_rd) && (wf_cmd.hslot == sent_head)));
+    !rst_n || !end_sent || ((sent_wr_end != sent_rd_end) && (wf_cmd.hslot == end_head)));
   p_event :
   assert property (@(posedge clk) !rst_n || (evt.retire == free_valid));
+  c_dl_passes_ul :
+  cover property (@(posedge clk) rst_n && dl_passes_ul);
 
 `ifdef DL_CHECKS
   // downlink rules at the ports: an uplink job waits behind at most one downlink GRAM command,

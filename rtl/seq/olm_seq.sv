@@ -640,32 +640,34 @@ module olm_seq
 
   // a result buffer is counted for every job from the load of its FORM to the response of its
   // COMMIT or DISCARD
-  logic [UW-1:0] buffers_held[2];
+  logic [CW-1:0] buffers_held[2];
+  logic          wr_end_op;
   logic          inv_buffers;
+
+  assign wr_end_op = wr_valid && (wr_unit == UNIT_WFORM) && (wr_wf.op != WF_FORM);
 
   always_comb begin
     buffers_held[DIR_UL] = '0;
     buffers_held[DIR_DL] = '0;
     for (int i = 0; i < N; i++) begin
-      automatic
-      logic
-      wr_end = wr_valid && (wr_idx == IW'(i)) && (wr_unit == UNIT_WFORM) && (wr_wf.op != WF_FORM);
+      automatic logic wr_end = wr_end_op && (wr_idx == IW'(i));
       automatic logic d = slot_job[i].dir;
       if (issued[i] && ((step[i] >= STEP_FORM) || (form_waiting[d] && (wf_rob == IW'(i)))) &&
           !(end_done[i] || wr_end)) begin
         buffers_held[d] = buffers_held[d] + 1'b1;
       end
     end
-    inv_buffers = (buffers_held[DIR_UL] == buffers[DIR_UL]) &&
-        (buffers_held[DIR_DL] == buffers[DIR_DL]) && (dl_count == CW'(dir_count[DIR_DL]));
+    inv_buffers = (buffers_held[DIR_UL] == CW'(buffers[DIR_UL])) &&
+        (buffers_held[DIR_DL] == CW'(buffers[DIR_DL])) && (dl_count == CW'(dir_count[DIR_DL]));
   end
 
   // every H slot held by a posted job, an issued job or a pending free is live, holds its own
-  // job in the job table, and is held once
+  // job of the direction of its queue in the job table, and is held once
   localparam int unsigned HELD = 4 * N + 1;
 
   logic [HELD-1:0][IW-1:0] held_slot;
   logic [HELD-1:0]         held_valid;
+  logic [HELD-1:0]         held_dir;
   logic                    inv_hslots;
 
   always_comb begin
@@ -681,11 +683,15 @@ module olm_seq
     end
     held_slot[4*N] = free_hslot;
     held_valid[4*N] = free_valid;
+    held_dir = {1'b0, {N{DIR_DL}}, {N{DIR_UL}}, {N{DIR_DL}}, {N{DIR_UL}}};
 
     inv_hslots = !free_valid || (32'(free_hslot) < N);
     for (int a = 0; a < HELD; a++) begin
       if (held_valid[a] && !(hslot_live[held_slot[a]] &&
           (32'(slot_job[held_slot[a]].hslot) == 32'(held_slot[a])))) begin
+        inv_hslots = 1'b0;
+      end
+      if (held_valid[a] && (a < 4 * N) && (slot_job[held_slot[a]].dir != held_dir[a])) begin
         inv_hslots = 1'b0;
       end
       for (int b = a + 1; b < HELD; b++) begin
