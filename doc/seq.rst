@@ -370,22 +370,17 @@ downlink FORM lane. A head lane claims the port through the ``claim`` input of b
 which holds the FORM back and sets the shared valid bit, and the uplink FORM lane claims it from
 the downlink FORM lane in the same way.
 
-olm_wform has three result buffers. The sequencer counts the buffers of each direction, from the
-cycle in which a FORM is loaded into ``wf_cmd`` to the handshake of the response to that job's
-COMMIT or DISCARD. A FORM of direction d is offered only while all of these hold:
-
-* fewer than ``WF_FORM_DEPTH`` FORM commands are outstanding, so olm_wform can always accept it,
-* fewer than three buffers are counted in all, and fewer than two for direction d,
-* direction d counts no buffer, or its head lane has waited fewer than ``HOLD_SEEN`` (128) cycles
-  for a COMMIT or DISCARD response.
+olm_wform has four result buffers, two for each direction. The sequencer counts the buffers of
+each direction, from the cycle in which a FORM is loaded into ``wf_cmd`` to the handshake of the
+response to that job's COMMIT or DISCARD. A FORM of direction d is offered only while fewer than
+``WF_FORM_DEPTH`` FORM commands are outstanding, so olm_wform can always accept it, and fewer than
+two buffers are counted for direction d.
 
 A FORM accepted by olm_wform thus always finds a free buffer without waiting for a commit, and a
-FORM waiting on the port never holds back the COMMIT that frees a buffer. The last condition
-takes a commit that is unanswered for 128 cycles as held by the weight store and keeps the second
-buffer of its direction from a FORM, so a held uplink commit leaves two buffers to the downlink.
-When both uplink buffers were taken before that, the downlink keeps one buffer. One buffer turns
-over in about 227 cycles with the planned unit timing, which is slower than one group per 190
-cycles (``downlink_beside_two_formed_uplink_jobs``, a strict expected failure).
+FORM waiting on the port never holds back the COMMIT that frees a buffer. Uplink jobs waiting on a
+held commit keep at most the two uplink buffers, so the downlink keeps its own two. One buffer
+turns over in about 227 cycles with the planned unit timing, so two buffers keep up with one group
+per 190 cycles in each direction (``downlink_beside_two_formed_uplink_jobs``).
 
 .. list-table::
    :header-rows: 1
@@ -590,10 +585,10 @@ Requirements on the units
   downlink jobs ahead of an uplink job.
 * olm_wform accepts FORM commands and COMMIT or DISCARD commands into separate queues, and its FORM
   queue holds at least ``WF_FORM_DEPTH`` commands.
-* olm_wform has three result buffers and frees a buffer no later than the response to the job's
-  COMMIT or DISCARD. A COMMIT or DISCARD applies to the oldest formed group of its own direction,
-  the commits of the two directions run independently, and their responses may come in either
-  order.
+* olm_wform has two result buffers for each direction and frees a buffer no later than the
+  response to the job's COMMIT or DISCARD. A COMMIT or DISCARD applies to the oldest formed group
+  of its own direction, the commits of the two directions run independently, and their responses
+  may come in either order.
 * The FORM commands of the two directions may reach olm_wform in another order than their INV
   commands reached olm_inv, so olm_wform must match each FORM to the ``A^-1`` rows of its own
   job.
@@ -667,7 +662,7 @@ cycles.
 
 The testbench ``dv/tests/seq`` drives olm_seq alone, with models of olm_ingress and the three units.
 The models stall the command ports at random, answer after random latencies and in any order within
-a unit. olm_wform's model has three result buffers, a FORM queue and a COMMIT and DISCARD queue
+a unit. olm_wform's model has four result buffers, a FORM queue and a COMMIT and DISCARD queue
 per direction, each served on its own, and can hold the COMMIT response of a chosen job until a
 given cycle, as the weight store does under its hazard rule. A checker models the rules of this
 manual: it predicts every issue cycle by cycle and checks the order of every unit's commands, the

@@ -34,8 +34,8 @@ A group moves through four stages:
    after the last row the largest sum goes through one olm_rsqrt to give the group's power scale.
    The operand is normalized by an even shift before olm_rsqrt, which is therefore built with
    ``NORMALIZED`` set (latency 10), and the result is the one defined below.
-#. Result. Three result buffers hold formed groups until COMMIT or DISCARD. The weight rows are
-   in one 1R1W RAM of 48 x 2,048 bits, and the sideband entries and the FORM command in flops.
+#. Result. Four result buffers hold formed groups until COMMIT or DISCARD. The weight rows are
+   in one 1R1W RAM of 64 x 2,048 bits, and the sideband entries and the FORM command in flops.
    Each direction has its own commit engine, which streams one buffer to olm_wstore through the
    commit port of that direction. The two engines share the read port of the weight row RAM,
    which is read one row ahead of the ports, and each holds a row that its port refuses in a
@@ -96,9 +96,9 @@ Every size of the unit follows from its parameter ``CFG`` (``cfg_t``). The port 
      - 32 x 1,024
      - 4 x 128
    * - weight row RAM
-     - ``3 * 2^ceil(log2(num_layer))`` words of ``num_ant * 32`` bits
-     - 48 x 2,048
-     - 6 x 256
+     - ``4 * 2^ceil(log2(num_layer))`` words of ``num_ant * 32`` bits
+     - 64 x 2,048
+     - 8 x 256
    * - FORM latency, measured by ``test_wform_rate``
      -
      - 196 cycles
@@ -237,11 +237,11 @@ A result buffer is taken when its group starts to compute and is freed when the 
 COMMIT or DISCARD is queued. olm_seq keeps the account that makes a wait for a buffer impossible.
 For olm_seq a buffer is in use from the handshake of a FORM command to the handshake of the
 response to the COMMIT or DISCARD of that job, and a FORM of direction ``d`` is offered only while
-fewer than two FORMs of ``d`` and fewer than three FORMs in all are in use. Every buffer that the
-unit holds then belongs to a job in use, so a group that can start always finds a free buffer,
-and the FORM queue never holds a FORM of one direction behind a FORM of the other that waits for
-a buffer. The uplink has two buffers, enough for one group per 190 cycles, and a downlink FORM
-finds the third while uplink jobs wait on a commit that olm_wstore holds. Assertions check the
+fewer than two FORMs of ``d`` are in use. Every buffer that the unit holds then belongs to a job
+in use, so a group that can start always finds a free buffer, and the FORM queue never holds a
+FORM of one direction behind a FORM of the other that waits for a buffer. Each direction has two
+buffers, enough for one group per 190 cycles, so uplink jobs waiting on a commit that olm_wstore
+holds never slow the downlink. Assertions check the
 rule at every FORM handshake and a free buffer at every possible start.
 
 The buffer of the next start is the lowest one that is neither busy nor being marked busy, chosen
@@ -425,7 +425,7 @@ The stages that hold the RAMs were synthesized alone at the default configuratio
 DESIGN_TOP=olm_wform_result NUM_CORES=2`` and ``make synth DESIGN_TOP=olm_wform_compute
 NUM_CORES=2``, because the whole unit does not fit the machine's memory and time budget. Before the
 slices, ``read_row`` of ``olm_wform_result`` drove its 45 macros from an ``INVx1``, a stage of
-1,463.8 ps, and the worst setup slack at the slow corner was 569.7 ps. With the slices, the three
+1,463.8 ps, and the worst setup slack at the slow corner was 569.7 ps. With the slices, three
 result buffers and the two commit engines (45,647 cells and 32 macros), the longest stage into the
 weight row macros is 143.5 ps, the worst setup slack is 1,661.6 ps, on the input path from
 ``dl_cm_row_ready`` to the shared read address (depth 9), and the worst hold slack is 4.3 ps, from
@@ -438,7 +438,8 @@ input delays. The whole unit was synthesized at ``CFG_REDUCED`` by ``make synth 
 VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced NUM_CORES=2`` (450,713 cells,
 58,064 um^2). It has no failing path, a worst setup slack of 816.9 ps from the input ``ctrl``
 (``dl_power``) into the power scale product, and a worst hold slack of 30.8 ps. These figures are
-taken before placement, with ideal clocks and no wire load. The figures of ``olm_wform_compute`` and
+taken before placement, with ideal clocks and no wire load, and with three result buffers, one
+fewer than the unit now has. The figures of ``olm_wform_compute`` and
 ``olm_wform_input`` and the macro count of the ``A^-1`` row store above were taken with 24-bit
 ``A^-1`` rows, two result buffers and one commit engine. The unit at the default configuration, with
 the 32-bit rows, their 53-bit sums and the rounding of downlink rows, was synthesized as part of the
