@@ -424,9 +424,9 @@ open.
      - A downlink FORM is queued behind an uplink FORM that waits for a result buffer, which only
        the held commit can free.
      - high (missed target)
-     - One FORM lane per direction, and a FORM is offered only while a buffer is free for it:
-       fewer than two of its direction and fewer than three in all, counted from the FORM load to
-       the response of the COMMIT or DISCARD.
+     - One FORM lane per direction, and a FORM is offered only while one of the two buffers of
+       its direction is free, counted from the FORM load to the response of the COMMIT or
+       DISCARD.
      - ``seq``: buffer check of the testbench at every FORM, ``downlink_beside_held_commit``;
        ``formal/seq`` task ``prove`` (buffer limits)
    * - S4
@@ -436,15 +436,14 @@ open.
        cycles, and a full SRS symbol falls behind. Downlink job 29 retires 2,037 cycles after its
        post.
      - high (missed target)
-     - Open. It needs a fourth result buffer or a buffer freed before the held publication.
-     - ``seq``: ``downlink_beside_two_formed_uplink_jobs`` (strict expected failure)
+     - Four result buffers, two for each direction, so uplink jobs never hold a downlink buffer.
+     - ``seq``: ``downlink_beside_two_formed_uplink_jobs``
    * - S5
      - An uplink job posted during the hold takes the second uplink buffer in the same way, and
        the downlink falls behind from then on. Downlink job 48 retired 2,037 cycles after its
        post.
      - high (missed target)
-     - A direction whose head lane has waited 128 cycles for a COMMIT or DISCARD response takes
-       no second buffer.
+     - Fixed as S4.
      - ``seq``: ``downlink_beside_held_commit``
    * - S6
      - Both head lanes, or a head lane and a FORM lane, are ready for ``wf_cmd`` in one cycle, and
@@ -545,10 +544,10 @@ structures of olm_wform that this change added.
      - With two result buffers, an uplink job waiting on a held commit and a formed uplink job
        after it hold both, and a downlink FORM waits for a buffer behind them.
      - high (downlink jobs stop)
-     - Three result buffers. olm_seq offers a FORM of a direction only while fewer than two FORMs
-       of it and fewer than three in all hold a buffer, from the FORM handshake to the handshake
-       of the COMMIT or DISCARD response, and olm_wform frees a buffer when that response is
-       queued, so every group that can start finds a free buffer.
+     - Four result buffers. olm_seq offers a FORM of a direction only while fewer than two FORMs
+       of it hold a buffer, from the FORM handshake to the handshake of the COMMIT or DISCARD
+       response, and olm_wform frees a buffer when that response is queued, so every group that
+       can start finds a free buffer and each direction keeps two.
      - ``wform``: ``test_wform_held_commit``, with the assertions ``a_form_accounting`` and
        ``a_buffer_found``
    * - W3
