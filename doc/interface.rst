@@ -1041,7 +1041,7 @@ runs, and the write applies as given in section Downlink versions.
 An uplink publication that the weight store has held for ``HOLD_TIMEOUT`` cycles without a
 release is discarded (weight store document, section Hold timeout). A ``HOLD_TIMEOUT`` of 0
 disables the discard. It is meant for tests only, because a stopped antenna stream then stops the
-weight pipeline.
+uplink weight pipeline.
 
 Status and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1228,9 +1228,9 @@ published or discarded under ``PIVOT.SKIP``. ``TIMEOUT_INFO`` is loaded with the
 uplink publication discarded after the hold timeout, at the edge at which ``TIMEOUT_CNT`` counts
 it. Each register therefore holds the last such event. Neither is cleared by a write or by the
 soft reset, and ``rst_n`` sets both to 0. A job lost in a soft reset neither retires nor is
-discarded, so it loads neither register. Jobs retire in issue order, so uplink jobs retire in the
-order of their CE groups, while a downlink job can retire before or after an uplink job whose CE
-group ended earlier.
+discarded, so it loads neither register. The jobs of each direction retire in issue order, so
+uplink jobs retire in the order of their CE groups, while a downlink job can retire before or
+after an uplink job whose CE group ended earlier or later.
 
 Allocation window
 ~~~~~~~~~~~~~~~~~

@@ -83,7 +83,8 @@ Unit boundaries
    * - olm_seq
      - olm_gram, olm_inv, olm_wform
      - ``cmd_valid``, ``cmd_ready``, ``cmd``; ``rsp_valid``, ``rsp_ready``, ``rsp``
-     - commands in issue order, one response per command, held until accepted
+     - commands in issue order (to olm_wform in issue order within each direction), one response
+       per command, held until accepted
    * - olm_gram
      - olm_inv
      - ``a_valid``, ``a_ready``, ``a`` (``arow_t``)

@@ -246,8 +246,8 @@ cycle. In the next cycle ``cm_done_valid`` pulses with ``CM_TIMEOUT`` and ``time
 the group. No ``pub_valid`` is sent.
 
 Commits are published one at a time in issue order. The store accepts the next header only from
-the ``cm_done_valid`` cycle of the previous commit, and olm_seq sends the next COMMIT only after
-the previous job has retired. The hold of a commit therefore starts only when the commit before it
+the ``cm_done_valid`` cycle of the previous commit, and olm_seq sends the next uplink COMMIT only
+after the previous uplink job has retired. The hold of a commit therefore starts only when the commit before it
 has been published or discarded, and the timeout is counted for each commit in turn from its own
 cycle ``h``. When several commits would each be held, the first is decided at the latest in its
 hold cycle ``hold_timeout``, and the second starts its hold only after that, so it can still be
@@ -257,10 +257,11 @@ commit of group 1 is published if the reader reaches group 1 of its DMRS symbol,
 that symbol, before its own 4,000 hold cycles have passed. When n commits in a row are each held
 until the timeout, the last of them is discarded no earlier than ``n * hold_timeout`` cycles after
 the first hold began. A job keeps its H slot until its commit has been decided, so a held
-publication also delays the release of H slots (job sequencer document, section Retire time).
+publication also delays the release of the H slots of the uplink jobs behind it (job sequencer
+document, section Retire time). Downlink commits go to the downlink bank and never wait for it.
 
 A ``hold_timeout`` of 0 holds the publication until it is released. With a stopped antenna stream
-this stops the weight pipeline, so a value of 0 is meant for tests only.
+this stops the uplink weight pipeline, so a value of 0 is meant for tests only.
 
 Free list
 ~~~~~~~~~
