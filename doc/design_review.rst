@@ -25,9 +25,11 @@ First review
        which fill both held weight-formation buffers while the downlink job is the reorder head.
        Nothing moves again, the H slots fill and every later CE group is dropped.
      - high (deadlock)
-     - Priority is applied only at issue and every unit takes commands in issue order. A
-       downlink job is issued only when no uplink job is posted, olm_gram has no queued command,
-       and fewer downlink jobs are in flight than ``DL_INFLIGHT`` allows.
+     - Priority is applied only at issue. olm_gram and olm_inv take commands in issue order,
+       olm_wform takes the FORMs of each direction in issue order, and a FORM is sent only while
+       a result buffer is free for it. A downlink job is issued only when no uplink job is
+       posted, olm_gram has no queued command, and fewer downlink jobs are in flight than
+       ``DL_INFLIGHT`` allows.
      - ``seq``: ``mixed_random``, ``downlink_burst``, ``downlink_issue_rule``,
        ``full_rate_uplink_with_downlink``; ``formal/seq`` tasks ``prove`` (retire order) and
        ``dl_bmc`` (downlink issue rule, bounded)
@@ -383,6 +385,83 @@ change as it then stood.
      - ``top``: ``tdd_first_slot_zero``, ``tdd_slot_wrap``; ``alloc``: ``first_beat_and_streams``,
        ``first_beat_of_each_stream``, ``slot_wrap``
 
+Review of the per-direction retire change
+-----------------------------------------
+
+The cases below meet on the structures of the change that lets the jobs of each direction retire
+in their own issue order (job sequencer document, sections Dispatch and Retire). S4 and S7 are
+open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - The weight store holds an uplink COMMIT under its hazard rule. The single head lane served
+       only the reorder-table head, so every later downlink job waited for the release or for
+       ``HOLD_TIMEOUT`` and its version came out as missing. With the unit models, the first
+       downlink job of an SRS symbol retired 15,840 cycles after its post.
+     - high (missed target)
+     - One order queue and one head lane per direction. The jobs of each direction retire in
+       their issue order, and the order between directions is free.
+     - ``seq``: ``downlink_beside_held_commit``; ``formal/seq`` tasks ``prove`` (retire order per
+       direction) and ``bmc`` (per-direction order at the ports)
+   * - S2
+     - Downlink jobs keep retiring while the uplink head waits. A reorder table freed only at its
+       head fills behind the held job, H slots run out and later CE groups are dropped.
+     - high (lost groups)
+     - The descriptor file is indexed by H slot. The issue-order queue of the GRAM and INV lanes
+       frees an entry when the INV command is accepted, and each direction queue at the retire of
+       its own jobs.
+     - ``seq``: ``downlink_beside_held_commit`` (``job_ready`` never low); ``formal/seq`` task
+       ``prove`` (invariants)
+   * - S3
+     - A downlink FORM is queued behind an uplink FORM that waits for a result buffer, which only
+       the held commit can free.
+     - high (missed target)
+     - One FORM lane per direction, and a FORM is offered only while one of the two buffers of
+       its direction is free, counted from the FORM load to the response of the COMMIT or
+       DISCARD.
+     - ``seq``: buffer check of the testbench at every FORM, ``downlink_beside_held_commit``;
+       ``formal/seq`` task ``prove`` (buffer limits)
+   * - S4
+     - Two uplink jobs in consecutive groups are formed before the hold of the first COMMIT is
+       seen.
+       Both uplink buffers stay taken, the downlink keeps one, which turns over in about 227
+       cycles, and a full SRS symbol falls behind. Downlink job 29 retires 2,037 cycles after its
+       post.
+     - high (missed target)
+     - Four result buffers, two for each direction, so uplink jobs never hold a downlink buffer.
+     - ``seq``: ``downlink_beside_two_formed_uplink_jobs``
+   * - S5
+     - An uplink job posted during the hold takes the second uplink buffer in the same way, and
+       the downlink falls behind from then on. Downlink job 48 retired 2,037 cycles after its
+       post.
+     - high (missed target)
+     - Fixed as S4.
+     - ``seq``: ``downlink_beside_held_commit``
+   * - S6
+     - Both head lanes, or a head lane and a FORM lane, are ready for ``wf_cmd`` in one cycle, and
+       both heads can be ready to retire in one cycle.
+     - low
+     - Fixed priority at ``wf_cmd`` (head lanes first, uplink first) and one retire per cycle,
+       uplink first.
+     - ``seq``: ``mixed_random``, ``downlink_retire_order``; assertions ``a_wf_one_load``,
+       ``a_one_retire``; ``formal/seq`` task ``prove``
+   * - S7
+     - A downlink FORM passes an uplink FORM that waits for a buffer, so olm_wform receives FORM
+       commands in another order than olm_inv delivers the ``A^-1`` rows, which olm_wform
+       matches to FORM commands in order.
+     - high (wrong weights or a stall)
+     - Open. olm_wform must match each FORM to the rows of its own job (job sequencer document,
+       section Requirements on the units).
+     - none yet
+
 Review of the K-best change
 ---------------------------
 
@@ -435,3 +514,63 @@ default configuration in the other entries of ``dv/tests/top/test_top_kbest.py``
        and b_i conj(L_ji).
      - ``model``: ``test_model_kbest.py::test_weak_layer_outer_point``; ``top``:
        ``kbest_weak_layer``
+
+Review of the independent commit ports
+--------------------------------------
+
+Downlink jobs commit beside an uplink commit that olm_wstore holds. The cases below meet on the
+structures of olm_wform that this change added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - An uplink COMMIT whose publication olm_wstore holds for ``HOLD_TIMEOUT`` cycles kept the
+       one retire engine of olm_wform in its done wait, and the downlink COMMIT queued behind it
+       was sent to ``dl_cm_*`` only after the release, far past the 2,000-cycle downlink bound.
+     - high (missed target, downlink data missing)
+     - One commit engine per direction on its own port, a two-entry COMMIT and DISCARD queue per
+       direction chosen by ``dir``, and a per-direction order queue whose head is the group that
+       the next command of that direction names. Responses keep the order of each direction.
+     - ``wform``: ``test_wform_held_commit``, with the assertions ``a_start_free``,
+       ``a_end_order`` and ``a_commit_order``
+   * - W2
+     - With two result buffers, an uplink job waiting on a held commit and a formed uplink job
+       after it hold both, and a downlink FORM waits for a buffer behind them.
+     - high (downlink jobs stop)
+     - Four result buffers. olm_seq offers a FORM of a direction only while fewer than two FORMs
+       of it hold a buffer, from the FORM handshake to the handshake of the COMMIT or DISCARD
+       response, and olm_wform frees a buffer when that response is queued, so every group that
+       can start finds a free buffer and each direction keeps two.
+     - ``wform``: ``test_wform_held_commit``, with the assertions ``a_form_accounting`` and
+       ``a_buffer_found``
+   * - W3
+     - Buffers are freed out of order once the directions retire apart. An allocation that
+       alternates between buffers would hand the buffer of a held uplink group to a new group.
+     - high (silent corruption of a held group)
+     - The buffer of the next start is the lowest one that is neither busy nor being marked busy.
+     - ``wform``: ``test_wform_held_commit``, with the assertion ``a_alloc_free``
+   * - W4
+     - Both engines stream rows from the one read port of the weight row RAM. An engine whose
+       port refuses its rows and reads its next row again in every cycle would keep the port and
+       stop the rows of the other direction.
+     - medium (one port blocks the other)
+     - The read port is granted to the two engines in turn, and each engine has its own skid
+       register, so a refused row never takes the port from the other engine for more than one
+       cycle.
+     - ``wform``: ``test_wform_both_ports``, with the assertions ``a_read_turn`` and
+       ``a_read_direct``
+   * - W5
+     - A downlink done pulse and an uplink DISCARD in the same cycle each free a buffer and queue
+       a response, which one response queue cannot take.
+     - medium (lost response)
+     - One response queue per direction and one for FORM responses, and a response that is offered
+       is held until it is accepted.
+     - ``wform``: ``test_wform_both_ports``, with the assertions ``a_end_order`` and
+       ``a_rsp_hold``

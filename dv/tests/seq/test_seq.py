@@ -4,11 +4,28 @@ from tb.sim import run
 
 HERE = Path(__file__).resolve().parent
 
+BEHIND_FORMED = "downlink_beside_two_formed_uplink_jobs"
+MAIN_FILTER = rf"\.(?!{BEHIND_FORMED}$)\w+$"
+
 
 def test_olm_seq():
-    run("seq", "olm_seq", ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb", HERE)
+    run("seq", "olm_seq", ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb", HERE,
+        test_filter=MAIN_FILTER)
 
 
 def test_olm_seq_reduced():
     run("seq_reduced", "olm_seq_reduced_tb", ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb",
-        HERE, extra_sources=[HERE / "olm_seq_reduced_tb.sv"], extra_env={"OLM_CFG": "CFG_REDUCED"})
+        HERE, extra_sources=[HERE / "olm_seq_reduced_tb.sv"], extra_env={"OLM_CFG": "CFG_REDUCED"},
+        test_filter=MAIN_FILTER)
+
+
+def test_olm_seq_behind_formed():
+    run("seq_behind_formed", "olm_seq", ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb",
+        HERE, test_filter=rf"\.{BEHIND_FORMED}$")
+
+
+def test_olm_seq_reduced_behind_formed():
+    run("seq_reduced_behind_formed", "olm_seq_reduced_tb",
+        ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb", HERE,
+        extra_sources=[HERE / "olm_seq_reduced_tb.sv"], extra_env={"OLM_CFG": "CFG_REDUCED"},
+        test_filter=rf"\.{BEHIND_FORMED}$")
