@@ -242,6 +242,37 @@ ports against the ideal edge of ``clk_io``.
 A modelled module is timed alone with the same constraints, and only its register-to-register
 paths are reported there. Its port paths are timed in the top through its model.
 
+Reset assertion
+~~~~~~~~~~~~~~~
+
+The soft reset asserts the datapath reset asynchronously. The soft reset register of
+``olm_regs`` clears the synchronizer ``u_dp_rst`` of ``olm_top``, and its output ``dp_rst_n``
+clears the datapath flops. Some registers that only the system reset clears sample those flops
+in the next cycle: the event and slot boundary registers of ``olm_ingress``, the output register
+of ``olm_apply_fifo_out`` and the event inputs of ``olm_regs``. This crossing is timed, and the
+RTL keeps it. The path from the clock pin of the soft reset register through the clear arc of
+the synchronizer, the reset tree and the clear arcs of the datapath flops to the data pins of
+those registers is checked for setup and hold at both corners, as a register-to-register path
+with no exception. Setup makes a system reset register take the cleared value at the edge after
+the one that sets the soft reset, and hold keeps the clear from reaching it before that first
+edge has passed, which is the order in which the RTL simulates.
+
+OpenSTA leaves clear and preset arcs out unless ``sta::set_preset_clr_arcs_enabled`` is set.
+``syn/platform.tcl`` sets it, and the flow sources that script (``PLATFORM_TCL``) in every
+OpenROAD step before the design is read, so placement, clock tree synthesis, repair, the hook
+``syn/cts_timing.tcl`` and the layout report all time these paths. ``syn/report.tcl`` sets it for
+the timing after synthesis. Paths through clear arcs into datapath registers and into registers
+without a reset are timed as well. Those registers are held in reset, or their contents are
+not read after a reset, when such a path arrives, so the check is pessimistic there.
+
+A unit laid out alone with a second reset input takes the datapath reset at ``rst_n``, which
+stands for ``dp_rst_n``, and the system reset at ``sys_rst_n`` (``olm_ingress``) or
+``out_rst_n`` (``olm_ulapply``, ``olm_dlapply``). Its path starts at ``rst_n`` with the port
+budgets above. The timing report of ``make synth`` ends with the worst setup and hold path of
+this crossing at each corner, and the layout report gives their slacks (``reset crossing``
+lines) and the paths in full. ``syn/layout_summary.py`` fails a run whose report does not show
+the arcs enabled, or whose crossing has a negative slack.
+
 Results
 -------
 
@@ -2904,3 +2935,82 @@ to the CI run of this work, so ``olm_kbest`` has no cell count and no slack, and
 inside was not run. The paths most likely to be long are the queue read, layer select and
 20 x 16 product of the first cycle, the subtract and square at the start of each level, the rank
 count and 32-way survivor select of each selection, and the 26 x 20 product of ``α_i``.
+
+Runs with the reset assertion timed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below time the clear and preset arcs (see Reset assertion). They read the RTL of
+commit ``dc26242``, which the flow changes of this section leave as it is. ``olm_ingress`` at
+``CFG_REDUCED`` has registers on both resets, and it was synthesized and laid out by
+
+.. code-block:: sh
+
+   make synth DESIGN_TOP=olm_ingress VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" \
+     FLOW_VARIANT=reduced NUM_CORES=2
+   make pnr PNR_TOP=olm_ingress VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" \
+     FLOW_VARIANT=reduced NUM_CORES=2
+
+The layout started on commit ``f8b64be``, which enables the arcs in every step, and its final
+report step ran on ``96418f5``, which adds the crossing to the reports. The two differ in no file
+that the earlier steps read. It ran with 2 threads beside a reduced ``make synth`` of
+``olm_top`` and the simulations of other work. The layout figures are those of
+``syn/layout_summary.py``. The crossing is the path from ``rst_n`` through the clear arcs of the
+datapath registers to the data pins of the registers on ``sys_rst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - synthesis
+     - layout
+   * - cells
+     - 17,091
+     - 17,179
+   * - cell area (um^2), utilization
+     - 2,606.9
+     - 2,661.6, 41.9%
+   * - routed nets, DRC
+     - not laid out
+     - 17,861 of 17,861, 0
+   * - setup, recovery at ``WC``
+     - 1,215.4 (ideal clocks), not timed
+     - 439.3, 1,824.7
+   * - hold, removal at ``WC``
+     - not timed
+     - 53.2, 47.3
+   * - setup, recovery at ``BC``
+     - not timed
+     - 1,145.6, 2,005.5
+   * - hold, removal at ``BC``
+     - 30.6 (ideal clocks), not timed
+     - 30.5, 47.6
+   * - crossing, setup and hold at ``WC``
+     - 1,634.2, 134.1
+     - 1,289.5, 357.8
+   * - crossing, setup and hold at ``BC``
+     - 1,920.2, 90.4
+     - 1,758.6, 201.5
+   * - run time, memory
+     - Yosys 14 s, 0.18 GB
+     - 42 min 56 s, 5.98 GiB
+   * - ``make gate``
+     - every output known after reset but those of ``GATE_DATA_olm_ingress``, 3.2 s, 0.20 GB
+     - the same, 2.9 s, 0.19 GB
+   * - result
+     - no negative slack
+     - routed, no DRC violation, no negative slack
+
+The worst setup path of the layout now starts at ``rst_n``. It runs through the clear arc of
+``u_ce/pipe_first[0]`` and the write enables of the CE job FIFO into its storage
+``u_ce/u_job_fifo/mem[9][76]``, which has no reset. On the routed block of ``b65585e``, without
+the arcs, the worst setup slack at ``WC`` was 837.0. The worst crossing path for setup runs from
+``rst_n`` through the clear arc of ``u_ul/len_count[0]`` to the length event register
+``u_ul/evt_length``, and for hold through the preset arc of ``u_ul/unchecked`` to
+``u_ul/evt_framing``. Clock tree synthesis and global routing found no hold violation, so no
+hold buffer was added. The detailed router took four iterations (3,869, 299, 123 and 0
+violations) in 32 min 58 s, and its 5.98 GiB is the peak of the run. Global routing laid
+94,321 um of wire.
+
+``make gate`` ran on both netlists with ``GATE_BLOCKS=`` and ``VERILOG_TOP_PARAMS="CFG
+olm_pkg::CFG_REDUCED"``. The fields left out of ``evt`` are bits 47:37 and 31:0, so the strobes
+``kbest_linear`` and ``kbest_accept`` (bits 35 and 36) are checked.
