@@ -17,6 +17,26 @@ proc reset_registers {sources} {
   return $cells
 }
 
+# Ports and registers that drive the asynchronous pins of the registers, one for a design with
+# one reset. Pins tied to a constant are their own startpoints and are left out.
+proc reset_roots {} {
+  set enabled [sta::preset_clr_arcs_enabled]
+  sta::set_preset_clr_arcs_enabled 0
+  set clocks [dict create]
+  foreach pin [all_registers -clock_pins] {
+    dict set clocks [get_full_name $pin] 1
+  }
+  set roots {}
+  foreach root [get_fanin -to [all_registers -async_pins] -flat -startpoints_only] {
+    set name [get_full_name $root]
+    if {[dict exists $clocks $name] || [llength [get_ports -quiet $name]] > 0} {
+      lappend roots $name
+    }
+  }
+  sta::set_preset_clr_arcs_enabled $enabled
+  return $roots
+}
+
 proc net_driver {name} {
   return [get_pins -quiet -of_objects [get_nets -quiet $name] -leaf -filter "direction==output"]
 }
@@ -35,6 +55,8 @@ proc reset_crossing {} {
     set start [get_cells -of_objects [net_driver soft_rst]]
     set datapath [net_driver dp_rst_n]
     set system [net_driver sys_rst_n]
+  } elseif {[llength [reset_roots]] > 1} {
+    error "the design has more than one reset and no datapath and system reset were found"
   } else {
     return {}
   }
