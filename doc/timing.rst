@@ -270,8 +270,10 @@ stands for ``dp_rst_n``, and the system reset at ``sys_rst_n`` (``olm_ingress``)
 ``out_rst_n`` (``olm_ulapply``, ``olm_dlapply``). Its path starts at ``rst_n`` with the port
 budgets above. The timing report of ``make synth`` ends with the worst setup and hold path of
 this crossing at each corner, and the layout report gives their slacks (``reset crossing``
-lines) and the paths in full. ``syn/layout_summary.py`` fails a run whose report does not show
-the arcs enabled, or whose crossing has a negative slack.
+lines) and the paths in full. Both reports stop with an error when the asynchronous pins are
+driven from two or more ports or registers and neither pair of resets is found.
+``syn/layout_summary.py`` fails a run whose report does not show the arcs enabled, or whose
+crossing has a negative slack.
 
 Results
 -------
