@@ -3016,3 +3016,10 @@ violations) in 32 min 58 s, and its 5.98 GiB is the peak of the run. Global rout
 ``make gate`` ran on both netlists with ``GATE_BLOCKS=`` and ``VERILOG_TOP_PARAMS="CFG
 olm_pkg::CFG_REDUCED"``. The fields left out of ``evt`` are bits 47:37 and 31:0, so the strobes
 ``kbest_linear`` and ``kbest_accept`` (bits 35 and 36) are checked.
+
+The other units that the reset timing and the current RTL changes touch were not laid out in
+these runs. ``olm_seq`` (full size) and the reduced ``olm_ulapply`` wait for RTL that was still
+being changed, and the detailed router of the reduced ``olm_ulapply`` needs more than 15 GiB
+(see Detailed routing with two router threads). ``olm_dlapply`` is over 40,000 cells at
+``CFG_REDUCED`` and is not laid out, as before. The parents of ``olm_apply_fifo_out`` are
+``olm_ulapply_fifo`` and ``olm_dlapply_fifo``, inside those two units.
