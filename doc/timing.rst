@@ -261,7 +261,12 @@ OpenSTA leaves clear and preset arcs out unless ``sta::set_preset_clr_arcs_enabl
 ``syn/platform.tcl`` sets it, and the flow sources that script (``PLATFORM_TCL``) in every
 OpenROAD step before the design is read, so placement, clock tree synthesis, repair, the hook
 ``syn/cts_timing.tcl`` and the layout report all time these paths. ``syn/report.tcl`` sets it for
-the timing after synthesis. Paths through clear arcs into datapath registers and into registers
+the timing after synthesis. There the reset nets have no buffers yet, and one cell drives every
+clear pin of a reset (20,620 pins of ``dp_rst_n`` in the reduced ``olm_top``), which would put
+tens of nanoseconds on every path through a clear arc. The timing after synthesis therefore
+takes each cell that drives an asynchronous pin as ideal, with no delay and no transition, as
+it takes the clock, and its report lists those cells. Placement buffers the reset nets, and
+from then on they are timed with their buffers. Paths through clear arcs into datapath registers and into registers
 without a reset are timed as well. Those registers are held in reset, or their contents are
 not read after a reset, when such a path arrives, so the check is pessimistic there.
 

@@ -128,6 +128,10 @@ close $out
 read_verilog $top_netlist
 link_design $::env(DESIGN_NAME)
 read_sdc $sdc
+set drivers [ideal_reset_drivers]
+set file [open $report a]
+puts $file "\nideal reset drivers: [lsort $drivers]"
+close $file
 report_design "top $::env(DESIGN_NAME), models: [lsort $abstract]"
 
 # assertion of the datapath reset, through the flops that it clears, into registers on the

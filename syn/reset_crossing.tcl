@@ -37,8 +37,33 @@ proc reset_roots {} {
   return $roots
 }
 
+# the cell output that drives a net of the top, below any hierarchical pin
 proc net_driver {name} {
-  return [get_pins -quiet -of_objects [get_nets -quiet $name] -leaf -filter "direction==output"]
+  set drivers {}
+  foreach pin [get_pins -quiet -of_objects [get_nets -quiet $name] -filter "direction==output"] {
+    if {![get_property $pin is_hierarchical]} {
+      lappend drivers $pin
+    }
+  }
+  return $drivers
+}
+
+# clock pins of the registers that drive a net of the top, through its logic
+proc net_registers {name} {
+  set enabled [sta::preset_clr_arcs_enabled]
+  sta::set_preset_clr_arcs_enabled 0
+  set clocks [dict create]
+  foreach pin [all_registers -clock_pins] {
+    dict set clocks [get_full_name $pin] 1
+  }
+  set registers {}
+  foreach pin [get_fanin -to [get_nets -quiet $name] -flat -startpoints_only] {
+    if {[dict exists $clocks [get_full_name $pin]]} {
+      lappend registers $pin
+    }
+  }
+  sta::set_preset_clr_arcs_enabled $enabled
+  return $registers
 }
 
 # Start, datapath clear pins and system reset data pins of the paths along which the assertion
@@ -51,8 +76,8 @@ proc reset_crossing {} {
     set start [get_ports rst_n]
     set datapath [get_ports rst_n]
   } elseif {[llength [net_driver dp_rst_n]] > 0 && [llength [net_driver sys_rst_n]] > 0
-            && [llength [net_driver soft_rst]] > 0} {
-    set start [get_cells -of_objects [net_driver soft_rst]]
+            && [llength [net_registers soft_rst]] > 0} {
+    set start [net_registers soft_rst]
     set datapath [net_driver dp_rst_n]
     set system [net_driver sys_rst_n]
   } elseif {[llength [reset_roots]] > 1} {
@@ -79,4 +104,32 @@ proc reset_crossing {} {
     return {}
   }
   return [list -from $start -through $clear_pins -to $data_pins]
+}
+
+# Reset nets have no buffers before placement, so the timing after synthesis takes them as
+# ideal, as it takes the clock. The cell that drives an asynchronous pin then adds no delay and
+# no transition, instead of the delay of one cell driving every pin of the reset.
+proc ideal_reset_drivers {} {
+  set enabled [sta::preset_clr_arcs_enabled]
+  sta::set_preset_clr_arcs_enabled 0
+  set async [all_registers -async_pins]
+  set sinks [dict create]
+  foreach pin $async {
+    dict set sinks [get_full_name $pin] 1
+  }
+  set drivers {}
+  foreach pin [get_fanin -to $async -flat -pin_levels 1] {
+    set name [get_full_name $pin]
+    if {[dict exists $sinks $name] || [llength [get_ports -quiet $name]] > 0} {
+      continue
+    }
+    set inputs [get_pins -of_objects [get_cells -of_objects $pin] -filter "direction==input"]
+    foreach corner $::env(CORNERS) {
+      set_assigned_delay -cell -scene $corner -from $inputs -to $pin 0
+      set_assigned_transition -scene $corner 0 $pin
+    }
+    lappend drivers $name
+  }
+  sta::set_preset_clr_arcs_enabled $enabled
+  return $drivers
 }
