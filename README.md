@@ -25,7 +25,7 @@ detection on main misses its accuracy targets (Known issues).
 | --- | --- | --- |
 | 1.0 | 0x00010000 | uplink MMSE detection and downlink RZF precoding of one carrier, weights recomputed in each DMRS and SRS symbol |
 | 1.1 | 0x00010100 | SRS-driven downlink refresh within a slot, TDD frames, downlink versions switched `DL_SWITCH` symbols after their SRS |
-| main | 0x00010100 | K-best detection with soft output for groups of one to four layers (allocation fields `det` and `mods`, `LLR_CLIP`, `KBEST_CNT`, `KBEST_LINEAR_CNT`, `STATUS.KBEST_LINEAR`, `m_ul_layer` of 256 bits at `CFG_REDUCED`, uplink latency 46 cycles), and, with 1.1's downlink, four modules split out, mutants M36, M42, M47 and M49 proved by sby (the eqy `sat` strategy of 1.0 and 1.1 passes designs that differ), and the rules for a repeated downlink group, `DL_SWITCH` writes, `MISSING_CNT` around a soft reset and the pivot and timeout capture specified and tested |
+| main | 0x00010100 | K-best detection with soft output for groups of one to four layers (allocation fields `det` and `mods`, `LLR_CLIP`, `KBEST_CNT`, `KBEST_LINEAR_CNT`, `STATUS.KBEST_LINEAR`, `m_ul_layer` of 256 bits at `CFG_REDUCED`, uplink latency 46 cycles), and, with 1.1's downlink, four modules split out, mutants M36, M42, M47 and M49 proved by sby (the eqy `sat` strategy of 1.0 and 1.1 passes designs that differ), and the rules for a repeated downlink group, `DL_SWITCH` writes, `MISSING_CNT` around a soft reset and the pivot and timeout capture specified and tested. Also on main: downlink jobs that commit while the weight store holds an uplink publication (jobs retire in issue order within each direction, two result buffers per direction in olm_wform), output FIFOs that drain at one beat per cycle after a stall in both directions, `WLAT_MAX` and `WLAT_DL_MAX` that stop at 0xFFFF, the rules for when an uplink occurrence finds its weights and for the publication after a hold's release, and the assertion of the datapath reset timed in every flow step |
 
 ## Features
 
@@ -34,17 +34,20 @@ detection on main misses its accuracy targets (Known issues).
   1 to 273, including the partial last group.
 - Job sequencer after the sequencing model of the FPGA coprocessor framework paper (Section III),
   with microcode for uplink MMSE and downlink RZF jobs, out-of-order finish, retirement in issue
-  order and uplink priority. Eight of the 16 H slots are kept for uplink groups.
+  order within each direction and uplink priority, so a downlink job never waits for an uplink
+  publication that the weight store holds. Eight of the 16 H slots are kept for uplink groups.
 - Gram engine of 64 complex MACs with 48-bit accumulators and a block exponent per group.
 - LDL^H inversion with 24-bit mantissas, seed-table reciprocals refined by two Newton-Raphson
   steps, four groups interleaved and a pivot flag against `PIVOT.THR`.
 - Weight formation with 128 complex MACs, uplink unbiasing gains and post-detection noise
-  variance, and a downlink power scale that brings the strongest antenna to `DL_POWER`.
+  variance, and a downlink power scale that brings the strongest antenna to `DL_POWER`. Two
+  result buffers and a commit port for each direction.
 - Versioned weight banks with publication in one cycle. The uplink bank holds a publication until
   the reader of the old version has passed, and the downlink bank keeps a current and a pending
   version of every group and promotes the pending one at its activation symbol.
 - Detection and precoding arrays of 512 three-multiplier complex products each, with saturation
-  counters and 512-entry elastic output FIFOs that report dropped ranges.
+  counters and 512-entry elastic output FIFOs that report dropped ranges and drain at one beat per
+  cycle after a stall while the input streams.
 - K-best detection (`olm_kbest`) for uplink groups of one to four layers in QPSK to 256-QAM, one
   subcarrier every two cycles: 8 survivors, 4 children each from the 2 x 2 box around the
   bias-corrected centre `c_i = b_i z_i`, the exact max-log metric, pairwise-rank selection, 16-bit
@@ -147,6 +150,8 @@ the specification's rule where there is one.
 | uncoded BER of the K-best LLR signs against float64 linear MMSE | at most MMSE's on every class | 0.71 to 1.00 of MMSE's | `make accuracy` |
 | the same against float64 exhaustive max-log ML where ML reaches 1% (4 x QPSK, 4 x 16-QAM, 2 x 64-QAM) | at most 1.5 times ML's | 1.00 to 1.04 on four classes, 2.55 to 6.21 on the two nearly colocated classes for 16- and 64-QAM, missed | `make accuracy` |
 | downlink missing events 2,000 cycles or more after the SRS CE group | none (specification) | none in DDDSU frames at 14 and 273 PRBs | `make test` |
+| the same, a full SRS symbol at one group per 190 cycles beside an uplink commit held for `HOLD_TIMEOUT` | none (specification) | none, and no CE group dropped, at 64 PRBs (`CFG_DEFAULT`) and 273 PRBs (`CFG_REDUCED`) | `make test` (`dl_srs_symbol_beside_held_ul`) |
+| output backlog after a 600-cycle stall with input at full rate | drained at one beat per cycle (specification) | uplink backlog gone within 660 cycles and no drop in a second stall, no idle downlink output cycle while a subcarrier waits | `make test` (`ul_fifo_drain_after_stall`, `dl_fifo_no_idle_at_gaps`) |
 | uplink groups within -40 dB of float64 MMSE, 1,000 per class | at least 99% | 99.3% (nearly colocated) to 100.0% | `make accuracy` |
 | downlink groups within -40 dB of float64 RZF, 1,000 per class | at least 99% | 99.7% (nearly colocated) to 100.0% | `make accuracy` |
 | error vector of RTL outputs, nearly colocated and 20 dB spread, 16 groups per direction | -40 dB | uplink -68.8 to -47.3 dB, downlink -69.4 to -54.6 dB | `make test` |
@@ -232,8 +237,10 @@ None of these corrupts data or stops the block.
   both with no violation so far (`doc/timing.rst`, Detailed routing with two router threads).
 - `olm_inv`, `olm_dlapply`, `olm_wform` and `olm_wstore_dl` are not laid out, because they stay
   over 40,000 cells at `CFG_REDUCED` and the downlink switch table is sized by the 69 groups.
-- The layouts of `olm_seq`, `olm_ingress` and the uplink `olm_wstore` read RTL from before
-  release 1.1, which changed them, and were not run again.
+- The layouts of `olm_seq` and the uplink `olm_wstore` read RTL from before release 1.1, which
+  changed them, and were not run again. `olm_seq` and `olm_wform` changed again with the commits
+  of each direction, and `olm_ulapply` and `olm_dlapply` with their output FIFOs, and none of them
+  has a layout or a full-size synthesis of the final RTL (`doc/timing.rst`).
 - The full-size `olm_apply_tree` variants, the uplink scale lane and the reduced lane widths have
   no layout, and no parent places a tree or a scale lane as a block yet.
 - The port delay check of the `olm_cmul3`, `olm_inv_lane`, `olm_apply_tree` and `olm_alloc`
@@ -268,8 +275,17 @@ None of these corrupts data or stops the block.
   a testbench assumption, because the specification bounds only the sustained rate.
 - A downlink occurrence less than 2,000 cycles after its SRS may be loaded or missing, so a design
   that commits late within that window passes (`doc/verification.rst`, Open points).
-- The model takes its own bound of 64 cycles for the commit after a released uplink hold, because
-  the specification gives none (`doc/verification.rst`, Transaction-level model).
+- The interface bounds a released uplink publication at 8 cycles after the releasing beat, but
+  gives no bound for the uplink commits behind it. The model takes its own bound of 64 cycles for
+  each, which a commit two or more behind may exceed, because its weights are formed only when
+  the commit two ahead frees an uplink result buffer (about 180 cycles at `CFG_DEFAULT`, derived
+  from the unit documents and not simulated). A test that releases three or more held commits at
+  once could then fail on a correct design.
+- The model takes an uplink occurrence as missing for certain when a zero-layer beat of its group
+  from another symbol comes one or two cycles before it, where the design at `CFG_DEFAULT` detects
+  it and the specification allows either outcome. No test meets the case, and the model's rule
+  that a publication of another version 24 cycles before the first beat replaces the required one
+  may be too strong while the weight store has a prefetch queued.
 - Only one planted fault (a promotion one symbol late) has been run against the top-level TDD
   tests, because the mutant rows run the unit tests.
 - A Verilator build of `olm_top` made by hand once stopped with "double free or corruption",
