@@ -221,6 +221,8 @@ Constraints
      - maximum 542.6 ps, minimum 54.3 ps
    * - asynchronous reset and set pins of every register
      - false path in synthesis, floorplan and placement, lifted before clock tree synthesis
+   * - paths from ``rst_n`` through the clear and preset arcs, in ``olm_top`` only
+     - false path (see Reset assertion)
 
 The exception on the asynchronous pins has one reason. The reset nets reach every control flop
 without buffers until placement, so recovery and removal checks on them are meaningless before
@@ -266,7 +268,16 @@ clear pin of a reset (20,620 pins of ``dp_rst_n`` in the reduced ``olm_top``), w
 tens of nanoseconds on every path through a clear arc. The timing after synthesis therefore
 takes each cell that drives an asynchronous pin as ideal, with no delay and no transition, as
 it takes the clock, and its report lists those cells. Placement buffers the reset nets, and
-from then on they are timed with their buffers. Paths through clear arcs into datapath registers and into registers
+from then on they are timed with their buffers.
+
+In ``olm_top`` the port ``rst_n`` is the external reset, and paths from it through the clear
+and preset arcs are false paths in the SDC. Its assertion clears the registers of both resets
+at once and asynchronously, so no input budget describes it, and no state taken while it is low
+is used. Its release reaches only the two synchronizers. The exception leaves the soft reset's
+path timed, and a unit laid out alone is not affected, as its ``rst_n`` stands for
+``dp_rst_n``.
+
+Paths through clear arcs into datapath registers and into registers
 without a reset are timed as well. Those registers are held in reset, or their contents are
 not read after a reset, when such a path arrives, so the check is pessimistic there.
 
@@ -3028,3 +3039,61 @@ being changed, and the detailed router of the reduced ``olm_ulapply`` needs more
 (see Detailed routing with two router threads). ``olm_dlapply`` is over 40,000 cells at
 ``CFG_REDUCED`` and is not laid out, as before. The parents of ``olm_apply_fifo_out`` are
 ``olm_ulapply_fifo`` and ``olm_dlapply_fifo``, inside those two units.
+
+The reduced ``olm_top`` was synthesized on the same RTL by
+
+.. code-block:: sh
+
+   make synth DESIGN_TOP=olm_top VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" \
+     FLOW_VARIANT=reduced NUM_CORES=2
+
+beside the ``olm_ingress`` layout, the synthesis of another unit and simulations of other work.
+Its Yosys step took 1 h 23 min 53 s and 3.98 GB, most of it in the ABC mapping of the K-best
+modules. The first timing step stopped on a fault of the report script. The timing was then
+run again on the same netlist with the report script and SDC of this branch, through the flow's
+``run`` target as ``make synth`` runs it, with the SDC copied into the results folder, because
+``make synth`` synthesizes again when the SDC changes. That step took 4 min 32 s and 5.19 GB
+(``/usr/bin/time``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - cells
+     - area (um^2)
+     - macros
+     - setup slack at ``WC``
+     - total negative slack at ``WC``
+     - hold slack at ``BC``
+   * - 1,670,090
+     - 253,819.2
+     - 10 ``fakeram7_256x256``, 1 ``fakeram7_64x256``, 24 ``fakeregfile_128x64``, 9
+       ``fakeregfile_32x46``
+     - 336.9
+     - 0.0
+     - -1.9
+
+Clocks and reset drivers are ideal here. The crossing starts at ``u_regs/soft_rst``, runs
+through the clear arcs of ``u_dp_rst.chain[1]`` and of 20,620 datapath clear pins, and ends at
+the data pins of 7,731 registers on ``sys_rst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - crossing in the reduced ``olm_top``
+     - ``WC``
+     - ``BC``
+   * - setup slack
+     - 1,776.6, into ``u_regs/u_events/count[460]``
+     - 2,274.2
+   * - hold slack
+     - 259.5, into ``u_ingress.u_dl.evt_framing``
+     - 119.4
+
+The worst setup path of the block lies in the K-best search, from
+``u_ulapply/u_kbest/index_q[32]`` to ``g_level[1].u_level/term_x2[266]`` (depth 53). Paths
+from the soft reset through the clear arcs into the unreset pipeline registers of the K-best
+search follow at 400.7 and above. The hold slack is a register that drives the write data of an
+``olm_dlapply`` FIFO macro, the case described under Hold. Without the exception on ``rst_n``
+the same netlist reported -28.6 at ``WC`` (total -46.6), on paths from ``rst_n`` through the
+clear arcs of the synchronizer into the K-best registers ``grid_im1``, ``bprod_im1`` and
+``bprod_re1``, with the port's input budget of 542.6 at their start.

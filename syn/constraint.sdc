@@ -25,3 +25,12 @@ set_output_delay -min [expr {0.02 * $clk_period}] -clock clk_io $output_ports
 # lifts this exception before clock tree synthesis (syn/cts_timing.tcl), and recovery and
 # removal are timed and repaired from then on.
 set_false_path -to [all_registers -async_pins]
+
+# In olm_top, rst_n is the external reset of the block. Its assertion clears every register of
+# both resets at once and asynchronously, and no state taken while it is low is used, so paths
+# from it through the clear and preset arcs are not timed. The soft reset's path into the system
+# reset registers is timed. A unit laid out alone takes the datapath reset at rst_n, which stays
+# timed there.
+if {$::env(DESIGN_NAME) eq "olm_top"} {
+  set_false_path -from [get_ports rst_n] -through [all_registers -async_pins]
+}
