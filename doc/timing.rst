@@ -277,9 +277,9 @@ is used. Its release reaches only the two synchronizers. The exception leaves th
 path timed, and a unit laid out alone is not affected, as its ``rst_n`` stands for
 ``dp_rst_n``.
 
-Paths through clear arcs into datapath registers and into registers
-without a reset are timed as well. Those registers are held in reset, or their contents are
-not read after a reset, when such a path arrives, so the check is pessimistic there.
+Paths from the soft reset through clear arcs into datapath registers and into registers without
+a reset are timed as well. Those registers are held in reset, or their contents are not read
+after a reset, when such a path arrives, so the check is pessimistic there.
 
 A unit laid out alone with a second reset input takes the datapath reset at ``rst_n``, which
 stands for ``dp_rst_n``, and the system reset at ``sys_rst_n`` (``olm_ingress``) or
@@ -3010,7 +3010,7 @@ datapath registers to the data pins of the registers on ``sys_rst_n``.
      - 1,758.6, 201.5
    * - run time, memory
      - Yosys 14 s, 0.18 GB
-     - 42 min 56 s, 5.98 GiB
+     - 42 min 29 s, 5.98 GiB
    * - ``make gate``
      - every output known after reset but those of ``GATE_DATA_olm_ingress``, 3.2 s, 0.20 GB
      - the same, 2.9 s, 0.19 GB
