@@ -176,7 +176,7 @@ latest run of its module. Figures and logs of every run are in `doc/timing.rst`.
 | `olm_regs` | full | `37f63d0` | 11,036 | none | routed, 0 DRC, worst slack +37.3 ps (hold, `BC`) | every output known, and the 13 register tests that apply pass in `make gate-regs` |
 | `olm_seq` | full | `b65585e` | 14,865 | none | routed, 0 DRC, +30.6 ps (hold, `WC`) | every control output known |
 | `olm_hbuf` | reduced | `b65585e` | 871 | 1 `fakeram7_64x256` | routed, 0 DRC, +22.3 ps (hold, `BC`) | every control output known |
-| `olm_ingress` | reduced | `b65585e` | 16,705 | none | routed, 0 DRC, +27.6 ps (hold, `BC`) | every control output known |
+| `olm_ingress` | reduced | `dc26242` | 17,179 | none | routed, 0 DRC, +30.5 ps (hold, `BC`), reset crossing +201.5 ps (hold, `BC`) | every control output known, the K-best event strobes included |
 | `olm_wstore` | reduced | `095ef26` | 14,183 | 1 `fakeram7_256x256` | routed, 0 DRC, +22.8 ps (hold, `BC`) | every control output known |
 | `olm_alloc` | full | `37f63d0` | 7,844 | 24 `fakeregfile_128x64` | routed, 0 DRC, +4.8 ps (hold, `BC`) | every control output known |
 | `olm_gram` | reduced | `095ef26` | 24,228 | 8 `olm_cmul3` | stopped in detailed routing, +1,031.7 ps setup and +17.0 ps hold after global routing | synthesized netlist, every control output known |
@@ -191,11 +191,15 @@ latest run of its module. Figures and logs of every run are in `doc/timing.rst`.
 | `olm_wstore_dl_switch` | full and reduced | `0a288fa` | 58,352 | none | not run, over 40,000 cells | synthesized netlist, every output known |
 | `olm_inv`, `olm_dlapply`, `olm_wform` | reduced | `095ef26` | 98,488, 55,706, 172,205 | their blocks | not run, over 40,000 cells | not run |
 | `olm_top` | full | `0a288fa` | about 14.3 million | 147 `fakeram7_256x256`, 277 `fakeregfile_32x46`, 24 `fakeregfile_128x64` | not run | not run |
-| `olm_top` | reduced | `37f63d0` | 1,010,924 | 7 `fakeram7_256x256`, 1 `fakeram7_64x256`, 24 `fakeregfile_128x64` | not run, +1,072.3 ps setup and -1.9 ps hold before placement | `gate_tdd` passes against the model |
+| `olm_top` | reduced | `dc26242` | 1,670,090 | 10 `fakeram7_256x256`, 1 `fakeram7_64x256`, 24 `fakeregfile_128x64`, 9 `fakeregfile_32x46` | not run, +336.9 ps setup and -1.9 ps hold before placement, reset crossing +119.4 ps (hold, `BC`) | `gate_tdd` passed on the release 1.1 netlist (`37f63d0`), not run on this one |
 
 Cells are those of the routed module, or of synthesis where it was not routed. Commit `37f63d0`
-is release 1.1, and `0a288fa` has the RTL of main. Release 1.1 changed `olm_seq`, `olm_ingress`,
-the uplink `olm_wstore` and `olm_dlapply` after their rows were run.
+is release 1.1, and `dc26242` has the RTL of main before the per-direction commits and the output
+FIFO changes, which changed `olm_seq`, `olm_wform`, `olm_ulapply` and `olm_dlapply`. Release 1.1
+changed `olm_seq`, the uplink `olm_wstore` and `olm_dlapply` after their rows were run. Every run
+from `dc26242` on times the paths through the clear arcs of the registers, including the soft
+reset's assertion of the datapath reset into the registers on the system reset
+(`doc/timing.rst`, Reset assertion).
 
 ## Known issues
 
