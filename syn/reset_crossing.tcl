@@ -20,6 +20,11 @@ proc reset_registers {sources} {
 # Ports and registers that drive the asynchronous pins of the registers, one for a design with
 # one reset. Pins tied to a constant are their own startpoints and are left out.
 proc reset_roots {} {
+  # get_fanin stops OpenSTA with a segmentation fault when it is given no pins
+  set async [all_registers -async_pins]
+  if {[llength $async] == 0} {
+    return {}
+  }
   set enabled [sta::preset_clr_arcs_enabled]
   sta::set_preset_clr_arcs_enabled 0
   set clocks [dict create]
@@ -27,7 +32,7 @@ proc reset_roots {} {
     dict set clocks [get_full_name $pin] 1
   }
   set roots {}
-  foreach root [get_fanin -to [all_registers -async_pins] -flat -startpoints_only] {
+  foreach root [get_fanin -to $async -flat -startpoints_only] {
     set name [get_full_name $root]
     if {[dict exists $clocks $name] || [llength [get_ports -quiet $name]] > 0} {
       lappend roots $name
@@ -50,6 +55,10 @@ proc net_driver {name} {
 
 # clock pins of the registers that drive a net of the top, through its logic
 proc net_registers {name} {
+  set net [get_nets -quiet $name]
+  if {[llength $net] == 0} {
+    return {}
+  }
   set enabled [sta::preset_clr_arcs_enabled]
   sta::set_preset_clr_arcs_enabled 0
   set clocks [dict create]
@@ -57,7 +66,7 @@ proc net_registers {name} {
     dict set clocks [get_full_name $pin] 1
   }
   set registers {}
-  foreach pin [get_fanin -to [get_nets -quiet $name] -flat -startpoints_only] {
+  foreach pin [get_fanin -to $net -flat -startpoints_only] {
     if {[dict exists $clocks [get_full_name $pin]]} {
       lappend registers $pin
     }
