@@ -260,6 +260,33 @@ module olm_seq_dispatch
     assign buffer_room[d] = (buffers[d] < UW'(WF_DIR_BUFFERS));
   end
 
+  // olm_wform pairs the A^-1 rows, which olm_inv delivers in INV order, with the FORM commands
+  // in the order they arrive. A FORM therefore waits for every FORM of an older INV command,
+  // whatever its direction.
+  logic        form_order_valid;
+  logic        form_order_dir;
+  logic        form_order_ready;
+  logic [ 1:0] form_turn;
+  logic [IW:0] unused_form_order_count;
+
+  olm_fifo #(
+      .T    (logic),
+      .DEPTH(N)
+  ) u_form_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (inv_sent),
+      .in_ready (form_order_ready),
+      .in_data  (inv_cmd_dir),
+      .out_valid(form_order_valid),
+      .out_ready(form_go != '0),
+      .out_data (form_order_dir),
+      .count    (unused_form_order_count)
+  );
+
+  assign form_turn[DIR_UL] = form_order_valid && (form_order_dir == DIR_UL);
+  assign form_turn[DIR_DL] = form_order_valid && (form_order_dir == DIR_DL);
+
   olm_seq_lane #(
       .CFG(CFG)
   ) u_ul_form_lane (
@@ -273,7 +300,7 @@ module olm_seq_dispatch
       .inv_done   (inv_done),
       .form_done  (form_done),
       .head_idx   (end_idx[DIR_UL]),
-      .allow      (form_room && buffer_room[DIR_UL]),
+      .allow      (form_room && buffer_room[DIR_UL] && form_turn[DIR_UL]),
       .claim      (end_go != '0),
       .other_go   (form_go[DIR_DL]),
       .cmd_valid  (wf_cmd_valid),
@@ -302,7 +329,7 @@ module olm_seq_dispatch
       .inv_done   (inv_done),
       .form_done  (form_done),
       .head_idx   (end_idx[DIR_DL]),
-      .allow      (form_room && buffer_room[DIR_DL]),
+      .allow      (form_room && buffer_room[DIR_DL] && form_turn[DIR_DL]),
       .claim      ((end_go != '0) || form_go[DIR_UL]),
       .other_go   (1'b0),
       .cmd_valid  (dl_form_valid),
@@ -603,6 +630,14 @@ module olm_seq_dispatch
   assert property (@(posedge clk) disable iff (!rst_n) forms_out <= BW'(WF_FORM_DEPTH));
   a_wf_one_load :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({end_go, form_go}));
+
+  // FORM commands in INV order
+  a_form_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_sent |-> form_order_ready);
+
+  a_form_in_inv_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (form_go != '0) |-> form_order_valid && form_go[form_order_dir]);
   a_one_retire :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(retire));
   a_buffer_limit :

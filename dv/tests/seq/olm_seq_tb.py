@@ -960,6 +960,14 @@ async def held_commit_run(dut, seed, uplink_slots):
 
 
 @cocotb.test()
+async def downlink_beside_held_commit_one_behind(dut):
+    """Downlink jobs pass an uplink job whose COMMIT is held, and one uplink job posted during the
+    hold is formed behind it and retires after it."""
+    tb = await held_commit_run(dut, 79, (0, 20))
+    assert tb.stats["max_buffers"] == BUFFERS
+
+
+@cocotb.test()
 async def downlink_beside_held_commit(dut):
     """Downlink jobs pass an uplink job whose COMMIT is held, and two uplink jobs posted during
     the hold retire after it in their issue order."""
