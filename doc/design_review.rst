@@ -121,20 +121,21 @@ Second review
      - ``seq``: ``full_rate_srs``, ``full_rate_srs_limit_7``; ``regs``:
        ``reset_values_and_first_access``
    * - S4
-     - A soft reset in mid-slot makes ingress see the next beat as the first of a new slot, and an
-       armed table becomes active early.
-     - high (wrong weights)
-     - olm_alloc keeps the active table's slot number and a valid bit under the system reset and
-       swaps only when a beat's slot differs from it.
-     - ``ingress``: ``datapath_reset_in_mid_slot``; ``top``: ``soft_reset_armed``
+     - Two uplink jobs in consecutive groups are formed before the hold of the first COMMIT is
+       seen, and a third reaches its FORM. With FORM commands in INV order (S7), the third waits
+       for an uplink buffer and every later FORM waits with it, so the downlink stops until the
+       hold is decided.
+     - high (missed target)
+     - Open. Four result buffers, two for each direction, keep the downlink going with one
+       formed uplink job behind the held one. A third needs ``A^-1`` rows that olm_wform can take
+       out of INV order.
+     - ``seq``: ``downlink_beside_held_commit_one_behind``; ``downlink_beside_two_formed_uplink_jobs``
+       and ``downlink_beside_held_commit`` (strict expected failures)
    * - S5
-     - The first downlink group after reset is output as zeros although its weights were
-       committed, because a prefetch starts only when the preceding group starts.
-     - medium
-     - While olm_dlapply waits for a group's first beat it prefetches that group again on every
-       publication of it, and group 0 is awaited after either reset. Since release 1.1 the
-       precoder fetches every group after its first beat (row T2), which removes the case.
-     - ``dlapply``: ``fetch_any_group``; ``top``: ``dl_after_reset_and_pause``
+     - An uplink job posted during the hold takes the second uplink buffer in the same way.
+     - high (missed target)
+     - As S4: one such job is covered, a second is open.
+     - ``seq``: ``downlink_beside_held_commit_one_behind``
    * - S6
      - A soft reset withdraws ``tvalid`` from an output beat that the receiver has not accepted.
      - high (protocol violation)
@@ -389,8 +390,8 @@ Review of the per-direction retire change
 -----------------------------------------
 
 The cases below meet on the structures of the change that lets the jobs of each direction retire
-in their own issue order (job sequencer document, sections Dispatch and Retire). S4 and S7 are
-open.
+in their own issue order (job sequencer document, sections Dispatch and Retire). S4 and S5 are
+open beyond one formed uplink job behind a held commit.
 
 .. list-table::
    :header-rows: 1
@@ -454,13 +455,16 @@ open.
      - ``seq``: ``mixed_random``, ``downlink_retire_order``; assertions ``a_wf_one_load``,
        ``a_one_retire``; ``formal/seq`` task ``prove``
    * - S7
-     - A downlink FORM passes an uplink FORM that waits for a buffer, so olm_wform receives FORM
-       commands in another order than olm_inv delivers the ``A^-1`` rows, which olm_wform
-       matches to FORM commands in order.
-     - high (wrong weights or a stall)
-     - Open. olm_wform must match each FORM to the rows of its own job (job sequencer document,
-       section Requirements on the units).
-     - none yet
+     - A downlink FORM passes an uplink FORM that waits for a result buffer, so olm_wform receives
+       FORM commands in another order than olm_inv delivers the ``A^-1`` rows, which olm_wform
+       pairs with FORM commands in order, and forms the downlink weights from the uplink job's
+       rows.
+     - high (wrong weights)
+     - FORM commands are sent in INV order across both directions, from a one-bit queue of the
+       directions of the INV commands.
+     - ``seq``: assertion ``a_form_in_inv_order`` in every test; ``wform``: assertion
+       ``a_ainv_matches`` (the rows of a started group belong to its FORM), also in every
+       top-level test
 
 Review of the K-best change
 ---------------------------

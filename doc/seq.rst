@@ -349,8 +349,11 @@ loaded by ``olm_seq_dispatch`` when the lane's ``go`` is asserted.
      - downlink order
      - the downlink jobs whose INV command has been accepted
 
-A lane therefore never passes the lane before it, and a FORM lane never waits for a job of the
-other direction. A lane fetches the instruction of its step for the job at its fetch pointer,
+A lane therefore never passes the lane before it. olm_wform pairs the ``A^-1`` rows, which olm_inv
+delivers in INV order, with the FORM commands in the order in which they arrive, so the FORM
+commands of both directions are sent in the order of their INV commands. A one-bit queue
+(``u_form_order``) takes the direction of every INV command at its handshake, and only the FORM
+lane of the direction at its head may send. A lane fetches the instruction of its step for the job at its fetch pointer,
 waits in the fetch register until the instruction's operands are present, then loads the command
 register, which holds the command until the unit accepts it. The dispatch pointer advances at the
 command handshake. The two FORM lanes share the valid bit of ``wf_cmd``, and each keeps its own
@@ -377,10 +380,14 @@ response to that job's COMMIT or DISCARD. A FORM of direction d is offered only 
 two buffers are counted for direction d.
 
 A FORM accepted by olm_wform thus always finds a free buffer without waiting for a commit, and a
-FORM waiting on the port never holds back the COMMIT that frees a buffer. Uplink jobs waiting on a
-held commit keep at most the two uplink buffers, so the downlink keeps its own two. One buffer
-turns over in about 227 cycles with the planned unit timing, so two buffers keep up with one group
-per 190 cycles in each direction (``downlink_beside_two_formed_uplink_jobs``).
+FORM waiting on the port never holds back the COMMIT that frees a buffer. One buffer turns over in
+about 227 cycles with the planned unit timing, so two buffers keep up with one group per 190 cycles
+in each direction. An uplink commit held by the weight store and one formed uplink job behind it
+keep the two uplink buffers, and the downlink keeps its own two
+(``downlink_beside_held_commit_one_behind``). A further uplink job then waits for an uplink buffer
+at its FORM, and because FORM commands follow the INV order, every later FORM of either direction
+waits with it until the held commit is decided (``downlink_beside_held_commit`` and
+``downlink_beside_two_formed_uplink_jobs``, strict expected failures).
 
 .. list-table::
    :header-rows: 1
@@ -589,9 +596,8 @@ Requirements on the units
   response to the job's COMMIT or DISCARD. A COMMIT or DISCARD applies to the oldest formed group
   of its own direction, the commits of the two directions run independently, and their responses
   may come in either order.
-* The FORM commands of the two directions may reach olm_wform in another order than their INV
-  commands reached olm_inv, so olm_wform must match each FORM to the ``A^-1`` rows of its own
-  job.
+* FORM commands reach olm_wform in the order in which their INV commands reached olm_inv, and
+  olm_wform pairs them with the ``A^-1`` rows in that order.
 
 Verification
 ------------
