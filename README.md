@@ -25,7 +25,7 @@ detection on main misses its accuracy targets (Known issues).
 | --- | --- | --- |
 | 1.0 | 0x00010000 | uplink MMSE detection and downlink RZF precoding of one carrier, weights recomputed in each DMRS and SRS symbol |
 | 1.1 | 0x00010100 | SRS-driven downlink refresh within a slot, TDD frames, downlink versions switched `DL_SWITCH` symbols after their SRS |
-| main | 0x00010100 | K-best detection with soft output for groups of one to four layers (allocation fields `det` and `mods`, `LLR_CLIP`, `KBEST_CNT`, `KBEST_LINEAR_CNT`, `STATUS.KBEST_LINEAR`, `m_ul_layer` of 256 bits at `CFG_REDUCED`, uplink latency 46 cycles), and, with 1.1's downlink, four modules split out, mutants M36, M42, M47 and M49 proved by sby (the eqy `sat` strategy of 1.0 and 1.1 passes designs that differ), and the rules for a repeated downlink group, `DL_SWITCH` writes, `MISSING_CNT` around a soft reset and the pivot and timeout capture specified and tested. Also on main: downlink jobs that commit while the weight store holds an uplink publication (jobs retire in issue order within each direction, two result buffers per direction in olm_wform), output FIFOs that drain at one beat per cycle after a stall in both directions, `WLAT_MAX` and `WLAT_DL_MAX` that stop at 0xFFFF, the rules for when an uplink occurrence finds its weights and for the publication after a hold's release, and the assertion of the datapath reset timed in every flow step |
+| main | 0x00010100 | K-best detection with soft output for groups of one to four layers (allocation fields `det` and `mods`, `LLR_CLIP`, `KBEST_CNT`, `KBEST_LINEAR_CNT`, `STATUS.KBEST_LINEAR`, `m_ul_layer` of 256 bits at `CFG_REDUCED`, uplink latency 46 cycles), and, with 1.1's downlink, four modules split out, mutants M36, M42, M47 and M49 proved by sby (the eqy `sat` strategy of 1.0 and 1.1 passes designs that differ), and the rules for a repeated downlink group, `DL_SWITCH` writes, `MISSING_CNT` around a soft reset and the pivot and timeout capture specified and tested. Also on main: downlink jobs that commit while the weight store holds an uplink publication with up to one formed uplink job behind it (jobs retire in issue order within each direction, two result buffers per direction in olm_wform), output FIFOs that drain at one beat per cycle after a stall in both directions, `WLAT_MAX` and `WLAT_DL_MAX` that stop at 0xFFFF, the rules for when an uplink occurrence finds its weights and for the publication after a hold's release, and the assertion of the datapath reset timed in every flow step |
 
 ## Features
 
@@ -34,8 +34,9 @@ detection on main misses its accuracy targets (Known issues).
   1 to 273, including the partial last group.
 - Job sequencer after the sequencing model of the FPGA coprocessor framework paper (Section III),
   with microcode for uplink MMSE and downlink RZF jobs, out-of-order finish, retirement in issue
-  order within each direction and uplink priority, so a downlink job never waits for an uplink
-  publication that the weight store holds. Eight of the 16 H slots are kept for uplink groups.
+  order within each direction and uplink priority, so a downlink job does not wait for an uplink
+  publication that the weight store holds while at most one formed uplink job waits behind it
+  (Known issues). Eight of the 16 H slots are kept for uplink groups.
 - Gram engine of 64 complex MACs with 48-bit accumulators and a block exponent per group.
 - LDL^H inversion with 24-bit mantissas, seed-table reciprocals refined by two Newton-Raphson
   steps, four groups interleaved and a pivot flag against `PIVOT.THR`.
@@ -204,6 +205,14 @@ reset's assertion of the datapath reset into the registers on the system reset
 ## Known issues
 
 None of these corrupts data or stops the block.
+
+- A downlink job keeps its bound of 2,000 cycles beside an uplink commit that the weight store
+  holds only while at most one more uplink job is formed behind the held one. A further uplink
+  job waits for an uplink result buffer at its FORM, and FORM commands follow the INV order
+  because olm_wform pairs the `A^-1` rows with them in that order, so every later downlink FORM
+  waits until the held commit is published or times out (`downlink_beside_held_commit` and
+  `downlink_beside_two_formed_uplink_jobs` of `dv/tests/seq`, strict expected failures). Lifting
+  it needs an `A^-1` path in olm_wform that takes rows out of INV order.
 
 - K-best LLRs are within -30 dB of the float64 K-best for only 55.9% to 84.4% of the groups of a
   class (target 99%), because a near tie at the eighth survivor, or a centre on a grid level,
