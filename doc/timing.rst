@@ -3097,3 +3097,28 @@ search follow at 400.7 and above. The hold slack is a register that drives the w
 the same netlist reported -28.6 at ``WC`` (total -46.6), on paths from ``rst_n`` through the
 clear arcs of the synchronizer into the K-best registers ``grid_im1``, ``bprod_im1`` and
 ``bprod_re1``, with the port's input budget of 542.6 at their start.
+
+Runs after the per-direction commits and the output FIFO changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output FIFO changes touched ``olm_ulapply`` and ``olm_dlapply``, and the per-direction commits
+touched ``olm_seq`` and ``olm_wform``. None of the four has a layout of its present RTL.
+
+``make pnr PNR_TOP=olm_ulapply VERILOG_TOP_PARAMS="CFG olm_pkg::CFG_REDUCED" FLOW_VARIANT=reduced
+NUM_CORES=2`` was started on commit ``cea71aa`` (the uplink FIFO change). Yosys took 55 min 10 s
+and 2.6 GB, 2,780 s of it in ABC. With the K-best search inside, the unit at ``CFG_REDUCED`` has
+631,314 cells, far above the 40,000 cells that ``make pnr`` takes whole, where the last layout
+attempts (before the search) had 38,076. The floorplan then stopped because the work folder had
+no abstract of the ``olm_cmul3`` block. The block was laid out again for it on commit
+``89091d3`` by ``make pnr PNR_TOP=olm_cmul3 NUM_CORES=2`` and ``make abstract PNR_TOP=olm_cmul3``:
+7,241 cells, every net routed, 0 DRC, worst setup +1,303.4 ps at ``WC``, worst hold +50.0 ps at
+``BC``, no reset crossing (the block has no reset), 12 min 43 s and 2.64 GiB, the same figures as
+its row in the README. Its first report step stopped OpenSTA with a segmentation fault in
+``get_fanin`` on a design without asynchronous pins, which commit ``2ff2b76`` avoids. The
+``olm_ulapply`` run was not resumed, because the unit is not laid out whole at its size and its
+submodules were not laid out alone. ``olm_seq`` (full size) and ``olm_dlapply`` were not run.
+
+``make synth DESIGN_TOP=olm_wform_result`` was started on the four result buffers and stopped in
+its timing step by the report script of that time (``get_pins -leaf``), which commit ``19331fd``
+replaced. It was not run again, so the figures of ``olm_wform_result`` in the weight formation
+document are those of three result buffers.
