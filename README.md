@@ -255,7 +255,9 @@ None of these corrupts data or stops the block.
 - The layouts of `olm_seq` and the uplink `olm_wstore` read RTL from before release 1.1, which
   changed them, and were not run again. `olm_seq` and `olm_wform` changed again with the commits
   of each direction, and `olm_ulapply` and `olm_dlapply` with their output FIFOs, and none of them
-  has a layout or a full-size synthesis of the final RTL (`doc/timing.rst`).
+  has a layout or a full-size synthesis of the final RTL. With the K-best search inside,
+  `olm_ulapply` has 631,314 cells at `CFG_REDUCED`, so it is no longer laid out whole and its row
+  above predates the search (`doc/timing.rst`, Runs after the per-direction commits).
 - The full-size `olm_apply_tree` variants, the uplink scale lane and the reduced lane widths have
   no layout, and no parent places a tree or a scale lane as a block yet.
 - The port delay check of the `olm_cmul3`, `olm_inv_lane`, `olm_apply_tree` and `olm_alloc`
