@@ -352,7 +352,7 @@ loaded by ``olm_seq_dispatch`` when the lane's ``go`` is asserted.
 A lane therefore never passes the lane before it. olm_wform pairs the ``A^-1`` rows, which olm_inv
 delivers in INV order, with the FORM commands in the order in which they arrive, so the FORM
 commands of both directions are sent in the order of their INV commands. A one-bit queue
-(``u_form_order``) takes the direction of every INV command at its handshake, and only the FORM
+(``form_order_q``) takes the direction of every INV command at its handshake, and only the FORM
 lane of the direction at its head may send. A lane fetches the instruction of its step for the job at its fetch pointer,
 waits in the fetch register until the instruction's operands are present, then loads the command
 register, which holds the command until the unit accepts it. The dispatch pointer advances at the

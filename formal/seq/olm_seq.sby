@@ -25,16 +25,15 @@ cover: smtbmc yices
 dl_cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang --no-synthesis-define -D FORMAL olm_pkg.sv olm_fifo.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal
-cover: read_slang --no-synthesis-define -D FORMAL olm_pkg.sv olm_fifo.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal
-bmc: read_slang --no-synthesis-define -D FORMAL -D PORT_CHECKS olm_pkg.sv olm_fifo.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal -G JOBS=2
-dl_bmc: read_slang --no-synthesis-define -D FORMAL -D PORT_CHECKS -D DL_CHECKS olm_pkg.sv olm_fifo.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal -G JOBS=4
-dl_cover: read_slang --no-synthesis-define -D FORMAL -D PORT_CHECKS -D DL_CHECKS olm_pkg.sv olm_fifo.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal -G JOBS=4
+prove: read_slang --no-synthesis-define -D FORMAL olm_pkg.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal
+cover: read_slang --no-synthesis-define -D FORMAL olm_pkg.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal
+bmc: read_slang --no-synthesis-define -D FORMAL -D PORT_CHECKS olm_pkg.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal -G JOBS=2
+dl_bmc: read_slang --no-synthesis-define -D FORMAL -D PORT_CHECKS -D DL_CHECKS olm_pkg.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal -G JOBS=4
+dl_cover: read_slang --no-synthesis-define -D FORMAL -D PORT_CHECKS -D DL_CHECKS olm_pkg.sv olm_seq_formal_pkg.sv olm_seq_pkg.sv olm_seq_ucode.sv olm_seq_issue.sv olm_seq_rob.sv olm_seq_desc.sv olm_seq_lane.sv olm_seq_dispatch.sv olm_seq.sv olm_seq_formal.sv --top olm_seq_formal -G JOBS=4
 prep -top olm_seq_formal
 
 [files]
 rtl/common/olm_pkg.sv
-rtl/common/olm_fifo.sv
 rtl/seq/olm_seq_pkg.sv
 rtl/seq/olm_seq_ucode.sv
 rtl/seq/olm_seq_issue.sv

@@ -263,26 +263,38 @@ module olm_seq_dispatch
   // olm_wform pairs the A^-1 rows, which olm_inv delivers in INV order, with the FORM commands
   // in the order they arrive. A FORM therefore waits for every FORM of an older INV command,
   // whatever its direction.
-  logic        form_order_valid;
-  logic        form_order_dir;
-  logic        form_order_ready;
-  logic [ 1:0] form_turn;
-  logic [IW:0] unused_form_order_count;
+  logic          form_order_valid;
+  logic          form_order_dir;
+  logic          form_order_push;
+  logic          form_order_pop;
+  logic [   1:0] form_turn;
+  logic [ N-1:0] form_order_q;
+  logic [IW-1:0] form_order_wr;
+  logic [IW-1:0] form_order_rd;
+  logic [  IW:0] form_order_count;
 
-  olm_fifo #(
-      .T    (logic),
-      .DEPTH(N)
-  ) u_form_order (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (inv_sent),
-      .in_ready (form_order_ready),
-      .in_data  (inv_cmd_dir),
-      .out_valid(form_order_valid),
-      .out_ready(form_go != '0),
-      .out_data (form_order_dir),
-      .count    (unused_form_order_count)
-  );
+  assign form_order_push  = inv_sent;
+  assign form_order_pop   = (form_go != '0);
+  assign form_order_valid = (form_order_count != '0);
+  assign form_order_dir   = form_order_q[form_order_rd];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      form_order_q     <= '0;
+      form_order_wr    <= '0;
+      form_order_rd    <= '0;
+      form_order_count <= '0;
+    end else begin
+      if (form_order_push) begin
+        form_order_q[form_order_wr] <= inv_cmd_dir;
+        form_order_wr               <= form_order_wr + 1'b1;
+      end
+      if (form_order_pop) begin
+        form_order_rd <= form_order_rd + 1'b1;
+      end
+      form_order_count <= form_order_count + (IW + 1)'(form_order_push) - (IW + 1)'(form_order_pop);
+    end
+  end
 
   assign form_turn[DIR_UL] = form_order_valid && (form_order_dir == DIR_UL);
   assign form_turn[DIR_DL] = form_order_valid && (form_order_dir == DIR_DL);
@@ -633,7 +645,8 @@ module olm_seq_dispatch
 
   // FORM commands in INV order
   a_form_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_sent |-> form_order_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    form_order_push |-> form_order_count < (IW + 1)'(N));
 
   a_form_in_inv_order :
   assert property (@(posedge clk) disable iff (!rst_n)
