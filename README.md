@@ -120,17 +120,14 @@ cocotbext-axi, cocotbext-apb, NumPy, SciPy and pytest into `.venv`.
 counting every target and every test of the coverage run as passed or failed. A skipped test, a
 missing tool or a missing report counts as a failure. A test marked as a strict expected failure
 (`xfail`) is a known issue listed below: it is counted apart, and it fails the run once it
-passes. On six cores of this machine (`taskset -c 0-5`, with a two-core run on the other two),
-commit `aa0e319`, whose RTL and tests are those of main but for the K-best mutant rows M59 to
-M70, took about 25 minutes: lint 26 s, elab 93 s, formal 213 s, coverage 912 s (430 tests and
-259 model tests at `CFG_REDUCED`, two of them the known failure) and mutants 217 s (52 rows). It
-ended with `693 passed, 2 failed`, the two being the known failure, which the run counted as
-failed before the change above. On the other two cores (`taskset -c 6,7`) the same commit took
-45 min 48 s (lint 22 s, elab 97 s, formal 534 s, coverage 1,575 s, mutants 495 s) with the same
-result, against over 60 minutes for commit `ca6d057` before the changes to the proofs and the
-test list. The twelve K-best mutant rows added after `aa0e319` were run alone (7 killed by their
-tests, and the eqy proofs of M59, M61, M64 and M67 passed), and the whole run of the final tree
-was not made here. Step times and the build details are in `doc/verification.rst` (Continuous
+passes. On the eight cores of this machine, with no other work running, commit `221c2c0`,
+whose RTL and tests are those of main, took 38 min 30 s: lint 18 s, elab 98 s, formal 1,205 s,
+coverage 751 s (442 tests, three of them known failures, and 259 model tests at `CFG_REDUCED`, one
+a known failure; 98.2% of lines, 98.0% of branches, 60 of 60 cover points) and mutants 218 s (61
+rows: 59 killed, 2 waived, and 9 more proved equivalent in the formal step). It ended with
+`703 passed, 0 failed`. The formal step took 213 s on six cores before the sequencer's
+per-direction order queues, whose bounded proofs now take most of it. No two-core run was made of
+this tree. Later commits change only `README.md`. Step times and the build details are in `doc/verification.rst` (Continuous
 integration).
 
 ## Measured results
@@ -156,8 +153,8 @@ the specification's rule where there is one.
 | uplink groups within -40 dB of float64 MMSE, 1,000 per class | at least 99% | 99.3% (nearly colocated) to 100.0% | `make accuracy` |
 | downlink groups within -40 dB of float64 RZF, 1,000 per class | at least 99% | 99.7% (nearly colocated) to 100.0% | `make accuracy` |
 | error vector of RTL outputs, nearly colocated and 20 dB spread, 16 groups per direction | -40 dB | uplink -68.8 to -47.3 dB, downlink -69.4 to -54.6 dB | `make test` |
-| line and branch coverage of `rtl/`, test plan cover points | 90% of lines and branches, every cover point | 98.1% of lines, 98.0% of branches, 60 of 60 points (commit `aa0e319`) | `make coverage` |
-| mutants | 30, at most two waived | 64 rows: 53 killed, 9 proved equivalent by eqy, 2 waived | `make mutants`, `make formal` |
+| line and branch coverage of `rtl/`, test plan cover points | 90% of lines and branches, every cover point | 98.2% of lines, 98.0% of branches, 60 of 60 points (commit `221c2c0`) | `make coverage` |
+| mutants | 30, at most two waived | 70 rows: 59 killed, 9 proved equivalent by eqy, 2 waived | `make mutants`, `make formal` |
 | setup and hold slack of the whole block before placement | no negative slack at `WC` or `BC` | +895.4 ps setup at `WC`, -2.3 ps hold at `BC`, on commit `0a288fa` (Known issues) | `make synth DESIGN_TOP=olm_top` |
 
 Per-class accuracy, worst groups and the error budget are in `doc/model.rst`, and the timing of
@@ -270,9 +267,10 @@ None of these corrupts data or stops the block.
   are timed only before placement, because no layout holds those units together.
 - No boundary between two units has been timed on a layout of both, because each unit's ports are
   timed from one of its own registers (`doc/timing.rst`, Not measured).
-- `.ci/run` misses the half hour on two cores: 45 min 48 s on commit `aa0e319` beside a run on the
-  other six cores, most of it the coverage builds of the full-size `olm_top` (coverage 1,575 s)
-  (`doc/verification.rst`, Continuous integration).
+- `.ci/run` misses the half hour: 38 min 30 s on eight idle cores (commit `221c2c0`), 20 minutes
+  of it the bounded proofs of the sequencer's per-direction order (`bmc` and `dl_bmc`), and 45 min
+  48 s on two cores before that change (commit `aa0e319`) (`doc/verification.rst`, Continuous
+  integration).
 - The test plan has no cover point of the K-best search (a clipped LLR, a queue wrap, a group of
   each layer count), because none was written in this work; its lines and branches are covered.
 - Every pipeline cycle of `olm_kbest` up to its last level reads the record queue, and the search
