@@ -1853,7 +1853,7 @@ a test find its unchanged C++ in ccache.
 Latest runs
 ~~~~~~~~~~~
 
-The latest runs of ``.ci/run`` were made on clean clones with an empty HOME. Commit ``ca6d057``
+The runs of ``.ci/run`` below were made on clean clones with an empty HOME. Commit ``ca6d057``
 changes only documents after ``1e3a793``, so both runs read the same RTL and tests. That RTL is
 the RTL of main, and the model and top-level tests added after these commits were not part of
 either run.
@@ -1870,6 +1870,15 @@ either run.
      - coverage
      - mutants
      - whole run
+   * - 8, otherwise idle machine
+     - ``221c2c0``
+     - 17 s
+     - 18 s
+     - 98 s
+     - 1,205 s
+     - 751 s
+     - 218 s
+     - 38 min 30 s, ``703 passed, 0 failed``
    * - 6 (``taskset -c 0-5``), beside a two-core run on cores 6 and 7
      - ``aa0e319``
      - 25 s
@@ -1906,6 +1915,14 @@ either run.
      - 1,746 s
      - over 7 min, unfinished when the run was reported
      - over 60 min
+
+The run of ``221c2c0`` holds the per-direction commits, the output FIFO changes and their tests.
+Its coverage step ran 442 tests on the coverage builds, three of them strict expected failures,
+and 259 model tests at ``CFG_REDUCED``, one of them a strict expected failure, with 98.2% of lines,
+98.0% of branches and 60 of 60 cover points. Its mutants ended with 59 killed and 2 waived of 61
+rows run, and 9 rows were proved equivalent in the formal step. The ``bmc`` and ``dl_bmc`` tasks
+of the sequencer proof, on the per-direction order queues, take most of the formal step. No
+two-core run was made of it.
 
 The run of ``aa0e319`` holds the K-best RTL and tests without the K-best mutant rows. Its
 coverage step ran 430 tests on the coverage builds and 259 model tests at ``CFG_REDUCED``, with
