@@ -1854,9 +1854,8 @@ Latest runs
 ~~~~~~~~~~~
 
 The runs of ``.ci/run`` below were made on clean clones with an empty HOME. Commit ``ca6d057``
-changes only documents after ``1e3a793``, so both runs read the same RTL and tests. That RTL is
-the RTL of main, and the model and top-level tests added after these commits were not part of
-either run.
+changes only documents after ``1e3a793``, so both runs read the same RTL and tests. Commit
+``221c2c0`` has the RTL and tests of main.
 
 .. list-table::
    :header-rows: 1

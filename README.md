@@ -127,7 +127,7 @@ a known failure; 98.2% of lines, 98.0% of branches, 60 of 60 cover points) and m
 rows: 59 killed, 2 waived, and 9 more proved equivalent in the formal step). It ended with
 `703 passed, 0 failed`. The formal step took 213 s on six cores before the sequencer's
 per-direction order queues, whose bounded proofs now take most of it. No two-core run was made of
-this tree. Later commits change only `README.md`. Step times and the build details are in `doc/verification.rst` (Continuous
+this tree. Later commits change only `README.md` and `doc/verification.rst`. Step times and the build details are in `doc/verification.rst` (Continuous
 integration).
 
 ## Measured results
