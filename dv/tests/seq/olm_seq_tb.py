@@ -188,7 +188,6 @@ class WformModel:
 
     FORM_QUEUE = 4
     END_QUEUE = 2
-    BUFFERS = 4
 
     def __init__(self, tb, latency, interval, p_ready):
         self.tb = tb
@@ -212,7 +211,7 @@ class WformModel:
         tb = self.tb
 
         # compute start: a free buffer, the group's A^-1 present, one group per interval
-        if (self.form_q and len(self.buffers) < self.BUFFERS
+        if (self.form_q and len(self.buffers) < BUFFERS
                 and cycle - self.last_start >= self.interval
                 and tb.inv_done_at[self.form_q[0]["hslot"]] <= cycle):
             cmd = self.form_q.popleft()
