@@ -1311,6 +1311,49 @@ may have found no H slot, the tests require the version at the port.
      - ``WLAT_MAX`` 0xFFFF, ``TIMEOUT_CNT`` 0, the held version in use from the symbol after its
        DMRS symbol
 
+Partial last group
+~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/top/top_partial_cocotb.py`` run at both configurations through the
+entries ``test_top_partial[<test>]`` and ``test_top_partial_reduced[<test>]`` of
+``test_top_partial.py``, one simulation each. They send well-formed antenna streams in which
+group 0 follows a last group of 12 or 24 subcarriers by 24 to 50 cycles, fewer than the 51 cycles
+that the interface specification asks for at ``CFG_DEFAULT``. Each version is published long
+before its occurrences (the last CE beat of the group at least 2,031 cycles before the first
+beat, which the test checks on the stream it sent). The tests decide from that stream that
+every occurrence with layers is detected, and they read the outcome from ``flags`` and ``ver`` at
+``m_ul_layer``, whatever the model's outcome for the occurrence. Every output is also scored
+against the model. The occurrences that the model leaves open are written to the run's
+``measured.json``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - stimulus
+     - checks
+   * - ``partial_back_to_back``
+     - N_PRB 1, 2, 5, 6 and 9 in turn, the CE groups of DMRS symbol 2, then symbols 3 to 6 back
+       to back at one beat per cycle, K-best groups of 1 to ``kbest_layers`` layers and linear
+       groups of up to 16 layers, the last group K-best at N_PRB 1, 5 and 9 and linear at 2
+       and 6
+     - every occurrence of symbols 3 to 6 with the slot's version and flag bit 0 clear on every
+       subcarrier, ``MISSING_CNT`` and ``STATUS.MISSING`` 0 after they are cleared behind the
+       DMRS symbol, no framing, length, lone or drop report, ``KBEST_CNT``, no CE drop
+   * - ``partial_273_one_beat``
+     - 273 PRBs at one beat per cycle, the DMRS symbol, its CE groups at one group per 190
+       cycles over both directions with eight downlink SRS groups among them, the data symbol
+       one symbol after the DMRS and the next symbol right after it, downlink symbols 4 and 5
+       at the carrier's rate beside them
+     - as above for both data symbols, so group 0 after group 68 (24 cycles) with weights, every
+       group of the DMRS symbol missing, the downlink groups with the first SRS's version,
+       ``WLAT_MAX`` at most 2,000, no downlink framing or overflow report
+   * - ``partial_273_carrier_rate``
+     - as above at the carrier's rate (6,552 beats in 13,166 cycles), the data symbol right after
+       its DMRS symbol and each CE group after its DMRS data
+     - as above, group 0 of the data symbol about 49 cycles after group 68 of the DMRS symbol
+
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2318,7 +2361,8 @@ the data ports. ``c_dl_promote`` and ``c_dl_cancel_before_activation`` count the
 switch events. For ``c_dl_promote_after_gap`` the cover module follows each group's pending
 version from the downlink CE groups at ``s_ce`` (a group counts unless a downlink drop is reported
 three to five cycles after its last beat) and from the occurrences, taken two cycles late so that
-port order is kept.
+port order is kept. The uplink occurrence points follow the occurrences from the accepted
+antenna beats and find the first output of each among the last eight by slot, symbol and group.
 
 .. list-table::
    :header-rows: 1
@@ -2331,6 +2375,10 @@ port order is kept.
      - an accepted uplink output with weights, missing, with zero layers, with the pivot or
        saturation flag, with DMRS index 1, with the previous slot's version across the slot
        wrap, and with ``tlast`` on subcarrier 3,275
+   * - ``c_out_short_gap_weights``, ``c_out_after_partial_weights``
+     - the first output of an uplink occurrence with weights, whose first antenna beat came 24
+       to 50 cycles after that of the occurrence before it (at ``CFG_DEFAULT``), and of an
+       occurrence of group 0 after an occurrence of the partial last group
    * - ``c_out_held``, ``c_fifo_drop``
      - an uplink output held by ``tready``, an uplink FIFO drop
    * - ``c_ce_no_slot``, ``c_ce_length``, ``c_ce_symbol``, ``c_ce_late``, ``c_ce_disabled``,

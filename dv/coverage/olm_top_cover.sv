@@ -320,6 +320,118 @@ module olm_top_cover
     end
   end
 
+  // Uplink occurrences at the antenna port, kept by slot, symbol and group until their outputs
+  // leave. The spacing counts from the first beat of the occurrence before, and 24 to 50 cycles
+  // is below the 51 that the present rule asks for at CFG_DEFAULT.
+  localparam int unsigned SC_PER_GROUP = SC_PER_PRB * CFG.prb_per_group;
+  localparam int unsigned SHORT_GAP_FIRST = 24;
+  localparam int unsigned SHORT_GAP_LAST = 50;
+  localparam int unsigned SINCE_W = 6;
+  localparam int unsigned KEPT = 8;
+  localparam logic FULL_SIZE = (CFG == CFG_DEFAULT);
+
+  typedef struct packed {
+    logic               valid;
+    logic [SLOT_W-1:0]  slot;
+    logic [SYM_W-1:0]   symbol;
+    logic [GROUP_W-1:0] group;
+    logic               short_gap;
+    logic               after_partial;
+  } ul_occ_t;
+
+  logic [ GROUP_W-1:0] ul_group;
+  logic [ GROUP_W-1:0] ul_last_group;
+  logic                ul_partial;
+  logic                ul_start;
+  ul_occ_t             ul_occ;
+  ul_occ_t             ul_new;
+  logic [ SINCE_W-1:0] ul_since;
+  ul_occ_t             ul_kept      [KEPT];
+  logic [$clog2(KEPT)-1:0] ul_kept_next;
+  logic [ GROUP_W-1:0] out_group;
+  logic                out_seen;
+  logic [  SLOT_W-1:0] out_slot;
+  logic [   SYM_W-1:0] out_symbol;
+  logic [ GROUP_W-1:0] out_group_q;
+  logic                out_start;
+  logic                out_short_gap;
+  logic                out_after_partial;
+  logic                out_weights;
+
+  assign ul_group = GROUP_W'(s_ul_ant_tuser.subc / SC_W'(SC_PER_GROUP));
+  assign ul_last_group = GROUP_W'((ctrl.n_prb - 1'b1) / PRB_W'(CFG.prb_per_group));
+  assign ul_partial = (ctrl.n_prb % PRB_W'(CFG.prb_per_group)) != '0;
+  assign ul_start = ul_accept && (!ul_occ.valid || (ul_group != ul_occ.group) ||
+                                  (s_ul_ant_tuser.symbol != ul_occ.symbol) ||
+                                  (s_ul_ant_tuser.slot != ul_occ.slot));
+
+  always_comb begin
+    ul_new = '0;
+    ul_new.valid = 1'b1;
+    ul_new.slot = s_ul_ant_tuser.slot;
+    ul_new.symbol = s_ul_ant_tuser.symbol;
+    ul_new.group = ul_group;
+    ul_new.short_gap = ul_occ.valid && (ul_since >= SINCE_W'(SHORT_GAP_FIRST)) &&
+        (ul_since <= SINCE_W'(SHORT_GAP_LAST));
+    ul_new.after_partial = ul_occ.valid && ul_partial && (ul_occ.group == ul_last_group) &&
+        (ul_group == '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ul_occ       <= '0;
+      ul_since     <= '0;
+      ul_kept_next <= '0;
+      for (int index = 0; index < KEPT; index++) begin
+        ul_kept[index] <= '0;
+      end
+    end else begin
+      if (ul_since != '1) begin
+        ul_since <= ul_since + 1'b1;
+      end
+      if (soft_rst) begin
+        ul_occ.valid <= 1'b0;
+      end else if (ul_start) begin
+        ul_occ                <= ul_new;
+        ul_since              <= SINCE_W'(1);
+        ul_kept[ul_kept_next] <= ul_new;
+        ul_kept_next          <= ul_kept_next + 1'b1;
+      end
+    end
+  end
+
+  // first output of each occurrence, looked up among the kept ones
+  assign out_group = GROUP_W'(user.subc / SC_W'(SC_PER_GROUP));
+  assign out_start = accepted && (!out_seen || (out_group != out_group_q) ||
+                                  (user.symbol != out_symbol) || (user.slot != out_slot));
+  assign out_weights = user.ver.valid && !user.flags[FLAG_MISSING];
+
+  always_comb begin
+    out_short_gap = 1'b0;
+    out_after_partial = 1'b0;
+    for (int index = 0; index < KEPT; index++) begin
+      if (ul_kept[index].valid && (ul_kept[index].slot == user.slot) &&
+          (ul_kept[index].symbol == user.symbol) && (ul_kept[index].group == out_group)) begin
+        out_short_gap = ul_kept[index].short_gap;
+        out_after_partial = ul_kept[index].after_partial;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_seen    <= 1'b0;
+      out_slot    <= '0;
+      out_symbol  <= '0;
+      out_group_q <= '0;
+    end else if (accepted) begin
+      out_seen    <= 1'b1;
+      out_slot    <= user.slot;
+      out_symbol  <= user.symbol;
+      out_group_q <= out_group;
+    end
+  end
+
   // output occurrences
   c_out_weights :
   cover property (@(posedge clk) accepted && user.ver.valid);
@@ -338,6 +450,10 @@ module olm_top_cover
       accepted && user.ver.valid && (user.ver.slot == '1) && (user.slot == '0));
   c_out_tlast_273 :
   cover property (@(posedge clk) accepted && m_ul_layer_tlast && (user.subc == SC_W'(3275)));
+  c_out_short_gap_weights :
+  cover property (@(posedge clk) FULL_SIZE && out_start && out_weights && out_short_gap);
+  c_out_after_partial_weights :
+  cover property (@(posedge clk) out_start && out_weights && out_after_partial);
 
   // output backpressure
   c_out_held :
