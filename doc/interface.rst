@@ -385,7 +385,8 @@ them loses data as described under Errors and events.
    * - ``s_ce``
      - 2L per group (L is the group's layer count), layer-major, beat ``b`` is layer
        ``floor(b/2)``, half ``b mod 2``
-     - up to one beat per cycle, one group per 190 cycles sustained
+     - up to one beat per cycle, one group per 190 cycles sustained, counting the groups of
+       both directions
    * - ``s_dl_layer``
      - one per subcarrier
      - at most one beat every two cycles
@@ -430,11 +431,30 @@ occurrence. The outcome of the check:
 
 The required version is loaded when it was published at least 31 cycles before the
 occurrence's first beat, the group was not published again until 3 cycles after that beat, and
-the occurrence before it was of the preceding group (the last group before group 0) and began at
-least 51 cycles before it (24 at ``CFG_REDUCED``). In any other case the occurrence can be
-detected or missing. A stream whose symbols are accepted whole and in order meets the last
-condition at every occurrence that follows a whole group of 48 subcarriers, and at
-``CFG_REDUCED`` at every occurrence after the first.
+the occurrence before it was of the preceding group (the last group before group 0). At
+``CFG_REDUCED`` that occurrence must also have begun at least 24 cycles before it, and at
+``CFG_DEFAULT`` the occurrence must start clear. In any other case the occurrence can be
+detected or missing.
+
+An occurrence runs from its first beat to the first beat of the occurrence after it, and the
+group after its own is the one the block fetches weights for while it runs. At ``CFG_DEFAULT`` an
+occurrence starts clear when the occurrence before it, P, began at least 51 cycles before it, or
+at least 24 cycles with P itself starting clear, and the group after P's group was not published
+while P ran. When that group was published once while P ran, at least 31 cycles before the
+occurrence's first beat, the occurrence still starts clear if P began at least 72 cycles before
+it, or at least 40 cycles with P starting clear. A second publication of that group while P ran
+leaves the occurrence not clear. The first occurrence after either reset starts clear when it
+begins at least 24 cycles after the reset. An occurrence can thus lose its clear start through a
+lone beat or a short occurrence before it, and regains it after an occurrence that ran for 51
+cycles without such a publication.
+
+A stream whose symbols are accepted whole and in order, whose first beat comes at least 24
+cycles after either reset, and whose required versions were each published at least 31 cycles
+before their occurrences and not again until 3 cycles after them, meets these conditions at
+every occurrence after the first, group 0 after the partial last group included. At
+``CFG_DEFAULT`` this needs one more condition: no occurrence during which the group after its
+own is published runs for 31 to 39 cycles. When each symbol is sent at one beat per cycle or at
+the carrier's rate, only the last occurrence before a pause in the stream can run that long.
 
 With weights in use, ``ver`` is their version, flag bit 1 (pivot) is set when they were formed
 with a pivot below ``PIVOT.THR``, and flag bit 2 (saturation) is set when any layer below the
@@ -784,16 +804,17 @@ exactly one counter, ``CE_DROP_CNT[c]`` for an uplink group or ``DL_CE_DROP_CNT[
 downlink group, with ``c`` the reported cause. A downlink group dropped as ``NO_SLOT`` because
 eight downlink groups hold slots is therefore counted in ``DL_CE_DROP_CNT[0]``.
 
-The block holds 16 H slots. A group takes one at its first beat and frees it when its job retires or
-when it is dropped. Each direction can hold at most eight, so a group finds a slot while fewer than
-eight groups of its direction hold one, whatever the other direction holds. A group that finds eight
-groups of its direction holding slots is dropped as ``NO_SLOT``, even while other slots are free. A
-burst of 16 uplink groups followed by a downlink group therefore has its first eight uplink groups
-accepted, the other eight dropped as ``NO_SLOT``, and the downlink group accepted, provided no
-earlier group holds a slot. The same holds with the directions exchanged. An uplink job keeps its
-slot while the weight store holds its publication, and so do the uplink jobs behind it, so uplink
-groups that arrive during a long hold can be dropped as ``NO_SLOT`` while downlink groups still find
-slots.
+The block holds 16 H slots. A group takes one at its first beat and frees it when its job retires
+or when it is dropped. Each direction can hold at most eight, so a group finds a slot while fewer
+than eight groups of its direction hold one, whatever the other direction holds. At one CE group
+per 190 cycles every uplink group finds a slot while no uplink publication is held. A group that
+finds eight groups of its direction holding slots is dropped as ``NO_SLOT``, even while other slots
+are free. A burst of 16 uplink groups followed by a downlink group therefore has its first eight
+uplink groups accepted, the other eight dropped as ``NO_SLOT``, and the downlink group accepted,
+provided no earlier group holds a slot. The same holds with the directions exchanged. An uplink job
+keeps its slot while the weight store holds its publication, and so do the uplink jobs behind it,
+so uplink groups that arrive during a long hold can be dropped as ``NO_SLOT`` while downlink groups
+still find slots.
 
 Required-version lookups of ``s_ul_ant`` beats use the table of the beat's own slot and the table
 before it, as described under Weight versions.
