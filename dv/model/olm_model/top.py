@@ -29,6 +29,18 @@ PREFETCH_MARGIN = 24
 # and the occurrence before it was of the preceding group and began this long before it
 PUB_LEAD = 31
 OCC_SPACING = 24 if structs.CFG_NAME == "CFG_REDUCED" else 51
+# At CFG_DEFAULT an occurrence finds its version CLEAR_SPACING cycles after the one before it
+# when that one started clear. An occurrence starts clear when the one before it (P) began
+# CLEAR_QUIET_SPACING cycles earlier, or CLEAR_SPACING cycles earlier and started clear itself,
+# with no publication of the group after P's group from P's first beat on, or
+# CLEAR_PUBLISHED_SPACING cycles earlier with every such publication CLEAR_PUB_LEAD cycles before
+# its own first beat. The first occurrence after a reset starts clear when it begins
+# CLEAR_RESET_SPACING cycles after the first cycle out of reset.
+CLEAR_SPACING = 24 if structs.CFG_NAME == "CFG_DEFAULT" else OCC_SPACING
+CLEAR_QUIET_SPACING = 51
+CLEAR_PUBLISHED_SPACING = 68
+CLEAR_PUB_LEAD = 31
+CLEAR_RESET_SPACING = 24
 # Uplink commits publish one after another in issue order, so an uplink commit released from its
 # hold takes this long, and the next one behind it as long again. Downlink commits never wait for
 # them. The figure is the model's own bound: the 19 cycles of a commit without interference, two
@@ -343,6 +355,8 @@ class Occurrence:
     reason: str = ""
     outputs: list = field(default_factory=list)
     mods: list = field(default_factory=lambda: [0] * structs.KBEST_MAX_LAYERS)
+    clear: bool = False
+    next_group: int = 0
 
 
 @dataclass(eq=False)
@@ -1207,8 +1221,8 @@ class TopModel:
         rule alone: the uplink CE groups of the weight latency before it started at least 190
         cycles apart, whatever downlink groups came between them, and every uplink job that may
         still hold a slot publishes within the weight latency of its own last CE beat, so none
-        was held. The specification publishes every such group within the weight latency, which
-        a NO_SLOT drop would break, although the latency bound alone would let more than eight
+        was held. The specification gives every uplink group a slot at that rate while no
+        uplink publication is held, although the latency bound alone would let more than eight
         jobs be in flight."""
         self._hold_chain()
         if not self._uplink_paced(cycle):
@@ -1583,7 +1597,10 @@ class TopModel:
         layers = table.entries[group]["ul_layers"] if table is not None and group < NUM_GROUPS else 0
         version = self.required_version(slot, symbol, group) if group < NUM_GROUPS else None
         request = self.awaited_cycle if self.awaited == group else None
+        previous = self.occurrence
         occ = Occurrence(slot, symbol, group, cycle, layers, version, request)
+        occ.clear = self._starts_clear(cycle)
+        occ.next_group = 0 if group >= self.last_group else group + 1
         if table is not None and group < NUM_GROUPS:
             occ.mods = list(table.entries[group]["mods"])
         if layers == 0:
@@ -1606,7 +1623,7 @@ class TopModel:
                 elif job.uncertain:
                     occ.outcome = "either"
                 elif job.state == "published" and job.publish_by + PUB_LEAD <= cycle and \
-                        request + OCC_SPACING <= cycle:
+                        self._spaced(previous, request, cycle):
                     occ.outcome = "weights"
                 else:
                     occ.outcome = "either"
@@ -1618,8 +1635,44 @@ class TopModel:
                     occ.outcome = "either"
         self.occurrences.append(occ)
         self.occurrence = occ
-        self.awaited = 0 if group >= self.last_group else group + 1
+        self.awaited = occ.next_group
         self.awaited_cycle = cycle
+
+    @staticmethod
+    def _spaced(previous, request, cycle):
+        """True when the request for the group came early enough for its prefetch."""
+        if request + OCC_SPACING <= cycle:
+            return True
+        return previous is not None and previous.clear and request + CLEAR_SPACING <= cycle
+
+    def _starts_clear(self, cycle):
+        """True when an occurrence whose first beat is in this cycle starts clear."""
+        previous = self.occurrence
+        if previous is None:
+            return cycle >= self.datapath_reset_until + CLEAR_RESET_SPACING
+        spacing = cycle - previous.first_cycle
+        windows = self._publications(previous.next_group, previous.first_cycle, cycle)
+        if not windows:
+            return spacing >= CLEAR_QUIET_SPACING or (previous.clear and spacing >= CLEAR_SPACING)
+        return spacing >= CLEAR_PUBLISHED_SPACING and \
+            all(high + CLEAR_PUB_LEAD <= cycle for _, high in windows)
+
+    def _publications(self, group, first, last):
+        """Windows (earliest, latest cycle) of the publications of the group that may fall
+        within cycles first to last. A held commit publishes after the beat that releases it,
+        and one whose release has not been seen has not published yet."""
+        jobs = [job for job in self.store.get(group, []) if job.cycle_last < last]
+        if not jobs:
+            return []
+        self._hold_chain()
+        windows = []
+        for job in jobs:
+            if job.state == "timeout" or job.release is None:
+                continue
+            low = job.release + 1 if job.release > job.cycle_last else job.cycle_last
+            if low <= last and job.publish_by >= first:
+                windows.append((low, job.publish_by))
+        return windows
 
     def _replaced(self, job, cycle):
         """Whether a later commit of the group with another version (a CE group sent out of

@@ -1,0 +1,284 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from olm_model import channels, structs  # noqa: E402
+from olm_model.structs import SC_PER_GROUP, SC_PER_PRB  # noqa: E402
+from olm_model.top import (CLEAR_PUB_LEAD, CLEAR_PUBLISHED_SPACING,  # noqa: E402
+                           CLEAR_QUIET_SPACING, CLEAR_RESET_SPACING, CLEAR_SPACING, OCC_SPACING,
+                           PUB_LEAD, SOFT_RST_CYCLES, SUSTAINED_GROUP_CYCLES, WEIGHT_LATENCY,
+                           TopModel, alloc_words)
+from tb.streams import ce_words  # noqa: E402
+
+SLOT = 40
+DMRS = 2
+DEFAULT = structs.CFG_NAME == "CFG_DEFAULT"
+BEATS_PER_SC = structs.BEATS_PER_SC
+
+
+class Stream:
+    """One-layer uplink groups with their DMRS in symbol 2, fed to the model in cycle order."""
+
+    def __init__(self, n_prb, groups=None, model=None):
+        self.model = model or TopModel()
+        self.n_prb = n_prb
+        self.groups = -(-n_prb // structs.PRB_PER_GROUP)
+        self.cycle = 10
+        self.configure(range(self.groups) if groups is None else groups)
+
+    def configure(self, groups):
+        self.write("CTRL", self.n_prb << 16 | 1)
+        for group in groups:
+            for word, value in enumerate(alloc_words(ul_layers=1, ul_nvar=0x2800,
+                                                     dmrs_mask=1 << DMRS)):
+                self.write("ALLOC_ENTRY", value, (group, word))
+        self.write("ALLOC_CTRL", 1)
+
+    def write(self, name, value, index=0):
+        self.cycle += 1
+        self.model.apb_write(self.cycle, self.model.map.address(name, index), value)
+
+    def beats(self, symbol, group, count=None, at=None, first=0):
+        """Count beats of a group at one per cycle from cycle at, its whole group by default;
+        returns the cycle of the first beat."""
+        start = self.cycle + 1 if at is None else at
+        subcarriers = SC_PER_PRB * self.n_prb
+        low = group * SC_PER_GROUP + first
+        high = min(subcarriers, (group + 1) * SC_PER_GROUP)
+        count = BEATS_PER_SC * (high - low) if count is None else count
+        for index in range(count):
+            subc, half = low + index // BEATS_PER_SC, index % BEATS_PER_SC
+            user = structs.ul_ant_user_t.pack(slot=SLOT, symbol=symbol, subc=subc, half=half)
+            last = subc == subcarriers - 1 and half == BEATS_PER_SC - 1
+            self.model.ul_beat(start + index, user, 0, last)
+        self.cycle = start + count - 1
+        return start
+
+    def symbol(self, symbol, at=None):
+        """A whole symbol at one beat per cycle."""
+        start = self.cycle + 1 if at is None else at
+        self.cycle = start - 1
+        for group in range(self.groups):
+            self.beats(symbol, group)
+        return start
+
+    def ce(self, group, at=None):
+        """The CE group of the DMRS; returns the cycle of its last beat."""
+        cycle = self.cycle + 1 if at is None else at
+        chan = channels.make_group("rayleigh", 1, 11 + group)
+        words = ce_words(chan.h_re, chan.h_im)
+        user = structs.ce_user_t.pack(group=group, symbol=DMRS, slot=SLOT, dir=0)
+        for index, word in enumerate(words):
+            self.model.ce_beat(cycle + index, user, word, index == len(words) - 1)
+        self.cycle = cycle + len(words) - 1
+        return self.cycle
+
+    def prepare(self):
+        """A subcarrier of the last group in symbol 0 makes the table and leaves group 0
+        awaited, then the CE of every group at the sustained rate; returns the first cycle
+        at which every version is surely published PUB_LEAD cycles before."""
+        self.beats(0, self.groups - 1, count=BEATS_PER_SC)
+        start = self.cycle + 1
+        for group in range(self.groups):
+            self.ce(group, at=start + group * SUSTAINED_GROUP_CYCLES)
+        assert not any(group["cause"] for group in self.model.ce_groups)
+        self.model._hold_chain()
+        return max(job.publish_by for job in self.model.jobs) + PUB_LEAD
+
+    def at(self, symbol, group):
+        return next(occ for occ in self.model.occurrences
+                    if (occ.slot, occ.symbol, occ.group) == (SLOT, symbol, group))
+
+
+def chained(outcome):
+    """The outcome at CFG_DEFAULT, where the chained spacing rule decides, and 'weights' at
+    CFG_REDUCED, where every occurrence 24 cycles or more after the one before finds it."""
+    return outcome if DEFAULT else "weights"
+
+
+@pytest.mark.parametrize("n_prb", [1, 2, 5, 6, 273])
+def test_clean_chain_finds_every_version(n_prb):
+    stream = Stream(n_prb)
+    ready = stream.prepare()
+    symbols = range(3, 5) if n_prb == 273 else range(3, 8)
+    stream.symbol(symbols[0], at=ready)
+    for symbol in symbols[1:]:
+        stream.symbol(symbol)
+    data = [occ for occ in stream.model.occurrences if occ.symbol in symbols]
+    assert len(data) == len(symbols) * stream.groups
+    assert [occ for occ in data if occ.outcome != "weights"] == []
+    assert all(occ.clear for occ in data)
+
+    # group 0 comes 24 or 48 cycles after the last group
+    close = [occ for occ in data if occ.first_cycle - occ.request_cycle < OCC_SPACING]
+    assert {occ.group for occ in close} == ({0} if DEFAULT else set())
+    if n_prb in (1, 5, 273):
+        assert all(occ.first_cycle - occ.request_cycle == CLEAR_SPACING for occ in close)
+
+
+@pytest.mark.parametrize("n_prb", [1, 5])
+def test_chain_broken_by_a_short_occurrence(n_prb):
+    """Symbol 4 is cut after the first subcarrier of its last group, so symbol 5 begins 2
+    cycles after that group's occurrence."""
+    stream = Stream(n_prb)
+    last = stream.groups - 1
+    stream.symbol(3, at=stream.prepare())
+    for group in range(last):
+        stream.beats(4, group)
+    stream.beats(4, last, count=BEATS_PER_SC)
+    for symbol in range(5, 9):
+        stream.symbol(symbol)
+    assert stream.at(3, 0).outcome == stream.at(4, last).outcome == "weights"
+    assert stream.at(5, 0).outcome == "either"
+    if n_prb == 1:
+        # every later occurrence is 24 cycles after one that did not start clear
+        assert [stream.at(symbol, 0).outcome for symbol in range(6, 9)] == [chained("either")] * 3
+    else:
+        # group 0 is 96 cycles long, so the chain is whole again from group 1
+        assert stream.at(5, last).outcome == "weights" and stream.at(5, last).clear
+        assert [stream.at(symbol, 0).outcome for symbol in range(6, 9)] == ["weights"] * 3
+
+
+def test_chain_broken_by_a_lone_beat():
+    stream = Stream(1)
+    stream.symbol(3, at=stream.prepare())
+    stream.symbol(4)
+    stream.beats(5, 0, count=1)
+    for symbol in range(6, 9):
+        stream.symbol(symbol)
+    assert stream.model.counters["UL_LONE"] == 1
+    assert stream.at(4, 0).outcome == "weights"
+    assert stream.at(5, 0).outcome == "weights"
+    assert stream.at(6, 0).outcome == "either"
+    assert [stream.at(symbol, 0).outcome for symbol in (7, 8)] == [chained("either")] * 2
+
+
+@pytest.mark.parametrize("length, recovered", [(CLEAR_QUIET_SPACING, True),
+                                               (CLEAR_QUIET_SPACING - 1, False)])
+def test_chain_recovers_after_a_long_occurrence(length, recovered):
+    """Symbol 6 is followed by idle cycles so that symbol 7 begins length cycles after it."""
+    stream = Stream(1)
+    stream.symbol(3, at=stream.prepare())
+    stream.beats(4, 0, count=BEATS_PER_SC)
+    stream.symbol(5)
+    start = stream.symbol(6)
+    stream.symbol(7, at=start + length)
+    stream.symbol(8)
+    stream.symbol(9)
+    assert [stream.at(symbol, 0).outcome for symbol in (5, 6)] == ["either", chained("either")]
+    wanted = "weights" if recovered else chained("either")
+    assert [stream.at(symbol, 0).outcome for symbol in (7, 8, 9)] == [wanted] * 3
+
+
+def published_while_running(n_prb, previous_group, spacing, lead):
+    """P of previous_group in symbol 4, X of the group after it spacing cycles later and O of
+    the group after that CLEAR_SPACING cycles after X, each two beats long. X's group is
+    published again so that its latest publication bound falls lead cycles before X. Returns
+    P, X and O."""
+    stream = Stream(n_prb)
+    ready = stream.prepare()
+    last = stream.groups - 1
+    after = 0 if previous_group == last else previous_group + 1
+    following = 0 if after == last else after + 1
+    symbols = (4, 4 + (after == 0), 4 + (after == 0) + (following == 0))
+
+    # a clean run up to P, from the last group of symbol 3
+    stream.beats(3, last, count=BEATS_PER_SC, at=ready)
+    for index in range(previous_group):
+        stream.beats(4, index, count=BEATS_PER_SC, at=stream.cycle + CLEAR_QUIET_SPACING - 1)
+
+    # the CE of the group again, then P placed around its publication bound
+    end = stream.ce(after, at=stream.cycle + CLEAR_QUIET_SPACING)
+    bound = end + WEIGHT_LATENCY
+    x_first = bound + lead
+    p_first = x_first - spacing
+    assert p_first > stream.cycle + CLEAR_QUIET_SPACING
+    stream.beats(symbols[0], previous_group, count=BEATS_PER_SC, at=p_first)
+    stream.beats(symbols[1], after, count=BEATS_PER_SC, at=x_first)
+    stream.beats(symbols[2], following, count=BEATS_PER_SC, at=x_first + CLEAR_SPACING)
+    occurrences = stream.at(symbols[0], previous_group), stream.at(symbols[1], after), \
+        stream.at(symbols[2], following)
+    assert stream.model.jobs[-1].publish_by == bound
+    return occurrences
+
+
+@pytest.mark.parametrize("previous_group", [0, 1], ids=["next", "wrap"])
+@pytest.mark.parametrize("spacing, lead, clear", [
+    (CLEAR_PUBLISHED_SPACING, CLEAR_PUB_LEAD, True),
+    (CLEAR_PUBLISHED_SPACING - 1, CLEAR_PUB_LEAD, False),
+    (CLEAR_PUBLISHED_SPACING, CLEAR_PUB_LEAD - 1, False),
+    (CLEAR_PUBLISHED_SPACING + 3, CLEAR_PUB_LEAD - 1, False),
+    (CLEAR_QUIET_SPACING, CLEAR_PUB_LEAD + 10, False),
+    (CLEAR_QUIET_SPACING, CLEAR_QUIET_SPACING, False),
+    (CLEAR_QUIET_SPACING, CLEAR_QUIET_SPACING + 1, True),
+])
+def test_publication_of_the_next_group_while_p_ran(previous_group, spacing, lead, clear):
+    """At 8 PRBs the group after group 1 is group 0. In the last case the publication bound
+    is the cycle before P's first beat, and in the one before it that beat's cycle."""
+    p, x, o = published_while_running(8, previous_group, spacing, lead)
+    assert x.clear == clear
+    assert x.outcome == ("weights" if lead >= PUB_LEAD else "either")
+    assert o.outcome == ("weights" if clear else chained("either"))
+    assert p.outcome == "weights"
+
+
+def test_publication_of_p_own_group_while_p_ran():
+    """P of group 0 follows group 0 of the symbol before, so that it starts clear, and group 0
+    is published again up to 10 cycles into P. Only the group after P's counts, so X and O find
+    their versions 24 cycles apart."""
+    stream = Stream(8)
+    ready = stream.prepare()
+    stream.beats(3, 1, count=BEATS_PER_SC, at=ready)
+    stream.beats(4, 0, count=BEATS_PER_SC, at=ready + CLEAR_QUIET_SPACING)
+    bound = stream.ce(0, at=stream.cycle + CLEAR_QUIET_SPACING) + WEIGHT_LATENCY
+    p_first = stream.beats(5, 0, count=BEATS_PER_SC, at=bound - 10)
+    x_first = stream.beats(5, 1, count=BEATS_PER_SC, at=p_first + CLEAR_SPACING)
+    stream.beats(6, 0, count=BEATS_PER_SC, at=x_first + CLEAR_SPACING)
+    p, x, o = stream.at(5, 0), stream.at(5, 1), stream.at(6, 0)
+    assert stream.model.jobs[-1].publish_by == bound
+    assert p.outcome == "missing" and p.clear
+    assert x.outcome == "weights" and x.clear
+    assert o.outcome == "weights" and o.job is stream.model.jobs[-1]
+
+
+@pytest.mark.parametrize("reset", ["soft", "rst_n"])
+@pytest.mark.parametrize("offset", [CLEAR_RESET_SPACING - 1, CLEAR_RESET_SPACING])
+def test_first_occurrence_after_a_reset(reset, offset):
+    """The first occurrence X comes offset cycles after the reset. A chain of two-beat
+    occurrences of groups 2 and 3, 24 cycles apart, runs until group 6 is published; the
+    groups after them are never published, so each starts clear exactly when X did. P of
+    group 5 and O of group 6 close the chain."""
+    if reset == "soft":
+        stream = Stream(28, groups=[6])
+        stream.beats(0, 0, count=BEATS_PER_SC)
+        stream.write("CTRL", 28 << 16 | 3)
+        first = stream.cycle + SOFT_RST_CYCLES + 1
+    else:
+        stream = Stream(28, groups=[])
+        stream.model.rst(stream.cycle + 1, 0)
+        stream.model.rst(stream.cycle + 2, 1)
+        stream.cycle += 4
+        first = stream.cycle
+        stream.cycle -= 1
+        stream.configure([6])
+    assert stream.model.datapath_reset_until == first and stream.cycle < first + offset - 1
+
+    x_first = stream.beats(3, 2, count=BEATS_PER_SC, at=first + offset)
+    end = stream.ce(6)
+    bound = end + WEIGHT_LATENCY
+    cycle, group = x_first, 2
+    while cycle + CLEAR_SPACING < bound + PUB_LEAD - CLEAR_SPACING:
+        cycle, group = cycle + CLEAR_SPACING, 5 - group
+        stream.beats(3, group, count=BEATS_PER_SC, at=cycle)
+    p_first = stream.beats(3, 5, count=BEATS_PER_SC, at=cycle + CLEAR_SPACING)
+    stream.beats(3, 6, count=BEATS_PER_SC, at=p_first + CLEAR_SPACING)
+
+    x, p, o = stream.at(3, 2), stream.at(3, 5), stream.at(3, 6)
+    assert x is stream.model.occurrences[int(reset == "soft")]
+    assert x.first_cycle == first + offset
+    assert stream.model.jobs[-1].publish_by == bound and bound + PUB_LEAD <= o.first_cycle
+    assert x.clear == p.clear == (offset >= CLEAR_RESET_SPACING)
+    assert o.outcome == ("weights" if offset >= CLEAR_RESET_SPACING else chained("either"))
