@@ -168,6 +168,50 @@ number of records that fall at or after its last clear and, for a closed epoch, 
 reset. ``register`` gives such a counter only when its range holds one value. A CE drop waits
 for its report 4 cycles after the group's last beat, and a soft reset before then discards it.
 
+Uplink occurrences
+~~~~~~~~~~~~~~~~~~
+
+An uplink occurrence is given ``weights`` when the rule of the interface specification (section
+Uplink output) loads its required version. The publication counts at the model's latest bound
+for it, so it must fall at least 31 cycles (``PUB_LEAD``) before the first beat. The occurrence
+before it must be of the preceding group and must have begun at least ``OCC_SPACING`` cycles
+earlier (51, or 24 at ``CFG_REDUCED``), or at ``CFG_DEFAULT`` at least 24 cycles earlier
+(``CLEAR_SPACING``) when that occurrence started clear. The first occurrence after a reset has
+no occurrence before it, so ``OCC_SPACING`` is counted from the prefetch request of the reset.
+
+Every occurrence records whether it started clear (``Occurrence.clear``). With P the occurrence
+before it, it did when P began at least as many cycles earlier as one of these rows gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - cycles
+     - condition
+   * - ``CLEAR_QUIET_SPACING``
+     - 51
+     - no publication of the group after P's group while P ran
+   * - ``CLEAR_SPACING``
+     - 24
+     - P started clear, and no publication of the group after P's group while P ran
+   * - ``CLEAR_PUBLISHED_SPACING``
+     - 68
+     - every publication of the group after P's group while P ran came at least
+       ``CLEAR_PUB_LEAD`` (31) cycles before the occurrence's first beat
+
+P ran from its first beat up to and including the first beat of the occurrence after it. The
+group after the last group of N_PRB is group 0. The first occurrence after either reset started
+clear when it began at least ``CLEAR_RESET_SPACING`` (24) cycles after the first cycle out of
+reset, which is the cycle that starts at the second rising edge after ``rst_n`` rises, or the
+19th cycle after the completion cycle of the write that starts a soft reset.
+
+The model knows a publication only as a window, from the job's last CE beat, or from the cycle
+after the releasing beat for a held commit, to its latest publication bound. A window that
+overlaps P's run counts as a publication while P ran, and only its latest bound is compared
+with the 31 cycles. An occurrence that may not have started clear is taken as not clear, so the
+occurrence after it stays ``either`` unless its own spacing suffices. A commit that timed out,
+or whose release has not been seen, has published nothing.
+
 H slots and uplink jobs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -178,11 +222,12 @@ certain is dropped as ``NO_SLOT``. One that finds eight that may still hold one 
 job and every outcome that depends on it are open too. The retirement of a job has the lower
 bound of the sequencer document (section Retire time) and, as upper bound, the model's bound on
 its publication plus 8 cycles. At one uplink group per 190 cycles this upper bound would leave
-open every uplink group after the eighth of a DMRS symbol, so an uplink group finds a slot for
-certain when the uplink CE groups in the 2,064 cycles before its first beat started at least 190
-cycles apart, with any downlink groups between them, and every uplink job that may still hold a
-slot publishes within 2,000 cycles of its own last CE beat. The specification publishes each
-such group within 2,000 cycles, which a ``NO_SLOT`` drop would break.
+open every uplink group after the eighth of a DMRS symbol. The interface specification (section
+Channel-estimate groups) gives every uplink group a slot at one uplink group per 190 cycles
+while no uplink publication is held, and the model applies that rule. An uplink group finds a
+slot for certain when the uplink CE groups in the 2,064 cycles before its first beat started at
+least 190 cycles apart, with any downlink groups between them, and every uplink job that may
+still hold a slot publishes within 2,000 cycles of its own last CE beat, so that none was held.
 
 Uplink jobs are issued only while fewer than six (``WF_UL_BUFFERS``) uplink jobs are in flight,
 and each issued job has a result buffer of its own in olm_wform, so its weights are formed
@@ -1781,3 +1826,12 @@ are checked at both configurations. No test is skipped at either configuration.
        jobs lost in a soft reset; ``TIMEOUT_INFO`` after time-outs, through the soft reset and
        after ``rst_n``; ``MISSING_CNT`` around soft resets 8 and 6 cycles after a first beat,
        after a clear and with zero-layer groups
+   * - ``test_model_loaded.py``
+     - the uplink loaded rule: whole symbols at one beat per cycle at 1, 2, 5, 6 and 273 PRBs
+       with every occurrence loaded, group 0 24 cycles after the partial last group included;
+       a symbol cut after one subcarrier and a lone beat breaking the chain, and the chain
+       whole again after an occurrence of 51 cycles and not after one of 50; a publication of
+       the group after P's while P ran, at 67 and 68 cycles and at 30 and 31 cycles before the
+       next occurrence, also for the group after the last; a publication of P's own group
+       while P ran; the first occurrence 23 and 24 cycles after a soft reset and after
+       ``rst_n``

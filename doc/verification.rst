@@ -91,8 +91,8 @@ either:
   group's last beat (the specification's weight latency), after the end of the hold of the
   previous commit, and after the release of its own hold (the reader reaching the group in the
   DMRS symbol or moving past it), and this was at least 31 cycles before the occurrence's first
-  beat, and the occurrence before it was of the preceding group and began at least 51 cycles
-  before it (24 at ``CFG_REDUCED``).
+  beat, and the occurrence before it was of the preceding group and began early enough for the
+  prefetch (reference model document, section Uplink occurrences).
 * Either: every other case, and every group whose CE may have found no free H slot. The
   scoreboard accepts both outcomes, but all subcarriers of the occurrence must agree.
 
