@@ -173,11 +173,10 @@ Uplink occurrences
 
 An uplink occurrence is given ``weights`` when the rule of the interface specification (section
 Uplink output) loads its required version. The publication counts at the model's latest bound
-for it, so it must fall at least 31 cycles (``PUB_LEAD``) before the first beat. The occurrence
-before it must be of the preceding group and must have begun at least ``OCC_SPACING`` cycles
-earlier (51, or 24 at ``CFG_REDUCED``), or at ``CFG_DEFAULT`` at least 24 cycles earlier
-(``CLEAR_SPACING``) when that occurrence started clear. The first occurrence after a reset has
-no occurrence before it, so ``OCC_SPACING`` is counted from the prefetch request of the reset.
+for it, so it must fall at least 31 cycles (``PUB_LEAD``) before the first beat, and the
+occurrence before it must be of the preceding group. At ``CFG_REDUCED`` that occurrence must
+have begun at least 24 cycles earlier (``OCC_SPACING``). At ``CFG_DEFAULT`` the occurrence must
+have started clear.
 
 Every occurrence records whether it started clear (``Occurrence.clear``). With P the occurrence
 before it, it did when P began at least as many cycles earlier as one of these rows gives:
@@ -195,22 +194,29 @@ before it, it did when P began at least as many cycles earlier as one of these r
      - 24
      - P started clear, and no publication of the group after P's group while P ran
    * - ``CLEAR_PUBLISHED_SPACING``
-     - 68
-     - every publication of the group after P's group while P ran came at least
-       ``CLEAR_PUB_LEAD`` (31) cycles before the occurrence's first beat
+     - 72
+     - one publication of the group after P's group while P ran, at least ``CLEAR_PUB_LEAD``
+       (31) cycles before the occurrence's first beat
+   * - ``CLEAR_PUBLISHED_CLEAR_SPACING``
+     - 40
+     - P started clear, and one such publication as in the row above
 
-P ran from its first beat up to and including the first beat of the occurrence after it. The
-group after the last group of N_PRB is group 0. The first occurrence after either reset started
-clear when it began at least ``CLEAR_RESET_SPACING`` (24) cycles after the first cycle out of
-reset, which is the cycle that starts at the second rising edge after ``rst_n`` rises, or the
-19th cycle after the completion cycle of the write that starts a soft reset.
+Two publications of that group while P ran leave the occurrence not clear. P ran from its first
+beat up to and including the first beat of the occurrence after it. The group after the last
+group of N_PRB is group 0. The first occurrence after either reset started clear when it began
+at least ``CLEAR_RESET_SPACING`` (24) cycles after the first cycle out of reset, which is the
+cycle that starts at the second rising edge after ``rst_n`` rises, or the 19th cycle after the
+completion cycle of the write that starts a soft reset.
 
 The model knows a publication only as a window, from the job's last CE beat, or from the cycle
 after the releasing beat for a held commit, to its latest publication bound. A window that
-overlaps P's run counts as a publication while P ran, and only its latest bound is compared
-with the 31 cycles. An occurrence that may not have started clear is taken as not clear, so the
-occurrence after it stays ``either`` unless its own spacing suffices. A commit that timed out,
-or whose release has not been seen, has published nothing.
+overlaps P's run counts as a publication while P ran, two such windows count as two
+publications, and only a window's latest bound is compared with the 31 cycles. An occurrence
+that may not have started clear is taken as not clear, so the occurrence after it stays
+``either`` unless its own spacing suffices. A commit that timed out, or whose release has not
+been seen, has published nothing. Because the windows of a job are as wide as the weight
+latency, a publication inside a P that started clear is tested on the rule alone
+(``test_clear_rule_with_publications_while_p_ran``).
 
 H slots and uplink jobs
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1831,7 +1837,8 @@ are checked at both configurations. No test is skipped at either configuration.
        with every occurrence loaded, group 0 24 cycles after the partial last group included;
        a symbol cut after one subcarrier and a lone beat breaking the chain, and the chain
        whole again after an occurrence of 51 cycles and not after one of 50; a publication of
-       the group after P's while P ran, at 67 and 68 cycles and at 30 and 31 cycles before the
-       next occurrence, also for the group after the last; a publication of P's own group
-       while P ran; the first occurrence 23 and 24 cycles after a soft reset and after
-       ``rst_n``
+       the group after P's while P ran, P not clear, at 71 and 72 cycles and at 30 and 31
+       cycles before the next occurrence, also for the group after the last; the clear rule on
+       its own at 24, 39, 40, 50, 51, 71 and 72 cycles with none, one or two publications; a
+       publication of P's own group while P ran; the first occurrence 23 and 24 cycles after a
+       soft reset and after ``rst_n``

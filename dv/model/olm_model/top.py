@@ -29,16 +29,17 @@ PREFETCH_MARGIN = 24
 # and the occurrence before it was of the preceding group and began this long before it
 PUB_LEAD = 31
 OCC_SPACING = 24 if structs.CFG_NAME == "CFG_REDUCED" else 51
-# At CFG_DEFAULT an occurrence finds its version CLEAR_SPACING cycles after the one before it
-# when that one started clear. An occurrence starts clear when the one before it (P) began
-# CLEAR_QUIET_SPACING cycles earlier, or CLEAR_SPACING cycles earlier and started clear itself,
-# with no publication of the group after P's group from P's first beat on, or
-# CLEAR_PUBLISHED_SPACING cycles earlier with every such publication CLEAR_PUB_LEAD cycles before
-# its own first beat. The first occurrence after a reset starts clear when it begins
-# CLEAR_RESET_SPACING cycles after the first cycle out of reset.
+# At CFG_DEFAULT an occurrence finds its version only when it starts clear. It starts clear when
+# the one before it (P) began CLEAR_QUIET_SPACING cycles earlier, or CLEAR_SPACING cycles earlier
+# and started clear itself, with no publication of the group after P's group from P's first beat
+# on. With one such publication, CLEAR_PUB_LEAD cycles or more before its own first beat, the
+# figures are CLEAR_PUBLISHED_SPACING and CLEAR_PUBLISHED_CLEAR_SPACING. The first occurrence
+# after a reset starts clear when it begins CLEAR_RESET_SPACING cycles after the first cycle out
+# of reset.
 CLEAR_SPACING = 24 if structs.CFG_NAME == "CFG_DEFAULT" else OCC_SPACING
 CLEAR_QUIET_SPACING = 51
-CLEAR_PUBLISHED_SPACING = 68
+CLEAR_PUBLISHED_SPACING = 72
+CLEAR_PUBLISHED_CLEAR_SPACING = 40
 CLEAR_PUB_LEAD = 31
 CLEAR_RESET_SPACING = 24
 # Uplink commits publish one after another in issue order, so an uplink commit released from its
@@ -1597,7 +1598,6 @@ class TopModel:
         layers = table.entries[group]["ul_layers"] if table is not None and group < NUM_GROUPS else 0
         version = self.required_version(slot, symbol, group) if group < NUM_GROUPS else None
         request = self.awaited_cycle if self.awaited == group else None
-        previous = self.occurrence
         occ = Occurrence(slot, symbol, group, cycle, layers, version, request)
         occ.clear = self._starts_clear(cycle)
         occ.next_group = 0 if group >= self.last_group else group + 1
@@ -1623,7 +1623,7 @@ class TopModel:
                 elif job.uncertain:
                     occ.outcome = "either"
                 elif job.state == "published" and job.publish_by + PUB_LEAD <= cycle and \
-                        self._spaced(previous, request, cycle):
+                        self._spaced(occ, request, cycle):
                     occ.outcome = "weights"
                 else:
                     occ.outcome = "either"
@@ -1639,11 +1639,11 @@ class TopModel:
         self.awaited_cycle = cycle
 
     @staticmethod
-    def _spaced(previous, request, cycle):
+    def _spaced(occ, request, cycle):
         """True when the request for the group came early enough for its prefetch."""
-        if request + OCC_SPACING <= cycle:
-            return True
-        return previous is not None and previous.clear and request + CLEAR_SPACING <= cycle
+        if structs.CFG_NAME == "CFG_REDUCED":
+            return request + OCC_SPACING <= cycle
+        return occ.clear and request + CLEAR_SPACING <= cycle
 
     def _starts_clear(self, cycle):
         """True when an occurrence whose first beat is in this cycle starts clear."""
@@ -1654,8 +1654,10 @@ class TopModel:
         windows = self._publications(previous.next_group, previous.first_cycle, cycle)
         if not windows:
             return spacing >= CLEAR_QUIET_SPACING or (previous.clear and spacing >= CLEAR_SPACING)
-        return spacing >= CLEAR_PUBLISHED_SPACING and \
-            all(high + CLEAR_PUB_LEAD <= cycle for _, high in windows)
+        if len(windows) > 1 or windows[0][1] + CLEAR_PUB_LEAD > cycle:
+            return False
+        return spacing >= CLEAR_PUBLISHED_SPACING or \
+            (previous.clear and spacing >= CLEAR_PUBLISHED_CLEAR_SPACING)
 
     def _publications(self, group, first, last):
         """Windows (earliest, latest cycle) of the publications of the group that may fall

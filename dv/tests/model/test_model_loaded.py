@@ -1,4 +1,5 @@
 import sys
+import types
 from pathlib import Path
 
 import pytest
@@ -7,7 +8,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from olm_model import channels, structs  # noqa: E402
 from olm_model.structs import SC_PER_GROUP, SC_PER_PRB  # noqa: E402
-from olm_model.top import (CLEAR_PUB_LEAD, CLEAR_PUBLISHED_SPACING,  # noqa: E402
+from olm_model.top import (CLEAR_PUB_LEAD, CLEAR_PUBLISHED_CLEAR_SPACING,  # noqa: E402
+                           CLEAR_PUBLISHED_SPACING,
                            CLEAR_QUIET_SPACING, CLEAR_RESET_SPACING, CLEAR_SPACING, OCC_SPACING,
                            PUB_LEAD, SOFT_RST_CYCLES, SUSTAINED_GROUP_CYCLES, WEIGHT_LATENCY,
                            TopModel, alloc_words)
@@ -174,7 +176,8 @@ def test_chain_recovers_after_a_long_occurrence(length, recovered):
 
 
 def published_while_running(n_prb, previous_group, spacing, lead):
-    """P of previous_group in symbol 4, X of the group after it spacing cycles later and O of
+    """P of previous_group in symbol 4 right after a two-beat occurrence of the same group in
+    symbol 3, X of the group after it spacing cycles later and O of
     the group after that CLEAR_SPACING cycles after X, each two beats long. X's group is
     published again so that its latest publication bound falls lead cycles before X. Returns
     P, X and O."""
@@ -196,6 +199,9 @@ def published_while_running(n_prb, previous_group, spacing, lead):
     x_first = bound + lead
     p_first = x_first - spacing
     assert p_first > stream.cycle + CLEAR_QUIET_SPACING
+
+    # a two-beat occurrence just before P, so that P does not start clear
+    stream.beats(3, previous_group, count=BEATS_PER_SC, at=p_first - BEATS_PER_SC)
     stream.beats(symbols[0], previous_group, count=BEATS_PER_SC, at=p_first)
     stream.beats(symbols[1], after, count=BEATS_PER_SC, at=x_first)
     stream.beats(symbols[2], following, count=BEATS_PER_SC, at=x_first + CLEAR_SPACING)
@@ -216,13 +222,52 @@ def published_while_running(n_prb, previous_group, spacing, lead):
     (CLEAR_QUIET_SPACING, CLEAR_QUIET_SPACING + 1, True),
 ])
 def test_publication_of_the_next_group_while_p_ran(previous_group, spacing, lead, clear):
-    """At 8 PRBs the group after group 1 is group 0. In the last case the publication bound
-    is the cycle before P's first beat, and in the one before it that beat's cycle."""
+    """P follows a two-beat occurrence, so P itself does not start clear. At 8 PRBs the group
+    after group 1 is group 0. In the last case the publication bound is the cycle before P's
+    first beat, and in the one before it that beat's cycle. At CFG_DEFAULT X finds its version
+    only when it starts clear, which with a publication while P ran takes
+    CLEAR_PUBLISHED_SPACING cycles, more than the 51 of a P without one."""
     p, x, o = published_while_running(8, previous_group, spacing, lead)
+    assert not p.clear
     assert x.clear == clear
-    assert x.outcome == ("weights" if lead >= PUB_LEAD else "either")
+    if DEFAULT:
+        assert x.outcome == ("weights" if clear else "either")
+    else:
+        assert x.outcome == ("weights" if lead >= PUB_LEAD else "either")
     assert o.outcome == ("weights" if clear else chained("either"))
-    assert p.outcome == "weights"
+
+
+ONE_PUBLICATION = [(100, 200 - 31)]
+
+
+@pytest.mark.parametrize("spacing, windows, if_p_clear, if_p_not_clear", [
+    (24, [], True, False),
+    (50, [], True, False),
+    (51, [], True, True),
+    (40, ONE_PUBLICATION, True, False),
+    (39, ONE_PUBLICATION, False, False),
+    (71, ONE_PUBLICATION, True, False),
+    (72, ONE_PUBLICATION, True, True),
+    (72, [(100, 200 - 30)], False, False),
+    (72, [(100, 120), (130, 140)], False, False),
+])
+def test_clear_rule_with_publications_while_p_ran(monkeypatch, spacing, windows, if_p_clear,
+                                                  if_p_not_clear):
+    """The rule of a clear start on its own: an occurrence at cycle 200, spacing cycles after
+    P, with the publications of the group after P's group while P ran given as windows
+    (earliest, latest cycle). The streams of the other tests leave the model's publication
+    windows too wide for a publication inside a clear P."""
+    for p_clear, wanted in ((True, if_p_clear), (False, if_p_not_clear)):
+        model = TopModel()
+        model.occurrence = types.SimpleNamespace(first_cycle=200 - spacing, clear=p_clear,
+                                                 next_group=3)
+        seen = []
+        monkeypatch.setattr(model, "_publications",
+                            lambda group, first, last: seen.append((group, first, last)) or windows)
+        assert model._starts_clear(200) == wanted, (p_clear, spacing, windows)
+        assert seen == [(3, 200 - spacing, 200)]
+    assert (CLEAR_SPACING, CLEAR_QUIET_SPACING, CLEAR_PUBLISHED_SPACING,
+            CLEAR_PUBLISHED_CLEAR_SPACING, CLEAR_PUB_LEAD) == (24, 51, 72, 40, 31)
 
 
 def test_publication_of_p_own_group_while_p_ran():
