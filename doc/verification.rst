@@ -91,8 +91,9 @@ either:
   group's last beat (the specification's weight latency), after the end of the hold of the
   previous commit, and after the release of its own hold (the reader reaching the group in the
   DMRS symbol or moving past it), and this was at least 31 cycles before the occurrence's first
-  beat, and the occurrence before it was of the preceding group and began early enough for the
-  prefetch (reference model document, section Uplink occurrences).
+  beat, and the occurrence before it was of the preceding group. At ``CFG_REDUCED`` that
+  occurrence also began at least 24 cycles before it, and at ``CFG_DEFAULT`` the occurrence
+  started clear (reference model document, section Uplink occurrences).
 * Either: every other case, and every group whose CE may have found no free H slot. The
   scoreboard accepts both outcomes, but all subcarriers of the occurrence must agree.
 
@@ -1317,8 +1318,8 @@ Partial last group
 The tests in ``dv/tests/top/top_partial_cocotb.py`` run at both configurations through the
 entries ``test_top_partial[<test>]`` and ``test_top_partial_reduced[<test>]`` of
 ``test_top_partial.py``, one simulation each. They send well-formed antenna streams in which
-group 0 follows a last group of 12 or 24 subcarriers by 24 to 50 cycles, fewer than the 51 cycles
-that the interface specification asks for at ``CFG_DEFAULT``. Each version is published long
+group 0 follows a last group of 12 or 24 subcarriers by 24 to 50 cycles, so that at
+``CFG_DEFAULT`` it finds its weights only through a clear start. Each version is published long
 before its occurrences (the last CE beat of the group at least 2,031 cycles before the first
 beat, which the test checks on the stream it sent). The tests decide from that stream that
 every occurrence with layers is detected, and they read the outcome from ``flags`` and ``ver`` at

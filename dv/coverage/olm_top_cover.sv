@@ -321,8 +321,8 @@ module olm_top_cover
   end
 
   // Uplink occurrences at the antenna port, kept by slot, symbol and group until their outputs
-  // leave. The spacing counts from the first beat of the occurrence before, and 24 to 50 cycles
-  // is below the 51 that the present rule asks for at CFG_DEFAULT.
+  // leave. The spacing counts from the first beat of the occurrence before, and at CFG_DEFAULT
+  // 24 to 50 cycles is loaded only through a clear start.
   localparam int unsigned SC_PER_GROUP = SC_PER_PRB * CFG.prb_per_group;
   localparam int unsigned SHORT_GAP_FIRST = 24;
   localparam int unsigned SHORT_GAP_LAST = 50;
