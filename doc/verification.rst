@@ -1311,6 +1311,87 @@ may have found no H slot, the tests require the version at the port.
      - ``WLAT_MAX`` 0xFFFF, ``TIMEOUT_CNT`` 0, the held version in use from the symbol after its
        DMRS symbol
 
+Uplink H slots at the sustained rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/top/top_slots_cocotb.py`` run through the entries
+``test_top_slots[<test>-<configuration>]`` of ``test_top_slots.py``. Each sends the uplink CE
+groups of a DMRS symbol at 273 PRBs (69 groups) at exactly one group per 190 cycles, with the
+beats of a group spread at the test's spacing, and a burst of eight downlink CE groups just
+before the first uplink group. Unless the table says otherwise, a downlink CE group follows in
+the cycles left in every 190-cycle period, so that ``s_ce`` carries two groups per 190 cycles and
+a downlink job is left at every uplink group, which the test checks with ``RETIRE_DL_CNT`` and
+``DL_CE_DROP_CNT[0]`` read once per period. A period without room for a downlink group, and the
+one after it, are not checked. The data symbol after each DMRS symbol runs at one beat per cycle
+from the start of its symbol (symbols about 13,166 cycles apart), and the CE groups start as late as
+lets every group of it begin 2,039 cycles or more after its last CE beat. Every CE group comes
+after the antenna beats of its group in the DMRS symbol, so no publication is held.
+
+Each test requires that no uplink group is dropped (every ``CE_DROP_CNT[c]`` 0, no
+``CE_DROP_INFO`` read after an uplink group naming direction 0, ``RETIRE_UL_CNT`` equal to the
+uplink groups), ``WLAT_MAX`` of at most 2,000, every occurrence of the data symbol after each
+DMRS symbol, and of the second DMRS symbol, with the version of its DMRS at the port, every
+output equal to the model's bit for bit, and no downlink drop other than ``NO_SLOT``, whose count
+is recorded with ``WLAT_MAX`` and ``WLAT_DL_MAX`` in the run's measured values. The model leaves
+an uplink group open when its last CE beat comes a few cycles after the one before it (a wide
+group followed by a narrow one), because it bounds each commit also by the commit before it,
+so the test checks the version at the port itself. At ``CFG_REDUCED`` two layers and small
+units give weight latencies near 300 cycles, far from the H slot limit, so the slot limit is
+reached only at ``CFG_DEFAULT``. CI runs the six tests at ``CFG_REDUCED`` and
+``slots_widest_two_dmrs`` at ``CFG_DEFAULT``. The other rows at ``CFG_DEFAULT`` are marked
+``release``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - test
+     - stimulus
+     - ``CFG_DEFAULT``
+   * - ``slots_full_rate``
+     - every group at the most layers, beats back to back, each downlink group right after the
+       uplink group, ``DL_INFLIGHT`` 7
+     - passes (release)
+   * - ``slots_full_rate_dl_before``
+     - as ``slots_full_rate`` with each downlink group ending in the cycle before the next
+       uplink group, and the DMRS symbol at one beat every two cycles
+     - passes (release)
+   * - ``slots_spacing_sweep``
+     - the most layers, spacings 1, 6, 2, 5, 3, 4 in turn (1 to 63 at ``CFG_REDUCED``), a
+       group without room for a downlink group taking a one-layer one from the period before
+     - known failure (release)
+   * - ``slots_spacing_4``, ``slots_spacing_5``
+     - the most layers at spacing 4 and 5 throughout (last beat 124 and 155 cycles after the
+       first), a downlink group of up to 16 layers in every period
+     - ``slots_spacing_4`` passes, ``slots_spacing_5`` is a known failure (release)
+   * - ``slots_widest_two_dmrs``
+     - DMRS symbols 3 and 5, the most layers at the widest spacing that leaves room for a
+       one-layer downlink group (6, or 62 at ``CFG_REDUCED``), ``DL_INFLIGHT`` 16
+     - known failure (CI)
+   * - ``slots_mixed_two_dmrs``
+     - DMRS symbols 2 and 4, random layer counts and spacings up to the widest for each, random
+       downlink layer counts that fit, ``DL_INFLIGHT`` 16
+     - known failure (release)
+   * - ``slots_kbest``
+     - every group K-best with 1 to 4 layers in turn (1 and 2 at ``CFG_REDUCED``), random
+       modulation orders and spacings
+     - known failure (release)
+   * - ``slots_widest_alone``
+     - the most layers at spacing 6, no downlink group
+     - passes (release)
+   * - ``slots_widest_after_downlink``, ``slots_widest_after_downlink_serial``
+     - the most layers at spacing 6, 20 downlink groups of 16 layers at one per 190 cycles
+       just before the uplink groups and none between them, so that ``s_ce`` keeps to one group
+       per 190 cycles, with ``DL_INFLIGHT`` 7 and 1
+     - passes (release)
+
+The known failures all drop uplink groups as ``NO_SLOT`` at ``CFG_DEFAULT``. With a downlink
+group in every period the uplink weight latency is 1,390 to 1,520 cycles, and an uplink group
+holds its H slot from its first CE beat until its job retires. Groups whose beats span 155 cycles
+(spacing 5 at 16 layers) or more can therefore still hold eight slots when the next uplink group
+arrives 8 x 190 = 1,520 cycles after the first of them, and that group is dropped. At a span of
+124 cycles no group was dropped.
+
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1567,6 +1648,14 @@ Measured targets
      - at most 2,000 cycles
      - 1,434 cycles at 273 PRBs with a full SRS symbol interleaved
      - ``mixed_full_carrier``
+   * - uplink groups dropped at one uplink group per 190 cycles with a downlink group in every
+       period, 273 PRBs
+     - none
+     - none with the beats of each group within 124 cycles (``WLAT_MAX`` 1,392 to 1,409), 2 to
+       14 dropped as ``NO_SLOT`` with wider groups (``WLAT_MAX`` 1,453 to 1,523), none at any
+       spacing while ``s_ce`` keeps to one group per 190 cycles (``WLAT_MAX`` 984 and 1,131)
+     - ``slots_widest_two_dmrs`` (``make test``), the other ``slots_*`` tests at
+       ``CFG_DEFAULT`` (``make release-tests``)
    * - downlink weight latency, ``WLAT_DL_MAX``
      - none specified
      - 967 cycles for a full SRS symbol alone, 4,404 cycles with uplink DMRS groups interleaved

@@ -142,6 +142,8 @@ the specification's rule where there is one.
 | precoding latency, layer beat to its last antenna beat | constant, at most 48 cycles | 46 cycles on every output (45 at `CFG_REDUCED`) | `make test` |
 | uplink weight latency at one group per 190 cycles, with downlink jobs pending | at most 2,000 cycles | 978 cycles at 273 PRBs alone, 982 cycles with one CE group of either direction every 190 cycles, 1,386 cycles in the sequencer testbench with a downlink job always pending | `make release-tests` (`full_carrier`, `spec_mixed_weight_latency_190`), `make test` (`full_rate_uplink_with_downlink`) |
 | uplink weight latency with CE groups of both directions at twice that rate | not stated | 1,434 cycles, with 36 of 69 downlink groups dropped as `NO_SLOT` | `make test` (`mixed_full_carrier`) |
+| uplink groups dropped at one uplink group per 190 cycles, 273 PRBs, a downlink CE group in every 190 cycles | none | none with each group's beats within 124 cycles (`WLAT_MAX` 1,392 to 1,409), 2 to 14 dropped as `NO_SLOT` with beats spread over 155 cycles or more (`WLAT_MAX` 1,453 to 1,523, Known issues) | `make test` (`slots_widest_two_dmrs`), `make release-tests` (other `slots_*` tests) |
+| the same with `s_ce` at one group per 190 cycles over both directions, beats spread over 186 cycles | none | none (`WLAT_MAX` 984, and 1,131 with downlink jobs left from a run before the uplink groups) | `make release-tests` (`slots_widest_alone`, `slots_widest_after_downlink*`) |
 | uplink weight latency with every group K-best, one group per 190 cycles, downlink job pending | at most 2,000 cycles | 1,042 cycles (`WLAT_MAX`) | `make test` (`kbest_weight_latency`) |
 | missing-weights events with data one symbol after DMRS | none | none at 48 and 273 PRBs, with and without downlink jobs, and with every group K-best | `make test` |
 | K-best LLR beats against the model | bit for bit | bit for bit in every top-level and `olm_kbest` unit test, both configurations, and at 273 PRBs with four layers of 256-QAM | `make test`, `make release-tests` (`kbest_full_carrier`) |
@@ -207,6 +209,16 @@ reset's assertion of the datapath reset into the registers on the system reset
 ## Known issues
 
 None of these corrupts data or stops the block.
+
+- At `CFG_DEFAULT`, uplink CE groups at one per 190 cycles whose beats are spread over 155 cycles
+  or more (spacing 5 at 16 layers), with a downlink CE group in every 190-cycle period, lose
+  uplink groups as `NO_SLOT`. The uplink weight latency is then about 1,450 to 1,520 cycles, and
+  each group holds its H slot from its first CE beat until its job retires, so eight groups can
+  still hold slots when the next one arrives. The requirements allow no such drop, and the data
+  of those groups in the next symbol are output as missing. `test_top_slots` marks
+  `slots_widest_two_dmrs`, `slots_spacing_sweep`, `slots_spacing_5`, `slots_mixed_two_dmrs`
+  and `slots_kbest` at `CFG_DEFAULT` as known failures (`doc/verification.rst`, Uplink H slots
+  at the sustained rate).
 
 - K-best LLRs are within -30 dB of the float64 K-best for only 55.9% to 84.4% of the groups of a
   class (target 99%), because a near tie at the eighth survivor, or a centre on a grid level,
