@@ -142,6 +142,8 @@ the specification's rule where there is one.
 | precoding latency, layer beat to its last antenna beat | constant, at most 48 cycles | 46 cycles on every output (45 at `CFG_REDUCED`) | `make test` |
 | uplink weight latency at one group per 190 cycles, with downlink jobs pending | at most 2,000 cycles | 978 cycles at 273 PRBs alone, 982 cycles with one CE group of either direction every 190 cycles, 1,386 cycles in the sequencer testbench with a downlink job always pending | `make release-tests` (`full_carrier`, `spec_mixed_weight_latency_190`), `make test` (`full_rate_uplink_with_downlink`) |
 | uplink weight latency with CE groups of both directions at twice that rate | not stated | 1,434 cycles, with 36 of 69 downlink groups dropped as `NO_SLOT` | `make test` (`mixed_full_carrier`) |
+| uplink groups dropped at one uplink group per 190 cycles, 273 PRBs, a downlink CE group in every 190 cycles | none | none with each group's beats within 124 cycles (`WLAT_MAX` 1,392 to 1,409), 2 to 14 dropped as `NO_SLOT` with beats spread over 155 cycles or more (`WLAT_MAX` 1,453 to 1,523, Known issues) | `make test` (`slots_widest_two_dmrs`), `make release-tests` (other `slots_*` tests) |
+| the same with `s_ce` at one group per 190 cycles over both directions, beats spread over 186 cycles | none | none (`WLAT_MAX` 984, and 1,131 with downlink jobs left from a run before the uplink groups) | `make release-tests` (`slots_widest_alone`, `slots_widest_after_downlink*`) |
 | uplink weight latency with every group K-best, one group per 190 cycles, downlink job pending | at most 2,000 cycles | 1,042 cycles (`WLAT_MAX`) | `make test` (`kbest_weight_latency`) |
 | missing-weights events with data one symbol after DMRS | none | none at 48 and 273 PRBs, with and without downlink jobs, and with every group K-best | `make test` |
 | K-best LLR beats against the model | bit for bit | bit for bit in every top-level and `olm_kbest` unit test, both configurations, and at 273 PRBs with four layers of 256-QAM | `make test`, `make release-tests` (`kbest_full_carrier`) |
@@ -207,6 +209,18 @@ reset's assertion of the datapath reset into the registers on the system reset
 ## Known issues
 
 None of these corrupts data or stops the block.
+
+- At `CFG_DEFAULT`, uplink CE groups at one per 190 cycles whose beats are spread over 155 cycles
+  or more (spacing 5 at 16 layers), with a downlink CE group in every 190-cycle period as well,
+  lose uplink groups as `NO_SLOT`, and the data of those groups in the next symbol are output as
+  missing. The uplink weight latency is then about 1,450 to 1,520 cycles, and each group holds its
+  H slot from its first CE beat until its job retires, so eight groups can still hold slots when
+  the next one arrives. The interface specification limits `s_ce` to one group per 190 cycles
+  over both directions, at which no group is dropped, but the requirements' "one group per 190
+  cycles with a downlink job pending" can also be read to include this load. `test_top_slots`
+  marks `slots_widest_two_dmrs`, `slots_spacing_sweep`, `slots_spacing_5`,
+  `slots_mixed_two_dmrs` and `slots_kbest` at `CFG_DEFAULT` as known failures
+  (`doc/verification.rst`, Uplink H slots at the sustained rate).
 
 - K-best LLRs are within -30 dB of the float64 K-best for only 55.9% to 84.4% of the groups of a
   class (target 99%), because a near tie at the eighth survivor, or a centre on a grid level,
@@ -300,10 +314,8 @@ None of these corrupts data or stops the block.
   reaches. The 64 cycles are not a bound of an unheld commit, because uplink prefetches may take
   the weight store's RAM port for 17 of every 24 cycles, so a downlink job may then pass early and
   delay the uplink jobs behind it by one inversion slot.
-- The model gives an uplink group an H slot for certain at the sustained rate of one uplink group
-  per 190 cycles only while no uplink publication is held, a rule taken from the requirements'
-  load and not from a bound of the specification. Downlink groups at that rate alone are still
-  left open for `NO_SLOT`.
+- The interface specification promises an H slot at one CE group per 190 cycles to uplink groups
+  only, so the model still leaves downlink groups at that rate open for `NO_SLOT`.
 - olm_wform_record keeps the job, `noise_recip` and `bias` of every result buffer, although only
   the group being formed reads them, so they grew with the eight buffers.
 - The model takes an uplink occurrence as missing for certain when a zero-layer beat of its group
