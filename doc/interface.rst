@@ -1055,10 +1055,11 @@ H slots. ``DL_POWER`` is the power to which the strongest antenna of a downlink 
 normalized, as given in the weight formation document.
 
 ``DL_SWITCH`` sets how many symbols after its SRS a downlink version is used (section Downlink
-versions). Its reset value of 4 leaves room for one symbol of channel estimation and the weight
-latency after the SRS, and for the downlink stream to run up to three symbols ahead of the air
-interface. A downlink stream that leads by more needs a larger value, or its first occurrences
-after an SRS find the new version not yet loaded. ``DL_SWITCH`` can be written while traffic
+versions). Its reset value of 4 leaves three symbols between the end of the SRS symbol and the
+first use of its version. With the CE groups sent at one per 190 cycles in the symbol after the
+SRS and a weight latency of 2,000 cycles, the downlink stream can then run up to about 2.8
+symbols ahead of the air interface. A downlink stream that leads by more needs a larger value, or
+its first occurrences after an SRS find the new version not yet loaded. ``DL_SWITCH`` can be written while traffic
 runs, and the write applies as given in section Downlink versions.
 
 An uplink publication that the weight store has held for ``HOLD_TIMEOUT`` cycles without a
@@ -1411,7 +1412,7 @@ Errors and events
      - dropped
      - ``DL_OVERFLOW``, ``DL_OV_INFO``, ``DL_OVERFLOW_CNT``
    * - weights missing at a group's first beat
-     - zeros with the missing flag on every subcarrier of the group in that symbol
+     - zeros with the missing flag on every subcarrier of the occurrence
      - ``MISSING``, ``MISSING_CNT`` (uplink) or ``DL_MISSING``, ``DL_MISSING_CNT`` (downlink)
    * - pivot below threshold
      - flag, or discard with ``PIVOT.SKIP``

@@ -153,7 +153,7 @@ the specification's rule where there is one.
 | downlink missing events 2,000 cycles or more after the SRS CE group | none (specification) | none in DDDSU frames at 14 and 273 PRBs | `make test` |
 | the same, a full SRS symbol at one group per 190 cycles beside an uplink commit held for `HOLD_TIMEOUT` | none (specification) | none, and no CE group dropped, at 64 PRBs (`CFG_DEFAULT`) and 273 PRBs (`CFG_REDUCED`) | `make test` (`dl_srs_symbol_beside_held_ul`) |
 | the same, CE groups of both directions alternating at one group per 190 cycles beside that hold | none (specification) | none, no downlink CE group dropped, uplink groups dropped as `NO_SLOT` from the eighth behind the held one, at 168 PRBs (`CFG_DEFAULT`) and 273 PRBs (`CFG_REDUCED`) | `make test` (`dl_mixed_beside_held_ul`) |
-| output backlog after a 600-cycle stall with input at full rate | drained at one beat per cycle (specification) | uplink backlog gone within 660 cycles and no drop in a second stall, no idle downlink output cycle while a subcarrier waits | `make test` (`ul_fifo_drain_after_stall`, `dl_fifo_no_idle_at_gaps`) |
+| output backlog after a 600-cycle stall with input at full rate | drained at one beat per cycle (uplink and downlink apply documents) | uplink backlog gone within 660 cycles and no drop in a second stall, no idle downlink output cycle while a subcarrier waits | `make test` (`ul_fifo_drain_after_stall`, `dl_fifo_no_idle_at_gaps`) |
 | uplink groups within -40 dB of float64 MMSE, 1,000 per class | at least 99% | 99.3% (nearly colocated) to 100.0% | `make accuracy` |
 | downlink groups within -40 dB of float64 RZF, 1,000 per class | at least 99% | 99.7% (nearly colocated) to 100.0% | `make accuracy` |
 | error vector of RTL outputs, nearly colocated and 20 dB spread, 16 groups per direction | -40 dB | uplink -68.8 to -47.3 dB, downlink -69.4 to -54.6 dB | `make test` |
@@ -309,13 +309,43 @@ None of these corrupts data or stops the block.
   six commits at both configurations, but the 64 cycles allow only two prefetches of 17 cycles
   during one commit, which a stream of one-PRB groups back to back (a prefetch every 24 cycles)
   can exceed.
-- A downlink job passes posted uplink jobs only once six uplink jobs are in flight and an uplink
+- A downlink job passes posted uplink jobs once six uplink jobs are in flight and an uplink
   COMMIT has waited 64 cycles (`COMMIT_HELD_CYCLES`), which a commit held by the weight store
   reaches. The 64 cycles are not a bound of an unheld commit, because uplink prefetches may take
-  the weight store's RAM port for 17 of every 24 cycles, so a downlink job may then pass early and
-  delay the uplink jobs behind it by one inversion slot.
+  the weight store's RAM port for 17 of every 24 cycles. A downlink job may then pass without a
+  held publication, which departs from the interface specification (section Channel-estimate
+  groups), and delay the uplink jobs behind it by one inversion slot.
 - The interface specification promises an H slot at one CE group per 190 cycles to uplink groups
   only, so the model still leaves downlink groups at that rate open for `NO_SLOT`.
+- At `CFG_DEFAULT` group 0 of a data symbol one symbol after its DMRS can be missing when the last
+  group of the DMRS symbol runs for 31 to 39 cycles (a pause of about 10 cycles after it at one
+  beat per cycle) and group 0's new version is published while it runs. The prefetch backlog of
+  the weight store then needs up to 37 cycles, so the design can miss an occurrence that the
+  requirements forbid. The interface specification states the condition, and no test places a
+  publication in that window.
+- A reading of the interface specification against the requirements, with no stimulus run, left
+  these points open:
+  - "sustained" in the `s_ce` rate is not defined, so a CE source that sends the partial last
+    group at 273 PRBs about 48 cycles after group 67 is not told whether the 2,000 cycles and the
+    H slot rule still hold. Channel-estimate groups gives the 2,000 cycles with no rate
+    condition, the Latency table only at one group per 190 cycles.
+  - The output FIFOs' drain rate (one beat per cycle) is given in the apply documents only, so a
+    user cannot work out from the specification how long a series of stalls may last.
+  - The inputs that make the weight store hold an uplink publication are given in the weight
+    store document only. A DMRS symbol left out of `s_ul_ant` while its CE groups arrive holds
+    group 0, and from the ninth group on uplink groups are dropped as `NO_SLOT`, which the
+    requirements' 2,000 cycles do not allow for.
+  - The occurrence whose first beat releases a held publication falls under the general rule, so
+    it may be missing although its old version was loaded, and the release 3 cycles after that
+    beat sits on the edge of "not published again until 3 cycles after that beat".
+  - `WLAT_MAX` runs from the sequencer's take to retirement, and the specification relates
+    neither end to the last CE beat or to the publication, so it measures the 2,000-cycle target
+    only through the sequencer document. Whether a job discarded after `HOLD_TIMEOUT` enters it
+    is not stated.
+  - The specification allows downlink groups to be dropped as `NO_SLOT` in a full-rate SRS
+    symbol, because a downlink job may take 2,000 cycles and each direction holds eight slots.
+  - The cycle in which an output beat reaches its FIFO is not given, so the dropped range of an
+    output overflow cannot be checked to the subcarrier (`doc/verification.rst`, Open points).
 - olm_wform_record keeps the job, `noise_recip` and `bias` of every result buffer, although only
   the group being formed reads them, so they grew with the eight buffers.
 - The model takes an uplink occurrence as missing for certain when a zero-layer beat of its group
