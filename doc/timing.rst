@@ -2987,6 +2987,11 @@ inside was not run. The paths most likely to be long are the queue read, layer s
 20 x 16 product of the first cycle, the subtract and square at the start of each level, the rank
 count and 32-way survivor select of each selection, and the 26 x 20 product of ``α_i``.
 
+The same command was started again on commit ``8d297a7`` with 2 threads. After about four hours
+it was still in the ABC mapping of the first ``olm_kbest_select`` instance, at about 6 GB, when
+the machine was stopped, and its log was lost with it. The unit therefore still has no
+synthesis result.
+
 Runs with the reset assertion timed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

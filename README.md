@@ -235,9 +235,11 @@ None of these corrupts data or stops the block.
   close pair. The float64 evaluation's search, with the layers ordered before the factorization
   and a whole 6 x 6 root box, meets it in float64 but changes olm_gram or olm_inv, the sequencer
   and olm_wform and was not built (`doc/model.rst`, K-best evaluation).
-- `olm_kbest` has no synthesis result, so its timing at 368.64 MHz is not known: its
-  `make synth` run was stopped after 1 h 44 min in ABC mapping to leave the machine to CI, and the
-  full-size timing of `olm_top` above predates it (`doc/timing.rst`, Synthesis of `olm_kbest`).
+- `olm_kbest` has no synthesis result, so its timing at 368.64 MHz is not known. One
+  `make synth` run was stopped after 1 h 44 min in ABC mapping to leave the machine to CI, and a
+  second one was still in ABC mapping after about four hours when the machine was stopped. The
+  full-size timing of `olm_top` above predates the unit (`doc/timing.rst`, Synthesis of
+  `olm_kbest`).
 - A weak layer of a 20 dB spread in 64- or 256-QAM at low SNR misses -30 dB against the float64
   K-best (`test_model_kbest_top.py::test_weak_layer_against_float_kbest`, a known failure), for
   the reasons of the two items above and the 16-bit estimate that enters its centre.
