@@ -607,3 +607,52 @@ structures of olm_wform that this change added.
        is held until it is accepted.
      - ``wform``: ``test_wform_both_ports``, with the assertions ``a_end_order`` and
        ``a_rsp_hold``
+
+Review of the uplink loaded rule and the H slot rule
+----------------------------------------------------
+
+The rules of the interface specification for a loaded uplink occurrence and for H slots were
+read against the requirements and against the prefetch timing of the weight store. The cases
+below held for the specification as it then stood. The design was not changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - At ``CFG_DEFAULT`` the rule asked for 51 cycles since the occurrence before. Group 0 after
+       a partial last group of 12 or 24 subcarriers comes 24 to 50 cycles after it, so the rule
+       let group 0 of every data symbol at such an ``N_PRB`` be missing, which the requirements
+       forbid. A rule of 24 cycles when no framing error was reported does not hold either: at
+       ``N_PRB`` 1 a lone beat before an occurrence can leave the second occurrence after it
+       missing.
+     - medium (the specification allowed a missed target)
+     - An occurrence is loaded at ``CFG_DEFAULT`` only when it starts clear, which takes 51
+       cycles since the occurrence before, or 24 when that one started clear, and 24 cycles
+       after a reset. A stream accepted whole and in order starts clear at every occurrence,
+       except after an occurrence of 31 to 39 cycles in which the next group is published.
+     - ``top``: ``test_top_partial`` and ``test_top_partial_reduced``; ``model``:
+       ``test_model_loaded``
+   * - L2
+     - A publication of the next group while the occurrence before ran, after that occurrence's
+       prefetch read had started, queues a second read. The backlog then needs up to 68 cycles
+       (37 after a clear start), so the 51 cycles of the rule did not suffice.
+     - medium (the specification promised an outcome the design does not give)
+     - With one such publication, at least 31 cycles before the occurrence, a clear start takes
+       72 cycles, or 40 after a clear start. Two publications leave it open.
+     - ``model``: ``test_clear_rule_with_publications_while_p_ran`` and
+       ``test_publication_of_the_next_group_while_p_ran``
+   * - L3
+     - An uplink group holds its H slot until its job retires, which the specification bounds
+       only at 2,000 cycles, so at one group per 190 cycles it allowed ``NO_SLOT`` drops of uplink
+       groups, which the requirements forbid.
+     - medium (the specification allowed a missed target)
+     - At one CE group per 190 cycles, over both directions, every uplink group finds a slot
+       while no uplink publication is held.
+     - ``top``: ``test_top_slots`` (at twice that rate some runs drop uplink groups, listed as
+       known failures)
