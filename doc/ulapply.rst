@@ -475,8 +475,8 @@ The testbench in ``dv/tests/ulapply`` runs every case twice, on ``olm_ulapply`` 
 configuration to the reference model. Expected beats come from ``detect`` of the reference model
 on the test's own weight rows, which the testbench also checks against a direct evaluation of the
 formula above. Every output beat is compared bit for bit. The store is a model that returns the
-rows of a request after a random delay, except in ``occurrence_spacing``, where it follows the
-prefetch timing of the weight store document.
+rows of a request after a random delay, except in ``occurrence_spacing`` and the ``prefetch_``
+cases, where it follows the prefetch timing of the weight store document.
 
 .. list-table::
    :header-rows: 1
@@ -498,6 +498,19 @@ prefetch timing of the weight store document.
      - an occurrence after one of the preceding group, with the store at its busiest or with
        the sideband of its buffer still read, detected at each bound of the interface
        specification (section Uplink output) and either outcome one cycle outside it
+   * - ``prefetch_least_spacing``
+     - least spacing of two occurrences for the second to be detected, with the store idle
+       (20 cycles, 7 at ``CFG_REDUCED``), with the beats before still in the pipeline (20 and
+       10) and with a prefetch read and a waiting request at the first one (51 and 12), and
+       missing one cycle less
+   * - ``prefetch_backlog_chain``
+     - 24-beat occurrences at one beat per cycle, all detected alone, and after one or two
+       one-beat occurrences just before them the count of missing ones that the queued
+       prefetches give (3 or 5, 1 at ``CFG_REDUCED``)
+   * - ``prefetch_publication_window``
+     - a publication of the last group from 12 cycles to 1 cycle before its first beat makes the
+       next group 0 missing at ``CFG_DEFAULT``, one 13 cycles before or in the cycle of that
+       beat does not
    * - ``resets_in_traffic``
      - system and datapath resets in mid-symbol and a beat in the first cycle after each
    * - ``drain_after_stall``

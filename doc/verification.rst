@@ -1237,6 +1237,40 @@ that the rules give for its own stimulus, with the counters that the rule names.
        after ``rst_n``, each also against the model's set of values with ``PIVOT_CNT`` and
        ``TIMEOUT_CNT``
 
+Uplink prefetch
+~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/top/top_prefetch_cocotb.py`` run in one simulation per configuration,
+through ``test_top_prefetch`` and ``test_top_prefetch_reduced``. They place short group
+occurrences at one beat per cycle and check the outcome of each occurrence at ``m_ul_layer``,
+where the model leaves it open, with the input error counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - test
+     - stimulus
+     - checks
+   * - ``prefetch_partial_back_to_back``, ``prefetch_273_back_to_back``
+     - seven symbols at N_PRB 1, 2, 5 and 6, and three at 273, back to back after the CE of
+       every group
+     - every group detected, no input error
+   * - ``prefetch_after_short_symbol``
+     - N_PRB 1, a symbol of one subcarrier just before a run of nine symbols
+     - the first three of the run missing at ``CFG_DEFAULT`` (one at ``CFG_REDUCED``), the rest
+       detected, one length error and no framing error
+   * - ``prefetch_after_lone_half1``
+     - the same with a lone half-1 beat of another symbol
+     - the same outcomes, one framing error and one lone beat
+   * - ``prefetch_after_two_lone_beats``
+     - the same with lone half-0 beats of two other symbols 3 and 1 cycles before the run
+     - the first five of the run missing at ``CFG_DEFAULT`` (one at ``CFG_REDUCED``)
+   * - ``prefetch_worst_backlog_inside``, ``prefetch_worst_backlog_outside``
+     - those two lone beats before a group 0 occurrence of 51 or 50 cycles (12 or 11 at
+       ``CFG_REDUCED``)
+     - group 1 after it detected at 51 (12) and missing at 50 (11)
+
 Output drain, downlink commits and weight latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -7,7 +7,7 @@ FILELISTS = ["common/olm_common.f", "kbest/olm_kbest.f", "apply/olm_apply.f", "u
 REDUCED = {"extra_sources": [HERE / "olm_ulapply_reduced.sv"],
            "extra_env": {"OLM_CFG": "CFG_REDUCED"}}
 KBEST = ["kbest_groups", "kbest_resets_in_traffic"]
-LINEAR = r"\.(?!kbest_)\w+$"
+LINEAR = r"\.(?!kbest_|prefetch_)\w+$"
 
 
 def test_ulapply():
@@ -29,3 +29,16 @@ def test_ulapply_kbest():
 def test_ulapply_kbest_reduced():
     run("ulapply_reduced_kbest", "olm_ulapply_reduced", FILELISTS, "ulapply_tb", HERE,
         testcase=KBEST, build_name="ulapply_reduced", **REDUCED)
+
+
+PREFETCH = ["prefetch_backlog_chain", "prefetch_publication_window", "prefetch_least_spacing"]
+
+
+def test_ulapply_prefetch():
+    run("ulapply_prefetch", "olm_ulapply", FILELISTS, "ulapply_tb", HERE, testcase=PREFETCH,
+        build_name="ulapply_unit")
+
+
+def test_ulapply_prefetch_reduced():
+    run("ulapply_reduced_prefetch", "olm_ulapply_reduced", FILELISTS, "ulapply_tb", HERE,
+        testcase=PREFETCH, build_name="ulapply_reduced", **REDUCED)

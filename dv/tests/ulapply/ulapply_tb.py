@@ -944,3 +944,150 @@ async def kbest_groups(dut):
     assert llr_beats >= 4 * SC_PER_GROUP and linear_beats >= 2 * SC_PER_GROUP
     assert all(t == OUT_LATENCY for t in tb.latencies), f"latencies {sorted(set(tb.latencies))}"
     assert tb.missing_events == 1
+
+
+# prefetch backlog: a one-beat occurrence just before a run of 24-beat occurrences, one or two of
+# them, and a publication of the awaited group near the first beat of the last group of a symbol
+
+DEFAULT = structs.CFG_NAME == "CFG_DEFAULT"
+
+
+async def stream_trial(dut, store, n_prb, occurrences, pubs):
+    """Runs group occurrences after a reset and returns the outcomes seen at m_ul_layer by
+    (slot, symbol, group): a set of 'missing' and used versions. occurrences holds (cycle, slot,
+    symbol, group, beats, version) with beats from half 0 of the group's first subcarrier on, and
+    pubs holds (cycle, group, version), both counted at ul_valid from a common start."""
+    rng = random.Random(n_prb * 31 + len(occurrences) * 7 + sum(p[0] for p in pubs))
+    dut.ctrl.value = pack(CTRL, {"enable": 1, "n_prb": n_prb, "llr_clip": kbest.LLR_CLIP_RESET})
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    store.clear()
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+    earliest = min([p[0] for p in pubs] + [o[0] for o in occurrences])
+    start = store.cycle + 30 - min(earliest, 0)
+    weights = {}
+    for cycle, group, ver in pubs:
+        weights.setdefault((group, ver), Weights(rng, group, FEW))
+        store.pubs[start + cycle] = (group, ver, weights[(group, ver)])
+    end = start
+    for cycle, slot, symbol, group, beats, ver in occurrences:
+        for k in range(beats):
+            half = k % 2
+            subc = group * SC_PER_GROUP + k // 2
+            tag = {"req_ver": ver, "layers": NUM_LAYER, "pair_ok": half,
+                   "grp_first": int(k == 0), "group": group, "half": half, "subc": subc,
+                   "symbol": symbol, "slot": slot}
+            y = [(rng.randint(-32768, 32767), rng.randint(-32768, 32767))
+                 for _ in range(ANT_PER_BEAT)]
+            assert start + cycle + k not in store.beats, "two beats in one cycle"
+            store.beats[start + cycle + k] = (pack(TAG, tag) << structs.ANT_BEAT_W) | pack_cplx(y)
+        end = max(end, start + cycle + beats)
+    while store.cycle < end + OUT_LATENCY + 20:
+        await RisingEdge(dut.clk)
+
+    seen = {}
+    for _, user, _ in store.out:
+        key = (user["slot"], user["symbol"], user["subc"] // SC_PER_GROUP)
+        missing = user["flags"] & FLAG_MISSING
+        seen.setdefault(key, set()).add("missing" if missing else user["ver"])
+    return seen
+
+
+def start_clock(dut, store):
+    cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
+    dut.m_ul_layer_tready.value = 1
+    dut.ul_valid.value = 0
+    dut.ul_beat.value = 0
+    dut.pub_valid.value = 0
+    dut.pf_row_valid.value = 0
+    dut.out_rst_n.value = 1
+    cocotb.start_soon(store.run())
+
+
+@cocotb.test()
+async def prefetch_backlog_chain(dut):
+    """N_PRB 1, eight symbols of 24 beats back to back. Alone they are all detected. A one-beat
+    occurrence one or three cycles before the first of them queues a prefetch, so the next three
+    miss their weights at CFG_DEFAULT, and two such beats three and one cycles before make five
+    miss. At CFG_REDUCED only the first of the run is missing, because its weights were taken by
+    the one-beat occurrence."""
+    store = TimedStore(dut)
+    start_clock(dut, store)
+    v1 = ver_word(2, 0)
+    runs = {"none": (), "one 1 before": (1,), "one 3 before": (3,), "two 3 and 1 before": (3, 1)}
+    if DEFAULT:
+        wanted = {"none": 0, "one 1 before": 3, "one 3 before": 3, "two 3 and 1 before": 5}
+    else:
+        wanted = {"none": 0, "one 1 before": 1, "one 3 before": 1, "two 3 and 1 before": 1}
+    errors = []
+    for name, extras in runs.items():
+        occurrences = [(-48, 2, 0, 0, 24, v1), (-24, 2, 1, 0, 24 - max(extras, default=0), v1)]
+        # the extra occurrences are lone half-0 beats of other symbols
+        occurrences += [(-j, 3, 13 - j, 0, 1, v1) for j in extras]
+        occurrences += [(24 * k, 2, 2 + k, 0, 24, v1) for k in range(8)]
+        seen = await stream_trial(dut, store, 1, occurrences, [(-120, 0, v1)])
+        got = [seen.get((2, 2 + k, 0)) for k in range(8)]
+        want = [{"missing"}] * wanted[name] + [{v1}] * (8 - wanted[name])
+        dut._log.info("%s: %s", name, got)
+        if got != want:
+            errors.append(f"{name}: {got}, expected {want}")
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test()
+async def prefetch_publication_window(dut):
+    """N_PRB 5, group 1 (24 beats) between group 0 of two symbols. A publication of group 1 from
+    12 cycles to 1 cycle before group 1's first beat at ul_valid (7 cycles before to 4 cycles
+    after it at the ports) makes a second prefetch, which the request of group 1's first beat
+    waits behind, so group 0 of the next symbol misses its weights at CFG_DEFAULT. A publication
+    in the cycle of that first beat is covered by the beat's own request. The earlier offsets
+    publish group 1's own version again, the later ones a newer version that group 1 does not
+    need."""
+    store = TimedStore(dut)
+    start_clock(dut, store)
+    v1 = ver_word(2, 0)
+    v2 = ver_word(2, 1)
+    errors = []
+    for offset in (-13, -12, -1, 0):
+        ver = v1 if offset < -5 else v2
+        occurrences = [(-96, 2, 1, 0, 96, v1), (0, 2, 1, 1, 24, v1), (24, 2, 2, 0, 96, v1)]
+        pubs = [(-300, 0, v1), (-299, 1, v1), (offset, 1, ver)]
+        seen = await stream_trial(dut, store, 5, occurrences, pubs)
+        got = seen.get((2, 2, 0))
+        want = {"missing"} if DEFAULT and -12 <= offset <= -1 else {v1}
+        dut._log.info("publication at %d: group 0 after it %s", offset, got)
+        if got != want:
+            errors.append(f"publication at {offset}: group 0 of the next symbol {got}, "
+                          f"expected {want}")
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test()
+async def prefetch_least_spacing(dut):
+    """Least spacing at ul_valid from the first beat of group 0 to that of group 1 for group 1 to
+    be detected: with the store idle, with the beats of the occurrence before still in the
+    pipeline, and with a prefetch read and a waiting request at group 0's first beat (one-beat
+    occurrences three and one cycles before it)."""
+    store = TimedStore(dut)
+    start_clock(dut, store)
+    v1 = ver_word(2, 0)
+    figures = {"idle": (20, 7), "beats in flight": (20, 10), "read and request": (51, 12)}
+    history = {"idle": [], "beats in flight": [(-100, 2, 0, 7, 100, v1)],
+               "read and request": [(-100, 2, 0, 7, 97, v1), (-3, 2, 1, 2, 1, v1),
+                                    (-1, 2, 1, 3, 1, v1)]}
+    errors = []
+    for name, figure in figures.items():
+        least = figure[0 if DEFAULT else 1]
+        outcome = {}
+        for spacing in (least - 1, least):
+            occurrences = history[name] + [(0, 2, 2, 0, spacing, v1), (spacing, 2, 2, 1, 2, v1)]
+            pubs = [(-300, 0, v1), (-299, 1, v1), (-298, 7, v1)]
+            seen = await stream_trial(dut, store, 32, occurrences, pubs)
+            outcome[spacing] = seen.get((2, 2, 1))
+        dut._log.info("%s: %s", name, outcome)
+        if outcome != {least - 1: {"missing"}, least: {v1}}:
+            errors.append(f"{name}: group 1 at spacings {least - 1} and {least}: {outcome}")
+    assert not errors, "\n".join(errors)

@@ -1,0 +1,191 @@
+"""Uplink prefetch at the ports: runs of short group occurrences at one beat per cycle, with and
+without occurrences of one or two beats before them, on the build that OLM_CFG names."""
+
+import cocotb
+
+from olm_model.structs import CFG_NAME
+
+from tb.drivers import Beat
+from tb.scenario import Uplink
+from tb.traffic import CE_GROUP_CYCLES, ul_user
+from top_cocotb import SYMBOL_GAP, finish, fit, registers, require, start
+from top_spec_probe_cocotb import expect_ul, reads_as
+from top_tdd_cocotb import ul_seen
+
+DEFAULT = CFG_NAME == "CFG_DEFAULT"
+
+
+def extra_beat(slot, symbol, subc, half, at, last=False):
+    return Beat(0, ul_user(slot, symbol, subc, half), last, at,
+                {"slot": slot, "symbol": symbol, "subc": subc, "half": half})
+
+
+async def loaded_slot(env, n_prb, slot, seed, layers=2):
+    """Programs a slot whose groups have DMRS in symbol 2, sends symbol 2 and the CE of every
+    group, and returns the planner and the cycle from which the weights are published."""
+    await env.configure(n_prb=n_prb)
+    up = Uplink(env, n_prb, seed=seed)
+    up.plan(slot, layers=fit([layers] * up.groups), dmrs=[2])
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 2, base)
+    up.ce(slot, 2, base + 10)
+    return up, base + 10 + up.groups * CE_GROUP_CYCLES + SYMBOL_GAP
+
+
+def back_to_back(up, slot, symbols, at):
+    """Symbols at one beat per cycle, each first beat in the cycle after the tlast before."""
+    for symbol in symbols:
+        beats = up.data(slot, symbol, at)
+        at = beats[-1].at + 1
+    return at
+
+
+async def run_of_symbols(dut, extras, counts):
+    """N_PRB 1: symbols 3 to 12 of one slot back to back at one beat per cycle, with the extra
+    beats of extras(slot, at) from the cycle after symbol 3 and symbol 4 in the cycle after the
+    last of them. Symbols 4 to 12 must come out with the weights, except for the first
+    counts["missing"] of them. counts also holds the wanted UL_FRAMING_CNT, UL_LENGTH_CNT and
+    UL_LONE_CNT."""
+    env = await start(dut)
+    slot = 6100
+    up, t = await loaded_slot(env, 1, slot, seed=6101)
+    beats = up.data(slot, 3, t)
+    at = beats[-1].at + 1
+    extra = extras(slot, at)
+    env.ul.extend(extra)
+    back_to_back(up, slot, range(4, 13), max(beat.at for beat in extra) + 1)
+    model, report, errors = await finish(env)
+    missing = counts["missing"]
+    wanted = {(slot, 3, 0): (slot, 0)}
+    for symbol in range(4, 13):
+        wanted[(slot, symbol, 0)] = "missing" if symbol < 4 + missing else (slot, 0)
+    expect_ul(env, wanted, errors)
+    await registers(env, model, report, ["MISSING_CNT", "UL_FRAMING_CNT", "UL_LENGTH_CNT",
+                                         "UL_LONE_CNT"], errors)
+    for name in ("UL_FRAMING_CNT", "UL_LENGTH_CNT", "UL_LONE_CNT"):
+        await reads_as(env, name, counts[name], errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def prefetch_partial_back_to_back(dut):
+    """At N_PRB 1, 2, 5 and 6 (a last group of 12 or 24 subcarriers) seven symbols follow each
+    other at one beat per cycle after the CE of every group. Every group of every one of them
+    uses its weights, group 0 included 24 or 48 cycles after the first beat of the last group."""
+    env = await start(dut)
+    errors = []
+    slot = 6000
+    wanted = {}
+    for n_prb in (1, 2, 5, 6):
+        up, t = await loaded_slot(env, n_prb, slot, seed=6000 + n_prb)
+        back_to_back(up, slot, range(3, 10), t)
+        for symbol in range(3, 10):
+            for group in range(up.groups):
+                wanted[(slot, symbol, group)] = (slot, 0)
+        await env.settle()
+        slot += 1
+    model, report, errors2 = await finish(env)
+    errors += errors2
+    expect_ul(env, wanted, errors)
+    await registers(env, model, report, ["MISSING_CNT", "UL_FRAMING_CNT", "UL_LENGTH_CNT",
+                                         "UL_LONE_CNT"], errors)
+    for name in ("UL_FRAMING_CNT", "UL_LENGTH_CNT", "UL_LONE_CNT"):
+        await reads_as(env, name, 0, errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def prefetch_273_back_to_back(dut):
+    """Three symbols of 273 PRBs back to back at one beat per cycle after the CE of every group:
+    group 0 of symbols 4 and 5 comes 24 cycles after the first beat of group 68 (12
+    subcarriers), and every group uses its weights."""
+    env = await start(dut)
+    slot = 6273
+    up, t = await loaded_slot(env, 273, slot, seed=6273, layers=1)
+    back_to_back(up, slot, range(3, 6), t)
+    model, report, errors = await finish(env)
+    wanted = {(slot, symbol, group): (slot, 0) for symbol in range(3, 6)
+              for group in range(up.groups)}
+    expect_ul(env, wanted, errors)
+    await registers(env, model, report, ["MISSING_CNT", "UL_FRAMING_CNT", "UL_LENGTH_CNT"],
+                    errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def prefetch_after_short_symbol(dut):
+    """A symbol of one subcarrier (two beats, tlast on the second) just before symbol 4. Its
+    prefetch holds the weight store's port when symbol 4 requests group 0 again, and at
+    CFG_DEFAULT each of the next 24-cycle occurrences finds the port busy with the prefetch
+    before it: symbols 4, 5 and 6 miss their weights. Only a length error is reported, no framing
+    error. At CFG_REDUCED only symbol 4 misses them, because the short symbol took the loaded
+    weights."""
+
+    def extras(slot, at):
+        return [extra_beat(slot, 13, 0, 0, at), extra_beat(slot, 13, 0, 1, at + 1, last=True)]
+
+    await run_of_symbols(dut, extras, {"missing": 3 if DEFAULT else 1, "UL_FRAMING_CNT": 0,
+                                       "UL_LENGTH_CNT": 1, "UL_LONE_CNT": 0})
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def prefetch_after_lone_half1(dut):
+    """A lone half-1 beat of another symbol in the cycle before symbol 4. The framing error and
+    the lone beat are reported at that beat alone, and symbol 4 is checked afresh. At CFG_DEFAULT
+    symbols 4, 5 and 6 miss their weights, at CFG_REDUCED symbol 4."""
+
+    def extras(slot, at):
+        return [extra_beat(slot, 13, 0, 1, at)]
+
+    await run_of_symbols(dut, extras, {"missing": 3 if DEFAULT else 1, "UL_FRAMING_CNT": 1,
+                                       "UL_LENGTH_CNT": 0, "UL_LONE_CNT": 1})
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def prefetch_after_two_lone_beats(dut):
+    """Lone half-0 beats of two other symbols three cycles and one cycle before symbol 4. The
+    store is reading the first one's prefetch and holds the second one's request when symbol 4
+    requests group 0, so at CFG_DEFAULT symbols 4 to 8 miss their weights and symbol 9, the
+    fifth occurrence of 24 cycles after them, has them. At CFG_REDUCED symbol 4 alone is missing.
+    The second lone beat and the first beat of symbol 4 are framing errors."""
+
+    def extras(slot, at):
+        return [extra_beat(slot, 13, 0, 0, at), extra_beat(slot, 1, 0, 0, at + 2)]
+
+    await run_of_symbols(dut, extras, {"missing": 5 if DEFAULT else 1, "UL_FRAMING_CNT": 2,
+                                       "UL_LENGTH_CNT": 0, "UL_LONE_CNT": 2})
+
+
+async def worst_backlog(dut, cycles):
+    """N_PRB 8: lone half-0 beats of two other symbols three cycles and one cycle before group 0
+    of symbol 4, which lasts the given number of cycles before group 1 begins. Returns the
+    outcome of group 1."""
+    env = await start(dut)
+    slot = 6200
+    up, t = await loaded_slot(env, 8, slot, seed=6201)
+    beats = up.data(slot, 3, t)
+    at = beats[-1].at + 1
+    env.ul.extend([extra_beat(slot, 13, 0, 0, at), extra_beat(slot, 1, 0, 0, at + 2)])
+    pairs, gap = divmod(cycles, 2)
+    up.data(slot, 4, at + 3, subcarriers=list(range(pairs)) + list(range(48, 96)),
+            group_gap=gap)
+    model, report, errors = await finish(env)
+    await registers(env, model, report, ["MISSING_CNT"], errors)
+    require(errors)
+    return ul_seen(env).get((slot, 4, 1))
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def prefetch_worst_backlog_inside(dut):
+    """Group 1 after a group 0 occurrence of 51 cycles (12 at CFG_REDUCED) that began with a
+    prefetch read and a waiting request in the store: group 1 uses its weights."""
+    got = await worst_backlog(dut, 51 if DEFAULT else 12)
+    assert got == {(6200, 0)}, f"group 1: {got}"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def prefetch_worst_backlog_outside(dut):
+    """The same with group 0 one cycle shorter: group 1 misses its weights."""
+    got = await worst_backlog(dut, 50 if DEFAULT else 11)
+    assert got == {"missing"}, f"group 1: {got}"
