@@ -499,18 +499,25 @@ cases, where it follows the prefetch timing of the weight store document.
        the sideband of its buffer still read, detected at each bound of the interface
        specification (section Uplink output) and either outcome one cycle outside it
    * - ``prefetch_least_spacing``
-     - least spacing of two occurrences for the second to be detected, with the store idle
-       (20 cycles, 7 at ``CFG_REDUCED``), with the beats before still in the pipeline (20 and
-       10) and with a prefetch read and a waiting request at the first one (51 and 12), and
-       missing one cycle less
+     - group 1 after group 0 with the store idle, with the detected beats before still in the
+       pipeline and with a prefetch read and a waiting request at group 0's first beat, missing
+       when its last row arrives in the cycle of its first beat (19, 19 and 50 cycles after
+       group 0, 6, 6 and 11 at ``CFG_REDUCED``) and detected one cycle later, except with beats
+       in flight at ``CFG_REDUCED``, where it is detected at 13 and the spacings between are
+       logged
    * - ``prefetch_backlog_chain``
      - 24-beat occurrences at one beat per cycle, all detected alone, and after one or two
        one-beat occurrences just before them the count of missing ones that the queued
        prefetches give (3 or 5, 1 at ``CFG_REDUCED``)
    * - ``prefetch_publication_window``
-     - a publication of the last group from 12 cycles to 1 cycle before its first beat makes the
-       next group 0 missing at ``CFG_DEFAULT``, one 13 cycles before or in the cycle of that
-       beat does not
+     - at ``CFG_DEFAULT`` a publication of the last group 11 cycles or 1 cycle before its first
+       beat makes the next group 0 missing and one in the cycle of that beat does not, with 12
+       and 13 cycles before logged, and at ``CFG_REDUCED`` group 0 detected at every offset
+   * - ``prefetch_publication_during_previous``
+     - a newer version of group 1 published in the cycle after group 0's own request of it is
+       accepted, with group 0 starting clear or behind a read and a waiting request, so that
+       group 1 is missing 36 or 67 cycles after group 0 (10 or 38 at ``CFG_REDUCED``), detected
+       one cycle later, and detected at the specified 40 or 72
    * - ``resets_in_traffic``
      - system and datapath resets in mid-symbol and a beat in the first cycle after each
    * - ``drain_after_stall``

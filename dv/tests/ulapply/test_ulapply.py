@@ -31,7 +31,8 @@ def test_ulapply_kbest_reduced():
         testcase=KBEST, build_name="ulapply_reduced", **REDUCED)
 
 
-PREFETCH = ["prefetch_backlog_chain", "prefetch_publication_window", "prefetch_least_spacing"]
+PREFETCH = ["prefetch_backlog_chain", "prefetch_publication_window", "prefetch_least_spacing",
+            "prefetch_publication_during_previous"]
 
 
 def test_ulapply_prefetch():

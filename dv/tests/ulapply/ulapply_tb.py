@@ -956,7 +956,9 @@ async def stream_trial(dut, store, n_prb, occurrences, pubs):
     """Runs group occurrences after a reset and returns the outcomes seen at m_ul_layer by
     (slot, symbol, group): a set of 'missing' and used versions. occurrences holds (cycle, slot,
     symbol, group, beats, version) with beats from half 0 of the group's first subcarrier on, and
-    pubs holds (cycle, group, version), both counted at ul_valid from a common start."""
+    pubs holds (cycle, group, version), both counted at ul_valid from a common start. Every
+    half-1 beat must give one output, equal bit for bit to the detected beat of its group's
+    weights or to the missing beat."""
     rng = random.Random(n_prb * 31 + len(occurrences) * 7 + sum(p[0] for p in pubs))
     dut.ctrl.value = pack(CTRL, {"enable": 1, "n_prb": n_prb, "llr_clip": kbest.LLR_CLIP_RESET})
     dut.rst_n.value = 0
@@ -972,24 +974,39 @@ async def stream_trial(dut, store, n_prb, occurrences, pubs):
     for cycle, group, ver in pubs:
         weights.setdefault((group, ver), Weights(rng, group, FEW))
         store.pubs[start + cycle] = (group, ver, weights[(group, ver)])
+    bench = Bench(dut, n_prb, seed=0)
+    outputs = []
     end = start
     for cycle, slot, symbol, group, beats, ver in occurrences:
+        y = []
         for k in range(beats):
             half = k % 2
             subc = group * SC_PER_GROUP + k // 2
             tag = {"req_ver": ver, "layers": NUM_LAYER, "pair_ok": half,
                    "grp_first": int(k == 0), "group": group, "half": half, "subc": subc,
                    "symbol": symbol, "slot": slot}
-            y = [(rng.randint(-32768, 32767), rng.randint(-32768, 32767))
-                 for _ in range(ANT_PER_BEAT)]
+            y += [(rng.randint(-32768, 32767), rng.randint(-32768, 32767))
+                  for _ in range(ANT_PER_BEAT)]
             assert start + cycle + k not in store.beats, "two beats in one cycle"
-            store.beats[start + cycle + k] = (pack(TAG, tag) << structs.ANT_BEAT_W) | pack_cplx(y)
+            store.beats[start + cycle + k] = ((pack(TAG, tag) << structs.ANT_BEAT_W)
+                                              | pack_cplx(y[-ANT_PER_BEAT:]))
+            if half:
+                bench.expected = []
+                if (group, ver) in weights:
+                    bench.expect(slot, symbol, subc, False, "use", weights[(group, ver)], ver, y)
+                bench.expect(slot, symbol, subc, False, "missing")
+                outputs.append((start + cycle + k, bench.expected))
+                y = []
         end = max(end, start + cycle + beats)
     while store.cycle < end + OUT_LATENCY + 20:
         await RisingEdge(dut.clk)
 
+    outputs.sort(key=lambda item: item[0])
+    assert len(store.out) == len(outputs), f"{len(store.out)} outputs, {len(outputs)} expected"
     seen = {}
-    for _, user, _ in store.out:
+    for got, (_, choices) in zip(store.out, outputs):
+        user = got[1]
+        assert got in choices, f"output {user} is neither the detected nor the missing beat"
         key = (user["slot"], user["symbol"], user["subc"] // SC_PER_GROUP)
         missing = user["flags"] & FLAG_MISSING
         seen.setdefault(key, set()).add("missing" if missing else user["ver"])
@@ -1010,10 +1027,10 @@ def start_clock(dut, store):
 @cocotb.test()
 async def prefetch_backlog_chain(dut):
     """N_PRB 1, eight symbols of 24 beats back to back. Alone they are all detected. A one-beat
-    occurrence one or three cycles before the first of them queues a prefetch, so the next three
-    miss their weights at CFG_DEFAULT, and two such beats three and one cycles before make five
-    miss. At CFG_REDUCED only the first of the run is missing, because its weights were taken by
-    the one-beat occurrence."""
+    occurrence one or three cycles before the first of them takes the loaded weights and queues a
+    prefetch, and at CFG_DEFAULT every request of the run then waits for the read before it, so
+    the next three miss their weights. Two such beats three and one cycles before make five miss.
+    At CFG_REDUCED a read takes 4 cycles, so only the first of the run is missing."""
     store = TimedStore(dut)
     start_clock(dut, store)
     v1 = ver_word(2, 0)
@@ -1039,55 +1056,108 @@ async def prefetch_backlog_chain(dut):
 
 @cocotb.test()
 async def prefetch_publication_window(dut):
-    """N_PRB 5, group 1 (24 beats) between group 0 of two symbols. A publication of group 1 from
-    12 cycles to 1 cycle before group 1's first beat at ul_valid (7 cycles before to 4 cycles
-    after it at the ports) makes a second prefetch, which the request of group 1's first beat
-    waits behind, so group 0 of the next symbol misses its weights at CFG_DEFAULT. A publication
-    in the cycle of that first beat is covered by the beat's own request. The earlier offsets
-    publish group 1's own version again, the later ones a newer version that group 1 does not
-    need."""
+    """N_PRB 5, group 1 (24 beats) between group 0 of two symbols. At CFG_DEFAULT a publication
+    of group 1 from 11 cycles to 1 cycle before group 1's first beat at ul_valid makes a second
+    request of group 1, which holds the store until group 0 of the next symbol can no longer be
+    loaded in time, so that occurrence misses its weights. A publication in the cycle of that
+    first beat is covered by the beat's own request, and the occurrence is detected. At 12 and 13
+    cycles before, the outcome depends on the cycle in which the publication's request is
+    offered, which the unit document leaves open, so it is only logged. At CFG_REDUCED a read
+    takes 4 cycles and group 0 is detected at every offset. The earlier offsets publish group 1's
+    own version again, the later ones a newer version that group 1 does not need."""
     store = TimedStore(dut)
     start_clock(dut, store)
     v1 = ver_word(2, 0)
     v2 = ver_word(2, 1)
     errors = []
-    for offset in (-13, -12, -1, 0):
+    logged = {}
+    for offset in (-13, -12, -11, -1, 0):
         ver = v1 if offset < -5 else v2
         occurrences = [(-96, 2, 1, 0, 96, v1), (0, 2, 1, 1, 24, v1), (24, 2, 2, 0, 96, v1)]
         pubs = [(-300, 0, v1), (-299, 1, v1), (offset, 1, ver)]
         seen = await stream_trial(dut, store, 5, occurrences, pubs)
         got = seen.get((2, 2, 0))
-        want = {"missing"} if DEFAULT and -12 <= offset <= -1 else {v1}
-        dut._log.info("publication at %d: group 0 after it %s", offset, got)
+        if DEFAULT and offset < -11:
+            logged[offset] = got
+            continue
+        want = {"missing"} if DEFAULT and offset < 0 else {v1}
         if got != want:
             errors.append(f"publication at {offset}: group 0 of the next symbol {got}, "
                           f"expected {want}")
+    dut._log.info("group 0 of the next symbol where either outcome is allowed: %s", logged)
     assert not errors, "\n".join(errors)
 
 
 @cocotb.test()
 async def prefetch_least_spacing(dut):
-    """Least spacing at ul_valid from the first beat of group 0 to that of group 1 for group 1 to
-    be detected: with the store idle, with the beats of the occurrence before still in the
-    pipeline, and with a prefetch read and a waiting request at group 0's first beat (one-beat
-    occurrences three and one cycles before it)."""
+    """Spacing at ul_valid from the first beat of group 0 to that of group 1: with the store idle,
+    with the detected beats of the occurrence before still in the pipeline, and with a prefetch
+    read and a waiting request at group 0's first beat (one-beat occurrences three and one cycles
+    before it). At the first spacing group 1's last row arrives in the cycle of its first beat, so
+    it is missing, and at the second it is detected. At CFG_REDUCED with beats in flight the
+    sideband waits until the last beat before has passed the output stage, which the unit
+    document places in cycle 12, so every spacing between is allowed either outcome and the
+    least detected one is logged."""
     store = TimedStore(dut)
     start_clock(dut, store)
     v1 = ver_word(2, 0)
-    figures = {"idle": (20, 7), "beats in flight": (20, 10), "read and request": (51, 12)}
-    history = {"idle": [], "beats in flight": [(-100, 2, 0, 7, 100, v1)],
-               "read and request": [(-100, 2, 0, 7, 97, v1), (-3, 2, 1, 2, 1, v1),
-                                    (-1, 2, 1, 3, 1, v1)]}
+    bounds = {"idle": ((19, 20), (6, 7)), "beats in flight": ((19, 20), (6, 13)),
+              "read and request": ((50, 51), (11, 12))}
+    # group 6 first, so that group 7 is prefetched and detected
+    history = {"idle": [],
+               "beats in flight": [(-200, 2, 0, 6, 2, v1), (-100, 2, 0, 7, 100, v1)],
+               "read and request": [(-200, 2, 0, 6, 2, v1), (-100, 2, 0, 7, 97, v1),
+                                    (-3, 2, 1, 2, 1, v1), (-1, 2, 1, 3, 1, v1)]}
     errors = []
-    for name, figure in figures.items():
-        least = figure[0 if DEFAULT else 1]
+    for name, bound in bounds.items():
+        missing, detected = bound[0 if DEFAULT else 1]
         outcome = {}
-        for spacing in (least - 1, least):
+        for spacing in range(missing, detected + 1):
             occurrences = history[name] + [(0, 2, 2, 0, spacing, v1), (spacing, 2, 2, 1, 2, v1)]
             pubs = [(-300, 0, v1), (-299, 1, v1), (-298, 7, v1)]
             seen = await stream_trial(dut, store, 32, occurrences, pubs)
+            if history[name] and seen.get((2, 0, 7)) != {v1}:
+                errors.append(f"{name}: group 7 before it {seen.get((2, 0, 7))}")
             outcome[spacing] = seen.get((2, 2, 1))
-        dut._log.info("%s: %s", name, outcome)
-        if outcome != {least - 1: {"missing"}, least: {v1}}:
-            errors.append(f"{name}: group 1 at spacings {least - 1} and {least}: {outcome}")
+        least = min((s for s, got in outcome.items() if got == {v1}), default=None)
+        dut._log.info("%s: group 1 %s, first detected at %s", name, outcome, least)
+        if outcome[missing] != {"missing"} or outcome[detected] != {v1}:
+            errors.append(f"{name}: group 1 at spacings {missing} and {detected}: "
+                          f"{outcome[missing]}, {outcome[detected]}")
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test()
+async def prefetch_publication_during_previous(dut):
+    """Group 1 (O) after group 0 (P), with a newer version of group 1 that O needs published
+    while P runs, in the cycle after P's own request of group 1 is accepted. That publication
+    makes a second request, which waits for the first read. When P starts clear the request is
+    accepted 18 cycles after P's first beat, and when P starts behind a read and a waiting
+    request (the history of prefetch_least_spacing) 49 cycles after it, so O's last row comes
+    36 or 67 cycles after P and O is missing at that spacing. O is detected from the next cycle
+    and at the spacings of the interface specification for that publication, 40 and 72 (its 31
+    cycles of lead counted at the ports, 5 cycles before ul_valid). At CFG_REDUCED the reads
+    take 4 cycles and only the certain missing spacing and the specified one are run."""
+    store = TimedStore(dut)
+    start_clock(dut, store)
+    v1 = ver_word(2, 0)
+    v2 = ver_word(2, 1)
+    cases = {"P clear": (2, [(-200, 2, 0, 6, 2, v1), (-100, 2, 0, 7, 100, v1)],
+                         {36: "missing", 37: v2, 40: v2} if DEFAULT else {10: "missing", 40: v2}),
+             "P behind a read and a request": (
+                 33, [(-200, 2, 0, 6, 2, v1), (-100, 2, 0, 7, 97, v1), (-3, 2, 1, 2, 1, v1),
+                      (-1, 2, 1, 3, 1, v1)],
+                 {67: "missing", 68: v2, 72: v2} if DEFAULT else {38: "missing", 72: v2})}
+    errors = []
+    for name, (published, history, wanted) in cases.items():
+        outcome = {}
+        for spacing in wanted:
+            occurrences = history + [(0, 2, 2, 0, spacing, v1), (spacing, 2, 2, 1, 2, v2)]
+            pubs = [(-300, 0, v1), (-299, 1, v1), (-298, 7, v1), (published, 1, v2)]
+            seen = await stream_trial(dut, store, 32, occurrences, pubs)
+            outcome[spacing] = seen.get((2, 2, 1))
+        dut._log.info("%s, publication %d cycles after it: O %s", name, published, outcome)
+        want = {spacing: {result} for spacing, result in wanted.items()}
+        if outcome != want:
+            errors.append(f"{name}: O {outcome}, expected {want}")
     assert not errors, "\n".join(errors)
