@@ -1241,9 +1241,13 @@ Uplink prefetch
 ~~~~~~~~~~~~~~~
 
 The tests in ``dv/tests/top/top_prefetch_cocotb.py`` run in one simulation per configuration,
-through ``test_top_prefetch`` and ``test_top_prefetch_reduced``. They place short group
-occurrences at one beat per cycle and check the outcome of each occurrence at ``m_ul_layer``,
-where the model leaves it open, with the input error counters.
+through ``test_top_prefetch`` and ``test_top_prefetch_reduced``, except the two publication
+tests, which run alone through ``test_top_prefetch_publication`` and
+``test_top_prefetch_publication_reduced``. They place short group occurrences at one beat per
+cycle and check the outcome of each occurrence at ``m_ul_layer``, where the model leaves it
+open, with the input error counters. The ports do not fix the cycle of a publication, so the
+publication tests hold a commit until a beat releases it, which places the publication within
+the 8 cycles that the latency table of the interface specification gives.
 
 .. list-table::
    :header-rows: 1
@@ -1270,6 +1274,13 @@ where the model leaves it open, with the input error counters.
      - those two lone beats before a group 0 occurrence of 51 or 50 cycles (12 or 11 at
        ``CFG_REDUCED``)
      - group 1 after it detected at 51 (12) and missing at 50 (11)
+   * - ``prefetch_publication_backlog_72``, ``prefetch_publication_clear_40``
+     - N_PRB 8, the CE of group 1 for its second DMRS symbol held until group 0 of the next
+       symbol (P) releases it, and group 1 (O) 72 cycles after P with lone beats 3 and 1 cycles
+       before P, or 40 cycles after P without them
+     - O with the new version, P with its weights in the second test, ``MISSING_CNT`` and
+       ``TIMEOUT_CNT`` against the model, the placement of the beats and the release at P in
+       the model
 
 Output drain, downlink commits and weight latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -10,7 +10,7 @@ from tb.scenario import Uplink
 from tb.traffic import CE_GROUP_CYCLES, ul_user
 from top_cocotb import SYMBOL_GAP, finish, fit, registers, require, start
 from top_spec_probe_cocotb import expect_ul, reads_as
-from top_tdd_cocotb import ul_seen
+from top_tdd_cocotb import first_cycles, ul_seen
 
 DEFAULT = CFG_NAME == "CFG_DEFAULT"
 
@@ -189,3 +189,70 @@ async def prefetch_worst_backlog_outside(dut):
     """The same with group 0 one cycle shorter: group 1 misses its weights."""
     got = await worst_backlog(dut, 50 if DEFAULT else 11)
     assert got == {"missing"}, f"group 1: {got}"
+
+
+async def published_while_previous_ran(dut, spacing, backlog):
+    """N_PRB 8, group 1 with DMRS in symbols 2 and 7 and group 0 in symbol 2 alone. The CE of
+    group 1 in symbol 7 comes while the reader is still before symbol 7, so its publication is
+    held until the first beat of symbol 8, group 0 (P), releases it. That publication is made in
+    P's first beat cycle or up to 8 cycles after it, while P runs and at least 31 cycles before
+    group 1 (O), which follows P after the given number of cycles and needs that version. With
+    backlog, lone half-0 beats of group 1 in symbols 3 and 5 come three cycles and one cycle
+    before P, so that P starts with a prefetch read and a waiting request. Returns the
+    environment, the slot and the errors so far."""
+    env = await start(dut)
+    slot = 6300
+    await env.configure(n_prb=8)
+    up = Uplink(env, 8, seed=6301)
+    up.plan(slot, layers=fit([2, 2]), dmrs=[[2], [2, 7]])
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 2, base)
+    up.ce(slot, 2, base + 10)
+    ce = up.ce(slot, 7, base + 10 + 2 * CE_GROUP_CYCLES + 200, groups=[1])
+    start_p = ce[-1].at + SYMBOL_GAP
+    if backlog:
+        env.ul.extend([extra_beat(slot, 3, 48, 0, start_p - 3),
+                       extra_beat(slot, 5, 48, 0, start_p - 1)])
+    pairs = spacing // 2
+    up.data(slot, 8, start_p, subcarriers=list(range(pairs)) + list(range(48, 96)))
+    model, report, errors = await finish(env)
+
+    first = first_cycles(env.ul)
+    p_at, o_at = first[(slot, 8, 0)], first[(slot, 8, 1)]
+    seen = ul_seen(env)
+    dut._log.info("P at %d: %s, O at %d: %s", p_at, seen.get((slot, 8, 0)), o_at,
+                  seen.get((slot, 8, 1)))
+    if o_at - p_at != spacing:
+        errors.append(f"P at {p_at}, O at {o_at}, wanted {spacing} cycles apart")
+    if backlog and (first.get((slot, 3, 1)), first.get((slot, 5, 1))) != (p_at - 3, p_at - 1):
+        errors.append("lone beats not placed 3 and 1 cycles before P")
+    # the held publication, as the model sees the stimulus
+    jobs = [job for job in model.jobs if job.group == 1 and job.version.key() == (slot, 1)]
+    if len(jobs) != 1 or jobs[0].release != p_at or jobs[0].cycle_last + 2000 >= p_at:
+        errors.append(f"model: group 1 version ({slot}, 1) jobs "
+                      f"{[(job.cycle_last, job.release, job.state) for job in jobs]}, "
+                      f"wanted one with its CE over 2,000 cycles before P and released at P")
+    for occ in model.occurrences:
+        if (occ.slot, occ.symbol, occ.group) == (slot, 8, 1) and occ.version.key() != (slot, 1):
+            errors.append(f"model: O requires {occ.version}")
+    await registers(env, model, report, ["MISSING_CNT", "TIMEOUT_CNT"], errors)
+    return env, slot, errors
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def prefetch_publication_backlog_72(dut):
+    """P starts with a prefetch read and a waiting request, O's group is published once while P
+    runs, and O begins 72 cycles after P: O starts clear, so it uses the new version."""
+    env, slot, errors = await published_while_previous_ran(dut, 72, backlog=True)
+    expect_ul(env, {(slot, 8, 1): (slot, 1)}, errors)
+    require(errors)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def prefetch_publication_clear_40(dut):
+    """P starts clear, long after the occurrence before it, O's group is published once while P
+    runs, and O begins 40 cycles after P: P uses its weights and O the new version."""
+    env, slot, errors = await published_while_previous_ran(dut, 40, backlog=False)
+    expect_ul(env, {(slot, 8, 0): (slot, 0), (slot, 8, 1): (slot, 1)}, errors)
+    require(errors)
