@@ -636,7 +636,8 @@ below held for the specification as it then stood. The design was not changed.
        cycles since the occurrence before, or 24 when that one started clear, and 24 cycles
        after a reset. A stream accepted whole and in order starts clear at every occurrence,
        except after an occurrence of 31 to 39 cycles in which the next group is published.
-     - ``top``: ``test_top_partial`` and ``test_top_partial_reduced``; ``model``:
+     - ``top``: ``test_top_partial``, ``test_top_prefetch`` and their ``_reduced`` entries;
+       ``ulapply``: ``prefetch_backlog_chain``, ``prefetch_least_spacing``; ``model``:
        ``test_model_loaded``
    * - L2
      - A publication of the next group while the occurrence before ran, after that occurrence's
@@ -645,7 +646,9 @@ below held for the specification as it then stood. The design was not changed.
      - medium (the specification promised an outcome the design does not give)
      - With one such publication, at least 31 cycles before the occurrence, a clear start takes
        72 cycles, or 40 after a clear start. Two publications leave it open.
-     - ``model``: ``test_clear_rule_with_publications_while_p_ran`` and
+     - ``ulapply``: ``prefetch_publication_during_previous`` (the worst cycle, 36 and 67
+       missing, 37 and 68 detected); ``top``: ``test_top_prefetch_publication`` (72 and 40);
+       ``model``: ``test_clear_rule_with_publications_while_p_ran`` and
        ``test_publication_of_the_next_group_while_p_ran``
    * - L3
      - An uplink group holds its H slot until its job retires, which the specification bounds

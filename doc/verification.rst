@@ -2449,9 +2449,13 @@ Open points
 * The specification bounds the downlink publication at 2,000 cycles only at the sustained CE
   rate, which ``spec_mixed_weight_latency_190`` checks. The model's chained upper bound for faster
   bursts remains an assumption of the testbench.
-* The model gives an uplink group at one uplink group per 190 cycles a slot for certain only while
-  no uplink publication is held, because the 2,000-cycle latency alone lets about ten uplink jobs
-  be in flight at that rate, and the specification's latency promise is what excludes the drop.
+* The interface specification promises an H slot at one CE group per 190 cycles to uplink groups
+  only, so the model leaves downlink groups at that rate open for ``NO_SLOT``.
+* The uplink detection document does not say in which cycle the prefetch request that follows a
+  publication is offered, nor that a buffer that has just become the next one is not yet
+  complete. The ``prefetch_`` cases of ``dv/tests/ulapply`` assert only the outcomes that follow
+  without these and record the others. Its bound on the sideband read (up to cycle 12 at
+  ``CFG_REDUCED``) is looser than the design, which detects from a spacing of 10 cycles.
 * The interface specification says when uplink weights are loaded for certain, but not when
   they are missing for certain. The model takes the prefetch order after a jump or a short symbol
   and a margin of 24 cycles for a replacing publication from the uplink detection document, and

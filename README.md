@@ -323,8 +323,10 @@ None of these corrupts data or stops the block.
   group of the DMRS symbol runs for 31 to 39 cycles (a pause of about 10 cycles after it at one
   beat per cycle) and group 0's new version is published while it runs. The prefetch backlog of
   the weight store then needs up to 37 cycles, so the design can miss an occurrence that the
-  requirements forbid. The interface specification states the condition, and no test places a
-  publication in that window.
+  requirements forbid. The interface specification states the condition, and the `olm_ulapply`
+  case `prefetch_publication_during_previous`, on a store model with the weight store document's
+  prefetch timing, shows the miss at 36 cycles. No top-level test places a publication at that
+  cycle.
 - A reading of the interface specification against the requirements, with no stimulus run, left
   these points open:
   - "sustained" in the `s_ce` rate is not defined, so a CE source that sends the partial last
