@@ -3,8 +3,10 @@
 import fcntl
 import os
 import re
+from collections import Counter
 from contextlib import contextmanager, nullcontext
 from pathlib import Path
+from xml.etree import ElementTree
 
 from cocotb_tools.runner import get_runner
 
@@ -45,6 +47,34 @@ def read_ports(sources, module):
     raise RuntimeError(f"no ports of {module} found in the sources")
 
 
+def exact_filter(names):
+    """A cocotb test filter that matches exactly the named tests, in any of the test modules.
+
+    The runner's own filter for testcase matches every test whose name ends with a given name.
+    """
+    return r"\.(" + "|".join(re.escape(name) for name in names) + r")$"
+
+
+def check_results(results, names=()):
+    """Raises unless the cocotb results file holds a test that ran, no failure, and each of the
+    named tests exactly once."""
+    results = Path(results)
+    if not results.is_file():
+        raise RuntimeError(f"no results file {results}")
+    cases = [case for case in ElementTree.parse(results).getroot().iter("testcase")
+             if case.find("skipped") is None]
+    if not cases:
+        raise RuntimeError(f"no cocotb test ran, see {results}")
+    failed = [case.get("name") for case in cases
+              if case.find("failure") is not None or case.find("error") is not None]
+    if failed:
+        raise RuntimeError(f"cocotb tests failed: {', '.join(failed)}")
+    counts = Counter(case.get("name") for case in cases)
+    wrong = [f"{name} ran {counts[name]} times" for name in names if counts[name] != 1]
+    if wrong:
+        raise RuntimeError(f"named tests not run exactly once: {', '.join(wrong)}")
+
+
 @contextmanager
 def _locked(path):
     path.parent.mkdir(parents=True, exist_ok=True)
@@ -64,8 +94,18 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
     With build_name, several runs share one build in build/<build_name>, made under a file lock
     so that parallel pytest workers build it once, and each run keeps its results in build/<name>.
     rand_reset is Verilator's initial-value mode: 0 for zeros, 1 for ones, 2 for values drawn from
-    the seed.
+    the seed. testcase names the tests to run, each of which must run exactly once, and test_filter
+    is a regular expression on the tests' full names, of which at least one must run.
     """
+    if testcase is not None and test_filter is not None:
+        raise ValueError("give testcase or test_filter, not both")
+    names = []
+    if testcase is not None:
+        names = testcase.split(",") if isinstance(testcase, str) else list(testcase)
+        names = [name.strip() for name in names if name.strip()]
+        if not names:
+            raise ValueError("testcase names no test")
+        test_filter = exact_filter(names)
     sources = []
     for f in filelists:
         sources += read_filelist(RTL / f)
@@ -127,17 +167,17 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
         coverage_file.parent.mkdir(parents=True, exist_ok=True)
         coverage_file.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
-    runner.test(
+    results = runner.test(
         hdl_toplevel=toplevel,
         hdl_toplevel_lang="verilog",
         test_module=test_module,
         build_dir=build_dir,
         test_dir=run_dir,
         seed=seed if seed is not None else 1,
-        testcase=testcase,
         test_filter=test_filter,
         extra_env=env,
         plusargs=plusargs,
     )
+    check_results(results, names)
     if coverage and not coverage_file.is_file():
         raise RuntimeError(f"no coverage data written to {coverage_file}")

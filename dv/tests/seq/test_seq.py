@@ -4,9 +4,9 @@ from tb.sim import run
 
 HERE = Path(__file__).resolve().parent
 
-HELD_BEHIND = ("(downlink_beside_two_formed_uplink_jobs|downlink_beside_held_commit"
-               "|downlink_beside_six_held_uplink_buffers)")
-MAIN_FILTER = rf"\.(?!{HELD_BEHIND}$)\w+$"
+HELD_BEHIND = ["downlink_beside_two_formed_uplink_jobs", "downlink_beside_held_commit",
+               "downlink_beside_six_held_uplink_buffers"]
+MAIN_FILTER = rf"\.(?!({'|'.join(HELD_BEHIND)})$)\w+$"
 
 
 def test_olm_seq():
@@ -22,11 +22,11 @@ def test_olm_seq_reduced():
 
 def test_olm_seq_behind_formed():
     run("seq_behind_formed", "olm_seq", ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb",
-        HERE, test_filter=rf"\.{HELD_BEHIND}$")
+        HERE, testcase=HELD_BEHIND)
 
 
 def test_olm_seq_reduced_behind_formed():
     run("seq_reduced_behind_formed", "olm_seq_reduced_tb",
         ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb", HERE,
         extra_sources=[HERE / "olm_seq_reduced_tb.sv"], extra_env={"OLM_CFG": "CFG_REDUCED"},
-        test_filter=rf"\.{HELD_BEHIND}$")
+        testcase=HELD_BEHIND)

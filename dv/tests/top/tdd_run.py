@@ -1,5 +1,3 @@
-import re
-
 from top_run import BUILD, HERE, REDUCED_BUILD, REDUCED_TOP
 from tb.sim import ROOT, run
 
@@ -19,7 +17,6 @@ def run_tdd(request, name, tests, module="top_tdd_cocotb", seed=1):
     measured = run_dir / "measured.json"
     if measured.exists():
         measured.unlink()
-    exact = r"\.(" + "|".join(re.escape(test) for test in tests) + r")$"
-    run(f"top_{name}", toplevel, ["olm_top.f"], [module], HERE, seed=seed, test_filter=exact,
+    run(f"top_{name}", toplevel, ["olm_top.f"], [module], HERE, seed=seed, testcase=tests,
         build_name=build, extra_sources=sources,
         extra_env={"OLM_MEASURED": str(measured), "OLM_CFG": cfg})

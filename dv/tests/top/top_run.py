@@ -1,4 +1,3 @@
-import re
 import sys
 from pathlib import Path
 
@@ -18,6 +17,9 @@ BUILD = "top_build"
 REDUCED_TOP = "olm_top_reduced"
 REDUCED_BUILD = "top_reduced_build"
 
+MODULES = ["top_cocotb", "top_dl_cocotb", "top_spec_cocotb", "top_concurrent_cocotb",
+           "top_kbest_cocotb"]
+
 
 def run_top(name, tests, seed=1, cfg="CFG_DEFAULT"):
     """Runs a subset of the top-level cocotb tests on the shared build of one configuration."""
@@ -32,11 +34,7 @@ def run_top(name, tests, seed=1, cfg="CFG_DEFAULT"):
         toplevel, build, sources = REDUCED_TOP, REDUCED_BUILD, (HERE / f"{REDUCED_TOP}.sv",)
     else:
         raise ValueError(f"no top-level build for {cfg}")
-    # exact names, because the runner's own test list matches any test that ends with a name
-    exact = r"\.(" + "|".join(re.escape(test) for test in tests) + r")$"
-    modules = ["top_cocotb", "top_dl_cocotb", "top_spec_cocotb", "top_concurrent_cocotb",
-               "top_kbest_cocotb"]
-    run(f"top_{name}", toplevel, ["olm_top.f"], modules, HERE, seed=seed, test_filter=exact,
+    run(f"top_{name}", toplevel, ["olm_top.f"], MODULES, HERE, seed=seed, testcase=tests,
         build_name=build, extra_sources=sources,
         extra_env={"OLM_MEASURED": str(measured), "OLM_CFG": cfg})
 
