@@ -1807,6 +1807,13 @@ except where the mutated line is, and only that part misses in the cache. The sm
 files are compiled in two groups (``--output-groups 2``), which parses the runtime headers fewer
 times.
 
+After every simulation the runner reads the results file that cocotb wrote. A run fails when the
+file is missing, when no test ran, when a test failed, or when a test named by its wrapper did not
+run exactly once, because cocotb alone passes a run whose filter matches no test. Named tests are
+matched by their whole name. ``dv/tests/harness/test_names.py`` loads every wrapper of
+``dv/tests`` without a simulator and fails when a name it passes is not a cocotb test of the
+modules it loads, or a filter matches none.
+
 ``make formal`` runs every sby task, the eqy proof of every mutant that the table gives as
 equivalent and the eqy check below in one pool of jobs, one per core, through make's jobserver.
 eqy is called there without a job count, so the make that runs its partitions takes its jobs from
