@@ -626,7 +626,7 @@ below held for the specification as it then stood. The design was not changed.
      - covered by
    * - L1
      - At ``CFG_DEFAULT`` the rule asked for 51 cycles since the occurrence before. Group 0 after
-       a partial last group of 12 or 24 subcarriers comes 24 to 50 cycles after it, so the rule
+       a partial last group of 12 or 24 subcarriers can come 24 to 50 cycles after it, so the rule
        let group 0 of every data symbol at such an ``N_PRB`` be missing, which the requirements
        forbid. A rule of 24 cycles when no framing error was reported does not hold either: at
        ``N_PRB`` 1 a lone beat before an occurrence can leave the second occurrence after it
@@ -657,5 +657,22 @@ below held for the specification as it then stood. The design was not changed.
      - medium (the specification allowed a missed target)
      - At one CE group per 190 cycles, over both directions, every uplink group finds a slot
        while no uplink publication is held.
-     - ``top``: ``test_top_slots`` (at twice that rate some runs drop uplink groups, listed as
-       known failures)
+     - ``top``: ``test_top_slots``, whose runs at that rate at ``CFG_DEFAULT`` are in
+       ``make release-tests`` (at twice that rate some runs drop uplink groups, listed as known
+       failures)
+   * - L4
+     - A publication of P's own group in the 4 cycles after P's first beat reaches olm_ulapply
+       before that beat and queues a read of P's group ahead of P's request for the next group.
+       The clear-start rule counted only publications of the next group, so it promised the
+       next occurrence 24 cycles after a clear P, which can be missing. The first occurrence
+       after a reset has the same case with group 0, the group prefetched after a reset.
+     - medium (the specification promised an outcome the design does not give)
+     - P counts as not starting clear after such a publication, and the first occurrence after a
+       reset starts clear only when group 0 was not published from 31 cycles before its first
+       beat to 4 cycles after it. A stream whose versions are not published again until 4 cycles
+       after their occurrences' first beats meets both.
+     - ``ulapply``: ``prefetch_publication_window`` (next group missing after a publication 1 to
+       11 cycles before the beat reaches the unit); ``model``:
+       ``test_clear_rule_with_a_publication_of_p_own_group``,
+       ``test_clear_rule_after_a_reset_with_a_publication_of_group_0`` and
+       ``test_publication_of_p_own_group_while_p_ran``

@@ -443,18 +443,21 @@ at least 24 cycles with P itself starting clear, and the group after P's group w
 while P ran. When that group was published once while P ran, at least 31 cycles before the
 occurrence's first beat, the occurrence still starts clear if P began at least 72 cycles before
 it, or at least 40 cycles with P starting clear. A second publication of that group while P ran
-leaves the occurrence not clear. The first occurrence after either reset starts clear when it
-begins at least 24 cycles after the reset. An occurrence can thus lose its clear start through a
-lone beat or a short occurrence before it, and regains it after an occurrence that ran for 51
-cycles without such a publication.
+leaves the occurrence not clear. P counts as not starting clear when its own group was published
+in the 4 cycles after its first beat. The first occurrence after either reset starts clear when
+its first beat comes at least 24 cycles after the first cycle after the reset (section Resets),
+and group 0 was not published from 31 cycles before that beat to 4 cycles after it. An
+occurrence can thus lose its clear start through a lone beat or a short occurrence before it,
+and regains it after an occurrence that ran for 51 cycles without such a publication.
 
-A stream whose symbols are accepted whole and in order, whose first beat comes at least 24
-cycles after either reset, and whose required versions were each published at least 31 cycles
-before their occurrences and not again until 3 cycles after them, meets these conditions at
-every occurrence after the first, group 0 after the partial last group included. At
-``CFG_DEFAULT`` this needs one more condition: no occurrence during which the group after its
-own is published runs for 31 to 39 cycles. When each symbol is sent at one beat per cycle or at
-the carrier's rate, only the last occurrence before a pause in the stream can run that long.
+A stream whose symbols are accepted whole and in order, whose first beat comes at least 24 cycles
+after either reset, and whose required versions were each published at least 31 cycles before their
+occurrences and not again until 4 cycles after their first beats, with no group published twice
+during one occurrence, meets these conditions at every occurrence after the first, group 0 after
+the partial last group included. At ``CFG_DEFAULT`` this needs one more condition: no occurrence
+during which the group after its own is published runs for 31 to 39 cycles. When each symbol is
+sent at one beat per cycle or at the carrier's rate, only the last occurrence before a pause in the
+stream can run that long.
 
 With weights in use, ``ver`` is their version, flag bit 1 (pivot) is set when they were formed
 with a pivot below ``PIVOT.THR``, and flag bit 2 (saturation) is set when any layer below the
@@ -1411,7 +1414,7 @@ Errors and events
    * - ``s_dl_layer`` beat less than two cycles after an accepted beat
      - dropped
      - ``DL_OVERFLOW``, ``DL_OV_INFO``, ``DL_OVERFLOW_CNT``
-   * - weights missing at a group's first beat
+   * - weights missing at an occurrence's first beat
      - zeros with the missing flag on every subcarrier of the occurrence
      - ``MISSING``, ``MISSING_CNT`` (uplink) or ``DL_MISSING``, ``DL_MISSING_CNT`` (downlink)
    * - pivot below threshold

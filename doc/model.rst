@@ -203,10 +203,14 @@ before it, it did when P began at least as many cycles earlier as one of these r
 
 Two publications of that group while P ran leave the occurrence not clear. P ran from its first
 beat up to and including the first beat of the occurrence after it. The group after the last
-group of N_PRB is group 0. The first occurrence after either reset started clear when it began
-at least ``CLEAR_RESET_SPACING`` (24) cycles after the first cycle out of reset, which is the
-cycle that starts at the second rising edge after ``rst_n`` rises, or the 19th cycle after the
-completion cycle of the write that starts a soft reset.
+group of N_PRB is group 0. P counts as not clear in the rows that ask for it when its own group
+may have been published in the ``CLEAR_OWN_PUB_CYCLES`` (4) cycles after its first beat, because
+such a publication reaches olm_ulapply before that beat does and queues a read ahead of P's
+request. The first occurrence after either reset started clear when it began at least
+``CLEAR_RESET_SPACING`` (24) cycles after the first cycle out of reset, which is the cycle that
+starts at the second rising edge after ``rst_n`` rises, or the 19th cycle after the completion
+cycle of the write that starts a soft reset, and group 0, the group prefetched after a reset,
+may not have been published from 31 cycles before its first beat to 4 cycles after it.
 
 The model knows a publication only as a window, from the job's last CE beat, or from the cycle
 after the releasing beat for a held commit, to its latest publication bound. A window that
@@ -215,8 +219,10 @@ publications, and only a window's latest bound is compared with the 31 cycles. A
 that may not have started clear is taken as not clear, so the occurrence after it stays
 ``either`` unless its own spacing suffices. A commit that timed out, or whose release has not
 been seen, has published nothing. Because the windows of a job are as wide as the weight
-latency, a publication inside a P that started clear is tested on the rule alone
-(``test_clear_rule_with_publications_while_p_ran``).
+latency, a publication inside a P that started clear, or of P's own group just after its first
+beat, is tested on the rule alone (``test_clear_rule_with_publications_while_p_ran``,
+``test_clear_rule_with_a_publication_of_p_own_group`` and
+``test_clear_rule_after_a_reset_with_a_publication_of_group_0``).
 
 H slots and uplink jobs
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -228,12 +234,14 @@ certain is dropped as ``NO_SLOT``. One that finds eight that may still hold one 
 job and every outcome that depends on it are open too. The retirement of a job has the lower
 bound of the sequencer document (section Retire time) and, as upper bound, the model's bound on
 its publication plus 8 cycles. At one uplink group per 190 cycles this upper bound would leave
-open every uplink group after the eighth of a DMRS symbol. The interface specification (section
-Channel-estimate groups) gives every uplink group a slot at one uplink group per 190 cycles
-while no uplink publication is held, and the model applies that rule. An uplink group finds a
+open every uplink group after the eighth of a DMRS symbol. The model gives an uplink group a
 slot for certain when the uplink CE groups in the 2,064 cycles before its first beat started at
 least 190 cycles apart, with any downlink groups between them, and every uplink job that may
 still hold a slot publishes within 2,000 cycles of its own last CE beat, so that none was held.
+This is wider than the rule of the interface specification (section Channel-estimate groups),
+which gives the slot at one CE group per 190 cycles counting both directions. With downlink
+groups between the uplink ones the certain slot is therefore an assumption of the testbench,
+which the design does not always meet (``test_top_slots``).
 
 Uplink jobs are issued only while fewer than six (``WF_UL_BUFFERS``) uplink jobs are in flight,
 and each issued job has a result buffer of its own in olm_wform, so its weights are formed
@@ -1840,5 +1848,6 @@ are checked at both configurations. No test is skipped at either configuration.
        the group after P's while P ran, P not clear, at 71 and 72 cycles and at 30 and 31
        cycles before the next occurrence, also for the group after the last; the clear rule on
        its own at 24, 39, 40, 50, 51, 71 and 72 cycles with none, one or two publications; a
-       publication of P's own group while P ran; the first occurrence 23 and 24 cycles after a
-       soft reset and after ``rst_n``
+       publication of P's own group up to 4 cycles after P's first beat, and of group 0 around
+       the first occurrence after a reset; the first occurrence 23 and 24 cycles after a soft
+       reset and after ``rst_n``

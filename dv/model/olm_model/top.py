@@ -25,22 +25,28 @@ DL_IN_DELAY = 24
 DL_LATENCY = 44 + -(-(structs.NUM_LAYER - 1).bit_length() // 2)
 H_SLOTS = structs.NUM_JOB
 PREFETCH_MARGIN = 24
-# an uplink occurrence finds its version when it was published this long before its first beat,
-# and the occurrence before it was of the preceding group and began this long before it
+# an uplink occurrence finds its version when it was published this long before its first beat
 PUB_LEAD = 31
+# At CFG_REDUCED the occurrence before it must also be of the preceding group and have begun
+# OCC_SPACING cycles before it. At CFG_DEFAULT OCC_SPACING is the spacing after which an occurrence
+# starts clear when nothing was published while the one before ran, and the occurrence must start
+# clear instead. It starts clear when the one before it (P) began CLEAR_QUIET_SPACING cycles
+# earlier, or CLEAR_SPACING cycles earlier and started clear itself, with no publication of the
+# group after P's group from P's first beat on. With one such publication, CLEAR_PUB_LEAD cycles or
+# more before its own first beat, the figures are CLEAR_PUBLISHED_SPACING and
+# CLEAR_PUBLISHED_CLEAR_SPACING. P does not count as clear when its own group is published in the
+# CLEAR_OWN_PUB_CYCLES cycles after its first beat, before that beat reaches olm_ulapply and moves
+# the prefetch on. The first occurrence after a reset starts clear when it begins
+# CLEAR_RESET_SPACING cycles after the first cycle out of reset and group 0, the first one
+# prefetched, was not published from CLEAR_PUB_LEAD cycles before its first beat to
+# CLEAR_OWN_PUB_CYCLES cycles after it.
 OCC_SPACING = 24 if structs.CFG_NAME == "CFG_REDUCED" else 51
-# At CFG_DEFAULT an occurrence finds its version only when it starts clear. It starts clear when
-# the one before it (P) began CLEAR_QUIET_SPACING cycles earlier, or CLEAR_SPACING cycles earlier
-# and started clear itself, with no publication of the group after P's group from P's first beat
-# on. With one such publication, CLEAR_PUB_LEAD cycles or more before its own first beat, the
-# figures are CLEAR_PUBLISHED_SPACING and CLEAR_PUBLISHED_CLEAR_SPACING. The first occurrence
-# after a reset starts clear when it begins CLEAR_RESET_SPACING cycles after the first cycle out
-# of reset.
 CLEAR_SPACING = 24 if structs.CFG_NAME == "CFG_DEFAULT" else OCC_SPACING
 CLEAR_QUIET_SPACING = 51
 CLEAR_PUBLISHED_SPACING = 72
 CLEAR_PUBLISHED_CLEAR_SPACING = 40
 CLEAR_PUB_LEAD = 31
+CLEAR_OWN_PUB_CYCLES = INGRESS_LATENCY - 1
 CLEAR_RESET_SPACING = 24
 # Uplink commits publish one after another in issue order, so an uplink commit released from its
 # hold takes this long, and the next one behind it as long again. Downlink commits never wait for
@@ -1222,9 +1228,9 @@ class TopModel:
         rule alone: the uplink CE groups of the weight latency before it started at least 190
         cycles apart, whatever downlink groups came between them, and every uplink job that may
         still hold a slot publishes within the weight latency of its own last CE beat, so none
-        was held. The specification gives every uplink group a slot at that rate while no
-        uplink publication is held, although the latency bound alone would let more than eight
-        jobs be in flight."""
+        was held. The specification gives the slot only at one CE group per 190 cycles over both
+        directions, so with downlink groups between the uplink ones this is the testbench's
+        assumption."""
         self._hold_chain()
         if not self._uplink_paced(cycle):
             return False
@@ -1649,15 +1655,18 @@ class TopModel:
         """True when an occurrence whose first beat is in this cycle starts clear."""
         previous = self.occurrence
         if previous is None:
-            return cycle >= self.datapath_reset_until + CLEAR_RESET_SPACING
+            return cycle >= self.datapath_reset_until + CLEAR_RESET_SPACING and \
+                not self._publications(0, cycle - CLEAR_PUB_LEAD, cycle + CLEAR_OWN_PUB_CYCLES)
         spacing = cycle - previous.first_cycle
+        previous_clear = previous.clear and not self._publications(
+            previous.group, previous.first_cycle + 1, previous.first_cycle + CLEAR_OWN_PUB_CYCLES)
         windows = self._publications(previous.next_group, previous.first_cycle, cycle)
         if not windows:
-            return spacing >= CLEAR_QUIET_SPACING or (previous.clear and spacing >= CLEAR_SPACING)
+            return spacing >= CLEAR_QUIET_SPACING or (previous_clear and spacing >= CLEAR_SPACING)
         if len(windows) > 1 or windows[0][1] + CLEAR_PUB_LEAD > cycle:
             return False
         return spacing >= CLEAR_PUBLISHED_SPACING or \
-            (previous.clear and spacing >= CLEAR_PUBLISHED_CLEAR_SPACING)
+            (previous_clear and spacing >= CLEAR_PUBLISHED_CLEAR_SPACING)
 
     def _publications(self, group, first, last):
         """Windows (earliest, latest cycle) of the publications of the group that may fall

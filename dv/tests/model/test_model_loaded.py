@@ -8,7 +8,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from olm_model import channels, structs  # noqa: E402
 from olm_model.structs import SC_PER_GROUP, SC_PER_PRB  # noqa: E402
-from olm_model.top import (CLEAR_PUB_LEAD, CLEAR_PUBLISHED_CLEAR_SPACING,  # noqa: E402
+from olm_model.top import (CLEAR_OWN_PUB_CYCLES, CLEAR_PUB_LEAD,  # noqa: E402
+                           CLEAR_PUBLISHED_CLEAR_SPACING,
                            CLEAR_PUBLISHED_SPACING,
                            CLEAR_QUIET_SPACING, CLEAR_RESET_SPACING, CLEAR_SPACING, OCC_SPACING,
                            PUB_LEAD, SOFT_RST_CYCLES, SUSTAINED_GROUP_CYCLES, WEIGHT_LATENCY,
@@ -260,20 +261,67 @@ def test_clear_rule_with_publications_while_p_ran(monkeypatch, spacing, windows,
     for p_clear, wanted in ((True, if_p_clear), (False, if_p_not_clear)):
         model = TopModel()
         model.occurrence = types.SimpleNamespace(first_cycle=200 - spacing, clear=p_clear,
-                                                 next_group=3)
+                                                 group=2, next_group=3)
         seen = []
-        monkeypatch.setattr(model, "_publications",
-                            lambda group, first, last: seen.append((group, first, last)) or windows)
+
+        def publications(group, first, last):
+            seen.append((group, first, last))
+            return windows if group == 3 else []
+
+        monkeypatch.setattr(model, "_publications", publications)
         assert model._starts_clear(200) == wanted, (p_clear, spacing, windows)
-        assert seen == [(3, 200 - spacing, 200)]
+        assert (3, 200 - spacing, 200) in seen
     assert (CLEAR_SPACING, CLEAR_QUIET_SPACING, CLEAR_PUBLISHED_SPACING,
             CLEAR_PUBLISHED_CLEAR_SPACING, CLEAR_PUB_LEAD) == (24, 51, 72, 40, 31)
 
 
+@pytest.mark.parametrize("own, clear", [
+    ([], True),
+    ([(150, 176)], True),
+    ([(150, 177)], False),
+    ([(180, 180)], False),
+    ([(181, 190)], True),
+])
+def test_clear_rule_with_a_publication_of_p_own_group(monkeypatch, own, clear):
+    """P of group 2 starts clear at cycle 176 and the occurrence comes 24 cycles after it. A
+    publication of group 2 in the 4 cycles after P's first beat comes before that beat reaches
+    olm_ulapply, so it queues a read of group 2 ahead of P's request for group 3, and the
+    occurrence does not start clear. One in P's first cycle belongs to the run before P."""
+    model = TopModel()
+    model.occurrence = types.SimpleNamespace(first_cycle=176, clear=True, group=2, next_group=3)
+    monkeypatch.setattr(model, "_publications",
+                        lambda group, first, last: [w for w in own if w[1] >= first and
+                                                    w[0] <= last] if group == 2 else [])
+    assert model._starts_clear(200) == clear
+    assert CLEAR_OWN_PUB_CYCLES == 4
+
+
+@pytest.mark.parametrize("window, clear", [
+    (None, True),
+    ((160, 168), True),
+    ((160, 169), False),
+    ((204, 204), False),
+    ((205, 210), True),
+])
+def test_clear_rule_after_a_reset_with_a_publication_of_group_0(monkeypatch, window, clear):
+    """The first occurrence after a reset comes at cycle 200, 100 cycles after it. Group 0 is
+    the group prefetched after a reset, so a publication of it from 31 cycles before the first
+    beat to 4 cycles after it queues a read ahead of the request that the first beat makes."""
+    model = TopModel()
+    model.occurrence = None
+    model.datapath_reset_until = 100
+    windows = [] if window is None else [window]
+    monkeypatch.setattr(model, "_publications",
+                        lambda group, first, last: [w for w in windows if w[1] >= first and
+                                                    w[0] <= last] if group == 0 else [])
+    assert model._starts_clear(200) == clear
+
+
 def test_publication_of_p_own_group_while_p_ran():
     """P of group 0 follows group 0 of the symbol before, so that it starts clear, and group 0
-    is published again up to 10 cycles into P. Only the group after P's counts, so X and O find
-    their versions 24 cycles apart."""
+    is published again up to 10 cycles into P. That publication may fall in the 4 cycles after
+    P's first beat and delay the prefetch of group 1, so X, 24 cycles after P, does not start
+    clear, and neither does O 24 cycles after X."""
     stream = Stream(8)
     ready = stream.prepare()
     stream.beats(3, 1, count=BEATS_PER_SC, at=ready)
@@ -285,8 +333,9 @@ def test_publication_of_p_own_group_while_p_ran():
     p, x, o = stream.at(5, 0), stream.at(5, 1), stream.at(6, 0)
     assert stream.model.jobs[-1].publish_by == bound
     assert p.outcome == "missing" and p.clear
-    assert x.outcome == "weights" and x.clear
-    assert o.outcome == "weights" and o.job is stream.model.jobs[-1]
+    assert not x.clear and not o.clear and o.job is stream.model.jobs[-1]
+    # at CFG_REDUCED 24 cycles suffice whatever was published
+    assert x.outcome == o.outcome == ("either" if DEFAULT else "weights")
 
 
 @pytest.mark.parametrize("reset", ["soft", "rst_n"])
