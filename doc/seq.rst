@@ -507,8 +507,8 @@ Lower bound
    inversion, so the real figure is larger.
 
 Upper bound
-   When the uplink load is within the specification's (one group per 190 cycles with a downlink
-   job pending) and neither the job's own publication nor that of an earlier job is held by the
+   When the load is within the specification's (one CE group per 190 cycles over both
+   directions) and neither the job's own publication nor that of an earlier job is held by the
    hazard rule of the weight store, the job retires at most 2,000 cycles after its post, the
    weight latency that ``WLAT_MAX`` is checked against. Ingress posts a job 4 cycles after its
    group's last CE beat, so the H slot is free again at most 2,004 cycles after that beat. A held

@@ -495,9 +495,10 @@ cases, where it follows the prefetch timing of the weight store document.
      - random store delays, stalls, publications, gaps and ``tready``, each beat detected with
        the version it asks for or flagged missing
    * - ``occurrence_spacing``
-     - an occurrence after one of the preceding group, with the store at its busiest or with
-       the sideband of its buffer still read, detected at each bound of the interface
-       specification (section Uplink output) and either outcome one cycle outside it
+     - an occurrence after one of the preceding group, with the store at its busiest, detected
+       51 cycles after it, and 68 cycles after it when its group was published while that
+       occurrence ran (the interface specification gives 72), and with the sideband of its
+       buffer still read, detected at 51 cycles, with either outcome one cycle closer
    * - ``prefetch_least_spacing``
      - group 1 after group 0 with the store idle, with the detected beats before still in the
        pipeline and with a prefetch read and a waiting request at group 0's first beat, missing

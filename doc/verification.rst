@@ -173,7 +173,8 @@ layers, and ``C`` of one cycle, that of a DISCARD. This is 395 cycles at ``CFG_D
 Each direction may hold eight slots, so a group is dropped for certain when eight groups of its own
 direction hold one for certain, and it is open when eight may. An uplink group at one uplink group
 per 190 cycles with no uplink publication held finds a slot (reference model document, section H
-slots and uplink jobs). The specification bounds the downlink publication only at the sustained CE
+slots and uplink jobs). With downlink groups between the uplink ones this is wider than the
+interface specification's rule, which counts the CE groups of both directions. The specification bounds the downlink publication only at the sustained CE
 rate, so the upper bound outside it is the model's own, as above. A downlink job posted while
 ``DL_INFLIGHT`` is 0 cannot issue, so both bounds count from the write that makes ``DL_INFLIGHT``
 non-zero, and the job holds its H slot until then.
@@ -1245,8 +1246,8 @@ The tests in ``dv/tests/top/top_prefetch_cocotb.py`` run in one simulation per c
 through ``test_top_prefetch`` and ``test_top_prefetch_reduced``, except the two publication
 tests, which run alone through ``test_top_prefetch_publication`` and
 ``test_top_prefetch_publication_reduced``. They place short group occurrences at one beat per
-cycle and check the outcome of each occurrence at ``m_ul_layer``, where the model leaves it
-open, with the input error counters. The ports do not fix the cycle of a publication, so the
+cycle and check the outcome of each occurrence at ``m_ul_layer`` where the model leaves it
+open. They also check the input error counters. The ports do not fix the cycle of a publication, so the
 publication tests hold a commit until a beat releases it, which places the publication within
 the 8 cycles that the latency table of the interface specification gives.
 
@@ -1416,12 +1417,18 @@ from the start of its symbol (symbols about 13,166 cycles apart), and the CE gro
 lets every group of it begin 2,039 cycles or more after its last CE beat. Every CE group comes
 after the antenna beats of its group in the DMRS symbol, so no publication is held.
 
-Each test requires that no uplink group is dropped (every ``CE_DROP_CNT[c]`` 0, no
-``CE_DROP_INFO`` read after an uplink group naming direction 0, ``RETIRE_UL_CNT`` equal to the
-uplink groups), ``WLAT_MAX`` of at most 2,000, every occurrence of the data symbol after each
-DMRS symbol, and of the second DMRS symbol, with the version of its DMRS at the port, every
-output equal to the model's bit for bit, and no downlink drop other than ``NO_SLOT``, whose count
-is recorded with ``WLAT_MAX`` and ``WLAT_DL_MAX`` in the run's measured values. The model leaves
+Each test checks the following:
+
+* No uplink group is dropped. Every ``CE_DROP_CNT[c]`` reads 0, no ``CE_DROP_INFO`` read after an
+  uplink group names direction 0, and ``RETIRE_UL_CNT`` equals the uplink groups.
+* ``WLAT_MAX`` is at most 2,000.
+* Every occurrence of the data symbol after each DMRS symbol, and of the second DMRS symbol, has
+  the version of its DMRS at the port.
+* Every output equals the model's bit for bit.
+* No downlink group is dropped other than as ``NO_SLOT``.
+
+The ``NO_SLOT`` count, ``WLAT_MAX`` and ``WLAT_DL_MAX`` are recorded in the run's measured
+values. The model leaves
 an uplink group open when its last CE beat comes a few cycles after the one before it (a wide
 group followed by a narrow one), because it bounds each commit also by the commit before it,
 so the test checks the version at the port itself. At ``CFG_REDUCED`` two layers and small
@@ -1475,12 +1482,13 @@ reached only at ``CFG_DEFAULT``. CI runs the six tests at ``CFG_REDUCED`` and
      - passes (release)
 
 The known failures all drop uplink groups as ``NO_SLOT`` at ``CFG_DEFAULT``. With a downlink
-group in every period the uplink weight latency is 1,390 to 1,520 cycles, and an uplink group
-holds its H slot from its first CE beat until its job retires. Groups whose beats span 155 cycles
-(spacing 5 at 16 layers) or more can therefore still hold eight slots when the next uplink group
-arrives 8 x 190 = 1,520 cycles after the first of them, and that group is dropped. At a span of
-124 cycles no group was dropped. These runs carry two CE groups per 190 cycles, twice the
-``s_ce`` rate of the interface specification, at which the last three rows drop no group.
+group in every period the uplink weight latency is 1,390 to 1,525 cycles. Groups whose beats span
+155 cycles (spacing 5 at 16 layers) or more were dropped, and at a span of 124 cycles none was.
+This fits an uplink group that holds its H slot from its first CE beat until its job retires,
+past the arrival of the eighth uplink group after it (8 x 190 = 1,520 cycles), but the threshold
+was found by the runs, not derived. These runs carry two CE groups per 190 cycles, twice the
+``s_ce`` rate of the interface specification, at which the last three rows, all at spacing 6
+with 16 layers, drop no group.
 
 Tests changed in release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1742,8 +1750,9 @@ Measured targets
        period, 273 PRBs
      - none
      - none with the beats of each group within 124 cycles (``WLAT_MAX`` 1,392 to 1,409), 2 to
-       14 dropped as ``NO_SLOT`` with wider groups (``WLAT_MAX`` 1,453 to 1,523), none at any
-       spacing while ``s_ce`` keeps to one group per 190 cycles (``WLAT_MAX`` 984 and 1,131)
+       14 dropped as ``NO_SLOT`` with wider groups (``WLAT_MAX`` 1,453 to 1,523), none at the
+       widest spacing with 16 layers while ``s_ce`` keeps to one group per 190 cycles
+       (``WLAT_MAX`` 984 and 1,131)
      - ``slots_widest_two_dmrs`` (``make test``), the other ``slots_*`` tests at
        ``CFG_DEFAULT`` (``make release-tests``)
    * - downlink weight latency, ``WLAT_DL_MAX``

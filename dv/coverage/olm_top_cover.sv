@@ -320,9 +320,9 @@ module olm_top_cover
     end
   end
 
-  // Uplink occurrences at the antenna port, kept by slot, symbol and group until their outputs
-  // leave. The spacing counts from the first beat of the occurrence before, and at CFG_DEFAULT
-  // 24 to 50 cycles is loaded only through a clear start.
+  // uplink occurrences at the antenna port, kept until their outputs leave
+  // at CFG_DEFAULT an occurrence 24 to 50 cycles after the one before is loaded only when that one
+  // started clear
   localparam int unsigned SC_PER_GROUP = SC_PER_PRB * CFG.prb_per_group;
   localparam int unsigned SHORT_GAP_FIRST = 24;
   localparam int unsigned SHORT_GAP_LAST = 50;

@@ -139,7 +139,7 @@ async def kbest_group_changes(dut):
              chans=low_snr_channels(one, second, [KL], [3]))
     await one.program(second)
     t = max(env.cycle + 20, base + CE_GROUP_CYCLES + SYMBOL_GAP)
-    # symbols back to back, or as close as the specification still guarantees the weights
+    # symbols back to back, or at CFG_DEFAULT 51 cycles apart so that every occurrence starts clear
     spacing = max(2 * 12, OCC_SPACING)
     position = t
     for symbol in range(1, 14):

@@ -707,8 +707,10 @@ class TimedStore:
         return y
 
 
-# least spacing of the first beats of two occurrences, the first of the preceding group, and least
-# time from the publication of the second one's version to its first beat, both at the ports
+# least spacing of the first beats of two occurrences after the store's largest backlog, the first
+# of the preceding group, and least time from the publication of the second one's version to its
+# first beat, both at the ports. These are the unit's own figures from the weight store's prefetch
+# timing. At CFG_DEFAULT the interface specification asks for 72 cycles after such a publication.
 OCC_SPACING = 24 if structs.CFG_NAME == "CFG_REDUCED" else 51
 PUB_LEAD = 31
 INGRESS_LATENCY = 5
@@ -785,7 +787,8 @@ async def occurrence_spacing(dut):
     cocotb.start_soon(store.run())
 
     # the worst publication comes with the handshake of group 1's request, 32 cycles after group
-    # 0's first beat, because it makes a second request behind that one
+    # 0's first beat, because it makes a second request behind that one, so group 1 is detected
+    # 68 cycles after group 0
     late = 32
     republish = 3 - INGRESS_LATENCY
     inside = {

@@ -25,7 +25,7 @@ detection on main misses its accuracy targets (Known issues).
 | --- | --- | --- |
 | 1.0 | 0x00010000 | uplink MMSE detection and downlink RZF precoding of one carrier, weights recomputed in each DMRS and SRS symbol |
 | 1.1 | 0x00010100 | SRS-driven downlink refresh within a slot, TDD frames, downlink versions switched `DL_SWITCH` symbols after their SRS |
-| main | 0x00010100 | K-best detection with soft output for groups of one to four layers (allocation fields `det` and `mods`, `LLR_CLIP`, `KBEST_CNT`, `KBEST_LINEAR_CNT`, `STATUS.KBEST_LINEAR`, `m_ul_layer` of 256 bits at `CFG_REDUCED`, uplink latency 46 cycles), and, with 1.1's downlink, four modules split out, mutants M36, M42, M47 and M49 proved by sby (the eqy `sat` strategy of 1.0 and 1.1 passes designs that differ), and the rules for a repeated downlink group, `DL_SWITCH` writes, `MISSING_CNT` around a soft reset and the pivot and timeout capture specified and tested. Also on main: downlink jobs that keep their bound while the weight store holds an uplink publication (jobs retire in issue order within each direction, at most six uplink jobs in flight, eight result buffers in olm_wform, six uplink and two downlink, and at most eight H slots for each direction), output FIFOs that drain at one beat per cycle after a stall in both directions, `WLAT_MAX` and `WLAT_DL_MAX` that stop at 0xFFFF, the rules for when an uplink occurrence finds its weights (with a clear start that covers group 0 after the partial last group) and for the publication after a hold's release, an H slot for every uplink group at one CE group per 190 cycles, and the assertion of the datapath reset timed in every flow step |
+| main | 0x00010100 | K-best detection with soft output for groups of one to four layers (allocation fields `det` and `mods`, `LLR_CLIP`, `KBEST_CNT`, `KBEST_LINEAR_CNT`, `STATUS.KBEST_LINEAR`, `m_ul_layer` of 256 bits at `CFG_REDUCED`, uplink latency 46 cycles), and, with 1.1's downlink, four modules split out, mutants M36, M42, M47 and M49 proved by sby (the eqy `sat` strategy of 1.0 and 1.1 passes designs that differ), and the rules for a repeated downlink group, `DL_SWITCH` writes, `MISSING_CNT` around a soft reset and the pivot and timeout capture specified and tested. Also on main: downlink jobs that keep their bound while the weight store holds an uplink publication (jobs retire in issue order within each direction, at most six uplink jobs in flight, eight result buffers in olm_wform, six uplink and two downlink, and at most eight H slots for each direction), output FIFOs that drain at one beat per cycle after a stall in both directions, `WLAT_MAX` and `WLAT_DL_MAX` that stop at 0xFFFF, the rules for when an uplink occurrence finds its weights (with a clear start that covers group 0 after the partial last group) and for the publication after a hold's release, an H slot for every uplink group at one CE group per 190 cycles while no uplink publication is held, and the assertion of the datapath reset timed in every flow step |
 
 ## Features
 
@@ -213,14 +213,15 @@ None of these corrupts data or stops the block.
 - At `CFG_DEFAULT`, uplink CE groups at one per 190 cycles whose beats are spread over 155 cycles
   or more (spacing 5 at 16 layers), with a downlink CE group in every 190-cycle period as well,
   lose uplink groups as `NO_SLOT`, and the data of those groups in the next symbol are output as
-  missing. The uplink weight latency is then about 1,450 to 1,520 cycles, and each group holds its
-  H slot from its first CE beat until its job retires, so eight groups can still hold slots when
-  the next one arrives. The interface specification limits `s_ce` to one group per 190 cycles
-  over both directions, at which no group is dropped, but the requirements' "one group per 190
-  cycles with a downlink job pending" can also be read to include this load. `test_top_slots`
-  marks `slots_widest_two_dmrs`, `slots_spacing_sweep`, `slots_spacing_5`,
-  `slots_mixed_two_dmrs` and `slots_kbest` at `CFG_DEFAULT` as known failures
-  (`doc/verification.rst`, Uplink H slots at the sustained rate).
+  missing. The uplink weight latency is then about 1,450 to 1,525 cycles. This fits a group that
+  holds its H slot from its first CE beat until its job retires, past the arrival of the eighth
+  uplink group after it, but the threshold between spans of 124 and 155 cycles was found by the
+  runs, not derived. The interface specification limits `s_ce` to one group per 190 cycles over
+  both directions, at which the three runs at the widest spacing with 16 layers dropped no group,
+  but the requirements' "one group per 190 cycles with a downlink job pending" can also be read
+  to include this load. `test_top_slots` marks `slots_widest_two_dmrs`, `slots_spacing_sweep`,
+  `slots_spacing_5`, `slots_mixed_two_dmrs` and `slots_kbest` at `CFG_DEFAULT` as known
+  failures (`doc/verification.rst`, Uplink H slots at the sustained rate).
 
 - K-best LLRs are within -30 dB of the float64 K-best for only 55.9% to 84.4% of the groups of a
   class (target 99%), because a near tie at the eighth survivor, or a centre on a grid level,
@@ -318,10 +319,14 @@ None of these corrupts data or stops the block.
   held publication, which departs from the interface specification (section Channel-estimate
   groups), and delay the uplink jobs behind it by one inversion slot.
 - The interface specification promises an H slot at one CE group per 190 cycles to uplink groups
-  only, so the model still leaves downlink groups at that rate open for `NO_SLOT`.
+  only, so the model still leaves downlink groups at that rate open for `NO_SLOT`. The model also
+  gives an uplink group a slot for certain when the uplink CE groups alone keep 190 cycles apart
+  with downlink groups between them, a load above the specification's `s_ce` rate at which the
+  design drops uplink groups at `CFG_DEFAULT` (the `test_top_slots` known failures).
 - At `CFG_DEFAULT` group 0 of a data symbol one symbol after its DMRS can be missing when the last
-  group of the DMRS symbol runs for 31 to 39 cycles (a pause of about 10 cycles after it at one
-  beat per cycle) and group 0's new version is published while it runs. The prefetch backlog of
+  group of the DMRS symbol runs for 31 to 39 cycles (a last group of 12 subcarriers followed by a
+  pause of 7 to 15 cycles at one beat per cycle) and group 0's new version is published while it
+  runs. The prefetch backlog of
   the weight store then needs up to 37 cycles, so the design can miss an occurrence that the
   requirements forbid. The interface specification states the condition, and the `olm_ulapply`
   case `prefetch_publication_during_previous`, on a store model with the weight store document's
