@@ -776,15 +776,8 @@ async def occurrence_spacing(dut):
     first beat at the ports. Just outside each bound either outcome is allowed, and the outcomes
     are logged."""
     store = TimedStore(dut)
-    cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
     dut.ctrl.value = pack(CTRL, {"enable": 1, "n_prb": 8, "llr_clip": kbest.LLR_CLIP_RESET})
-    dut.m_ul_layer_tready.value = 1
-    dut.ul_valid.value = 0
-    dut.ul_beat.value = 0
-    dut.pub_valid.value = 0
-    dut.pf_row_valid.value = 0
-    dut.out_rst_n.value = 1
-    cocotb.start_soon(store.run())
+    start_clock(dut, store)
 
     # the worst publication comes with the handshake of group 1's request, 32 cycles after group
     # 0's first beat, because it makes a second request behind that one, so group 1 is detected
