@@ -2087,7 +2087,8 @@ Latest runs
 The runs of ``.ci/run`` below were made on clean clones with an empty HOME. Commit ``ca6d057``
 changes only documents after ``1e3a793``, so both runs read the same RTL and tests. Commits
 ``b2bafa3`` and ``7b2a181`` have the RTL and tests of main, the second with one helper of a
-top-level test moved into a function.
+top-level test moved into a function. Commit ``3d79221`` has the RTL of main and the tests
+added after ``7b2a181``.
 
 .. list-table::
    :header-rows: 1
@@ -2101,6 +2102,15 @@ top-level test moved into a function.
      - coverage
      - mutants
      - whole run
+   * - 8, beside a full-size synthesis run
+     - ``3d79221``
+     - 16 s
+     - 16 s
+     - 73 s
+     - 466 s
+     - 882 s
+     - 302 s
+     - 29 min 18 s, ``894 passed, 0 failed``
    * - 8, beside the end of a synthesis run
      - ``b2bafa3``
      - 17 s
