@@ -32,12 +32,12 @@ def _is_reduced(item):
 
 def _order(item, firsts):
     if item in firsts:
-        return 0
+        return 0, firsts.index(item)
     if not _is_top(item):
-        return 1
+        return 1, 0
     if _is_reduced(item):
-        return 2
-    return 3 if item.get_closest_marker("slow") else 4
+        return 2, 0
+    return (3 if item.get_closest_marker("slow") else 4), 0
 
 
 # Under --dist loadgroup every simulation runs on its own, so that the entries of a long file
@@ -46,7 +46,9 @@ def _order(item, firsts):
 # the other workers run the unit testbenches and the model. The remaining tests of the reduced
 # build go next, because that model is ready long before the full-size one and its tests would
 # otherwise wait behind tests blocked on the full-size build. The full-size tests follow, slow
-# ones first.
+# ones first. The order is taken after -m has deselected tests, because a deselected release test
+# would otherwise be chosen as the first full-size test and that build would start last.
+@pytest.hookimpl(trylast=True)
 def pytest_collection_modifyitems(config, items):
     firsts = []
     for reduced in (False, True):
