@@ -447,6 +447,14 @@ ideal clocks (``u_inv/u_out/s2_entry[0]`` to ``wdata_in[0]``), the case describe
 The timing step was not run under ``/usr/bin/time``, so its wall time is taken from the process
 list and its peak memory was not measured.
 
+``make synth DESIGN_TOP=olm_top NUM_CORES=2`` was started twice on the RTL of commit ``8d297a7``,
+which has the K-best search and the per-direction retire change, and neither run finished. The
+first was stopped after 51 minutes, in the optimisation after technology mapping at 11.7 GB, to
+leave memory to tests. The second ran for 2 h 57 min beside tests and a CI run, at about 11.3 GiB,
+and was stopped while ABC mapped its 76th module (``olm_ulapply_array``), after the modules of
+``olm_kbest`` had taken about an hour of it, so that the final CI run had the machine. The
+full-size timing of ``olm_top`` is therefore still that of ``0a288fa``.
+
 The ``olm_top`` (full block, commit ``b65585e``) row was measured by ``make synth
 DESIGN_TOP=olm_top NUM_CORES=3`` on the whole block at 16 layers and 64 antennas, on the RTL
 after the configuration struct, the register copies near the RAM macros and the 32-bit Gram and

@@ -253,8 +253,9 @@ None of these corrupts data or stops the block.
   of 500 or more. The flag does not change the weights.
 - Full-size timing is known only before placement, with -2.3 ps of hold at a macro's write data,
   because `olm_top` is too large for `make pnr` and hold is repaired after clock tree synthesis.
-  That synthesis (commit `0a288fa`) predates the timing of the clear arcs and the changes of this
-  work, and was not run again, because it takes about three hours.
+  That synthesis (commit `0a288fa`) predates the timing of the clear arcs, the K-best search and
+  the per-direction retire change. Two runs on the present RTL were stopped unfinished, the
+  longer after 2 h 57 min in ABC mapping (`doc/timing.rst`).
 - No datapath unit has a finished layout, nor have the full-size `olm_wstore` and `olm_hbuf`,
   because their detailed routers need more memory than this 24 GB machine has free beside other
   work. With the router at two threads the reduced `olm_ulapply` (third attempt) reached 15.5 GiB
