@@ -2087,8 +2087,9 @@ Latest runs
 The runs of ``.ci/run`` below were made on clean clones with an empty HOME. Commit ``ca6d057``
 changes only documents after ``1e3a793``, so both runs read the same RTL and tests. Commits
 ``b2bafa3`` and ``7b2a181`` have the RTL and tests of main, the second with one helper of a
-top-level test moved into a function. Commit ``3d79221`` has the RTL of main and the tests
-added after ``7b2a181``.
+top-level test moved into a function. Commits ``3d79221`` and ``ddf456e`` have the RTL of main
+and the tests added after ``7b2a181``, and the second orders the tests after ``-m`` has
+deselected the release tests, so that the full-size build starts first.
 
 .. list-table::
    :header-rows: 1
@@ -2102,6 +2103,15 @@ added after ``7b2a181``.
      - coverage
      - mutants
      - whole run
+   * - 8, beside two-core timing runs of other work
+     - ``ddf456e``
+     - 16 s
+     - 18 s
+     - 94 s
+     - 566 s
+     - 786 s
+     - 300 s
+     - 29 min 43 s, ``894 passed, 0 failed``
    * - 8, beside a full-size synthesis run
      - ``3d79221``
      - 16 s
