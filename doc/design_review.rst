@@ -488,9 +488,9 @@ Retire).
        found no H slot.
      - high (missed target)
      - A downlink job passes a posted uplink job only while that job waits for the credit and an
-       uplink COMMIT has been outstanding at olm_wform for 64 cycles or more, which only a
-       commit held by the weight store reaches. Otherwise a posted uplink job blocks downlink
-       issue, as before the credit.
+       uplink COMMIT has been outstanding at olm_wform for 64 cycles or more, which a commit held
+       by the weight store reaches, and one slowed by prefetch reads can. Otherwise a posted
+       uplink job blocks downlink issue, as before the credit.
      - ``seq``: ``full_rate_uplink_with_downlink``, ``uplink_credit``; ``top``:
        ``mixed_full_carrier``; ``formal/seq`` task ``dl_prove`` (downlink jobs ahead of an uplink
        job)
@@ -634,8 +634,7 @@ below held for the specification as it then stood. The design was not changed.
      - medium (the specification allowed a missed target)
      - An occurrence is loaded at ``CFG_DEFAULT`` only when it starts clear, which takes 51
        cycles since the occurrence before, or 24 when that one started clear, and 24 cycles
-       after a reset. A stream accepted whole and in order starts clear at every occurrence,
-       except after an occurrence of 31 to 39 cycles in which the next group is published.
+       after a reset. A stream accepted whole and in order starts clear at every occurrence.
      - ``top``: ``test_top_partial``, ``test_top_prefetch`` and their ``_reduced`` entries;
        ``ulapply``: ``prefetch_backlog_chain``, ``prefetch_least_spacing``; ``model``:
        ``test_model_loaded``
@@ -645,7 +644,7 @@ below held for the specification as it then stood. The design was not changed.
        (37 after a clear start), so the 51 cycles of the rule did not suffice.
      - medium (the specification promised an outcome the design does not give)
      - With one such publication, at least 31 cycles before the occurrence, a clear start takes
-       72 cycles, or 40 after a clear start. Two publications leave it open.
+       72 cycles, or none beyond the 31 after a clear start (L5). Two publications leave it open.
      - ``ulapply``: ``prefetch_publication_during_previous`` (the worst cycle, 36 and 67
        missing, 37 and 68 detected); ``top``: ``test_top_prefetch_publication`` (72 and 40);
        ``model``: ``test_clear_rule_with_publications_while_p_ran`` and

@@ -441,8 +441,8 @@ group after its own is the one the block fetches weights for while it runs. At `
 occurrence starts clear when the occurrence before it, P, began at least 51 cycles before it, or
 at least 24 cycles with P itself starting clear, and the group after P's group was not published
 while P ran. When that group was published once while P ran, at least 31 cycles before the
-occurrence's first beat, the occurrence still starts clear if P began at least 72 cycles before
-it, or at least 40 cycles with P starting clear. A second publication of that group while P ran
+occurrence's first beat, the occurrence still starts clear if P started clear, or if P began at
+least 72 cycles before it. A second publication of that group while P ran
 leaves the occurrence not clear. P counts as not starting clear when its own group was published
 in the 4 cycles after its first beat. The first occurrence after either reset starts clear when
 its first beat comes at least 24 cycles after the first cycle after the reset (section Resets),
@@ -454,10 +454,7 @@ A stream whose symbols are accepted whole and in order, whose first beat comes a
 after either reset, and whose required versions were each published at least 31 cycles before their
 occurrences and not again until 4 cycles after their first beats, with no group published twice
 during one occurrence, meets these conditions at every occurrence after the first, group 0 after
-the partial last group included. At ``CFG_DEFAULT`` this needs one more condition: no occurrence
-during which the group after its own is published runs for 31 to 39 cycles. When each symbol is
-sent at one beat per cycle or at the carrier's rate, only the last occurrence before a pause in the
-stream can run that long.
+the partial last group included.
 
 With weights in use, ``ver`` is their version, flag bit 1 (pivot) is set when they were formed
 with a pivot below ``PIVOT.THR``, and flag bit 2 (saturation) is set when any layer below the
@@ -763,8 +760,9 @@ publication under its hazard rule (weight store document, section Uplink hazard 
 A downlink group comes from an SRS symbol and carries the L rows of the downlink channel, beat
 ``b`` being row ``floor(b/2)``, half ``b mod 2``, with L the group's ``dl_layers``. Its job uses L
 and ``dl_reg`` as the regularization. Downlink jobs wait while uplink jobs are posted, unless
-the weight store holds an uplink publication and six uplink jobs are already in flight, and at
-most ``DL_INFLIGHT`` of them are in flight. A downlink group that passes every check is counted as
+six uplink jobs are already in flight and the oldest of them, with its weights formed, has waited
+64 cycles for their publication, as it does while the weight store holds that publication. At most ``DL_INFLIGHT``
+downlink jobs are in flight. A downlink group that passes every check is counted as
 an SRS group of its group at its last beat (section Downlink versions), and its job's weights are
 committed to the downlink bank with no hold.
 

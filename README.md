@@ -313,26 +313,11 @@ None of these corrupts data or stops the block.
   six commits at both configurations, but the 64 cycles allow only two prefetches of 17 cycles
   during one commit, which a stream of one-PRB groups back to back (a prefetch every 24 cycles)
   can exceed.
-- A downlink job passes posted uplink jobs once six uplink jobs are in flight and an uplink
-  COMMIT has waited 64 cycles (`COMMIT_HELD_CYCLES`), which a commit held by the weight store
-  reaches. The 64 cycles are not a bound of an unheld commit, because uplink prefetches may take
-  the weight store's RAM port for 17 of every 24 cycles. A downlink job may then pass without a
-  held publication, which departs from the interface specification (section Channel-estimate
-  groups), and delay the uplink jobs behind it by one inversion slot.
 - The interface specification promises an H slot at one CE group per 190 cycles to uplink groups
   only, so the model still leaves downlink groups at that rate open for `NO_SLOT`. The model also
   gives an uplink group a slot for certain when the uplink CE groups alone keep 190 cycles apart
   with downlink groups between them, a load above the specification's `s_ce` rate at which the
   design drops uplink groups at `CFG_DEFAULT` (the `test_top_slots` known failures).
-- At `CFG_DEFAULT` group 0 of a data symbol one symbol after its DMRS can be missing when the last
-  group of the DMRS symbol runs for 31 to 39 cycles (a last group of 12 subcarriers followed by a
-  pause of 7 to 15 cycles at one beat per cycle) and group 0's new version is published while it
-  runs. The prefetch backlog of
-  the weight store then needs up to 37 cycles, so the design can miss an occurrence that the
-  requirements forbid. The interface specification states the condition, and the `olm_ulapply`
-  case `prefetch_publication_during_previous`, on a store model with the weight store document's
-  prefetch timing, shows the miss at 36 cycles. No top-level test places a publication at that
-  cycle.
 - A reading of the interface specification against the requirements, with no stimulus run, left
   these points open:
   - "sustained" in the `s_ce` rate is not defined, so a CE source that sends the partial last
