@@ -410,6 +410,12 @@ through a 512-entry FIFO, so ``tready`` may be low for a while without loss. Whe
 further beat is dropped and reported. A beat accepted at ``m_ul_layer`` is held until the end of
 that cycle, so a beat that reaches a full FIFO in the same cycle is dropped.
 
+While ``m_ul_layer_tready`` is high, ``m_ul_layer_tvalid`` is high in every cycle in which a beat
+is held past the cycle that the latency above gives it, so the beats held after a stall leave at
+one per cycle. A subcarrier takes two ``s_ul_ant`` beats, so output beats come at most one every
+two cycles. With ``s_ul_ant`` at its full rate a backlog therefore shrinks by one beat every two
+cycles, and the beats held by a stall have left about as many cycles after the stall as it lasted.
+
 A group occurrence on the uplink is a run of accepted beats with the same slot, symbol and
 group. Its first beat is the first accepted beat after either reset, or an accepted beat whose
 slot, symbol or group differs from those of the accepted beat before it. A period with
@@ -612,6 +618,13 @@ Output overflow capture. A subcarrier whose half-1 beat is accepted is held unti
 cycle, so a subcarrier that reaches a full FIFO in the same cycle is dropped. With ``tready`` held low, the first 256 subcarriers are therefore kept
 and every later one is dropped.
 
+While ``m_dl_ant_tready`` is high, ``m_dl_ant_tvalid`` is high in every cycle in which a beat is
+held past the cycle that the latency above gives it, so the beats held after a stall leave at one
+per cycle. A layer stream at its full rate of one beat every two cycles brings one output beat per
+cycle, so a backlog does not shrink while the stream keeps that rate. It shrinks by one beat for
+every cycle by which the spacing of accepted layer beats exceeds two cycles, as in a pause between
+symbols.
+
 Downlink versions
 ~~~~~~~~~~~~~~~~~
 
@@ -760,6 +773,15 @@ An uplink job uses the group's ``ul_layers``, ``ul_nvar`` and ``det``, and its w
 uplink bank within 2,000 cycles of the group's last beat, or later when the weight store holds the
 publication under its hazard rule (weight store document, section Uplink hazard rule).
 
+The weight store holds a publication while the data of its DMRS symbol may still need the version
+that it replaces. The publication of group g from DMRS symbol d of slot n is held until the last
+accepted ``s_ul_ant`` beat is from a later symbol of slot n or from a newer slot (section Slot
+boundary), or is from symbol d of slot n and the last group occurrence that began in that symbol is
+of group g or a higher group. That beat may have come before the CE group, so the publication of a
+group that the stream has already passed is not held. Nor is a publication held when the group's
+published version is not the version that the data of symbol d require (section Weight versions),
+for example when the group has no published version.
+
 A downlink group comes from an SRS symbol and carries the L rows of the downlink channel, beat
 ``b`` being row ``floor(b/2)``, half ``b mod 2``, with L the group's ``dl_layers``. Its job uses L
 and ``dl_reg`` as the regularization. Downlink jobs wait while uplink jobs are posted, unless
@@ -816,8 +838,11 @@ are free. A burst of 16 uplink groups followed by a downlink group therefore has
 uplink groups accepted, the other eight dropped as ``NO_SLOT``, and the downlink group accepted,
 provided no earlier group holds a slot. The same holds with the directions exchanged. An uplink job
 keeps its slot while the weight store holds its publication, and so do the uplink jobs behind it,
-so uplink groups that arrive during a long hold can be dropped as ``NO_SLOT`` while downlink groups
-still find slots.
+which publish after it. CE groups of a DMRS symbol that arrive while ``s_ul_ant`` has not reached
+that symbol, because the antenna stream pauses or lags, hold the publication of the first of them
+(group 0 when they are sent in group order). That group and the next seven uplink groups take the
+eight uplink slots, and every later uplink group that starts during the hold is dropped as
+``NO_SLOT``, while downlink groups still find slots.
 
 Required-version lookups of ``s_ul_ant`` beats use the table of the beat's own slot and the table
 before it, as described under Weight versions.

@@ -1312,8 +1312,9 @@ may have found no H slot, the tests require the version at the port.
      - 60 PRBs (24 at ``CFG_DEFAULT``), two symbols of layer beats every two cycles with one
        more idle cycle after every 50th beat, ``m_dl_ant_tready`` low for the first 200 cycles
        of the stream
-     - no idle output cycle while a subcarrier waits, at least 100 output beats held by the
-       stall, every occurrence with the SRS version, no subcarrier dropped
+     - no idle output cycle while a subcarrier waits, so that the backlog shrinks by one beat at
+       each extra idle cycle of the layer stream, at least 100 output beats held by the stall,
+       every occurrence with the SRS version, no subcarrier dropped
    * - ``dl_commit_beside_held_ul``
      - 8 PRBs, ``DL_SWITCH`` 1, a single layer beat opening slot 12 and one opening slot 13, each
        followed by an uplink CE group of group 1, the second held by the weight store, the

@@ -339,12 +339,6 @@ None of these corrupts data or stops the block.
     group at 273 PRBs about 48 cycles after group 67 is not told whether the 2,000 cycles and the
     H slot rule still hold. Channel-estimate groups gives the 2,000 cycles with no rate
     condition, the Latency table only at one group per 190 cycles.
-  - The output FIFOs' drain rate (one beat per cycle) is given in the apply documents only, so a
-    user cannot work out from the specification how long a series of stalls may last.
-  - The inputs that make the weight store hold an uplink publication are given in the weight
-    store document only. A DMRS symbol left out of `s_ul_ant` while its CE groups arrive holds
-    group 0, and from the ninth group on uplink groups are dropped as `NO_SLOT`, which the
-    requirements' 2,000 cycles do not allow for.
   - The occurrence whose first beat releases a held publication falls under the general rule, so
     it may be missing although its old version was loaded, and the release 3 cycles after that
     beat sits on the edge of "not published again until 3 cycles after that beat".
