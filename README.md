@@ -318,6 +318,10 @@ None of these corrupts data or stops the block.
   gives an uplink group a slot for certain when the uplink CE groups alone keep 190 cycles apart
   with downlink groups between them, a load above the specification's `s_ce` rate at which the
   design drops uplink groups at `CFG_DEFAULT` (the `test_top_slots` known failures).
+- CE groups of a DMRS symbol that arrive before `s_ul_ant` has reached that symbol have their
+  publications held, and from the ninth uplink group on, uplink groups are dropped as `NO_SLOT`
+  (interface specification, Channel-estimate groups). The requirements' 2,000-cycle weight
+  latency makes no exception for an antenna stream that lags its CE groups.
 - A reading of the interface specification against the requirements, with no stimulus run, left
   these points open:
   - "sustained" in the `s_ce` rate is not defined, so a CE source that sends the partial last
