@@ -837,7 +837,7 @@ uplink groups accepted, the other eight dropped as ``NO_SLOT``, and the downlink
 provided no earlier group holds a slot. The same holds with the directions exchanged. An uplink job
 keeps its slot while the weight store holds its publication, and so do the uplink jobs behind it,
 which publish after it. CE groups of a DMRS symbol that arrive while ``s_ul_ant`` has not reached
-that symbol, because the antenna stream pauses or lags, have their publications held by that rule.
+that symbol, because the antenna stream pauses or lags, have their publications held (see above).
 The first of them and the next seven uplink groups take the eight uplink slots, and every later
 uplink group that starts during the hold is dropped as ``NO_SLOT``, while downlink groups still
 find slots.
