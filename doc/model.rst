@@ -197,20 +197,26 @@ before it, it did when P began at least as many cycles earlier as one of these r
      - 72
      - one publication of the group after P's group while P ran, at least ``CLEAR_PUB_LEAD``
        (31) cycles before the occurrence's first beat
-   * - ``CLEAR_PUBLISHED_CLEAR_SPACING``
-     - 40
-     - P started clear, and one such publication as in the row above
+
+With one such publication the occurrence also started clear, at any spacing, when P started
+clear. Beats reach olm_ulapply 5 cycles (``INGRESS_LATENCY``) after they are accepted at
+``s_ul_ant``, and a publication reaches it in its own cycle, so 31 cycles at the ports are 36 at
+the unit. A publication in the cycle in which P's request for the next group is accepted, the
+cycle after P's first beat reaches the unit, queues a second read that ends 36 cycles after that
+beat, so the occurrence's first beat must reach the unit 37 cycles after P's, which is 36 cycles
+after the publication. A later publication needs no more than 36 cycles after it, and one no
+later than P's first beat at the unit is read by P's own request.
 
 Two publications of that group while P ran leave the occurrence not clear. P ran from its first
 beat up to and including the first beat of the occurrence after it. The group after the last
-group of N_PRB is group 0. P counts as not clear in the rows that ask for it when its own group
-may have been published in the ``CLEAR_OWN_PUB_CYCLES`` (4) cycles after its first beat, because
-such a publication reaches olm_ulapply before that beat does and queues a read ahead of P's
-request. The first occurrence after either reset started clear when it began at least
-``CLEAR_RESET_SPACING`` (24) cycles after the first cycle out of reset, which is the cycle that
-starts at the second rising edge after ``rst_n`` rises, or the 19th cycle after the completion
-cycle of the write that starts a soft reset, and group 0, the group prefetched after a reset,
-may not have been published from 31 cycles before its first beat to 4 cycles after it.
+group of N_PRB is group 0. Wherever the rule asks for a clear P, P counts as not clear when its
+own group may have been published in the ``CLEAR_OWN_PUB_CYCLES`` (4) cycles after its first
+beat, because such a publication reaches olm_ulapply before that beat does and queues a read
+ahead of P's request. The first occurrence after either reset started clear when it began at
+least ``CLEAR_RESET_SPACING`` (24) cycles after the first cycle out of reset, which is the cycle
+that starts at the second rising edge after ``rst_n`` rises, or the 19th cycle after the
+completion cycle of the write that starts a soft reset, and group 0, the group prefetched after
+a reset, may not have been published from 31 cycles before its first beat to 4 cycles after it.
 
 The model knows a publication only as a window, from the job's last CE beat, or from the cycle
 after the releasing beat for a held commit, to its latest publication bound. A window that
@@ -219,8 +225,9 @@ publications, and only a window's latest bound is compared with the 31 cycles. A
 that may not have started clear is taken as not clear, so the occurrence after it stays
 ``either`` unless its own spacing suffices. A commit that timed out, or whose release has not
 been seen, has published nothing. Because the windows of a job are as wide as the weight
-latency, a publication inside a P that started clear, or of P's own group just after its first
-beat, is tested on the rule alone (``test_clear_rule_with_publications_while_p_ran``,
+latency, a stream places only the latest bound of a publication. Publications at given cycles,
+of the group after P's group, of P's own group just after its first beat and of group 0 around a
+reset, are therefore tested on the rule alone (``test_clear_rule_with_publications_while_p_ran``,
 ``test_clear_rule_with_a_publication_of_p_own_group`` and
 ``test_clear_rule_after_a_reset_with_a_publication_of_group_0``).
 
@@ -1846,8 +1853,9 @@ are checked at both configurations. No test is skipped at either configuration.
        a symbol cut after one subcarrier and a lone beat breaking the chain, and the chain
        whole again after an occurrence of 51 cycles and not after one of 50; a publication of
        the group after P's while P ran, P not clear, at 71 and 72 cycles and at 30 and 31
-       cycles before the next occurrence, also for the group after the last; the clear rule on
-       its own at 24, 39, 40, 50, 51, 71 and 72 cycles with none, one or two publications; a
-       publication of P's own group up to 4 cycles after P's first beat, and of group 0 around
-       the first occurrence after a reset; the first occurrence 23 and 24 cycles after a soft
-       reset and after ``rst_n``
+       cycles before the next occurrence, also for the group after the last, and P clear at
+       31, 35 and 39 cycles and 30 and 31 cycles before it; the clear rule on its own at 24,
+       31, 35, 39, 50, 51, 71 and 72 cycles with none, one or two publications, the one
+       publication 30 or 31 cycles before the occurrence; a publication of P's own group up to
+       4 cycles after P's first beat, and of group 0 around the first occurrence after a reset;
+       the first occurrence 23 and 24 cycles after a soft reset and after ``rst_n``

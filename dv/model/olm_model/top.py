@@ -33,10 +33,10 @@ PUB_LEAD = 31
 # clear instead. It starts clear when the one before it (P) began CLEAR_QUIET_SPACING cycles
 # earlier, or CLEAR_SPACING cycles earlier and started clear itself, with no publication of the
 # group after P's group from P's first beat on. With one such publication, CLEAR_PUB_LEAD cycles or
-# more before its own first beat, the figures are CLEAR_PUBLISHED_SPACING and
-# CLEAR_PUBLISHED_CLEAR_SPACING. P does not count as clear when its own group is published in the
-# CLEAR_OWN_PUB_CYCLES cycles after its first beat, before that beat reaches olm_ulapply and moves
-# the prefetch on. The first occurrence after a reset starts clear when it begins
+# more before its own first beat, it starts clear when P started clear, or when P began
+# CLEAR_PUBLISHED_SPACING cycles earlier. P does not count as clear when its own group is published
+# in the CLEAR_OWN_PUB_CYCLES cycles after its first beat, before that beat reaches olm_ulapply and
+# moves the prefetch on. The first occurrence after a reset starts clear when it begins
 # CLEAR_RESET_SPACING cycles after the first cycle out of reset and group 0, the first one
 # prefetched, was not published from CLEAR_PUB_LEAD cycles before its first beat to
 # CLEAR_OWN_PUB_CYCLES cycles after it.
@@ -44,7 +44,6 @@ OCC_SPACING = 24 if structs.CFG_NAME == "CFG_REDUCED" else 51
 CLEAR_SPACING = 24 if structs.CFG_NAME == "CFG_DEFAULT" else OCC_SPACING
 CLEAR_QUIET_SPACING = 51
 CLEAR_PUBLISHED_SPACING = 72
-CLEAR_PUBLISHED_CLEAR_SPACING = 40
 CLEAR_PUB_LEAD = 31
 CLEAR_OWN_PUB_CYCLES = INGRESS_LATENCY - 1
 CLEAR_RESET_SPACING = 24
@@ -1665,8 +1664,7 @@ class TopModel:
             return spacing >= CLEAR_QUIET_SPACING or (previous_clear and spacing >= CLEAR_SPACING)
         if len(windows) > 1 or windows[0][1] + CLEAR_PUB_LEAD > cycle:
             return False
-        return spacing >= CLEAR_PUBLISHED_SPACING or \
-            (previous_clear and spacing >= CLEAR_PUBLISHED_CLEAR_SPACING)
+        return previous_clear or spacing >= CLEAR_PUBLISHED_SPACING
 
     def _publications(self, group, first, last):
         """Windows (earliest, latest cycle) of the publications of the group that may fall

@@ -9,7 +9,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from olm_model import channels, structs  # noqa: E402
 from olm_model.structs import SC_PER_GROUP, SC_PER_PRB  # noqa: E402
 from olm_model.top import (CLEAR_OWN_PUB_CYCLES, CLEAR_PUB_LEAD,  # noqa: E402
-                           CLEAR_PUBLISHED_CLEAR_SPACING,
                            CLEAR_PUBLISHED_SPACING,
                            CLEAR_QUIET_SPACING, CLEAR_RESET_SPACING, CLEAR_SPACING, OCC_SPACING,
                            PUB_LEAD, SOFT_RST_CYCLES, SUSTAINED_GROUP_CYCLES, WEIGHT_LATENCY,
@@ -239,25 +238,30 @@ def test_publication_of_the_next_group_while_p_ran(previous_group, spacing, lead
 
 
 ONE_PUBLICATION = [(100, 200 - 31)]
+LATE_PUBLICATION = [(100, 200 - 30)]
 
 
 @pytest.mark.parametrize("spacing, windows, if_p_clear, if_p_not_clear", [
     (24, [], True, False),
     (50, [], True, False),
     (51, [], True, True),
-    (40, ONE_PUBLICATION, True, False),
-    (39, ONE_PUBLICATION, False, False),
+    (31, ONE_PUBLICATION, True, False),
+    (35, ONE_PUBLICATION, True, False),
+    (39, ONE_PUBLICATION, True, False),
+    (31, LATE_PUBLICATION, False, False),
+    (35, LATE_PUBLICATION, False, False),
+    (39, LATE_PUBLICATION, False, False),
     (71, ONE_PUBLICATION, True, False),
     (72, ONE_PUBLICATION, True, True),
-    (72, [(100, 200 - 30)], False, False),
+    (72, LATE_PUBLICATION, False, False),
     (72, [(100, 120), (130, 140)], False, False),
 ])
 def test_clear_rule_with_publications_while_p_ran(monkeypatch, spacing, windows, if_p_clear,
                                                   if_p_not_clear):
     """The rule of a clear start on its own: an occurrence at cycle 200, spacing cycles after
     P, with the publications of the group after P's group while P ran given as windows
-    (earliest, latest cycle). The streams of the other tests leave the model's publication
-    windows too wide for a publication inside a clear P."""
+    (earliest, latest cycle). A publication while P ran at least 31 cycles before the
+    occurrence needs a spacing of 31 or more, which the shortest rows give."""
     for p_clear, wanted in ((True, if_p_clear), (False, if_p_not_clear)):
         model = TopModel()
         model.occurrence = types.SimpleNamespace(first_cycle=200 - spacing, clear=p_clear,
@@ -272,7 +276,36 @@ def test_clear_rule_with_publications_while_p_ran(monkeypatch, spacing, windows,
         assert model._starts_clear(200) == wanted, (p_clear, spacing, windows)
         assert (3, 200 - spacing, 200) in seen
     assert (CLEAR_SPACING, CLEAR_QUIET_SPACING, CLEAR_PUBLISHED_SPACING,
-            CLEAR_PUBLISHED_CLEAR_SPACING, CLEAR_PUB_LEAD) == (24, 51, 72, 40, 31)
+            CLEAR_PUB_LEAD) == (24, 51, 72, 31)
+
+
+@pytest.mark.parametrize("spacing", [31, 35, 39])
+@pytest.mark.parametrize("lead, clear", [(CLEAR_PUB_LEAD, True), (CLEAR_PUB_LEAD - 1, False)])
+def test_publication_of_the_next_group_while_a_clear_p_ran(spacing, lead, clear):
+    """A chain of two-beat occurrences of groups 2 and 3, 24 cycles apart from the first
+    occurrence after construction, keeps every occurrence clear, because neither group 3 nor
+    group 4 is published. P of group 5 follows it, and O of group 6 comes spacing cycles after
+    P, lead cycles after the only publication bound of group 6, which falls while P ran."""
+    stream = Stream(28, groups=[6])
+    first = stream.beats(3, 2, count=BEATS_PER_SC, at=stream.cycle + CLEAR_RESET_SPACING)
+    end = stream.ce(6)
+    bound = end + WEIGHT_LATENCY
+    o_first = bound + lead
+    p_first = o_first - spacing
+    cycle, group = first, 2
+    while cycle + 2 * CLEAR_SPACING <= p_first:
+        cycle, group = cycle + CLEAR_SPACING, 5 - group
+        stream.beats(3, group, count=BEATS_PER_SC, at=cycle)
+    stream.beats(3, 5, count=BEATS_PER_SC, at=p_first)
+    stream.beats(3, 6, count=BEATS_PER_SC, at=o_first)
+
+    p, o = stream.at(3, 5), stream.at(3, 6)
+    assert stream.model.jobs[-1].publish_by == bound
+    assert p.first_cycle <= bound < o.first_cycle
+    assert all(occ.clear for occ in stream.model.occurrences[:-1])
+    assert o.clear == clear
+    # at CFG_REDUCED the 31 cycles of PUB_LEAD decide alone
+    assert o.outcome == ("weights" if clear else "either")
 
 
 @pytest.mark.parametrize("own, clear", [
