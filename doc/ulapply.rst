@@ -518,7 +518,8 @@ cases, where it follows the prefetch timing of the weight store document.
      - a newer version of group 1 published in the cycle after group 0's own request of it is
        accepted, with group 0 starting clear or behind a read and a waiting request, so that
        group 1 is missing 36 or 67 cycles after group 0 (10 or 38 at ``CFG_REDUCED``), detected
-       one cycle later, and detected at the specified 40 or 72
+       one cycle later, and detected at the specified 38 or 72 (the publication 36 cycles before
+       group 1 at this unit's input, 31 at the ports, with group 0 starting clear)
    * - ``resets_in_traffic``
      - system and datapath resets in mid-symbol and a beat in the first cycle after each
    * - ``drain_after_stall``

@@ -1243,13 +1243,22 @@ Uplink prefetch
 ~~~~~~~~~~~~~~~
 
 The tests in ``dv/tests/top/top_prefetch_cocotb.py`` run in one simulation per configuration,
-through ``test_top_prefetch`` and ``test_top_prefetch_reduced``, except the two publication
+through ``test_top_prefetch`` and ``test_top_prefetch_reduced``, except the three publication
 tests, which run alone through ``test_top_prefetch_publication`` and
 ``test_top_prefetch_publication_reduced``. They place short group occurrences at one beat per
 cycle and check the outcome of each occurrence at ``m_ul_layer`` where the model leaves it
-open. They also check the input error counters. The ports do not fix the cycle of a publication, so the
-publication tests hold a commit until a beat releases it, which places the publication within
-the 8 cycles that the latency table of the interface specification gives.
+open. They also check the input error counters. The ports do not fix the cycle of a publication.
+Two of the publication tests hold a commit until a beat releases it, which places the
+publication within the 8 cycles that the latency table of the interface specification gives.
+
+``prefetch_publication_lead`` needs the exact cycle, because the uplink rule counts its 31
+cycles of lead from the publication and the test places an occurrence exactly that far after
+it. It reads ``pub_valid`` and ``pub`` of ``olm_top``, the publication output of the weight
+store, in every tick. The weight store document defines that cycle as the first in which a
+prefetch of the group gets the new version, which is the publication that the rule counts.
+These two nets are the only internal ones that a top-level test reads, and the build makes them
+public for reading only (section Continuous integration). The harness of ``CFG_REDUCED``
+reaches them through its ``u_top`` instance.
 
 .. list-table::
    :header-rows: 1
@@ -1283,6 +1292,65 @@ the 8 cycles that the latency table of the interface specification gives.
      - O with the new version, P with its weights in the second test, ``MISSING_CNT`` and
        ``TIMEOUT_CNT`` against the model, the placement of the beats and the release at P in
        the model
+   * - ``prefetch_publication_lead``
+     - N_PRB 5 and one slot per case with DMRS in symbol 2. The CE of group 0 comes before
+       symbol 2, placed from the latency measured in the first slot so that group 0 is
+       published while group 1 of symbol 2 (P) runs. P starts clear, 96 cycles after group 0 of
+       symbol 2, and group 0 of symbol 3 (X) follows the publication seen at ``pub_valid`` by
+       31, 32 or 36 cycles, or by 30 in two cases
+     - X with the new version wherever it follows the publication by 31 cycles or more, a case
+       with the publication 6 cycles after P and X 31 cycles after it, the conditions of the rule
+       from the publications seen (group 0 once while P ran and not in X's first 4 cycles, group
+       1 neither while group 0 ran nor in P's first 4 cycles), ``MISSING_CNT`` and
+       ``TIMEOUT_CNT`` against the model. The cases at 30 cycles are logged.
+
+A publication 6 cycles after P's first beat at the ports reaches olm_ulapply in the cycle in
+which P's own request of group 0 is accepted, which is the tightest case for X. The store writes
+no commit row while a prefetch reads (weight store document, section Port priority), and P's read
+takes the 17 cycles after that request at ``CFG_DEFAULT`` and 4 cycles at ``CFG_REDUCED``. A
+publication while P runs therefore falls at most 8 cycles after P's first beat or after the read,
+and in these runs the publications 9 to 26 cycles after P (9 to 12 at ``CFG_REDUCED``) are not
+reached. The weight latency moves by a few cycles from slot to slot, so each case with a
+publication aimed at 2 to 8 cycles after P is tried in up to four slots until it lands there.
+The log of the run gives the outcome of X by the publication's cycle after P's first beat and
+X's spacing after the publication:
+
+.. list-table::
+   :header-rows: 1
+
+   * - publication after P, cycles
+     - X after the publication, cycles
+     - ``CFG_DEFAULT``
+     - ``CFG_REDUCED``
+   * - 6
+     - 30 (logged)
+     - missing
+     - new version
+   * - 2 to 8 (2 and 4 to 8 at ``CFG_REDUCED``)
+     - 31
+     - new version
+     - new version
+   * - 6
+     - 32
+     - new version
+     - new version
+   * - 5 and 6 (6, 7 and 13 at ``CFG_REDUCED``)
+     - 36
+     - new version
+     - new version
+   * - 27 to 39 (14 to 22 at ``CFG_REDUCED``)
+     - 31
+     - new version
+     - new version
+   * - 31 (16 at ``CFG_REDUCED``)
+     - 30 (logged)
+     - new version
+     - new version
+
+The model gives X either outcome in every case, because it places a publication only within
+its window. Three runs of each entry took 18 to 33 s (``CFG_DEFAULT``) and 6 s
+(``CFG_REDUCED``) on two cores of a loaded machine, with the model already built, and both
+entries run in ``make test``.
 
 Output drain, downlink commits and weight latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1904,8 +1972,10 @@ that are blocked on the full-size build.
 The top-level testbenches (``olm_top`` and the ``olm_top_reduced`` harness) make only the ports of
 the toplevel public, through a Verilator control file that ``dv/tb/sim.py`` writes into the build
 folder, instead of every signal with the runner's ``--public-flat-rw``. The top-level tests drive
-and read the ports alone, and the cover points of ``olm_top_cover`` are bound into the RTL, so
-neither needs an internal signal. With every signal public the model evaluates its combinational
+and read the ports, and the cover points of ``olm_top_cover`` are bound into the RTL. The only
+internal nets that a test reads are ``pub_valid`` and ``pub`` of ``olm_top`` (section Uplink
+prefetch), and the same file makes them public for reading only (``public_flat_rd``), so no
+test can drive them. With every signal public the model evaluates its combinational
 logic again after each write from the testbench. Without it the checks and the simulated times are
 the same, and line and branch counts in combinational blocks include only settled evaluations.
 

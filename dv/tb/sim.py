@@ -13,8 +13,12 @@ from cocotb_tools.runner import get_runner
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
 
-# testbenches whose tests reach the toplevel's ports and nothing inside
+# testbenches whose tests reach the toplevel's ports and, inside it, only the nets below
 PORTS_ONLY = {"olm_top", "olm_top_reduced"}
+
+# Internal nets that those tests may read, by module. The uplink publication has no port, and
+# the prefetch tests place occurrences from its cycle.
+READ_ONLY = {"olm_top": ("pub_valid", "pub")}
 
 
 def read_filelist(path):
@@ -130,14 +134,16 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
     # The small .cpp files are compiled in two groups, to parse the headers fewer times.
     with lock:
         build_dir.mkdir(parents=True, exist_ok=True)
-        # Only the ports are made public where the tests touch nothing else. With the runner's
-        # --public-flat-rw every net may be written from outside, so the model evaluates its
-        # combinational logic again after each input write, which more than doubles the simulation
-        # time.
+        # Only the ports, and the nets that the tests read, are made public there. With the
+        # runner's --public-flat-rw every net may be written from outside, so the model evaluates
+        # its combinational logic again after each input write, which more than doubles the
+        # simulation time.
         if toplevel in PORTS_ONLY:
             control = build_dir / "ports.vlt"
             rules = "".join(f'public_flat_rw -module "{toplevel}" -var "{port}"\n'
                             for port in read_ports(sources, toplevel))
+            rules += "".join(f'public_flat_rd -module "{module}" -var "{net}"\n'
+                             for module, nets in READ_ONLY.items() for net in nets)
             text = f"`verilator_config\n{rules}"
             if not control.is_file() or control.read_text() != text:
                 control.write_text(text)

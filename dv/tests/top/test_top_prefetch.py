@@ -6,7 +6,8 @@ CASES = ["prefetch_partial_back_to_back", "prefetch_273_back_to_back",
          "prefetch_after_short_symbol", "prefetch_after_lone_half1",
          "prefetch_after_two_lone_beats", "prefetch_worst_backlog_inside",
          "prefetch_worst_backlog_outside"]
-PUBLICATION = ["prefetch_publication_backlog_72", "prefetch_publication_clear_40"]
+PUBLICATION = ["prefetch_publication_backlog_72", "prefetch_publication_clear_40",
+               "prefetch_publication_lead"]
 
 
 @pytest.mark.build("CFG_DEFAULT")

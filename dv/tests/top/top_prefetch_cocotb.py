@@ -3,12 +3,13 @@ without occurrences of one or two beats before them, on the build that OLM_CFG n
 
 import cocotb
 
-from olm_model.structs import CFG_NAME
+from olm_model.structs import CFG_NAME, SC_PER_GROUP, pub_t
+from olm_model.top import PUB_LEAD
 
 from tb.drivers import Beat
 from tb.scenario import Uplink
 from tb.traffic import CE_GROUP_CYCLES, ul_user
-from top_cocotb import SYMBOL_GAP, finish, fit, registers, require, start
+from top_cocotb import SYMBOL_GAP, finish, fit, record, registers, require, start
 from top_spec_probe_cocotb import expect_ul, reads_as
 from top_tdd_cocotb import first_cycles, ul_seen
 
@@ -255,4 +256,163 @@ async def prefetch_publication_clear_40(dut):
     runs, and O begins 40 cycles after P: P uses its weights and O the new version."""
     env, slot, errors = await published_while_previous_ran(dut, 40, backlog=False)
     expect_ul(env, {(slot, 8, 0): (slot, 0), (slot, 8, 1): (slot, 1)}, errors)
+    require(errors)
+
+
+class Publications:
+    """pub_valid and pub of olm_top, read in every tick as the outputs are. The cycle of an
+    uplink publication has no port, so these two nets are the only internal ones that a
+    top-level test reads."""
+
+    def __init__(self, dut):
+        top = dut.u_top if CFG_NAME == "CFG_REDUCED" else dut
+        self.valid = top.pub_valid
+        self.pub = top.pub
+        self.seen = []
+
+    def tick(self, cycle):
+        if int(self.valid.value):
+            pub = pub_t.unpack(int(self.pub.value))
+            self.seen.append((cycle, pub["group"], (pub["ver"]["slot"], pub["ver"]["idx"])))
+
+    def of(self, group, first, last, version=None):
+        return [(cycle, ver) for cycle, g, ver in self.seen
+                if g == group and first <= cycle <= last and version in (None, ver)]
+
+
+# (publication cycles after P's first beat aimed at, spacing from the publication to X). The
+# weight latency moves by a few cycles from slot to slot, so each exact case is tried again in
+# the next slot until its publication lands on the aim. A spacing of 30 is below the rule's lead.
+EXACT = [(6, 31), (6, 30), (5, 31), (7, 31), (8, 31), (6, 32), (6, 36), (2, 31)]
+SWEEP = [(aim, 31) for aim in range(9, 23)] + [(14, 30)]
+TRIES = 4
+# group 1 at N_PRB 5, 12 subcarriers
+P_BEATS = 24
+
+
+async def lead_case(env, up, watch, slot, latency, aim, spacing):
+    """One slot: symbol 0, the CE of group 0 and then of group 1, symbol 2 placed from the
+    latency so that P's first beat comes aim cycles before the publication of group 0, and
+    symbol 3 the spacing after the publication seen, or right after P when that is earlier."""
+    up.plan(slot, layers=fit([2, 2]), dmrs=[2])
+    await up.program(slot)
+    symbol0 = up.data(slot, 0, env.cycle + 20)
+    ce = up.ce(slot, 2, symbol0[-1].at + 20, groups=[0])
+    up.ce(slot, 2, ce[0].at + CE_GROUP_CYCLES, groups=[1])
+    p_at = ce[-1].at + latency - aim
+    symbol2 = up.data(slot, 2, p_at - 2 * SC_PER_GROUP)
+    await env.wait_for(lambda: watch.of(0, 0, env.cycle, (slot, 0)), 4000,
+                       f"the publication of group 0 in slot {slot}")
+    published = watch.of(0, 0, env.cycle, (slot, 0))[0][0]
+    up.data(slot, 3, max(published + spacing, symbol2[-1].at + 1))
+    await env.wait_for(lambda: watch.of(1, 0, env.cycle, (slot, 0)), 4000,
+                       f"the publication of group 1 in slot {slot}")
+    await env.settle()
+    return {"slot": slot, "aim": aim, "wanted": spacing, "latency": published - ce[-1].at,
+            "offset": published - p_at}
+
+
+def lead_outcome(env, watch, seen, case, errors):
+    """Checks from the beats sent and the publications seen that P started clear and that group
+    0 was published once while P ran, and X's outcome where the rule's lead is met."""
+    slot = case["slot"]
+    first = first_cycles(env.ul)
+    o_at, p_at, x_at = first[(slot, 2, 0)], first[(slot, 2, 1)], first[(slot, 3, 0)]
+    lead = watch.of(0, p_at, x_at - 1)
+    if not lead and watch.of(0, o_at, p_at - 1, (slot, 0)):
+        case.update(checked="published before P, logged", spacing=None, outcome=None)
+        return case
+    formed = []
+    if p_at - o_at != 2 * SC_PER_GROUP:
+        formed.append(f"P {p_at - o_at} cycles after the occurrence before it")
+    if len(lead) != 1 or lead[0][1] != (slot, 0):
+        formed.append(f"group 0 published {lead} while P ran")
+    if watch.of(0, x_at, x_at + 3):
+        formed.append(f"group 0 published {watch.of(0, x_at, x_at + 3)} at X")
+    if watch.of(1, o_at, p_at - 1) or watch.of(1, p_at + 1, p_at + 4):
+        formed.append(f"group 1 published {watch.of(1, o_at, p_at + 4)} before P's clear start")
+    if formed:
+        errors.append(f"slot {slot}: the case was not formed: {'; '.join(formed)}")
+        case.update(checked="not formed", spacing=None, outcome=None)
+        return case
+
+    published = lead[0][0]
+    outcome = seen.get((slot, 3, 0))
+    case.update(offset=published - p_at, spacing=x_at - published, after_p=x_at - p_at,
+                outcome=sorted(map(str, outcome or ())))
+    after_last = published + case["wanted"] < p_at + P_BEATS
+    if x_at - published != case["wanted"] and not after_last:
+        errors.append(f"slot {slot}: X {x_at - published} cycles after the publication, "
+                      f"wanted {case['wanted']}")
+    if x_at - published < PUB_LEAD:
+        case["checked"] = "logged"
+    else:
+        case["checked"] = "asserted"
+        if outcome != {(slot, 0)}:
+            errors.append(f"slot {slot}: publication {published - p_at} cycles after P's first "
+                          f"beat, X {x_at - published} cycles after it: X {case['outcome']}, "
+                          f"the rule gives ({slot}, 0)")
+    if after_last:
+        case["checked"] += ", X right after P"
+    return case
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def prefetch_publication_lead(dut):
+    """N_PRB 5, each slot with DMRS in symbol 2. Symbol 0 is sent, the CE of group 0 is placed so
+    that its new version is published while group 1 of symbol 2 (P) runs, and symbol 2 follows
+    at one beat per cycle, long after symbol 0, so that P starts clear. Group 0 of symbol 3 (X)
+    is sent after a pause, the given spacing after the publication seen at pub_valid. From 31
+    cycles on the rule gives X the new version at any spacing from P. The store writes no commit
+    row while P's prefetch reads, so at CFG_DEFAULT the aims from 9 cycles on give publications
+    after that read. The first slot measures the cycles from the last CE beat to the
+    publication. Group 1 of symbol 3 comes before its own new version and is only scored."""
+    env = await start(dut)
+    watch = Publications(dut)
+    env.components.append(watch)
+    await env.configure(n_prb=5)
+    up = Uplink(env, 5, seed=6401)
+    slot = 6400
+    up.plan(slot, layers=fit([2, 2]), dmrs=[2])
+    await up.program(slot)
+    up.data(slot, 2, env.cycle + 20)
+    ce = up.ce(slot, 2, env.cycle + 200)
+    await env.wait_for(lambda: watch.of(1, 0, env.cycle, (slot, 0)), 6000,
+                       "the first publications")
+    await env.settle()
+    ce_last = max(beat.at for beat in ce if beat.info["group"] == 0)
+    latency = watch.of(0, 0, env.cycle, (slot, 0))[0][0] - ce_last
+
+    cases = []
+    for aim, spacing in EXACT + SWEEP:
+        delay = 0
+        for _ in range(TRIES if (aim, spacing) in EXACT else 1):
+            slot += 1
+            case = await lead_case(env, up, watch, slot, latency + delay, aim, spacing)
+            cases.append(case)
+            if case["offset"] == aim:
+                break
+            # A commit that met P's prefetch read was written after it, so its own latency is
+            # not seen, and P is moved later instead.
+            if case["offset"] <= 8:
+                latency, delay = case["latency"], 0
+            else:
+                delay += 2
+    model, report, errors = await finish(env)
+    seen = ul_seen(env)
+    planned = {(occ.slot, occ.symbol, occ.group): occ.outcome for occ in model.occurrences}
+    for case in cases:
+        lead_outcome(env, watch, seen, case, errors)
+        case["model"] = planned.get((case["slot"], 3, 0))
+        dut._log.info("slot %(slot)d aim %(aim)d latency %(latency)d: publication %(offset)s "
+                      "cycles after P, X %(spacing)s after it: %(outcome)s (model %(model)s), "
+                      "%(checked)s", case)
+    record("publication_lead", cases)
+    asserted = {(case["offset"], case["spacing"]) for case in cases
+                if case["checked"].startswith("asserted")}
+    dut._log.info("asserted (offset, spacing): %s", sorted(asserted))
+    if (6, PUB_LEAD) not in asserted:
+        errors.append("no asserted case with the publication 6 cycles after P's first beat and "
+                      "X 31 cycles after it, the tightest one")
+    await registers(env, model, report, ["MISSING_CNT", "TIMEOUT_CNT"], errors)
     require(errors)

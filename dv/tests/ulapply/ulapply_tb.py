@@ -1131,15 +1131,16 @@ async def prefetch_publication_during_previous(dut):
     accepted 18 cycles after P's first beat, and when P starts behind a read and a waiting
     request (the history of prefetch_least_spacing) 49 cycles after it, so O's last row comes
     36 or 67 cycles after P and O is missing at that spacing. O is detected from the next cycle
-    and at the spacings of the interface specification for that publication, 40 and 72 (its 31
-    cycles of lead counted at the ports, 5 cycles before ul_valid). At CFG_REDUCED the reads
-    take 4 cycles and only the certain missing spacing and the specified one are run."""
+    and at the spacings of the interface specification. With P clear the publication's 31 cycles
+    of lead at the ports, which lie 5 cycles before ul_valid, place O 38 cycles after P, and
+    with P behind a read 72 cycles after it. At CFG_REDUCED the reads take 4 cycles and only the
+    certain missing spacing and the specified one are run."""
     store = TimedStore(dut)
     start_clock(dut, store)
     v1 = ver_word(2, 0)
     v2 = ver_word(2, 1)
     cases = {"P clear": (2, [(-200, 2, 0, 6, 2, v1), (-100, 2, 0, 7, 100, v1)],
-                         {36: "missing", 37: v2, 40: v2} if DEFAULT else {10: "missing", 40: v2}),
+                         {36: "missing", 37: v2, 38: v2} if DEFAULT else {10: "missing", 38: v2}),
              "P behind a read and a request": (
                  33, [(-200, 2, 0, 6, 2, v1), (-100, 2, 0, 7, 97, v1), (-3, 2, 1, 2, 1, v1),
                       (-1, 2, 1, 3, 1, v1)],
