@@ -675,3 +675,31 @@ below held for the specification as it then stood. The design was not changed.
        ``test_clear_rule_with_a_publication_of_p_own_group``,
        ``test_clear_rule_after_a_reset_with_a_publication_of_group_0`` and
        ``test_publication_of_p_own_group_while_p_ran``
+   * - L5
+     - The clear-start rule asked for 40 cycles after a clear P when the next group was published
+       while P ran, and a well-formed stream needed no occurrence of 31 to 39 cycles with such a
+       publication. Those figures were counted at the input of olm_ulapply. At the ports a
+       publication 31 cycles before the occurrence already lies 36 cycles before it at the unit,
+       which the second prefetch read after P's request needs, so the specification promised
+       less than the design gives and listed group 0 after a last group of 31 to 39 cycles as a
+       possible miss.
+     - low (the specification promised less than the design gives)
+     - After a clear P, one publication of the next group at least 31 cycles before the
+       occurrence gives a clear start at any spacing. The condition on occurrences of 31 to 39
+       cycles is gone.
+     - ``top``: ``test_top_prefetch_publication`` (``prefetch_publication_lead``, the publication
+       read at ``pub_valid`` 2 to 8 cycles after P's first beat and the occurrence 31 cycles
+       after it, at both configurations, with 30 cycles logged); ``ulapply``:
+       ``prefetch_publication_during_previous`` (detected at the specified 38); ``model``:
+       ``test_clear_rule_with_publications_while_p_ran`` and
+       ``test_publication_of_the_next_group_while_a_clear_p_ran``
+   * - L6
+     - The specification let downlink jobs pass posted uplink jobs only while the weight store
+       held an uplink publication. olm_seq lets them pass once six uplink jobs are in flight and
+       the oldest one's COMMIT has been outstanding for 64 cycles, which a commit slowed by
+       prefetch reads can reach without a hold, so the specification and the design disagreed.
+     - low (the specification did not give the design's order)
+     - The specification states the rule as olm_seq applies it: six uplink jobs in flight and
+       the oldest one, with its weights formed, waiting 64 cycles for its publication.
+     - ``seq``: every test, whose issue check applies the rule cycle by cycle, and
+       ``downlink_beside_held_commit``; ``formal/seq`` task ``dl_prove``
