@@ -178,6 +178,21 @@ occurrence before it must be of the preceding group. At ``CFG_REDUCED`` that occ
 have begun at least 24 cycles earlier (``OCC_SPACING``). At ``CFG_DEFAULT`` the occurrence must
 have started clear.
 
+An occurrence is ``missing`` only where the specification makes it so: there is no valid
+version (section Weight versions), no accepted CE group gave the required version, that group
+had not ended by the first beat, or its publication was discarded at ``HOLD_TIMEOUT``. Every
+other occurrence that the rule does not load is ``either``, as the specification's "in any other
+case" sentence says. This includes an occurrence after one of another group than the preceding
+one (a short symbol, a jump, or a beat of its own group from another slot or symbol with a layer
+count of 0), because olm_ulapply can still hold the group's weights in its next buffer. The
+design detects such an occurrence when it comes 1 or 2 cycles after a zero-layer beat of its
+group, at both configurations (``zero_layer_beat_before_own_group``). An occurrence whose group may have been published with another version by 3 cycles after
+its first beat is open as well, however early that publication came. A run of short
+occurrences of other groups can keep the old version in the next buffer, because each of them
+moves the awaited group on before the rows of the prefetch before it arrive. A commit released
+by the first beat itself counts as such a publication, because the specification bounds the
+time from the releasing beat to the publication only from above.
+
 Every occurrence records whether it started clear (``Occurrence.clear``). With P the occurrence
 before it, it did when P began at least as many cycles earlier as one of these rows gives:
 
@@ -1813,13 +1828,20 @@ are checked at both configurations. No test is skipped at either configuration.
        versions; the switch counters; the latency of 46 and 45 cycles, the ``ver`` bit positions
        and ``VERSION`` 1.1.0; the register header against the register map; an earlier job of
        the same SRS open as a candidate; a downlink version loaded 2,000 cycles after its CE
-       group while an uplink publication stays held; an uplink version replaced by a later publication of an earlier
-       DMRS symbol; held commits released together that publish one after another; a same-tag job
+       group while an uplink publication stays held; an uplink version left open by a later publication of an
+       earlier DMRS symbol; held commits released together that publish one after another; a same-tag job
        committed before the count that is no candidate; the merged version states against every
        branch over 30 SRS groups that may be dropped for ``NO_SLOT``, and the states over 120 such
        groups; an SRS group counted between two occurrences of its group in one symbol;
        ``DL_SWITCH`` written with versions pending, and written 3 cycles before to 8 cycles after
        a first beat
+   * - ``test_model_occurrence_edges.py``
+     - uplink occurrences that the loaded rule leaves open: one 1, 2, 3 and 40 cycles after a
+       zero-layer beat of its own group from a slot without a table, and the loaded occurrence
+       after it; a jump into a group that was not prefetched; the same occurrence missing
+       without a valid version or without a CE group; a version published again with another
+       version 31, 200 and 3,000 cycles before the first beat, and a commit of another version
+       released by the first beat
    * - ``test_model_slots.py``
      - eight uplink groups of a burst accepted and the others dropped as ``NO_SLOT``, eight
        downlink groups accepted beside eight uplink ones, an uplink slot freed by a drop report

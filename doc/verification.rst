@@ -84,9 +84,9 @@ Timing inside the block is not modelled. For each occurrence the model decides f
 log whether the weights of the required version must be loaded, cannot be loaded, or may be
 either:
 
-* Missing for certain: no valid required version, no accepted CE group for it, the group was
-  not the one prefetched (after a short symbol or a jump), the CE group had not ended at the
-  occurrence's first beat, or its publication was held past ``HOLD_TIMEOUT`` for certain.
+* Missing for certain: no valid required version, no accepted CE group for it, the CE group had
+  not ended at the occurrence's first beat, or its publication was held past ``HOLD_TIMEOUT`` for
+  certain.
 * Weights for certain: the publication happened, at the latest, 2,000 cycles after the CE
   group's last beat (the specification's weight latency), after the end of the hold of the
   previous commit, and after the release of its own hold (the reader reaching the group in the
@@ -94,8 +94,11 @@ either:
   beat, and the occurrence before it was of the preceding group. At ``CFG_REDUCED`` that
   occurrence also began at least 24 cycles before it, and at ``CFG_DEFAULT`` the occurrence
   started clear (reference model document, section Uplink occurrences).
-* Either: every other case, and every group whose CE may have found no free H slot. The
-  scoreboard accepts both outcomes, but all subcarriers of the occurrence must agree.
+* Either: every other case, and every group whose CE may have found no free H slot. This
+  includes a group that was not the one prefetched (after a short symbol, a jump or a
+  zero-layer beat of the group itself), because the specification leaves every case outside its
+  rule open. The scoreboard accepts both outcomes, but all subcarriers of the occurrence must
+  agree, and weights must be those of the required version.
 
 Uplink commits publish in issue order and only the oldest can be held, so the model chains the hold
 bounds from one uplink job to the next. A commit released from its hold, and every uplink commit
@@ -106,10 +109,9 @@ its own latency whatever the held commit does. A job that was still posted, beca
 were in flight, publishes within 2,000 cycles of the latest retirement of the job six places ahead
 of it (reference model document, section H slots and uplink jobs). Downlink commits do not wait
 behind a held uplink commit, and the model gives them no place in this chain. A later publication of
-another version of the group replaces the required one, for example when the CE of the second DMRS
-symbol comes before that of the first, so the occurrence is missing when that publication came at
-least 24 cycles before its first beat, and open when it may have come before it. A commit still held
-at the first beat replaces nothing.
+another version of the group, for example when the CE of the second DMRS symbol comes before that of
+the first, leaves the occurrence open when it may have come by 3 cycles after its first beat, however
+early. A commit still held at the first beat has not published, unless that beat released it.
 
 A slot boundary occurs at an accepted beat of either data stream whose slot is newer than the
 active table's (modulo 65,536, up to 32,767 ahead) and at any accepted beat while no table is
@@ -300,8 +302,8 @@ Their expected versions are the SRS slot and symbol.
    * - ``short_symbol_and_jump``
      - stream
      - a symbol cut inside group 1, a jump from group 0 into group 2
-     - group 0 of the next symbol and group 2 after the jump are missing, not detected with
-       another group's weights; framing, length and lone counters
+     - group 0 of the next symbol and group 2 after the jump not the prefetched group in the
+       model, and never detected with another group's weights; framing, length and lone counters
    * - ``repeated_subcarrier``
      - stream
      - a symbol that goes back to the first subcarrier of group 1 and later jumps inside group 2
@@ -1222,8 +1224,8 @@ that the rules give for its own stimulus, with the counters that the rule names.
      - DMRS in symbols 2 and 7, the CE of symbol 7 before that of symbol 2, which comes for
        group 0 after the reader has passed symbol 8, then the CE of symbol 7 of group 0 again
      - symbol 8 on version (n, 1); the late CE published at once, so group 0 of symbol 9 is
-       missing and group 1 keeps (n, 1); (n, 1) again after the CE is sent again;
-       ``MISSING_CNT`` of 5, ``RETIRE_UL_CNT`` of 4
+       missing (open in the model) and group 1 keeps (n, 1); (n, 1) again after the CE is sent
+       again; ``MISSING_CNT`` of 5, ``RETIRE_UL_CNT`` of 4
    * - ``probe_missing_count_soft_reset``
      - spec_probe
      - no DMRS, a zero-layer group, soft resets completing 60 cycles into an occurrence (which
@@ -1283,6 +1285,28 @@ the 8 cycles that the latency table of the interface specification gives.
      - O with the new version, P with its weights in the second test, ``MISSING_CNT`` and
        ``TIMEOUT_CNT`` against the model, the placement of the beats and the release at P in
        the model
+
+Uplink occurrence edges
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/top/top_edges_cocotb.py`` run in one simulation per configuration, through
+``test_top_edges`` and ``test_top_edges_reduced``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - test
+     - stimulus
+     - checks
+   * - ``zero_layer_beat_before_own_group``
+     - N_PRB 8, symbols 3 to 6 at one beat per cycle after the CE of both groups, and in
+       symbols 4 and 5 a lone half-0 beat of group 1 from a slot without a table between the
+       two groups, 1 and 2 cycles before group 1
+     - the placement of the beats, group 1 after the lone beat open in the model and scored
+       against it (the design detects it at both configurations), every other group with its
+       weights, no output of the lone beats, two framing errors, one lone beat and one length
+       error for each, ``MISSING_CNT`` against the model
 
 Output drain, downlink commits and weight latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2493,10 +2517,14 @@ Open points
   without these and record the others. Its bound on the sideband read (up to cycle 12 at
   ``CFG_REDUCED``) is looser than the design, which detects from a spacing of 10 cycles.
 * The interface specification says when uplink weights are loaded for certain, but not when
-  they are missing for certain. The model takes the prefetch order after a jump or a short symbol
-  and a margin of 24 cycles for a replacing publication from the uplink detection document, and
-  ``spec_ul_publication_meets_first_beat`` checks only that the outcome changes once as the first
-  beat moves past the publication.
+  they are missing for certain, apart from a missing version. The model therefore leaves open an
+  occurrence of a group that was not prefetched and one whose group was published again with
+  another version, and ``spec_ul_publication_meets_first_beat`` checks only that the outcome
+  changes once as the first beat moves past the publication. The top-level cases that require
+  an occurrence that the rule leaves open to be missing (among them ``prefetch_after_short_symbol``,
+  ``prefetch_after_lone_half1``, ``prefetch_after_two_lone_beats``,
+  ``prefetch_worst_backlog_outside`` and group 0 of symbol 9 in ``probe_ul_ce_out_of_order``)
+  check the behaviour of the uplink detection document, not the specification.
 * The interface specification does not give the cycle in which an output reaches its FIFO, so
   the rule that an entry freed in that same cycle does not keep the output is checked only
   against the drop cycle that the capture registers show. ``spec_fifo_free_meets_arrival``

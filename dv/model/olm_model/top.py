@@ -24,7 +24,6 @@ UL_LATENCY = (INGRESS_LATENCY + 14 + -(-(structs.ANT_PER_BEAT - 1).bit_length() 
 DL_IN_DELAY = 24
 DL_LATENCY = 44 + -(-(structs.NUM_LAYER - 1).bit_length() // 2)
 H_SLOTS = structs.NUM_JOB
-PREFETCH_MARGIN = 24
 # an uplink occurrence finds its version when it was published this long before its first beat
 PUB_LEAD = 31
 # At CFG_REDUCED the occurrence before it must also be of the preceding group and have begun
@@ -1613,8 +1612,6 @@ class TopModel:
             occ.outcome = "zero"
         elif version is None:
             occ.reason = "no valid version"
-        elif request is None:
-            occ.reason = f"group {self.awaited} was prefetched, not {group}"
         else:
             job = self._latest_job(group, version)
             if job is None:
@@ -1622,10 +1619,15 @@ class TopModel:
             else:
                 occ.job = job
                 self._hold_chain()
-                if cycle <= job.cycle_last or cycle <= request:
+                if cycle <= job.cycle_last or (request is not None and cycle <= request):
                     occ.reason = "CE not complete at the first beat"
                 elif job.state == "timeout":
                     occ.reason = "publication held past the timeout"
+                elif request is None:
+                    # the group's weights can still be in the next buffer from an earlier
+                    # prefetch, for example after a zero-layer beat of the group just before
+                    occ.outcome = "either"
+                    occ.reason = f"group {self.awaited} was prefetched, not {group}"
                 elif job.uncertain:
                     occ.outcome = "either"
                 elif job.state == "published" and job.publish_by + PUB_LEAD <= cycle and \
@@ -1633,12 +1635,9 @@ class TopModel:
                     occ.outcome = "weights"
                 else:
                     occ.outcome = "either"
-                replaced = self._replaced(job, cycle)
-                if replaced == "certain":
-                    occ.outcome = "missing"
-                    occ.reason = "a later publication of another version replaced it"
-                elif replaced == "possible" and occ.outcome == "weights":
+                if occ.outcome == "weights" and self._replaced(job, cycle):
                     occ.outcome = "either"
+                    occ.reason = "another version may have been published since"
         self.occurrences.append(occ)
         self.occurrence = occ
         self.awaited = occ.next_group
@@ -1686,21 +1685,22 @@ class TopModel:
         return windows
 
     def _replaced(self, job, cycle):
-        """Whether a later commit of the group with another version (a CE group sent out of
-        symbol order, for example) replaced the job's version before the first beat: 'certain',
-        'possible' or None. A commit still held at the first beat cannot have."""
+        """True when a later commit of the group with another version (a CE group sent out of
+        symbol order, for example) may have been published by 3 cycles after the first beat.
+        A commit still held at the first beat has not been, unless that beat released it.
+
+        The loaded rule leaves such an occurrence open however early the publication came. The
+        job's weights can stay in the next buffer while the prefetches queued after it are of
+        groups that are no longer awaited when their rows arrive."""
         stored = self.store.get(job.group, [])
-        result = None
         for other in stored[stored.index(job) + 1:]:
             if other.version.key() == job.version.key() or other.cycle_last >= cycle:
                 continue
             if other.state == "timeout" or other.release is None:
                 continue
-            if other.state == "published" and other.publish_by + PREFETCH_MARGIN <= cycle:
-                return "certain"
-            if max(other.cycle_last, other.release) < cycle:
-                result = "possible"
-        return result
+            if max(other.cycle_last, other.release) <= cycle:
+                return True
+        return False
 
     def _hold_chain(self):
         """Bounds the publication and the retirement of every uplink job since the datapath reset.

@@ -332,7 +332,7 @@ def test_publication_of_p_own_group_while_p_ran():
     stream.beats(6, 0, count=BEATS_PER_SC, at=x_first + CLEAR_SPACING)
     p, x, o = stream.at(5, 0), stream.at(5, 1), stream.at(6, 0)
     assert stream.model.jobs[-1].publish_by == bound
-    assert p.outcome == "missing" and p.clear
+    assert p.outcome == "either" and p.clear
     assert not x.clear and not o.clear and o.job is stream.model.jobs[-1]
     # at CFG_REDUCED 24 cycles suffice whatever was published
     assert x.outcome == o.outcome == ("either" if DEFAULT else "weights")

@@ -577,13 +577,14 @@ def test_uplink_version_replaced_by_an_older_dmrs_published_later():
     run = Run(ul_layers=LAYERS, dl_layers=0, srs=(), dmrs=(10, 11))
     groups = [0, SC_PER_GROUP]
     run.ul(200, 0, groups)
-    # the CE of DMRS 11 comes before that of DMRS 10, so (200, 0) replaces (200, 1)
+    # the CE of DMRS 11 comes before that of DMRS 10, so (200, 0) is published after (200, 1),
+    # and the loaded rule leaves symbol 12 open however long after that publication it comes
     run.ce(200, 11, 0, direction=0)
     run.ce(200, 10, 0, direction=0)
     run.ul(200, 12, groups, at=run.cycle + 3000)
     occ = next(o for o in run.model.occurrences if (o.slot, o.symbol, o.group) == (200, 12, 0))
     assert occ.version.key() == (200, 1)
-    assert occ.outcome == "missing" and "replaced" in occ.reason
+    assert occ.outcome == "either" and occ.job.version.key() == (200, 1)
 
 
 def test_released_holds_publish_one_after_another():

@@ -1139,8 +1139,8 @@ async def short_symbol_and_jump(dut):
     up.data(1800, 6, t + 1500)
     model, report, errors = await finish(env)
     for occ in model.occurrences:
-        if (occ.symbol, occ.group) in ((3, 0), (4, 2)) and occ.outcome != "missing":
-            errors.append(f"model: symbol {occ.symbol} group {occ.group} is {occ.outcome}")
+        if (occ.symbol, occ.group) in ((3, 0), (4, 2)) and occ.request_cycle is not None:
+            errors.append(f"model: symbol {occ.symbol} group {occ.group} was prefetched")
     require_weights(model, {(1800, 1), (1800, 5), (1800, 6)}, errors)
     await registers(env, model, report, ["MISSING_CNT", "UL_FRAMING_CNT", "UL_LENGTH_CNT",
                                          "UL_LONE_CNT", "STATUS"], errors)

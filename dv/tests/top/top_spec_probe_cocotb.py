@@ -814,9 +814,14 @@ async def probe_ul_ce_out_of_order(dut):
               (slot, 9, 0): "missing", (slot, 9, 1): (slot, 1),
               (slot, 10, 0): (slot, 1), (slot, 10, 1): (slot, 1)}
     expect_ul(env, wanted, errors)
+
+    # group 0 was published again after the version that symbol 9 needs, so the loaded rule
+    # leaves it open
+    rules = {key: "missing" if rule == "missing" else "weights" for key, rule in wanted.items()}
+    rules[(slot, 9, 0)] = "either"
     for occ in model.occurrences:
-        rule = wanted.get((occ.slot, occ.symbol, occ.group))
-        if rule is not None and occ.outcome != ("missing" if rule == "missing" else "weights"):
+        rule = rules.get((occ.slot, occ.symbol, occ.group))
+        if rule is not None and occ.outcome != rule:
             errors.append(f"symbol {occ.symbol} group {occ.group}: the model gives "
                           f"'{occ.outcome}' ({occ.reason}), the rules give {rule}")
     await reads_as(env, "RETIRE_UL_CNT", 4, errors)

@@ -1,0 +1,207 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from olm_model import channels, structs  # noqa: E402
+from olm_model.structs import BEATS_PER_SC, SC_PER_GROUP, SC_PER_PRB  # noqa: E402
+from olm_model.top import (PUB_LEAD, SUSTAINED_GROUP_CYCLES, WEIGHT_LATENCY,  # noqa: E402
+                           TopModel, alloc_words)
+from tb.streams import ce_words  # noqa: E402
+
+SLOT = 40
+DMRS = 2
+
+
+class Stream:
+    """One-layer uplink groups fed to the model in cycle order, by default with one DMRS in
+    symbol 2 of slot 40 and no table for any other slot."""
+
+    def __init__(self, n_prb=8, dmrs=(DMRS,)):
+        self.model = TopModel()
+        self.n_prb = n_prb
+        self.groups = -(-n_prb // structs.PRB_PER_GROUP)
+        self.cycle = 10
+        self.write("CTRL", n_prb << 16 | 1)
+        self.program(dmrs)
+
+    def write(self, name, value, index=0):
+        self.cycle += 1
+        self.model.apb_write(self.cycle, self.model.map.address(name, index), value)
+
+    def program(self, dmrs):
+        mask = sum(1 << symbol for symbol in dmrs)
+        for group in range(self.groups):
+            for word, value in enumerate(alloc_words(ul_layers=1, ul_nvar=0x2800,
+                                                     dmrs_mask=mask)):
+                self.write("ALLOC_ENTRY", value, (group, word))
+        self.write("ALLOC_CTRL", 1)
+
+    def beats(self, symbol, group, count=None, at=None, slot=SLOT):
+        """Beats of a group at one per cycle from cycle at, the whole group by default; returns
+        the cycle of the first beat."""
+        start = self.cycle + 1 if at is None else at
+        subcarriers = SC_PER_PRB * self.n_prb
+        low = group * SC_PER_GROUP
+        high = min(subcarriers, low + SC_PER_GROUP)
+        count = BEATS_PER_SC * (high - low) if count is None else count
+        for index in range(count):
+            subc, half = low + index // BEATS_PER_SC, index % BEATS_PER_SC
+            user = structs.ul_ant_user_t.pack(slot=slot, symbol=symbol, subc=subc, half=half)
+            last = subc == subcarriers - 1 and half == BEATS_PER_SC - 1
+            self.model.ul_beat(start + index, user, 0, last)
+        self.cycle = start + count - 1
+        return start
+
+    def symbol(self, symbol, at=None, groups=None):
+        start = self.cycle + 1 if at is None else at
+        self.cycle = start - 1
+        for group in range(self.groups) if groups is None else groups:
+            self.beats(symbol, group)
+        return start
+
+    def ce(self, group, at=None, slot=SLOT, symbol=DMRS, seed=0):
+        """The CE group of a DMRS; returns the cycle of its last beat."""
+        cycle = self.cycle + 1 if at is None else at
+        chan = channels.make_group("rayleigh", 1, 11 + group + seed)
+        user = structs.ce_user_t.pack(group=group, symbol=symbol, slot=slot, dir=0)
+        words = ce_words(chan.h_re, chan.h_im)
+        for index, word in enumerate(words):
+            self.model.ce_beat(cycle + index, user, word, index == len(words) - 1)
+        self.cycle = cycle + len(words) - 1
+        return self.cycle
+
+    def prepare(self, groups=None):
+        """A subcarrier of the last group in symbol 0 opens the slot and leaves group 0 awaited,
+        then the CE of the given groups (all by default) at the sustained rate; returns a cycle
+        at which every version is surely published PUB_LEAD cycles before."""
+        self.beats(0, self.groups - 1, count=BEATS_PER_SC)
+        start = self.cycle + 1
+        groups = range(self.groups) if groups is None else groups
+        for index, group in enumerate(groups):
+            self.ce(group, at=start + index * SUSTAINED_GROUP_CYCLES)
+        assert not any(group["cause"] for group in self.model.ce_groups)
+        self.model._hold_chain()
+        return max(job.publish_by for job in self.model.jobs) + PUB_LEAD
+
+    def at(self, symbol, group, slot=SLOT):
+        return next(occ for occ in self.model.occurrences
+                    if (occ.slot, occ.symbol, occ.group) == (slot, symbol, group))
+
+
+def zero_layer_beat_before(stream, symbol, group, gap):
+    """A half-0 beat of the group in slot 39, which has no table, gap cycles before the group's
+    occurrence in the symbol; returns that occurrence."""
+    first = stream.cycle + 1
+    stream.beats(symbol, group, count=1, at=first, slot=SLOT - 1)
+    stream.beats(symbol, group, at=first + gap)
+    assert stream.at(symbol, group, slot=SLOT - 1).outcome == "zero"
+    return stream.at(symbol, group)
+
+
+@pytest.mark.parametrize("gap", [1, 2, 3, 40])
+def test_occurrence_after_a_zero_layer_beat_of_its_own_group_is_open(gap):
+    """Group 1 of symbol 4 comes gap cycles after a zero-layer beat of group 1 from another slot,
+    whose occurrence moved the prefetch on to group 0. The weights of group 1 may still be in
+    the next buffer, so the occurrence is open, and group 0 of symbol 5 after it is loaded."""
+    stream = Stream()
+    stream.symbol(3, at=stream.prepare())
+    stream.beats(4, 0)
+    occ = zero_layer_beat_before(stream, 4, 1, gap)
+    assert occ.request_cycle is None
+    assert occ.outcome == "either" and "prefetched" in occ.reason
+    assert occ.job is not None and occ.job.version.key() == (SLOT, 0)
+    stream.symbol(5)
+    assert stream.at(5, 0).outcome == "weights"
+    assert stream.model.counters["UL_LONE"] == 1
+
+
+def test_jump_to_a_later_group_is_open():
+    """Symbol 4 jumps from group 0 into group 2, which was not prefetched."""
+    stream = Stream(n_prb=12)
+    stream.symbol(3, at=stream.prepare())
+    stream.beats(4, 0)
+    stream.beats(4, 2)
+    occ = stream.at(4, 2)
+    assert occ.request_cycle is None and occ.outcome == "either"
+
+
+def test_not_prefetched_occurrence_stays_missing_without_its_version():
+    """A zero-layer beat of group 1 just before group 1 of symbol 1, which has no valid version
+    because slot 40 has no DMRS before symbol 1 and slot 39 no table, and the same before group 1
+    of symbol 4 when group 1 never had a CE. Both are missing whatever was prefetched."""
+    stream = Stream()
+    stream.prepare(groups=[0])
+    stream.beats(1, 0)
+    occ = zero_layer_beat_before(stream, 1, 1, 1)
+    assert occ.version is None and occ.outcome == "missing"
+    stream.symbol(3, at=stream.cycle + WEIGHT_LATENCY)
+    stream.beats(4, 0)
+    occ = zero_layer_beat_before(stream, 4, 1, 1)
+    assert occ.outcome == "missing" and occ.reason == "no accepted CE for the required version"
+
+
+def out_of_order_dmrs(lead):
+    """DMRS in symbols 2 and 5. The CE of symbol 5 for group 0 comes first, so symbol 6 needs
+    (40, 1), and the CE of symbol 2 comes after the stream has passed symbol 2, so it publishes
+    (40, 0) without a hold. Symbol 6 follows lead cycles after the latest bound of that
+    publication. Returns the two occurrences of symbol 6."""
+    stream = Stream(dmrs=(2, 5))
+    stream.beats(0, stream.groups - 1, count=BEATS_PER_SC)
+    start = stream.cycle + 1
+    stream.ce(0, at=start, symbol=5)
+    stream.ce(1, at=start + SUSTAINED_GROUP_CYCLES, symbol=5)
+    stream.model._hold_chain()
+    ready = max(job.publish_by for job in stream.model.jobs) + PUB_LEAD
+    stream.symbol(3, at=ready)
+    stream.ce(0, at=stream.cycle + 1, symbol=2, seed=7)
+    stream.model._hold_chain()
+    later = stream.model.jobs[-1]
+    assert later.version.key() == (SLOT, 0) and later.release == later.cycle_last
+    first = later.publish_by + lead
+    stream.symbol(4, at=first - 2 * stream.n_prb * SC_PER_PRB - 60)
+    stream.symbol(6, at=first)
+    return stream.at(6, 0), stream.at(6, 1)
+
+
+@pytest.mark.parametrize("lead", [PUB_LEAD, 200, 3000])
+def test_version_replaced_by_another_publication_is_open(lead):
+    """Group 0 of symbol 6 starts clear after group 1 of symbol 4, which began 157 cycles
+    before it, and its version was published long before. However long before its first beat
+    the other version was published, the occurrence stays open, because the group was
+    published again after the version it needs. Group 1 keeps its version."""
+    replaced, kept = out_of_order_dmrs(lead)
+    assert replaced.version.key() == (SLOT, 1) and replaced.clear
+    assert replaced.outcome == "either" and "another version" in replaced.reason
+    assert replaced.job.version.key() == (SLOT, 1)
+    assert kept.outcome == "weights"
+
+
+def test_publication_released_by_the_first_beat_leaves_the_occurrence_open():
+    """Slot 39 gives group 0 the version (39, 0). In slot 40, with DMRS in symbols 2 and 5, the
+    CE of symbol 5 comes first and publishes (40, 1) at once, and the CE of symbol 2 is held,
+    because the data before symbol 2 still need (39, 0). The first beat of symbol 6 moves the
+    reader past symbol 2 and releases that commit, which can then publish (40, 0) up to 8
+    cycles later, inside the 3 cycles after the beat in which the loaded rule wants no
+    publication."""
+    stream = Stream(dmrs=(2,))
+    stream.write("HOLD_TIMEOUT", 0)
+    stream.beats(0, stream.groups - 1, count=BEATS_PER_SC, slot=SLOT - 1)
+    stream.ce(0, slot=SLOT - 1)
+    stream.program((2, 5))
+    stream.model._hold_chain()
+    stream.beats(1, stream.groups - 1, count=BEATS_PER_SC,
+                 at=stream.model.jobs[-1].publish_by + 1)
+    stream.ce(0, symbol=5)
+    stream.model._hold_chain()
+    ready = stream.model.jobs[-1].publish_by + PUB_LEAD
+    stream.ce(0, symbol=2, seed=7)
+    held = stream.model.jobs[-1]
+    assert held.version.key() == (SLOT, 0) and held.release is None
+    first = stream.beats(6, 0, at=ready + 100)
+    assert held.release == first
+    occ = stream.at(6, 0)
+    assert occ.version.key() == (SLOT, 1) and occ.clear
+    assert occ.outcome == "either" and "another version" in occ.reason
