@@ -341,11 +341,14 @@ None of these corrupts data or stops the block.
     output overflow cannot be checked to the subcarrier (`doc/verification.rst`, Open points).
 - olm_wform_record keeps the job, `noise_recip` and `bias` of every result buffer, although only
   the group being formed reads them, so they grew with the eight buffers.
-- The model takes an uplink occurrence as missing for certain when a zero-layer beat of its group
-  from another symbol comes one or two cycles before it, where the design at `CFG_DEFAULT` detects
-  it and the specification allows either outcome. No test meets the case, and the model's rule
-  that a publication of another version 24 cycles before the first beat replaces the required one
-  may be too strong while the weight store has a prefetch queued.
+- The interface specification gives the cases in which an uplink occurrence finds its weights,
+  and no case in which they are missing for certain other than a missing version. The model
+  therefore leaves open an occurrence of a group that was not prefetched, such as one 1 or 2
+  cycles after a zero-layer beat of its own group, which the design detects at both
+  configurations (`zero_layer_beat_before_own_group`), and one whose group was published again
+  with another version, however long before. Some top-level prefetch tests still require the
+  missing outcome that the uplink detection document gives (`doc/verification.rst`, Open
+  points), so they test this design beyond the specification.
 - Only one planted fault (a promotion one symbol late) has been run against the top-level TDD
   tests, because the mutant rows run the unit tests.
 - A Verilator build of `olm_top` made by hand once stopped with "double free or corruption",
