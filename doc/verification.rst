@@ -1905,9 +1905,10 @@ The top-level testbenches (``olm_top`` and the ``olm_top_reduced`` harness) make
 the toplevel public, through a Verilator control file that ``dv/tb/sim.py`` writes into the build
 folder, instead of every signal with the runner's ``--public-flat-rw``. The top-level tests drive
 and read the ports alone, and the cover points of ``olm_top_cover`` are bound into the RTL, so
-neither needs an internal signal. With every signal public the model evaluates its combinational
-logic again after each write from the testbench. Without it the checks and the simulated times are
-the same, and line and branch counts in combinational blocks include only settled evaluations.
+neither needs an internal signal to be public. With every signal public the model evaluates its
+combinational logic again after each write from the testbench. Without it the checks and the
+simulated times are the same, and line and branch counts in combinational blocks include only
+settled evaluations.
 
 .. list-table::
    :header-rows: 1
@@ -2515,8 +2516,8 @@ Open points
 * The interface specification knows a downlink version by its SRS slot and symbol. Two counted
   SRS groups of one group with the same tag are two versions to the model, and an open
   occurrence may use the weights of either job.
-* Layer counts and partial-group sizes have no cover point. The tests that drive them require
-  them with their own checks.
+* Layer counts of linear groups and partial-group sizes have no cover point. The tests that
+  drive them require them with their own checks.
 
 Coverage
 --------
@@ -2530,7 +2531,8 @@ the data, and when the data cannot be read or parsed. Verilator puts no coverage
 count as lines, and the instances of one module are summed.
 
 The test plan's cover points that can be seen at the ports and unit events are cover properties
-in ``dv/coverage/olm_top_cover.sv``, bound into ``olm_top`` in the coverage build only. The
+in ``dv/coverage/olm_top_cover.sv``, bound into ``olm_top`` in the coverage builds of both
+configurations and in no other build. The module declares 78 cover points. The
 occurrence points watch the tagged layer beats at the input of olm_dlapply, where an occurrence
 starts as in its tracker. The boundary points follow the slot tables from the accepted beats at
 the data ports. ``c_dl_promote`` and ``c_dl_cancel_before_activation`` count the downlink bank's
@@ -2539,6 +2541,22 @@ version from the downlink CE groups at ``s_ce`` (a group counts unless a downlin
 three to five cycles after its last beat) and from the occurrences, taken two cycles late so that
 port order is kept. The uplink occurrence points follow the occurrences from the accepted
 antenna beats and find the first output of each among the last eight by slot, symbol and group.
+
+The K-best points read the ports of olm_kbest and of its LLR stage and the detector that
+olm_ulapply chose for each subcarrier (``kbest_on``, and the layer count of the buffer in use),
+through hierarchical names in the bind. The cover module keeps the modulation
+orders of each capture by queue entry and carries every subcarrier, with its detector, layer count
+and orders, from the search input to the search output (``KBEST_DEPTH`` cycles). A K-best
+subcarrier is one that the output takes from the search. The clip points are taken at the LLR
+stage (cycle 22). Survivor 1 is the best survivor on the far side of every label bit in which it
+differs from survivor 0, so when its metric distance to survivor 0 exceeds a non-zero
+``LLR_CLIP``, the LLR of each such bit is limited rather than one-sided, positive where survivor 0
+has the bit at 0. The weights of a group marked K-best with more than 4 layers carry ``det`` at 0,
+so for ``c_kbest_linear_output`` the cover module notes the group and slot of the last uplink CE
+group at each ``KBEST_LINEAR`` event and finds the outputs whose version has that slot.
+``c_kbest_layers_3``, ``c_kbest_layers_4`` and ``c_kbest_linear_output`` are gated by the
+configuration and can be hit at ``CFG_DEFAULT`` only, because ``CFG_REDUCED`` has two layers. The
+points are summed over both configurations.
 
 .. list-table::
    :header-rows: 1
@@ -2607,6 +2625,26 @@ antenna beats and find the first output of each among the last eight by slot, sy
        held, and while that held beat is a half 0
    * - ``c_apb_error``
      - an APB transfer that completes with ``pslverr``
+   * - ``c_kbest_llr_clip_positive``, ``c_kbest_llr_clip_negative``
+     - a K-best subcarrier with an LLR limited to ``LLR_CLIP`` and to ``-LLR_CLIP`` (survivors
+       on both sides of the bit, ``LLR_CLIP`` not 0)
+   * - ``c_kbest_queue_wrap``, ``c_kbest_two_records``
+     - a capture into entry 15 of the record queue, so that its index passes to entry 0, and a
+       subcarrier at the search input whose entry differs from that of a subcarrier that still
+       reads the queue (up to cycle ``5 KL - 2``)
+   * - ``c_kbest_layers_1``, ``c_kbest_layers_2``, ``c_kbest_layers_3``, ``c_kbest_layers_4``
+     - a K-best subcarrier of each layer count at the search output (3 and 4 at
+       ``CFG_DEFAULT`` only)
+   * - ``c_kbest_qpsk``, ``c_kbest_qam16``, ``c_kbest_qam64``, ``c_kbest_qam256``
+     - a K-best subcarrier at the search output with a layer below its layer count of each
+       modulation order
+   * - ``c_kbest_after_linear``, ``c_linear_after_kbest``
+     - the first accepted uplink output of an occurrence with weights, K-best after a linear
+       occurrence with weights as the output before it, and linear after K-best
+   * - ``c_kbest_linear_job``, ``c_kbest_linear_output``
+     - an accepted CE group marked K-best with more than 4 layers (``KBEST_LINEAR``), and the
+       first accepted output of an occurrence that uses its weights, detected linearly
+       (``CFG_DEFAULT`` only)
 
 The exclusions in ``dv/coverage/exclusions.tsv`` each carry their reason: the assertion and checker
 logic under ``ifndef SYNTHESIS`` and the constant functions of the ingress package that run only

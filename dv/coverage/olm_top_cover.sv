@@ -1,7 +1,10 @@
 module olm_top_cover
   import olm_pkg::*;
+  import olm_kbest_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_DEFAULT
+    parameter cfg_t CFG = CFG_DEFAULT,
+    localparam sizes_t SZ = olm_sizes(CFG),
+    localparam int unsigned KL = SZ.kbest_layers
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -35,7 +38,22 @@ module olm_top_cover
     input ulap_evt_t                     ulap_evt,
     input olm_cfg#(CFG)::dlap_evt_t      dlap_evt,
     input dl_sw_evt_t                    dl_sw_evt,
-    input logic                          ws_ul_timeout
+    input logic                          ws_ul_timeout,
+
+    input logic                                          kbest_rec_valid,
+    input logic                        [QUEUE_IDX_W-1:0] kbest_rec_index,
+    input mods_t                                         kbest_rec_mods,
+    input logic                                          kbest_in_valid,
+    input logic                        [QUEUE_IDX_W-1:0] kbest_in_index,
+    input logic                                          kbest_in_used,
+    input logic                        [   LAYERS_W-1:0] kbest_in_layers,
+    input logic                                          kbest_llr_valid,
+    input logic                        [  SURVIVORS-1:0] kbest_llr_surv,
+    input metric_t                     [  SURVIVORS-1:0] kbest_llr_metric,
+    input olm_kbest_types#(KL)::path_t [  SURVIVORS-1:0] kbest_llr_path,
+    input mod_e                        [         KL-1:0] kbest_llr_mod,
+    input logic                        [   LAYERS_W-1:0] kbest_llr_layers,
+    input logic                                          kbest_out_valid
 );
 
   localparam int unsigned SPACING_W = $clog2(DL_OCC_SPACING + 1);
@@ -432,6 +450,162 @@ module olm_top_cover
     end
   end
 
+  // K-best search
+  // Each subcarrier is followed from the input of olm_kbest to its output with the detector that
+  // olm_ulapply chose for it. The last level reads the queue entry in cycle 5 KL - 2, and the LLR
+  // stage limits the metric differences in cycle KBEST_DEPTH - 2.
+  localparam int unsigned READ_LAST = 5 * KL - 2;
+  localparam int unsigned LLR_CYCLE = KBEST_DEPTH - 2;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [QUEUE_IDX_W-1:0] index;
+    logic                   used;
+    logic [LAYERS_W-1:0]    layers;
+    mods_t                  mods;
+  } search_t;
+
+  mods_t   queue_mods [QUEUE_DEPTH];
+  search_t search_in;
+  search_t search_q   [1:KBEST_DEPTH];
+  search_t search_out;
+  logic    two_records;
+  logic    clip_positive;
+  logic    clip_negative;
+
+  function automatic logic search_mod(search_t search, mod_e mod);
+    logic found;
+    found = 1'b0;
+    for (int layer = 0; layer < KL; layer++) begin
+      if ((layer < int'(search.layers)) && (search.mods[layer] == mod)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    search_in        = '0;
+    search_in.valid  = kbest_in_valid;
+    search_in.index  = kbest_in_index;
+    search_in.used   = kbest_in_used;
+    search_in.layers = kbest_in_layers;
+    search_in.mods   = queue_mods[kbest_in_index];
+  end
+
+  assign search_out = search_q[KBEST_DEPTH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int cycle = 1; cycle <= KBEST_DEPTH; cycle++) begin
+        search_q[cycle] <= '0;
+      end
+    end else begin
+      search_q[1] <= search_in;
+      for (int cycle = 2; cycle <= KBEST_DEPTH; cycle++) begin
+        search_q[cycle] <= search_q[cycle-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (kbest_rec_valid) begin
+      queue_mods[kbest_rec_index] <= kbest_rec_mods;
+    end
+  end
+
+  // a subcarrier whose entry differs from one that a subcarrier in the pipeline still reads
+  always_comb begin
+    two_records = 1'b0;
+    for (int cycle = 1; cycle <= READ_LAST; cycle++) begin
+      if (kbest_in_valid && search_q[cycle].valid &&
+          (search_q[cycle].index != kbest_in_index)) begin
+        two_records = 1'b1;
+      end
+    end
+  end
+
+  // Survivor 1 is the best survivor on the far side of every label bit in which it differs from
+  // survivor 0, so when its metric distance exceeds LLR_CLIP each such LLR is limited, positive
+  // where survivor 0 has the bit at 0.
+  always_comb begin
+    logic signed [METRIC_W:0] distance;
+    logic        [       3:0] bits_first;
+    logic        [       3:0] bits_second;
+    clip_positive = 1'b0;
+    clip_negative = 1'b0;
+    bits_first = '0;
+    bits_second = '0;
+    distance = (METRIC_W + 1)'($signed(kbest_llr_metric[1])) -
+        (METRIC_W + 1)'($signed(kbest_llr_metric[0]));
+    if (kbest_llr_valid && search_q[LLR_CYCLE].used && (ctrl.llr_clip != '0) &&
+        kbest_llr_surv[1] && (distance > $signed((METRIC_W + 1)'(ctrl.llr_clip)))) begin
+      for (int level = 0; level < KL; level++) begin
+        if (level < int'(kbest_llr_layers)) begin
+          bits_first = coord_bits(kbest_llr_path[0].point[level].re, kbest_llr_mod[level]);
+          bits_second = coord_bits(kbest_llr_path[1].point[level].re, kbest_llr_mod[level]);
+          clip_positive |= |(~bits_first & bits_second);
+          clip_negative |= |(bits_first & ~bits_second);
+          bits_first = coord_bits(kbest_llr_path[0].point[level].im, kbest_llr_mod[level]);
+          bits_second = coord_bits(kbest_llr_path[1].point[level].im, kbest_llr_mod[level]);
+          clip_positive |= |(~bits_first & bits_second);
+          clip_negative |= |(bits_first & ~bits_second);
+        end
+      end
+    end
+  end
+
+  // detector of the occurrence before, at the output port
+  logic out_prev_weights;
+  logic out_prev_llr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_prev_weights <= 1'b0;
+      out_prev_llr     <= 1'b0;
+    end else if (accepted) begin
+      out_prev_weights <= out_weights;
+      out_prev_llr     <= user.flags[FLAG_LLR];
+    end
+  end
+
+  // Uplink groups marked K-best that were accepted as linear jobs, by group and slot. The
+  // sideband of such a job has det at 0, so its outputs are found by the version's slot.
+  logic [GROUP_W-1:0] ul_ce_group;
+  logic [ SLOT_W-1:0] ul_ce_slot;
+  logic               linear_valid [GROUP_SLOTS];
+  logic [ SLOT_W-1:0] linear_slot  [GROUP_SLOTS];
+  logic               linear_output;
+
+  assign linear_output = out_start && out_weights && !user.flags[FLAG_LLR] &&
+      linear_valid[out_group] && (user.ver.slot == linear_slot[out_group]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ul_ce_group <= '0;
+      ul_ce_slot  <= '0;
+      for (int group = 0; group < GROUP_SLOTS; group++) begin
+        linear_valid[group] <= 1'b0;
+        linear_slot[group]  <= '0;
+      end
+    end else begin
+      if (s_ce_tvalid && s_ce_tlast && (ce_user.dir == DIR_UL)) begin
+        ul_ce_group <= ce_user.group;
+        ul_ce_slot  <= ce_user.slot;
+      end
+      if (soft_rst) begin
+        for (int group = 0; group < GROUP_SLOTS; group++) begin
+          linear_valid[group] <= 1'b0;
+        end
+      end else if (ing_evt.kbest_linear) begin
+        linear_valid[ul_ce_group] <= 1'b1;
+        linear_slot[ul_ce_group]  <= ul_ce_slot;
+      end else if (ing_evt.kbest_accept) begin
+        linear_valid[ul_ce_group] <= 1'b0;
+      end
+    end
+  end
+
   // output occurrences
   c_out_weights :
   cover property (@(posedge clk) accepted && user.ver.valid);
@@ -508,6 +682,51 @@ module olm_top_cover
   cover property (@(posedge clk) soft_rst && s_ul_ant_tvalid);
   c_soft_reset_offered_beat :
   cover property (@(posedge clk) soft_rst && m_ul_layer_tvalid && !m_ul_layer_tready);
+
+  // K-best search
+  c_kbest_llr_clip_positive :
+  cover property (@(posedge clk) clip_positive);
+  c_kbest_llr_clip_negative :
+  cover property (@(posedge clk) clip_negative);
+  c_kbest_queue_wrap :
+  cover property (@(posedge clk)
+      kbest_rec_valid && (kbest_rec_index == QUEUE_IDX_W'(QUEUE_DEPTH - 1)));
+  c_kbest_two_records :
+  cover property (@(posedge clk) two_records);
+  c_kbest_layers_1 :
+  cover property (@(posedge clk) kbest_out_valid && search_out.used && (search_out.layers == 1));
+  c_kbest_layers_2 :
+  cover property (@(posedge clk) kbest_out_valid && search_out.used && (search_out.layers == 2));
+  c_kbest_layers_3 :
+  cover property (@(posedge clk)
+      (KL >= 3) && kbest_out_valid && search_out.used && (search_out.layers == 3));
+  c_kbest_layers_4 :
+  cover property (@(posedge clk)
+      (KL >= 4) && kbest_out_valid && search_out.used && (search_out.layers == 4));
+  c_kbest_qpsk :
+  cover property (@(posedge clk)
+      kbest_out_valid && search_out.used && search_mod(search_out, MOD_QPSK));
+  c_kbest_qam16 :
+  cover property (@(posedge clk)
+      kbest_out_valid && search_out.used && search_mod(search_out, MOD_QAM16));
+  c_kbest_qam64 :
+  cover property (@(posedge clk)
+      kbest_out_valid && search_out.used && search_mod(search_out, MOD_QAM64));
+  c_kbest_qam256 :
+  cover property (@(posedge clk)
+      kbest_out_valid && search_out.used && search_mod(search_out, MOD_QAM256));
+  c_kbest_after_linear :
+  cover property (@(posedge clk)
+      out_start && out_seen && out_weights && user.flags[FLAG_LLR] && out_prev_weights &&
+      !out_prev_llr);
+  c_linear_after_kbest :
+  cover property (@(posedge clk)
+      out_start && out_seen && out_weights && !user.flags[FLAG_LLR] && out_prev_weights &&
+      out_prev_llr);
+  c_kbest_linear_job :
+  cover property (@(posedge clk) ing_evt.kbest_linear);
+  c_kbest_linear_output :
+  cover property (@(posedge clk) (SZ.num_layer > KBEST_MAX_LAYERS) && linear_output);
 
   // downlink outputs
   c_dl_out_weights :
@@ -631,5 +850,19 @@ bind olm_top olm_top_cover #(
     .ulap_evt         (ulap_evt),
     .dlap_evt         (dlap_evt),
     .dl_sw_evt        (dl_sw_evt),
-    .ws_ul_timeout    (ws_ul_timeout)
+    .ws_ul_timeout    (ws_ul_timeout),
+    .kbest_rec_valid  (u_ulapply.u_kbest.rec_valid),
+    .kbest_rec_index  (u_ulapply.u_kbest.rec_index),
+    .kbest_rec_mods   (u_ulapply.u_kbest.rec_mods),
+    .kbest_in_valid   (u_ulapply.u_kbest.in_valid),
+    .kbest_in_index   (u_ulapply.u_kbest.in_index),
+    .kbest_in_used    (u_ulapply.kbest_on),
+    .kbest_in_layers  (u_ulapply.out_side.layers),
+    .kbest_llr_valid  (u_ulapply.u_kbest.u_llr.in_valid),
+    .kbest_llr_surv   (u_ulapply.u_kbest.u_llr.surv_valid),
+    .kbest_llr_metric (u_ulapply.u_kbest.u_llr.surv_metric),
+    .kbest_llr_path   (u_ulapply.u_kbest.u_llr.surv_path),
+    .kbest_llr_mod    (u_ulapply.u_kbest.u_llr.mod),
+    .kbest_llr_layers (u_ulapply.u_kbest.u_llr.layers),
+    .kbest_out_valid  (u_ulapply.u_kbest.out_valid)
 );

@@ -16,6 +16,9 @@ RTL = ROOT / "rtl"
 # testbenches whose tests reach the toplevel's ports and nothing inside
 PORTS_ONLY = {"olm_top", "olm_top_reduced"}
 
+# toplevels that hold olm_top, into which the coverage builds bind the test plan's cover points
+COVERED_TOPS = {"olm_top", "olm_top_reduced"}
+
 
 def read_filelist(path):
     path = Path(path)
@@ -116,7 +119,7 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
         build_name = f"{build_name or name}_cov"
         name = f"{name}_cov"
         build_args = ["--coverage-line", "--coverage-user", *build_args]
-        if toplevel == "olm_top":
+        if toplevel in COVERED_TOPS:
             sources.append(ROOT / "dv" / "coverage" / "olm_top_cover.sv")
     build_dir = ROOT / "build" / (build_name or name)
     run_dir = ROOT / "build" / name if build_name else test_dir

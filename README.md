@@ -286,8 +286,6 @@ None of these corrupts data or stops the block.
   (commit `7b2a181`, with fewer tests), where the formal step took 25 minutes and the coverage
   step 27 minutes (`doc/verification.rst`, Continuous integration). The half hour is met on
   eight cores only, and the two-core time of the present test set was not measured.
-- The test plan has no cover point of the K-best search (a clipped LLR, a queue wrap, a group of
-  each layer count), because none was written in this work; its lines and branches are covered.
 - Every pipeline cycle of `olm_kbest` up to its last level reads the record queue, and the search
   ranks 32 candidates in every cycle although a subcarrier comes at most every second cycle, so
   the unit is larger than it needs to be.
