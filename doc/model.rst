@@ -251,7 +251,7 @@ whatever the commits before it do. An uplink commit publishes no later than the 
 * 64 cycles after the previous uplink commit has been published or discarded, the model's own
   bound for a commit of formed weights (19 cycles without interference, two prefetches of 17
   cycles that take the RAM port from it, and the sequencer's hand-over),
-* 64 cycles after the release of its own hold,
+* 64 cycles after the release of its own hold, or its latest release (below),
 * 2,000 cycles after the latest retirement of the uplink job six places ahead of it in post
   order, when that job may have been delayed by a hold beyond its own latency bound, or when an
   uplink group started less than 190 cycles before another in the 2,064 cycles up to the job's
@@ -268,6 +268,36 @@ model's. The downlink fallback bound takes an uplink job that waited for the cre
 cycle in which it can be issued, from the earliest retirement of the job six places ahead among
 those that certainly took a slot to the latest retirement of the job six places ahead, instead
 of at its last CE beat.
+
+Held uplink commits
+~~~~~~~~~~~~~~~~~~~
+
+The model follows the hold rule of the interface specification (section Channel-estimate
+groups) with the reader position that it keeps from the accepted ``s_ul_ant`` beats since the
+last reset: the slot, symbol and group of the last occurrence that began. The position moves only
+at the first beat of an occurrence, and the last occurrence counts, not the highest group that the
+symbol has reached. A job of group g from DMRS symbol d of slot n is guarded when the data of
+symbol d need a version that an accepted job of the group carries (``Job.guarded``). Any other
+job is released at its last CE beat, because the version it replaces is of no use to the reader.
+
+A guarded job is released at its last CE beat when the position is then in a later symbol of
+slot n, in a newer slot, or in symbol d of slot n at group g or a higher group. Otherwise it is
+released at the first beat of the first occurrence that puts the position there. An occurrence of
+a higher group releases it in the same way as one of group g, so a stream that jumps over group
+g in symbol d releases the hold at the jump. An occurrence of a lower group releases nothing, and
+a stream that has gone back to a lower group of symbol d before the CE group ends leaves the job
+held.
+
+The specification takes the position at the time the commit reaches the weight store, which is
+bounded only by the weight latency and the commits before it. When the position falls back from
+a released job, to a lower group of symbol d or to an earlier symbol, no later than the latest
+cycle in which the job's hold can start (``Job.hold_high``), the commit may have been decided on
+either side of the fall. The job then keeps its release as the earliest one and takes the next
+first beat that puts the position back as its latest release (``Job.release_latest``, never
+until that beat). The window of its publication starts at the earliest release, its bound is
+taken from the latest one, and its discard at ``HOLD_TIMEOUT`` is certain only when even the
+earliest release comes after the last cycle of the time-out. A fall after ``Job.hold_high``
+changes nothing.
 
 K-best groups
 ~~~~~~~~~~~~~
@@ -1829,6 +1859,15 @@ are checked at both configurations. No test is skipped at either configuration.
        apart, jobs behind the credit bounded from the retirement six places ahead, in a burst
        and behind held commits, a ninth uplink group dropped while eight commits are held, and a
        downlink job beside jobs that wait for the credit keeping its own bound
+   * - ``test_model_hold_release.py``
+     - the hold rule on one guarded commit: no release by lower groups of the DMRS symbol, also
+       after the stream went back to one, release at the first beat of the group, of a higher
+       group after a jump over it, and of any group of a later symbol, release at once with the
+       reader at a higher group or in a later symbol when the CE group ends, the release window
+       after a fall back to a lower group or an earlier symbol inside the hold window and none
+       after it, the next symbol open after a
+       fall back and loaded without one, and a jump release inside ``HOLD_TIMEOUT`` giving the
+       next symbol its weights where a release at the next symbol would have timed out
    * - ``test_model_retire.py``
      - retirements of both directions counted once each, none of the jobs cut off by a soft reset
        before their lower bound, all of those retired before it, a range between, a clear before

@@ -89,11 +89,12 @@ either:
   occurrence's first beat, or its publication was held past ``HOLD_TIMEOUT`` for certain.
 * Weights for certain: the publication happened, at the latest, 2,000 cycles after the CE
   group's last beat (the specification's weight latency), after the end of the hold of the
-  previous commit, and after the release of its own hold (the reader reaching the group in the
-  DMRS symbol or moving past it), and this was at least 31 cycles before the occurrence's first
-  beat, and the occurrence before it was of the preceding group. At ``CFG_REDUCED`` that
-  occurrence also began at least 24 cycles before it, and at ``CFG_DEFAULT`` the occurrence
-  started clear (reference model document, section Uplink occurrences).
+  previous commit, and after the release of its own hold (an occurrence of the group or of a
+  higher group beginning in the DMRS symbol, as the last one there, or the reader moving past that
+  symbol), and this was at least 31 cycles before the occurrence's first beat, and the
+  occurrence before it was of the preceding group. At ``CFG_REDUCED`` that occurrence also began
+  at least 24 cycles before it, and at ``CFG_DEFAULT`` the occurrence started clear (reference
+  model document, section Uplink occurrences).
 * Either: every other case, and every group whose CE may have found no free H slot. The
   scoreboard accepts both outcomes, but all subcarriers of the occurrence must agree.
 
@@ -1283,6 +1284,33 @@ the 8 cycles that the latency table of the interface specification gives.
      - O with the new version, P with its weights in the second test, ``MISSING_CNT`` and
        ``TIMEOUT_CNT`` against the model, the placement of the beats and the release at P in
        the model
+
+Uplink hold release
+~~~~~~~~~~~~~~~~~~~
+
+The test in ``dv/tests/top/top_hold_cocotb.py`` runs at both configurations through
+``test_top_hold`` and ``test_top_hold_reduced`` in ``test_top_hold.py``, one simulation each, and
+scores every output against the model. It holds a commit of a second DMRS symbol and releases it
+by a jump of the antenna stream over its group, inside ``HOLD_TIMEOUT``, so that a model that
+waits for the group itself or for the next symbol gives the next symbol missing where the design
+detects it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - test
+     - stimulus
+     - checks
+   * - ``hold_released_by_a_jump``
+     - N_PRB 12, ``HOLD_TIMEOUT`` 2,400, group 1 with DMRS in symbols 2 and 7 and groups 0 and
+       2 in symbol 2 alone, the CE of group 1 in symbol 7 while the antenna stream is in symbol
+       2, then symbol 7 with group 0 and a jump to group 2 2,200 cycles after that CE, and
+       symbol 8 2,300 cycles after the jump
+     - group 1 of symbol 8 with the new version, group 0 of symbol 7 and groups 0 and 2 of
+       symbol 8 with the first, the model's release at the jump with a publication bound that
+       gives symbol 8 its weights, ``TIMEOUT_CNT``, ``MISSING_CNT``, ``UL_FRAMING_CNT``,
+       ``UL_LENGTH_CNT`` and ``STATUS`` against the model, and the placement of the beats
 
 Output drain, downlink commits and weight latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

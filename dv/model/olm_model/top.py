@@ -328,6 +328,10 @@ class Job:
     result: dict
     layers: int
     release: int | None = None
+    # the latest release, when the reader fell back before the hold could have started: NEVER
+    # until it reaches the group again, None while it is the release above
+    release_latest: int | None = None
+    guarded: bool = False
     state: str = "published"
     publish_by: int = 0
     uncertain: bool = False
@@ -618,7 +622,6 @@ class TopModel:
         self.awaited_cycle = cycle + 2
         self.occurrence = None
         self.reader_position = None
-        self.started = set()
         self.dp_reset_cycle = cycle
 
         # downlink ingress, precoder and bank; every group's versions are cleared
@@ -1098,13 +1101,12 @@ class TopModel:
         idx = dmrs_symbols(entry["dmrs_mask"]).index(tags["symbol"])
         job = Job(tags["group"], Version(tags["slot"], idx), tags["symbol"], ce["cycle_last"],
                   result, layers, cycle_first=ce["cycle_first"], timeout=ce["hold_timeout"])
-        # a reader already at or past the DMRS group releases the hold at once, and so does a
-        # group whose data before the DMRS have no stored version to protect
-        position = self.reader_position
+        # a reader at the group or a higher one in the DMRS symbol, or past that symbol, releases
+        # the hold at once, and so does a group whose data before the DMRS have no stored version
+        # to protect
         before = self.required_version(tags["slot"], tags["symbol"], tags["group"])
-        if (tags["slot"], tags["symbol"], tags["group"]) in self.started or (
-                position is not None and self._after(*position, tags["slot"], tags["symbol"])) \
-                or before is None or self._latest_job(tags["group"], before) is None:
+        job.guarded = before is not None and self._latest_job(tags["group"], before) is not None
+        if not job.guarded or self._reached(self.reader_position, job):
             job.release = ce["cycle_last"]
         job.uncertain = ce["slot_uncertain"]
         job.epoch = self.epoch
@@ -1503,16 +1505,38 @@ class TopModel:
 
     # uplink antenna stream
 
-    def _release_holds(self, cycle, slot, symbol, group, first_of_group):
-        """The reader reaching a position releases the hold of every commit at or before it."""
+    def _move_reader(self, cycle, position):
+        """The first beat of an occurrence moves the reader to its slot, symbol and group.
+
+        A held commit is released when the reader reaches it. A commit that was released and
+        whose hold may still start sees the reader fall back before it, so its latest release
+        becomes the next time the reader reaches it.
+        """
+        self.reader_position = position
+        fallen = {id(job) for job in self.jobs_live if job.guarded and job.release is not None
+                  and job.release_latest != NEVER and not self._reached(position, job)}
+        if fallen:
+            self._hold_chain()
         for job in self.jobs_live:
-            if job.release is not None:
-                continue
-            if (slot, symbol) != (job.version.slot, job.symbol):
-                if self._after(slot, symbol, job.version.slot, job.symbol):
+            if job.release is None:
+                if self._reached(position, job):
                     job.release = cycle
-            elif group == job.group and first_of_group:
-                job.release = cycle
+            elif id(job) in fallen:
+                if cycle <= job.hold_high:
+                    job.release_latest = NEVER
+            elif job.release_latest == NEVER and self._reached(position, job):
+                job.release_latest = cycle
+
+    def _reached(self, position, job):
+        """True when the reader position releases the hold of the job's commit: a later symbol
+        or slot, or the job's DMRS symbol with an occurrence of its group or a higher one begun
+        last."""
+        if position is None:
+            return False
+        slot, symbol, group = position
+        if (slot, symbol) == (job.version.slot, job.symbol):
+            return group >= job.group
+        return self._after(slot, symbol, job.version.slot, job.symbol)
 
     @staticmethod
     def _after(slot, symbol, ref_slot, ref_symbol):
@@ -1558,11 +1582,8 @@ class TopModel:
         # group and symbol carries on the occurrence
         group = subc // SC_PER_GROUP
         occ = self.occurrence
-        new_occurrence = occ is None or (occ.slot, occ.symbol, occ.group) != (slot, symbol, group)
-        self._release_holds(cycle, slot, symbol, group, new_occurrence)
-        self.reader_position = (slot, symbol)
-        if new_occurrence:
-            self.started.add((slot, symbol, group))
+        if occ is None or (occ.slot, occ.symbol, occ.group) != (slot, symbol, group):
+            self._move_reader(cycle, (slot, symbol, group))
             self._start_occurrence(cycle, slot, symbol, group)
 
         # pairing
@@ -1708,7 +1729,8 @@ class TopModel:
         Uplink commits publish in issue order and only the oldest can be held, so a held commit
         delays every later uplink one. A job's hold starts between its last CE beat and the later
         of that beat plus the weight latency and the end of the previous job's hold with its own
-        commit on the way. A release not yet seen counts as never.
+        commit on the way. A release not yet seen counts as never, and a job whose reader fell
+        back before its hold could start is released between its release and its latest one.
 
         A job is issued only while fewer than UL_CREDIT uplink jobs are in flight. The weight
         latency covers the wait for the credit at one uplink group per 190 cycles. When the job
@@ -1742,17 +1764,18 @@ class TopModel:
                 unheld = max(unheld, previous_unheld + COMMIT_CYCLES)
             job.hold_high = start_high
             release = job.release if job.release is not None else NEVER
+            latest = release if job.release_latest is None else job.release_latest
             if not job.result["published"]:
                 # a DISCARD is never held
                 job.state = "published"
                 end = start_high
             else:
                 # a commit released by the reader still takes its own time to publish
-                committed = release + COMMIT_CYCLES if job.cycle_last < release < NEVER else release
+                committed = latest + COMMIT_CYCLES if job.cycle_last < latest < NEVER else latest
                 if timeout and release > start_high + timeout - 1:
                     job.state = "timeout"
                     end = start_high + timeout
-                elif not timeout or release <= start_low + timeout - 1:
+                elif not timeout or latest <= start_low + timeout - 1:
                     job.state = "published"
                     end = max(start_high, committed)
                 else:
