@@ -56,11 +56,13 @@ First review
        successful prefetch for that symbol, which cannot succeed with nothing stored, so the head
        job was held for a whole symbol and 53 CE groups were dropped.
      - high (self-sustaining loss)
-     - The hold ends at the group's first beat in the DMRS symbol, when the reader has moved past
-       that symbol, or at once when the published version is not the one the symbol's data need.
+     - The hold ends when an occurrence of the group or of a higher group begins in the DMRS
+       symbol, when the reader has moved past that symbol, or at once when the published version
+       is not the one the symbol's data need.
        Only the publication waits, the rows are written.
      - ``wstore``: ``hold_first_beat``, ``hold_moved_past``, ``hold_stale``, ``hold_history``,
-       ``hold_timeout``; ``formal/wstore`` task ``prove``; ``top``: ``review_r4_first_slot``
+       ``hold_timeout``; ``formal/wstore`` task ``prove``; ``top``: ``review_r4_first_slot``,
+       ``test_top_hold``
    * - R5
      - The prefetch for symbol 0 of slot n+1 read slot n's DMRS mask, so with type-B DMRS in
        symbol 0 of slot n and DMRS {2, 11} in slot n+1 group 0 of symbols 1 and 2 was output as
