@@ -448,9 +448,9 @@ occurrence starts clear when the occurrence before it, P, began at least 51 cycl
 at least 24 cycles with P itself starting clear, and the group after P's group was not published
 while P ran. When that group was published once while P ran, at least 31 cycles before the
 occurrence's first beat, the occurrence still starts clear if P started clear, or if P began at
-least 72 cycles before it. A second publication of that group while P ran
-leaves the occurrence not clear. P counts as not starting clear when its own group was published
-in the 4 cycles after its first beat. The first occurrence after either reset starts clear when
+least 72 cycles before it. A second publication of that group while P ran leaves the occurrence
+not clear. P counts as not starting clear when its own group was published in the 4 cycles after
+its first beat. The first occurrence after either reset starts clear when
 its first beat comes at least 24 cycles after the first cycle after the reset (section Resets),
 and group 0 was not published from 31 cycles before that beat to 4 cycles after it. An
 occurrence can thus lose its clear start through a lone beat or a short occurrence before it,
@@ -783,10 +783,10 @@ A downlink group comes from an SRS symbol and carries the L rows of the downlink
 ``b`` being row ``floor(b/2)``, half ``b mod 2``, with L the group's ``dl_layers``. Its job uses L
 and ``dl_reg`` as the regularization. Downlink jobs wait while uplink jobs are posted, unless
 six uplink jobs are already in flight and the oldest of them, with its weights formed, has waited
-64 cycles for their publication, as it does while the weight store holds that publication. At most ``DL_INFLIGHT``
-downlink jobs are in flight. A downlink group that passes every check is counted as
-an SRS group of its group at its last beat (section Downlink versions), and its job's weights are
-committed to the downlink bank with no hold.
+64 cycles for their publication, as it does while the weight store holds that publication. At
+most ``DL_INFLIGHT`` downlink jobs are in flight. A downlink group that passes every check is
+counted as an SRS group of its group at its last beat (section Downlink versions), and its job's
+weights are committed to the downlink bank with no hold.
 
 A group is dropped, its beats discarded, when one of these causes applies. Only the first cause
 that applies in the order of the table is reported.
