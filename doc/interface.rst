@@ -405,10 +405,13 @@ a fixed number of cycles, whatever the layer count, detector, load or weight sta
 ``19 + ceil(log2(ant_per_beat) / 2) + KBEST_DEPTH`` cycles, 46 at ``CFG_DEFAULT`` and 44 at
 ``CFG_REDUCED``, because the adder tree of the detection array has one stage for every two
 levels, and every beat passes the ``KBEST_DEPTH`` (24) cycles of the K-best search or of the
-delay beside it. Outputs go
-through a 512-entry FIFO, so ``tready`` may be low for a while without loss. When 512 beats are held, each
-further beat is dropped and reported. A beat accepted at ``m_ul_layer`` is held until the end of
-that cycle, so a beat that reaches a full FIFO in the same cycle is dropped.
+delay beside it. Outputs go through a 512-entry FIFO, so ``tready`` may be low for a while
+without loss. The output of a subcarrier reaches the FIFO
+``15 + ceil(log2(ant_per_beat) / 2) + KBEST_DEPTH`` cycles after its half-1 beat at ``s_ul_ant``,
+42 at ``CFG_DEFAULT`` and 40 at ``CFG_REDUCED``, which is 4 cycles before it is offered with
+``tready`` high. When 512 beats are held in that cycle, the beat is dropped and reported. A beat
+accepted at ``m_ul_layer`` is held until the end of that cycle, so a beat that reaches a full FIFO
+in the same cycle is dropped, and one that reaches it in the cycle after is kept.
 
 While ``m_ul_layer_tready`` is high, ``m_ul_layer_tvalid`` is high in every cycle in which a beat
 is held past the cycle that the latency above gives it, so the beats held after a stall leave at
@@ -608,12 +611,16 @@ a fixed number of cycles after the layer beat was presented at ``s_dl_layer``, a
 cycle before, whatever the layer count, weight state or load. The latency of half 1 is
 ``44 + ceil(log2(num_layer) / 2)`` cycles, 46 at ``CFG_DEFAULT`` and 45 at ``CFG_REDUCED``, of
 which 24 are the input delay.
-Outputs go through an elastic FIFO of 256 subcarriers (512 output beats), so ``tready`` may be low for a while without loss. A subcarrier is
-held from its entry into the FIFO until its half-1 beat is accepted. A subcarrier that finds 256
-held is dropped whole (both of its output beats), and its position is reported as described under
-Output overflow capture. A subcarrier whose half-1 beat is accepted is held until the end of that
-cycle, so a subcarrier that reaches a full FIFO in the same cycle is dropped. With ``tready`` held low, the first 256 subcarriers are therefore kept
-and every later one is dropped.
+Outputs go through an elastic FIFO of 256 subcarriers (512 output beats), so ``tready`` may be
+low for a while without loss. A subcarrier reaches the FIFO ``39 + ceil(log2(num_layer) / 2)``
+cycles after its layer beat at ``s_dl_layer``, 41 at ``CFG_DEFAULT`` and 40 at ``CFG_REDUCED``,
+which is 5 cycles before its half-1 beat is offered with ``tready`` high. A subcarrier is held
+from its entry into the FIFO until its half-1 beat is accepted. A subcarrier that finds 256 held
+in the cycle in which it reaches the FIFO is dropped whole (both of its output beats), and its
+position is reported as described under Output overflow capture. A subcarrier whose half-1 beat
+is accepted is held until the end of that cycle, so a subcarrier that reaches a full FIFO in the
+same cycle is dropped, and one that reaches it in the cycle after is kept. With ``tready`` held
+low, the first 256 subcarriers are therefore kept and every later one is dropped.
 
 While ``m_dl_ant_tready`` is high, ``m_dl_ant_tvalid`` is high in every cycle in which a beat is
 held past the cycle that the latency above gives it, so the beats held after a stall leave at one

@@ -790,17 +790,18 @@ Their expected versions are the SRS slot and symbol.
        subcarrier whose drop falls 2 cycles before to 2 cycles after the completion cycle
      - the drop counted in ``FIFO_DROP_CNT`` only when it comes before the completion cycle
    * - ``spec_fifo_free_meets_arrival``
-     - reduced_fifo_free
-     - both outputs stalled and their FIFOs full, the drop cycle of a single subcarrier found as
-       in ``spec_fifo_drop_clear``, then single subcarriers with ``tready`` high in exactly one
-       cycle: the last input cycle of the subcarrier, each of the four cycles before the drop
-       cycle, the drop cycle and the two after it, on the downlink with a half 1 and with a half
-       0 offered
-     - kept when that cycle is no later than the last input cycle, dropped from the drop cycle
-       on and whenever a half 0 is accepted, and at most one change from kept to dropped in
-       between; the status bit, the drop counter and both capture registers in each case; every
-       kept output delivered, and ``FIFO_DROP_CNT`` and ``DL_FIFO_DROP_CNT`` equal to the outputs
-       not delivered
+     - reduced_fifo_free, fifo_free
+     - both outputs stalled and their FIFOs full, then single subcarriers with ``tready`` high in
+       exactly one cycle: the last input cycle of the subcarrier and each cycle from two before
+       the cycle in which its output reaches the FIFO (interface specification) to two after it,
+       on the downlink with a half 1 and, in the two cycles before, with a half 0 offered; then
+       eight subcarriers back to back with ``tready`` high for five cycles (ten on the downlink)
+       from one cycle before the arrival of the third output, and from that arrival
+     - every output kept exactly when an entry is free in its arrival cycle, where a beat (a half
+       1 on the downlink) accepted in an earlier cycle frees one and a beat accepted in the same
+       cycle does not; the status bit, the drop counter and both capture registers exactly, the
+       first and last dropped of the eight included; every kept output delivered, and
+       ``FIFO_DROP_CNT`` and ``DL_FIFO_DROP_CNT`` equal to the outputs not delivered
    * - ``spec_quasi_static_weights``
      - reduced_quasi_static_weights
      - runs from ``rst_n`` at 8 PRBs with the CE of DMRS and SRS symbol 1, data symbols 2 and 6
@@ -1700,7 +1701,9 @@ block and by the model as the interface specification states.
    * - ``test_top_reduced_pivot_threshold_range``
      - ``spec_pivot_threshold_range``
 
-Two more entries run at the default configuration. ``test_top_boundary_reads`` runs
+Three more entries run at the default configuration. ``test_top_fifo_free_meets_arrival`` runs
+``spec_fifo_free_meets_arrival`` with the FIFO arrival cycles of that configuration.
+``test_top_boundary_reads`` runs
 ``spec_reads_at_slot_boundary``, which reads an allocation entry, ``STATUS``, ``ALLOC_CTRL``,
 ``SWAP_CNT`` and ``CARRY_CNT`` on the slot boundary cycle and on each of the next three cycles and checks them against the rule of the
 interface specification. ``test_top_accuracy_hard_classes`` runs ``accuracy_hard_classes`` and
@@ -2624,13 +2627,6 @@ Open points
   ``prefetch_after_lone_half1``, ``prefetch_after_two_lone_beats``,
   ``prefetch_worst_backlog_outside`` and group 0 of symbol 9 in ``probe_ul_ce_out_of_order``)
   check the behaviour of the uplink detection document, not the specification.
-* The interface specification does not give the cycle in which an output reaches its FIFO, so
-  the rule that an entry freed in that same cycle does not keep the output is checked only
-  against the drop cycle that the capture registers show. ``spec_fifo_free_meets_arrival``
-  finds, in both directions, the output kept when ``tready`` is high two or more cycles before
-  that drop cycle and dropped from the cycle before it on. This matches the rule if the drop is
-  reported in the cycle after the arrival, and it holds an accepted beat one cycle longer than
-  the rule says if the drop is reported in the arrival cycle.
 * Writes of ``N_PRB``, ``PIVOT``, ``HOLD_TIMEOUT``, ``DL_INFLIGHT`` and ``DL_POWER`` during
   traffic are checked against the model with the write as made and moved to either end of the
   window in which the old and the new value may apply. A job in progress is taken to use one

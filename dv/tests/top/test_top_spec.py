@@ -7,3 +7,7 @@ def test_top_spec():
                      "spec_drop_report_collisions", "spec_ce_drop_priority",
                      "spec_ce_drop_direction", "spec_inflight_zero_slots",
                      "spec_soft_reset_frees_slots"])
+
+
+def test_top_fifo_free_meets_arrival():
+    run_top("fifo_free", ["spec_fifo_free_meets_arrival"])

@@ -21,6 +21,10 @@ ARM = REGISTERS["ALLOC_CTRL"][0]
 CTRL = REGISTERS["CTRL"][0]
 SLOT_BIT = 1 << STATUS_BITS.index("SLOT")
 CARRY_BIT = 1 << STATUS_BITS.index("CARRY")
+# cycles from the half-1 beat at s_ul_ant, or the layer beat at s_dl_layer, to the cycle in
+# which its output reaches the FIFO, ahead of the FIFO read and output stages
+UL_FIFO_ARRIVAL = UL_LATENCY - 4
+DL_FIFO_ARRIVAL = DL_LATENCY - 5
 
 
 def position(slot, symbol, subc):
@@ -933,72 +937,85 @@ class ReadyAt:
         return int(cycle in self.cycles or (self.open_from is not None and cycle >= self.open_from))
 
 
-async def free_meets_arrival(env, ready, monitor, send, names, bit, edge, last_input, cases,
-                             errors, what):
-    """Single cycles of tready around the cycle in which a new output reaches the full FIFO.
+def fifo_drops(arrivals, accepted, head_half):
+    """Indices of the outputs, by their arrival cycles at a full FIFO, that it drops. An output is
+    kept when an entry is free in its arrival cycle, and a beat accepted at the output (a half 1
+    on the downlink) frees its entry at the end of its cycle."""
+    free = 0
+    half = head_half
+    dropped = []
+    for cycle in sorted(set(arrivals) | set(accepted)):
+        if cycle in arrivals:
+            if free:
+                free -= 1
+            else:
+                dropped.append(arrivals.index(cycle))
+        if cycle in accepted:
+            free += half != 0
+            half = None if half is None else 1 - half
+    return dropped
 
-    Each case is (offset, head_half): tready is high only in the cycle offset cycles after the
-    first input beat, when the beat offered at the head of the FIFO has the given half (None on
-    the uplink). A filler sent first makes sure that the FIFO is full whatever the case before
-    left. The specification does not give the cycle in which an output reaches the FIFO, only
-    that it comes after the last input beat of its subcarrier and no later than the drop that
-    the capture registers show in cycle edge. So an entry freed up to the last input beat keeps
-    the output, a beat accepted in the drop cycle or later is too late, and between the two the
-    outcome may change once, from kept to dropped. A half 0 frees nothing.
+
+async def drops_at(env, ready, monitor, send, names, bit, arrival, head_half, count, window,
+                   errors, what):
+    """Outputs sent into a full FIFO with tready high in chosen cycles only.
+
+    count subcarriers are sent two cycles apart, and tready is high in the cycles of window,
+    counted from the first input beat, with a beat of half head_half offered first (None on the
+    uplink). A filler sent first makes sure that the FIFO is full whatever the case before left.
+    Output i reaches the FIFO arrival + 2i cycles after the first input beat. Returns the slot,
+    symbol and subcarrier of every output kept.
     """
     first_addr, last_addr, count_addr = (env.regs.address(name) for name in names)
-    outcomes = {}
-    kept = []
-    for offset, head_half in cases:
-        # a half 1 at the head frees its subcarrier when accepted, a half 0 does not
-        head = int(bool(monitor.beats) and monitor.beats[-1].user.get("half") == 0)
-        if head_half is not None and head != head_half:
-            ready.cycles.add(env.cycle + 5)
-            await env.cycles(20)
-        send(env.cycle + 10)
-        await env.cycles(80)
-        await env.regs.write_addr(STATUS, bit)
-        older = await env.regs.read_addr(first_addr)
-        older_last = await env.regs.read_addr(last_addr)
-        count = await env.regs.read_addr(count_addr)
-        accepted = len(monitor.beats)
-        at = env.cycle + 10
-        item = send(at)
-        ready.cycles.add(at + offset)
-        await env.until(at + 80)
-        taken = monitor.beats[accepted:]
-        if len(taken) != 1 or taken[0].cycle != at + offset or \
-                (head_half is not None and taken[0].user["half"] != head_half):
-            errors.append(f"test setup: {what} beats accepted in the single tready cycle "
-                          f"{offset} after the input: {[(b.key, b.cycle) for b in taken]}")
-            continue
-        status = int(bool((await env.regs.read_addr(STATUS)) & bit))
-        counted = await env.regs.read_addr(count_addr) - count
-        first = await env.regs.read_addr(first_addr)
-        last = await env.regs.read_addr(last_addr)
-        new = position(item["slot"], item["symbol"], item["subc"])
-        seen = (status, counted, first, last)
-        outcome = "dropped" if seen == (1, 1, new, new) else \
-            "kept" if seen == (0, 0, older, older_last) else f"neither {seen}"
-        if offset >= edge or head_half == 0:
-            wanted = "dropped"
-        elif offset <= last_input:
-            wanted = "kept"
-        else:
-            wanted = outcome if outcome in ("kept", "dropped") else "kept or dropped"
-        if outcome != wanted:
-            errors.append(f"{what}: tready high only {offset - edge:+d} cycles from the drop cycle "
-                          f"with a half {head_half} at the head: STATUS bit {status}, "
-                          f"{names[2]} +{counted}, {names[0]} {first:#010x}, {names[1]} "
-                          f"{last:#010x}, expected the output {wanted}")
-        outcomes[(offset - edge, head_half)] = outcome
-        if outcome == "kept":
-            kept.append((item["slot"], item["symbol"], item["subc"]))
-    env.dut._log.info(f"{what} outputs by the tready cycle from the drop cycle: {outcomes}")
-    ordered = [outcome for (delta, half), outcome in sorted(outcomes.items()) if half != 0]
-    if ordered != sorted(ordered, key=lambda outcome: outcome == "dropped"):
-        errors.append(f"{what}: kept and dropped alternate with the tready cycle: {outcomes}")
-    return kept
+    label = (f"{count} output{'s' * (count > 1)} and tready high "
+             f"{[cycle - arrival for cycle in window]} cycles from the first arrival")
+    if head_half is not None:
+        label += f" with a half {head_half} at the head"
+
+    # a half 1 at the head frees its subcarrier when accepted, a half 0 does not
+    head = int(bool(monitor.beats) and monitor.beats[-1].user.get("half") == 0)
+    if head_half is not None and head != head_half:
+        ready.cycles.add(env.cycle + 5)
+        await env.cycles(20)
+    send(env.cycle + 10)
+    await env.cycles(80)
+    await env.regs.write_addr(STATUS, bit)
+    older = await env.regs.read_addr(first_addr)
+    older_last = await env.regs.read_addr(last_addr)
+    before = await env.regs.read_addr(count_addr)
+    accepted = len(monitor.beats)
+    at = env.cycle + 10
+    items = [send(at + 2 * index) for index in range(count)]
+    ready.cycles.update(at + cycle for cycle in window)
+    await env.until(at + max(window) + 2 * count + 80)
+
+    taken = monitor.beats[accepted:]
+    halves = [None if head_half is None else (head_half + index) % 2
+              for index in range(len(window))]
+    if [beat.cycle - at for beat in taken] != sorted(window) or \
+            [beat.user.get("half") for beat in taken] != halves:
+        errors.append(f"test setup: {what} beats accepted with {label}: "
+                      f"{[(b.key, b.cycle - at) for b in taken]}")
+        return []
+    dropped = fifo_drops([arrival + 2 * index for index in range(count)], sorted(window),
+                         head_half)
+    positions = [position(item["slot"], item["symbol"], item["subc"]) for item in items]
+    if dropped:
+        wanted = (1, len(dropped), positions[dropped[0]], positions[dropped[-1]])
+    else:
+        wanted = (0, 0, older, older_last)
+    status = int(bool((await env.regs.read_addr(STATUS)) & bit))
+    counted = await env.regs.read_addr(count_addr) - before
+    first = await env.regs.read_addr(first_addr)
+    last = await env.regs.read_addr(last_addr)
+    if (status, counted, first, last) != wanted:
+        errors.append(f"{what}, {label}: STATUS bit {status}, {names[2]} "
+                      f"+{counted}, {names[0]} {first:#010x}, {names[1]} {last:#010x}, expected "
+                      f"outputs {dropped} dropped: bit {wanted[0]}, +{wanted[1]}, "
+                      f"{wanted[2]:#010x} and {wanted[3]:#010x}")
+    env.dut._log.info(f"{what}, {label}: dropped {dropped}")
+    return [(item["slot"], item["symbol"], item["subc"])
+            for index, item in enumerate(items) if index not in dropped]
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -1025,7 +1042,7 @@ async def spec_fifo_free_meets_arrival(dut):
     await env.drain(budget=10_000)
     await env.cycles(100)
 
-    # single subcarriers of later symbols, one at a time
+    # subcarriers of later symbols, a few at a time
     ul_pool = [beat for symbol in range(12, 14) for beat in up.data(slot, symbol, 0, send=False)]
     dl_pool = [beat for symbol in range(12, 14) for beat in down.data(slot, symbol, 0, send=False)]
 
@@ -1043,29 +1060,27 @@ async def spec_fifo_free_meets_arrival(dut):
         env.dl.send(beat)
         return beat.info
 
-    def position_of(info):
-        return position(info["slot"], info["symbol"], info["subc"])
-
-    # tready high in the last input cycle of the subcarrier, in each of the four cycles before
-    # the drop cycle that the capture registers show, in that cycle and in the two after it
+    # A single output with tready high in its last input cycle and in each cycle from two before
+    # its arrival to two after it, on the downlink also with a half 0 offered. Then eight outputs
+    # into the full FIFO with tready high from one cycle before and from the arrival of the third.
     kept = {}
-    for send, ready, monitor, names, bit, halves, last_input, what in (
+    for send, ready, monitor, names, bit, half, last_input, arrival, what in (
             (send_ul, ul_ready, env.monitor, ("FIFO_FIRST", "FIFO_LAST", "FIFO_DROP_CNT"),
-             1 << STATUS_BITS.index("FIFO_DROP"), (None,), 1, "uplink"),
+             1 << STATUS_BITS.index("FIFO_DROP"), None, 1, 1 + UL_FIFO_ARRIVAL, "uplink"),
             (send_dl, dl_ready, env.dl_monitor,
              ("DL_FIFO_FIRST", "DL_FIFO_LAST", "DL_FIFO_DROP_CNT"),
-             1 << STATUS_BITS.index("DL_FIFO_DROP"), (1,), 0, "downlink")):
-        edge = await drop_edge(env, send, env.regs.address(names[1]), position_of, errors, what)
-        if edge is None:
-            continue
-        dut._log.info(f"{what} drop {edge} cycles after the input beat")
-        cases = [(offset, half) for offset in [last_input, *range(edge - 4, edge + 3)]
-                 for half in halves]
-        if what == "downlink":
-            # a half 0 accepted in time frees nothing
-            cases += [(edge - 2, 0), (edge - 1, 0)]
-        kept[what] = await free_meets_arrival(env, ready, monitor, send, names, bit, edge,
-                                              last_input, cases, errors, what)
+             1 << STATUS_BITS.index("DL_FIFO_DROP"), 1, 0, DL_FIFO_ARRIVAL, "downlink")):
+        cases = [(half, 1, [cycle])
+                 for cycle in [last_input, *range(arrival - 2, arrival + 3)]]
+        if half is not None:
+            cases += [(0, 1, [arrival - 2]), (0, 1, [arrival - 1])]
+        burst = 5 if half is None else 10
+        cases += [(half, 8, list(range(start, start + burst)))
+                  for start in (arrival + 3, arrival + 4)]
+        kept[what] = []
+        for head_half, count, window in cases:
+            kept[what] += await drops_at(env, ready, monitor, send, names, bit, arrival,
+                                         head_half, count, window, errors, what)
 
     # the stall released, every kept output delivered in order and every drop counted once
     ul_ready.open_from = dl_ready.open_from = env.cycle + 10

@@ -335,8 +335,6 @@ None of these corrupts data or stops the block.
     is not stated.
   - The specification allows downlink groups to be dropped as `NO_SLOT` in a full-rate SRS
     symbol, because a downlink job may take 2,000 cycles and each direction holds eight slots.
-  - The cycle in which an output beat reaches its FIFO is not given, so the dropped range of an
-    output overflow cannot be checked to the subcarrier (`doc/verification.rst`, Open points).
 - olm_wform_record keeps the job, `noise_recip` and `bias` of every result buffer, although only
   the group being formed reads them, so they grew with the eight buffers.
 - The interface specification gives the cases in which an uplink occurrence finds its weights,
