@@ -439,8 +439,13 @@ The required version is loaded when it was published at least 31 cycles before t
 occurrence's first beat, the group was not published again until 3 cycles after that beat, and
 the occurrence before it was of the preceding group (the last group before group 0). At
 ``CFG_REDUCED`` that occurrence must also have begun at least 24 cycles before it, and at
-``CFG_DEFAULT`` the occurrence must start clear. In any other case the occurrence can be
-detected or missing.
+``CFG_DEFAULT`` the occurrence must start clear. The check at the first beat comes before any
+publication that this beat releases from a hold (section Channel-estimate groups), so such a
+publication does not count here. An occurrence whose first beat releases a held publication of
+its own group or of another group therefore uses the version loaded before the release when that
+is its required version and meets these conditions. This is the case of the held group's own
+occurrence in the DMRS symbol, which needs the version that the hold keeps. In any other case
+the occurrence can be detected or missing.
 
 An occurrence runs from its first beat to the first beat of the occurrence after it, and the
 group after its own is the one the block fetches weights for while it runs. At ``CFG_DEFAULT`` an

@@ -189,9 +189,13 @@ design detects such an occurrence when it comes 1 or 2 cycles after a zero-layer
 group, at both configurations (``zero_layer_beat_before_own_group``). An occurrence whose group may have been published with another version by 3 cycles after
 its first beat is open as well, however early that publication came. A run of short
 occurrences of other groups can keep the old version in the next buffer, because each of them
-moves the awaited group on before the rows of the prefetch before it arrive. A commit released
-by the first beat itself counts as such a publication, because the specification bounds the
-time from the releasing beat to the publication only from above.
+moves the awaited group on before the rows of the prefetch before it arrive. A commit that the
+first beat itself releases does not count when its hold kept the version that the occurrence
+needs (``Job.kept``), as for the held group's own occurrence in the DMRS symbol, because the
+specification places that publication after the check. Every later commit waits behind it. A
+commit whose hold would keep another version still counts when the first beat releases it,
+because the weight store holds a commit only while the group's published version is the one
+that the data of its DMRS symbol need, so such a commit may never have been held.
 
 Every occurrence records whether it started clear (``Occurrence.clear``). With P the occurrence
 before it, it did when P began at least as many cycles earlier as one of these rows gives:
@@ -299,8 +303,9 @@ groups) with the reader position that it keeps from the accepted ``s_ul_ant`` be
 last reset: the slot, symbol and group of the last occurrence that began. The position moves only
 at the first beat of an occurrence, and the last occurrence counts, not the highest group that the
 symbol has reached. A job of group g from DMRS symbol d of slot n is guarded when the data of
-symbol d need a version that an accepted job of the group carries (``Job.guarded``). Any other
-job is released at its last CE beat, because the version it replaces is of no use to the reader.
+symbol d need a version (``Job.kept``) that an accepted job of the group carries
+(``Job.guarded``). Any other job is released at its last CE beat, because the version it
+replaces is of no use to the reader.
 
 A guarded job is released at its last CE beat when the position is then in a later symbol of
 slot n, in a newer slot, or in symbol d of slot n at group g or a higher group. Otherwise it is
@@ -1879,6 +1884,13 @@ are checked at both configurations. No test is skipped at either configuration.
        without a valid version or without a CE group; a version published again with another
        version 31, 200 and 3,000 cycles before the first beat, and a commit of another version
        released by the first beat
+   * - ``test_model_releasing_occurrence.py``
+     - the occurrence whose first beat releases the held commit of its own group in the DMRS
+       symbol, 24 cycles and a whole group after the occurrence before it, loaded with the old
+       version and the next symbol with the new one; a second occurrence of the group in that
+       symbol after the release left open; a release by group 0 of the next symbol of a
+       commit of group 1 leaving group 0 loaded; the group's own occurrence in a later symbol
+       releasing its commit and left open; a release before the hold could have started
    * - ``test_model_slots.py``
      - eight uplink groups of a burst accepted and the others dropped as ``NO_SLOT``, eight
        downlink groups accepted beside eight uplink ones, an uplink slot freed by a drop report

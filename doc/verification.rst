@@ -112,7 +112,10 @@ of it (reference model document, section H slots and uplink jobs). Downlink comm
 behind a held uplink commit, and the model gives them no place in this chain. A later publication of
 another version of the group, for example when the CE of the second DMRS symbol comes before that of
 the first, leaves the occurrence open when it may have come by 3 cycles after its first beat, however
-early. A commit still held at the first beat has not published, unless that beat released it.
+early. A commit still held at the first beat has not published. Neither has one that this beat
+releases when its hold kept the version that the occurrence needs, because the check comes before
+the release's publication. A commit whose hold would keep another version leaves the occurrence
+open when the first beat releases it, because the store may never have held it.
 
 A slot boundary occurs at an accepted beat of either data stream whose slot is newer than the
 active table's (modulo 65,536, up to 32,767 ahead) and at any accepted beat while no table is
@@ -1404,6 +1407,41 @@ detects it.
        gives symbol 8 its weights, ``TIMEOUT_CNT``, ``MISSING_CNT``, ``UL_FRAMING_CNT``,
        ``UL_LENGTH_CNT`` and ``STATUS`` against the model, and the placement of the beats
 
+Releasing occurrence
+~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/top/top_release_cocotb.py`` run in one simulation per configuration,
+through ``test_top_release`` and ``test_top_release_reduced`` in ``test_top_release.py``, and
+score every output against the model. Each holds a commit of a second DMRS symbol until the
+first beat of its own group in that symbol (O) releases it. The interface specification places
+the check of O's first beat before that publication, so O uses the version loaded before the
+release. The tests read the publication at ``pub_valid`` as the prefetch tests do (section Uplink
+prefetch) and record its cycle after O's first beat in ``measured.json``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - test
+     - stimulus
+     - checks
+   * - ``release_own_group_24``, ``release_own_group_whole``
+     - N_PRB 8, group 1 with DMRS in symbols 2 and 7 and group 0 in symbol 2 alone, the CE of
+       group 1 in symbol 7 while the antenna stream is in symbol 2, then symbol 7 2,600 cycles
+       later with group 0 (P) cut to 24 cycles or whole (96 cycles) before O, and symbol 8 2,600
+       cycles after symbol 7
+     - O with the version of symbol 2 and group 1 of symbol 8 with the new one, group 0 of both
+       symbols with its version, one publication of the new version at most 8 cycles after O's
+       first beat, the model's release at O and its loaded outcome for O and for group 1 of
+       symbol 8, ``MISSING_CNT``, ``TIMEOUT_CNT``, ``UL_FRAMING_CNT`` and ``UL_LENGTH_CNT``
+       against the model, and the placement of the beats
+
+In both tests at both configurations the publication came exactly 8 cycles after O's first beat,
+which matches the weight store document: the beat reaches the store 5 cycles after it is
+accepted, and a held commit released by it publishes with ``pub_valid`` 3 cycles later. O was
+checked at olm_ulapply in the cycle in which the beat reached the store. Each entry took about
+6 s on two cores, with the model already built.
+
 Output drain, downlink commits and weight latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2026,11 +2064,12 @@ The top-level testbenches (``olm_top`` and the ``olm_top_reduced`` harness) make
 the toplevel public, through a Verilator control file that ``dv/tb/sim.py`` writes into the build
 folder, instead of every signal with the runner's ``--public-flat-rw``. The top-level tests drive
 and read the ports, and the cover points of ``olm_top_cover`` are bound into the RTL. The only
-internal nets that a test reads are ``pub_valid`` and ``pub`` of ``olm_top`` (section Uplink
-prefetch), and the same file makes them public for reading only (``public_flat_rd``), so no
-test can drive them. With every signal public the model evaluates its combinational
-logic again after each write from the testbench. Without it the checks and the simulated times are
-the same, and line and branch counts in combinational blocks include only settled evaluations.
+internal nets that a test reads are ``pub_valid`` and ``pub`` of ``olm_top`` (sections Uplink
+prefetch and Releasing occurrence), and the same file makes them public for reading only
+(``public_flat_rd``), so no test can drive them. With every signal public the model evaluates its
+combinational logic again after each write from the testbench. Without it the checks and the
+simulated times are the same, and line and branch counts in combinational blocks include only
+settled evaluations.
 
 .. list-table::
    :header-rows: 1

@@ -330,6 +330,8 @@ class Job:
     # until it reaches the group again, None while it is the release above
     release_latest: int | None = None
     guarded: bool = False
+    # the version that the data of its DMRS symbol need, which a hold keeps for them
+    kept: Version | None = None
     state: str = "published"
     publish_by: int = 0
     uncertain: bool = False
@@ -1103,6 +1105,7 @@ class TopModel:
         # the hold at once, and so does a group whose data before the DMRS have no stored version
         # to protect
         before = self.required_version(tags["slot"], tags["symbol"], tags["group"])
+        job.kept = before
         job.guarded = before is not None and self._latest_job(tags["group"], before) is not None
         if not job.guarded or self._reached(self.reader_position, job):
             job.release = ce["cycle_last"]
@@ -1706,7 +1709,9 @@ class TopModel:
     def _replaced(self, job, cycle):
         """True when a later commit of the group with another version (a CE group sent out of
         symbol order, for example) may have been published by 3 cycles after the first beat.
-        A commit still held at the first beat has not been, unless that beat released it.
+        A commit still held at the first beat has not been, and neither has one that this
+        first beat releases from a hold that kept the job's version. Commits publish in issue
+        order, so every later one waits behind it.
 
         The loaded rule leaves such an occurrence open however early the publication came. The
         job's weights can stay in the next buffer while the prefetches queued after it are of
@@ -1717,9 +1722,21 @@ class TopModel:
                 continue
             if other.state == "timeout" or other.release is None:
                 continue
+            if self._released_keeping(other, job, cycle):
+                return False
             if max(other.cycle_last, other.release) <= cycle:
                 return True
         return False
+
+    def _released_keeping(self, other, job, cycle):
+        """True when the first beat in this cycle released the commit from a hold that kept the
+        job's version for the data of the commit's DMRS symbol. Such a release publishes after
+        that beat has been checked. A commit whose hold would keep another version may not have
+        been held at all, because the store holds a commit only while the group's published
+        version is the one that those data need."""
+        if other.release != cycle or other.release_latest is not None or not other.guarded:
+            return False
+        return other.kept.key() == job.version.key()
 
     def _hold_chain(self):
         """Bounds the publication and the retirement of every uplink job since the datapath reset.

@@ -181,11 +181,12 @@ def test_version_replaced_by_another_publication_is_open(lead):
 
 def test_publication_released_by_the_first_beat_leaves_the_occurrence_open():
     """Slot 39 gives group 0 the version (39, 0). In slot 40, with DMRS in symbols 2 and 5, the
-    CE of symbol 5 comes first and publishes (40, 1) at once, and the CE of symbol 2 is held,
-    because the data before symbol 2 still need (39, 0). The first beat of symbol 6 moves the
-    reader past symbol 2 and releases that commit, which can then publish (40, 0) up to 8
-    cycles later, inside the 3 cycles after the beat in which the loaded rule wants no
-    publication."""
+    CE of symbol 5 comes first and publishes (40, 1) at once. The CE of symbol 2 is guarded,
+    because the data before symbol 2 need (39, 0), and the first beat of symbol 6 moves the
+    reader past symbol 2 and releases it. That hold keeps (39, 0), not the (40, 1) that symbol 6
+    needs, and the store holds no commit while the group's published version is another one than
+    the one it keeps, so (40, 0) may have been published long before and the occurrence is
+    open."""
     stream = Stream(dmrs=(2,))
     stream.write("HOLD_TIMEOUT", 0)
     stream.beats(0, stream.groups - 1, count=BEATS_PER_SC, slot=SLOT - 1)

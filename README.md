@@ -326,9 +326,6 @@ None of these corrupts data or stops the block.
     group at 273 PRBs about 48 cycles after group 67 is not told whether the 2,000 cycles and the
     H slot rule still hold. Channel-estimate groups gives the 2,000 cycles with no rate
     condition, the Latency table only at one group per 190 cycles.
-  - The occurrence whose first beat releases a held publication falls under the general rule, so
-    it may be missing although its old version was loaded, and the release 3 cycles after that
-    beat sits on the edge of "not published again until 3 cycles after that beat".
   - `WLAT_MAX` runs from the sequencer's take to retirement, and the specification relates
     neither end to the last CE beat or to the publication, so it measures the 2,000-cycle target
     only through the sequencer document. Whether a job discarded after `HOLD_TIMEOUT` enters it
