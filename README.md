@@ -342,6 +342,11 @@ None of these corrupts data or stops the block.
   with another version, however long before. Some top-level prefetch tests still require the
   missing outcome that the uplink detection document gives (`doc/verification.rst`, Open
   points), so they test this design beyond the specification.
+- The model takes an uplink commit as held when a job of the version that the data of its DMRS
+  symbol need was accepted, not when that version was published. After such a job was discarded
+  or timed out, the store publishes the commit at once while the model waits for the reader, so
+  the model can open its publication window too late or, with `HOLD_TIMEOUT` set, expect a
+  discard that the store does not make. No test meets the case.
 - Only one planted fault (a promotion one symbol late) has been run against the top-level TDD
   tests, because the mutant rows run the unit tests.
 - A Verilator build of `olm_top` made by hand once stopped with "double free or corruption",
