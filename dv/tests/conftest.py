@@ -1,3 +1,4 @@
+import resource
 import sys
 from pathlib import Path
 
@@ -59,3 +60,18 @@ def pytest_collection_modifyitems(config, items):
     for item in items:
         group = Path(item.path).relative_to(TESTS).as_posix() if _is_model(item) else item.nodeid
         item.add_marker(pytest.mark.xdist_group(group))
+
+
+def _cpu_seconds():
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
+
+
+# The CPU time of a test, its builds and simulations included, goes into the JUnit file, because
+# the wall time of a test that waits for a shared build says little about its cost.
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_call(item):
+    started = _cpu_seconds()
+    yield
+    item.user_properties.append(("cpu_s", f"{_cpu_seconds() - started:.1f}"))
