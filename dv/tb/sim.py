@@ -16,6 +16,9 @@ RTL = ROOT / "rtl"
 # testbenches whose tests reach the toplevel's ports and nothing inside
 PORTS_ONLY = {"olm_top", "olm_top_reduced"}
 
+# optimization of the model's fast code, as a make variable of verilated.mk
+FAST_CODE = "OPT_FAST=-O1"
+
 
 def read_filelist(path):
     path = Path(path)
@@ -148,17 +151,29 @@ def run(name, toplevel, filelists, test_module, test_dir, extra_sources=(), para
         # rewritten only on a change, because its time would otherwise verilate the model again
         if not file_list.is_file() or file_list.read_text() != listed:
             file_list.write_text(listed)
-        runner.build(
-            hdl_toplevel=toplevel,
-            build_dir=build_dir,
-            cwd=ROOT,
-            parameters=parameters or {},
-            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "--verilate-jobs", "1",
-                        "--output-groups", "2", *build_args, "-f", os.path.relpath(file_list, ROOT)],
-            timescale=("1ns", "1ps"),
-            waves=False,
-        )
+        # The model's fast code is compiled at -O1 instead of the -Os that verilated.mk sets,
+        # which halves the compile time of the large models and simulates a little faster. The
+        # runner's make takes the setting from MAKEFLAGS, as if given on its command line.
+        make_flags = os.environ.get("MAKEFLAGS")
+        os.environ["MAKEFLAGS"] = f"{make_flags} {FAST_CODE}" if make_flags else FAST_CODE
+        try:
+            runner.build(
+                hdl_toplevel=toplevel,
+                build_dir=build_dir,
+                cwd=ROOT,
+                parameters=parameters or {},
+                build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                            "-Wno-fatal", "-Wno-lint", "-Wno-style", "--verilate-jobs", "1",
+                            "--output-groups", "2", *build_args, "-f",
+                            os.path.relpath(file_list, ROOT)],
+                timescale=("1ns", "1ps"),
+                waves=False,
+            )
+        finally:
+            if make_flags is None:
+                del os.environ["MAKEFLAGS"]
+            else:
+                os.environ["MAKEFLAGS"] = make_flags
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(test_dir)])}
     env.update(extra_env or {})
     plusargs = [f"+verilator+rand+reset+{rand_reset}", f"+verilator+seed+{seed if seed is not None else 1}"]
