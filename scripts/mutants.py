@@ -173,13 +173,24 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
+def sources_only(directory, names):
+    """Names that a copy of the tree leaves out: caches, cocotb results, and the work folders that
+    sby makes next to a .sby file (<name> and <name>_<task>), which make formal may be writing."""
+    left_out = set(shutil.ignore_patterns("__pycache__", "*.result.xml")(directory, names))
+    stems = [name[:-len(".sby")] for name in names if name.endswith(".sby")]
+    left_out.update(name for name in names
+                    if any(name == stem or name.startswith(stem + "_") for stem in stems)
+                    and (Path(directory) / name).is_dir())
+    return left_out
+
+
 def apply(row, work, parts=("rtl", "dv", "scripts", "sw", "formal")):
     """Copies the tree into work and writes the mutant's line; False when the line is gone."""
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     for part in parts:
-        shutil.copytree(ROOT / part, work / part, ignore=shutil.ignore_patterns("__pycache__", "*.result.xml"))
+        shutil.copytree(ROOT / part, work / part, ignore=sources_only)
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = locate(lines, row)
