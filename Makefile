@@ -84,16 +84,19 @@ kbest-eval: venv
 # Every sby task and every partition of the eqy runs of the mutant table share one pool of $(JOBS)
 # jobs through make's jobserver. The eqy runs of one unit go one after another in one target, and
 # the units side by side. The rows of the units in EQY_APART (olm_kbest) take several minutes each
-# and hold little memory, so each is a target of its own. The eqy runs start first and the
-# sequencer's proofs next, because the eqy runs and the dl_cover task are the longest, so that the
-# shorter tasks fill the end. -k lets every proof finish and report when another one fails.
+# and hold little memory, so each is a target of its own. The rows in EQY_SHARED compare olm_kbest
+# with the same cut and sections, so they are proved in one target, which proves the partitions
+# that they have in common once. The eqy runs start first and the sequencer's proofs next, because
+# the eqy runs and the dl_cover task are the longest, so that the shorter tasks fill the end. -k
+# lets every proof finish and report when another one fails.
 EQUIVALENT  := $(shell awk -F'\t' '$$9 ~ /^proved equivalent by eqy/ {print $$1}' dv/mutants/table.tsv)
 EQY_APART   := kbest
+EQY_SHARED  := M61 M67
 EQY_UNITS   := $(filter-out $(EQY_APART),$(shell awk -F'\t' '$$9 ~ /^proved equivalent by eqy/ {print $$2}' dv/mutants/table.tsv | sort -u))
-EQY_ROWS    := $(shell awk -F'\t' '$$9 ~ /^proved equivalent by eqy/ && $$2 ~ /^($(subst $() ,|,$(EQY_APART)))$$/ {print $$1}' dv/mutants/table.tsv)
+EQY_ROWS    := $(filter-out $(EQY_SHARED),$(shell awk -F'\t' '$$9 ~ /^proved equivalent by eqy/ && $$2 ~ /^($(subst $() ,|,$(EQY_APART)))$$/ {print $$1}' dv/mutants/table.tsv))
 FIRST_PROOF := formal/seq/olm_seq.sby
 PROOFS      := $(wildcard formal/*/*.sby)
-FORMAL_RUNS := $(EQY_ROWS:%=eqy/%) $(EQY_UNITS:%=eqy-unit/%) sby/$(FIRST_PROOF) \
+FORMAL_RUNS := eqy-shared $(EQY_ROWS:%=eqy/%) $(EQY_UNITS:%=eqy-unit/%) sby/$(FIRST_PROOF) \
                $(addprefix sby/,$(filter-out $(FIRST_PROOF),$(PROOFS)))
 
 # a proof of the mutant table counts only while its eqy config still fails a pair that differs
@@ -102,13 +105,15 @@ FORMAL_RUNS += eqy-check
 formal: venv
 	$(MAKE) -k -j $(JOBS) $(FORMAL_RUNS)
 
-.PHONY: $(PROOFS:%=sby/%) $(EQUIVALENT:%=eqy/%) $(EQY_UNITS:%=eqy-unit/%)
+.PHONY: $(PROOFS:%=sby/%) $(EQUIVALENT:%=eqy/%) $(EQY_UNITS:%=eqy-unit/%) eqy-shared
 $(PROOFS:%=sby/%): sby/%:
 	+sby -f $*
 $(EQUIVALENT:%=eqy/%): eqy/%:
 	+$(PY) scripts/mutants.py prove --only $*
 $(EQY_UNITS:%=eqy-unit/%): eqy-unit/%:
 	+$(PY) scripts/mutants.py prove --units $*
+eqy-shared:
+	+$(PY) scripts/mutants.py prove --only $(EQY_SHARED)
 
 .PHONY: eqy-check
 eqy-check:

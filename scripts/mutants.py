@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import csv
+import hashlib
 import os
 import re
 import shutil
@@ -272,6 +273,148 @@ def run_eqy(work, config, jobs):
     return result
 
 
+class JobServer:
+    """Tokens of the calling make's jobserver, for the processes that run beside the first one."""
+
+    def __init__(self):
+        self.fds = None
+        auth = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if not auth:
+            return
+        try:
+            if auth[1].startswith("fifo:"):
+                fd = os.open(auth[1][len("fifo:"):], os.O_RDWR)
+                self.fds = (fd, fd)
+            else:
+                read, write = (int(fd) for fd in auth[1].split(","))
+                os.fstat(read)
+                os.fstat(write)
+                self.fds = (read, write)
+        except (OSError, ValueError):
+            self.fds = None
+
+    def acquire(self):
+        return os.read(self.fds[0], 1)
+
+    def release(self, token):
+        os.write(self.fds[1], token)
+
+
+def beside(tasks, jobs, server):
+    """Runs the callables side by side and returns their results in order.
+
+    Under make's jobserver the first one runs on the slot of the calling target and every other
+    one holds a token of its own while it runs. Without it, at most jobs run at once.
+    """
+    if server.fds is None:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs or 1)) as pool:
+            return list(pool.map(lambda task: task(), tasks))
+
+    def with_token(task):
+        token = server.acquire()
+        try:
+            return task()
+        finally:
+            server.release(token)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(tasks)) as pool:
+        futures = [pool.submit(tasks[0])] + [pool.submit(with_token, task) for task in tasks[1:]]
+        return [future.result() for future in futures]
+
+
+def prepare(row):
+    """Copies the tree for the row's proof and writes its config; None when the line is gone."""
+    work = ROOT / "build" / "eqy" / row["id"]
+    if not apply(row, work / "gate", parts=("rtl",)):
+        return None
+    config = work / f"{row['id']}.eqy"
+    config.write_text(row_config(row["id"], ROOT, work / "gate", proof_top(row)))
+    return config
+
+
+def proof_key(row):
+    """Rows with the same key compare the same module with the same cut and sections."""
+    return proof_top(row), row_config(row["id"], ROOT, "GATE", proof_top(row))
+
+
+def partition_digests(workdir):
+    """The digest of each partition's design and sby files, by the partition's final make target."""
+    digests = {}
+    for target in (workdir / "summary_targets.list").read_text().split():
+        partition = Path(target).parent.parent.name
+        digest = hashlib.sha256()
+        for path in [workdir / "partitions" / f"{partition}.il", workdir / "partitions" / f"{partition}.sv",
+                     *sorted((workdir / "strategies" / partition).glob(f"*/{partition}.sby"))]:
+            digest.update(path.name.encode() + b"\0" + path.read_bytes() + b"\0")
+        digests[target] = digest.hexdigest()
+    return digests
+
+
+def run_make(workdir, jobs, targets=()):
+    jobs_option = [] if jobs is None else [f"-j{jobs}"]
+    return subprocess.run(["make", *jobs_option, "-C", str(workdir), "-f", "strategies.mk", *targets],
+                          capture_output=True, text=True)
+
+
+def prove_shared(rows, configs, jobs, server):
+    """Proves rows that compare the same module with the same cut and sections, and proves every
+    partition that is the same in several of them once.
+
+    The partitions of every row are made first (eqy -m). A partition whose design and sby files
+    are the same as one of an earlier row is proved in that row's run only, and its status is
+    copied before the row's own summary. The summary of each row then decides as eqy does.
+    """
+    works = [config.parent for config in configs]
+    setups = beside([lambda work=work, config=config: subprocess.run(
+        ["eqy", "-f", "-m", config.name], cwd=work, capture_output=True, text=True)
+        for work, config in zip(works, configs)], jobs, server)
+    logs = [setup.stdout + setup.stderr for setup in setups]
+    workdirs = [work / row["id"] for work, row in zip(works, rows)]
+    owners = {}
+    own_targets = []
+    shared = []
+    for index, (setup, workdir) in enumerate(zip(setups, workdirs)):
+        if setup.returncode != 0:
+            own_targets.append(None)
+            shared.append({})
+            continue
+        mine, theirs = [], {}
+        for target, digest in partition_digests(workdir).items():
+            if digest in owners:
+                theirs[target] = owners[digest]
+            else:
+                owners[digest] = (index, target)
+                mine.append(target)
+        own_targets.append(mine)
+        shared.append(theirs)
+
+    runs = beside([lambda workdir=workdir, targets=targets: run_make(workdir, jobs, targets) if targets
+                   else None for workdir, targets in zip(workdirs, own_targets)], jobs, server)
+    failures = 0
+    for index, row in enumerate(rows):
+        log = logs[index]
+        if runs[index] is not None:
+            log += runs[index].stdout + runs[index].stderr
+        verdict = None
+        if own_targets[index] is not None:
+            for target, (owner, owner_target) in shared[index].items():
+                source = workdirs[owner] / owner_target
+                if source.is_file():
+                    shutil.copy(source, workdirs[index] / target)
+                    log += f"{target}: {source.read_text().strip()} in the run of {rows[owner]['id']}\n"
+            verdict = run_make(workdirs[index], jobs)
+            log += verdict.stdout + verdict.stderr
+        (works[index] / "eqy.log").write_text(log)
+        ok = (verdict is not None and verdict.returncode == 0
+              and "* Successfully proved designs equivalent" in verdict.stdout
+              and "* Failed to prove equivalence" not in verdict.stdout)
+        failures += not ok
+        status = "proved equivalent" if ok else "not proved"
+        print(f"{row['id']}\t{proof_top(row)}\t{status}, {len(shared[index])} partitions proved in an "
+              f"earlier row's run")
+    return failures
+
+
 def prove(jobs, only=None, units=None):
     """Runs eqy on the module of every row whose equivalence the table says eqy proves."""
     rows = [row for row in read_table() if proved(row) and (not units or row["unit"] in units)
@@ -284,19 +427,27 @@ def prove(jobs, only=None, units=None):
         print("no mutant rows to prove")
         return 0
     failures = 0
+    groups = {}
     for row in rows:
-        work = ROOT / "build" / "eqy" / row["id"]
-        if not apply(row, work / "gate", parts=("rtl",)):
-            print(f"{row['id']}\tline gone")
-            failures += 1
+        groups.setdefault(proof_key(row), []).append(row)
+    server = JobServer()
+    for group in groups.values():
+        configs = [prepare(row) for row in group]
+        for row, config in zip(group, configs):
+            if config is None:
+                print(f"{row['id']}\tline gone")
+                failures += 1
+        ready = [(row, config) for row, config in zip(group, configs) if config is not None]
+        if len(ready) > 1:
+            failures += prove_shared([row for row, _ in ready], [config for _, config in ready], jobs,
+                                     server)
             continue
-        top = proof_top(row)
-        config = work / f"{row['id']}.eqy"
-        config.write_text(row_config(row["id"], ROOT, work / "gate", top))
-        result = run_eqy(work, config, jobs)
-        status = "proved equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout else "not proved"
-        failures += status != "proved equivalent"
-        print(f"{row['id']}\t{top}\t{status}")
+        for row, config in ready:
+            result = run_eqy(config.parent, config, jobs)
+            status = ("proved equivalent" if result.returncode == 0 and "DONE (PASS" in result.stdout
+                      else "not proved")
+            failures += status != "proved equivalent"
+            print(f"{row['id']}\t{proof_top(row)}\t{status}")
     return 1 if failures else 0
 
 
