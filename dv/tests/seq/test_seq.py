@@ -11,22 +11,22 @@ MAIN_FILTER = rf"\.(?!({'|'.join(HELD_BEHIND)})$)\w+$"
 
 def test_olm_seq():
     run("seq", "olm_seq", ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb", HERE,
-        test_filter=MAIN_FILTER)
+        test_filter=MAIN_FILTER, build_name="seq")
 
 
 def test_olm_seq_reduced():
     run("seq_reduced", "olm_seq_reduced_tb", ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb",
         HERE, extra_sources=[HERE / "olm_seq_reduced_tb.sv"], extra_env={"OLM_CFG": "CFG_REDUCED"},
-        test_filter=MAIN_FILTER)
+        test_filter=MAIN_FILTER, build_name="seq_reduced")
 
 
 def test_olm_seq_behind_formed():
     run("seq_behind_formed", "olm_seq", ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb",
-        HERE, testcase=HELD_BEHIND)
+        HERE, testcase=HELD_BEHIND, build_name="seq")
 
 
 def test_olm_seq_reduced_behind_formed():
     run("seq_reduced_behind_formed", "olm_seq_reduced_tb",
         ["common/olm_common.f", "seq/olm_seq.f"], "olm_seq_tb", HERE,
         extra_sources=[HERE / "olm_seq_reduced_tb.sv"], extra_env={"OLM_CFG": "CFG_REDUCED"},
-        testcase=HELD_BEHIND)
+        testcase=HELD_BEHIND, build_name="seq_reduced")
