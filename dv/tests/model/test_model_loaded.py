@@ -6,14 +6,12 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from olm_model import channels, structs  # noqa: E402
-from olm_model.structs import SC_PER_GROUP, SC_PER_PRB  # noqa: E402
+from olm_model import structs  # noqa: E402
 from olm_model.top import (CLEAR_OWN_PUB_CYCLES, CLEAR_PUB_LEAD,  # noqa: E402
                            CLEAR_PUBLISHED_SPACING,
                            CLEAR_QUIET_SPACING, CLEAR_RESET_SPACING, CLEAR_SPACING, OCC_SPACING,
-                           PUB_LEAD, SOFT_RST_CYCLES, SUSTAINED_GROUP_CYCLES, WEIGHT_LATENCY,
-                           TopModel, alloc_words)
-from tb.streams import ce_words  # noqa: E402
+                           PUB_LEAD, SOFT_RST_CYCLES, WEIGHT_LATENCY, TopModel)
+from uplink_stream import UplinkStream  # noqa: E402
 
 SLOT = 40
 DMRS = 2
@@ -21,43 +19,16 @@ DEFAULT = structs.CFG_NAME == "CFG_DEFAULT"
 BEATS_PER_SC = structs.BEATS_PER_SC
 
 
-class Stream:
+class Stream(UplinkStream):
     """One-layer uplink groups with their DMRS in symbol 2, fed to the model in cycle order."""
 
     def __init__(self, n_prb, groups=None, model=None):
-        self.model = model or TopModel()
-        self.n_prb = n_prb
-        self.groups = -(-n_prb // structs.PRB_PER_GROUP)
-        self.cycle = 10
+        super().__init__(n_prb, SLOT, DMRS, model)
         self.configure(range(self.groups) if groups is None else groups)
 
     def configure(self, groups):
         self.write("CTRL", self.n_prb << 16 | 1)
-        for group in groups:
-            for word, value in enumerate(alloc_words(ul_layers=1, ul_nvar=0x2800,
-                                                     dmrs_mask=1 << DMRS)):
-                self.write("ALLOC_ENTRY", value, (group, word))
-        self.write("ALLOC_CTRL", 1)
-
-    def write(self, name, value, index=0):
-        self.cycle += 1
-        self.model.apb_write(self.cycle, self.model.map.address(name, index), value)
-
-    def beats(self, symbol, group, count=None, at=None, first=0):
-        """Count beats of a group at one per cycle from cycle at, its whole group by default;
-        returns the cycle of the first beat."""
-        start = self.cycle + 1 if at is None else at
-        subcarriers = SC_PER_PRB * self.n_prb
-        low = group * SC_PER_GROUP + first
-        high = min(subcarriers, (group + 1) * SC_PER_GROUP)
-        count = BEATS_PER_SC * (high - low) if count is None else count
-        for index in range(count):
-            subc, half = low + index // BEATS_PER_SC, index % BEATS_PER_SC
-            user = structs.ul_ant_user_t.pack(slot=SLOT, symbol=symbol, subc=subc, half=half)
-            last = subc == subcarriers - 1 and half == BEATS_PER_SC - 1
-            self.model.ul_beat(start + index, user, 0, last)
-        self.cycle = start + count - 1
-        return start
+        self.program({group: 1 << DMRS for group in groups})
 
     def symbol(self, symbol, at=None):
         """A whole symbol at one beat per cycle."""
@@ -66,33 +37,6 @@ class Stream:
         for group in range(self.groups):
             self.beats(symbol, group)
         return start
-
-    def ce(self, group, at=None):
-        """The CE group of the DMRS; returns the cycle of its last beat."""
-        cycle = self.cycle + 1 if at is None else at
-        chan = channels.make_group("rayleigh", 1, 11 + group)
-        words = ce_words(chan.h_re, chan.h_im)
-        user = structs.ce_user_t.pack(group=group, symbol=DMRS, slot=SLOT, dir=0)
-        for index, word in enumerate(words):
-            self.model.ce_beat(cycle + index, user, word, index == len(words) - 1)
-        self.cycle = cycle + len(words) - 1
-        return self.cycle
-
-    def prepare(self):
-        """A subcarrier of the last group in symbol 0 makes the table and leaves group 0
-        awaited, then the CE of every group at the sustained rate; returns the first cycle
-        at which every version is surely published PUB_LEAD cycles before."""
-        self.beats(0, self.groups - 1, count=BEATS_PER_SC)
-        start = self.cycle + 1
-        for group in range(self.groups):
-            self.ce(group, at=start + group * SUSTAINED_GROUP_CYCLES)
-        assert not any(group["cause"] for group in self.model.ce_groups)
-        self.model._hold_chain()
-        return max(job.publish_by for job in self.model.jobs) + PUB_LEAD
-
-    def at(self, symbol, group):
-        return next(occ for occ in self.model.occurrences
-                    if (occ.slot, occ.symbol, occ.group) == (SLOT, symbol, group))
 
 
 def chained(outcome):

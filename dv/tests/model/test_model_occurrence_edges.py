@@ -5,55 +5,25 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from olm_model import channels, structs  # noqa: E402
-from olm_model.structs import BEATS_PER_SC, SC_PER_GROUP, SC_PER_PRB  # noqa: E402
-from olm_model.top import (PUB_LEAD, SUSTAINED_GROUP_CYCLES, WEIGHT_LATENCY,  # noqa: E402
-                           TopModel, alloc_words)
-from tb.streams import ce_words  # noqa: E402
+from olm_model.structs import BEATS_PER_SC, SC_PER_PRB  # noqa: E402
+from olm_model.top import PUB_LEAD, SUSTAINED_GROUP_CYCLES, WEIGHT_LATENCY  # noqa: E402
+from uplink_stream import UplinkStream  # noqa: E402
 
 SLOT = 40
 DMRS = 2
 
 
-class Stream:
+class Stream(UplinkStream):
     """One-layer uplink groups fed to the model in cycle order, by default with one DMRS in
     symbol 2 of slot 40 and no table for any other slot."""
 
     def __init__(self, n_prb=8, dmrs=(DMRS,)):
-        self.model = TopModel()
-        self.n_prb = n_prb
-        self.groups = -(-n_prb // structs.PRB_PER_GROUP)
-        self.cycle = 10
+        super().__init__(n_prb, SLOT, DMRS)
         self.write("CTRL", n_prb << 16 | 1)
-        self.program(dmrs)
+        self.program_dmrs(dmrs)
 
-    def write(self, name, value, index=0):
-        self.cycle += 1
-        self.model.apb_write(self.cycle, self.model.map.address(name, index), value)
-
-    def program(self, dmrs):
-        mask = sum(1 << symbol for symbol in dmrs)
-        for group in range(self.groups):
-            for word, value in enumerate(alloc_words(ul_layers=1, ul_nvar=0x2800,
-                                                     dmrs_mask=mask)):
-                self.write("ALLOC_ENTRY", value, (group, word))
-        self.write("ALLOC_CTRL", 1)
-
-    def beats(self, symbol, group, count=None, at=None, slot=SLOT):
-        """Beats of a group at one per cycle from cycle at, the whole group by default; returns
-        the cycle of the first beat."""
-        start = self.cycle + 1 if at is None else at
-        subcarriers = SC_PER_PRB * self.n_prb
-        low = group * SC_PER_GROUP
-        high = min(subcarriers, low + SC_PER_GROUP)
-        count = BEATS_PER_SC * (high - low) if count is None else count
-        for index in range(count):
-            subc, half = low + index // BEATS_PER_SC, index % BEATS_PER_SC
-            user = structs.ul_ant_user_t.pack(slot=slot, symbol=symbol, subc=subc, half=half)
-            last = subc == subcarriers - 1 and half == BEATS_PER_SC - 1
-            self.model.ul_beat(start + index, user, 0, last)
-        self.cycle = start + count - 1
-        return start
+    def program_dmrs(self, dmrs):
+        self.program({group: sum(1 << symbol for symbol in dmrs) for group in range(self.groups)})
 
     def symbol(self, symbol, at=None, groups=None):
         start = self.cycle + 1 if at is None else at
@@ -61,34 +31,6 @@ class Stream:
         for group in range(self.groups) if groups is None else groups:
             self.beats(symbol, group)
         return start
-
-    def ce(self, group, at=None, slot=SLOT, symbol=DMRS, seed=0):
-        """The CE group of a DMRS; returns the cycle of its last beat."""
-        cycle = self.cycle + 1 if at is None else at
-        chan = channels.make_group("rayleigh", 1, 11 + group + seed)
-        user = structs.ce_user_t.pack(group=group, symbol=symbol, slot=slot, dir=0)
-        words = ce_words(chan.h_re, chan.h_im)
-        for index, word in enumerate(words):
-            self.model.ce_beat(cycle + index, user, word, index == len(words) - 1)
-        self.cycle = cycle + len(words) - 1
-        return self.cycle
-
-    def prepare(self, groups=None):
-        """A subcarrier of the last group in symbol 0 opens the slot and leaves group 0 awaited,
-        then the CE of the given groups (all by default) at the sustained rate; returns a cycle
-        at which every version is surely published PUB_LEAD cycles before."""
-        self.beats(0, self.groups - 1, count=BEATS_PER_SC)
-        start = self.cycle + 1
-        groups = range(self.groups) if groups is None else groups
-        for index, group in enumerate(groups):
-            self.ce(group, at=start + index * SUSTAINED_GROUP_CYCLES)
-        assert not any(group["cause"] for group in self.model.ce_groups)
-        self.model._hold_chain()
-        return max(job.publish_by for job in self.model.jobs) + PUB_LEAD
-
-    def at(self, symbol, group, slot=SLOT):
-        return next(occ for occ in self.model.occurrences
-                    if (occ.slot, occ.symbol, occ.group) == (slot, symbol, group))
 
 
 def zero_layer_beat_before(stream, symbol, group, gap):
@@ -191,7 +133,7 @@ def test_publication_released_by_the_first_beat_leaves_the_occurrence_open():
     stream.write("HOLD_TIMEOUT", 0)
     stream.beats(0, stream.groups - 1, count=BEATS_PER_SC, slot=SLOT - 1)
     stream.ce(0, slot=SLOT - 1)
-    stream.program((2, 5))
+    stream.program_dmrs((2, 5))
     stream.model._hold_chain()
     stream.beats(1, stream.groups - 1, count=BEATS_PER_SC,
                  at=stream.model.jobs[-1].publish_by + 1)

@@ -5,11 +5,9 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from olm_model import channels, structs  # noqa: E402
-from olm_model.structs import BEATS_PER_SC, SC_PER_GROUP, SC_PER_PRB  # noqa: E402
-from olm_model.top import (PUB_LEAD, SUSTAINED_GROUP_CYCLES, WEIGHT_LATENCY,  # noqa: E402
-                           TopModel, alloc_words)
-from tb.streams import ce_words  # noqa: E402
+from olm_model.structs import BEATS_PER_SC, SC_PER_GROUP  # noqa: E402
+from olm_model.top import PUB_LEAD, SUSTAINED_GROUP_CYCLES, WEIGHT_LATENCY  # noqa: E402
+from uplink_stream import UplinkStream  # noqa: E402
 
 SLOT = 40
 N_PRB = 12
@@ -19,76 +17,38 @@ DMRS = {0: (2,), 1: (2, 7), 2: (2,)}
 OLD, NEW = (SLOT, 0), (SLOT, 1)
 
 
-class Stream:
+class Stream(UplinkStream):
     """One-layer uplink groups fed to the model in cycle order. The CE of symbol 2 is sent for
     every group, then symbol 3, and then the CE of group 1 for symbol 7, which the weight store
     holds because the data up to symbol 7 still need the version of symbol 2."""
 
     def __init__(self):
-        self.model = TopModel()
-        self.cycle = 10
+        super().__init__(N_PRB, SLOT, 2)
         self.write("CTRL", N_PRB << 16 | 1)
-        for group, symbols in DMRS.items():
-            mask = sum(1 << symbol for symbol in symbols)
-            for word, value in enumerate(alloc_words(ul_layers=1, ul_nvar=0x2800,
-                                                     dmrs_mask=mask)):
-                self.write("ALLOC_ENTRY", value, (group, word))
-        self.write("ALLOC_CTRL", 1)
+        self.program({group: sum(1 << symbol for symbol in symbols)
+                      for group, symbols in DMRS.items()})
 
         groups = len(DMRS)
         self.beats(0, groups - 1, count=BEATS_PER_SC)
         start = self.cycle + 1
         for group in range(groups):
-            self.ce(group, 2, at=start + group * SUSTAINED_GROUP_CYCLES)
+            self.ce(group, at=start + group * SUSTAINED_GROUP_CYCLES)
         self.model._hold_chain()
         self.symbol(3, at=max(job.publish_by for job in self.model.jobs) + PUB_LEAD)
-        self.ce(GROUP, 7, seed=5)
+        self.ce(GROUP, symbol=7, seed=5)
         self.held = self.model.jobs[-1]
         assert self.held.version.key() == NEW and self.held.guarded
         assert self.held.release is None
-
-    def write(self, name, value, index=0):
-        self.cycle += 1
-        self.model.apb_write(self.cycle, self.model.map.address(name, index), value)
-
-    def beats(self, symbol, group, count=None, at=None):
-        """Beats of a group at one per cycle from cycle at, the whole group by default; returns
-        the cycle of the first beat."""
-        start = self.cycle + 1 if at is None else at
-        subcarriers = SC_PER_PRB * N_PRB
-        low = group * SC_PER_GROUP
-        high = min(subcarriers, low + SC_PER_GROUP)
-        count = BEATS_PER_SC * (high - low) if count is None else count
-        for index in range(count):
-            subc, half = low + index // BEATS_PER_SC, index % BEATS_PER_SC
-            user = structs.ul_ant_user_t.pack(slot=SLOT, symbol=symbol, subc=subc, half=half)
-            last = subc == subcarriers - 1 and half == BEATS_PER_SC - 1
-            self.model.ul_beat(start + index, user, 0, last)
-        self.cycle = start + count - 1
-        return start
 
     def symbol(self, symbol, at=None):
         self.cycle = (self.cycle + 1 if at is None else at) - 1
         for group in DMRS:
             self.beats(symbol, group)
 
-    def ce(self, group, symbol, at=None, seed=0):
-        cycle = self.cycle + 1 if at is None else at
-        chan = channels.make_group("rayleigh", 1, 11 + group + seed)
-        user = structs.ce_user_t.pack(group=group, symbol=symbol, slot=SLOT, dir=0)
-        words = ce_words(chan.h_re, chan.h_im)
-        for index, word in enumerate(words):
-            self.model.ce_beat(cycle + index, user, word, index == len(words) - 1)
-        self.cycle = cycle + len(words) - 1
-
     def late(self):
         """A cycle by which the held commit has surely started its hold."""
         self.model._hold_chain()
         return self.held.hold_high + 500
-
-    def occurrences(self, symbol, group):
-        return [occ for occ in self.model.occurrences
-                if (occ.slot, occ.symbol, occ.group) == (SLOT, symbol, group)]
 
     def at(self, symbol, group):
         found = self.occurrences(symbol, group)
