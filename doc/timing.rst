@@ -3000,6 +3000,45 @@ it was still in the ABC mapping of the first ``olm_kbest_select`` instance, at a
 the machine was stopped, and its log was lost with it. The unit therefore still has no
 synthesis result.
 
+The same command ran to the end on commit ``f286ba0``, whose RTL is that of ``8d297a7``, in
+2 h 13 min 51 s with a peak of 7.6 GiB, pinned to four cores beside tests and a CI run. ABC
+mapped ``olm_kbest_select`` in about 20 minutes and ``olm_kbest_select_1`` in about 35. The
+full-size unit has 1,963,022 cells and 247,233 µm² after synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - slack (ps)
+     - path
+   * - setup at ``WC``, ``clk``
+     - -231.0 (TNS -10,232.9)
+     - ``in_index[0]`` to ``bprod_re1[143]``, depth 54, with the 542.6 ps input delay of the
+       SDC as its longest stage. The paths from ``in_index`` into ``bprod_*1``, ``grid_*1`` and
+       ``mod_q`` are the only ones that fail.
+   * - setup at ``WC``, register to register
+     - +193.8
+     - ``index_q[4]`` to ``qprod2[797]``, depth 55, longest stage 102.2 ps
+   * - setup at ``WC``, ``clk_io`` (outputs)
+     - +1,503.2
+     -
+   * - hold at ``BC``
+     - +30.6 (``clk``), +92.1 (``clk_io``)
+     -
+
+``in_index`` selects the record queue entry and the layer in the first cycle of the search, and
+the SDC gives every unit input 20% of the period (``syn/constraint.sdc``). olm_ulapply drives
+``in_index`` from its stage register (``stage_q[STAGE_OUT].rec_index``), so inside olm_ulapply
+the path has that budget free, but ``make synth DESIGN_TOP=olm_ulapply`` with the search inside
+was not run to show it.
+
+``make synth DESIGN_TOP=olm_top NUM_CORES=2`` was started on ``f286ba0`` beside it and was killed
+by the kernel's out-of-memory killer after 11 min 32 s, at 10.8 GiB, in the optimisation after
+the technology mapping, while the simulation builds of other work took the rest of the memory.
+It was not started again, because a whole run needs over three hours and the CI run of this
+work needed the memory. The full-size timing of ``olm_top`` is therefore still that of
+``0a288fa``.
+
 Runs with the reset assertion timed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

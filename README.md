@@ -189,6 +189,7 @@ latest run of its module. Figures and logs of every run are in `doc/timing.rst`.
 | `olm_apply_tree` block (uplink, `CFG_REDUCED`) | full | `37f63d0` | 780 | none | routed, 0 DRC, +71.7 ps (hold, `BC`), abstract written | no reset |
 | `olm_apply_scale_lane` block (downlink) | full | `0a288fa` | 10,800 | none | routed, 0 DRC, +42.4 ps (hold, `WC`), abstract written | no reset |
 | `olm_wstore_dl` | reduced | `37f63d0` | 60,746 | 2 `fakeram7_256x256` | not run, over 40,000 cells | not run |
+| `olm_kbest` | full | `f286ba0` | 1,963,022 | none | not run, over 40,000 cells; -231.0 ps setup (input port budget) and +30.6 ps hold before placement | not run |
 | `olm_wstore_dl_switch` | full and reduced | `0a288fa` | 58,352 | none | not run, over 40,000 cells | synthesized netlist, every output known |
 | uplink output FIFO (`olm_ulapply_fifo_wrapper`) | reduced | `a3085d0` | 10,895 | 4 `fakeram7_256x256` | routed, 0 DRC, +6.4 ps (hold, `BC`), reset crossing +245.0 ps (hold, `BC`); at full size (26,316 cells, 10 macros) stopped in detailed routing at 14 to 18 GB | every output known |
 | downlink output FIFO (`olm_dlapply_fifo_wrapper`) | reduced | `a3085d0` | 6,394 | 2 `fakeram7_256x256` | routed, 0 DRC, +10.4 ps (hold, `BC`), reset crossing +135.5 ps (hold, `BC`); at full size (33,423 cells, 9 macros) stopped in detailed routing at 19.8 GB | every output known |
@@ -235,11 +236,13 @@ None of these corrupts data or stops the block.
   close pair. The float64 evaluation's search, with the layers ordered before the factorization
   and a whole 6 x 6 root box, meets it in float64 but changes olm_gram or olm_inv, the sequencer
   and olm_wform and was not built (`doc/model.rst`, K-best evaluation).
-- `olm_kbest` has no synthesis result, so its timing at 368.64 MHz is not known. One
-  `make synth` run was stopped after 1 h 44 min in ABC mapping to leave the machine to CI, and a
-  second one was still in ABC mapping after about four hours when the machine was stopped. The
-  full-size timing of `olm_top` above predates the unit (`doc/timing.rst`, Synthesis of
-  `olm_kbest`).
+- `olm_kbest` synthesized alone at full size (commit `f286ba0`, 1,963,022 cells) has -231.0 ps
+  of setup slack at `WC` before placement, on the paths from its `in_index` port through the
+  record queue read into the first products, because the SDC gives every unit input 20% of the
+  period. olm_ulapply drives `in_index` from a register, so inside it that budget is free, but
+  no synthesis of olm_ulapply with the search inside has been run to show it. Register to
+  register the worst setup slack is +193.8 ps, and the hold slack is +30.6 ps (`doc/timing.rst`,
+  Synthesis of `olm_kbest`).
 - A weak layer of a 20 dB spread in 64- or 256-QAM at low SNR misses -30 dB against the float64
   K-best (`test_model_kbest_top.py::test_weak_layer_against_float_kbest`, a known failure), for
   the reasons of the two items above and the 16-bit estimate that enters its centre.
@@ -255,7 +258,8 @@ None of these corrupts data or stops the block.
   because `olm_top` is too large for `make pnr` and hold is repaired after clock tree synthesis.
   That synthesis (commit `0a288fa`) predates the timing of the clear arcs, the K-best search and
   the per-direction retire change. Two runs on the present RTL were stopped unfinished, the
-  longer after 2 h 57 min in ABC mapping (`doc/timing.rst`).
+  longer after 2 h 57 min in ABC mapping, and a third was killed for memory after 11 minutes
+  (`doc/timing.rst`).
 - No datapath unit has a finished layout, nor have the full-size `olm_wstore` and `olm_hbuf`,
   because their detailed routers need more memory than this 24 GB machine has free beside other
   work. With the router at two threads the reduced `olm_ulapply` (third attempt) reached 15.5 GiB
