@@ -2268,6 +2268,33 @@ deselected the release tests, so that the full-size build starts first.
      - coverage
      - mutants
      - whole run
+   * - 6 (``taskset -c 2-7``), beside the two-core run below
+     - ``6a76a73``
+     - 14 s
+     - 26 s
+     - 145 s
+     - 1,023 s, beside lint, elab, coverage and mutants
+     - 900 s
+     - 231 s
+     - 21 min 58 s, ``984 passed, 0 failed``
+   * - 2 (``taskset -c 0,1``), the first 22 minutes beside the six-core run above
+     - ``68c934e``
+     - 14 s
+     - 35 s
+     - 122 s
+     - 2,897 s, beside lint, elab, coverage and mutants
+     - 2,233 s
+     - 835 s
+     - 54 min 2 s, ``894 passed, 0 failed``
+   * - 2 (``taskset -c 0,1``), beside synthesis on cores 4 to 7
+     - ``5b7d69c``
+     - 15 s
+     - 16 s
+     - 90 s
+     - 1,427 s
+     - 1,635 s
+     - 663 s
+     - 64 min 11 s, ``894 passed, 0 failed``
    * - 8, beside two-core timing runs of other work
      - ``ddf456e``
      - 16 s
@@ -2349,6 +2376,19 @@ deselected the release tests, so that the full-size build starts first.
      - 1,746 s
      - over 7 min, unfinished when the run was reported
      - over 60 min
+
+Commit ``6a76a73`` holds the tests of the uplink clear start, the hold release, the releasing
+occurrence, the FIFO arrival cycle and the K-best cover points, and runs ``make formal`` beside
+the other steps. Its coverage step ran 625 tests on the coverage builds, two of them strict
+expected failures, and 356 model tests at ``CFG_REDUCED``, one a strict expected failure, with
+98.2% of lines, 98.0% of branches and 78 of 78 cover points, the cover module now being bound
+into the reduced build as well. Its mutants ended with 63 killed and 2 waived of 65 rows run, and
+9 rows were proved equivalent in the formal step. The CPU times that this run printed are not
+given, because the formal job's time was then counted in the step during which it ended.
+Commit ``5b7d69c`` has the RTL and tests of ``ddf456e`` with the CPU times printed, and
+``68c934e`` adds the CI changes of this work: the models' fast code at ``-O1``, the formal step
+beside the others, the shared eqy partitions of M61 and M67 and one sequencer build for both
+sequencer test sets.
 
 The runs of ``b2bafa3`` and ``7b2a181`` hold the uplink credit, the eight result buffers and the
 H slots of each direction with their tests. Their coverage steps ran 456 tests on the coverage

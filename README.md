@@ -120,13 +120,15 @@ cocotbext-axi, cocotbext-apb, NumPy, SciPy and pytest into `.venv`.
 counting every target and every test of the coverage run as passed or failed. A skipped test, a
 missing tool or a missing report counts as a failure. A test marked as a strict expected failure
 (`xfail`) is a known issue listed below: it is counted apart, and it fails the run once it
-passes. On the eight cores of this machine, commit `ddf456e`, whose RTL and tests are those of
-main, took 29 min 43 s beside the two-core timing runs of other work: lint 18 s, elab 94 s,
-formal 566 s, coverage 786 s (574 tests, two of them known failures, and 317 model tests at `CFG_REDUCED`, one
-a known failure; 98.2% of lines, 98.0% of branches, 62 of 62 cover points) and mutants 300 s
-(65 rows: 63 killed, 2 waived, and 9 more proved equivalent in the formal step). It ended with
-`894 passed, 0 failed`. On two cores (`taskset -c 0,1`), commit `7b2a181`, with 456 tests in
-the coverage step, took 66 min 27 s. The two-core run was not repeated on the larger test set.
+passes. The formal step runs beside the other steps. Commit `6a76a73`, whose RTL and tests are
+those of main, took 21 min 58 s on six cores of this machine (`taskset -c 2-7`) beside a two-core
+CI run: lint 26 s, elab 145 s, formal 1,023 s beside them, coverage 900 s (625 tests, two of
+them known failures, and 356 model tests at `CFG_REDUCED`, one a known failure; 98.2% of lines,
+98.0% of branches, 78 of 78 cover points) and mutants 231 s (74 rows: 63 killed, 2 waived, and 9
+more proved equivalent in the formal step). It ended with `984 passed, 0 failed`. On two cores
+(`taskset -c 0,1`) the CI changes of `68c934e` took 54 min 2 s with the test set before this
+work's tests, against 64 min 11 s without them, and the first 22 minutes of that run shared the
+machine with the six-core run.
 Step times and the build details are in `doc/verification.rst` (Continuous
 integration).
 
@@ -156,7 +158,7 @@ the specification's rule where there is one.
 | uplink groups within -40 dB of float64 MMSE, 1,000 per class | at least 99% | 99.3% (nearly colocated) to 100.0% | `make accuracy` |
 | downlink groups within -40 dB of float64 RZF, 1,000 per class | at least 99% | 99.7% (nearly colocated) to 100.0% | `make accuracy` |
 | error vector of RTL outputs, nearly colocated and 20 dB spread, 16 groups per direction | -40 dB | uplink -68.8 to -47.3 dB, downlink -69.4 to -54.6 dB | `make test` |
-| line and branch coverage of `rtl/`, test plan cover points | 90% of lines and branches, every cover point | 98.2% of lines, 98.0% of branches, 62 of 62 points (commit `ddf456e`) | `make coverage` |
+| line and branch coverage of `rtl/`, test plan cover points | 90% of lines and branches, every cover point | 98.2% of lines, 98.0% of branches, 78 of 78 points (commit `6a76a73`) | `make coverage` |
 | mutants | 30, at most two waived | 74 rows: 63 killed, 9 proved equivalent by eqy, 2 waived | `make mutants`, `make formal` |
 | setup and hold slack of the whole block before placement | no negative slack at `WC` or `BC` | +895.4 ps setup at `WC`, -2.3 ps hold at `BC`, on commit `0a288fa` (Known issues) | `make synth DESIGN_TOP=olm_top` |
 
@@ -286,10 +288,11 @@ None of these corrupts data or stops the block.
   are timed only before placement, because no layout holds those units together.
 - No boundary between two units has been timed on a layout of both, because each unit's ports are
   timed from one of its own registers (`doc/timing.rst`, Not measured).
-- `.ci/run` takes 29 min 43 s on eight cores (commit `ddf456e`) but took 66 min 27 s on two
-  (commit `7b2a181`, with fewer tests), where the formal step took 25 minutes and the coverage
-  step 27 minutes (`doc/verification.rst`, Continuous integration). The half hour is met on
-  eight cores only, and the two-core time of the present test set was not measured.
+- `.ci/run` takes about 22 minutes on six cores (commit `6a76a73`) but 54 min 2 s on two
+  (commit `68c934e`, with the test set before this work's tests), where the coverage step took
+  37 minutes and the formal step, beside it, 48 minutes (`doc/verification.rst`, Continuous
+  integration). The half hour is met with six cores or more only, and the two-core time of the
+  present test set was not measured.
 - Every pipeline cycle of `olm_kbest` up to its last level reads the record queue, and the search
   ranks 32 candidates in every cycle although a subcarrier comes at most every second cycle, so
   the unit is larger than it needs to be.
