@@ -2288,7 +2288,7 @@ deselected the release tests, so that the full-size build starts first.
      - 54 min 2 s, ``894 passed, 0 failed``
    * - 2 (``taskset -c 0,1``), beside synthesis on cores 4 to 7
      - ``5b7d69c``
-     - 15 s
+     - 16 s
      - 16 s
      - 90 s
      - 1,427 s
