@@ -25,7 +25,7 @@ detection on main misses its accuracy targets (Known issues).
 | --- | --- | --- |
 | 1.0 | 0x00010000 | uplink MMSE detection and downlink RZF precoding of one carrier, weights recomputed in each DMRS and SRS symbol |
 | 1.1 | 0x00010100 | SRS-driven downlink refresh within a slot, TDD frames, downlink versions switched `DL_SWITCH` symbols after their SRS |
-| main | 0x00010100 | K-best detection with soft output for groups of one to four layers (allocation fields `det` and `mods`, `LLR_CLIP`, `KBEST_CNT`, `KBEST_LINEAR_CNT`, `STATUS.KBEST_LINEAR`, `m_ul_layer` of 256 bits at `CFG_REDUCED`, uplink latency 46 cycles), and, with 1.1's downlink, four modules split out, mutants M36, M42, M47 and M49 proved by sby (the eqy `sat` strategy of 1.0 and 1.1 passes designs that differ), and the rules for a repeated downlink group, `DL_SWITCH` writes, `MISSING_CNT` around a soft reset and the pivot and timeout capture specified and tested. Also on main: downlink jobs that keep their bound while the weight store holds an uplink publication (jobs retire in issue order within each direction, at most six uplink jobs in flight, eight result buffers in olm_wform, six uplink and two downlink, and at most eight H slots for each direction), output FIFOs that drain at one beat per cycle after a stall in both directions, `WLAT_MAX` and `WLAT_DL_MAX` that stop at 0xFFFF, the rules for when an uplink occurrence finds its weights (with a clear start that covers group 0 after the partial last group) and for the publication after a hold's release, an H slot for every uplink group at one CE group per 190 cycles while no uplink publication is held, and the assertion of the datapath reset timed in every flow step |
+| main | 0x00010100 | K-best detection with soft output for groups of one to four layers (allocation fields `det` and `mods`, `LLR_CLIP`, `KBEST_CNT`, `KBEST_LINEAR_CNT`, `STATUS.KBEST_LINEAR`, `m_ul_layer` of 256 bits at `CFG_REDUCED`, uplink latency 46 cycles), and, with 1.1's downlink, four modules split out, mutants M36, M42, M47 and M49 proved by sby (the eqy `sat` strategy of 1.0 and 1.1 passes designs that differ), and the rules for a repeated downlink group, `DL_SWITCH` writes, `MISSING_CNT` around a soft reset and the pivot and timeout capture specified and tested. Also on main: downlink jobs that keep their bound while the weight store holds an uplink publication (jobs retire in issue order within each direction, at most six uplink jobs in flight, eight result buffers in olm_wform, six uplink and two downlink, and at most eight H slots for each direction), output FIFOs that drain at one beat per cycle after a stall in both directions, `WLAT_MAX` and `WLAT_DL_MAX` that stop at 0xFFFF, the rules for when an uplink occurrence finds its weights (with a clear start that covers group 0 after the partial last group) and for the publication after a hold's release, an H slot for every uplink group at one CE group per 190 cycles while no uplink publication is held, the assertion of the datapath reset timed in every flow step, and the specification of the uplink hold and its release, of the occurrence that releases it, of the downlink pass of posted uplink jobs and of the cycle in which an output reaches its FIFO, with cover points of the K-best search |
 
 ## Features
 
