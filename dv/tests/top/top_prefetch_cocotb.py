@@ -192,6 +192,32 @@ async def prefetch_worst_backlog_outside(dut):
     assert got == {"missing"}, f"group 1: {got}"
 
 
+async def held_second_dmrs(env, slot, seed):
+    """N_PRB 8, group 1 with DMRS in symbols 2 and 7 and group 0 in symbol 2 alone: symbol 2 and
+    the CE of both groups, then the CE of group 1 in symbol 7 while the reader is still before
+    symbol 7, so that its publication is held. Returns the planner and the CE beats of symbol 7."""
+    await env.configure(n_prb=8)
+    up = Uplink(env, 8, seed=seed)
+    up.plan(slot, layers=fit([2, 2]), dmrs=[[2], [2, 7]])
+    await up.program(slot)
+    base = env.cycle + 20
+    up.data(slot, 2, base)
+    up.ce(slot, 2, base + 10)
+    return up, up.ce(slot, 7, base + 10 + 2 * CE_GROUP_CYCLES + 200, groups=[1])
+
+
+def expect_held_release(model, slot, released_at, name, errors):
+    """The model's one job of group 1 version (slot, 1), with its CE over 2,000 cycles before the
+    releasing beat of occurrence name and released by that beat."""
+    jobs = [job for job in model.jobs if job.group == 1 and job.version.key() == (slot, 1)]
+    if len(jobs) != 1 or jobs[0].release != released_at or \
+            jobs[0].cycle_last + 2000 >= released_at:
+        errors.append(f"model: group 1 version ({slot}, 1) jobs "
+                      f"{[(job.cycle_last, job.release, job.state) for job in jobs]}, "
+                      f"wanted one with its CE over 2,000 cycles before {name} and released at "
+                      f"{name}")
+
+
 async def published_while_previous_ran(dut, spacing, backlog):
     """N_PRB 8, group 1 with DMRS in symbols 2 and 7 and group 0 in symbol 2 alone. The CE of
     group 1 in symbol 7 comes while the reader is still before symbol 7, so its publication is
@@ -203,14 +229,7 @@ async def published_while_previous_ran(dut, spacing, backlog):
     environment, the slot and the errors so far."""
     env = await start(dut)
     slot = 6300
-    await env.configure(n_prb=8)
-    up = Uplink(env, 8, seed=6301)
-    up.plan(slot, layers=fit([2, 2]), dmrs=[[2], [2, 7]])
-    await up.program(slot)
-    base = env.cycle + 20
-    up.data(slot, 2, base)
-    up.ce(slot, 2, base + 10)
-    ce = up.ce(slot, 7, base + 10 + 2 * CE_GROUP_CYCLES + 200, groups=[1])
+    up, ce = await held_second_dmrs(env, slot, 6301)
     start_p = ce[-1].at + SYMBOL_GAP
     if backlog:
         env.ul.extend([extra_beat(slot, 3, 48, 0, start_p - 3),
@@ -229,11 +248,7 @@ async def published_while_previous_ran(dut, spacing, backlog):
     if backlog and (first.get((slot, 3, 1)), first.get((slot, 5, 1))) != (p_at - 3, p_at - 1):
         errors.append("lone beats not placed 3 and 1 cycles before P")
     # the held publication, as the model sees the stimulus
-    jobs = [job for job in model.jobs if job.group == 1 and job.version.key() == (slot, 1)]
-    if len(jobs) != 1 or jobs[0].release != p_at or jobs[0].cycle_last + 2000 >= p_at:
-        errors.append(f"model: group 1 version ({slot}, 1) jobs "
-                      f"{[(job.cycle_last, job.release, job.state) for job in jobs]}, "
-                      f"wanted one with its CE over 2,000 cycles before P and released at P")
+    expect_held_release(model, slot, p_at, "P", errors)
     for occ in model.occurrences:
         if (occ.slot, occ.symbol, occ.group) == (slot, 8, 1) and occ.version.key() != (slot, 1):
             errors.append(f"model: O requires {occ.version}")

@@ -5,10 +5,8 @@ import cocotb
 
 from olm_model.structs import SC_PER_GROUP
 
-from tb.scenario import Uplink
-from tb.traffic import CE_GROUP_CYCLES
-from top_cocotb import SYMBOL_GAP, finish, fit, record, registers, require, start
-from top_prefetch_cocotb import Publications
+from top_cocotb import SYMBOL_GAP, finish, record, registers, require, start
+from top_prefetch_cocotb import Publications, expect_held_release, held_second_dmrs
 from top_spec_probe_cocotb import expect_ul
 from top_tdd_cocotb import first_cycles
 
@@ -25,14 +23,7 @@ async def released_by_own_group(dut, slot, spacing):
     env = await start(dut)
     watch = Publications(dut)
     env.components.append(watch)
-    await env.configure(n_prb=8)
-    up = Uplink(env, 8, seed=slot)
-    up.plan(slot, layers=fit([2, 2]), dmrs=[[2], [2, 7]])
-    await up.program(slot)
-    base = env.cycle + 20
-    up.data(slot, 2, base)
-    up.ce(slot, 2, base + 10)
-    ce = up.ce(slot, 7, base + 10 + 2 * CE_GROUP_CYCLES + 200, groups=[GROUP])
+    up, ce = await held_second_dmrs(env, slot, slot)
     p_start = ce[-1].at + SYMBOL_GAP
     pairs = spacing // 2
     up.data(slot, 7, p_start, subcarriers=list(range(pairs)) + list(range(48, 96)))
@@ -58,11 +49,7 @@ async def released_by_own_group(dut, slot, spacing):
                       f"at most {RELEASE_LATENCY_MAX}")
 
     # the hold and the outcomes, as the model sees the stimulus
-    jobs = [job for job in model.jobs if job.group == GROUP and job.version.key() == (slot, 1)]
-    if len(jobs) != 1 or jobs[0].release != o_at or jobs[0].cycle_last + 2000 >= o_at:
-        errors.append(f"model: group {GROUP} version ({slot}, 1) jobs "
-                      f"{[(job.cycle_last, job.release, job.state) for job in jobs]}, "
-                      f"wanted one with its CE over 2,000 cycles before O and released at O")
+    expect_held_release(model, slot, o_at, "O", errors)
     planned = {(occ.slot, occ.symbol, occ.group): occ for occ in model.occurrences}
     for key in ((slot, 7, GROUP), (slot, 8, GROUP)):
         occ = planned.get(key)
